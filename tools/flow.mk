@@ -1,0 +1,20 @@
+# simulator: compiled C++ harness flow, same options as the open simulator
+SIM_VERILATE := poppy verilate
+SIM_OPTS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS "-O1 -std=c++17" \
+  -Idv/model -Idv/harness
+SIM_RUN_OPTS := +verilator+rand+reset+2
+
+# line and branch coverage build
+COV_VERILATE := verilator
+COV_OPTS := --cc --exe --build -j $(JOBS) --assert --coverage-line --x-assign unique \
+  --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+  -CFLAGS "-O1 -std=c++17" -Idv/model -Idv/harness
+COV_REPORT := verilator_coverage
+
+# lint
+LINT_VERILATOR := verilator --lint-only -Wall --timescale 1ns/1ps
+LINT_SLANG := slang --timescale 1ns/1ps
+
+# elaboration check by synthesis
+ELAB_CMD := gatesyn lint --rules chip --no-latches
