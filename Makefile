@@ -1,0 +1,45 @@
+JOBS ?= $(shell nproc)
+BUILD ?= build
+SEED ?= 1
+
+include tools/flow.mk
+
+RTL_F := rtl/mcs.f
+SIM_F := rtl/mcs_sim.f
+
+UNIT_TESTS :=
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/tests.mk
+
+.PHONY: all lint elab test unit top clean
+
+all: lint elab test
+
+# lint both simulators' front ends on the shipped build
+lint:
+	$(LINT_VERILATOR) -f $(SIM_F) -f rtl/lint_waivers.vlt --top-module mcs_top
+	$(LINT_SLANG) -f $(SIM_F) --top mcs_top
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) --top mcs_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	@tail -n 5 $(BUILD)/elab/elab.log
+
+# unit testbenches: dv/unit/NAME/unit.mk sets NAME_TOP, NAME_FILES, NAME_CPP, NAME_ARGS
+define unit_rules
+$(BUILD)/unit/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_FILES) 2>/dev/null) $$($(1)_CPP) $$($(1)_FILES)
+	mkdir -p $(BUILD)/unit/$(1)
+	$$(SIM_VERILATE) $$(SIM_OPTS) --top-module $$($(1)_TOP) -f $$($(1)_FILES) $$($(1)_CPP) \
+	  --Mdir $(BUILD)/unit/$(1) -o V$$($(1)_TOP) > $(BUILD)/unit/$(1)/build.log 2>&1 \
+	  || (tail -n 40 $(BUILD)/unit/$(1)/build.log; exit 1)
+
+unit-$(1): $(BUILD)/unit/$(1)/V$$($(1)_TOP)
+	$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$(SIM_RUN_OPTS) +seed=$(SEED) $$($(1)_ARGS)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
+
+test:
+	bash dv/run_tests.sh $(BUILD)/test
+
+clean:
+	rm -rf $(BUILD)

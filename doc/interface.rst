@@ -1,0 +1,1010 @@
+Mineral-CSE interface specification
+====================================
+
+Mineral-CSE answers range queries over compressed historian blocks held in
+host memory. Software places job descriptors in a submission ring and writes a
+doorbell. For each job the engine reads the block directory, prunes blocks with
+their zone maps, fetches and checks the remaining payloads, decodes them, and
+writes match intervals, one status byte per block, an aggregate area and a
+completion entry back to memory. A damaged block is reported and skipped. It
+contributes nothing to the results.
+
+All multi-byte fields in memory are little-endian. Offsets are in bytes.
+Timestamps are unsigned 64-bit nanosecond counts.
+
+Ports
+-----
+
+The block has one clock and one active-low asynchronous reset. The request and
+response structs of both buses are type parameters of ``mcs_top`` with the
+defaults of ``mcs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``
+     - in
+     - clock, 360 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - asynchronous reset, active low, released through an internal synchronizer
+   * - ``s_axil_req_i``, ``s_axil_rsp_o``
+     - in, out
+     - AXI4-Lite slave, 12-bit address, 32-bit data
+   * - ``m_axi_req_o``, ``m_axi_rsp_i``
+     - out, in
+     - AXI4 master, 64-bit address, 256-bit data, 4-bit ID
+   * - ``irq_o``
+     - out
+     - level interrupt, active high
+
+AXI4 master
+~~~~~~~~~~~
+
+Every read is an INCR burst of 32-byte beats (``ARSIZE`` = 5) at a 32-byte
+aligned address. A burst never crosses a 1 KiB boundary and carries at most 32
+beats. At most 16 reads are outstanding and ``ARID`` is the number of the read
+slot (0 to 15). Read data may return in any order across IDs and interleaved
+beat by beat. ``ARCACHE`` and ``ARPROT`` are zero.
+
+Every write is a single 32-byte beat (``AWLEN`` = 0, ``AWSIZE`` = 5, ``AWID`` =
+0) with byte strobes. At most 256 writes are outstanding. Because one ID is
+used, B responses arrive in AW order. The engine never issues a write outside
+the structure it belongs to.
+
+An ``RRESP`` of SLVERR or DECERR on a beat is a read error for that beat. A
+``BRESP`` of SLVERR or DECERR is a write error.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+Registers are 32 bits wide at word-aligned offsets. Write strobes are ignored
+and every write updates the whole register. An access to an unmapped offset
+completes with OKAY, reads return zero and writes are ignored. The slave takes
+one read and one write at a time. A write whose AW and W arrive in different
+cycles is held until both have arrived.
+
+Reset
+-----
+
+While ``rst_ni`` is low, and for two clock cycles after it rises, every ready
+and valid output on both buses and ``irq_o`` is low, so no port accepts a
+transfer. Reset clears every register to its reset value, discards every job,
+and clears all ring pointers. Read data of a burst issued before reset cannot
+be matched afterwards, so the AXI4 interconnect and memory must be reset
+together with the block. The first access after the synchronizer releases is
+accepted normally.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4553434D
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - interface version 1.0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``: jobs are started only while set
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``BUSY``, bit 1 ``MEM_TIMEOUT``, bit 2 ``CQ_WRITE_ERROR``, bit 3 ``HALTED``
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``COMPLETION``, bit 1 ``FATAL``, bit 2 ``QLOG_DROP``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - bits 2:0, one enable per ``IRQ_STATUS`` bit
+   * - 0x018
+     - ``IRQ_COALESCE``
+     - RW
+     - 0
+     - bits 7:0 ``COUNT``, bits 31:8 ``TIMEOUT`` in cycles
+   * - 0x01C
+     - ``WATCHDOG``
+     - RW
+     - 0x00100000
+     - cycles without progress before a lane or read slot times out, 0 disables
+   * - 0x020, 0x024
+     - ``SQ_BASE_LO``, ``SQ_BASE_HI``
+     - RW
+     - 0
+     - submission ring address, bits 7:0 read as zero
+   * - 0x028
+     - ``SQ_TAIL``
+     - RW
+     - 0
+     - bits 6:0, submission doorbell
+   * - 0x02C
+     - ``SQ_HEAD``
+     - RO
+     - 0
+     - bits 6:0, next descriptor the engine will fetch
+   * - 0x030, 0x034
+     - ``CQ_BASE_LO``, ``CQ_BASE_HI``
+     - RW
+     - 0
+     - completion ring address, bits 5:0 read as zero
+   * - 0x038
+     - ``CQ_HEAD``
+     - RW
+     - 0
+     - bits 6:0, completion entries consumed by software
+   * - 0x03C
+     - ``CQ_TAIL``
+     - RO
+     - 0
+     - bits 6:0, completion entries written
+   * - 0x040, 0x044
+     - ``RR_BASE_LO``, ``RR_BASE_HI``
+     - RW
+     - 0
+     - result ring address, bits 4:0 read as zero
+   * - 0x048
+     - ``RR_SIZE``
+     - RW
+     - 0
+     - bits 23:0, result ring size in records
+   * - 0x04C
+     - ``RR_HEAD``
+     - RW
+     - 0
+     - bit 24 wrap phase, bits 23:0 index, records consumed by software
+   * - 0x050
+     - ``RR_TAIL``
+     - RO
+     - 0
+     - bit 24 wrap phase, bits 23:0 index, records visible to software
+   * - 0x058, 0x05C
+     - ``QL_BASE_LO``, ``QL_BASE_HI``
+     - RW
+     - 0
+     - quarantine log address, bits 3:0 read as zero
+   * - 0x060
+     - ``QL_SIZE``
+     - RW
+     - 0
+     - bits 23:0, quarantine log size in entries, 0 disables the log
+   * - 0x064
+     - ``QL_HEAD``
+     - RW
+     - 0
+     - bit 24 wrap phase, bits 23:0 index, entries consumed by software
+   * - 0x068
+     - ``QL_TAIL``
+     - RO
+     - 0
+     - bit 24 wrap phase, bits 23:0 index, entries visible to software
+   * - 0x06C
+     - ``QL_DROPS``
+     - RW
+     - 0
+     - entries dropped because the log was full, a write clears it
+   * - 0x070
+     - ``ABORT``
+     - WO
+     - 0
+     - bit 31 must be set, bits 5:0 submission ring index of the job to abort
+   * - 0x074
+     - ``JOBS_DONE``
+     - RO
+     - 0
+     - completion entries written since reset, wraps at 2^32
+
+``STATUS.BUSY`` is set from the moment a descriptor fetch starts until the
+completion entry of that job has its B response. ``HALTED`` is set whenever
+``MEM_TIMEOUT`` or ``CQ_WRITE_ERROR`` is set. Both fatal bits are cleared only
+by reset. While ``HALTED`` is set no new job starts.
+
+Writes to ``SQ_BASE``, ``CQ_BASE``, ``RR_BASE``, ``RR_SIZE``, ``QL_BASE`` and
+``QL_SIZE`` are ignored while ``BUSY`` is set. ``CTRL``, the head pointers,
+``SQ_TAIL``, ``IRQ_*``, ``WATCHDOG`` and ``ABORT`` may be written at any time.
+
+Rings
+~~~~~
+
+The submission and completion rings hold 64 entries each. Their pointers are 7
+bits wide: bits 5:0 index the ring and bit 6 is a wrap phase, so a ring is
+empty when head equals tail and full when they differ in bit 6 only. Submission
+entry ``i`` is at ``SQ_BASE + 256 * i`` and completion entry ``i`` at
+``CQ_BASE + 64 * i``.
+
+The result ring and the quarantine log use 25-bit pointers with the phase in
+bit 24 and an index below the ring size in bits 23:0. Advancing from index
+``SIZE - 1`` goes to index 0 and flips the phase. Occupancy is
+``tail_index - head_index`` when the phases are equal and
+``SIZE - head_index + tail_index`` when they differ. Result record ``i`` is at
+``RR_BASE + 32 * i`` and quarantine entry ``i`` at ``QL_BASE + 16 * i``.
+Software must write head values that lie between the current head and the
+current tail. Other values leave the ring content undefined, but the engine
+still writes only inside the ring.
+
+Doorbells and races
+~~~~~~~~~~~~~~~~~~~
+
+A write to ``SQ_TAIL`` makes the descriptors between ``SQ_HEAD`` and the new
+tail available. A tail more than 64 entries ahead of ``SQ_HEAD`` is ignored.
+The engine compares head and tail every cycle, so a doorbell written in the
+same cycle as the engine reads the pointers is seen one cycle later and no job
+is lost. ``SQ_HEAD`` advances when the descriptor has been read.
+
+When a W1C write to ``IRQ_STATUS`` and a hardware set of the same bit fall in
+one cycle, the bit is set afterwards. When a write to ``QL_DROPS`` and a drop
+fall in one cycle, the counter reads 1 afterwards.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. ``FATAL`` sets
+when either fatal status bit sets. ``QLOG_DROP`` sets on every dropped
+quarantine entry. ``COMPLETION`` is coalesced: the engine counts completion
+entries written since ``COMPLETION`` was last set, and sets it when the count
+reaches ``COUNT`` (a ``COUNT`` of 0 or 1 sets it on every completion), or when
+``TIMEOUT`` is nonzero and ``TIMEOUT`` cycles have passed since the oldest of
+the counted completions. Setting the bit clears the count and the timer.
+
+Abort
+~~~~~
+
+A write to ``ABORT`` with bit 31 set names a submission ring index. When the
+running job came from that index and is in its query phase (from the end of
+descriptor validation until its last block has a status), it is aborted.
+Otherwise the write is ignored. An abort written in the cycle in which the
+query phase ends is ignored, so it can never reach the next job.
+
+An abort takes effect between block commits, so the committed blocks always
+form a prefix of the job's candidates in block order. The engine then stops
+reading, waits until every read in flight has returned, writes ``ABORTED`` for
+every block that has no status yet, writes the aggregate area for the committed
+blocks, and completes the job with code ``ABORTED``. Result records that cannot
+be written during an abort because the result ring is full are dropped and
+counted in the completion entry.
+
+Job descriptor
+--------------
+
+A descriptor is 256 bytes at a 256-byte aligned address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 2
+     - job ID, echoed in the completion entry and in result records
+   * - 0x02
+     - 1
+     - flags: bit 0 value type (0 binary32, 1 signed 32-bit integer), bit 1 NaN
+       policy (0 a NaN fails every value term, 1 NaNs are ordered by their key),
+       bit 2 error policy (0 skip, 1 abort), bits 7:3 zero
+   * - 0x03
+     - 1
+     - version, must be 1
+   * - 0x04
+     - 4
+     - tag ID
+   * - 0x08
+     - 8
+     - window base, 32-byte aligned
+   * - 0x10
+     - 8
+     - window size in bytes
+   * - 0x18
+     - 8
+     - directory address, 64-byte aligned
+   * - 0x20
+     - 4
+     - block count, 1 to 65,536
+   * - 0x24
+     - 2
+     - bucket count, 0 to 1,024
+   * - 0x26
+     - 1
+     - term count, 0 to 8
+   * - 0x27
+     - 1
+     - product count, 1 to 8
+   * - 0x28
+     - 8
+     - bucket origin
+   * - 0x30
+     - 8
+     - bucket width, nonzero when the bucket count is nonzero
+   * - 0x38
+     - 8
+     - status array address
+   * - 0x40
+     - 8
+     - aggregate area address, 32-byte aligned
+   * - 0x48
+     - 8
+     - reserved, zero
+   * - 0x50
+     - 16
+     - products 0 to 7, two bytes each: byte 0 term use mask, byte 1 negate mask
+   * - 0x60
+     - 160
+     - terms 0 to 7, 20 bytes each: byte 0 kind (0 value, 1 time, 2 quality),
+       bytes 1 to 3 zero, bytes 4 to 11 low bound, bytes 12 to 19 high bound
+
+A descriptor is invalid, and the job completes at once with
+``DESCRIPTOR_ERROR`` and writes no block status, when any of these holds:
+
+- the version is not 1, or a reserved flag bit is set;
+- the block count is 0 or above 65,536;
+- the bucket count is above 1,024, or it is nonzero and the width is zero;
+- the term count is above 8, or the product count is 0 or above 8;
+- a used term has a kind above 2, or a quality term has a bound above 255;
+- a product of index below the product count uses or negates a term of index
+  not below the term count;
+- the window base is not 32-byte aligned, the window size is zero, or base plus
+  size passes 2^64;
+- the directory address is not 64-byte aligned, or the directory
+  (``64 * block count`` bytes) is not inside the window;
+- the aggregate area address is not 32-byte aligned.
+
+A job whose descriptor passes, but that starts while ``RR_SIZE`` is below
+32,769, completes at once with ``CONFIG_ERROR`` and writes no block status.
+A descriptor read that returns a read error completes the job with
+``READ_ERROR`` and writes no block status.
+
+Predicate
+---------
+
+A term is a closed range on one quantity of a sample. A value term matches
+when ``low <= value <= high`` in the job's value order. For binary32 the order
+is that of the key below, applied to the low 32 bits of both bounds, and for
+integers it is signed comparison of the low 32 bits. A time term matches when
+``low <= timestamp <= high``, unsigned. A quality term matches when
+``low <= quality <= high``.
+
+The key of a binary32 pattern ``x`` first replaces negative zero
+(0x80000000) with positive zero. A pattern with the sign bit set is then
+inverted, and a pattern without it has the sign bit set. Unsigned comparison of
+keys is the IEEE 754 total order with both zeros equal: negative NaNs first,
+then negative infinity, the finite values, positive infinity and positive
+NaNs. Under NaN policy 0 a NaN sample fails every value term before
+negation. Under policy 1 it is compared by its key like any other value.
+
+Each product ``p`` below the product count is the AND, over every term ``t``
+set in its use mask, of term ``t`` XORed with bit ``t`` of its negate mask. A
+product with an empty use mask is true. The predicate is the OR of the
+products.
+
+A sample matches when the predicate is true for its value, timestamp and
+quality.
+
+Directory
+---------
+
+The directory is an array of 64-byte entries, one per block, at the directory
+address. Block ``k`` is described by entry ``k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 4
+     - magic, 0x4253434D
+   * - 0x04
+     - 4
+     - tag ID
+   * - 0x08
+     - 8
+     - base timestamp, that of the block's first sample
+   * - 0x10
+     - 4
+     - sample count, 1 to 65,535
+   * - 0x14
+     - 1
+     - value type, 0 binary32, 1 signed 32-bit integer
+   * - 0x15
+     - 1
+     - lowest quality code in the block
+   * - 0x16
+     - 1
+     - highest quality code in the block
+   * - 0x17
+     - 1
+     - reserved
+   * - 0x18
+     - 4
+     - minimum value
+   * - 0x1C
+     - 4
+     - maximum value
+   * - 0x20
+     - 8
+     - payload offset from the window base
+   * - 0x28
+     - 4
+     - payload length in bytes, 1 to 65,536
+   * - 0x2C
+     - 4
+     - block CRC
+   * - 0x30
+     - 4
+     - header CRC
+   * - 0x34
+     - 12
+     - reserved
+
+Both CRCs are CRC-32C (Castagnoli polynomial 0x1EDC6F41, reflected, initial
+value and final XOR 0xFFFFFFFF). The header CRC covers the 64 entry bytes with
+bytes 0x2C to 0x33 taken as zero. The block CRC covers the same 64 bytes
+followed by exactly payload-length payload bytes.
+
+Payloads are 32-byte aligned and packed in directory order: each payload
+starts at the end of the previous one rounded up to 32 bytes. The padding is
+not covered by any CRC.
+
+Directory pass
+~~~~~~~~~~~~~~
+
+The engine reads the whole directory before it reads any payload. Each entry
+is checked in this order, and the first failing check gives the block its
+status:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Check
+   * - ``DIR_READ_ERROR``
+     - either beat of the entry returned a read error
+   * - ``BAD_MAGIC``
+     - magic is not 0x4253434D
+   * - ``HEADER_CRC``
+     - the header CRC does not match
+   * - ``WRONG_TAG``
+     - tag ID differs from the descriptor's
+   * - ``BAD_VALUE_TYPE``
+     - value type differs from the descriptor's
+   * - ``BOUNDS``
+     - sample count outside 1 to 65,535, payload length outside 1 to 65,536,
+       lowest quality above highest, or minimum above maximum in the job's
+       value order (the key order for binary32, NaNs included)
+   * - ``WINDOW``
+     - payload offset plus payload length rounded up to 32 is above the window
+       size
+   * - ``ORDER``
+     - base timestamp not above that of the last earlier header-valid block
+   * - ``LAYOUT``
+     - payload offset not as the packing rule requires, see below
+
+A block is header-valid when its entry passed every check above ``ORDER``.
+Only header-valid entries serve as neighbours:
+
+- the ``ORDER`` check of block ``k`` compares with the nearest header-valid
+  block below ``k``, and passes when there is none;
+- when block ``k - 1`` is header-valid, the ``LAYOUT`` check requires the
+  offset of block ``k`` to equal the offset of block ``k - 1`` plus its length
+  rounded up to 32. Otherwise it requires an offset that is a multiple of 32
+  and not below the end, rounded up to 32, of the nearest header-valid block
+  below ``k`` (0 when there is none);
+- the next bound of block ``k`` is the base timestamp of block ``k + 1`` when
+  that block exists, is header-valid and has a base above that of block
+  ``k``. Otherwise block ``k`` has no next bound.
+
+The time span of block ``k`` runs from its base to its next bound minus one,
+or to 2^64 - 1 when it has no next bound.
+
+A block that passes every check is a candidate unless its zone map rules it
+out. The zone map evaluates the predicate in three-valued logic (false,
+unknown, true) over the block's value range [minimum, maximum], its quality
+range [lowest, highest] and its time span. A term is false when its range and
+the block's range are disjoint. It is true when the block's range lies inside
+the term's range, except that a value term under NaN policy 0 is only unknown
+when the block's value range reaches a NaN key (minimum key below that of
+negative infinity, or maximum key above that of positive infinity).
+Otherwise it is unknown. Negation swaps true and false. A product is false
+when any used term is false, true when all are true, and unknown otherwise.
+The predicate is true when any product is true, false when all are false, and
+unknown otherwise. A block whose predicate is false gets ``PRUNED``.
+
+Under the abort policy, a job whose directory pass flags any block (any status
+other than ``PRUNED``) processes only the candidates below the lowest flagged
+block. Every candidate above it gets ``ABORTED`` and the job completes with
+``POLICY_ABORTED``.
+
+Candidate pass
+~~~~~~~~~~~~~~
+
+The engine reads the entry of every candidate again, together with the entry
+of the following block when that block is header-valid. A candidate gets
+``HEADER_READ_ERROR`` when either beat of its entry returns a read error, and
+``HEADER_CHANGED`` when the re-read entry fails its header CRC or any
+directory-pass check, or is no longer a candidate. When the following entry
+returns a read error or fails its header CRC, the candidate has no next bound
+for decoding. The engine then fetches the payload, rounded up to 32 bytes.
+
+Payload
+-------
+
+A payload is a sequence of segments. Each starts with a tag byte. The decoder
+starts every block with value 0, timestamp equal to the base timestamp, step 1
+and quality equal to the header's lowest quality.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Segment
+     - Bytes after the tag
+   * - 0x01
+     - run
+     - value delta (zigzag varint), count (varint)
+   * - 0x02
+     - literal group
+     - count (varint), then count value deltas (zigzag varint each)
+   * - 0x03
+     - step change
+     - new step (varint)
+   * - 0x04
+     - quality change
+     - new quality code (one byte)
+   * - 0x0F
+     - end marker
+     - none
+
+A varint is little-endian base 128: each byte carries 7 bits, low group first,
+and bit 7 is set on every byte but the last. A zigzag varint codes the 32-bit
+wrapping difference ``d`` as ``(d << 1) ^ (d >> 31)`` with an arithmetic
+shift. Non-minimal encodings are allowed. The limits are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Varint
+     - Longest
+     - Last byte when longest
+   * - value delta
+     - 5 bytes
+     - at most 0x0F
+   * - count
+     - 3 bytes
+     - at most 0x7F
+   * - step
+     - 10 bytes
+     - at most 0x01
+
+A run adds its delta to the current value and emits ``count`` samples of that
+value at the current timestamp, the timestamp plus one step, and so on. The
+timestamp then advances by ``count * step``. Each delta of a literal group is
+added to the current value and emits one sample at the current timestamp,
+after which the timestamp advances by one step. A step change sets the step,
+and a quality change sets the quality of the samples that follow. Every sample
+lasts one step, the step in force when it was decoded.
+
+Structural checks
+~~~~~~~~~~~~~~~~~
+
+The decoder reads the payload one element at a time. An element is a segment,
+except that each value delta of a literal group is an element of its own
+(the group's tag and count form the first element). An element's offset is
+that of its first byte.
+
+The bytes of an element are examined in order. Before a byte is examined:
+
+1. when it lies at or after the first payload byte of a beat that returned a
+   read error, the block gets ``PAYLOAD_READ_ERROR`` with the offset of that
+   beat;
+2. when it lies at or after the payload length, the block gets ``TRUNCATED``
+   with the element's offset.
+
+A tag byte other than those above gives ``UNKNOWN_SEGMENT``. A varint byte
+that breaks its limit (a byte with bit 7 set in the last allowed position, or
+a last allowed byte above its maximum) gives ``BAD_VARINT`` at once, and no
+later byte of the element is examined. Once all bytes of an element are read,
+these checks apply in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Check
+   * - ``ZERO_COUNT``
+     - run or literal count is zero
+   * - ``COUNT_OVERFLOW``
+     - count above 65,535, or samples so far plus count above the header's
+       sample count
+   * - ``ZERO_STEP``
+     - step change to zero
+   * - ``VALUE_RANGE``
+     - an emitted value outside [minimum, maximum] in the job's value order
+   * - ``QUALITY_RANGE``
+     - an emitted sample's quality outside [lowest, highest]
+   * - ``TIME_ORDER``
+     - for the element's samples at ``t`` to ``t_last``: ``t_last + step``
+       above 2^64 - 1, or ``t_last`` at or above the next bound
+   * - ``SAMPLE_COUNT``
+     - end marker reached with fewer samples than the header's count
+   * - ``TRAILING_BYTES``
+     - bytes follow the end marker, reported at the offset after the marker
+
+A payload that ends without an end marker gives ``TRUNCATED`` at the offset
+equal to the payload length. The first fault found ends decoding. When no
+fault is found, a block CRC mismatch gives ``CRC_MISMATCH`` at the offset
+equal to the payload length.
+
+Block status
+------------
+
+Every block of a job that passed descriptor validation ends with exactly one
+status, written once as one byte at ``status address + block index``. The
+status array is written with byte strobes, so neighbouring bytes are never
+disturbed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Written by
+   * - 0x01
+     - ``OK``
+     - decoded without fault
+   * - 0x02
+     - ``PRUNED``
+     - directory pass
+   * - 0x03
+     - ``ABORTED``
+     - abort
+   * - 0x10
+     - ``DIR_READ_ERROR``
+     - directory pass
+   * - 0x11
+     - ``BAD_MAGIC``
+     - directory pass
+   * - 0x12
+     - ``HEADER_CRC``
+     - directory pass
+   * - 0x13
+     - ``WRONG_TAG``
+     - directory pass
+   * - 0x14
+     - ``BAD_VALUE_TYPE``
+     - directory pass
+   * - 0x15
+     - ``BOUNDS``
+     - directory pass
+   * - 0x16
+     - ``ORDER``
+     - directory pass
+   * - 0x17
+     - ``WINDOW``
+     - directory pass
+   * - 0x18
+     - ``LAYOUT``
+     - directory pass
+   * - 0x20
+     - ``HEADER_READ_ERROR``
+     - candidate pass
+   * - 0x21
+     - ``HEADER_CHANGED``
+     - candidate pass
+   * - 0x28
+     - ``PAYLOAD_READ_ERROR``
+     - payload fetch
+   * - 0x29
+     - ``PAYLOAD_WINDOW``
+     - payload fetch, a read address outside the window
+   * - 0x30
+     - ``UNKNOWN_SEGMENT``
+     - decoder
+   * - 0x31
+     - ``TRUNCATED``
+     - decoder
+   * - 0x32
+     - ``BAD_VARINT``
+     - decoder
+   * - 0x33
+     - ``ZERO_COUNT``
+     - decoder
+   * - 0x34
+     - ``COUNT_OVERFLOW``
+     - decoder
+   * - 0x35
+     - ``ZERO_STEP``
+     - decoder
+   * - 0x36
+     - ``VALUE_RANGE``
+     - decoder
+   * - 0x37
+     - ``QUALITY_RANGE``
+     - decoder
+   * - 0x38
+     - ``TIME_ORDER``
+     - decoder
+   * - 0x39
+     - ``SAMPLE_COUNT``
+     - decoder
+   * - 0x3A
+     - ``TRAILING_BYTES``
+     - decoder
+   * - 0x40
+     - ``CRC_MISMATCH``
+     - integrity checker
+   * - 0x48
+     - ``WATCHDOG``
+     - error manager, a lane made no progress for ``WATCHDOG`` cycles
+
+Every status from 0x10 up flags the block. A flagged block contributes no
+interval and no aggregate. Each flagged block also gets a quarantine log entry.
+The order in which status bytes are written is free.
+
+Under the skip policy the job goes on after a flagged block. Under the abort
+policy the results are exactly those of the candidates below the first flagged
+block in block order, counting flags of the directory pass. Candidates above
+it get ``ABORTED``. Blocks that are not candidates keep their directory-pass
+status.
+
+Results
+-------
+
+Intervals
+~~~~~~~~~
+
+An interval is a maximal sequence of matching samples that follow each other
+in time order. It runs from its first sample's timestamp to its last sample's
+timestamp plus that sample's step. Within a block, matching samples in
+sequence always join. Two intervals in different blocks join when all of these
+hold:
+
+- the blocks are ``k`` and ``k + 1`` and both end with ``OK``;
+- the first interval ends at the last sample of block ``k``;
+- the second interval starts at the first sample of block ``k + 1``;
+- the end time of the first interval is at or after the start time of the
+  second.
+
+Intervals are written to the result ring in time order, one 32-byte record
+each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - start time
+   * - 0x08
+     - 8
+     - end time
+   * - 0x10
+     - 4
+     - index of the block holding the first sample
+   * - 0x14
+     - 4
+     - index of the block holding the last sample
+   * - 0x18
+     - 4
+     - sample count
+   * - 0x1C
+     - 2
+     - job ID
+   * - 0x1E
+     - 2
+     - zero
+
+The ring must hold a block's worst case plus the interval held open across
+blocks, so a job needs ``RR_SIZE`` of at least 32,769. When the ring is full
+the engine waits for software to advance ``RR_HEAD``, except during an abort.
+``RR_TAIL`` moves only over records whose B responses have arrived. Records
+of a block that ends flagged are written into free ring space but never become
+visible. The engine may write free ring space beyond ``RR_TAIL`` at any time.
+
+Aggregate area
+~~~~~~~~~~~~~~
+
+At the end of every job that passed descriptor validation, the engine writes
+the aggregate area over the matching samples of every block that ended
+``OK``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - matching sample count
+   * - 0x08
+     - 8
+     - time in range, the sum of the steps of the matching samples
+   * - 0x10
+     - 4
+     - minimum value in the job's value order
+   * - 0x14
+     - 4
+     - maximum value in the job's value order
+   * - 0x18
+     - 8
+     - timestamp of the first matching sample
+   * - 0x20
+     - 4
+     - value of the first matching sample
+   * - 0x24
+     - 4
+     - value of the last matching sample
+   * - 0x28
+     - 8
+     - timestamp of the last matching sample
+   * - 0x30
+     - 8
+     - sum of the matching values as signed integers, zero for binary32 jobs
+   * - 0x38
+     - 4
+     - bit 0 sum overflow, bit 1 at least one sample matched
+   * - 0x3C
+     - 4
+     - zero
+   * - 0x40
+     - 32 per bucket
+     - bucket array, ``bucket count`` entries
+
+When several samples share the minimum or maximum key, the earliest one
+gives the reported bit pattern. Without a match every field but the flags is
+zero. The sum overflow bit is set when the exact sum leaves the signed 64-bit
+range. With the specification's limits of 65,536 blocks and 65,535 samples per
+block the bit cannot be set.
+
+Bucket ``b`` covers timestamps from ``origin + b * width`` to
+``origin + (b + 1) * width - 1``, and a sample belongs to the bucket of its
+timestamp. A bucket entry holds the matching sample count (8 bytes), time in
+range (8 bytes), minimum (4 bytes) and maximum (4 bytes) of its samples,
+followed by 8 zero bytes. This version writes every bucket entry as zero.
+
+Quarantine log
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 2
+     - job ID
+   * - 0x02
+     - 1
+     - status code
+   * - 0x03
+     - 1
+     - zero
+   * - 0x04
+     - 4
+     - block index
+   * - 0x08
+     - 4
+     - byte offset of detection in the payload, zero for directory and
+       candidate-pass codes
+   * - 0x0C
+     - 4
+     - zero
+
+When the log is full or disabled, the entry is dropped, ``QL_DROPS`` counts it
+and ``QLOG_DROP`` sets. The log never stalls the engine. ``QL_TAIL`` moves
+only over entries whose B responses have arrived.
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 2
+     - job ID
+   * - 0x02
+     - 1
+     - completion code
+   * - 0x03
+     - 1
+     - bit 0 phase, 1 on the first pass through the ring and inverted on each
+       wrap
+   * - 0x04
+     - 2
+     - submission ring index
+   * - 0x06
+     - 2
+     - zero
+   * - 0x08
+     - 4
+     - block count
+   * - 0x0C
+     - 4
+     - blocks ``OK``
+   * - 0x10
+     - 4
+     - blocks ``PRUNED``
+   * - 0x14
+     - 4
+     - blocks flagged
+   * - 0x18
+     - 4
+     - blocks ``ABORTED``
+   * - 0x1C
+     - 4
+     - result records written
+   * - 0x20
+     - 4
+     - result records dropped during abort
+   * - 0x24
+     - 4
+     - quarantine entries written
+   * - 0x28
+     - 8
+     - payload bytes read
+   * - 0x30
+     - 8
+     - directory and candidate-pass header bytes read
+   * - 0x38
+     - 8
+     - zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Completion
+   * - 0x00
+     - ``OK``
+   * - 0x01
+     - ``DESCRIPTOR_ERROR``
+   * - 0x02
+     - ``CONFIG_ERROR``
+   * - 0x03
+     - ``ABORTED``, by a host abort
+   * - 0x04
+     - ``POLICY_ABORTED``, by the abort policy
+   * - 0x05
+     - ``WRITE_ERROR``
+   * - 0x06
+     - ``READ_ERROR``, on the descriptor
+
+The completion entry is written after every other write of the job has its B
+response, and ``CQ_TAIL`` advances after the entry's own B response. When the
+completion ring is full the engine waits for software to advance ``CQ_HEAD``.
+Jobs run one at a time in submission order.
+
+A write error on any job write ends the job as an abort would, with code
+``WRITE_ERROR``. A write error on a completion entry sets
+``CQ_WRITE_ERROR`` and halts the engine until reset. A read slot outstanding
+for more than ``WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
+until reset, because AXI gives a master no way to cancel a read.

@@ -1,0 +1,253 @@
+Mineral-CSE microarchitecture
+=============================
+
+The engine is one clock domain. ``mcs_top`` instantiates one module per unit
+and connects them by name. The lane slice (decoder, predicate lane, interval
+builder, aggregate lane and result queue) is replicated ``Cfg.lanes`` times,
+and nothing else is. Widths and record layouts are in ``mcs_pkg``.
+
+.. code-block:: text
+
+     AXI4-Lite ──► front end ──────────────────────────────► completion, irq
+                      │ job                     ▲ query done
+                      ▼                         │
+   AXI4 R ◄──► read DMA ◄── directory scanner ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 W
+                  │  ▲            │ statuses       │ blocks   ▲      │          agg ──┘   ▲
+                  │  └ payload ◄──┼────────────────┘          │      └─► error manager ───┘
+                  ▼               ▼                           │
+              integrity ──► lane x N ──► predicate ──► build/agg lane ──► result queue
+
+Conventions
+-----------
+
+Every stream between units uses a valid and ready pair. A transfer happens in
+a cycle where both are high. Valid never depends on ready in the same cycle,
+and the payload is held stable while valid waits for ready. A stream named
+without a ready (``rd_data``, ``drain``, lane beats, verdicts, credits) must be
+taken in the cycle it is presented, because its space was reserved earlier.
+
+``job_start`` is a one-cycle pulse from the front end. ``job`` is valid from
+that cycle until the next ``job_start`` and never changes in between. Every
+unit clears its per-job state on ``job_start``. ``abort`` is a level from the
+error manager that rises when an abort is decided and stays high until the
+next ``job_start``.
+
+Units and their boundaries
+--------------------------
+
+Job front end
+~~~~~~~~~~~~~
+
+``mcs_front_end`` holds the registers (``mcs_regs``), job sequencing
+(``mcs_job_ctrl``), the descriptor fetch (``mcs_sq_fetch``), the completion
+writer (``mcs_cq_write``) and the interrupt (``mcs_irq``). It fetches a
+descriptor as one 8-beat read on read client 0, validates it and pulses
+``job_start``. ``job_active`` is high from ``job_start`` until
+``query_done``. ``host_abort`` pulses when an ``ABORT`` write names the
+running job while ``job_active`` is high. After ``query_done`` it pulses
+``finish``, waits for every unit's ``finish_done`` and for ``write_idle``,
+then writes the completion entry on write client 4, waits for its
+acknowledgement, advances ``CQ_TAIL`` and updates the interrupt. A job that
+fails validation, or a descriptor read error, goes straight to the completion
+entry without ``job_start``.
+
+Read DMA
+~~~~~~~~
+
+``mcs_rd_dma`` issues every read. It owns 16 slots of 1 KiB in a reassembly
+buffer (``mcs_rd_reasm``). ``ARID`` is the slot number. A read is issued only
+when a slot is free, and for payloads only when the lane's input FIFO has
+room for the whole burst reserved.
+
+Header clients (0 descriptor, 1 directory, 2 candidate) send ``rd_cmd_t``
+commands of 1 to 32 beats that never cross a 1 KiB boundary. Their data comes
+back on ``rd_data`` in command order per client, one beat per cycle at most,
+with ``last`` on the final beat of each command. ``error`` is the beat's own
+``RRESP`` and is not carried to later beats. A command outside its region
+(the job window for clients 1 and 2, the submission ring for client 0) is not
+issued and returns all its beats with ``error`` set.
+
+The dispatcher sends one ``payload_cmd_t`` per block on the lane's payload
+port. The read DMA fetches ``ceil(length / 32)`` beats from ``addr`` in bursts
+split at 1 KiB boundaries. It keeps a credit of free input FIFO lines per lane
+(``Cfg.lane_fifo_lines`` at ``job_start``), takes a burst's beats from it at
+issue and adds one for every ``line_free`` pulse from the lane. Completed
+slots drain in issue order per lane, one beat per cycle in total, on the
+``drain`` stream with ``first`` on the payload's first beat and ``last`` on its
+final beat. ``read_error`` is set on a beat that returned an error and on
+every later beat of the same burst. A payload outside the job window is not
+issued and drains with ``window_error`` on every beat.
+
+On ``abort`` the read DMA issues nothing more, drops queued payload commands
+and drops the data of reads still in flight. ``idle`` is high when no slot is
+outstanding and nothing is queued or draining. A slot outstanding for more
+than ``WATCHDOG`` cycles raises ``mem_timeout``.
+
+Directory scanner
+~~~~~~~~~~~~~~~~~
+
+``mcs_dir_scan`` runs both passes and owns the header-valid and candidate
+bitmaps (``mcs_ram_1rw``, 256 words of 256 bits each). The directory pass
+reads the directory in 1 KiB commands on read client 1 with up to 16 in
+flight, checks each entry with ``mcs_hdr_check`` and its header CRC with
+``mcs_crc32c``, evaluates the zone map with ``mcs_zone_eval`` one header per
+two cycles, and sends a ``status_event_t`` for every block that is not a
+candidate. It records the lowest flagged block index. The candidate pass
+(``mcs_cand_walk``) walks the bitmaps, reads runs of consecutive candidate
+entries plus the following header-valid entry in commands of at most 1 KiB on
+read client 2, checks them again, and sends each candidate to the dispatcher
+as a ``block_t``. ``header_state`` is the CRC-32C register after the 64
+masked header bytes, before the final inversion. A candidate that failed the
+candidate pass carries its final status in ``status``. The dispatcher leaves
+``seq``, ``start_bucket`` and ``bucket_edge`` to be filled in.
+
+Under ``abort`` during the directory pass the scanner sends ``ABORTED`` for
+every block from the first unclassified index to the block count and for
+every candidate already classified. Under ``abort`` during the candidate pass,
+or when the walk reaches the lowest flagged index under the abort policy, it
+sends ``ABORTED`` for every candidate it has not passed on. ``done`` is high
+once both passes are over, every status event is accepted and no read of its
+own is outstanding.
+
+Dispatcher
+~~~~~~~~~~
+
+``mcs_dispatch`` takes candidates in block order and gives each the next
+sequence number modulo 128. A candidate with a final status gets only a
+dispatch-order entry. Any other candidate is given to a lane with a free
+credit (two per lane, returned by the reorder unit when the block commits),
+choosing the fewest outstanding payload bytes and then the emptiest result
+queue. It is then offered on three ports at once, the lane's block port, the
+integrity checker's block port for that lane (same ``lane_block`` data) and
+the read DMA's payload port, and its dispatch-order entry is queued. The
+dispatch-order queue holds ``Cfg.blocks_in_flight`` entries. The starting
+bucket of each block is found by walking bucket edges with additions. Under
+``abort`` it accepts no more candidates, finishes the entries it has, and
+``idle`` rises once nothing is pending.
+
+Integrity checker
+~~~~~~~~~~~~~~~~~
+
+``mcs_integrity`` keeps one CRC-32C state per lane. It loads a block's
+``header_state`` at the block's first payload beat, so a lane's second block
+never disturbs the CRC of its first. It passes each drain beat to its lane
+with the number of payload bytes in the beat (32, or fewer on the last beat),
+and after the last beat it sends the lane one verdict (``verdict_ok`` high when
+the CRC matches). Verdicts arrive in block order per lane.
+
+Decode lane
+~~~~~~~~~~~
+
+``mcs_lane`` accepts up to two blocks, one decoding and one filling. Its
+input FIFO of ``Cfg.lane_fifo_lines`` lines of 32 bytes sits behind
+``mcs_ram_1r1w``. Each line the lane consumes gives one ``line_free`` pulse.
+It emits ``elem_t`` elements in time order: ``ElemRun`` carries ``count``
+samples of ``value0`` from ``time_start`` at ``step``. ``ElemSamples``
+carries one or two literal samples, ``value0`` at ``time_start`` and
+``value1`` one step later. Every block ends with exactly one ``ElemEnd`` that
+carries its status (``OK`` or the flag code) and offset. Sample elements of a
+flagged block may precede its end element, and are discarded downstream.
+The end element waits for the block's verdict. After a fault the lane discards
+the rest of the block's beats up to ``last``. ``timeout`` ends the current
+block at once with ``WATCHDOG``. ``abort`` discards everything, including
+beats still arriving. ``busy`` is high while the lane holds a block, and
+``progress`` pulses in every cycle in which it consumes input or emits an
+element.
+
+Predicate lane and divider
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mcs_pred_lane`` evaluates the predicate for each element and sends
+``pred_out_t`` words in time order: either up to two pieces, each a stretch of
+samples that all match or all fail, or a ``block_end`` carrying the end
+element's status and offset. A run that a time-term edge splits strictly
+inside becomes several pieces. The edge index
+``ceil((edge - time_start) / step)`` comes from the shared ``mcs_div64``,
+which serves the lanes round-robin. The edges of a term ``[low, high]`` are
+``low`` and ``high + 1``. Term bounds are converted to keys once per job with
+``mcs_float_key``.
+
+Interval builder and aggregate lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both take every ``pred_out_t`` word together. ``mcs_result_build`` joins
+matching pieces into ``RecordInterval`` records with ``at_first`` (the interval
+starts at the block's first sample) and ``at_last`` (it ends at the block's
+last sample), and pushes a ``RecordBlockEnd`` after the block's last interval.
+``mcs_agg_lane`` accumulates the block's ``summary_t`` over matching pieces and
+pushes it at ``block_end`` with the status and offset.
+
+Result queue
+~~~~~~~~~~~~
+
+``mcs_result_queue`` holds ``Cfg.result_queue_depth`` records in an
+``mcs_fifo`` and the summaries in a four-entry ``mcs_fifo``. ``level`` is the
+record count. ``stall`` is high while the record FIFO is full. It is flushed
+on ``abort`` and on ``job_start``.
+
+Reorder
+~~~~~~~
+
+``mcs_reorder`` takes dispatch-order entries in sequence order. For an entry
+with a final status it sends that status to the error manager and moves on.
+For any other entry it sends ``CommitStart``, then every record of that lane's
+queue up to the block end as ``CommitRecord``, then ``CommitEnd`` with the
+block's summary, then the status event, and returns the lane's credit. Only
+the head block streams. A flagged head under the abort policy raises
+``policy_abort``. Under ``abort`` it ends a block that is streaming with a
+``CommitEnd`` whose summary status is ``ABORTED``, then sends ``ABORTED`` for
+every remaining dispatch-order entry. ``idle`` is high when no entry is
+waiting or in progress.
+
+Merge
+~~~~~
+
+``mcs_merge`` holds the last interval of the committed stream open and keeps a
+copy of it taken at each ``CommitStart``. A ``CommitRecord`` joins the open
+interval under the rules of the interface specification, or closes it and
+opens a new one. A closed interval goes to the write DMA's result port. On a
+``CommitEnd`` with status ``OK`` it pulses ``res_commit``. On any other status
+it pulses ``res_rewind``, restores the open interval from its copy and closes
+it, then pulses ``res_commit``. On ``finish`` it closes the open interval,
+commits, and raises ``finish_done`` once the write DMA has taken it. A commit
+or rewind pulse applies to every record taken in earlier cycles, and never
+falls in a cycle in which a record is taken.
+
+Aggregator
+~~~~~~~~~~
+
+``mcs_agg`` folds the summary of every ``CommitEnd`` with status ``OK`` into
+the job's aggregates. On ``finish`` it writes the 64-byte aggregate area and
+the bucket array on write client 3, then raises ``finish_done``.
+
+Error manager
+~~~~~~~~~~~~~
+
+``mcs_err_mgr`` takes status events from the scanner and the reorder unit,
+writes each as one status byte (gathering bytes of one 32-byte line into one
+strobed write), writes a quarantine entry (``mcs_qlog``) for every flagged
+block, and counts the outcomes for the completion entry. It decides aborts
+(host abort, policy abort, write error) and raises ``abort``. It runs one
+``mcs_watchdog`` per lane that counts cycles in which the lane is busy, not
+stalled by its result queue and makes no progress, and pulses ``timeout``
+when the count reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
+done, the dispatcher and reorder unit are idle, the read DMA is idle and every
+status byte has been taken by the write DMA. ``query_code`` holds the job's
+completion code from then on.
+
+Write DMA
+~~~~~~~~~
+
+``mcs_wr_dma`` issues every write as a single beat with ``AWID`` 0. The
+result port takes ``result_record_t`` records and places them at the
+speculative tail of the result ring. It waits while the ring is full, except
+under ``abort``, when it drops and counts the record. ``res_commit`` moves the
+committed tail to the speculative tail. ``res_rewind`` moves the speculative
+tail back. ``result_tail`` (``RR_TAIL``) follows the committed tail once every
+B response up to it has arrived. Clients 1 to 4 (status, quarantine,
+aggregate, completion) send complete ``wr_cmd_t`` beats. Every address is
+checked against its structure, and a write outside it is not issued and is
+acknowledged with an error. Each B response is returned to its client as one
+``ack_valid`` pulse with ``ack_error``. A B error on clients 0 to 3 sets
+``write_error`` until the next ``job_start``. ``idle`` is high when nothing is
+queued or outstanding.

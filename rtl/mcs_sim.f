@@ -1,0 +1,2 @@
+-f rtl/mcs.f
+-f rtl/models/models.f

@@ -1,0 +1,84 @@
+module mcs_ram_1r1w #(
+  parameter int unsigned Width = 64,
+  parameter int unsigned Depth = 128,
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk_i,
+  input  logic                 we_i,
+  input  logic [AddrWidth-1:0] waddr_i,
+  input  logic [Width-1:0]     wdata_i,
+  input  logic                 re_i,
+  input  logic [AddrWidth-1:0] raddr_i,
+  output logic [Width-1:0]     rdata_o
+);
+
+  localparam int unsigned MacroWords = 128;
+  localparam int unsigned MacroBits = 64;
+  localparam bit UseMacro = (Width * Depth > 4096);
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = (Depth + MacroWords - 1) / MacroWords;
+    localparam int unsigned Cols = (Width + MacroBits - 1) / MacroBits;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Cols*MacroBits-1:0] wdata_padded;
+    logic [Rows-1:0][Cols*MacroBits-1:0] rdata_rows;
+    logic [RowWidth-1:0] read_row_q;
+
+    assign wdata_padded = {{(Cols * MacroBits - Width) {1'b0}}, wdata_i};
+
+    // row select follows the macro's one-cycle read
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= RowWidth'(raddr_i >> 7);
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we_i && ((waddr_i >> 7) == row);
+      assign row_re = re_i && ((raddr_i >> 7) == row);
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+          .rclk     (clk_i),
+          .ren_in   (row_re),
+          .raddr_in (raddr_i[6:0]),
+          .rdata_out(rdata_rows[row][col*MacroBits+:MacroBits]),
+          .wclk     (clk_i),
+          .wen_in   (row_we),
+          .waddr_in (waddr_i[6:0]),
+          .wdata_in (wdata_padded[col*MacroBits+:MacroBits]),
+          .wmask_in ({MacroBits{1'b1}})
+        );
+      end
+    end
+
+    assign rdata_o = rdata_rows[read_row_q][Width-1:0];
+  end else begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+`ifndef SYNTHESIS
+  initial assert (!UseMacro || AddrWidth >= 7)
+  else $fatal(1, "macro-backed ram needs at least 128 words");
+`endif
+
+endmodule
