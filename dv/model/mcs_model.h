@@ -1,0 +1,371 @@
+#ifndef MCS_MODEL_H
+#define MCS_MODEL_H
+
+#include <cstddef>
+#include <cstdint>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+namespace mcs {
+
+// sizes and codes
+constexpr uint32_t kBlockMagic = 0x4253434Du;
+constexpr uint32_t kBeatBytes = 32;
+constexpr uint32_t kBurstBytes = 1024;
+constexpr uint32_t kHeaderBytes = 64;
+constexpr uint32_t kDescriptorBytes = 256;
+constexpr uint32_t kAggregateBytes = 64;
+constexpr uint32_t kBucketBytes = 32;
+constexpr uint32_t kResultRecordBytes = 32;
+constexpr uint32_t kQlogEntryBytes = 16;
+constexpr uint32_t kCompletionBytes = 64;
+constexpr uint32_t kMaxBlocks = 65536;
+constexpr uint32_t kMaxSamples = 65535;
+constexpr uint32_t kMaxPayloadBytes = 65536;
+constexpr uint32_t kMaxBuckets = 1024;
+constexpr uint32_t kMinResultRecords = 32769;
+constexpr uint32_t kNoBadOffset = 0xFFFFFFFFu;
+
+enum BlockStatus : uint8_t {
+  kStatusNone = 0x00,
+  kStatusOk = 0x01,
+  kStatusPruned = 0x02,
+  kStatusAborted = 0x03,
+  kStatusDirReadError = 0x10,
+  kStatusBadMagic = 0x11,
+  kStatusHeaderCrc = 0x12,
+  kStatusWrongTag = 0x13,
+  kStatusBadValueType = 0x14,
+  kStatusBounds = 0x15,
+  kStatusOrder = 0x16,
+  kStatusWindow = 0x17,
+  kStatusLayout = 0x18,
+  kStatusHeaderReadError = 0x20,
+  kStatusHeaderChanged = 0x21,
+  kStatusPayloadReadError = 0x28,
+  kStatusPayloadWindow = 0x29,
+  kStatusUnknownSegment = 0x30,
+  kStatusTruncated = 0x31,
+  kStatusBadVarint = 0x32,
+  kStatusZeroCount = 0x33,
+  kStatusCountOverflow = 0x34,
+  kStatusZeroStep = 0x35,
+  kStatusValueRange = 0x36,
+  kStatusQualityRange = 0x37,
+  kStatusTimeOrder = 0x38,
+  kStatusSampleCount = 0x39,
+  kStatusTrailingBytes = 0x3A,
+  kStatusCrcMismatch = 0x40,
+  kStatusWatchdog = 0x48
+};
+
+enum JobCode : uint8_t {
+  kJobOk = 0x00,
+  kJobDescriptorError = 0x01,
+  kJobConfigError = 0x02,
+  kJobAborted = 0x03,
+  kJobPolicyAborted = 0x04,
+  kJobWriteError = 0x05,
+  kJobReadError = 0x06
+};
+
+enum SegmentTag : uint8_t {
+  kTagRun = 0x01,
+  kTagLiteral = 0x02,
+  kTagStep = 0x03,
+  kTagQuality = 0x04,
+  kTagEnd = 0x0F
+};
+
+enum TermKind : uint8_t { kTermValue = 0, kTermTime = 1, kTermQuality = 2 };
+
+inline bool status_flags(uint8_t status) { return status >= 0x10; }
+const char* status_name(uint8_t status);
+
+// value order
+uint32_t float_key(uint32_t bits);
+uint32_t value_key(bool value_int, uint32_t bits);
+bool is_nan(uint32_t bits);
+
+// crc-32c
+uint32_t crc32c_update(uint32_t state, const uint8_t* data, size_t length);  // reflected register, no inversion
+uint32_t crc32c(const uint8_t* data, size_t length);                         // init and final xor 0xFFFFFFFF
+
+// sparse byte memory; bytes never written read as zero
+class Memory {
+ public:
+  void read(uint64_t addr, size_t length, uint8_t* data) const;
+  void write(uint64_t addr, size_t length, const uint8_t* data);
+  void fill(uint64_t addr, size_t length, uint8_t value);
+  uint8_t read_u8(uint64_t addr) const;
+  uint16_t read_u16(uint64_t addr) const;
+  uint32_t read_u32(uint64_t addr) const;
+  uint64_t read_u64(uint64_t addr) const;
+  void write_u8(uint64_t addr, uint8_t value);
+  void write_u16(uint64_t addr, uint16_t value);
+  void write_u32(uint64_t addr, uint32_t value);
+  void write_u64(uint64_t addr, uint64_t value);
+  bool written(uint64_t addr) const;
+  void clear();
+
+ private:
+  static constexpr uint64_t kPageBytes = 4096;
+  std::map<uint64_t, std::vector<uint8_t>> pages_;
+};
+
+// little-endian helpers
+uint16_t load_u16(const uint8_t* p);
+uint32_t load_u32(const uint8_t* p);
+uint64_t load_u64(const uint8_t* p);
+void store_u16(uint8_t* p, uint16_t value);
+void store_u32(uint8_t* p, uint32_t value);
+void store_u64(uint8_t* p, uint64_t value);
+
+// payload encoding
+struct Segment {
+  enum Kind { Run, Literal, Step, Quality, End } kind = End;
+  int32_t delta = 0;
+  uint32_t count = 0;
+  std::vector<int32_t> deltas;
+  uint64_t step = 0;
+  uint8_t quality = 0;
+  // extra continuation bytes on every varint of the segment, clipped to the varint limit
+  uint8_t varint_padding = 0;
+};
+
+Segment run_segment(int32_t delta, uint32_t count);
+Segment literal_segment(const std::vector<int32_t>& deltas);
+Segment step_segment(uint64_t step);
+Segment quality_segment(uint8_t quality);
+Segment end_segment();
+
+void append_varint(std::vector<uint8_t>& out, uint64_t value, unsigned padding = 0, unsigned max_bytes = 10);
+uint32_t zigzag(int32_t delta);
+std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments);
+
+// directory entry
+struct Header {
+  uint32_t magic = kBlockMagic;
+  uint32_t tag = 0;
+  uint64_t base_time = 0;
+  uint32_t sample_count = 0;
+  uint8_t value_type = 0;
+  uint8_t quality_low = 0;
+  uint8_t quality_high = 0;
+  uint8_t reserved = 0;
+  uint32_t min_value = 0;
+  uint32_t max_value = 0;
+  uint64_t payload_offset = 0;
+  uint32_t payload_length = 0;
+  uint32_t block_crc = 0;
+  uint32_t header_crc = 0;
+};
+
+void write_header(uint8_t out[64], const Header& h);  // raw, as given
+Header read_header(const uint8_t in[64]);
+uint32_t header_crc(const uint8_t in[64]);  // over the masked 64 bytes
+uint32_t block_crc(const uint8_t hdr[64], const uint8_t* payload, uint32_t length);
+// fills both crc fields of h from its other fields and the payload
+void seal_header(Header& h, const uint8_t* payload, uint32_t length);
+
+// block decode
+struct BlockInfo {
+  uint64_t base_time = 0;
+  uint32_t sample_count = 0;
+  uint32_t min_value = 0, max_value = 0;
+  uint8_t quality_low = 0, quality_high = 0;
+  bool value_int = false;
+  bool has_next = false;
+  uint64_t next_bound = 0;
+};
+
+struct DecodedSample {
+  uint64_t time;
+  uint32_t value;
+  uint8_t quality;
+  uint64_t step;
+};
+
+struct DecodeResult {
+  uint8_t status = kStatusNone;
+  uint32_t offset = 0;
+  // samples of every element that passed its checks, so a flagged block keeps a prefix
+  std::vector<DecodedSample> samples;
+};
+
+// first_bad_offset is the payload offset of the first beat that returned a read error, or kNoBadOffset
+DecodeResult decode_block(const uint8_t* payload, uint32_t length, const BlockInfo& info,
+                          uint32_t first_bad_offset, bool crc_ok);
+
+// job descriptor
+struct Term {
+  uint8_t kind = kTermValue;
+  uint64_t low = 0, high = 0;
+};
+
+struct Product {
+  uint8_t use_mask = 0, negate_mask = 0;
+};
+
+struct Job {
+  uint16_t job_id = 0;
+  bool value_int = false, nan_ordered = false, abort_on_error = false;
+  uint8_t version = 1;
+  uint8_t reserved_flags = 0;  // flag bits 7:3, shifted down
+  uint32_t tag = 0;
+  uint64_t window_base = 0, window_size = 0, directory_addr = 0;
+  uint32_t block_count = 0;
+  uint16_t bucket_count = 0;
+  uint8_t term_count = 0, product_count = 1;
+  uint64_t bucket_origin = 0, bucket_width = 0, status_addr = 0, aggregate_addr = 0;
+  Product products[8];
+  Term terms[8];
+};
+
+void write_descriptor(uint8_t out[256], const Job& job);
+Job read_descriptor(const uint8_t in[256]);
+bool descriptor_valid(const Job& job);
+
+// predicate on one sample
+bool sample_matches(const Job& job, uint32_t value, uint64_t time, uint8_t quality);
+
+// zone map, three-valued: 0 false, 1 unknown, 2 true
+enum Tristate : uint8_t { kFalse = 0, kUnknown = 1, kTrue = 2 };
+struct ZoneRange {
+  uint32_t min_value, max_value;
+  uint8_t quality_low, quality_high;
+  uint64_t time_low, time_high;
+};
+Tristate zone_predicate(const Job& job, const ZoneRange& zone);
+
+// job run
+struct RegConfig {
+  uint64_t result_base = 0;
+  uint32_t result_size = 0;
+  uint64_t qlog_base = 0;
+  uint32_t qlog_size = 0;
+  // ring positions at job start
+  uint32_t result_tail_index = 0;
+  bool result_tail_phase = false;
+  uint32_t qlog_tail_index = 0;
+  bool qlog_tail_phase = false;
+  uint32_t qlog_head_index = 0;
+  bool qlog_head_phase = false;
+};
+
+struct Faults {
+  // 32-byte aligned addresses whose read returns SLVERR or DECERR
+  std::set<uint64_t> bad_beats;
+  // directory beats that read back correctly in the directory pass and fail from the candidate pass on
+  std::set<uint64_t> reread_bad_beats;
+  // memory seen from the candidate pass on, when it differs from the directory pass
+  const Memory* reread_memory = nullptr;
+};
+
+struct Interval {
+  uint64_t start_time, end_time;
+  uint32_t first_block, last_block, count;
+};
+
+struct Aggregates {
+  uint64_t count = 0, time_in_range = 0;
+  uint32_t min_value = 0, max_value = 0;
+  uint64_t first_time = 0;
+  uint32_t first_value = 0, last_value = 0;
+  uint64_t last_time = 0;
+  int64_t sum = 0;
+  bool sum_overflow = false, any_match = false;
+};
+
+void write_aggregates(uint8_t out[64], const Aggregates& aggregates);
+
+struct QlogEntry {
+  uint8_t status;
+  uint32_t block_index, offset;
+};
+
+struct Expected {
+  uint8_t completion_code = kJobOk;
+  std::vector<uint8_t> status;   // one per block, empty when no block status is written
+  std::vector<uint32_t> offset;  // payload offset of detection, zero for other codes
+  std::vector<Interval> intervals;
+  Aggregates aggregates;
+  bool aggregates_written = false;
+  std::vector<QlogEntry> qlog;  // in block order; the engine may write them in any order
+  uint32_t qlog_written = 0, qlog_dropped = 0;  // assuming software consumes nothing during the job
+  uint32_t blocks_ok = 0, blocks_pruned = 0, blocks_flagged = 0, blocks_aborted = 0;
+  // payload bytes the engine must fetch: candidates' payload lengths rounded up to 32
+  uint64_t payload_bytes = 0;
+  // at most this many when an abort lets the engine fetch ahead of the failing block
+  uint64_t payload_bytes_max = 0;
+  uint64_t directory_bytes = 0;
+  // blocks whose outcome the specification leaves open; the model still gives its own reading
+  std::vector<uint32_t> unspecified_blocks;
+};
+
+Expected run_reference(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults);
+// host abort: candidates with block index >= abort_from are ABORTED and the completion code is ABORTED
+Expected run_reference_aborted(const Memory& mem, const Job& job, const RegConfig& regs,
+                               const Faults& faults, uint32_t abort_from);
+
+// archives
+struct ArchiveSpec {
+  uint32_t blocks = 16;
+  uint32_t tag = 0x54534554u;
+  bool value_int = false;
+  uint32_t mean_payload_bytes = 2048;
+  double mean_run_bytes = 4.0;
+  // segment mix, each a probability per segment
+  double literal_probability = 0.2;
+  uint32_t max_literal_group = 64;
+  double step_change_probability = 0.05;
+  double quality_change_probability = 0.05;
+  double special_value_probability = 0.0;  // NaN, infinities and negative zero, binary32 only
+  double long_gap_probability = 0.0;       // a gap of up to 2^40 ns before a block
+  double padding_probability = 0.0;        // non-minimal varints
+  double large_block_probability = 0.0;    // a block near 65,535 samples or 65,536 payload bytes
+  uint64_t first_base_time = 1000000;
+  uint64_t mean_step = 1000;
+  uint8_t quality_low = 0, quality_high = 255;
+  uint64_t window_base = 0x100000;
+  uint64_t directory_addr = 0x100000;  // inside the window; payloads follow the directory
+  uint64_t window_slack = 0;           // window bytes beyond the last payload
+};
+
+struct Archive {
+  std::vector<Header> headers;
+  std::vector<std::vector<uint8_t>> payloads;
+  std::vector<std::vector<Segment>> segments;  // as encoded, before any fuzzing
+  uint64_t window_base = 0, window_size = 0, directory_addr = 0;
+  bool value_int = false;
+  uint32_t tag = 0;
+  void store(Memory& mem) const;
+  // lays payloads out packed after the directory and reseals every header
+  void repack();
+  // fills descriptor fields that follow from the archive
+  void describe(Job& job) const;
+};
+
+Archive make_archive(const ArchiveSpec& spec, uint64_t seed);  // every block valid and packed as specified
+std::vector<Segment> random_segments(std::mt19937_64& rng, const ArchiveSpec& spec, uint32_t samples);
+// header fields that follow from decoding the segments: sample count, value and quality ranges
+Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
+                       uint8_t start_quality);
+
+// fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal;
+// crcs recomputed after the fault when recompute_crc
+struct FuzzCase {
+  uint32_t block;
+  std::string kind;
+};
+std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recompute_crc, uint64_t seed);
+
+// fatal error for paths the model does not cover
+[[noreturn]] void model_fatal(const char* what);
+
+}  // namespace mcs
+
+#endif
