@@ -11,7 +11,7 @@ UNIT_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/tests.mk
 
-.PHONY: all lint elab test unit top clean
+.PHONY: all lint elab test unit top clean model
 
 all: lint elab test
 
@@ -43,3 +43,13 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# protocol model, outside the per-landing checks
+MODEL_CHECK := rumur
+model:
+	mkdir -p $(BUILD)/model
+	$(MODEL_CHECK) model/commit.m -o $(BUILD)/model/commit.c
+	cc -O2 -mcx16 -o $(BUILD)/model/commit $(BUILD)/model/commit.c -lpthread
+	timeout 300 $(BUILD)/model/commit > $(BUILD)/model/commit.log 2>&1; status=$$?; \
+	  tail -n 4 $(BUILD)/model/commit.log; \
+	  grep -q "No error found" $(BUILD)/model/commit.log && [ $$status -eq 0 ]

@@ -820,7 +820,8 @@ each:
 The ring must hold a block's worst case plus the interval held open across
 blocks, so a job needs ``RR_SIZE`` of at least 32,769. When the ring is full
 the engine waits for software to advance ``RR_HEAD``, except during an abort.
-``RR_TAIL`` moves only over records whose B responses have arrived. Records
+``RR_TAIL`` moves only over records whose B responses have arrived,
+including the responses of rewritten ring slots. Records
 of a block that ends flagged are written into free ring space but never become
 visible. The engine may write free ring space beyond ``RR_TAIL`` at any time.
 

@@ -208,7 +208,9 @@ interval under the rules of the interface specification, or closes it and
 opens a new one. A closed interval goes to the write DMA's result port. On a
 ``CommitEnd`` with status ``OK`` it pulses ``res_commit``. On any other status
 it pulses ``res_rewind``, restores the open interval from its copy and closes
-it, then pulses ``res_commit``. On ``finish`` it closes the open interval,
+it, then pulses ``res_commit``. The closing write of the restored interval
+waits for ring space like any other record, except during an abort, when the
+write DMA drops it. On ``finish`` it closes the open interval,
 commits, and raises ``finish_done`` once the write DMA has taken it. A commit
 or rewind pulse applies to every record taken in earlier cycles, and never
 falls in a cycle in which a record is taken.
@@ -244,7 +246,13 @@ speculative tail of the result ring. It waits while the ring is full, except
 under ``abort``, when it drops and counts the record. ``res_commit`` moves the
 committed tail to the speculative tail. ``res_rewind`` moves the speculative
 tail back. ``result_tail`` (``RR_TAIL``) follows the committed tail once every
-B response up to it has arrived. Clients 1 to 4 (status, quarantine,
+B response up to it has arrived. Each ``res_commit`` places a marker carrying
+the new committed tail in the queue of outstanding writes, and ``RR_TAIL``
+takes the marker's value when the marker reaches the head of that queue. The
+tail must not be derived from the ring position of the last acknowledged
+write, because a rewind makes the engine write the same ring slots again, and
+the B response of the older write would then expose a slot whose new data is
+still in flight. Clients 1 to 4 (status, quarantine,
 aggregate, completion) send complete ``wr_cmd_t`` beats. Every address is
 checked against its structure, and a write outside it is not issued and is
 acknowledged with an error. Each B response is returned to its client as one

@@ -1,0 +1,69 @@
+Commit protocol model
+=====================
+
+The block commit, rewind and abort-drain protocol is model-checked with a
+Murphi model (``model/commit.m``), run by ``make model``. The model covers one
+job of three blocks on two lanes with two credits each, up to two interval
+records per block, result queues of three entries and a result ring of three
+records, which is one block's worst case plus the open interval. It contains
+the dispatch in block order, payload reads that return in any order, lanes
+that decode out of order and end each block clean or flagged, the reorder
+unit streaming only the head block, the merge with its open interval and
+copy, interval joins chosen freely, the speculative, committed and visible
+ring tails, in-order write responses, the host consuming records, a host
+abort at any point, and the end of the job.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Kind
+   * - a visible ring slot holds the data of its last write, and that write
+       has its response
+     - ownership
+   * - a visible interval covers only blocks that ended ``OK``
+     - data
+   * - blocks below the head all have their status
+     - order
+   * - visible tail, committed tail and speculative tail stay ordered
+     - order
+   * - every block ends with one status and no read outlives the job
+     - completion
+   * - the head lane's queue holds only the head block at its front
+     - assertion inside the rules
+   * - every state that is not finished has a successor that changes it
+     - deadlock
+
+The run explores about 178,000 states in under a second.
+
+Findings
+--------
+
+Deriving ``RR_TAIL`` from the ring position of the last acknowledged write
+fails the ownership property. A head block writes a record and is then rolled
+back, the restored open interval is written to the same slot, and the
+response of the older write arrives first and exposes the slot while the new
+data is still in flight. The model therefore moves the visible tail with
+commit markers in the queue of outstanding writes, and the specification and
+the write DMA follow it. The constant ``MARKERS`` selects the failing scheme
+for a rerun.
+
+A flagged head block must wait for ring space before it writes the restored
+open interval, like any other record. Forcing the write overwrote a visible
+record that the host had not consumed.
+
+During an abort the restored interval is dropped and counted when the ring is
+full, and the abort still completes.
+
+Limits
+------
+
+The model leaves out the record contents (an interval is reduced to its first
+and last block), the join conditions (any join is allowed, which covers more
+cases than the design takes), the status and quarantine writes, the aggregator,
+ring wrap beyond the pointer range of 0 to 31, write errors, and the
+cycle-level timing of the write DMA. The policy abort is covered by the host
+abort, which can arrive at any point, including right after a flagged commit.
