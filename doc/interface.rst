@@ -786,8 +786,10 @@ hold:
 - the end time of the first interval is at or after the start time of the
   second.
 
-Intervals are written to the result ring in time order, one 32-byte record
-each:
+Intervals are written to the result ring in block order, and within a block
+in time order, one 32-byte record each. Block order is time order, except
+that a block flagged ``ORDER`` still serves as the neighbour of the next one,
+so time can step back across it.
 
 .. list-table::
    :header-rows: 1
@@ -875,8 +877,9 @@ the aggregate area over the matching samples of every block that ended
      - 32 per bucket
      - bucket array, ``bucket count`` entries
 
-When several samples share the minimum or maximum key, the earliest one
-gives the reported bit pattern. Without a match every field but the flags is
+The first and last matching samples, and the earliest of several samples
+that share the minimum or maximum key, are taken in block order and then in
+time order within a block. Without a match every field but the flags is
 zero. The sum overflow bit is set when the exact sum leaves the signed 64-bit
 range. With the specification's limits of 65,536 blocks and 65,535 samples per
 block the bit cannot be set.
