@@ -1,0 +1,1 @@
+rtl/scan/mcs_crc32c.sv
