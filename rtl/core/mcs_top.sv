@@ -614,4 +614,30 @@ module mcs_top
     .idle_o           (wr_idle)
   );
 
+  // bus handshakes and quiet reset
+  ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_ar_valid && !m_axi_rsp_i.ar_ready |=> axi_ar_valid && $stable(axi_ar));
+
+  aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_aw_valid && !m_axi_rsp_i.aw_ready |=> axi_aw_valid && $stable(axi_aw));
+
+  w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_w_valid && !m_axi_rsp_i.w_ready |=> axi_w_valid && $stable(axi_w));
+
+  quiet_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_n |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid && !axi_r_ready && !axi_b_ready
+      && !s_axil_rsp_o.aw_ready && !s_axil_rsp_o.w_ready && !s_axil_rsp_o.ar_ready
+      && !s_axil_rsp_o.b_valid && !s_axil_rsp_o.r_valid && !irq_o);
+
+  read_within_1k :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    axi_ar_valid |-> (11'(axi_ar.addr[9:0]) + ((11'(axi_ar.len) + 11'd1) << 5)) <= 11'd1024);
+
+  lanes_supported :
+  assert property (@(posedge clk_i) Lanes >= 1 && Lanes <= MaxLanes);
+
 endmodule
