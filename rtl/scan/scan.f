@@ -1,1 +1,2 @@
 rtl/scan/mcs_crc32c.sv
+rtl/scan/mcs_integrity.sv
