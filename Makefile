@@ -9,7 +9,9 @@ SIM_F := rtl/mcs_sim.f
 
 UNIT_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
+-include dv/model/model.mk
 -include dv/tests.mk
+-include formal/formal.mk
 
 .PHONY: all lint elab test unit top clean model
 
@@ -47,9 +49,9 @@ clean:
 # protocol model, outside the per-landing checks
 MODEL_CHECK := rumur
 model:
-	mkdir -p $(BUILD)/model
-	$(MODEL_CHECK) model/commit.m -o $(BUILD)/model/commit.c
-	cc -O2 -mcx16 -o $(BUILD)/model/commit $(BUILD)/model/commit.c -lpthread
-	timeout 300 $(BUILD)/model/commit > $(BUILD)/model/commit.log 2>&1; status=$$?; \
-	  tail -n 4 $(BUILD)/model/commit.log; \
-	  grep -q "No error found" $(BUILD)/model/commit.log && [ $$status -eq 0 ]
+	mkdir -p $(BUILD)/protocol
+	$(MODEL_CHECK) model/commit.m -o $(BUILD)/protocol/commit.c
+	cc -O2 -mcx16 -o $(BUILD)/protocol/commit $(BUILD)/protocol/commit.c -lpthread
+	timeout 300 $(BUILD)/protocol/commit > $(BUILD)/protocol/commit.log 2>&1; status=$$?; \
+	  tail -n 4 $(BUILD)/protocol/commit.log; \
+	  grep -q "No error found" $(BUILD)/protocol/commit.log && [ $$status -eq 0 ]
