@@ -1,0 +1,260 @@
+module mcs_agg
+  import mcs_pkg::*;
+#(
+  parameter mcs_cfg_t Cfg = DefaultCfg
+) (
+  input  logic    clk_i,
+  input  logic    rst_ni,
+  // only the value type and the aggregate area fields of the job are used
+  // verilator lint_off UNUSEDSIGNAL
+  input  job_t    job_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic    job_start_i,
+  input  logic    finish_i,
+  output logic    finish_done_o,
+  input  logic    commit_valid_i,
+  // records pass the aggregator, only the block summary is folded
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t commit_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic    commit_ready_o,
+  output logic    wr_valid_o,
+  output wr_cmd_t wr_cmd_o,
+  input  logic    wr_ready_i
+);
+
+  localparam int unsigned CountWidth = 64;
+  localparam int unsigned SumWidth = 64;
+  // a wide accumulator keeps the job sum exact, so the overflow flag reflects the final sum
+  localparam int unsigned AccWidth = SumWidth + BlockIndexWidth + 1;
+  localparam logic [AddrWidth-1:0] BeatStep = AddrWidth'(BeatBytes);
+
+  typedef enum logic [2:0] {
+    AggCollect,
+    AggWriteLow,
+    AggWriteHigh,
+    AggWriteBuckets,
+    AggDone
+  } agg_state_e;
+
+  agg_state_e state_q;
+
+  // folded summary stage
+  logic fold_valid_q;
+  // status and offset were checked before the capture
+  // verilator lint_off UNUSEDSIGNAL
+  summary_t fold_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic fold_match;
+  logic [ValueWidth-1:0] fold_min_key;
+  logic [ValueWidth-1:0] fold_max_key;
+  logic [ValueWidth-1:0] min_key;
+  logic [ValueWidth-1:0] max_key;
+
+  // job aggregates
+  logic [CountWidth-1:0] count_q;
+  logic [TimeWidth-1:0] time_in_range_q;
+  logic [ValueWidth-1:0] min_value_q;
+  logic [ValueWidth-1:0] max_value_q;
+  logic [TimeWidth-1:0] first_time_q;
+  logic [ValueWidth-1:0] first_value_q;
+  logic [TimeWidth-1:0] last_time_q;
+  logic [ValueWidth-1:0] last_value_q;
+  logic signed [AccWidth-1:0] sum_q;
+  logic block_overflow_q;
+  logic any_match_q;
+  logic sum_overflow;
+
+  // write-out
+  logic finish_pending_q;
+  logic [AddrWidth-1:0] addr_q;
+  logic [BucketCountWidth-1:0] buckets_left_q;
+  logic [DataWidth-1:0] low_beat;
+  logic [DataWidth-1:0] high_beat;
+  logic beat_taken;
+
+  assign commit_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_valid_q <= 1'b0;
+    end else if (job_start_i) begin
+      fold_valid_q <= 1'b0;
+    end else begin
+      fold_valid_q <= commit_valid_i && (commit_i.kind == CommitEnd) &&
+                      (commit_i.summary.status == StatusOk);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      fold_q <= commit_i.summary;
+    end
+  end
+
+  // fold one committed block
+  assign fold_match = (fold_q.count != '0);
+  assign fold_min_key = value_key(job_i.value_int, fold_q.min_value);
+  assign fold_max_key = value_key(job_i.value_int, fold_q.max_value);
+  assign min_key = value_key(job_i.value_int, min_value_q);
+  assign max_key = value_key(job_i.value_int, max_value_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      time_in_range_q <= '0;
+      min_value_q <= '0;
+      max_value_q <= '0;
+      first_time_q <= '0;
+      first_value_q <= '0;
+      last_time_q <= '0;
+      last_value_q <= '0;
+      sum_q <= '0;
+      block_overflow_q <= 1'b0;
+      any_match_q <= 1'b0;
+    end else if (job_start_i) begin
+      count_q <= '0;
+      time_in_range_q <= '0;
+      min_value_q <= '0;
+      max_value_q <= '0;
+      first_time_q <= '0;
+      first_value_q <= '0;
+      last_time_q <= '0;
+      last_value_q <= '0;
+      sum_q <= '0;
+      block_overflow_q <= 1'b0;
+      any_match_q <= 1'b0;
+    end else if (fold_valid_q && fold_match) begin
+      count_q <= count_q + CountWidth'(fold_q.count);
+      time_in_range_q <= time_in_range_q + fold_q.time_in_range;
+
+      // ties keep the earlier block because blocks commit in time order
+      if (!any_match_q || fold_min_key < min_key) begin
+        min_value_q <= fold_q.min_value;
+      end
+      if (!any_match_q || fold_max_key > max_key) begin
+        max_value_q <= fold_q.max_value;
+      end
+
+      if (!any_match_q) begin
+        first_time_q  <= fold_q.first_time;
+        first_value_q <= fold_q.first_value;
+      end
+      last_time_q  <= fold_q.last_time;
+      last_value_q <= fold_q.last_value;
+
+      if (job_i.value_int) begin
+        sum_q <= sum_q + AccWidth'($signed(fold_q.sum));
+        block_overflow_q <= block_overflow_q || fold_q.sum_overflow;
+      end
+      any_match_q <= 1'b1;
+    end
+  end
+
+  assign sum_overflow = block_overflow_q ||
+                        (sum_q[AccWidth-1:SumWidth-1] != '0 && sum_q[AccWidth-1:SumWidth-1] != '1);
+
+  // aggregate area beats
+  always_comb begin
+    low_beat = '0;
+    low_beat[0*8+:64] = count_q;
+    low_beat[8*8+:64] = time_in_range_q;
+    low_beat[16*8+:32] = min_value_q;
+    low_beat[20*8+:32] = max_value_q;
+    low_beat[24*8+:64] = first_time_q;
+
+    high_beat = '0;
+    high_beat[0*8+:32] = first_value_q;
+    high_beat[4*8+:32] = last_value_q;
+    high_beat[8*8+:64] = last_time_q;
+    high_beat[16*8+:64] = sum_q[SumWidth-1:0];
+    high_beat[24*8] = sum_overflow;
+    high_beat[24*8+1] = any_match_q;
+  end
+
+  always_comb begin
+    wr_cmd_o.addr = addr_q;
+    wr_cmd_o.strb = '1;
+    unique case (state_q)
+      AggWriteLow: wr_cmd_o.data = low_beat;
+      AggWriteHigh: wr_cmd_o.data = high_beat;
+      default: wr_cmd_o.data = '0;
+    endcase
+  end
+
+  assign wr_valid_o = (state_q == AggWriteLow) || (state_q == AggWriteHigh) ||
+                      (state_q == AggWriteBuckets);
+  assign beat_taken = wr_valid_o && wr_ready_i;
+  assign finish_done_o = (state_q == AggDone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= AggCollect;
+      finish_pending_q <= 1'b0;
+      addr_q <= '0;
+      buckets_left_q <= '0;
+    end else if (job_start_i) begin
+      state_q <= AggCollect;
+      finish_pending_q <= 1'b0;
+      addr_q <= '0;
+      buckets_left_q <= '0;
+    end else begin
+      if (finish_i) begin
+        finish_pending_q <= 1'b1;
+      end
+
+      if (beat_taken) begin
+        addr_q <= addr_q + BeatStep;
+      end
+
+      unique case (state_q)
+        AggCollect: begin
+          if ((finish_pending_q || finish_i) && !fold_valid_q && !commit_valid_i) begin
+            state_q <= AggWriteLow;
+            addr_q <= job_i.aggregate_addr;
+            buckets_left_q <= job_i.bucket_count;
+          end
+        end
+        AggWriteLow: begin
+          if (beat_taken) begin
+            state_q <= AggWriteHigh;
+          end
+        end
+        AggWriteHigh: begin
+          if (beat_taken) begin
+            state_q <= (buckets_left_q == '0) ? AggDone : AggWriteBuckets;
+          end
+        end
+        AggWriteBuckets: begin
+          if (beat_taken) begin
+            buckets_left_q <= buckets_left_q - 1'b1;
+            if (buckets_left_q == BucketCountWidth'(1)) begin
+              state_q <= AggDone;
+            end
+          end
+        end
+        AggDone: begin
+        end
+        default: state_q <= AggCollect;
+      endcase
+    end
+  end
+
+  // assertions
+  write_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    wr_valid_o && !wr_ready_i |=> wr_valid_o);
+
+  write_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> wr_cmd_o.addr[$clog2(
+      BeatBytes
+  )-1:0] == '0);
+
+  no_commit_after_finish :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    state_q != AggCollect |-> !(commit_valid_i && commit_i.kind == CommitEnd));
+
+  bucket_count_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(buckets_left_q) <= Cfg.max_buckets);
+
+endmodule

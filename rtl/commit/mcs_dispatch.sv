@@ -1,0 +1,340 @@
+module mcs_dispatch
+  import mcs_pkg::*;
+#(
+  parameter mcs_cfg_t Cfg = DefaultCfg,
+  localparam int unsigned Lanes = Cfg.lanes,
+  localparam int unsigned QueueLevelWidth = 8
+) (
+  input  logic                                                clk_i,
+  input  logic                                                rst_ni,
+  // only the bucket fields of the job are used
+  // verilator lint_off UNUSEDSIGNAL
+  input  job_t                                                job_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                                                job_start_i,
+  input  logic                                                abort_i,
+  input  logic                                                cand_valid_i,
+  input  block_t                                              cand_i,
+  output logic                                                cand_ready_o,
+  output logic         [      Lanes-1:0]                      lane_valid_o,
+  output block_t       [      Lanes-1:0]                      lane_block_o,
+  input  logic         [      Lanes-1:0]                      lane_ready_i,
+  output logic         [      Lanes-1:0]                      integ_valid_o,
+  input  logic         [      Lanes-1:0]                      integ_ready_i,
+  output logic         [      Lanes-1:0]                      pay_valid_o,
+  output payload_cmd_t [      Lanes-1:0]                      pay_o,
+  input  logic         [      Lanes-1:0]                      pay_ready_i,
+  output logic                                                order_valid_o,
+  output order_t                                              order_o,
+  input  logic                                                order_ready_i,
+  input  logic                                                credit_valid_i,
+  input  logic         [LaneIdWidth-1:0]                      credit_lane_i,
+  input  logic         [      Lanes-1:0][QueueLevelWidth-1:0] queue_level_i,
+  output logic                                                idle_o
+);
+
+  localparam int unsigned CreditWidth = 2;
+  localparam logic [CreditWidth-1:0] LaneCredits = 2'd2;
+  localparam int unsigned BytesWidth = PayloadLengthWidth + 1;
+  localparam int unsigned KeyWidth = BytesWidth + QueueLevelWidth;
+  localparam int unsigned EdgeWidth = TimeWidth + 1;
+  localparam int unsigned OrderLevelWidth = $clog2(Cfg.blocks_in_flight + 1);
+
+  typedef logic [LaneIdWidth-1:0] lane_id_t;
+
+  // candidate stage
+  logic hold_valid_q;
+  block_t hold_q;
+  logic [BucketCountWidth-1:0] bucket_q;
+  logic [EdgeWidth-1:0] edge_q;
+  logic walk_step;
+  logic hold_final;
+  logic launch;
+  logic direct;
+  logic order_push;
+  logic order_push_ready;
+  order_t order_entry;
+  logic [SeqWidth-1:0] seq_q;
+
+  // lane choice
+  logic [CreditWidth-1:0] credit_q[Lanes];
+  logic [BytesWidth-1:0] bytes_q[Lanes];
+  logic [PayloadLengthWidth-1:0] oldest_length_q[Lanes];
+  logic [PayloadLengthWidth-1:0] newest_length_q[Lanes];
+  logic [Lanes-1:0] eligible;
+  logic [Lanes-1:0] winner;
+  logic [KeyWidth-1:0] key[Lanes];
+  lane_id_t choice_q;
+  logic choice_valid_q;
+  lane_id_t winner_id;
+
+  // offer stage
+  typedef struct packed {
+    logic lane;
+    logic integ;
+    logic pay;
+  } offer_pending_t;
+
+  offer_pending_t pending_q;
+  lane_id_t offer_lane_q;
+  block_t offer_q;
+  logic offer_busy;
+  logic lane_take;
+  logic integ_take;
+  logic pay_take;
+
+  logic [OrderLevelWidth-1:0] order_level;
+
+  assign hold_final = (hold_q.status != StatusNone) || abort_i;
+
+  // bucket walk, one edge per cycle
+  assign walk_step = hold_valid_q && !hold_final && (job_i.bucket_count != '0) &&
+                     (edge_q <= EdgeWidth'(hold_q.base_time)) &&
+                     ((bucket_q + 1'b1) < job_i.bucket_count);
+
+  assign offer_busy = pending_q.lane || pending_q.integ || pending_q.pay;
+
+  assign launch = hold_valid_q && !hold_final && !walk_step && choice_valid_q && !offer_busy &&
+                  order_push_ready;
+  assign direct = hold_valid_q && hold_final && order_push_ready;
+  assign order_push = launch || direct;
+
+  assign cand_ready_o = !abort_i && (!hold_valid_q || order_push);
+
+  always_comb begin
+    order_entry = '0;
+    order_entry.seq = seq_q;
+    order_entry.lane = launch ? choice_q : '0;
+    order_entry.index = hold_q.index;
+    order_entry.status = hold_q.status;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      bucket_q <= '0;
+      edge_q <= '0;
+      seq_q <= '0;
+    end else if (job_start_i) begin
+      hold_valid_q <= 1'b0;
+      bucket_q <= '0;
+      edge_q <= EdgeWidth'(job_i.bucket_origin) + EdgeWidth'(job_i.bucket_width);
+      seq_q <= '0;
+    end else begin
+      if (cand_valid_i && cand_ready_o) begin
+        hold_valid_q <= 1'b1;
+      end else if (order_push) begin
+        hold_valid_q <= 1'b0;
+      end
+
+      if (walk_step) begin
+        bucket_q <= bucket_q + 1'b1;
+        edge_q   <= edge_q + EdgeWidth'(job_i.bucket_width);
+      end
+
+      if (order_push) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cand_valid_i && cand_ready_o) begin
+      hold_q <= cand_i;
+    end
+  end
+
+  // lane choice, registered
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      eligible[lane] = (credit_q[lane] != '0);
+      key[lane] = {bytes_q[lane], queue_level_i[lane]};
+    end
+
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      winner[lane] = eligible[lane];
+      for (int unsigned other = 0; other < Lanes; other++) begin
+        if (other != lane && eligible[other]) begin
+          if (key[other] < key[lane] || (key[other] == key[lane] && other < lane)) begin
+            winner[lane] = 1'b0;
+          end
+        end
+      end
+    end
+
+    winner_id = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (winner[lane]) begin
+        winner_id = lane_id_t'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_q <= '0;
+      choice_valid_q <= 1'b0;
+    end else if (job_start_i) begin
+      choice_q <= '0;
+      choice_valid_q <= 1'b0;
+    end else begin
+      choice_q <= winner_id;
+      // the credits change under a launch, so the next choice is one cycle stale
+      choice_valid_q <= (|eligible) && !launch;
+    end
+  end
+
+  // credits and outstanding payload bytes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_credit
+    logic give;
+    logic take_back;
+    logic [CreditWidth-1:0] outstanding;
+
+    assign give = launch && (choice_q == lane_id_t'(lane));
+    assign take_back = credit_valid_i && (credit_lane_i == lane_id_t'(lane));
+    assign outstanding = LaneCredits - credit_q[lane];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[lane] <= LaneCredits;
+        bytes_q[lane]  <= '0;
+      end else if (job_start_i) begin
+        credit_q[lane] <= LaneCredits;
+        bytes_q[lane]  <= '0;
+      end else begin
+        credit_q[lane] <= credit_q[lane] - CreditWidth'(give) + CreditWidth'(take_back);
+        bytes_q[lane] <= bytes_q[lane] +
+                         (give ? BytesWidth'(hold_q.payload_length) : '0) -
+                         (take_back ? BytesWidth'(oldest_length_q[lane]) : '0);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_back) begin
+        oldest_length_q[lane] <= newest_length_q[lane];
+      end
+      if (give) begin
+        if (outstanding - CreditWidth'(take_back) == '0) begin
+          oldest_length_q[lane] <= hold_q.payload_length;
+        end else begin
+          newest_length_q[lane] <= hold_q.payload_length;
+        end
+      end
+    end
+  end
+
+  // offer stage
+  assign lane_take  = pending_q.lane && lane_ready_i[offer_lane_q];
+  assign integ_take = pending_q.integ && integ_ready_i[offer_lane_q];
+  assign pay_take   = pending_q.pay && pay_ready_i[offer_lane_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      offer_lane_q <= '0;
+    end else if (job_start_i || abort_i) begin
+      // units behind the three ports discard their input under abort
+      pending_q <= '0;
+    end else if (launch) begin
+      pending_q <= '{lane: 1'b1, integ: 1'b1, pay: 1'b1};
+      offer_lane_q <= choice_q;
+    end else begin
+      if (lane_take) begin
+        pending_q.lane <= 1'b0;
+      end
+      if (integ_take) begin
+        pending_q.integ <= 1'b0;
+      end
+      if (pay_take) begin
+        pending_q.pay <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      offer_q <= hold_q;
+      offer_q.seq <= seq_q;
+      if (job_i.bucket_count != '0) begin
+        offer_q.start_bucket <= bucket_q[BucketIndexWidth-1:0];
+        offer_q.bucket_edge  <= edge_q[TimeWidth] ? '1 : edge_q[TimeWidth-1:0];
+      end else begin
+        offer_q.start_bucket <= '0;
+        offer_q.bucket_edge  <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_valid_o[lane] = pending_q.lane && (offer_lane_q == lane_id_t'(lane));
+      integ_valid_o[lane] = pending_q.integ && (offer_lane_q == lane_id_t'(lane));
+      pay_valid_o[lane] = pending_q.pay && (offer_lane_q == lane_id_t'(lane));
+      lane_block_o[lane] = offer_q;
+      pay_o[lane].addr = offer_q.payload_addr;
+      pay_o[lane].length = offer_q.payload_length;
+    end
+  end
+
+  // dispatch-order queue
+  mcs_fifo #(
+    .data_t(order_t),
+    .Depth (Cfg.blocks_in_flight)
+  ) u_order_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (job_start_i),
+    .push_valid_i(order_push),
+    .push_data_i (order_entry),
+    .push_ready_o(order_push_ready),
+    .pop_valid_o (order_valid_o),
+    .pop_data_o  (order_o),
+    .pop_ready_i (order_ready_i),
+    .level_o     (order_level)
+  );
+
+  assign idle_o = !hold_valid_q && !offer_busy;
+
+  // assertions
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[lane] <= LaneCredits);
+
+    bytes_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bytes_q[lane] <= BytesWidth'(LaneCredits) * BytesWidth'(MaxBlocks));
+
+    lane_offer_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+      lane_valid_o[lane] && !lane_ready_i[lane] |=> lane_valid_o[lane]);
+
+    integ_offer_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+      integ_valid_o[lane] && !integ_ready_i[lane] |=> integ_valid_o[lane]);
+
+    pay_offer_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+      pay_valid_o[lane] && !pay_ready_i[lane] |=> pay_valid_o[lane]);
+  end
+
+  credit_return_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_valid_i |-> credit_q[credit_lane_i] != LaneCredits);
+
+  credit_lane_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_valid_i |-> 32'(credit_lane_i) < Lanes);
+
+  no_launch_over_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> !offer_busy);
+
+  launch_has_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |-> credit_q[choice_q] != '0);
+
+  in_flight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_level) <= Cfg.blocks_in_flight);
+
+  no_candidate_under_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !cand_ready_o);
+
+endmodule
