@@ -1,0 +1,5 @@
+rtl/pred/mcs_pred_pkg.sv
+rtl/pred/mcs_float_key.sv
+rtl/pred/mcs_div64.sv
+rtl/pred/mcs_pred_setup.sv
+rtl/pred/mcs_pred_lane.sv

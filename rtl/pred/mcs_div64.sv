@@ -1,0 +1,159 @@
+module mcs_div64
+  import mcs_pkg::*;
+#(
+  parameter int unsigned Requesters = 8,
+  localparam int unsigned OwnerWidth = (Requesters > 1) ? $clog2(Requesters) : 1
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic [Requesters-1:0]                req_valid_i,
+  input  logic [Requesters-1:0][TimeWidth-1:0] dividend_i,
+  input  logic [Requesters-1:0][TimeWidth-1:0] divisor_i,
+  output logic [Requesters-1:0]                req_ready_o,
+  output logic [Requesters-1:0]                rsp_valid_o,
+  output logic [TimeWidth-1:0]                 quotient_o,
+  output logic [TimeWidth-1:0]                 remainder_o
+);
+
+  localparam int unsigned DigitBits = 2;
+  localparam int unsigned Steps = TimeWidth / DigitBits;
+  localparam int unsigned StepWidth = $clog2(Steps);
+  localparam int unsigned PartialWidth = TimeWidth + DigitBits;
+
+  typedef enum logic {
+    DivIdle,
+    DivBusy
+  } div_state_e;
+
+  div_state_e state_q;
+  logic [StepWidth-1:0] step_q;
+  logic [OwnerWidth-1:0] owner_q;
+  logic [OwnerWidth-1:0] priority_q;
+  logic [Requesters-1:0] rsp_valid_q;
+
+  logic [TimeWidth-1:0] divisor_q;
+  logic [PartialWidth-1:0] divisor_x3_q;
+  logic [TimeWidth-1:0] remainder_q;
+  logic [TimeWidth-1:0] quotient_q;
+
+  logic grant_found;
+  logic [OwnerWidth-1:0] grant_index;
+  logic [Requesters-1:0] grant;
+  logic start;
+
+  logic [PartialWidth-1:0] partial;
+  logic [PartialWidth:0] minus_x1;
+  logic [PartialWidth:0] minus_x2;
+  logic [PartialWidth:0] minus_x3;
+  logic [DigitBits-1:0] digit;
+  logic [TimeWidth-1:0] next_remainder;
+
+  // round-robin grant starting at priority_q
+  always_comb begin
+    grant_found = 1'b0;
+    grant_index = '0;
+    for (int unsigned offset = 0; offset < Requesters; offset++) begin
+      int unsigned candidate;
+      candidate = int'(priority_q) + offset;
+      if (candidate >= Requesters) begin
+        candidate -= Requesters;
+      end
+      if (!grant_found && req_valid_i[candidate]) begin
+        grant_found = 1'b1;
+        grant_index = OwnerWidth'(candidate);
+      end
+    end
+  end
+
+  assign start = (state_q == DivIdle) && grant_found;
+
+  always_comb begin
+    grant = '0;
+    grant[grant_index] = start;
+  end
+
+  assign req_ready_o = grant;
+
+  // one radix-4 digit per cycle from three trial subtractions
+  assign partial = {remainder_q, quotient_q[TimeWidth-1-:DigitBits]};
+  assign minus_x1 = {1'b0, partial} - {3'b000, divisor_q};
+  assign minus_x2 = {1'b0, partial} - {2'b00, divisor_q, 1'b0};
+  assign minus_x3 = {1'b0, partial} - {1'b0, divisor_x3_q};
+
+  always_comb begin
+    if (!minus_x3[PartialWidth]) begin
+      digit = 2'd3;
+      next_remainder = minus_x3[TimeWidth-1:0];
+    end else if (!minus_x2[PartialWidth]) begin
+      digit = 2'd2;
+      next_remainder = minus_x2[TimeWidth-1:0];
+    end else if (!minus_x1[PartialWidth]) begin
+      digit = 2'd1;
+      next_remainder = minus_x1[TimeWidth-1:0];
+    end else begin
+      digit = 2'd0;
+      next_remainder = partial[TimeWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DivIdle;
+      step_q <= '0;
+      owner_q <= '0;
+      priority_q <= '0;
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= '0;
+      if (start) begin
+        state_q <= DivBusy;
+        step_q <= '0;
+        owner_q <= grant_index;
+        priority_q <= (grant_index == OwnerWidth'(Requesters - 1)) ? '0 : grant_index + 1'b1;
+      end else if (state_q == DivBusy) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == StepWidth'(Steps - 1)) begin
+          state_q <= DivIdle;
+          rsp_valid_q[owner_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      divisor_q <= divisor_i[grant_index];
+      divisor_x3_q <= {2'b00, divisor_i[grant_index]} + {1'b0, divisor_i[grant_index], 1'b0};
+      remainder_q <= '0;
+      quotient_q <= dividend_i[grant_index];
+    end else if (state_q == DivBusy) begin
+      remainder_q <= next_remainder;
+      quotient_q <= {quotient_q[TimeWidth-DigitBits-1:0], digit};
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign quotient_o = quotient_q;
+  assign remainder_o = remainder_q;
+
+  grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_ready_o));
+
+  grant_only_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_ready_o & ~req_valid_i) == '0);
+
+  grant_only_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_ready_o != '0) |-> state_q == DivIdle);
+
+  response_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o));
+
+  response_to_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rsp_valid_o != '0) |-> rsp_valid_o[owner_q]);
+
+  busy_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(state_q == DivBusy) |-> ##Steps (state_q == DivIdle));
+
+endmodule

@@ -1,0 +1,30 @@
+package mcs_pred_pkg;
+
+  import mcs_pkg::*;
+
+  // count times step as four 16x16 partial products, summed one stage later
+  localparam int unsigned SpanPartWidth = 16;
+  localparam int unsigned SpanParts = TimeWidth / SpanPartWidth;
+
+  typedef logic [SpanParts-1:0][2*SpanPartWidth-1:0] span_parts_t;
+
+  function automatic span_parts_t span_parts(input logic [SampleCountWidth-1:0] count,
+                                             input logic [TimeWidth-1:0] step);
+    span_parts_t parts;
+    for (int unsigned i = 0; i < SpanParts; i++) begin
+      parts[i] = (2 * SpanPartWidth)'(count) *
+          (2 * SpanPartWidth)'(step[i*SpanPartWidth+:SpanPartWidth]);
+    end
+    return parts;
+  endfunction
+
+  function automatic logic [TimeWidth-1:0] span_sum(input span_parts_t parts);
+    logic [TimeWidth-1:0] sum;
+    sum = '0;
+    for (int unsigned i = 0; i < SpanParts; i++) begin
+      sum += TimeWidth'(parts[i]) << (i * SpanPartWidth);
+    end
+    return sum;
+  endfunction
+
+endpackage

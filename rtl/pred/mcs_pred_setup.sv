@@ -1,0 +1,181 @@
+module mcs_pred_setup
+  import mcs_pkg::*;
+#(
+  parameter int unsigned Terms = MaxTerms,
+  parameter int unsigned Products = MaxProducts,
+  localparam int unsigned Edges = 2 * Terms
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  // only the predicate fields of the job are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  job_t                                  job_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                  job_start_i,
+  output logic                                  ready_o,
+  output logic                                  value_int_o,
+  output logic                                  nan_fails_o,
+  output logic [Terms-1:0]                      value_term_o,
+  output logic [Terms-1:0]                      time_term_o,
+  output logic [Terms-1:0]                      quality_term_o,
+  output logic [Terms-1:0][ValueWidth-1:0]      value_low_o,
+  output logic [Terms-1:0][ValueWidth-1:0]      value_high_o,
+  output logic [Terms-1:0][QualityWidth-1:0]    quality_low_o,
+  output logic [Terms-1:0][QualityWidth-1:0]    quality_high_o,
+  output logic [Terms-1:0]                      high_is_max_o,
+  output logic [Edges-1:0][TimeWidth-1:0]       edge_o,
+  output logic [Edges-1:0]                      edge_valid_o,
+  output logic [Edges-1:0][TimeWidth-1:0]       sorted_edge_o,
+  output logic [Edges-1:0]                      sorted_valid_o,
+  output logic [Products-1:0]                   product_used_o,
+  output logic [Products-1:0][Terms-1:0]        product_use_o,
+  output logic [Products-1:0][Terms-1:0]        product_negate_o
+);
+
+  localparam int unsigned PassWidth = $clog2(Edges + 1);
+
+  logic [Terms-1:0][ValueWidth-1:0] low_float_key;
+  logic [Terms-1:0][ValueWidth-1:0] high_float_key;
+  logic [Terms-1:0] term_used;
+
+  logic [PassWidth-1:0] passes_left_q;
+  logic odd_pass_q;
+  logic [Edges-1:0][TimeWidth-1:0] sort_edge_q;
+  logic [Edges-1:0] sort_valid_q;
+
+  // bound keys
+  for (genvar t = 0; t < Terms; t++) begin : g_key
+    mcs_float_key u_low_key (
+      .bits_i(job_i.terms[t].low[ValueWidth-1:0]),
+      .key_o (low_float_key[t])
+    );
+
+    mcs_float_key u_high_key (
+      .bits_i(job_i.terms[t].high[ValueWidth-1:0]),
+      .key_o (high_float_key[t])
+    );
+
+    assign term_used[t] = (4'(t) < job_i.term_count);
+  end
+
+  // per-job registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_int_o <= 1'b0;
+      nan_fails_o <= 1'b0;
+      value_term_o <= '0;
+      time_term_o <= '0;
+      quality_term_o <= '0;
+      high_is_max_o <= '0;
+      edge_valid_o <= '0;
+      product_used_o <= '0;
+      product_use_o <= '0;
+      product_negate_o <= '0;
+    end else if (job_start_i) begin
+      value_int_o <= job_i.value_int;
+      nan_fails_o <= !job_i.value_int && !job_i.nan_ordered;
+      for (int unsigned t = 0; t < Terms; t++) begin
+        value_term_o[t] <= term_used[t] && (job_i.terms[t].kind == TermValue);
+        time_term_o[t] <= term_used[t] && (job_i.terms[t].kind == TermTime);
+        quality_term_o[t] <= term_used[t] && (job_i.terms[t].kind == TermQuality);
+        high_is_max_o[t] <= (job_i.terms[t].high == '1);
+        edge_valid_o[2*t] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
+            (job_i.terms[t].low != '0);
+        edge_valid_o[2*t+1] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
+            (job_i.terms[t].high != '1);
+      end
+      for (int unsigned p = 0; p < Products; p++) begin
+        product_used_o[p] <= (4'(p) < job_i.product_count);
+        product_use_o[p] <= job_i.products[p].use_mask[Terms-1:0] & term_used;
+        product_negate_o[p] <= job_i.products[p].negate_mask[Terms-1:0] & term_used;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        value_low_o[t] <= job_i.value_int ? (job_i.terms[t].low[ValueWidth-1:0] ^ 32'h8000_0000)
+                                          : low_float_key[t];
+        value_high_o[t] <= job_i.value_int ? (job_i.terms[t].high[ValueWidth-1:0] ^ 32'h8000_0000)
+                                           : high_float_key[t];
+        quality_low_o[t] <= job_i.terms[t].low[QualityWidth-1:0];
+        quality_high_o[t] <= job_i.terms[t].high[QualityWidth-1:0];
+        edge_o[2*t] <= job_i.terms[t].low;
+        edge_o[2*t+1] <= job_i.terms[t].high + 1'b1;
+      end
+    end
+  end
+
+  // edge sort, one odd-even transposition pass per cycle after job start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_left_q <= '0;
+      odd_pass_q <= 1'b0;
+      sort_valid_q <= '0;
+    end else if (job_start_i) begin
+      passes_left_q <= PassWidth'(Edges);
+      odd_pass_q <= 1'b0;
+      for (int unsigned t = 0; t < Terms; t++) begin
+        sort_valid_q[2*t] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
+            (job_i.terms[t].low != '0);
+        sort_valid_q[2*t+1] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
+            (job_i.terms[t].high != '1);
+      end
+    end else if (passes_left_q != '0) begin
+      passes_left_q <= passes_left_q - 1'b1;
+      odd_pass_q <= !odd_pass_q;
+      for (int unsigned k = 0; k + 1 < Edges; k++) begin
+        if (k[0] == odd_pass_q && swap(sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1],
+                                       sort_edge_q[k+1])) begin
+          sort_valid_q[k] <= sort_valid_q[k+1];
+          sort_valid_q[k+1] <= sort_valid_q[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        sort_edge_q[2*t] <= job_i.terms[t].low;
+        sort_edge_q[2*t+1] <= job_i.terms[t].high + 1'b1;
+      end
+    end else if (passes_left_q != '0) begin
+      for (int unsigned k = 0; k + 1 < Edges; k++) begin
+        if (k[0] == odd_pass_q && swap(sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1],
+                                       sort_edge_q[k+1])) begin
+          sort_edge_q[k] <= sort_edge_q[k+1];
+          sort_edge_q[k+1] <= sort_edge_q[k];
+        end
+      end
+    end
+  end
+
+  // invalid edges sort to the top
+  function automatic logic swap(input logic lower_valid, input logic [TimeWidth-1:0] lower_edge,
+                                input logic upper_valid, input logic [TimeWidth-1:0] upper_edge);
+    if (!lower_valid) begin
+      return upper_valid;
+    end
+    return upper_valid && (upper_edge < lower_edge);
+  endfunction
+
+  assign ready_o = (passes_left_q == '0);
+  assign sorted_edge_o = sort_edge_q;
+  assign sorted_valid_o = sort_valid_q;
+
+  valid_edges_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_o |-> ((sort_valid_q >> 1) & ~sort_valid_q) == '0);
+
+  for (genvar k = 0; k + 1 < Edges; k++) begin : g_sorted
+    edges_ascending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && sort_valid_q[k+1] |-> sort_edge_q[k] <= sort_edge_q[k+1]);
+  end
+
+  terms_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Terms <= MaxTerms && Products <= MaxProducts);
+
+endmodule
