@@ -1,0 +1,372 @@
+module mcs_rd_dma
+  import mcs_pkg::*;
+#(
+  parameter mcs_cfg_t Cfg = DefaultCfg
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  // only the region and watchdog fields of the shared structs are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  reg_cfg_t                          cfg_i,
+  input  job_t                              job_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                              job_start_i,
+  input  logic                              abort_i,
+  output axi_ax_t                           ar_o,
+  output logic                              ar_valid_o,
+  input  logic                              ar_ready_i,
+  input  axi_r_t                            r_i,
+  input  logic                              r_valid_i,
+  output logic                              r_ready_o,
+  input  logic [ReadClients-1:0]            cmd_valid_i,
+  input  rd_cmd_t [ReadClients-1:0]         cmd_i,
+  output logic [ReadClients-1:0]            cmd_ready_o,
+  output logic [ReadClients-1:0]            data_valid_o,
+  output rd_data_t [ReadClients-1:0]        data_o,
+  input  logic [Cfg.lanes-1:0]              pay_valid_i,
+  input  payload_cmd_t [Cfg.lanes-1:0]      pay_i,
+  output logic [Cfg.lanes-1:0]              pay_ready_o,
+  input  logic [Cfg.lanes-1:0]              line_free_i,
+  output logic                              drain_valid_o,
+  output drain_beat_t                       drain_o,
+  output logic                              idle_o,
+  output logic                              mem_timeout_o,
+  output logic [63:0]                       payload_bytes_o,
+  output logic [63:0]                       header_bytes_o
+);
+
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Slots = Cfg.read_slots;
+  localparam int unsigned SlotWidth = $clog2(Cfg.read_slots);
+  localparam int unsigned Sources = ReadClients + Cfg.lanes;
+  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes);
+  localparam int unsigned CreditWidth = $clog2(Cfg.lane_fifo_lines + 1);
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BurstShift = $clog2(BurstBytes);
+  localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
+  localparam logic [AddrWidth:0] SqRingBytes = (AddrWidth + 1)'(RingEntries * DescriptorBytes);
+
+  typedef logic [BurstBeatsWidth-1:0] beats_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+
+  // region bounds
+  logic [AddrWidth:0] window_end_q;
+  logic [AddrWidth:0] sq_end_q;
+
+  // header commands
+  logic [ReadClients-1:0] hdr_valid_q;
+  rd_cmd_t [ReadClients-1:0] hdr_cmd_q;
+  logic [ReadClients-1:0] hdr_inside_q;
+  logic [ReadClients-1:0] hdr_synthetic;
+
+  // payload bursts
+  logic [Lanes-1:0] burst_valid;
+  logic [Lanes-1:0][AddrWidth-1:0] burst_addr;
+  beats_t [Lanes-1:0] burst_beats;
+  logic [Lanes-1:0] burst_first;
+  logic [Lanes-1:0] burst_last;
+  logic [Lanes-1:0] burst_window_error;
+  logic [Lanes-1:0] burst_grant;
+  logic [Lanes-1:0] split_idle;
+  credit_t [Lanes-1:0] credit_q;
+
+  // issue
+  logic [Slots-1:0] slot_busy;
+  logic slot_free;
+  logic [SlotWidth-1:0] free_slot;
+  logic ar_space;
+  logic [Sources-1:0] push_ready;
+  logic [Sources-1:0] request;
+  logic grant_valid;
+  logic [Sources-1:0] grant;
+  logic [SourceWidth-1:0] grant_index;
+  logic grant_synthetic;
+  logic grant_header;
+  logic [AddrWidth-1:0] grant_addr;
+  beats_t grant_beats;
+  logic grant_first;
+  logic grant_last;
+  logic issue;
+  axi_ax_t issue_ar;
+  logic [1:0] ar_queue_level;
+  logic [63:0] payload_bytes_q;
+  logic [63:0] header_bytes_q;
+  logic reasm_idle;
+  logic idle_q;
+
+  // region bounds, stable for the whole job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_end_q <= '0;
+      sq_end_q <= '0;
+    end else begin
+      sq_end_q <= {1'b0, cfg_i.sq_base} + SqRingBytes;
+      if (job_start_i) begin
+        window_end_q <= {1'b0, job_i.window_base} + {1'b0, job_i.window_size};
+      end
+    end
+  end
+
+  // header command registers, checked on entry
+  for (genvar c = 0; c < ReadClients; c++) begin : g_header
+    logic [AddrWidth:0] cmd_end;
+    logic in_region;
+
+    assign cmd_end = {1'b0, cmd_i[c].addr} + ((AddrWidth + 1)'(cmd_i[c].beats) << BeatShift);
+
+    if (c == ReadClientDescriptor) begin : g_ring
+      assign in_region = (cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q);
+    end else begin : g_window
+      assign in_region = (cmd_i[c].addr >= job_i.window_base) && (cmd_end <= window_end_q);
+    end
+
+    assign cmd_ready_o[c] = !hdr_valid_q[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hdr_valid_q[c] <= 1'b0;
+      end else if (cmd_valid_i[c] && cmd_ready_o[c]) begin
+        hdr_valid_q[c] <= 1'b1;
+      end else if (grant[c]) begin
+        hdr_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (cmd_valid_i[c] && cmd_ready_o[c]) begin
+        hdr_cmd_q[c] <= cmd_i[c];
+        hdr_inside_q[c] <= in_region;
+      end
+    end
+
+    // job reads are answered with error beats once the job aborts
+    if (c == ReadClientDescriptor) begin : g_ring_issue
+      assign hdr_synthetic[c] = !hdr_inside_q[c];
+    end else begin : g_window_issue
+      assign hdr_synthetic[c] = !hdr_inside_q[c] || abort_i;
+    end
+
+    assign request[c] = hdr_valid_q[c] && push_ready[c]
+        && (hdr_synthetic[c] || (slot_free && ar_space));
+
+    command_shape :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i[c] |-> cmd_i[c].beats != '0 && cmd_i[c].beats <= beats_t'(BurstBeats)
+          && cmd_i[c].addr[BeatShift-1:0] == '0
+          && (beats_t'(cmd_i[c].addr[BurstShift-1:BeatShift]) + cmd_i[c].beats)
+             <= beats_t'(BurstBeats));
+  end
+
+  // payload splitters and credits
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    mcs_rd_split u_split (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (abort_i || job_start_i),
+      .window_base_i       (job_i.window_base),
+      .window_end_i        (window_end_q),
+      .pay_valid_i         (pay_valid_i[l]),
+      .pay_i               (pay_i[l]),
+      .pay_ready_o         (pay_ready_o[l]),
+      .burst_valid_o       (burst_valid[l]),
+      .burst_addr_o        (burst_addr[l]),
+      .burst_beats_o       (burst_beats[l]),
+      .burst_first_o       (burst_first[l]),
+      .burst_last_o        (burst_last[l]),
+      .burst_window_error_o(burst_window_error[l]),
+      .burst_grant_i       (burst_grant[l]),
+      .idle_o              (split_idle[l])
+    );
+
+    assign burst_grant[l] = grant[ReadClients+l];
+
+    assign request[ReadClients+l] = burst_valid[l] && !abort_i && push_ready[ReadClients+l]
+        && (credit_q[l] >= credit_t'(burst_beats[l]))
+        && (burst_window_error[l] || (slot_free && ar_space));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[l] <= credit_t'(Cfg.lane_fifo_lines);
+      end else if (job_start_i) begin
+        credit_q[l] <= credit_t'(Cfg.lane_fifo_lines);
+      end else begin
+        credit_q[l] <= credit_q[l] + credit_t'(line_free_i[l])
+            - (burst_grant[l] ? credit_t'(burst_beats[l]) : '0);
+      end
+    end
+
+    credit_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_q[l] <= credit_t'(Cfg.lane_fifo_lines));
+  end
+
+  // lowest free slot
+  always_comb begin
+    slot_free = 1'b0;
+    free_slot = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        slot_free = 1'b1;
+        free_slot = SlotWidth'(s);
+      end
+    end
+  end
+
+  // one grant per cycle over header clients and lanes
+  mcs_rd_arb #(
+    .Requesters(Sources)
+  ) u_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(request),
+    .advance_i(1'b1),
+    .valid_o  (grant_valid),
+    .grant_o  (grant),
+    .index_o  (grant_index)
+  );
+
+  always_comb begin
+    grant_synthetic = 1'b0;
+    grant_header = 1'b0;
+    grant_addr = '0;
+    grant_beats = '0;
+    grant_first = 1'b0;
+    grant_last = 1'b0;
+    for (int unsigned c = 0; c < ReadClients; c++) begin
+      if (grant[c]) begin
+        grant_synthetic = hdr_synthetic[c];
+        grant_header = 1'b1;
+        grant_addr = hdr_cmd_q[c].addr;
+        grant_beats = hdr_cmd_q[c].beats;
+        grant_first = 1'b1;
+        grant_last = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (grant[ReadClients+l]) begin
+        grant_synthetic = burst_window_error[l];
+        grant_addr = burst_addr[l];
+        grant_beats = burst_beats[l];
+        grant_first = burst_first[l];
+        grant_last = burst_last[l];
+      end
+    end
+  end
+
+  assign issue = grant_valid && !grant_synthetic;
+
+  assign issue_ar = '{
+    id: AxiIdWidth'(free_slot),
+    addr: grant_addr,
+    len: 8'(grant_beats - 1'b1),
+    size: Size32Bytes,
+    burst: BurstIncr,
+    cache: '0,
+    prot: '0
+  };
+
+  // two-entry ar queue keeps ar_ready off the grant path
+  mcs_fifo #(
+    .data_t(axi_ax_t),
+    .Depth (2)
+  ) u_ar_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(issue),
+    .push_data_i (issue_ar),
+    .push_ready_o(ar_space),
+    .pop_valid_o (ar_valid_o),
+    .pop_data_o  (ar_o),
+    .pop_ready_i (ar_ready_i),
+    .level_o     (ar_queue_level)
+  );
+
+  mcs_rd_reasm #(
+    .Cfg(Cfg)
+  ) u_reasm (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .abort_i         (abort_i),
+    .watchdog_limit_i(cfg_i.watchdog_limit),
+    .alloc_valid_i   (issue),
+    .alloc_slot_i    (free_slot),
+    .alloc_beats_i   (grant_beats),
+    .slot_busy_o     (slot_busy),
+    .push_valid_i    (grant_valid),
+    .push_source_i   (grant_index),
+    .push_synthetic_i(grant_synthetic),
+    .push_slot_i     (free_slot),
+    .push_beats_i    (grant_beats),
+    .push_first_i    (grant_first),
+    .push_last_i     (grant_last),
+    .push_ready_o    (push_ready),
+    .r_i             (r_i),
+    .r_valid_i       (r_valid_i),
+    .r_ready_o       (r_ready_o),
+    .data_valid_o    (data_valid_o),
+    .data_o          (data_o),
+    .drain_valid_o   (drain_valid_o),
+    .drain_o         (drain_o),
+    .idle_o          (reasm_idle),
+    .mem_timeout_o   (mem_timeout_o)
+  );
+
+  // byte counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_bytes_q <= '0;
+      header_bytes_q <= '0;
+    end else if (job_start_i) begin
+      payload_bytes_q <= '0;
+      header_bytes_q <= '0;
+    end else if (issue) begin
+      if (!grant_header) begin
+        payload_bytes_q <= payload_bytes_q + (64'(grant_beats) << BeatShift);
+      end else if (!grant[ReadClientDescriptor]) begin
+        header_bytes_q <= header_bytes_q + (64'(grant_beats) << BeatShift);
+      end
+    end
+  end
+
+  assign payload_bytes_o = payload_bytes_q;
+  assign header_bytes_o = header_bytes_q;
+
+  // idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= reasm_idle && (hdr_valid_q == '0) && (split_idle == '1) && (ar_queue_level == '0)
+          && (pay_valid_i == '0 || abort_i) && !grant_valid;
+    end
+  end
+
+  assign idle_o = idle_q;
+
+  // checks
+  ar_within_kib :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> (9'(ar_o.addr[BurstShift-1:BeatShift]) + 9'(ar_o.len)) < 9'(BurstBeats)
+        && ar_o.addr[BeatShift-1:0] == '0);
+
+  ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
+
+  issue_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> slot_free && ar_space);
+
+  no_issue_under_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && abort_i |-> grant[ReadClientDescriptor]);
+
+`ifndef SYNTHESIS
+  initial assert (Slots == (1 << AxiIdWidth) && SlotWidth == AxiIdWidth)
+  else $fatal(1, "read slots must match the axi id space");
+`endif
+
+  r_always_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 r_ready_o);
+
+endmodule

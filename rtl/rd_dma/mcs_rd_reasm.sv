@@ -1,0 +1,414 @@
+module mcs_rd_reasm
+  import mcs_pkg::*;
+#(
+    parameter mcs_cfg_t Cfg = DefaultCfg,
+    localparam int unsigned Slots = Cfg.read_slots,
+    localparam int unsigned SlotWidth = $clog2(Cfg.read_slots),
+    localparam int unsigned Sources = ReadClients + Cfg.lanes,
+    localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes)
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              abort_i,
+    input  logic        [               31:0] watchdog_limit_i,
+    input  logic                              alloc_valid_i,
+    input  logic        [      SlotWidth-1:0] alloc_slot_i,
+    input  logic        [BurstBeatsWidth-1:0] alloc_beats_i,
+    output logic        [          Slots-1:0] slot_busy_o,
+    input  logic                              push_valid_i,
+    input  logic        [    SourceWidth-1:0] push_source_i,
+    input  logic                              push_synthetic_i,
+    input  logic        [      SlotWidth-1:0] push_slot_i,
+    input  logic        [BurstBeatsWidth-1:0] push_beats_i,
+    input  logic                              push_first_i,
+    input  logic                              push_last_i,
+    output logic        [        Sources-1:0] push_ready_o,
+    input  axi_r_t                            r_i,
+    input  logic                              r_valid_i,
+    output logic                              r_ready_o,
+    output logic        [    ReadClients-1:0] data_valid_o,
+    output rd_data_t    [    ReadClients-1:0] data_o,
+    output logic                              drain_valid_o,
+    output drain_beat_t                       drain_o,
+    output logic                              idle_o,
+    output logic                              mem_timeout_o
+);
+
+  localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
+  localparam int unsigned BeatIndexWidth = $clog2(BurstBeats);
+  localparam int unsigned BufferWords = Slots * BurstBeats;
+  localparam int unsigned BufferAddrWidth = SlotWidth + BeatIndexWidth;
+  localparam int unsigned ClientQueueDepth = 16;
+  localparam int unsigned LaneQueueDepth = 8;
+
+  typedef logic [BurstBeatsWidth-1:0] beats_t;
+
+  typedef struct packed {
+    logic synthetic;
+    logic [SlotWidth-1:0] slot;
+    beats_t beats;
+    logic first;
+    logic last;
+  } entry_t;
+
+  typedef struct packed {
+    logic [SourceWidth-1:0] source;
+    entry_t entry;
+  } burst_t;
+
+  // slot table
+  logic [Slots-1:0] slot_busy_q;
+  logic [Slots-1:0] slot_done_q;
+  beats_t [Slots-1:0] slot_count_q;
+  beats_t [Slots-1:0] slot_beats_q;
+  logic [Slots-1:0][31:0] slot_age_q;
+  logic [Slots-1:0] slot_late_q;
+  logic mem_timeout_q;
+
+  // r capture and buffer write
+  logic r_ready_q;
+  logic r_valid_q;
+  axi_r_t r_q;
+  logic [SlotWidth-1:0] r_slot;
+  logic write_en;
+  logic write_final;
+  logic [BufferAddrWidth-1:0] write_addr;
+
+  // destination queues
+  logic [Sources-1:0] queue_push;
+  logic [Sources-1:0] queue_valid;
+  entry_t [Sources-1:0] queue_head;
+  logic [Sources-1:0] queue_pop;
+  logic [Sources-1:0] queue_empty;
+  logic [Sources-1:0] head_ready;
+  entry_t push_entry;
+
+  // reader
+  logic select_valid;
+  logic [Sources-1:0] select_grant;
+  logic [SourceWidth-1:0] select_index;
+  logic next_valid_q;
+  burst_t next_q;
+  logic cur_valid_q;
+  burst_t cur_q;
+  beats_t cur_index_q;
+  logic cur_final;
+  logic next_take;
+  logic next_open;
+  logic free_en;
+  logic read_en;
+  logic [BufferAddrWidth-1:0] read_addr;
+
+  // output stages
+  logic stage_valid_q;
+  logic [SourceWidth-1:0] stage_source_q;
+  logic stage_synthetic_q;
+  logic stage_start_q;
+  logic stage_first_q;
+  logic stage_final_q;
+  logic stage_last_q;
+  logic [DataWidth-1:0] buffer_rdata;
+  logic error_rdata;
+  logic beat_error;
+  logic run_error;
+  logic sticky_q;
+  logic [ReadClients-1:0] out_valid_q;
+  logic drain_valid_q;
+  logic [DataWidth-1:0] out_data_q;
+  logic out_error_q;
+  logic out_final_q;
+  logic [LaneIdWidth-1:0] out_lane_q;
+  logic out_read_error_q;
+  logic out_window_error_q;
+  logic out_first_q;
+  logic out_last_q;
+
+  // r capture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= r_valid_i && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && r_ready_q) begin
+      r_q <= r_i;
+    end
+  end
+
+  assign r_ready_o = r_ready_q;
+  assign r_slot = r_q.id[SlotWidth-1:0];
+  assign write_en = r_valid_q && slot_busy_q[r_slot] && !slot_done_q[r_slot];
+  assign write_final = (slot_count_q[r_slot] + 1'b1) == slot_beats_q[r_slot];
+  assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
+
+  // slot table
+  assign free_en = cur_valid_q && cur_final && !cur_q.entry.synthetic;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      slot_done_q <= '0;
+      slot_count_q <= '0;
+      slot_beats_q <= '0;
+      slot_age_q <= '0;
+      slot_late_q <= '0;
+      mem_timeout_q <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        slot_late_q[s] <= slot_busy_q[s] && !slot_done_q[s] && (slot_age_q[s] > watchdog_limit_i);
+        if (alloc_valid_i && (alloc_slot_i == SlotWidth'(s))) begin
+          slot_busy_q[s]  <= 1'b1;
+          slot_done_q[s]  <= 1'b0;
+          slot_count_q[s] <= '0;
+          slot_beats_q[s] <= alloc_beats_i;
+          slot_age_q[s]   <= '0;
+        end else begin
+          if (write_en && (r_slot == SlotWidth'(s))) begin
+            slot_count_q[s] <= slot_count_q[s] + 1'b1;
+            if (write_final) begin
+              slot_done_q[s] <= 1'b1;
+            end
+          end
+          if (free_en && (cur_q.entry.slot == SlotWidth'(s))) begin
+            slot_busy_q[s] <= 1'b0;
+            slot_done_q[s] <= 1'b0;
+          end
+          if (slot_busy_q[s] && !slot_done_q[s] && (slot_age_q[s] != '1)) begin
+            slot_age_q[s] <= slot_age_q[s] + 1'b1;
+          end
+        end
+      end
+      if ((watchdog_limit_i != '0) && (slot_late_q != '0)) begin
+        mem_timeout_q <= 1'b1;
+      end
+    end
+  end
+
+  assign slot_busy_o = slot_busy_q;
+  assign mem_timeout_o = mem_timeout_q;
+
+  // destination queues, one per header client and per lane
+  assign push_entry = '{
+          synthetic: push_synthetic_i,
+          slot: push_slot_i,
+          beats: push_beats_i,
+          first: push_first_i,
+          last: push_last_i
+      };
+
+  for (genvar i = 0; i < Sources; i++) begin : g_queue
+    localparam int unsigned Depth = (i < ReadClients) ? ClientQueueDepth : LaneQueueDepth;
+    logic [$clog2(Depth+1)-1:0] level;
+
+    assign queue_push[i] = push_valid_i && (push_source_i == SourceWidth'(i));
+
+    mcs_fifo #(
+        .data_t(entry_t),
+        .Depth (Depth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(queue_push[i]),
+        .push_data_i (push_entry),
+        .push_ready_o(push_ready_o[i]),
+        .pop_valid_o (queue_valid[i]),
+        .pop_data_o  (queue_head[i]),
+        .pop_ready_i (queue_pop[i]),
+        .level_o     (level)
+    );
+
+    assign queue_empty[i] = (level == '0);
+    assign head_ready[i] = queue_valid[i]
+        && (queue_head[i].synthetic || slot_done_q[queue_head[i].slot]);
+  end
+
+  // burst selection, kept one burst ahead of the beat reader
+  assign cur_final = (cur_index_q == (cur_q.entry.beats - 1'b1));
+  assign next_take = next_valid_q && (!cur_valid_q || cur_final);
+  assign next_open = !next_valid_q || next_take;
+
+  mcs_rd_arb #(
+      .Requesters(Sources)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(head_ready),
+      .advance_i(next_open),
+      .valid_o  (select_valid),
+      .grant_o  (select_grant),
+      .index_o  (select_index)
+  );
+
+  assign queue_pop = next_open ? select_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      cur_valid_q  <= 1'b0;
+      cur_index_q  <= '0;
+    end else begin
+      if (next_open) begin
+        next_valid_q <= select_valid;
+      end
+      if (next_take) begin
+        cur_valid_q <= 1'b1;
+        cur_index_q <= '0;
+      end else if (cur_valid_q && cur_final) begin
+        cur_valid_q <= 1'b0;
+      end else if (cur_valid_q) begin
+        cur_index_q <= cur_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_open && select_valid) begin
+      next_q <= '{source: select_index, entry: queue_head[select_index]};
+    end
+    if (next_take) begin
+      cur_q <= next_q;
+    end
+  end
+
+  // buffer read
+  assign read_en   = cur_valid_q && !cur_q.entry.synthetic;
+  assign read_addr = {cur_q.entry.slot, cur_index_q[BeatIndexWidth-1:0]};
+
+  mcs_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(BufferWords)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (write_en),
+      .waddr_i(write_addr),
+      .wdata_i(r_q.data),
+      .re_i   (read_en),
+      .raddr_i(read_addr),
+      .rdata_o(buffer_rdata)
+  );
+
+  mcs_ram_1r1w #(
+      .Width(1),
+      .Depth(BufferWords)
+  ) u_error (
+      .clk_i  (clk_i),
+      .we_i   (write_en),
+      .waddr_i(write_addr),
+      .wdata_i(r_q.resp[1]),
+      .re_i   (read_en),
+      .raddr_i(read_addr),
+      .rdata_o(error_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= cur_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cur_valid_q) begin
+      stage_source_q <= cur_q.source;
+      stage_synthetic_q <= cur_q.entry.synthetic;
+      stage_start_q <= (cur_index_q == '0);
+      stage_first_q <= cur_q.entry.first && (cur_index_q == '0);
+      stage_final_q <= cur_final;
+      stage_last_q <= cur_q.entry.last && cur_final;
+    end
+  end
+
+  // error marking
+  assign beat_error = !stage_synthetic_q && error_rdata;
+  assign run_error  = beat_error || (!stage_start_q && sticky_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q <= 1'b0;
+      out_valid_q <= '0;
+      drain_valid_q <= 1'b0;
+    end else begin
+      if (stage_valid_q) begin
+        sticky_q <= run_error;
+      end
+      for (int unsigned c = 0; c < ReadClients; c++) begin
+        out_valid_q[c] <= stage_valid_q && (stage_source_q == SourceWidth'(c));
+      end
+      drain_valid_q <= stage_valid_q && (stage_source_q >= SourceWidth'(ReadClients)) && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      out_data_q <= stage_synthetic_q ? '0 : buffer_rdata;
+      out_error_q <= beat_error || stage_synthetic_q;
+      out_final_q <= stage_final_q;
+      out_lane_q <= LaneIdWidth'(stage_source_q - SourceWidth'(ReadClients));
+      out_read_error_q <= run_error;
+      out_window_error_q <= stage_synthetic_q;
+      out_first_q <= stage_first_q;
+      out_last_q <= stage_last_q;
+    end
+  end
+
+  for (genvar c = 0; c < ReadClients; c++) begin : g_data
+    assign data_o[c] = '{data: out_data_q, error: out_error_q, last: out_final_q};
+  end
+
+  assign data_valid_o = out_valid_q;
+  assign drain_valid_o = drain_valid_q;
+  assign drain_o = '{
+          lane: out_lane_q,
+          data: out_data_q,
+          read_error: out_read_error_q,
+          window_error: out_window_error_q,
+          first: out_first_q,
+          last: out_last_q
+      };
+
+  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !next_valid_q && !cur_valid_q
+      && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
+
+  // checks
+  beat_for_open_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_q |-> slot_busy_q[r_slot] && !slot_done_q[r_slot]);
+
+  last_on_final_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_en |-> r_q.last == write_final);
+
+  no_read_of_written_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_en && read_en |-> write_addr != read_addr);
+
+  alloc_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i |-> !slot_busy_q[alloc_slot_i]);
+
+  alloc_beats_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i |-> alloc_beats_i != '0 && alloc_beats_i <= beats_t'(BurstBeats));
+
+  free_done_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_en |-> slot_done_q[cur_q.entry.slot]);
+
+  push_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i |-> push_ready_o[push_source_i]);
+
+  push_real_to_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i && !push_synthetic_i |-> slot_busy_q[push_slot_i] || alloc_valid_i);
+
+  one_beat_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({out_valid_q, drain_valid_q}));
+
+endmodule
