@@ -1,14 +1,14 @@
 module mcs_rd_arb #(
-    parameter  int unsigned Requesters = 4,
-    localparam int unsigned IndexWidth = (Requesters > 1) ? $clog2(Requesters) : 1
+  parameter  int unsigned Requesters = 4,
+  localparam int unsigned IndexWidth = (Requesters > 1) ? $clog2(Requesters) : 1
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic [Requesters-1:0] request_i,
-    input  logic                  advance_i,
-    output logic                  valid_o,
-    output logic [Requesters-1:0] grant_o,
-    output logic [IndexWidth-1:0] index_o
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic [Requesters-1:0] request_i,
+  input  logic                  advance_i,
+  output logic                  valid_o,
+  output logic [Requesters-1:0] grant_o,
+  output logic [IndexWidth-1:0] index_o
 );
 
   logic [IndexWidth-1:0] last_q;

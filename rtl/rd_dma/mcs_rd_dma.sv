@@ -3,36 +3,36 @@ module mcs_rd_dma
 #(
   parameter mcs_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
   // only the region and watchdog fields of the shared structs are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  reg_cfg_t                          cfg_i,
-  input  job_t                              job_i,
+  input  reg_cfg_t                       cfg_i,
+  input  job_t                           job_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                              job_start_i,
-  input  logic                              abort_i,
-  output axi_ax_t                           ar_o,
-  output logic                              ar_valid_o,
-  input  logic                              ar_ready_i,
-  input  axi_r_t                            r_i,
-  input  logic                              r_valid_i,
-  output logic                              r_ready_o,
-  input  logic [ReadClients-1:0]            cmd_valid_i,
-  input  rd_cmd_t [ReadClients-1:0]         cmd_i,
-  output logic [ReadClients-1:0]            cmd_ready_o,
-  output logic [ReadClients-1:0]            data_valid_o,
-  output rd_data_t [ReadClients-1:0]        data_o,
-  input  logic [Cfg.lanes-1:0]              pay_valid_i,
-  input  payload_cmd_t [Cfg.lanes-1:0]      pay_i,
-  output logic [Cfg.lanes-1:0]              pay_ready_o,
-  input  logic [Cfg.lanes-1:0]              line_free_i,
-  output logic                              drain_valid_o,
-  output drain_beat_t                       drain_o,
-  output logic                              idle_o,
-  output logic                              mem_timeout_o,
-  output logic [63:0]                       payload_bytes_o,
-  output logic [63:0]                       header_bytes_o
+  input  logic                           job_start_i,
+  input  logic                           abort_i,
+  output axi_ax_t                        ar_o,
+  output logic                           ar_valid_o,
+  input  logic                           ar_ready_i,
+  input  axi_r_t                         r_i,
+  input  logic                           r_valid_i,
+  output logic                           r_ready_o,
+  input  logic         [ReadClients-1:0] cmd_valid_i,
+  input  rd_cmd_t      [ReadClients-1:0] cmd_i,
+  output logic         [ReadClients-1:0] cmd_ready_o,
+  output logic         [ReadClients-1:0] data_valid_o,
+  output rd_data_t     [ReadClients-1:0] data_o,
+  input  logic         [  Cfg.lanes-1:0] pay_valid_i,
+  input  payload_cmd_t [  Cfg.lanes-1:0] pay_i,
+  output logic         [  Cfg.lanes-1:0] pay_ready_o,
+  input  logic         [  Cfg.lanes-1:0] line_free_i,
+  output logic                           drain_valid_o,
+  output drain_beat_t                    drain_o,
+  output logic                           idle_o,
+  output logic                           mem_timeout_o,
+  output logic         [           63:0] payload_bytes_o,
+  output logic         [           63:0] header_bytes_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -256,14 +256,14 @@ module mcs_rd_dma
   assign issue = grant_valid && !grant_synthetic;
 
   assign issue_ar = '{
-    id: AxiIdWidth'(free_slot),
-    addr: grant_addr,
-    len: 8'(grant_beats - 1'b1),
-    size: Size32Bytes,
-    burst: BurstIncr,
-    cache: '0,
-    prot: '0
-  };
+          id: AxiIdWidth'(free_slot),
+          addr: grant_addr,
+          len: 8'(grant_beats - 1'b1),
+          size: Size32Bytes,
+          burst: BurstIncr,
+          cache: '0,
+          prot: '0
+      };
 
   // two-entry ar queue keeps ar_ready off the grant path
   mcs_fifo #(
@@ -316,10 +316,10 @@ module mcs_rd_dma
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       payload_bytes_q <= '0;
-      header_bytes_q <= '0;
+      header_bytes_q  <= '0;
     end else if (job_start_i) begin
       payload_bytes_q <= '0;
-      header_bytes_q <= '0;
+      header_bytes_q  <= '0;
     end else if (issue) begin
       if (!grant_header) begin
         payload_bytes_q <= payload_bytes_q + (64'(grant_beats) << BeatShift);
@@ -330,7 +330,7 @@ module mcs_rd_dma
   end
 
   assign payload_bytes_o = payload_bytes_q;
-  assign header_bytes_o = header_bytes_q;
+  assign header_bytes_o  = header_bytes_q;
 
   // idle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +352,9 @@ module mcs_rd_dma
 
   ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && (ar_o == $past(
+      ar_o
+  )));
 
   issue_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> slot_free && ar_space);
@@ -361,12 +363,13 @@ module mcs_rd_dma
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && abort_i |-> grant[ReadClientDescriptor]);
 
-`ifndef SYNTHESIS
-  initial assert (Slots == (1 << AxiIdWidth) && SlotWidth == AxiIdWidth)
-  else $fatal(1, "read slots must match the axi id space");
-`endif
-
   r_always_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 r_ready_o);
+
+`ifndef SYNTHESIS
+  initial
+    assert (Slots == (1 << AxiIdWidth) && SlotWidth == AxiIdWidth)
+    else $fatal(1, "read slots must match the axi id space");
+`endif
 
 endmodule

@@ -1,37 +1,37 @@
 module mcs_rd_reasm
   import mcs_pkg::*;
 #(
-    parameter mcs_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned Slots = Cfg.read_slots,
-    localparam int unsigned SlotWidth = $clog2(Cfg.read_slots),
-    localparam int unsigned Sources = ReadClients + Cfg.lanes,
-    localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes)
+  parameter mcs_cfg_t Cfg = DefaultCfg,
+  localparam int unsigned Slots = Cfg.read_slots,
+  localparam int unsigned SlotWidth = $clog2(Cfg.read_slots),
+  localparam int unsigned Sources = ReadClients + Cfg.lanes,
+  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              abort_i,
-    input  logic        [               31:0] watchdog_limit_i,
-    input  logic                              alloc_valid_i,
-    input  logic        [      SlotWidth-1:0] alloc_slot_i,
-    input  logic        [BurstBeatsWidth-1:0] alloc_beats_i,
-    output logic        [          Slots-1:0] slot_busy_o,
-    input  logic                              push_valid_i,
-    input  logic        [    SourceWidth-1:0] push_source_i,
-    input  logic                              push_synthetic_i,
-    input  logic        [      SlotWidth-1:0] push_slot_i,
-    input  logic        [BurstBeatsWidth-1:0] push_beats_i,
-    input  logic                              push_first_i,
-    input  logic                              push_last_i,
-    output logic        [        Sources-1:0] push_ready_o,
-    input  axi_r_t                            r_i,
-    input  logic                              r_valid_i,
-    output logic                              r_ready_o,
-    output logic        [    ReadClients-1:0] data_valid_o,
-    output rd_data_t    [    ReadClients-1:0] data_o,
-    output logic                              drain_valid_o,
-    output drain_beat_t                       drain_o,
-    output logic                              idle_o,
-    output logic                              mem_timeout_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              abort_i,
+  input  logic        [               31:0] watchdog_limit_i,
+  input  logic                              alloc_valid_i,
+  input  logic        [      SlotWidth-1:0] alloc_slot_i,
+  input  logic        [BurstBeatsWidth-1:0] alloc_beats_i,
+  output logic        [          Slots-1:0] slot_busy_o,
+  input  logic                              push_valid_i,
+  input  logic        [    SourceWidth-1:0] push_source_i,
+  input  logic                              push_synthetic_i,
+  input  logic        [      SlotWidth-1:0] push_slot_i,
+  input  logic        [BurstBeatsWidth-1:0] push_beats_i,
+  input  logic                              push_first_i,
+  input  logic                              push_last_i,
+  output logic        [        Sources-1:0] push_ready_o,
+  input  axi_r_t                            r_i,
+  input  logic                              r_valid_i,
+  output logic                              r_ready_o,
+  output logic        [    ReadClients-1:0] data_valid_o,
+  output rd_data_t    [    ReadClients-1:0] data_o,
+  output logic                              drain_valid_o,
+  output drain_beat_t                       drain_o,
+  output logic                              idle_o,
+  output logic                              mem_timeout_o
 );
 
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
@@ -208,19 +208,19 @@ module mcs_rd_reasm
     assign queue_push[i] = push_valid_i && (push_source_i == SourceWidth'(i));
 
     mcs_fifo #(
-        .data_t(entry_t),
-        .Depth (Depth)
+      .data_t(entry_t),
+      .Depth (Depth)
     ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(queue_push[i]),
-        .push_data_i (push_entry),
-        .push_ready_o(push_ready_o[i]),
-        .pop_valid_o (queue_valid[i]),
-        .pop_data_o  (queue_head[i]),
-        .pop_ready_i (queue_pop[i]),
-        .level_o     (level)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(queue_push[i]),
+      .push_data_i (push_entry),
+      .push_ready_o(push_ready_o[i]),
+      .pop_valid_o (queue_valid[i]),
+      .pop_data_o  (queue_head[i]),
+      .pop_ready_i (queue_pop[i]),
+      .level_o     (level)
     );
 
     assign queue_empty[i] = (level == '0);
@@ -234,15 +234,15 @@ module mcs_rd_reasm
   assign next_open = !next_valid_q || next_take;
 
   mcs_rd_arb #(
-      .Requesters(Sources)
+    .Requesters(Sources)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(head_ready),
-      .advance_i(next_open),
-      .valid_o  (select_valid),
-      .grant_o  (select_grant),
-      .index_o  (select_index)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(head_ready),
+    .advance_i(next_open),
+    .valid_o  (select_valid),
+    .grant_o  (select_grant),
+    .index_o  (select_index)
   );
 
   assign queue_pop = next_open ? select_grant : '0;
@@ -281,29 +281,29 @@ module mcs_rd_reasm
   assign read_addr = {cur_q.entry.slot, cur_index_q[BeatIndexWidth-1:0]};
 
   mcs_ram_1r1w #(
-      .Width(DataWidth),
-      .Depth(BufferWords)
+    .Width(DataWidth),
+    .Depth(BufferWords)
   ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (write_en),
-      .waddr_i(write_addr),
-      .wdata_i(r_q.data),
-      .re_i   (read_en),
-      .raddr_i(read_addr),
-      .rdata_o(buffer_rdata)
+    .clk_i  (clk_i),
+    .we_i   (write_en),
+    .waddr_i(write_addr),
+    .wdata_i(r_q.data),
+    .re_i   (read_en),
+    .raddr_i(read_addr),
+    .rdata_o(buffer_rdata)
   );
 
   mcs_ram_1r1w #(
-      .Width(1),
-      .Depth(BufferWords)
+    .Width(1),
+    .Depth(BufferWords)
   ) u_error (
-      .clk_i  (clk_i),
-      .we_i   (write_en),
-      .waddr_i(write_addr),
-      .wdata_i(r_q.resp[1]),
-      .re_i   (read_en),
-      .raddr_i(read_addr),
-      .rdata_o(error_rdata)
+    .clk_i  (clk_i),
+    .we_i   (write_en),
+    .waddr_i(write_addr),
+    .wdata_i(r_q.resp[1]),
+    .re_i   (read_en),
+    .raddr_i(read_addr),
+    .rdata_o(error_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,22 +1,22 @@
 module mcs_rd_split
   import mcs_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               flush_i,
-    input  logic         [      AddrWidth-1:0] window_base_i,
-    input  logic         [        AddrWidth:0] window_end_i,
-    input  logic                               pay_valid_i,
-    input  payload_cmd_t                       pay_i,
-    output logic                               pay_ready_o,
-    output logic                               burst_valid_o,
-    output logic         [      AddrWidth-1:0] burst_addr_o,
-    output logic         [BurstBeatsWidth-1:0] burst_beats_o,
-    output logic                               burst_first_o,
-    output logic                               burst_last_o,
-    output logic                               burst_window_error_o,
-    input  logic                               burst_grant_i,
-    output logic                               idle_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               flush_i,
+  input  logic         [      AddrWidth-1:0] window_base_i,
+  input  logic         [        AddrWidth:0] window_end_i,
+  input  logic                               pay_valid_i,
+  input  payload_cmd_t                       pay_i,
+  output logic                               pay_ready_o,
+  output logic                               burst_valid_o,
+  output logic         [      AddrWidth-1:0] burst_addr_o,
+  output logic         [BurstBeatsWidth-1:0] burst_beats_o,
+  output logic                               burst_first_o,
+  output logic                               burst_last_o,
+  output logic                               burst_window_error_o,
+  input  logic                               burst_grant_i,
+  output logic                               idle_o
 );
 
   localparam int unsigned BeatShift = $clog2(BeatBytes);
@@ -52,19 +52,19 @@ module mcs_rd_split
 
   // queued payload commands
   mcs_fifo #(
-      .data_t(payload_cmd_t),
-      .Depth (2)
+    .data_t(payload_cmd_t),
+    .Depth (2)
   ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .push_valid_i(pay_valid_i),
-      .push_data_i (pay_i),
-      .push_ready_o(pay_ready_o),
-      .pop_valid_o (head_valid),
-      .pop_data_o  (head),
-      .pop_ready_i (head_pop),
-      .level_o     (queue_level)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .push_valid_i(pay_valid_i),
+    .push_data_i (pay_i),
+    .push_ready_o(pay_ready_o),
+    .pop_valid_o (head_valid),
+    .pop_data_o  (head),
+    .pop_ready_i (head_pop),
+    .level_o     (queue_level)
   );
 
   // window check at load
