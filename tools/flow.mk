@@ -1,15 +1,15 @@
 # simulator: compiled C++ harness flow, same options as the open simulator
 SIM_VERILATE := poppy verilate
 SIM_OPTS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS "-O1 -std=c++17" \
-  -Idv/model -Idv/harness
+  -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 SIM_RUN_OPTS := +verilator+rand+reset+2
 
 # line and branch coverage build
 COV_VERILATE := verilator
 COV_OPTS := --cc --exe --build -j $(JOBS) --assert --coverage-line --x-assign unique \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-  -CFLAGS "-O1 -std=c++17" -Idv/model -Idv/harness
+  -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 COV_REPORT := verilator_coverage
 
 # lint
