@@ -35,6 +35,8 @@ $(BUILD)/unit/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_FILES) 2>/dev/null) $$($(
 	  --Mdir $(BUILD)/unit/$(1) -o V$$($(1)_TOP) > $(BUILD)/unit/$(1)/build.log 2>&1 \
 	  || (tail -n 40 $(BUILD)/unit/$(1)/build.log; exit 1)
 
+build-unit-$(1): $(BUILD)/unit/$(1)/V$$($(1)_TOP)
+
 unit-$(1): $(BUILD)/unit/$(1)/V$$($(1)_TOP)
 	$(BUILD)/unit/$(1)/V$$($(1)_TOP) $$(SIM_RUN_OPTS) +seed=$(SEED) $$($(1)_ARGS)
 endef
