@@ -1,0 +1,294 @@
+module mcs_result_build
+  import mcs_pkg::*;
+  import mcs_pred_pkg::*;
+#(
+  // the builder has no configurable size
+  /* verilator lint_off UNUSEDPARAM */
+  parameter mcs_cfg_t Cfg = DefaultCfg
+  /* verilator lint_on UNUSEDPARAM */
+) (
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  input  logic      job_start_i,
+  input  logic      abort_i,
+  input  logic      in_valid_i,
+  input  pred_out_t in_i,
+  output logic      in_ready_o,
+  output logic      rec_valid_o,
+  output record_t   rec_o,
+  input  logic      rec_ready_i
+);
+
+  localparam int unsigned Pieces = 2;
+  localparam int unsigned IntervalCountWidth = SampleCountWidth + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic match;
+    logic [TimeWidth-1:0] start;
+    logic [TimeWidth-1:0] stop;
+    logic [SampleCountWidth-1:0] count;
+  } span_t;
+
+  logic flush;
+  logic take;
+  logic m_ready;
+  logic s_ready;
+  logic e_ready;
+  logic f_ready;
+  logic f_done;
+  logic rec_free;
+  logic rec_load;
+
+  // stage m: partial products of the first piece
+  logic m_valid_q;
+  pred_out_t m_word_q;
+  span_parts_t m_parts;
+
+  // stage s: span of the first piece, end of the second
+  logic s_valid_q;
+  pred_out_t s_word_q;
+  span_parts_t s_parts_q;
+  logic [TimeWidth-1:0] s_stop1_q;
+
+  // stage e: end of the first piece
+  logic e_valid_q;
+  // status and offset reach the queue through the summary, not the records
+  /* verilator lint_off UNUSEDSIGNAL */
+  pred_out_t e_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TimeWidth-1:0] e_span0_q;
+  logic [TimeWidth-1:0] e_stop1_q;
+
+  // stage f: interval state
+  logic f_valid_q;
+  logic f_block_end_q;
+  span_t [Pieces-1:0] f_piece_q;
+
+  logic open_q;
+  logic [TimeWidth-1:0] open_start_q;
+  logic [TimeWidth-1:0] open_stop_q;
+  logic [IntervalCountWidth-1:0] open_count_q;
+  logic open_at_first_q;
+  logic started_q;
+
+  logic walk_open;
+  logic [TimeWidth-1:0] walk_start;
+  logic [TimeWidth-1:0] walk_stop;
+  logic [IntervalCountWidth-1:0] walk_count;
+  logic walk_at_first;
+  logic walk_started;
+  logic walk_closed;
+  logic [1:0] walk_closes;
+  record_t walk_record;
+
+  logic rec_valid_q;
+  record_t rec_q;
+  record_t rec_next;
+
+  // handshakes
+  assign flush = abort_i || job_start_i;
+  assign rec_free = !rec_valid_q || rec_ready_i;
+  assign f_ready = !f_valid_q || f_done;
+  assign e_ready = !e_valid_q || f_ready;
+  assign s_ready = !s_valid_q || e_ready;
+  assign m_ready = !m_valid_q || s_ready;
+  assign in_ready_o = m_ready;
+  assign take = in_valid_i && in_ready_o && !flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      s_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
+    end else if (flush) begin
+      m_valid_q <= 1'b0;
+      s_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
+    end else begin
+      if (m_ready) begin
+        m_valid_q <= take;
+      end
+      if (s_ready) begin
+        s_valid_q <= m_valid_q;
+      end
+      if (e_ready) begin
+        e_valid_q <= s_valid_q;
+      end
+      if (f_ready) begin
+        f_valid_q <= e_valid_q;
+      end
+    end
+  end
+
+  // piece end times
+  assign m_parts = span_parts(m_word_q.piece[0].count, m_word_q.piece[0].step);
+
+  always_ff @(posedge clk_i) begin
+    if (m_ready) begin
+      m_word_q <= in_i;
+    end
+    if (s_ready) begin
+      s_word_q <= m_word_q;
+      s_parts_q <= m_parts;
+      s_stop1_q <= m_word_q.piece[1].time_start + m_word_q.piece[1].step;
+    end
+    if (e_ready) begin
+      e_word_q <= s_word_q;
+      e_span0_q <= span_sum(s_parts_q);
+      e_stop1_q <= s_stop1_q;
+    end
+    if (f_ready) begin
+      f_block_end_q <= e_word_q.block_end;
+      for (int unsigned i = 0; i < Pieces; i++) begin
+        f_piece_q[i].valid <= e_word_q.piece[i].valid;
+        f_piece_q[i].match <= e_word_q.piece[i].match;
+        f_piece_q[i].start <= e_word_q.piece[i].time_start;
+        f_piece_q[i].count <= e_word_q.piece[i].count;
+      end
+      f_piece_q[0].stop <= e_word_q.piece[0].time_start + e_span0_q;
+      f_piece_q[1].stop <= e_stop1_q;
+    end
+  end
+
+  // join pieces in time order
+  always_comb begin
+    walk_open = open_q;
+    walk_start = open_start_q;
+    walk_stop = open_stop_q;
+    walk_count = open_count_q;
+    walk_at_first = open_at_first_q;
+    walk_started = started_q;
+    walk_closed = 1'b0;
+    walk_closes = '0;
+    walk_record = '0;
+    for (int unsigned i = 0; i < Pieces; i++) begin
+      if (f_piece_q[i].valid) begin
+        if (f_piece_q[i].match) begin
+          if (!walk_open) begin
+            walk_open = 1'b1;
+            walk_start = f_piece_q[i].start;
+            walk_count = '0;
+            walk_at_first = !walk_started;
+          end
+          walk_count = walk_count + IntervalCountWidth'(f_piece_q[i].count);
+          walk_stop = f_piece_q[i].stop;
+        end else if (walk_open) begin
+          walk_closed = 1'b1;
+          walk_closes = walk_closes + 1'b1;
+          walk_record.kind = RecordInterval;
+          walk_record.start_time = walk_start;
+          walk_record.end_time = walk_stop;
+          walk_record.count = walk_count;
+          walk_record.at_first = walk_at_first;
+          walk_record.at_last = 1'b0;
+          walk_open = 1'b0;
+        end
+        walk_started = 1'b1;
+      end
+    end
+  end
+
+  // a block end closes the open interval first, then sends its own record
+  always_comb begin
+    f_done = 1'b0;
+    rec_load = 1'b0;
+    rec_next = '0;
+    if (f_valid_q) begin
+      if (!f_block_end_q) begin
+        f_done = !walk_closed || rec_free;
+        rec_load = walk_closed && rec_free;
+        rec_next = walk_record;
+      end else if (open_q) begin
+        rec_load = rec_free;
+        rec_next.kind = RecordInterval;
+        rec_next.start_time = open_start_q;
+        rec_next.end_time = open_stop_q;
+        rec_next.count = open_count_q;
+        rec_next.at_first = open_at_first_q;
+        rec_next.at_last = 1'b1;
+      end else begin
+        f_done = rec_free;
+        rec_load = rec_free;
+        rec_next.kind = RecordBlockEnd;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_at_first_q <= 1'b0;
+      started_q <= 1'b0;
+      open_count_q <= '0;
+    end else if (flush) begin
+      open_q <= 1'b0;
+      open_at_first_q <= 1'b0;
+      started_q <= 1'b0;
+      open_count_q <= '0;
+    end else if (f_valid_q) begin
+      if (!f_block_end_q) begin
+        if (f_done) begin
+          open_q <= walk_open;
+          open_at_first_q <= walk_at_first;
+          started_q <= walk_started;
+          open_count_q <= walk_count;
+        end
+      end else if (rec_load) begin
+        open_q <= 1'b0;
+        if (f_done) begin
+          started_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f_valid_q && !f_block_end_q && f_done) begin
+      open_start_q <= walk_start;
+      open_stop_q <= walk_stop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (flush) begin
+      rec_valid_q <= 1'b0;
+    end else if (rec_free) begin
+      rec_valid_q <= rec_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rec_load) begin
+      rec_q <= rec_next;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
+
+  rec_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+
+  one_close_per_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q |-> walk_closes <= 2'd1);
+
+  second_piece_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_i.piece[1].valid |-> in_i.piece[1].count == SampleCountWidth'(1));
+
+  end_word_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_i.block_end |-> !in_i.piece[0].valid && !in_i.piece[1].valid);
+
+  interval_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && rec_o.kind == RecordInterval |-> rec_o.count != '0);
+
+endmodule
