@@ -19,3 +19,4 @@ LINT_SLANG := slang --timescale 1ns/1ps
 # elaboration check by synthesis
 ELAB_CMD := gatesyn lint --rules chip --no-latches \
   --ours rtl/models/fakeregfile_128x64.sv --ours rtl/models/fakeram7_256x256.sv
+SYNTH_CMD := gatesyn tools/synth.tcl
