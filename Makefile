@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/tests.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model
+.PHONY: all lint elab test unit top clean model synth
 
 all: lint elab test
 
@@ -57,3 +57,9 @@ model:
 	timeout 300 $(BUILD)/protocol/commit > $(BUILD)/protocol/commit.log 2>&1; status=$$?; \
 	  tail -n 4 $(BUILD)/protocol/commit.log; \
 	  grep -q "No error found" $(BUILD)/protocol/commit.log && [ $$status -eq 0 ]
+
+# synthesis and timing of the full design at the slow corner
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
+	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
