@@ -1,0 +1,294 @@
+module mcs_sq_fetch
+  import mcs_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic      [        AddrWidth-1:0] addr_i,
+    input  logic      [   RingIndexWidth-1:0] index_i,
+    input  logic      [BigRingIndexWidth-1:0] result_size_i,
+    output logic                              rd_cmd_valid_o,
+    output rd_cmd_t                           rd_cmd_o,
+    input  logic                              rd_cmd_ready_i,
+    input  logic                              rd_data_valid_i,
+    input  rd_data_t                          rd_data_i,
+    output logic                              data_done_o,
+    output logic                              done_o,
+    output job_code_e                         code_o,
+    output job_t                              job_o,
+    output logic      [                 15:0] job_id_o,
+    output logic      [                 31:0] block_count_o
+);
+
+  localparam int unsigned DescriptorBeats = DescriptorBytes / BeatBytes;
+  localparam int unsigned BeatIndexWidth = $clog2(DescriptorBeats);
+  localparam int unsigned TermBytes = 20;
+  localparam int unsigned ProductBase = 'h50;
+  localparam int unsigned TermBase = 'h60;
+  localparam int unsigned MaxBlockCount = MaxBlocks;
+  localparam int unsigned FlagReservedLow = 3;
+  localparam logic [7:0] KindLimit = 8'd2;
+  localparam logic [7:0] KindQuality = 8'd2;
+
+  logic cmd_valid_q;
+  logic [AddrWidth-1:0] cmd_addr_q;
+  logic [RingIndexWidth-1:0] index_q;
+  logic [BeatIndexWidth-1:0] beat_q;
+  logic receiving_q;
+  logic read_error_q;
+  logic [DescriptorBeats-1:0][DataWidth-1:0] raw_q;
+  // reserved descriptor bytes are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [8*DescriptorBytes-1:0] raw;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // descriptor fields
+  logic [15:0] job_id;
+  logic [7:0] flags;
+  logic [7:0] version;
+  logic [31:0] tag;
+  logic [63:0] window_base;
+  logic [63:0] window_size;
+  logic [63:0] directory_addr;
+  logic [31:0] block_count;
+  logic [15:0] bucket_count;
+  logic [7:0] term_count;
+  logic [7:0] product_count;
+  logic [63:0] bucket_origin;
+  logic [63:0] bucket_width;
+  logic [63:0] status_addr;
+  logic [63:0] aggregate_addr;
+  logic [MaxTerms-1:0][7:0] term_kind;
+  logic [MaxTerms-1:0][63:0] term_low;
+  logic [MaxTerms-1:0][63:0] term_high;
+  logic [MaxProducts-1:0][MaxTerms-1:0] use_mask;
+  logic [MaxProducts-1:0][MaxTerms-1:0] negate_mask;
+  logic [MaxTerms-1:0] term_present;
+  logic [MaxProducts-1:0] product_present;
+
+  // validation pipeline
+  logic check1_q;
+  logic check2_q;
+  logic done_q;
+  logic field_error;
+  logic field_error_q;
+  logic [AddrWidth:0] window_end_q;
+  logic [AddrWidth:0] directory_end_q;
+  logic window_error;
+  logic descriptor_error_q;
+  job_code_e code;
+
+  // read command
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      receiving_q <= 1'b0;
+      beat_q <= '0;
+      read_error_q <= 1'b0;
+    end else begin
+      if (start_i) begin
+        cmd_valid_q <= 1'b1;
+        receiving_q <= 1'b1;
+        beat_q <= '0;
+        read_error_q <= 1'b0;
+      end else begin
+        if (rd_cmd_ready_i) begin
+          cmd_valid_q <= 1'b0;
+        end
+        if (rd_data_valid_i) begin
+          beat_q <= beat_q + 1'b1;
+          read_error_q <= read_error_q || rd_data_i.error;
+          if (rd_data_i.last) begin
+            receiving_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      cmd_addr_q <= addr_i;
+      index_q <= index_i;
+    end
+  end
+
+  assign rd_cmd_valid_o = cmd_valid_q;
+  assign rd_cmd_o = '{addr: cmd_addr_q, beats: BurstBeatsWidth'(DescriptorBeats)};
+
+  // beats that returned an error are stored as zero so the completion stays deterministic
+  always_ff @(posedge clk_i) begin
+    if (rd_data_valid_i) begin
+      raw_q[beat_q] <= rd_data_i.error ? '0 : rd_data_i.data;
+    end
+  end
+
+  assign raw = raw_q;
+
+  // field extraction
+  assign job_id = raw[8*'h00+:16];
+  assign flags = raw[8*'h02+:8];
+  assign version = raw[8*'h03+:8];
+  assign tag = raw[8*'h04+:32];
+  assign window_base = raw[8*'h08+:64];
+  assign window_size = raw[8*'h10+:64];
+  assign directory_addr = raw[8*'h18+:64];
+  assign block_count = raw[8*'h20+:32];
+  assign bucket_count = raw[8*'h24+:16];
+  assign term_count = raw[8*'h26+:8];
+  assign product_count = raw[8*'h27+:8];
+  assign bucket_origin = raw[8*'h28+:64];
+  assign bucket_width = raw[8*'h30+:64];
+  assign status_addr = raw[8*'h38+:64];
+  assign aggregate_addr = raw[8*'h40+:64];
+
+  for (genvar t = 0; t < MaxTerms; t++) begin : g_term
+    assign term_kind[t] = raw[8*(TermBase+TermBytes*t)+:8];
+    assign term_low[t] = raw[8*(TermBase+TermBytes*t+4)+:64];
+    assign term_high[t] = raw[8*(TermBase+TermBytes*t+12)+:64];
+    assign term_present[t] = (term_count > 8'(t));
+  end
+
+  for (genvar p = 0; p < MaxProducts; p++) begin : g_product
+    assign use_mask[p] = raw[8*(ProductBase+2*p)+:8];
+    assign negate_mask[p] = raw[8*(ProductBase+2*p+1)+:8];
+    assign product_present[p] = (product_count > 8'(p));
+  end
+
+  // single-field rules
+  always_comb begin
+    field_error = 1'b0;
+    if (version != DescriptorVersion || flags[7:FlagReservedLow] != '0) begin
+      field_error = 1'b1;
+    end
+    if (block_count == '0 || block_count > MaxBlockCount) begin
+      field_error = 1'b1;
+    end
+    if (bucket_count > 16'(MaxBuckets) || (bucket_count != '0 && bucket_width == '0)) begin
+      field_error = 1'b1;
+    end
+    if (term_count > 8'(MaxTerms) || product_count == '0 || product_count > 8'(MaxProducts)) begin
+      field_error = 1'b1;
+    end
+    for (int t = 0; t < MaxTerms; t++) begin
+      if (term_present[t] && term_kind[t] > KindLimit) begin
+        field_error = 1'b1;
+      end
+      if (term_present[t] && term_kind[t] == KindQuality
+          && (term_low[t][63:8] != '0 || term_high[t][63:8] != '0)) begin
+        field_error = 1'b1;
+      end
+    end
+    for (int p = 0; p < MaxProducts; p++) begin
+      if (product_present[p] && ((use_mask[p] | negate_mask[p]) & ~term_present) != '0) begin
+        field_error = 1'b1;
+      end
+    end
+    if (window_base[4:0] != '0 || window_size == '0) begin
+      field_error = 1'b1;
+    end
+    if (directory_addr[5:0] != '0 || aggregate_addr[4:0] != '0) begin
+      field_error = 1'b1;
+    end
+  end
+
+  // window rules, two stages of 65-bit arithmetic
+  assign window_error = (window_end_q[AddrWidth] && window_end_q[AddrWidth-1:0] != '0)
+      || ({1'b0, directory_addr} < {1'b0, window_base})
+      || (directory_end_q > window_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check1_q <= 1'b0;
+      check2_q <= 1'b0;
+      done_q   <= 1'b0;
+    end else begin
+      check1_q <= rd_data_valid_i && rd_data_i.last;
+      check2_q <= check1_q;
+      done_q   <= check2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check1_q) begin
+      field_error_q <= field_error;
+      window_end_q <= {1'b0, window_base} + {1'b0, window_size};
+      directory_end_q <= {1'b0, directory_addr} + {27'b0, block_count, 6'b0};
+    end
+    if (check2_q) begin
+      descriptor_error_q <= field_error_q || window_error;
+    end
+  end
+
+  always_comb begin
+    code = JobOk;
+    if (read_error_q) begin
+      code = JobReadError;
+    end else if (descriptor_error_q) begin
+      code = JobDescriptorError;
+    end else if (result_size_i < BigRingIndexWidth'(MinResultRecords)) begin
+      code = JobConfigError;
+    end
+  end
+
+  assign data_done_o = check1_q;
+  assign done_o = done_q;
+  assign code_o = code;
+  assign job_id_o = job_id;
+  assign block_count_o = block_count;
+
+  // validated job, terms and products past their counts zeroed
+  always_comb begin
+    job_o = '0;
+    job_o.job_id = job_id;
+    job_o.sq_index = index_q;
+    job_o.value_int = flags[0];
+    job_o.nan_ordered = flags[1];
+    job_o.abort_on_error = flags[2];
+    job_o.tag = tag;
+    job_o.window_base = window_base;
+    job_o.window_size = window_size;
+    job_o.directory_addr = directory_addr;
+    job_o.block_count = block_count[BlockCountWidth-1:0];
+    job_o.bucket_count = bucket_count[BucketCountWidth-1:0];
+    job_o.bucket_origin = bucket_origin;
+    job_o.bucket_width = bucket_width;
+    job_o.status_addr = status_addr;
+    job_o.aggregate_addr = aggregate_addr;
+    job_o.term_count = term_count[3:0];
+    job_o.product_count = product_count[3:0];
+    for (int t = 0; t < MaxTerms; t++) begin
+      if (term_present[t]) begin
+        job_o.terms[t].kind = term_kind_e'(term_kind[t][1:0]);
+        job_o.terms[t].low  = term_low[t];
+        job_o.terms[t].high = term_high[t];
+      end
+    end
+    for (int p = 0; p < MaxProducts; p++) begin
+      if (product_present[p]) begin
+        job_o.products[p].use_mask = use_mask[p];
+        job_o.products[p].negate_mask = negate_mask[p];
+      end
+    end
+  end
+
+  // fetch protocol checks
+  start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> !cmd_valid_q && !receiving_q && !check1_q && !check2_q);
+
+  data_only_when_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_data_valid_i |-> receiving_q && !cmd_valid_q);
+
+  last_on_final_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_data_valid_i |-> rd_data_i.last == (beat_q == BeatIndexWidth'(DescriptorBeats - 1)));
+
+  command_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_valid_q && !rd_cmd_ready_i |=> cmd_valid_q && $stable(
+      cmd_addr_q
+  ));
+
+endmodule
