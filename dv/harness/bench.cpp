@@ -1,0 +1,127 @@
+#include "bench.h"
+
+#include "Vmcs_tb.h"
+#include "verilated.h"
+
+namespace tb {
+
+Bench::Bench(uint64_t seed, int argc, char** argv)
+    : random(seed), axi(memory, checks, random), lite(checks, random), writes(checks) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  context_->commandArgs(argc, argv);
+  // design assertions are reported as test failures instead of stopping the process
+  context_->fatalOnError(false);
+  dut_ = std::make_unique<Vmcs_tb>(context_.get(), "top");
+  axi.on_write = [this](const WriteBeat& beat, uint64_t cycle) {
+    writes.observe(beat, axi.writes_outstanding(), cycle);
+  };
+  dut_->clk_i = 0;
+  dut_->rst_ni = 0;
+  dut_->eval();
+  rst_n_ = false;
+}
+
+Bench::~Bench() { dut_->final(); }
+
+bool Bench::irq() const { return dut_->irq_o; }
+
+void Bench::check_reset_outputs() {
+  const Vmcs_tb& dut = *dut_;
+  bool quiet = !dut.lite_aw_ready_o && !dut.lite_w_ready_o && !dut.lite_b_valid_o &&
+               !dut.lite_ar_ready_o && !dut.lite_r_valid_o && !dut.axi_aw_valid_o &&
+               !dut.axi_w_valid_o && !dut.axi_b_ready_o && !dut.axi_ar_valid_o &&
+               !dut.axi_r_ready_o && !dut.irq_o;
+  checks.check(quiet, format("cycle %llu: a ready, valid or irq output is high %s",
+                             (unsigned long long)cycle_,
+                             rst_n_ ? "within two cycles of reset release" : "during reset"));
+}
+
+void Bench::tick(unsigned cycles) {
+  for (unsigned n = 0; n < cycles; ++n) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = rst_n_;
+    axi.drive(*dut_, cycle_);
+    lite.drive(*dut_, cycle_);
+    dut_->eval();
+    context_->timeInc(1);
+
+    bool reset_window = !rst_n_ || cycles_since_release_ < 2;
+    if (reset_window) check_reset_outputs();
+    axi.sample(*dut_, cycle_);
+    lite.sample(*dut_, cycle_);
+
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+
+    if (context_->gotError() || context_->gotFinish()) {
+      throw Abandon(format("design assertion or $finish at cycle %llu", (unsigned long long)cycle_));
+    }
+    if (rst_n_ && cycles_since_release_ < 2) ++cycles_since_release_;
+    axi.update(cycle_);
+    lite.update(cycle_);
+    if (on_cycle) on_cycle(cycle_);
+
+    uint64_t active = std::max(axi.last_activity(), lite.last_write_activity());
+    if (active > last_activity_) last_activity_ = active;
+    if (!in_reset() && cycle_ > last_activity_ + watchdog_limit_) {
+      throw Abandon(format("watchdog: no bus activity or completion for %llu cycles at cycle %llu",
+                           (unsigned long long)watchdog_limit_, (unsigned long long)cycle_));
+    }
+    ++cycle_;
+  }
+}
+
+void Bench::wait(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start > limit) {
+      throw Abandon(format("%s did not happen within %llu cycles", what.c_str(),
+                           (unsigned long long)limit));
+    }
+    tick();
+  }
+}
+
+void Bench::assert_reset() {
+  rst_n_ = false;
+  cycles_since_release_ = 0;
+  axi.reset();
+  lite.reset();
+  // asynchronous assertion, applied between edges
+  dut_->rst_ni = 0;
+  dut_->eval();
+}
+
+void Bench::release_reset() {
+  rst_n_ = true;
+  cycles_since_release_ = 0;
+  last_activity_ = cycle_;
+}
+
+void Bench::reset(unsigned cycles) {
+  assert_reset();
+  tick(cycles);
+  release_reset();
+  tick(2);
+}
+
+uint32_t Bench::read(uint32_t addr) {
+  auto access = lite.start_read(addr);
+  wait([&] { return access->done; }, 2000, format("register read of 0x%03x", addr));
+  checks.equal(access->response, 0, format("register read 0x%03x response", addr));
+  return access->data;
+}
+
+void Bench::write(uint32_t addr, uint32_t value) {
+  auto access = lite.start_write(addr, value);
+  wait([&] { return access->done; }, 2000, format("register write of 0x%03x", addr));
+  checks.equal(access->response, 0, format("register write 0x%03x response", addr));
+}
+
+std::shared_ptr<LiteAccess> Bench::post(uint32_t addr, uint32_t value) {
+  return lite.start_write(addr, value);
+}
+
+}  // namespace tb

@@ -1,0 +1,430 @@
+#include "host.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <set>
+
+namespace tb {
+
+namespace {
+
+constexpr unsigned kRingEntries = 64;
+constexpr uint32_t kPhaseBit = 1u << 24;
+constexpr uint32_t kIndexMask = kPhaseBit - 1;
+
+uint32_t occupancy(uint32_t head, uint32_t tail, uint32_t size) {
+  uint32_t head_index = head & kIndexMask;
+  uint32_t tail_index = tail & kIndexMask;
+  if ((head & kPhaseBit) == (tail & kPhaseBit)) return tail_index - head_index;
+  return size - head_index + tail_index;
+}
+
+}  // namespace
+
+Completion parse_completion(const uint8_t* bytes) {
+  Completion entry;
+  entry.job_id = mcs::load_u16(bytes + 0x00);
+  entry.code = bytes[0x02];
+  entry.phase = bytes[0x03];
+  entry.sq_index = mcs::load_u16(bytes + 0x04);
+  entry.zero0 = mcs::load_u16(bytes + 0x06);
+  entry.block_count = mcs::load_u32(bytes + 0x08);
+  entry.blocks_ok = mcs::load_u32(bytes + 0x0c);
+  entry.blocks_pruned = mcs::load_u32(bytes + 0x10);
+  entry.blocks_flagged = mcs::load_u32(bytes + 0x14);
+  entry.blocks_aborted = mcs::load_u32(bytes + 0x18);
+  entry.records_written = mcs::load_u32(bytes + 0x1c);
+  entry.records_dropped = mcs::load_u32(bytes + 0x20);
+  entry.qlog_written = mcs::load_u32(bytes + 0x24);
+  entry.payload_bytes = mcs::load_u64(bytes + 0x28);
+  entry.header_bytes = mcs::load_u64(bytes + 0x30);
+  entry.zero1 = mcs::load_u64(bytes + 0x38);
+  return entry;
+}
+
+std::string describe(const Completion& c) {
+  return format("job %u code %u phase %u sq %u blocks %u ok %u pruned %u flagged %u aborted %u "
+                "records %u dropped %u qlog %u payload %llu header %llu",
+                c.job_id, c.code, c.phase, c.sq_index, c.block_count, c.blocks_ok,
+                c.blocks_pruned, c.blocks_flagged, c.blocks_aborted, c.records_written,
+                c.records_dropped, c.qlog_written, (unsigned long long)c.payload_bytes,
+                (unsigned long long)c.header_bytes);
+}
+
+Host::Host(Bench& bench_in, const Layout& layout_in)
+    : bench(bench_in), layout(layout_in), job_area_next_(layout_in.job_area) {
+  runs.reserve(4096);
+}
+
+uint32_t Host::advance(uint32_t pointer, uint32_t count, uint32_t size) const {
+  uint32_t index = pointer & kIndexMask;
+  uint32_t phase = pointer & kPhaseBit;
+  uint64_t next = uint64_t(index) + count;
+  while (size && next >= size) {
+    next -= size;
+    phase ^= kPhaseBit;
+  }
+  return phase | uint32_t(next);
+}
+
+void Host::configure(uint32_t irq_enable) {
+  bench.write(reg::kSqBaseLo, uint32_t(layout.sq_base));
+  bench.write(reg::kSqBaseHi, uint32_t(layout.sq_base >> 32));
+  bench.write(reg::kCqBaseLo, uint32_t(layout.cq_base));
+  bench.write(reg::kCqBaseHi, uint32_t(layout.cq_base >> 32));
+  bench.write(reg::kRrBaseLo, uint32_t(layout.result_base));
+  bench.write(reg::kRrBaseHi, uint32_t(layout.result_base >> 32));
+  bench.write(reg::kRrSize, layout.result_size);
+  bench.write(reg::kQlBaseLo, uint32_t(layout.qlog_base));
+  bench.write(reg::kQlBaseHi, uint32_t(layout.qlog_base >> 32));
+  bench.write(reg::kQlSize, layout.qlog_size);
+  bench.write(reg::kIrqEnable, irq_enable);
+  bench.write(reg::kCtrl, 1);
+
+  sq_tail = bench.read(reg::kSqHead);
+  cq_head = bench.read(reg::kCqTail);
+  result_head = bench.read(reg::kRrTail);
+  qlog_head = bench.read(reg::kQlTail);
+  result_tail_predicted = result_head;
+  qlog_tail_predicted = qlog_head;
+
+  bench.writes.allow(layout.result_base, uint64_t(layout.result_size) * mcs::kResultRecordBytes,
+                     "result ring");
+  bench.writes.allow(layout.qlog_base, uint64_t(layout.qlog_size) * mcs::kQlogEntryBytes,
+                     "quarantine log");
+  bench.writes.allow_completions(layout.cq_base, kRingEntries * mcs::kCompletionBytes);
+}
+
+uint64_t Host::next_job_area(uint64_t bytes) {
+  uint64_t addr = job_area_next_;
+  job_area_next_ += (bytes + 0xfff) & ~uint64_t(0xfff);
+  return addr;
+}
+
+JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool ring) {
+  JobRun run;
+  run.job = job_in;
+  if (run.job.status_addr == 0) run.job.status_addr = next_job_area(run.job.block_count + 64);
+  if (run.job.aggregate_addr == 0) {
+    run.job.aggregate_addr =
+        next_job_area(mcs::kAggregateBytes + uint64_t(run.job.bucket_count) * mcs::kBucketBytes);
+  }
+  run.faults = faults;
+  run.sq_index = sq_tail % kRingEntries;
+
+  run.regs.result_base = layout.result_base;
+  run.regs.result_size = layout.result_size;
+  run.regs.qlog_base = layout.qlog_base;
+  run.regs.qlog_size = layout.qlog_size;
+  run.regs.result_tail_index = result_tail_predicted & kIndexMask;
+  run.regs.result_tail_phase = result_tail_predicted & kPhaseBit;
+  run.regs.qlog_tail_index = qlog_tail_predicted & kIndexMask;
+  run.regs.qlog_tail_phase = qlog_tail_predicted & kPhaseBit;
+  run.regs.qlog_head_index = qlog_head & kIndexMask;
+  run.regs.qlog_head_phase = qlog_head & kPhaseBit;
+  run.expected = mcs::run_reference(bench.memory, run.job, run.regs, run.faults);
+  result_tail_predicted =
+      advance(result_tail_predicted, run.expected.intervals.size(), layout.result_size);
+  qlog_tail_predicted = advance(qlog_tail_predicted, run.expected.qlog_written, layout.qlog_size);
+
+  uint8_t descriptor[mcs::kDescriptorBytes];
+  mcs::write_descriptor(descriptor, run.job);
+  bench.memory.write(layout.sq_base + uint64_t(run.sq_index) * mcs::kDescriptorBytes,
+                     mcs::kDescriptorBytes, descriptor);
+  if (mcs::descriptor_valid(run.job)) {
+    bench.writes.allow_status(run.job.status_addr, run.job.block_count);
+    bench.writes.allow(run.job.aggregate_addr,
+                       mcs::kAggregateBytes + uint64_t(run.job.bucket_count) * mcs::kBucketBytes,
+                       "aggregate area");
+  }
+
+  sq_tail = (sq_tail + 1) % (2 * kRingEntries);
+  runs.push_back(run);
+  if (ring) ring_doorbell();
+  return runs.back();
+}
+
+void Host::ring_doorbell() {
+  for (JobRun& run : runs) {
+    if (!run.done && run.doorbell_cycle == 0) run.doorbell_cycle = bench.cycle();
+  }
+  bench.write(reg::kSqTail, sq_tail);
+}
+
+JobRun* Host::find_run(uint16_t job_id, bool completed) {
+  for (auto run = runs.rbegin(); run != runs.rend(); ++run) {
+    if (run->job.job_id == job_id && run->done == completed) return &*run;
+  }
+  for (auto run = runs.rbegin(); run != runs.rend(); ++run) {
+    if (run->job.job_id == job_id) return &*run;
+  }
+  return nullptr;
+}
+
+void Host::read_records(uint32_t tail) {
+  uint32_t count = occupancy(result_head, tail, layout.result_size);
+  bench.checks.check(count <= layout.result_size,
+                     format("RR_TAIL 0x%x out of range for head 0x%x", tail, result_head));
+  if (count > layout.result_size) return;
+  for (uint32_t n = 0; n < count; ++n) {
+    uint64_t addr = layout.result_base + uint64_t(result_head & kIndexMask) * 32;
+    bench.checks.check(!bench.axi.write_pending(addr),
+                       format("record at 0x%llx visible before its B response",
+                              (unsigned long long)addr));
+    uint8_t bytes[32];
+    bench.memory.read(addr, 32, bytes);
+    Record record{mcs::load_u64(bytes),      mcs::load_u64(bytes + 8),  mcs::load_u32(bytes + 16),
+                  mcs::load_u32(bytes + 20), mcs::load_u32(bytes + 24), mcs::load_u16(bytes + 28),
+                  mcs::load_u16(bytes + 30)};
+    JobRun* run = find_run(record.job_id, false);
+    if (run) {
+      run->records.push_back(record);
+    } else {
+      stray_records.push_back(record);
+    }
+    result_head = advance(result_head, 1, layout.result_size);
+  }
+  if (count) bench.write(reg::kRrHead, result_head);
+}
+
+void Host::read_qlog(uint32_t tail) {
+  uint32_t count = occupancy(qlog_head, tail, layout.qlog_size);
+  bench.checks.check(count <= layout.qlog_size,
+                     format("QL_TAIL 0x%x out of range for head 0x%x", tail, qlog_head));
+  if (count > layout.qlog_size) return;
+  for (uint32_t n = 0; n < count; ++n) {
+    uint64_t addr = layout.qlog_base + uint64_t(qlog_head & kIndexMask) * 16;
+    bench.checks.check(!bench.axi.write_pending(addr),
+                       format("quarantine entry at 0x%llx visible before its B response",
+                              (unsigned long long)addr));
+    uint8_t bytes[16];
+    bench.memory.read(addr, 16, bytes);
+    QlogRecord entry{mcs::load_u16(bytes), bytes[2], bytes[3], mcs::load_u32(bytes + 4),
+                     mcs::load_u32(bytes + 8), mcs::load_u32(bytes + 12)};
+    JobRun* run = find_run(entry.job_id, false);
+    bench.checks.check(run != nullptr, format("quarantine entry for unknown job %u", entry.job_id));
+    if (run) run->qlog.push_back(entry);
+    qlog_head = advance(qlog_head, 1, layout.qlog_size);
+  }
+  if (count) bench.write(reg::kQlHead, qlog_head);
+}
+
+void Host::read_completions(unsigned tail) {
+  while (cq_head != tail) {
+    unsigned index = cq_head % kRingEntries;
+    uint64_t addr = layout.cq_base + uint64_t(index) * mcs::kCompletionBytes;
+    bench.checks.check(!bench.axi.write_pending(addr),
+                       format("completion entry %u visible before its B response", index));
+    uint8_t bytes[mcs::kCompletionBytes];
+    bench.memory.read(addr, mcs::kCompletionBytes, bytes);
+    Completion entry = parse_completion(bytes);
+    entry.cycle = bench.cycle();
+    bench.checks.equal(entry.phase, ((cq_head / kRingEntries) & 1) ? 0 : 1,
+                       format("completion entry %u phase", index));
+
+    JobRun* run = nullptr;
+    for (JobRun& candidate : runs) {
+      if (!candidate.done) {
+        run = &candidate;
+        break;
+      }
+    }
+    if (bench.checks.check(run != nullptr, "completion entry without a submitted job: " +
+                                               describe(entry))) {
+      bench.checks.equal(entry.job_id, run->job.job_id, "completion job ID (jobs in order)");
+      run->completion = entry;
+      run->done = true;
+    }
+    ++completions_seen;
+    cq_head = (cq_head + 1) % (2 * kRingEntries);
+  }
+}
+
+void Host::service() {
+  unsigned cq_tail = 0;
+  if (consume_completions) cq_tail = bench.read(reg::kCqTail) & 0x7f;
+  if (consume_results) read_records(bench.read(reg::kRrTail) & 0x1ffffff);
+  if (consume_qlog) read_qlog(bench.read(reg::kQlTail) & 0x1ffffff);
+  if (consume_completions && cq_tail != cq_head) {
+    read_completions(cq_tail);
+    bench.write(reg::kCqHead, cq_head);
+  }
+  last_poll_ = bench.cycle();
+}
+
+void Host::wait_done(JobRun& run, uint64_t limit) {
+  uint64_t start = bench.cycle();
+  while (!run.done) {
+    if (bench.cycle() - start > limit) {
+      throw Abandon(format("job %u not complete after %llu cycles", run.job.job_id,
+                           (unsigned long long)limit));
+    }
+    bench.tick(poll_interval);
+    service();
+  }
+  // leftovers that became visible with the completion
+  if (consume_results) read_records(bench.read(reg::kRrTail) & 0x1ffffff);
+  if (consume_qlog) read_qlog(bench.read(reg::kQlTail) & 0x1ffffff);
+}
+
+void Host::wait_all(uint64_t limit) {
+  for (JobRun& run : runs) wait_done(run, limit);
+}
+
+mcs::Expected Host::reference(const JobRun& run) const {
+  return mcs::run_reference(bench.memory, run.job, run.regs, run.faults);
+}
+
+void Host::check(JobRun& run) { check(run, run.expected); }
+
+void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) {
+  Checks& checks = bench.checks;
+  const mcs::Job& job = run.job;
+  const Completion& c = run.completion;
+  std::string name = format("job %u", job.job_id);
+  if (!checks.check(run.done, name + ": no completion entry")) return;
+
+  // completion entry
+  checks.equal(c.job_id, job.job_id, name + " completion job ID");
+  checks.equal(c.code, expected.completion_code, name + " completion code");
+  checks.equal(c.sq_index, run.sq_index, name + " completion submission index");
+  checks.equal(c.zero0, 0, name + " completion bytes 6-7");
+  checks.equal(c.zero1, 0, name + " completion bytes 0x38-0x3f");
+  bool validated = !expected.status.empty();
+  if (validated) {
+    checks.equal(c.block_count, job.block_count, name + " completion block count");
+    checks.equal(c.blocks_ok, expected.blocks_ok, name + " blocks OK");
+    checks.equal(c.blocks_pruned, expected.blocks_pruned, name + " blocks PRUNED");
+    checks.equal(c.blocks_flagged, expected.blocks_flagged, name + " blocks flagged");
+    checks.equal(c.blocks_aborted, expected.blocks_aborted, name + " blocks ABORTED");
+    checks.equal(c.qlog_written, expected.qlog_written, name + " quarantine entries written");
+    if (!host_aborted) {
+      checks.equal(c.records_written, expected.intervals.size(), name + " records written");
+      checks.equal(c.records_dropped, 0, name + " records dropped");
+    }
+    if (expected.payload_bytes_max > expected.payload_bytes) {
+      checks.check(c.payload_bytes >= expected.payload_bytes &&
+                       c.payload_bytes <= expected.payload_bytes_max,
+                   format("%s payload bytes %llu outside [%llu, %llu]", name.c_str(),
+                          (unsigned long long)c.payload_bytes,
+                          (unsigned long long)expected.payload_bytes,
+                          (unsigned long long)expected.payload_bytes_max));
+    } else if (!host_aborted) {
+      checks.equal(c.payload_bytes, expected.payload_bytes, name + " payload bytes");
+    }
+    checks.check(c.header_bytes >= expected.directory_bytes,
+                 format("%s header bytes %llu below the directory size %llu", name.c_str(),
+                        (unsigned long long)c.header_bytes,
+                        (unsigned long long)expected.directory_bytes));
+  }
+
+  // status array
+  std::set<uint32_t> open(expected.unspecified_blocks.begin(), expected.unspecified_blocks.end());
+  bool open_differs = false;
+  if (validated) {
+    unsigned mismatches = 0;
+    for (uint32_t block = 0; block < job.block_count; ++block) {
+      uint64_t addr = job.status_addr + block;
+      unsigned writes = bench.writes.status_writes(addr);
+      uint8_t status = bench.memory.read_u8(addr);
+      bool counted = checks.check(writes == 1, format("%s block %u status written %u times",
+                                                      name.c_str(), block, writes));
+      if (open.count(block)) {
+        if (status != expected.status[block]) open_differs = true;
+        continue;
+      }
+      bool same = status == expected.status[block];
+      if (!same && ++mismatches > 20) continue;
+      checks.check(same, format("%s block %u status %s (0x%02x), expected %s (0x%02x)",
+                                name.c_str(), block, mcs::status_name(status), status,
+                                mcs::status_name(expected.status[block]),
+                                expected.status[block]));
+      (void)counted;
+    }
+  } else {
+    uint32_t blocks = std::min<uint32_t>(job.block_count, mcs::kMaxBlocks);
+    unsigned written = 0;
+    for (uint32_t block = 0; block < blocks; ++block) {
+      written += bench.writes.status_writes(job.status_addr + block);
+    }
+    checks.equal(written, 0, name + " status bytes written for a job that failed validation");
+  }
+  if (open_differs) {
+    std::printf("note: %s differs from the model on a block the specification leaves open; "
+                "results not compared\n", name.c_str());
+    return;
+  }
+
+  // result records
+  checks.equal(run.records.size(), expected.intervals.size(), name + " result record count");
+  size_t records = std::min(run.records.size(), expected.intervals.size());
+  unsigned record_mismatches = 0;
+  for (size_t i = 0; i < records && record_mismatches < 10; ++i) {
+    const Record& got = run.records[i];
+    const mcs::Interval& want = expected.intervals[i];
+    bool same = got.start_time == want.start_time && got.end_time == want.end_time &&
+                got.first_block == want.first_block && got.last_block == want.last_block &&
+                got.count == want.count && got.job_id == job.job_id && got.zero == 0;
+    if (!same) ++record_mismatches;
+    checks.check(same, format("%s record %zu: [%llu, %llu) blocks %u-%u count %u job %u, "
+                              "expected [%llu, %llu) blocks %u-%u count %u",
+                              name.c_str(), i, (unsigned long long)got.start_time,
+                              (unsigned long long)got.end_time, got.first_block, got.last_block,
+                              got.count, got.job_id, (unsigned long long)want.start_time,
+                              (unsigned long long)want.end_time, want.first_block,
+                              want.last_block, want.count));
+  }
+
+  // aggregate area
+  if (expected.aggregates_written) {
+    uint8_t want[mcs::kAggregateBytes];
+    uint8_t got[mcs::kAggregateBytes];
+    mcs::write_aggregates(want, expected.aggregates);
+    bench.memory.read(job.aggregate_addr, mcs::kAggregateBytes, got);
+    static const unsigned kFields[][2] = {{0x00, 8}, {0x08, 8}, {0x10, 4}, {0x14, 4},
+                                          {0x18, 8}, {0x20, 4}, {0x24, 4}, {0x28, 8},
+                                          {0x30, 8}, {0x38, 4}, {0x3c, 4}};
+    for (const auto& field : kFields) {
+      uint64_t got_value = 0;
+      uint64_t want_value = 0;
+      std::memcpy(&got_value, got + field[0], field[1]);
+      std::memcpy(&want_value, want + field[0], field[1]);
+      checks.equal(got_value, want_value, format("%s aggregate field 0x%02x", name.c_str(),
+                                                 field[0]));
+    }
+    for (unsigned bucket = 0; bucket < job.bucket_count; ++bucket) {
+      uint8_t entry[mcs::kBucketBytes];
+      bench.memory.read(job.aggregate_addr + mcs::kAggregateBytes + bucket * mcs::kBucketBytes,
+                        mcs::kBucketBytes, entry);
+      bool zero = std::all_of(entry, entry + mcs::kBucketBytes, [](uint8_t b) { return b == 0; });
+      checks.check(zero, format("%s bucket %u not zero", name.c_str(), bucket));
+      bool written = bench.memory.written(job.aggregate_addr + mcs::kAggregateBytes +
+                                          bucket * mcs::kBucketBytes);
+      checks.check(written, format("%s bucket %u never written", name.c_str(), bucket));
+    }
+  }
+
+  // quarantine log, compared in block order
+  if (consume_qlog) {
+    std::vector<QlogRecord> entries = run.qlog;
+    std::sort(entries.begin(), entries.end(), [](const QlogRecord& a, const QlogRecord& b) {
+      return a.block_index < b.block_index;
+    });
+    checks.equal(entries.size(), expected.qlog_written, name + " quarantine entries read");
+    size_t count = std::min<size_t>(entries.size(), expected.qlog.size());
+    for (size_t i = 0; i < count && i < 40; ++i) {
+      const QlogRecord& got = entries[i];
+      const mcs::QlogEntry& want = expected.qlog[i];
+      checks.check(got.status == want.status && got.block_index == want.block_index &&
+                       got.offset == want.offset && got.zero0 == 0 && got.zero1 == 0,
+                   format("%s quarantine entry %zu: block %u %s offset %u, expected block %u %s "
+                          "offset %u",
+                          name.c_str(), i, got.block_index, mcs::status_name(got.status),
+                          got.offset, want.block_index, mcs::status_name(want.status),
+                          want.offset));
+    }
+  }
+}
+
+}  // namespace tb

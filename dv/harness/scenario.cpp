@@ -1,0 +1,81 @@
+#include "scenario.h"
+
+#include <algorithm>
+
+namespace tb {
+
+void start(Bench& bench, Host& host, uint32_t irq_enable) {
+  bench.reset(8);
+  host.configure(irq_enable);
+}
+
+mcs::Archive store_archive(Bench& bench, const mcs::ArchiveSpec& spec, uint64_t seed) {
+  mcs::Archive archive = mcs::make_archive(spec, seed);
+  archive.store(bench.memory);
+  return archive;
+}
+
+void store_raw(Bench& bench, const mcs::Archive& archive) { archive.store(bench.memory); }
+
+mcs::Job job_for(const mcs::Archive& archive, uint16_t job_id) {
+  mcs::Job job;
+  job.job_id = job_id;
+  archive.describe(job);
+  job.term_count = 0;
+  job.product_count = 1;
+  return job;
+}
+
+void add_term(mcs::Job& job, uint8_t kind, uint64_t low, uint64_t high, uint8_t product,
+              bool negate) {
+  uint8_t index = job.term_count++;
+  job.terms[index].kind = kind;
+  job.terms[index].low = low;
+  job.terms[index].high = high;
+  job.products[product].use_mask |= uint8_t(1u << index);
+  if (negate) job.products[product].negate_mask |= uint8_t(1u << index);
+  if (job.product_count <= product) job.product_count = product + 1;
+}
+
+void middle_value_term(mcs::Job& job, const mcs::Archive& archive, uint8_t product) {
+  std::vector<uint32_t> keys;
+  for (const mcs::Header& header : archive.headers) {
+    keys.push_back(mcs::value_key(archive.value_int, header.min_value));
+    keys.push_back(mcs::value_key(archive.value_int, header.max_value));
+  }
+  std::sort(keys.begin(), keys.end());
+  uint32_t low_key = keys[keys.size() / 3];
+  uint32_t high_key = keys[2 * keys.size() / 3];
+  // back from key to bit pattern
+  auto pattern = [&](uint32_t key) -> uint32_t {
+    if (archive.value_int) return key ^ 0x80000000u;
+    return (key & 0x80000000u) ? (key & 0x7fffffffu) : ~key;
+  };
+  add_term(job, mcs::kTermValue, pattern(low_key), pattern(high_key), product);
+}
+
+void random_traffic(Bench& bench, double pressure) {
+  MemoryOptions& options = bench.axi.options;
+  options.ar_ready = 1.0 - pressure;
+  options.r_valid = 1.0 - pressure;
+  options.aw_ready = 1.0 - pressure;
+  options.w_ready = 1.0 - pressure;
+  options.b_valid = 1.0 - pressure;
+  options.latency_jitter = 200;
+  options.write_latency_max = 40;
+  bench.lite.response_ready = 1.0 - pressure / 2;
+}
+
+void reseal(mcs::Archive& archive, uint32_t block) {
+  mcs::Header& header = archive.headers[block];
+  const std::vector<uint8_t>& payload = archive.payloads[block];
+  mcs::seal_header(header, payload.data(), header.payload_length);
+}
+
+uint64_t archive_payload_bytes(const mcs::Archive& archive) {
+  uint64_t total = 0;
+  for (const mcs::Header& header : archive.headers) total += (header.payload_length + 31) & ~31u;
+  return total;
+}
+
+}  // namespace tb

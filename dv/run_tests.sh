@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# usage: dv/run_tests.sh BUILD_DIR
+set -u
+
+out=${1:-build/test}
+cd "$(dirname "$0")/.."
+mkdir -p "$out/logs"
+logs="$out/logs"
+results="$out/results.txt"
+: > "$results"
+jobs=$(nproc)
+per_test_limit=${TEST_TIME_LIMIT:-400}
+
+known_reason() {
+  [ -f dv/known_issues.txt ] || return 1
+  awk -v name="$1" '$1 == name { $1 = ""; sub(/^ /, ""); print; found = 1 } END { exit !found }' \
+    dv/known_issues.txt
+}
+
+first_error() {
+  local text
+  text=$(grep -m1 -E '^error:|%Error|Assertion failed' "$1" 2>/dev/null | cut -c1-160)
+  [ -n "$text" ] || text=$(tail -n 1 "$1" 2>/dev/null | cut -c1-160)
+  echo "${text:-no output}"
+}
+
+report() {
+  # name, exit status, log
+  local name=$1 status=$2 log=$3 reason
+  if [ "$status" -eq 0 ]; then
+    echo "PASS $name" | tee -a "$results"
+    return
+  fi
+  reason=$(first_error "$log")
+  if known=$(known_reason "$name"); then
+    echo "KNOWN $name ($reason; listed: $known)" | tee -a "$results"
+  else
+    echo "FAIL $name ($reason)" | tee -a "$results"
+  fi
+}
+
+make_var() {
+  make -s --no-print-directory BUILD="$out" "print-$1" 2>/dev/null
+}
+
+# model self-test
+make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
+report model-selftest $? "$logs/model-selftest.log"
+
+# unit testbenches, one after another since each build uses every core
+for unit in $(make_var UNIT_TESTS); do
+  timeout "$per_test_limit" make --no-print-directory BUILD="$out" "unit-$unit" \
+    > "$logs/unit-$unit.log" 2>&1
+  report "unit-$unit" $? "$logs/unit-$unit.log"
+done
+
+# top-level tests, built once and run in parallel
+top_tests=$(make_var TOP_TESTS)
+run_opts=$(make_var SIM_RUN_OPTS)
+bin="$out/top/Vmcs_tb"
+if make --no-print-directory BUILD="$out" top > "$logs/top-build.log" 2>&1; then
+  export bin run_opts logs per_test_limit
+  printf '%s\n' $top_tests | xargs -P "$jobs" -I{} bash -c '
+    entry={}
+    name=${entry%%:*}
+    seed=1
+    [ "$entry" != "$name" ] && seed=${entry#*:}
+    log="$logs/top-${entry//:/_}.log"
+    timeout "$per_test_limit" "$bin" $run_opts +test="$name" +seed="$seed" > "$log" 2>&1
+    echo $? > "$log.status"'
+  for entry in $top_tests; do
+    log="$logs/top-${entry//:/_}.log"
+    status=$(cat "$log.status" 2>/dev/null || echo 1)
+    [ "$status" -eq 124 ] && echo "error: killed after ${per_test_limit}s" >> "$log"
+    report "$entry" "$status" "$log"
+  done
+else
+  for entry in $top_tests; do
+    echo "error: top-level build failed, see $logs/top-build.log" > "$logs/top-${entry//:/_}.log"
+    report "$entry" 1 "$logs/top-${entry//:/_}.log"
+  done
+fi
+
+passed=$(grep -c '^PASS ' "$results")
+failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
+blocking=$(grep -c '^FAIL ' "$results")
+echo "$passed passed, $failed failed"
+[ "$blocking" -eq 0 ]

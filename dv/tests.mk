@@ -1,0 +1,31 @@
+ifndef MODEL_SRCS
+-include dv/model/model.mk
+endif
+
+TB_LANES ?= 1
+TOP_RTL_F ?= $(SIM_F)
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/Vmcs_tb
+TOP_CPP := $(sort $(wildcard dv/harness/*.cpp))
+TOP_HDR := $(wildcard dv/harness/*.h) dv/model/mcs_model.h
+
+# name, or name:seed for a test run on more than one seed
+TOP_TESTS := \
+  registers_reset \
+  basic_job
+
+$(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
+	mkdir -p $(TOP_DIR)
+	$(SIM_VERILATE) $(SIM_OPTS) -CFLAGS -DMCS_TB_LANES=$(TB_LANES) \
+	  +define+MCS_TB_LANES=$(TB_LANES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
+	  $(TOP_CPP) $(MODEL_SRCS) --Mdir $(TOP_DIR) -o Vmcs_tb > $(TOP_DIR)/build.log 2>&1 \
+	  || (tail -n 40 $(TOP_DIR)/build.log; exit 1)
+
+.PHONY: top
+top: $(TOP_BIN)
+
+top-%: $(TOP_BIN)
+	$(TOP_BIN) $(SIM_RUN_OPTS) +test=$* +seed=$(SEED)
+
+print-%:
+	@echo '$($*)'
