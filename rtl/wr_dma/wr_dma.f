@@ -1,0 +1,2 @@
+rtl/wr_dma/mcs_wr_ring.sv
+rtl/wr_dma/mcs_wr_dma.sv
