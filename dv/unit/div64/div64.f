@@ -1,0 +1,3 @@
+rtl/core/mcs_pkg.sv
+rtl/pred/mcs_div64.sv
+dv/unit/div64/tb_div64.sv
