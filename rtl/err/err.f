@@ -1,0 +1,3 @@
+rtl/err/mcs_watchdog.sv
+rtl/err/mcs_qlog.sv
+rtl/err/mcs_err_mgr.sv

@@ -1,0 +1,46 @@
+module mcs_watchdog (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        clear_i,
+    input  logic [31:0] limit_i,
+    input  logic        busy_i,
+    input  logic        stall_i,
+    input  logic        progress_i,
+    output logic        timeout_o
+);
+
+  logic [31:0] idle_q;
+  logic timeout_q;
+  logic expired;
+
+  assign expired = (limit_i != '0) && (idle_q + 32'd1 >= limit_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+      timeout_q <= 1'b0;
+    end else begin
+      timeout_q <= 1'b0;
+      if (clear_i || !busy_i || progress_i) begin
+        idle_q <= '0;
+      end else if (!stall_i) begin
+        if (expired) begin
+          idle_q <= '0;
+          timeout_q <= 1'b1;
+        end else begin
+          idle_q <= idle_q + 32'd1;
+        end
+      end
+    end
+  end
+
+  assign timeout_o = timeout_q;
+
+  // counter checks
+  restarts_after_timeout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> idle_q == '0);
+
+  never_counts_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) limit_i == '0 |-> !expired);
+
+endmodule
