@@ -125,6 +125,7 @@ void store_u32(uint8_t* p, uint32_t value);
 void store_u64(uint8_t* p, uint64_t value);
 
 // payload encoding
+// a literal group writes count as its count field, which literal_segment sets to deltas.size()
 struct Segment {
   enum Kind { Run, Literal, Step, Quality, End } kind = End;
   int32_t delta = 0;
@@ -339,7 +340,7 @@ struct Archive {
   std::vector<Header> headers;
   std::vector<std::vector<uint8_t>> payloads;
   std::vector<std::vector<Segment>> segments;  // as encoded, before any fuzzing
-  uint64_t window_base = 0, window_size = 0, directory_addr = 0;
+  uint64_t window_base = 0, window_size = 0, directory_addr = 0, window_slack = 0;
   bool value_int = false;
   uint32_t tag = 0;
   void store(Memory& mem) const;
@@ -351,7 +352,12 @@ struct Archive {
 
 Archive make_archive(const ArchiveSpec& spec, uint64_t seed);  // every block valid and packed as specified
 std::vector<Segment> random_segments(std::mt19937_64& rng, const ArchiveSpec& spec, uint32_t samples);
-// header fields that follow from decoding the segments: sample count, value and quality ranges
+// samples of a segment list, worked out from the segments without encoding them; start_quality
+// stands for the header's lowest quality
+std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments, uint64_t base_time,
+                                           uint8_t start_quality);
+// header fields that follow from the segments: sample count, value and quality ranges; samples ahead
+// of the first quality change take the lowest quality, which start_quality can lower further
 Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
                        uint8_t start_quality);
 

@@ -4,7 +4,10 @@ MODEL_SRCS := \
   dv/model/encoder.cpp \
   dv/model/format.cpp \
   dv/model/predicate.cpp \
-  dv/model/decoder.cpp
+  dv/model/decoder.cpp \
+  dv/model/reference.cpp \
+  dv/model/archive.cpp \
+  dv/model/fuzzer.cpp
 
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -Idv/model

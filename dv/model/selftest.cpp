@@ -49,6 +49,81 @@ void check_status(const std::vector<uint8_t>& payload, const BlockInfo& info, ui
   check_equal<unsigned>(result.offset, offset, what + " offset");
 }
 
+
+// hand-built archives
+struct HandBlock {
+  uint64_t base;
+  std::vector<Segment> segments;
+};
+
+Archive hand_archive(bool value_int, const std::vector<HandBlock>& blocks) {
+  Archive archive;
+  archive.window_base = 0x10000;
+  archive.directory_addr = 0x10000;
+  archive.tag = 0x1234;
+  archive.value_int = value_int;
+  for (const HandBlock& block : blocks) {
+    Header h = summarize_block(block.segments, block.base, value_int, 0);
+    h.tag = archive.tag;
+    archive.headers.push_back(h);
+    archive.payloads.push_back(encode_segments(block.segments));
+    archive.segments.push_back(block.segments);
+  }
+  archive.repack();
+  return archive;
+}
+
+Job match_all_job(const Archive& archive) {
+  Job job;
+  job.job_id = 7;
+  archive.describe(job);
+  job.status_addr = 0x900000;
+  job.aggregate_addr = 0x910000;
+  job.product_count = 1;
+  return job;
+}
+
+RegConfig default_regs() {
+  RegConfig regs;
+  regs.result_base = 0x800000;
+  regs.result_size = kMinResultRecords;
+  regs.qlog_base = 0x700000;
+  regs.qlog_size = 64;
+  return regs;
+}
+
+Expected run_archive(const Archive& archive, const Job& job, const Faults& faults = Faults()) {
+  Memory mem;
+  archive.store(mem);
+  return run_reference(mem, job, default_regs(), faults);
+}
+
+void check_intervals(const Expected& got, const std::vector<Interval>& want, const std::string& what) {
+  check_equal<size_t>(got.intervals.size(), want.size(), what + " interval count");
+  for (size_t i = 0; i < want.size() && i < got.intervals.size(); ++i) {
+    const Interval& a = got.intervals[i];
+    const Interval& b = want[i];
+    bool same = a.start_time == b.start_time && a.end_time == b.end_time && a.first_block == b.first_block &&
+                a.last_block == b.last_block && a.count == b.count;
+    if (!same) {
+      std::printf("  interval %zu: got [%llu, %llu) blocks %u..%u count %u\n", i,
+                  static_cast<unsigned long long>(a.start_time), static_cast<unsigned long long>(a.end_time),
+                  a.first_block, a.last_block, a.count);
+    }
+    check(same, what + " interval " + std::to_string(i));
+  }
+}
+
+void check_statuses(const Expected& got, const std::vector<uint8_t>& want, const std::string& what) {
+  check_equal<size_t>(got.status.size(), want.size(), what + " status count");
+  for (size_t k = 0; k < want.size() && k < got.status.size(); ++k) {
+    check_equal<unsigned>(got.status[k], want[k], what + " block " + std::to_string(k));
+  }
+}
+
+Term value_term(uint32_t low, uint32_t high) { return {kTermValue, low, high}; }
+Term time_term(uint64_t low, uint64_t high) { return {kTermTime, low, high}; }
+
 // crc
 void test_crc() {
   const char* text = "123456789";
@@ -180,12 +255,469 @@ void test_decode() {
                "non-minimal varints");
 }
 
+
+// interval joins, the gap rule and a run straddling a time edge
+void test_intervals() {
+  std::vector<HandBlock> blocks = {
+      {100, {run_segment(5, 4), step_segment(3), run_segment(1, 3), end_segment()}},
+      {113, {run_segment(6, 2), run_segment(-6, 2), end_segment()}},
+      {120, {run_segment(6, 2), end_segment()}}};
+  Archive archive = hand_archive(true, blocks);
+  Job job = match_all_job(archive);
+  job.term_count = 1;
+  job.terms[0] = value_term(6, 6);
+  job.products[0].use_mask = 1;
+  Expected joined = run_archive(archive, job);
+  check_statuses(joined, {kStatusOk, kStatusOk, kStatusOk}, "join");
+  check_intervals(joined, {{104, 115, 0, 1, 5}, {120, 122, 2, 2, 2}}, "join");
+  const Aggregates& a = joined.aggregates;
+  check_equal<uint64_t>(a.count, 7, "join aggregate count");
+  check_equal<uint64_t>(a.time_in_range, 13, "join time in range");
+  check_equal<uint32_t>(a.min_value, 6, "join minimum");
+  check_equal<uint32_t>(a.max_value, 6, "join maximum");
+  check_equal<uint64_t>(a.first_time, 104, "join first time");
+  check_equal<uint64_t>(a.last_time, 121, "join last time");
+  check_equal<int64_t>(a.sum, 42, "join sum");
+  check(a.any_match && !a.sum_overflow, "join flags");
+  check_equal<uint64_t>(joined.payload_bytes, 96, "join payload bytes");
+
+  blocks[1].base = 114;
+  Archive gap = hand_archive(true, blocks);
+  check_intervals(run_archive(gap, job), {{104, 113, 0, 0, 3}, {114, 116, 1, 1, 2}, {120, 122, 2, 2, 2}},
+                  "gap");
+
+  // the second block starts inside the last step of the first, and the joined end is its own
+  blocks[1].base = 112;
+  Archive overlap = hand_archive(true, blocks);
+  check_intervals(run_archive(overlap, job), {{104, 114, 0, 1, 5}, {120, 122, 2, 2, 2}}, "overlap");
+
+  // a pruned block between two matching blocks breaks the join
+  blocks[1] = {113, {run_segment(9, 2), end_segment()}};
+  blocks[2] = {115, {run_segment(6, 2), end_segment()}};
+  Archive pruned = hand_archive(true, blocks);
+  Expected split = run_archive(pruned, job);
+  check_statuses(split, {kStatusOk, kStatusPruned, kStatusOk}, "pruned join");
+  check_intervals(split, {{104, 113, 0, 0, 3}, {115, 117, 2, 2, 2}}, "pruned join");
+
+  Archive straddle = hand_archive(true, {{1000, {step_segment(7), run_segment(1, 10), end_segment()}}});
+  Job timed = match_all_job(straddle);
+  timed.term_count = 1;
+  timed.terms[0] = time_term(1010, 1040);
+  timed.products[0].use_mask = 1;
+  Expected inside = run_archive(straddle, timed);
+  check_intervals(inside, {{1014, 1042, 0, 0, 4}}, "time edge");
+  check_equal<uint64_t>(inside.aggregates.time_in_range, 28, "time edge time in range");
+  timed.products[0].negate_mask = 1;
+  check_intervals(run_archive(straddle, timed), {{1000, 1014, 0, 0, 2}, {1042, 1070, 0, 0, 4}}, "negated edge");
+
+  // a match through the last sample of the last block
+  Job all = match_all_job(straddle);
+  Expected whole = run_archive(straddle, all);
+  check_intervals(whole, {{1000, 1070, 0, 0, 10}}, "match to the end");
+  check_equal<uint64_t>(whole.aggregates.last_time, 1063, "match to the end last time");
+}
+
+// float keys in the predicate, the NaN policies and the aggregates
+void test_float() {
+  std::vector<int32_t> deltas;
+  const uint32_t values[] = {0x80000000u, 0x00000000u, 0x7FC00000u, 0xFF800000u, 0x3F800000u};
+  uint32_t current = 0;
+  for (uint32_t value : values) {
+    deltas.push_back(static_cast<int32_t>(value - current));
+    current = value;
+  }
+  Archive archive = hand_archive(false, {{0, {literal_segment(deltas), end_segment()}}});
+  check_equal(archive.headers[0].min_value, 0xFF800000u, "float header minimum");
+  check_equal(archive.headers[0].max_value, 0x7FC00000u, "float header maximum");
+
+  Job job = match_all_job(archive);
+  job.term_count = 1;
+  job.products[0].use_mask = 1;
+
+  job.terms[0] = value_term(0x80000000u, 0x3F800000u);
+  Expected zeros = run_archive(archive, job);
+  check_equal<uint64_t>(zeros.aggregates.count, 3, "zeros and one match");
+  check_equal(zeros.aggregates.min_value, 0x80000000u, "earliest zero gives the minimum");
+  check_equal(zeros.aggregates.max_value, 0x3F800000u, "float maximum");
+  check_equal(zeros.aggregates.first_value, 0x80000000u, "float first value");
+  check_equal(zeros.aggregates.last_value, 0x3F800000u, "float last value");
+  check_equal<int64_t>(zeros.aggregates.sum, 0, "float sum is zero");
+  check_intervals(zeros, {{0, 2, 0, 0, 2}, {4, 5, 0, 0, 1}}, "zeros and one");
+
+  job.terms[0] = value_term(0xFF800000u, 0x7FFFFFFFu);
+  check_equal<uint64_t>(run_archive(archive, job).aggregates.count, 4, "nan policy 0 excludes nan");
+  job.nan_ordered = true;
+  Expected ordered = run_archive(archive, job);
+  check_equal<uint64_t>(ordered.aggregates.count, 5, "nan policy 1 orders nan");
+  check_equal(ordered.aggregates.max_value, 0x7FC00000u, "nan is the maximum under policy 1");
+  check_equal(ordered.aggregates.min_value, 0xFF800000u, "negative infinity is the minimum");
+
+  job.nan_ordered = false;
+  job.terms[0] = value_term(0xFF800000u, 0x7F800000u);
+  job.products[0].negate_mask = 1;
+  Expected negated = run_archive(archive, job);
+  check_equal<uint64_t>(negated.aggregates.count, 1, "negated term matches only nan");
+  check_equal(negated.aggregates.first_value, 0x7FC00000u, "negated term value");
+  check_equal<uint64_t>(negated.aggregates.first_time, 2, "negated term time");
+
+  // zone map on a block that reaches a nan key
+  ZoneRange zone = {0xFF800000u, 0x7FC00000u, 0, 0, 0, 4};
+  Job zoned = match_all_job(archive);
+  zoned.term_count = 1;
+  zoned.products[0].use_mask = 1;
+  zoned.terms[0] = value_term(0xFF800000u, 0x7FFFFFFFu);
+  check_equal<unsigned>(zone_predicate(zoned, zone), kUnknown, "zone true becomes unknown under policy 0");
+  zoned.nan_ordered = true;
+  check_equal<unsigned>(zone_predicate(zoned, zone), kTrue, "zone true under policy 1");
+  zoned.terms[0] = value_term(0x40000000u, 0x40400000u);
+  check_equal<unsigned>(zone_predicate(zoned, zone), kUnknown, "zone overlap");
+  ZoneRange small = {0x00000000u, 0x3F800000u, 0, 0, 0, 4};
+  check_equal<unsigned>(zone_predicate(zoned, small), kFalse, "zone disjoint");
+  zoned.products[0].negate_mask = 1;
+  check_equal<unsigned>(zone_predicate(zoned, small), kTrue, "zone disjoint negated");
+  zoned.terms[0] = value_term(0x40400000u, 0x40000000u);
+  zoned.products[0].negate_mask = 0;
+  check_equal<unsigned>(zone_predicate(zoned, zone), kFalse, "zone empty term range");
+}
+
+// every directory and candidate pass status, with offsets
+void test_directory() {
+  ArchiveSpec spec;
+  spec.blocks = 6;
+  spec.mean_payload_bytes = 200;
+  spec.window_slack = 64;
+  Archive base = make_archive(spec, 11);
+  Job job = match_all_job(base);
+  const std::vector<uint8_t> all_ok(6, kStatusOk);
+  check_statuses(run_archive(base, job), all_ok, "clean archive");
+
+  auto reseal = [](Archive& archive, size_t k) {
+    seal_header(archive.headers[k], archive.payloads[k].data(), archive.headers[k].payload_length);
+  };
+  struct Case {
+    const char* name;
+    void (*apply)(Archive&, size_t);
+    uint8_t status;
+  };
+
+  Archive a = base;
+  a.headers[1].magic ^= 1;
+  a.headers[2].tag ^= 1;
+  reseal(a, 2);
+  a.headers[3].header_crc ^= 1;
+  a.headers[4].value_type = 1;
+  reseal(a, 4);
+  a.headers[5].quality_low = 200;
+  a.headers[5].quality_high = 100;
+  reseal(a, 5);
+  Faults faults;
+  faults.bad_beats.insert(a.directory_addr + 32);
+  Expected got = run_archive(a, job, faults);
+  check_statuses(got, {kStatusDirReadError, kStatusBadMagic, kStatusWrongTag, kStatusHeaderCrc,
+                       kStatusBadValueType, kStatusBounds}, "header checks");
+  check_equal<uint32_t>(got.blocks_flagged, 6, "header checks flagged");
+  check_equal<size_t>(got.qlog.size(), 6, "header checks quarantine entries");
+  check_equal<uint64_t>(got.payload_bytes, 0, "header checks fetch nothing");
+
+  // bounds and window
+  a = base;
+  a.headers[0].sample_count = 0;
+  reseal(a, 0);
+  a.headers[1].payload_length = 65537;
+  reseal(a, 1);
+  a.headers[2].min_value = 0x7F800000u;
+  a.headers[2].max_value = 0x3F800000u;
+  reseal(a, 2);
+  Job narrow = job;
+  narrow.window_size = a.headers[5].payload_offset + 32;
+  check_statuses(run_archive(a, narrow),
+                 {kStatusBounds, kStatusBounds, kStatusBounds, kStatusOk, kStatusOk, kStatusWindow},
+                 "bounds and window");
+
+  // order against the nearest header-valid block, and the layout neighbour rule
+  a = base;
+  a.headers[2].base_time = a.headers[1].base_time;
+  reseal(a, 2);
+  check_statuses(run_archive(a, job), {kStatusOk, kStatusOk, kStatusOrder, kStatusOk, kStatusOk, kStatusOk},
+                 "order");
+  a = base;
+  a.headers[2].base_time = a.headers[0].base_time;
+  reseal(a, 2);
+  a.headers[1].magic = 0;
+  check_statuses(run_archive(a, job), {kStatusOk, kStatusBadMagic, kStatusOrder, kStatusOk, kStatusOk, kStatusOk},
+                 "order skips an invalid block");
+
+  a = base;
+  a.headers[2].payload_offset += 32;
+  reseal(a, 2);
+  check_statuses(run_archive(a, job),
+                 {kStatusOk, kStatusOk, kStatusLayout, kStatusLayout, kStatusOk, kStatusOk}, "layout chain");
+  a.headers[2].magic = 0;
+  for (size_t k = 3; k < 6; ++k) {
+    a.headers[k].payload_offset += 32;
+    reseal(a, k);
+  }
+  check_statuses(run_archive(a, job), {kStatusOk, kStatusOk, kStatusBadMagic, kStatusOk, kStatusOk, kStatusOk},
+                 "layout gap after an invalid block");
+
+  // payload read error, block crc and the candidate pass
+  a = base;
+  uint64_t payload_addr = a.window_base + a.headers[1].payload_offset;
+  faults = Faults();
+  faults.bad_beats.insert(payload_addr + 64);
+  a.headers[2].block_crc ^= 1;
+  Expected payload = run_archive(a, job, faults);
+  check_statuses(payload, {kStatusOk, kStatusPayloadReadError, kStatusCrcMismatch, kStatusOk, kStatusOk, kStatusOk},
+                 "payload faults");
+  check_equal<uint32_t>(payload.offset[1], 64, "payload read error offset");
+  check_equal<uint32_t>(payload.offset[2], a.headers[2].payload_length, "crc mismatch offset");
+  check_equal<size_t>(payload.qlog.size(), 2, "payload faults quarantine entries");
+
+  faults = Faults();
+  faults.reread_bad_beats.insert(a.directory_addr + 64 * 3);
+  Memory changed;
+  Archive c = base;
+  c.headers[4].tag ^= 1;
+  reseal(c, 4);
+  c.store(changed);
+  faults.reread_memory = &changed;
+  check_statuses(run_archive(base, job, faults),
+                 {kStatusOk, kStatusOk, kStatusOk, kStatusHeaderReadError, kStatusHeaderChanged, kStatusOk},
+                 "candidate pass");
+
+  // abort policy and host abort
+  a = base;
+  a.headers[3].magic = 0;
+  Job strict = job;
+  strict.abort_on_error = true;
+  Expected policy = run_archive(a, strict);
+  check_statuses(policy, {kStatusOk, kStatusOk, kStatusOk, kStatusBadMagic, kStatusAborted, kStatusAborted},
+                 "policy abort on a directory flag");
+  check_equal<unsigned>(policy.completion_code, kJobPolicyAborted, "policy abort code");
+  check_equal<uint32_t>(policy.blocks_aborted, 2, "policy abort count");
+
+  a = base;
+  a.headers[1].block_crc ^= 1;
+  Expected late = run_archive(a, strict);
+  check_statuses(late, {kStatusOk, kStatusCrcMismatch, kStatusAborted, kStatusAborted, kStatusAborted,
+                        kStatusAborted}, "policy abort on a decode flag");
+  check(late.payload_bytes_max > late.payload_bytes, "fetch-ahead bound under a policy abort");
+
+  Memory mem;
+  base.store(mem);
+  Expected host = run_reference_aborted(mem, job, default_regs(), Faults(), 2);
+  check_statuses(host, {kStatusOk, kStatusOk, kStatusAborted, kStatusAborted, kStatusAborted, kStatusAborted},
+                 "host abort");
+  check_equal<unsigned>(host.completion_code, kJobAborted, "host abort code");
+
+  // quarantine log full or disabled
+  a = base;
+  a.headers[0].magic = 0;
+  a.headers[1].magic = 0;
+  a.headers[2].magic = 0;
+  Memory full;
+  a.store(full);
+  RegConfig regs = default_regs();
+  regs.qlog_size = 4;
+  regs.qlog_tail_index = 2;
+  Expected dropped = run_reference(full, job, regs, Faults());
+  check_equal<uint32_t>(dropped.qlog_written, 2, "quarantine log room");
+  check_equal<uint32_t>(dropped.qlog_dropped, 1, "quarantine log drop");
+  regs.qlog_size = 0;
+  check_equal<uint32_t>(run_reference(full, job, regs, Faults()).qlog_dropped, 3, "quarantine log disabled");
+}
+
+// descriptor validation and the ring size check
+void test_descriptor() {
+  Archive archive = hand_archive(true, {{0, {run_segment(1, 1), end_segment()}}});
+  Job good = match_all_job(archive);
+  check(descriptor_valid(good), "valid descriptor");
+
+  uint8_t bytes[256];
+  write_descriptor(bytes, good);
+  Job back = read_descriptor(bytes);
+  uint8_t again[256];
+  write_descriptor(again, back);
+  check(std::memcmp(bytes, again, 256) == 0, "descriptor round trip");
+  check_equal<unsigned>(bytes[0x02], 0x01, "descriptor flags");
+  check_equal<unsigned>(bytes[0x03], 0x01, "descriptor version");
+
+  struct Broken {
+    const char* name;
+    Job job;
+  };
+  std::vector<Broken> broken;
+  Job j = good;
+  j.version = 2;
+  broken.push_back({"version", j});
+  j = good;
+  j.reserved_flags = 1;
+  broken.push_back({"reserved flag", j});
+  j = good;
+  j.block_count = 0;
+  broken.push_back({"zero blocks", j});
+  j = good;
+  j.bucket_count = 1;
+  broken.push_back({"bucket width zero", j});
+  j = good;
+  j.bucket_count = 1025;
+  j.bucket_width = 1;
+  broken.push_back({"too many buckets", j});
+  j = good;
+  j.product_count = 0;
+  broken.push_back({"no products", j});
+  j = good;
+  j.products[0].negate_mask = 1;
+  broken.push_back({"negate beyond term count", j});
+  j = good;
+  j.term_count = 1;
+  j.terms[0] = {kTermQuality, 0, 256};
+  j.products[0].use_mask = 1;
+  broken.push_back({"quality bound", j});
+  j = good;
+  j.term_count = 1;
+  j.terms[0] = {3, 0, 0};
+  j.products[0].use_mask = 1;
+  broken.push_back({"term kind", j});
+  j = good;
+  j.window_base += 16;
+  broken.push_back({"window alignment", j});
+  j = good;
+  j.directory_addr += 32;
+  broken.push_back({"directory alignment", j});
+  j = good;
+  j.window_size = 32;
+  broken.push_back({"directory outside window", j});
+  j = good;
+  j.aggregate_addr += 16;
+  broken.push_back({"aggregate alignment", j});
+  j = good;
+  j.window_base = 0xFFFFFFFFFFFF0000ull;
+  j.directory_addr = j.window_base;
+  j.window_size = 0x10020;
+  broken.push_back({"window past 2^64", j});
+  for (const Broken& b : broken) {
+    check(!descriptor_valid(b.job), std::string("invalid descriptor: ") + b.name);
+    Memory mem;
+    Expected result = run_reference(mem, b.job, default_regs(), Faults());
+    check(result.completion_code == kJobDescriptorError && result.status.empty() && !result.aggregates_written,
+          std::string("descriptor error: ") + b.name);
+  }
+
+  j = good;
+  j.term_count = 1;
+  j.terms[0] = {3, 0, 0};
+  check(descriptor_valid(j), "unused term may have any kind");
+  j = good;
+  j.window_base = 0xFFFFFFFFFFFF0000ull;
+  j.directory_addr = j.window_base;
+  j.window_size = 0x10000;
+  check(descriptor_valid(j), "window ending at 2^64");
+
+  Memory mem;
+  archive.store(mem);
+  RegConfig small = default_regs();
+  small.result_size = kMinResultRecords - 1;
+  Expected config = run_reference(mem, good, small, Faults());
+  check(config.completion_code == kJobConfigError && config.status.empty(), "ring below 32,769 records");
+}
+
+// generated archives decode back to their segments, and faults are found
+void test_round_trip() {
+  struct Mix {
+    const char* name;
+    ArchiveSpec spec;
+  };
+  std::vector<Mix> mixes;
+  ArchiveSpec spec;
+  spec.blocks = 40;
+  mixes.push_back({"default float", spec});
+  spec.value_int = true;
+  spec.padding_probability = 0.3;
+  spec.long_gap_probability = 0.2;
+  mixes.push_back({"integer padded", spec});
+  spec.value_int = false;
+  spec.special_value_probability = 0.2;
+  spec.literal_probability = 0.6;
+  spec.max_literal_group = 2000;
+  spec.step_change_probability = 0.2;
+  spec.quality_change_probability = 0.2;
+  mixes.push_back({"specials and long groups", spec});
+  ArchiveSpec large;
+  large.blocks = 6;
+  large.large_block_probability = 1.0;
+  mixes.push_back({"large blocks", large});
+
+  for (size_t m = 0; m < mixes.size(); ++m) {
+    const Mix& mix = mixes[m];
+    Archive archive = make_archive(mix.spec, 100 + m);
+    Job job = match_all_job(archive);
+    Expected result = run_archive(archive, job);
+    check_statuses(result, std::vector<uint8_t>(mix.spec.blocks, kStatusOk), std::string(mix.name) + " statuses");
+
+    uint64_t samples = 0;
+    bool same = true;
+    for (size_t k = 0; k < archive.headers.size(); ++k) {
+      const Header& h = archive.headers[k];
+      samples += h.sample_count;
+      std::vector<DecodedSample> want = expand_segments(archive.segments[k], h.base_time, h.quality_low);
+      BlockInfo info = {h.base_time, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high,
+                        archive.value_int, false, 0};
+      DecodeResult got = decode_block(archive.payloads[k].data(), h.payload_length, info, kNoBadOffset, true);
+      same = same && got.samples.size() == want.size();
+      for (size_t i = 0; same && i < want.size(); ++i) {
+        same = got.samples[i].time == want[i].time && got.samples[i].value == want[i].value &&
+               got.samples[i].quality == want[i].quality && got.samples[i].step == want[i].step;
+      }
+    }
+    check(same, std::string(mix.name) + " decode matches segments");
+    check_equal<uint64_t>(result.aggregates.count, samples, std::string(mix.name) + " every sample matches");
+
+    uint64_t interval_samples = 0;
+    for (const Interval& interval : result.intervals) interval_samples += interval.count;
+    check_equal<uint64_t>(interval_samples, samples, std::string(mix.name) + " interval samples");
+  }
+
+  Archive large_archive = make_archive(large, 103);
+  bool many_samples = false;
+  bool full_payload = false;
+  for (const Header& h : large_archive.headers) {
+    many_samples = many_samples || h.sample_count == kMaxSamples;
+    full_payload = full_payload || h.payload_length == kMaxPayloadBytes;
+  }
+  check(many_samples, "a block of 65,535 samples");
+  check(full_payload, "a payload of 65,536 bytes");
+
+  // stale crcs catch every fault, recomputed ones leave it to the structural checks
+  ArchiveSpec fuzz_spec;
+  fuzz_spec.blocks = 400;
+  fuzz_spec.mean_payload_bytes = 300;
+  fuzz_spec.literal_probability = 0.4;
+  for (int recompute = 0; recompute < 2; ++recompute) {
+    Archive archive = make_archive(fuzz_spec, 7);
+    std::vector<FuzzCase> cases = fuzz_archive(archive, 0.25, recompute != 0, 8 + recompute);
+    Job job = match_all_job(archive);
+    Expected result = run_archive(archive, job);
+    unsigned caught = 0;
+    for (const FuzzCase& fuzz : cases) caught += status_flags(result.status[fuzz.block]) ? 1 : 0;
+    std::printf("fuzz %s crcs: %u of %zu faults flagged\n", recompute ? "recomputed" : "stale", caught,
+                cases.size());
+    check(cases.size() == 100, "fuzz case count");
+    if (!recompute) check_equal<size_t>(caught, cases.size(), "stale crcs flag every fault");
+  }
+}
+
 }  // namespace
 
 int main() {
   test_crc();
   test_encoding();
   test_decode();
+  test_intervals();
+  test_float();
+  test_directory();
+  test_descriptor();
+  test_round_trip();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }

@@ -1,0 +1,319 @@
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+
+#include "mcs_model.h"
+
+namespace mcs {
+
+namespace {
+
+uint64_t round_up32(uint64_t value) { return (value + 31) & ~31ull; }
+
+size_t encoded_size(const Segment& segment) { return encode_segments({segment}).size(); }
+
+uint32_t float_bits(float value) {
+  uint32_t bits;
+  std::memcpy(&bits, &value, sizeof(bits));
+  return bits;
+}
+
+float bits_float(uint32_t bits) {
+  float value;
+  std::memcpy(&value, &bits, sizeof(value));
+  return value;
+}
+
+// block shapes make_archive asks for
+enum class Shape { Normal, ManySamples, FullPayload };
+
+class Generator {
+ public:
+  Generator(std::mt19937_64& rng, const ArchiveSpec& spec) : rng_(rng), spec_(spec) {}
+
+  // next value as a bit pattern, a random walk with the odd special value
+  uint32_t next_value(uint32_t current) {
+    if (!spec_.value_int && chance(spec_.special_value_probability)) {
+      static const uint32_t kSpecial[] = {0x7FC00000u, 0xFFC00001u, 0x7F800001u, 0x7F800000u,
+                                          0xFF800000u, 0x80000000u, 0x00000000u, 0xFFFFFFFFu};
+      return kSpecial[uniform(0, sizeof(kSpecial) / sizeof(kSpecial[0]) - 1)];
+    }
+    unsigned bits = static_cast<unsigned>(uniform(0, delta_bits()));
+    int64_t magnitude = static_cast<int64_t>(uniform(0, (1ull << bits) - 1));
+    if (spec_.value_int) {
+      int64_t sign = chance(0.5) ? -1 : 1;
+      return static_cast<uint32_t>(static_cast<int64_t>(static_cast<int32_t>(current)) + sign * magnitude);
+    }
+    float value = bits_float(current);
+    if (std::isnan(value) || std::isinf(value) || std::fabs(value) > 1e30f) value = 0.0f;
+    float change = static_cast<float>(magnitude) / 64.0f;
+    value += chance(0.5) ? -change : change;
+    return float_bits(value);
+  }
+
+  std::vector<Segment> block(uint32_t sample_limit, size_t byte_limit, Shape shape, uint32_t& value) {
+    std::vector<Segment> segments;
+    size_t bytes = 1;
+    uint32_t samples = 0;
+
+    // leave at least two bytes when padding to an exact length, because no filler is one byte long
+    size_t fill_limit = shape == Shape::FullPayload ? byte_limit - 2 : byte_limit;
+    auto add = [&](Segment segment) {
+      if (chance(spec_.padding_probability)) segment.varint_padding = static_cast<uint8_t>(uniform(1, 9));
+      size_t size = encoded_size(segment);
+      if (bytes + size > fill_limit) return false;
+      bytes += size;
+      segments.push_back(segment);
+      return true;
+    };
+
+    if (chance(0.5)) add(quality_segment(random_quality()));
+    while (samples < sample_limit) {
+      uint32_t left = sample_limit - samples;
+      Segment segment;
+      double pick = uniform_real();
+      if (pick < spec_.step_change_probability) {
+        segment = step_segment(random_step());
+      } else if (pick < spec_.step_change_probability + spec_.quality_change_probability) {
+        segment = quality_segment(random_quality());
+      } else if (shape == Shape::FullPayload || chance(spec_.literal_probability)) {
+        uint32_t group = static_cast<uint32_t>(uniform(1, std::max<uint32_t>(1, spec_.max_literal_group)));
+        group = std::min(group, left);
+        std::vector<int32_t> deltas;
+        uint32_t walk = value;
+        for (uint32_t i = 0; i < group; ++i) {
+          uint32_t next = next_value(walk);
+          deltas.push_back(static_cast<int32_t>(next - walk));
+          walk = next;
+        }
+        segment = literal_segment(deltas);
+      } else {
+        uint32_t count;
+        if (shape == Shape::ManySamples) {
+          count = static_cast<uint32_t>(uniform(1000, 20000));
+        } else {
+          double mean = std::max(1.0, 4.0 * spec_.mean_run_bytes);
+          std::geometric_distribution<uint32_t> run_length(1.0 / mean);
+          count = 1 + run_length(rng_);
+        }
+        count = std::min(count, left);
+        segment = run_segment(static_cast<int32_t>(next_value(value) - value), count);
+      }
+      if (!add(segment)) break;
+      if (segment.kind == Segment::Literal) {
+        for (int32_t delta : segment.deltas) value += static_cast<uint32_t>(delta);
+        samples += segment.count;
+      } else if (segment.kind == Segment::Run) {
+        value += static_cast<uint32_t>(segment.delta);
+        samples += segment.count;
+      }
+    }
+
+    // every block holds at least one sample
+    if (samples == 0) {
+      Segment first = run_segment(0, 1);
+      segments.push_back(first);
+      bytes += encoded_size(first);
+    }
+
+    // step changes after the last sample change nothing, so they pad to an exact length
+    if (shape == Shape::FullPayload) {
+      while (bytes < byte_limit) {
+        size_t gap = byte_limit - bytes;
+        size_t size = std::min<size_t>(gap, 11);
+        if (gap - size == 1) size = 10;
+        Segment filler = step_segment(1);
+        filler.varint_padding = static_cast<uint8_t>(size - 2);
+        segments.push_back(filler);
+        bytes += size;
+      }
+    }
+    segments.push_back(end_segment());
+    return segments;
+  }
+
+  uint64_t random_step() {
+    if (chance(0.1)) return uniform(1, 3);
+    if (chance(0.05)) return uniform(1ull << 20, 1ull << 24);
+    return uniform(1, 2 * std::max<uint64_t>(1, spec_.mean_step));
+  }
+
+  uint8_t random_quality() { return static_cast<uint8_t>(uniform(spec_.quality_low, spec_.quality_high)); }
+
+  bool chance(double probability) { return probability > 0 && uniform_real() < probability; }
+  double uniform_real() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  uint64_t uniform(uint64_t low, uint64_t high) {
+    return std::uniform_int_distribution<uint64_t>(low, high)(rng_);
+  }
+
+ private:
+  unsigned delta_bits() {
+    double bits = 7.0 * std::max(0.0, spec_.mean_run_bytes - 2.0);
+    return static_cast<unsigned>(std::min(31.0, std::max(1.0, bits)));
+  }
+
+  std::mt19937_64& rng_;
+  const ArchiveSpec& spec_;
+};
+
+}  // namespace
+
+std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments, uint64_t base_time,
+                                           uint8_t start_quality) {
+  std::vector<DecodedSample> samples;
+  uint32_t value = 0;
+  uint64_t time = base_time;
+  uint64_t step = 1;
+  uint8_t quality = start_quality;
+  for (const Segment& segment : segments) {
+    switch (segment.kind) {
+      case Segment::Run:
+        value += static_cast<uint32_t>(segment.delta);
+        for (uint32_t i = 0; i < segment.count; ++i) {
+          samples.push_back({time, value, quality, step});
+          time += step;
+        }
+        break;
+      case Segment::Literal:
+        for (int32_t delta : segment.deltas) {
+          value += static_cast<uint32_t>(delta);
+          samples.push_back({time, value, quality, step});
+          time += step;
+        }
+        break;
+      case Segment::Step: step = segment.step; break;
+      case Segment::Quality: quality = segment.quality; break;
+      case Segment::End: return samples;
+    }
+  }
+  return samples;
+}
+
+Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
+                       uint8_t start_quality) {
+  // lowest quality first, since samples ahead of any change take it
+  bool early = false;
+  bool changed = false;
+  int lowest = 256;
+  uint8_t current = 0;
+  for (const Segment& segment : segments) {
+    if (segment.kind == Segment::End) break;
+    if (segment.kind == Segment::Quality) {
+      changed = true;
+      current = segment.quality;
+    } else if (segment.kind == Segment::Run || segment.kind == Segment::Literal) {
+      bool emits = segment.kind == Segment::Run ? segment.count != 0 : !segment.deltas.empty();
+      if (!emits) continue;
+      if (!changed) early = true;
+      if (changed) lowest = std::min<int>(lowest, current);
+    }
+  }
+  if (early) lowest = std::min<int>(lowest, start_quality);
+  if (lowest > 255) lowest = start_quality;
+
+  Header h;
+  h.base_time = base_time;
+  h.value_type = value_int ? 1 : 0;
+  h.quality_low = static_cast<uint8_t>(lowest);
+  h.quality_high = h.quality_low;
+  std::vector<DecodedSample> samples = expand_segments(segments, base_time, h.quality_low);
+  h.sample_count = static_cast<uint32_t>(samples.size());
+  for (size_t i = 0; i < samples.size(); ++i) {
+    const DecodedSample& sample = samples[i];
+    uint32_t key = value_key(value_int, sample.value);
+    if (i == 0 || key < value_key(value_int, h.min_value)) h.min_value = sample.value;
+    if (i == 0 || key > value_key(value_int, h.max_value)) h.max_value = sample.value;
+    h.quality_high = std::max(h.quality_high, sample.quality);
+  }
+  return h;
+}
+
+std::vector<Segment> random_segments(std::mt19937_64& rng, const ArchiveSpec& spec, uint32_t samples) {
+  Generator generator(rng, spec);
+  uint32_t value = 0;
+  return generator.block(samples, ~size_t{0}, Shape::Normal, value);
+}
+
+void Archive::store(Memory& mem) const {
+  for (size_t k = 0; k < headers.size(); ++k) {
+    uint8_t bytes[kHeaderBytes];
+    write_header(bytes, headers[k]);
+    mem.write(directory_addr + 64 * k, kHeaderBytes, bytes);
+  }
+  for (size_t k = 0; k < payloads.size(); ++k) {
+    mem.write(window_base + headers[k].payload_offset, payloads[k].size(), payloads[k].data());
+  }
+}
+
+void Archive::repack() {
+  uint64_t offset = round_up32(directory_addr + 64 * headers.size() - window_base);
+  for (size_t k = 0; k < headers.size(); ++k) {
+    headers[k].payload_offset = offset;
+    headers[k].payload_length = static_cast<uint32_t>(payloads[k].size());
+    offset = round_up32(offset + payloads[k].size());
+    seal_header(headers[k], payloads[k].data(), headers[k].payload_length);
+  }
+  window_size = offset + window_slack;
+}
+
+void Archive::describe(Job& job) const {
+  job.tag = tag;
+  job.value_int = value_int;
+  job.window_base = window_base;
+  job.window_size = window_size;
+  job.directory_addr = directory_addr;
+  job.block_count = static_cast<uint32_t>(headers.size());
+}
+
+Archive make_archive(const ArchiveSpec& spec, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  Generator generator(rng, spec);
+  Archive archive;
+  archive.window_base = spec.window_base;
+  archive.directory_addr = spec.directory_addr;
+  archive.window_slack = spec.window_slack;
+  archive.value_int = spec.value_int;
+  archive.tag = spec.tag;
+
+  uint32_t value = 0;
+  uint64_t base = spec.first_base_time;
+  for (uint32_t k = 0; k < spec.blocks; ++k) {
+    Shape shape = Shape::Normal;
+    uint32_t sample_limit = kMaxSamples;
+    size_t byte_limit = static_cast<size_t>(generator.uniform(
+        std::max<uint64_t>(8, spec.mean_payload_bytes / 2), std::max<uint64_t>(8, spec.mean_payload_bytes * 3 / 2)));
+    byte_limit = std::min<size_t>(byte_limit, kMaxPayloadBytes);
+    if (generator.chance(spec.large_block_probability)) {
+      shape = generator.chance(0.5) ? Shape::ManySamples : Shape::FullPayload;
+      byte_limit = kMaxPayloadBytes;
+    }
+
+    std::vector<Segment> segments = generator.block(sample_limit, byte_limit, shape, value);
+    uint8_t start_quality = generator.random_quality();
+    Header h = summarize_block(segments, base, spec.value_int, start_quality);
+    h.tag = spec.tag;
+    std::vector<DecodedSample> samples = expand_segments(segments, base, h.quality_low);
+
+    archive.headers.push_back(h);
+    archive.payloads.push_back(encode_segments(segments));
+    archive.segments.push_back(std::move(segments));
+
+    // next base: right after the last sample, inside its step, or after a gap
+    const DecodedSample& last = samples.back();
+    uint64_t after = last.time + last.step;
+    double pick = generator.uniform_real();
+    if (generator.chance(spec.long_gap_probability)) {
+      base = after + generator.uniform(1ull << 20, 1ull << 40);
+    } else if (pick < 0.6) {
+      base = after;
+    } else if (pick < 0.8 || last.step == 1) {
+      base = after + generator.uniform(1, 1000);
+    } else {
+      base = last.time + generator.uniform(1, last.step - 1);
+    }
+  }
+  archive.repack();
+  return archive;
+}
+
+}  // namespace mcs
