@@ -1,0 +1,343 @@
+module mcs_lane
+  import mcs_pkg::*;
+  import mcs_lane_pkg::*;
+#(
+  parameter mcs_cfg_t Cfg = DefaultCfg
+) (
+  input  logic       clk_i,
+  // the reset also disables the multi-cycle assertions at the end of the module
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic       rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  job_t       job_i,
+  input  logic       job_start_i,
+  input  logic       abort_i,
+  input  logic       timeout_i,
+  input  logic       block_valid_i,
+  input  block_t     block_i,
+  output logic       block_ready_o,
+  input  logic       beat_valid_i,
+  input  lane_beat_t beat_i,
+  output logic       line_free_o,
+  input  logic       verdict_valid_i,
+  input  logic       verdict_ok_i,
+  output logic       elem_valid_o,
+  output elem_t      elem_o,
+  input  logic       elem_ready_i,
+  output logic       busy_o,
+  output logic       progress_o
+);
+
+  // room for every group in the decode pipeline plus two
+  localparam int unsigned ElemDepth = 8;
+  localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
+
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseDecode,
+    PhaseFinish
+  } phase_e;
+
+  logic flush;
+  phase_e phase_q;
+  logic start;
+  logic halt;
+
+  logic block_push_ready;
+  logic block_valid;
+  block_t block;
+  logic block_pop;
+  logic [1:0] block_level;
+
+  logic verdict_push_ready;
+  logic verdict_valid;
+  logic verdict_ok;
+  logic verdict_pop;
+  logic [1:0] verdict_level;
+
+  logic window_progress;
+  logic window_pop;
+  logic parse_pop;
+  logic discard_pop;
+  logic [1:0] window_valid;
+  logic window_last;
+  logic [1:0] window_read_error;
+  logic [1:0] window_window_error;
+  logic [WindowBytes-1:0][7:0] window_data;
+  position_t [WindowBytes-1:0] window_position;
+
+  logic credit;
+  logic group_valid;
+  group_t group;
+  logic [OffsetWidth-1:0] consumed;
+  logic parse_issue;
+
+  logic decode_elem_valid;
+  elem_t decode_elem;
+  logic outcome_valid;
+  status_e outcome_status;
+  logic [OffsetWidth-1:0] outcome_offset;
+  logic [2:0] in_flight;
+
+  logic elem_push;
+  elem_t elem_push_data;
+  logic elem_push_ready;
+  logic [ElemLevelWidth-1:0] elem_level;
+
+  status_e end_status_q;
+  logic [OffsetWidth-1:0] end_offset_q;
+  logic timed_out_q;
+  logic end_sent_q;
+  logic lines_done_q;
+  logic verdict_done_q;
+  logic end_push;
+  elem_t end_elem;
+  logic release_block;
+  logic late_timeout;
+
+  logic unused_fields;
+
+  assign flush = abort_i || job_start_i;
+
+  // blocks, the one decoding at the head and the next one behind it
+  mcs_fifo #(
+    .data_t(block_t),
+    .Depth (2)
+  ) u_block_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(block_valid_i && !flush),
+    .push_data_i (block_i),
+    .push_ready_o(block_push_ready),
+    .pop_valid_o (block_valid),
+    .pop_data_o  (block),
+    .pop_ready_i (block_pop),
+    .level_o     (block_level)
+  );
+
+  // blocks offered during an abort are taken and dropped
+  assign block_ready_o = block_push_ready || abort_i;
+
+  mcs_fifo #(
+    .data_t(logic),
+    .Depth (2)
+  ) u_verdict_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(verdict_valid_i && !flush),
+    .push_data_i (verdict_ok_i),
+    .push_ready_o(verdict_push_ready),
+    .pop_valid_o (verdict_valid),
+    .pop_data_o  (verdict_ok),
+    .pop_ready_i (verdict_pop),
+    .level_o     (verdict_level)
+  );
+
+  // byte window
+  mcs_lane_window #(
+    .FifoLines(Cfg.lane_fifo_lines)
+  ) u_window (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush),
+    .beat_valid_i  (beat_valid_i),
+    .beat_i        (beat_i),
+    .line_free_o   (line_free_o),
+    .pop_i         (window_pop),
+    .valid_o       (window_valid),
+    .last_o        (window_last),
+    .read_error_o  (window_read_error),
+    .window_error_o(window_window_error),
+    .data_o        (window_data),
+    .position_o    (window_position),
+    .progress_o    (window_progress)
+  );
+
+  assign window_pop = parse_pop || discard_pop;
+
+  // parse and decode
+  assign credit = 32'(elem_level) + 32'(in_flight) < ElemDepth;
+
+  mcs_lane_parse u_parse (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .start_i              (start),
+    .length_i             (block.payload_length),
+    .halt_i               (halt),
+    .credit_i             (credit),
+    .window_valid_i       (window_valid),
+    .window_head_last_i   (window_last),
+    .window_read_error_i  (window_read_error),
+    .window_window_error_i(window_window_error),
+    .window_data_i        (window_data),
+    .window_position_i    (window_position),
+    .pop_o                (parse_pop),
+    .group_valid_o        (group_valid),
+    .group_o              (group),
+    .consumed_o           (consumed),
+    .issue_o              (parse_issue)
+  );
+
+  mcs_lane_decode u_decode (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_i         (start),
+    .halt_i          (halt),
+    .block_i         (block),
+    .value_int_i     (job_i.value_int),
+    .group_valid_i   (group_valid),
+    .group_i         (group),
+    .elem_valid_o    (decode_elem_valid),
+    .elem_o          (decode_elem),
+    .outcome_valid_o (outcome_valid),
+    .outcome_status_o(outcome_status),
+    .outcome_offset_o(outcome_offset),
+    .in_flight_o     (in_flight)
+  );
+
+  // block sequencing
+  assign start = (phase_q == PhaseIdle) && block_valid && !flush;
+  assign halt = (phase_q != PhaseDecode) || flush;
+  assign late_timeout = timeout_i && (phase_q == PhaseFinish) && !end_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseIdle;
+      end_status_q <= StatusNone;
+      end_offset_q <= '0;
+      timed_out_q <= 1'b0;
+      end_sent_q <= 1'b0;
+      lines_done_q <= 1'b0;
+      verdict_done_q <= 1'b0;
+    end else if (flush) begin
+      phase_q <= PhaseIdle;
+      timed_out_q <= 1'b0;
+      end_sent_q <= 1'b0;
+      lines_done_q <= 1'b0;
+      verdict_done_q <= 1'b0;
+    end else begin
+      unique case (phase_q)
+        PhaseIdle: begin
+          if (start) begin
+            phase_q <= PhaseDecode;
+            timed_out_q <= 1'b0;
+            end_sent_q <= 1'b0;
+            lines_done_q <= 1'b0;
+            verdict_done_q <= 1'b0;
+          end
+        end
+        PhaseDecode: begin
+          if (timeout_i) begin
+            phase_q <= PhaseFinish;
+            end_status_q <= StatusWatchdog;
+            end_offset_q <= consumed;
+            timed_out_q <= 1'b1;
+          end else if (outcome_valid) begin
+            phase_q <= PhaseFinish;
+            end_status_q <= outcome_status;
+            end_offset_q <= outcome_offset;
+          end
+        end
+        PhaseFinish: begin
+          if (late_timeout) begin
+            end_status_q <= StatusWatchdog;
+            end_offset_q <= consumed;
+            timed_out_q <= 1'b1;
+          end
+          if (end_push) begin
+            end_sent_q <= 1'b1;
+          end
+          if (discard_pop && window_last) begin
+            lines_done_q <= 1'b1;
+          end
+          if (verdict_pop) begin
+            verdict_done_q <= 1'b1;
+          end
+          if (release_block) begin
+            phase_q <= PhaseIdle;
+          end
+        end
+        default: begin
+          phase_q <= PhaseIdle;
+        end
+      endcase
+    end
+  end
+
+  // drop the rest of the block's lines, then settle its verdict and end element
+  assign discard_pop = (phase_q == PhaseFinish) && !flush && !lines_done_q && window_valid[0];
+  assign end_push = (phase_q == PhaseFinish) && !flush && !end_sent_q && !late_timeout &&
+                    elem_push_ready && (timed_out_q || verdict_valid);
+  assign verdict_pop = (phase_q == PhaseFinish) && !flush && !verdict_done_q && verdict_valid &&
+                       (timed_out_q || end_push);
+  assign release_block = end_sent_q && lines_done_q && verdict_done_q;
+  assign block_pop = (phase_q == PhaseFinish) && release_block && !flush;
+
+  always_comb begin
+    end_elem = '0;
+    end_elem.kind = ElemEnd;
+    end_elem.status = end_status_q;
+    end_elem.offset = end_offset_q;
+    if (!timed_out_q && end_status_q == StatusOk && !verdict_ok) begin
+      end_elem.status = StatusCrcMismatch;
+      end_elem.offset = block.payload_length;
+    end
+  end
+
+  // element queue
+  assign elem_push = (decode_elem_valid && phase_q == PhaseDecode && !flush) || end_push;
+  assign elem_push_data = end_push ? end_elem : decode_elem;
+
+  mcs_fifo #(
+    .data_t(elem_t),
+    .Depth (ElemDepth)
+  ) u_elem_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(elem_push),
+    .push_data_i (elem_push_data),
+    .push_ready_o(elem_push_ready),
+    .pop_valid_o (elem_valid_o),
+    .pop_data_o  (elem_o),
+    .pop_ready_i (elem_ready_i),
+    .level_o     (elem_level)
+  );
+
+  assign busy_o = block_valid;
+  assign progress_o = window_progress || parse_issue || discard_pop || verdict_pop ||
+                      (elem_valid_o && elem_ready_i);
+
+  assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
+                           block.block_crc, block.header_state, block.start_bucket,
+                           block.bucket_edge};
+
+  // handshakes and queue invariants
+  elem_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && !elem_ready_i && !flush |=> flush || (elem_valid_o && $stable(elem_o)));
+
+  elem_push_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);
+
+  one_elem_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(decode_elem_valid && end_push));
+
+  verdict_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_valid_i && !flush |-> verdict_push_ready);
+
+  block_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && !block_ready_o |=> block_valid_i && $stable(block_i));
+
+  verdicts_within_blocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_level <= block_level);
+
+  decode_needs_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q != PhaseIdle |-> block_valid);
+
+endmodule

@@ -1,0 +1,86 @@
+module mcs_lane_predecode
+  import mcs_pkg::*;
+  import mcs_lane_pkg::*;
+(
+  input  logic [SpanBytes-1:0][7:0] span_i,
+  output position_t [LineBytes-1:0] position_o
+);
+
+  // positions whose varint extents a tag or delta of this line can reach
+  localparam int unsigned ExtentPositions = LineBytes + 1 + DeltaMaxBytes;
+
+  logic [SpanBytes+StepMaxBytes-1:0][7:0] padded;
+  extent_t [ExtentPositions-1:0] delta_extent;
+  extent_t [ExtentPositions-1:0] count_extent;
+  extent_t [LineBytes:0] step_extent;
+
+  assign padded = {(StepMaxBytes * 8)'(0), span_i};
+
+  // varint extents at every position
+  always_comb begin
+    for (int unsigned j = 0; j < ExtentPositions; j++) begin
+      delta_extent[j] = varint_extent(padded[j+:StepMaxBytes], DeltaMaxBytes, DeltaLastMax);
+      count_extent[j] = varint_extent(padded[j+:StepMaxBytes], CountMaxBytes, CountLastMax);
+    end
+    for (int unsigned j = 0; j <= LineBytes; j++) begin
+      step_extent[j] = varint_extent(padded[j+:StepMaxBytes], StepMaxBytes, StepLastMax);
+    end
+  end
+
+  // segment length if a tag sits here, and delta lengths if a literal value does
+  always_comb begin
+    for (int unsigned i = 0; i < LineBytes; i++) begin
+      extent_t run_delta;
+      extent_t run_count;
+      extent_t second;
+      logic [3:0] delta_end;
+
+      run_delta = delta_extent[i+1];
+      delta_end = 4'(1) + run_delta.length;
+      run_count = count_extent[i+32'(delta_end)];
+
+      position_o[i].tag_bad = 1'b0;
+      unique case (span_i[i])
+        TagRun: begin
+          position_o[i].tag_kind = KindRun;
+          if (run_delta.bad) begin
+            position_o[i].tag_length = delta_end;
+            position_o[i].tag_bad = 1'b1;
+          end else begin
+            position_o[i].tag_length = delta_end + run_count.length;
+            position_o[i].tag_bad = run_count.bad;
+          end
+        end
+        TagLiteral: begin
+          position_o[i].tag_kind = KindLiteral;
+          position_o[i].tag_length = 4'(1) + count_extent[i+1].length;
+          position_o[i].tag_bad = count_extent[i+1].bad;
+        end
+        TagStep: begin
+          position_o[i].tag_kind = KindStep;
+          position_o[i].tag_length = 4'(1) + step_extent[i+1].length;
+          position_o[i].tag_bad = step_extent[i+1].bad;
+        end
+        TagQuality: begin
+          position_o[i].tag_kind = KindQuality;
+          position_o[i].tag_length = 4'd2;
+        end
+        TagEnd: begin
+          position_o[i].tag_kind = KindEnd;
+          position_o[i].tag_length = 4'd1;
+        end
+        default: begin
+          position_o[i].tag_kind = KindUnknown;
+          position_o[i].tag_length = 4'd1;
+        end
+      endcase
+
+      position_o[i].delta_length = 3'(delta_extent[i].length);
+      position_o[i].delta_bad = delta_extent[i].bad;
+      second = delta_extent[i+32'(delta_extent[i].length)];
+      position_o[i].pair_length = delta_extent[i].length + second.length;
+      position_o[i].pair_bad = second.bad;
+    end
+  end
+
+endmodule
