@@ -65,6 +65,7 @@ module mcs_sq_fetch
   logic [MaxProducts-1:0][MaxTerms-1:0] negate_mask;
   logic [MaxTerms-1:0] term_present;
   logic [MaxProducts-1:0] product_present;
+  logic [MaxTerms-1:0] term_used;
 
   // validation pipeline
   logic check1_q;
@@ -155,6 +156,16 @@ module mcs_sq_fetch
     assign product_present[p] = (product_count > 8'(p));
   end
 
+  // a term is used when a product below the product count names it in its use mask
+  always_comb begin
+    term_used = '0;
+    for (int p = 0; p < MaxProducts; p++) begin
+      if (product_present[p]) begin
+        term_used |= use_mask[p];
+      end
+    end
+  end
+
   // single-field rules
   always_comb begin
     field_error = 1'b0;
@@ -171,10 +182,10 @@ module mcs_sq_fetch
       field_error = 1'b1;
     end
     for (int t = 0; t < MaxTerms; t++) begin
-      if (term_present[t] && term_kind[t] > KindLimit) begin
+      if (term_used[t] && term_kind[t] > KindLimit) begin
         field_error = 1'b1;
       end
-      if (term_present[t] && term_kind[t] == KindQuality
+      if (term_used[t] && term_kind[t] == KindQuality
           && (term_low[t][63:8] != '0 || term_high[t][63:8] != '0)) begin
         field_error = 1'b1;
       end
