@@ -1,0 +1,658 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vtb_pred.h"
+#include "mcs_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kElemRun = 0;
+constexpr int kElemSamples = 1;
+constexpr int kElemEnd = 2;
+constexpr int kRecordInterval = 0;
+constexpr int kRecordBlockEnd = 2;
+constexpr uint64_t kWatchdogCycles = 5000;
+constexpr uint32_t kMaxBlockSamples = 65535;
+constexpr uint64_t kAbortAfterGrant = ~0ull;
+
+struct Element {
+  int kind = kElemRun;
+  uint32_t count = 1;
+  uint32_t value0 = 0, value1 = 0;
+  uint64_t time = 0, step = 1;
+  uint8_t quality = 0;
+  uint8_t status = 0;
+  uint32_t offset = 0;
+};
+
+struct Record {
+  int kind = kRecordInterval;
+  uint64_t start = 0, end = 0;
+  uint32_t count = 0;
+  bool at_first = false, at_last = false;
+};
+
+struct Summary {
+  uint8_t status = 0;
+  uint32_t offset = 0;
+  uint32_t count = 0;
+  uint64_t time_in_range = 0;
+  uint32_t min_value = 0, max_value = 0;
+  uint64_t first_time = 0;
+  uint32_t first_value = 0;
+  uint64_t last_time = 0;
+  uint32_t last_value = 0;
+  uint64_t sum = 0;
+  bool overflow = false;
+};
+
+struct Sample {
+  uint64_t time;
+  uint64_t step;
+  uint32_t value;
+  uint8_t quality;
+};
+
+const uint32_t kFloatPalette[] = {
+    0x00000000u, 0x80000000u, 0x3f800000u, 0xbf800000u, 0x7f800000u, 0xff800000u,
+    0x7fc00000u, 0xffc00000u, 0x7f800001u, 0xff800001u, 0x00000001u, 0x80000001u,
+    0x40490fdbu, 0xc2c80000u, 0x42c80000u, 0x7f7fffffu, 0xff7fffffu, 0x3f000000u,
+};
+
+const uint32_t kIntPalette[] = {
+    0x00000000u, 0x00000001u, 0xffffffffu, 0x80000000u, 0x7fffffffu, 0x00000064u,
+    0xffffff9cu, 0x00001000u, 0xfffff000u, 0x80000001u, 0x7ffffffeu,
+};
+
+// expected records and summary of one block, sample by sample from the reference predicate
+void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const Element& end,
+                  std::deque<Record>& records, std::deque<Summary>& summaries) {
+  Summary summary;
+  summary.status = end.status;
+  summary.offset = end.offset;
+  __int128 exact_sum = 0;
+  bool open = false;
+  Record interval;
+  for (size_t i = 0; i < samples.size(); ++i) {
+    const Sample& sample = samples[i];
+    const bool match = mcs::sample_matches(job, sample.value, sample.time, sample.quality);
+    if (match) {
+      if (!open) {
+        open = true;
+        interval = Record();
+        interval.start = sample.time;
+        interval.at_first = (i == 0);
+      }
+      interval.count += 1;
+      interval.end = sample.time + sample.step;
+      if (summary.count == 0) {
+        summary.first_time = sample.time;
+        summary.first_value = sample.value;
+        summary.min_value = sample.value;
+        summary.max_value = sample.value;
+      } else {
+        const uint32_t key = mcs::value_key(job.value_int, sample.value);
+        if (key < mcs::value_key(job.value_int, summary.min_value)) summary.min_value = sample.value;
+        if (key > mcs::value_key(job.value_int, summary.max_value)) summary.max_value = sample.value;
+      }
+      summary.count += 1;
+      summary.time_in_range += sample.step;
+      summary.last_time = sample.time;
+      summary.last_value = sample.value;
+      if (job.value_int) {
+        exact_sum += static_cast<int32_t>(sample.value);
+        if (exact_sum > INT64_MAX || exact_sum < INT64_MIN) summary.overflow = true;
+      }
+    } else if (open) {
+      open = false;
+      records.push_back(interval);
+    }
+  }
+  if (open) {
+    interval.at_last = true;
+    records.push_back(interval);
+  }
+  Record block_end;
+  block_end.kind = kRecordBlockEnd;
+  records.push_back(block_end);
+  summary.sum = static_cast<uint64_t>(static_cast<int64_t>(exact_sum));
+  summaries.push_back(summary);
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_pred(context)), rng_(seed) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void check(bool condition, const char* what, uint64_t detail) {
+    ++checks_;
+    if (!condition) {
+      ++failed_;
+      if (failed_ <= 20) {
+        std::printf("FAIL cycle %llu job %d: %s (0x%llx)\n", static_cast<unsigned long long>(cycle_),
+                    job_number_, what, static_cast<unsigned long long>(detail));
+      }
+    }
+  }
+
+  void reset() {
+    top_->clk_i = 0;
+    top_->rst_ni = 0;
+    top_->job_start_i = 0;
+    top_->abort_i = 0;
+    top_->elem_valid_i = 0;
+    top_->other_req_valid_i = 0;
+    top_->rec_ready_i = 0;
+    top_->sum_ready_i = 0;
+    top_->eval();
+    for (int i = 0; i < 3; ++i) tick();
+    top_->rst_ni = 1;
+    tick();
+    other_phase_ = 0;
+  }
+
+  // random job over random blocks; abort_at aborts after that many accepted elements, or after
+  // the first division grant for kAbortAfterGrant
+  void random_job(bool throughput, uint64_t abort_at) {
+    ++job_number_;
+    mcs::Job job;
+    job.value_int = rng_() & 1;
+    job.nan_ordered = rng_() & 1;
+    narrow_values_ = !job.value_int && rng_() % 4 == 0;
+    std::vector<Element> elements;
+    std::vector<std::vector<Sample>> block_samples;
+    make_blocks(job, throughput, elements, block_samples);
+    make_predicate(job, throughput, block_samples);
+
+    std::deque<Record> records;
+    std::deque<Summary> summaries;
+    size_t block = 0;
+    uint64_t division_bound = 0;
+    for (const Element& element : elements) {
+      if (element.kind == kElemEnd) {
+        expect_block(job, block_samples[block], element, records, summaries);
+        ++block;
+      } else if (element.kind == kElemRun) {
+        division_bound += edges_inside(job, element);
+      }
+    }
+    if (verbose_) {
+      std::printf("job %d: %zu elements, %zu blocks, abort at %llu, terms %u products %u int %d nan %d\n",
+                  job_number_, elements.size(), block_samples.size(),
+                  static_cast<unsigned long long>(abort_at), job.term_count, job.product_count,
+                  job.value_int, job.nan_ordered);
+      for (unsigned p = 0; p < job.product_count; ++p) {
+        std::printf("  product %u use 0x%02x negate 0x%02x\n", p, job.products[p].use_mask,
+                    job.products[p].negate_mask);
+      }
+      for (const Element& element : elements) {
+        if (&element - &elements[0] > 12) break;
+        std::printf("  elem kind %d count %u time 0x%llx step 0x%llx value 0x%x q %u\n", element.kind,
+                    element.count, static_cast<unsigned long long>(element.time),
+                    static_cast<unsigned long long>(element.step), element.value0, element.quality);
+      }
+      for (unsigned t = 0; t < job.term_count; ++t) {
+        std::printf("  term %u kind %u low 0x%llx high 0x%llx\n", t, job.terms[t].kind,
+                    static_cast<unsigned long long>(job.terms[t].low),
+                    static_cast<unsigned long long>(job.terms[t].high));
+      }
+    }
+    run_job(job, elements, records, summaries, throughput, abort_at, division_bound);
+  }
+
+  void set_verbose(bool verbose) { verbose_ = verbose; }
+
+  void print_statistics() const {
+    std::printf("jobs %d, aborted %d, lane divisions %llu, records %llu, summaries %llu\n", job_number_,
+                aborts_, static_cast<unsigned long long>(total_divisions_),
+                static_cast<unsigned long long>(records_checked_),
+                static_cast<unsigned long long>(summaries_checked_));
+  }
+
+  int checks() const { return checks_; }
+  int failed() const { return failed_; }
+
+ private:
+  uint32_t random_value(bool value_int) {
+    // both zeros share a key, so ties decide which pattern is reported
+    if (narrow_values_) {
+      const uint32_t narrow[] = {0x00000000u, 0x80000000u, 0x3f800000u};
+      return narrow[rng_() % 3];
+    }
+    if (rng_() % 5 == 0) return static_cast<uint32_t>(rng_());
+    if (value_int) return kIntPalette[rng_() % (sizeof(kIntPalette) / sizeof(kIntPalette[0]))];
+    return kFloatPalette[rng_() % (sizeof(kFloatPalette) / sizeof(kFloatPalette[0]))];
+  }
+
+  uint32_t random_count() {
+    switch (rng_() % 10) {
+      case 0: return 100 + rng_() % 900;
+      case 1: return 1000 + rng_() % 4000;
+      case 2:
+      case 3: return 10 + rng_() % 90;
+      default: return 1 + rng_() % 9;
+    }
+  }
+
+  uint64_t random_step() {
+    switch (rng_() % 8) {
+      case 0: return 1;
+      case 1: return 1 + (rng_() & ((1ull << 40) - 1));
+      case 2: return 1 + rng_() % 7;
+      default: return 1 + rng_() % 1000;
+    }
+  }
+
+  void make_blocks(const mcs::Job& job, bool throughput, std::vector<Element>& elements,
+                   std::vector<std::vector<Sample>>& block_samples) {
+    const int blocks = throughput ? 4 : 1 + static_cast<int>(rng_() % 5);
+    // some jobs sit near the top of the time range so a bound of 2^64 - 1 is reached
+    uint64_t time = (rng_() % 4 == 0) ? ~0ull - (rng_() >> (rng_() % 64)) : rng_() >> (2 + rng_() % 40);
+    for (int b = 0; b < blocks; ++b) {
+      const uint64_t gap = rng_() % 5000;
+      if (time > ~0ull - gap - 1) break;
+      time += gap;
+      std::vector<Sample> samples;
+      uint32_t budget = throughput ? 12000 : 1 + static_cast<uint32_t>(rng_() % (rng_() % 4 ? 400 : 20000));
+      uint64_t step = random_step();
+      uint8_t quality = rng_() % 6;
+      uint32_t value = random_value(job.value_int);
+      while (budget > 0 && samples.size() < kMaxBlockSamples) {
+        if (!throughput && rng_() % 6 == 0) step = random_step();
+        if (rng_() % 8 == 0) quality = rng_() % 6;
+        Element element;
+        element.time = time;
+        element.step = step;
+        element.quality = quality;
+        const bool literal = !throughput && rng_() % 3 == 0;
+        if (literal) {
+          element.kind = kElemSamples;
+          element.count = std::min<uint32_t>(1 + rng_() % 2, budget);
+          element.value0 = random_value(job.value_int);
+          element.value1 = random_value(job.value_int);
+        } else {
+          element.kind = kElemRun;
+          element.count = throughput ? 3 : std::min<uint32_t>(random_count(), budget);
+          if (rng_() % 3) value = random_value(job.value_int);
+          element.value0 = value;
+        }
+        // the decoder never passes a run whose end passes 2^64 - 1
+        const unsigned __int128 end = static_cast<unsigned __int128>(time) +
+            static_cast<unsigned __int128>(element.count) * step;
+        if (end > ~0ull) break;
+        for (uint32_t i = 0; i < element.count; ++i) {
+          const uint32_t sample_value = (literal && i == 1) ? element.value1 : element.value0;
+          samples.push_back({time, step, sample_value, quality});
+          time += step;
+        }
+        budget -= element.count;
+        elements.push_back(element);
+      }
+      Element end;
+      end.kind = kElemEnd;
+      end.status = (rng_() % 5 == 0) ? 0x36 : 0x01;
+      end.offset = static_cast<uint32_t>(rng_() % (1u << 17));
+      elements.push_back(end);
+      block_samples.push_back(samples);
+    }
+  }
+
+  uint64_t random_time_bound(const std::vector<std::vector<Sample>>& block_samples) {
+    switch (rng_() % 8) {
+      case 0: return 0;
+      case 1: return ~0ull;
+      default: {
+        if (block_samples.empty()) return rng_();
+        const auto& samples = block_samples[rng_() % block_samples.size()];
+        if (samples.empty()) return rng_();
+        const Sample& sample = samples[rng_() % samples.size()];
+        const uint64_t jitter = sample.step > 1 ? rng_() % sample.step : 0;
+        return (rng_() & 1) ? sample.time + jitter : sample.time - std::min(jitter, sample.time);
+      }
+    }
+  }
+
+  void make_predicate(mcs::Job& job, bool throughput,
+                      const std::vector<std::vector<Sample>>& block_samples) {
+    job.term_count = throughput ? 2 : rng_() % 9;
+    job.product_count = 1 + rng_() % 8;
+    for (unsigned t = 0; t < 8; ++t) {
+      mcs::Term& term = job.terms[t];
+      if (t >= job.term_count) {
+        // unused terms carry noise that must be ignored
+        term.kind = rng_() % 4;
+        term.low = rng_();
+        term.high = rng_();
+        continue;
+      }
+      term.kind = throughput ? (t == 0 ? mcs::kTermValue : mcs::kTermQuality) : rng_() % 3;
+      if (term.kind == mcs::kTermValue) {
+        uint64_t noise = rng_() << 32;
+        term.low = noise | random_value(job.value_int);
+        term.high = (rng_() << 32) | random_value(job.value_int);
+        if (rng_() % 3) {
+          const uint32_t low = static_cast<uint32_t>(term.low), high = static_cast<uint32_t>(term.high);
+          if (mcs::value_key(job.value_int, low) > mcs::value_key(job.value_int, high)) {
+            term.low = (term.low & ~0xffffffffull) | high;
+            term.high = (term.high & ~0xffffffffull) | low;
+          }
+        }
+      } else if (term.kind == mcs::kTermTime) {
+        term.low = random_time_bound(block_samples);
+        term.high = random_time_bound(block_samples);
+        if (rng_() % 4 && term.low > term.high) std::swap(term.low, term.high);
+      } else {
+        term.low = rng_() % 7;
+        term.high = rng_() % 7;
+        if (rng_() % 3 && term.low > term.high) std::swap(term.low, term.high);
+      }
+    }
+    const uint8_t term_mask = static_cast<uint8_t>((1u << job.term_count) - 1);
+    for (unsigned p = 0; p < 8; ++p) {
+      if (p >= job.product_count) {
+        job.products[p].use_mask = static_cast<uint8_t>(rng_());
+        job.products[p].negate_mask = static_cast<uint8_t>(rng_());
+        continue;
+      }
+      job.products[p].use_mask = static_cast<uint8_t>(rng_()) & term_mask;
+      if (rng_() % 6 == 0) job.products[p].use_mask = 0;
+      job.products[p].negate_mask = static_cast<uint8_t>(rng_()) & term_mask;
+    }
+  }
+
+  // distinct time-term edges strictly inside the run's sample times
+  uint64_t edges_inside(const mcs::Job& job, const Element& element) {
+    const uint64_t last = element.time + (element.count - 1) * element.step;
+    std::set<uint64_t> edges;
+    for (unsigned t = 0; t < job.term_count; ++t) {
+      const mcs::Term& term = job.terms[t];
+      if (term.kind != mcs::kTermTime) continue;
+      if (term.low > element.time && term.low <= last) edges.insert(term.low);
+      if (term.high != ~0ull && term.high + 1 > element.time && term.high + 1 <= last) {
+        edges.insert(term.high + 1);
+      }
+    }
+    return edges.size();
+  }
+
+  void set_wide(VlWide<16>& wide, int index, uint64_t value) {
+    wide[2 * index] = static_cast<uint32_t>(value);
+    wide[2 * index + 1] = static_cast<uint32_t>(value >> 32);
+  }
+
+  void drive_job(const mcs::Job& job) {
+    top_->job_value_int_i = job.value_int;
+    top_->job_nan_ordered_i = job.nan_ordered;
+    top_->job_term_count_i = job.term_count;
+    top_->job_product_count_i = job.product_count;
+    uint32_t kinds = 0;
+    uint64_t use = 0, negate = 0;
+    for (unsigned t = 0; t < 8; ++t) {
+      kinds |= static_cast<uint32_t>(job.terms[t].kind & 3) << (2 * t);
+      set_wide(top_->term_low_i, t, job.terms[t].low);
+      set_wide(top_->term_high_i, t, job.terms[t].high);
+      use |= static_cast<uint64_t>(job.products[t].use_mask) << (8 * t);
+      negate |= static_cast<uint64_t>(job.products[t].negate_mask) << (8 * t);
+    }
+    top_->term_kind_i = kinds;
+    top_->product_use_i = use;
+    top_->product_negate_i = negate;
+  }
+
+  void drive_element(const Element& element) {
+    top_->elem_kind_i = element.kind;
+    top_->elem_count_i = element.count;
+    top_->elem_value0_i = element.value0;
+    top_->elem_value1_i = element.value1;
+    top_->elem_time_i = element.time;
+    top_->elem_step_i = element.step;
+    top_->elem_quality_i = element.quality;
+    top_->elem_status_i = element.status;
+    top_->elem_offset_i = element.offset;
+  }
+
+  // a second requester keeps the shared divider busy at random
+  void drive_other() {
+    if (other_phase_ == 0 && rng_() % 4 == 0) {
+      other_dividend_ = rng_();
+      other_divisor_ = 1 + (rng_() >> (rng_() % 64));
+      other_phase_ = 1;
+    }
+    top_->other_req_valid_i = other_phase_ == 1;
+    top_->other_dividend_i = other_dividend_;
+    top_->other_divisor_i = other_divisor_;
+  }
+
+  void observe_other(bool granted) {
+    if (granted) other_phase_ = 2;
+  }
+
+  void check_other_response() {
+    if (!top_->other_rsp_valid_o) return;
+    check(other_phase_ == 2, "divider answered the other requester unasked", other_phase_);
+    check(top_->div_quotient_o == other_dividend_ / other_divisor_, "other requester quotient", other_dividend_);
+    check(top_->div_remainder_o == other_dividend_ % other_divisor_, "other requester remainder", other_dividend_);
+    other_phase_ = 0;
+  }
+
+  void compare_record(const Record& want) {
+    Record got;
+    got.kind = top_->rec_kind_o;
+    got.start = top_->rec_start_o;
+    got.end = top_->rec_end_o;
+    got.count = top_->rec_count_o;
+    got.at_first = top_->rec_at_first_o;
+    got.at_last = top_->rec_at_last_o;
+    check(got.kind == want.kind, "record kind", got.kind);
+    if (verbose_ && (got.kind != want.kind || got.start != want.start || got.end != want.end ||
+                     got.count != want.count)) {
+      std::printf("  want kind %d start 0x%llx end 0x%llx count %u\n", want.kind,
+                  static_cast<unsigned long long>(want.start), static_cast<unsigned long long>(want.end),
+                  want.count);
+    }
+    if (want.kind == kRecordInterval) {
+      check(got.start == want.start, "interval start", got.start);
+      check(got.end == want.end, "interval end", got.end);
+      check(got.count == want.count, "interval count", got.count);
+      check(got.at_first == want.at_first, "interval at_first", got.at_first);
+      check(got.at_last == want.at_last, "interval at_last", got.at_last);
+    } else {
+      check(got.start == 0 && got.end == 0 && got.count == 0 && !got.at_first && !got.at_last,
+            "block end record fields zero", got.start);
+    }
+  }
+
+  void compare_summary(const Summary& want) {
+    check(top_->sum_status_o == want.status, "summary status", top_->sum_status_o);
+    check(top_->sum_offset_o == want.offset, "summary offset", top_->sum_offset_o);
+    check(top_->sum_count_o == want.count, "summary count", top_->sum_count_o);
+    check(top_->sum_time_in_range_o == want.time_in_range, "summary time in range", top_->sum_time_in_range_o);
+    check(top_->sum_min_o == want.min_value, "summary min", top_->sum_min_o);
+    check(top_->sum_max_o == want.max_value, "summary max", top_->sum_max_o);
+    check(top_->sum_first_time_o == want.first_time, "summary first time", top_->sum_first_time_o);
+    check(top_->sum_first_value_o == want.first_value, "summary first value", top_->sum_first_value_o);
+    check(top_->sum_last_time_o == want.last_time, "summary last time", top_->sum_last_time_o);
+    check(top_->sum_last_value_o == want.last_value, "summary last value", top_->sum_last_value_o);
+    check(top_->sum_total_o == want.sum, "summary sum", top_->sum_total_o);
+    check(top_->sum_overflow_o == want.overflow, "summary overflow", top_->sum_overflow_o);
+  }
+
+  void run_job(const mcs::Job& job, const std::vector<Element>& elements, std::deque<Record>& records,
+               std::deque<Summary>& summaries, bool throughput, uint64_t abort_at,
+               uint64_t division_bound) {
+    // job start, with a pending abort still high in that cycle
+    drive_job(job);
+    top_->job_start_i = 1;
+    top_->abort_i = abort_pending_;
+    top_->elem_valid_i = 0;
+    top_->rec_ready_i = rng_() & 1;
+    top_->sum_ready_i = rng_() & 1;
+    drive_other();
+    top_->eval();
+    observe_other(top_->other_req_ready_o);
+    tick();
+    check_other_response();
+    top_->job_start_i = 0;
+    top_->abort_i = 0;
+    abort_pending_ = false;
+
+    size_t next = 0;
+    uint64_t quiet = 0;
+    uint64_t divisions = 0;
+    uint64_t first_accept = 0, last_accept = 0;
+    bool presenting = false;
+    bool aborting = false;
+    int abort_cycles = 0;
+    const int ready_percent = throughput ? 100 : 30 + static_cast<int>(rng_() % 71);
+    while (true) {
+      const bool elements_left = next < elements.size();
+      if (!aborting && !elements_left && records.empty() && summaries.empty()) break;
+      if (aborting && abort_cycles-- <= 0) break;
+
+      const bool abort_now = abort_at == kAbortAfterGrant ? divisions > 0 : next >= abort_at;
+      if (!aborting && abort_at > 0 && abort_now) {
+        aborting = true;
+        abort_cycles = 1 + static_cast<int>(rng_() % 60);
+        records.clear();
+        summaries.clear();
+      }
+      top_->abort_i = aborting;
+      if (!presenting && elements_left && !aborting) {
+        presenting = throughput || rng_() % 4 != 0;
+      }
+      top_->elem_valid_i = presenting && !aborting;
+      if (presenting) drive_element(elements[next]);
+      top_->rec_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
+      top_->sum_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
+      drive_other();
+      top_->eval();
+
+      bool progress = false;
+      observe_other(top_->other_req_ready_o);
+      if (top_->lane_div_grant_o) ++divisions;
+      if (top_->elem_valid_i && top_->elem_ready_o) {
+        if (first_accept == 0) first_accept = cycle_;
+        last_accept = cycle_;
+        ++next;
+        presenting = false;
+        progress = true;
+      }
+      if (top_->rec_valid_o && top_->rec_ready_i) {
+        progress = true;
+        if (!aborting) {
+          check(!records.empty(), "unexpected record", top_->rec_kind_o);
+          if (!records.empty()) {
+            compare_record(records.front());
+            ++records_checked_;
+            records.pop_front();
+          }
+        }
+      }
+      if (top_->sum_valid_o && top_->sum_ready_i) {
+        progress = true;
+        if (!aborting) {
+          check(!summaries.empty(), "unexpected summary", top_->sum_count_o);
+          if (!summaries.empty()) {
+            compare_summary(summaries.front());
+            ++summaries_checked_;
+            summaries.pop_front();
+          }
+        }
+      }
+      tick();
+      check_other_response();
+      quiet = progress ? 0 : quiet + 1;
+      if (quiet > kWatchdogCycles) {
+        check(false, "watchdog: no progress", next);
+        break;
+      }
+    }
+    if (aborting) {
+      ++aborts_;
+      abort_pending_ = true;
+      return;
+    }
+    total_divisions_ += divisions;
+    check(records.empty() && summaries.empty(), "results left over", records.size());
+    check(divisions <= division_bound, "more divisions than edges inside runs", divisions);
+    if (division_bound == 0) check(divisions == 0, "division without an edge inside a run", divisions);
+    if (throughput) {
+      const uint64_t span = last_accept - first_accept + 1;
+      check(span <= elements.size() + 16, "one element per cycle without edges", span);
+      std::printf("throughput job: %zu elements in %llu cycles\n", elements.size(),
+                  static_cast<unsigned long long>(span));
+    }
+  }
+
+  void tick() {
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+    top_->clk_i = 0;
+    top_->eval();
+  }
+
+  Vtb_pred* top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int job_number_ = 0;
+  bool abort_pending_ = false;
+  bool verbose_ = false;
+  bool narrow_values_ = false;
+  int aborts_ = 0;
+  uint64_t total_divisions_ = 0;
+  uint64_t records_checked_ = 0;
+  uint64_t summaries_checked_ = 0;
+  int other_phase_ = 0;
+  uint64_t other_dividend_ = 0;
+  uint64_t other_divisor_ = 1;
+  int checks_ = 0;
+  int failed_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int jobs = 60;
+  if (const char* arg = context.commandArgsPlusMatch("seed=")) {
+    if (arg[0]) seed = std::strtoull(arg + 6, nullptr, 0);
+  }
+  if (const char* arg = context.commandArgsPlusMatch("jobs=")) {
+    if (arg[0]) jobs = std::atoi(arg + 6);
+  }
+
+  std::mt19937_64 plan(seed ^ 0x5a5a5a5aull);
+  Bench bench(&context, seed);
+  bench.set_verbose(context.commandArgsPlusMatch("verbose")[0] != 0);
+  bench.reset();
+  bench.random_job(true, 0);
+  for (int job = 0; job < jobs; ++job) {
+    switch (plan() % 8) {
+      case 0: bench.random_job(false, 1 + plan() % 40); break;
+      case 1: bench.random_job(false, kAbortAfterGrant); break;
+      default: bench.random_job(false, 0); break;
+    }
+  }
+  // reset with a job in flight, then a clean job
+  bench.random_job(false, 5);
+  bench.reset();
+  bench.random_job(false, 0);
+
+  bench.print_statistics();
+  const bool passed = bench.failed() == 0 && bench.checks() > 0;
+  std::printf("pred: %d checks, %d failed\n", bench.checks(), bench.failed());
+  return passed ? 0 : 1;
+}

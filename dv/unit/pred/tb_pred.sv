@@ -1,0 +1,191 @@
+module tb_pred
+  import mcs_pkg::*;
+(
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   job_start_i,
+  input  logic                                   abort_i,
+  input  logic                                   job_value_int_i,
+  input  logic                                   job_nan_ordered_i,
+  input  logic [3:0]                             job_term_count_i,
+  input  logic [3:0]                             job_product_count_i,
+  input  logic [MaxTerms-1:0][1:0]               term_kind_i,
+  input  logic [MaxTerms-1:0][TimeWidth-1:0]     term_low_i,
+  input  logic [MaxTerms-1:0][TimeWidth-1:0]     term_high_i,
+  input  logic [MaxProducts-1:0][MaxTerms-1:0]   product_use_i,
+  input  logic [MaxProducts-1:0][MaxTerms-1:0]   product_negate_i,
+  input  logic                                   elem_valid_i,
+  input  logic [1:0]                             elem_kind_i,
+  input  logic [SampleCountWidth-1:0]            elem_count_i,
+  input  logic [ValueWidth-1:0]                  elem_value0_i,
+  input  logic [ValueWidth-1:0]                  elem_value1_i,
+  input  logic [TimeWidth-1:0]                   elem_time_i,
+  input  logic [TimeWidth-1:0]                   elem_step_i,
+  input  logic [QualityWidth-1:0]                elem_quality_i,
+  input  logic [7:0]                             elem_status_i,
+  input  logic [PayloadLengthWidth-1:0]          elem_offset_i,
+  output logic                                   elem_ready_o,
+  input  logic                                   other_req_valid_i,
+  input  logic [TimeWidth-1:0]                   other_dividend_i,
+  input  logic [TimeWidth-1:0]                   other_divisor_i,
+  output logic                                   other_req_ready_o,
+  output logic                                   other_rsp_valid_o,
+  output logic [TimeWidth-1:0]                   div_quotient_o,
+  output logic [TimeWidth-1:0]                   div_remainder_o,
+  output logic                                   lane_div_grant_o,
+  input  logic                                   rec_ready_i,
+  output logic                                   rec_valid_o,
+  output logic [1:0]                             rec_kind_o,
+  output logic [TimeWidth-1:0]                   rec_start_o,
+  output logic [TimeWidth-1:0]                   rec_end_o,
+  output logic [SampleCountWidth:0]              rec_count_o,
+  output logic                                   rec_at_first_o,
+  output logic                                   rec_at_last_o,
+  input  logic                                   sum_ready_i,
+  output logic                                   sum_valid_o,
+  output logic [7:0]                             sum_status_o,
+  output logic [PayloadLengthWidth-1:0]          sum_offset_o,
+  output logic [SampleCountWidth:0]              sum_count_o,
+  output logic [TimeWidth-1:0]                   sum_time_in_range_o,
+  output logic [ValueWidth-1:0]                  sum_min_o,
+  output logic [ValueWidth-1:0]                  sum_max_o,
+  output logic [TimeWidth-1:0]                   sum_first_time_o,
+  output logic [ValueWidth-1:0]                  sum_first_value_o,
+  output logic [TimeWidth-1:0]                   sum_last_time_o,
+  output logic [ValueWidth-1:0]                  sum_last_value_o,
+  output logic [63:0]                            sum_total_o,
+  output logic                                   sum_overflow_o
+);
+
+  job_t job;
+  elem_t elem;
+  logic [1:0] div_req_valid;
+  logic [1:0][TimeWidth-1:0] div_dividend;
+  logic [1:0][TimeWidth-1:0] div_divisor;
+  logic [1:0] div_req_ready;
+  logic [1:0] div_rsp_valid;
+  logic pred_valid;
+  pred_out_t pred_out;
+  logic build_ready;
+  logic agg_ready;
+  record_t record;
+  summary_t summary;
+
+  always_comb begin
+    job = '0;
+    job.value_int = job_value_int_i;
+    job.nan_ordered = job_nan_ordered_i;
+    job.term_count = job_term_count_i;
+    job.product_count = job_product_count_i;
+    for (int unsigned t = 0; t < MaxTerms; t++) begin
+      job.terms[t].kind = term_kind_e'(term_kind_i[t]);
+      job.terms[t].low = term_low_i[t];
+      job.terms[t].high = term_high_i[t];
+    end
+    for (int unsigned p = 0; p < MaxProducts; p++) begin
+      job.products[p].use_mask = product_use_i[p];
+      job.products[p].negate_mask = product_negate_i[p];
+    end
+  end
+
+  always_comb begin
+    elem.kind = elem_kind_e'(elem_kind_i);
+    elem.count = elem_count_i;
+    elem.value0 = elem_value0_i;
+    elem.value1 = elem_value1_i;
+    elem.time_start = elem_time_i;
+    elem.step = elem_step_i;
+    elem.quality = elem_quality_i;
+    elem.status = status_e'(elem_status_i);
+    elem.offset = elem_offset_i;
+  end
+
+  mcs_pred_lane u_pred_lane (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .job_i          (job),
+    .job_start_i    (job_start_i),
+    .abort_i        (abort_i),
+    .elem_valid_i   (elem_valid_i),
+    .elem_i         (elem),
+    .elem_ready_o   (elem_ready_o),
+    .div_req_valid_o(div_req_valid[0]),
+    .div_dividend_o (div_dividend[0]),
+    .div_divisor_o  (div_divisor[0]),
+    .div_req_ready_i(div_req_ready[0]),
+    .div_rsp_valid_i(div_rsp_valid[0]),
+    .div_quotient_i (div_quotient_o),
+    .out_valid_o    (pred_valid),
+    .out_o          (pred_out),
+    .out_ready_i    (build_ready & agg_ready)
+  );
+
+  assign div_req_valid[1] = other_req_valid_i;
+  assign div_dividend[1] = other_dividend_i;
+  assign div_divisor[1] = other_divisor_i;
+  assign other_req_ready_o = div_req_ready[1];
+  assign other_rsp_valid_o = div_rsp_valid[1];
+  assign lane_div_grant_o = div_req_valid[0] & div_req_ready[0];
+
+  mcs_div64 #(
+    .Requesters(2)
+  ) u_div64 (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(div_req_valid),
+    .dividend_i (div_dividend),
+    .divisor_i  (div_divisor),
+    .req_ready_o(div_req_ready),
+    .rsp_valid_o(div_rsp_valid),
+    .quotient_o (div_quotient_o),
+    .remainder_o(div_remainder_o)
+  );
+
+  mcs_result_build u_result_build (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_i),
+    .in_valid_i (pred_valid & agg_ready),
+    .in_i       (pred_out),
+    .in_ready_o (build_ready),
+    .rec_valid_o(rec_valid_o),
+    .rec_o      (record),
+    .rec_ready_i(rec_ready_i)
+  );
+
+  mcs_agg_lane u_agg_lane (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_i      (job),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_i),
+    .in_valid_i (pred_valid & build_ready),
+    .in_i       (pred_out),
+    .in_ready_o (agg_ready),
+    .sum_valid_o(sum_valid_o),
+    .sum_o      (summary),
+    .sum_ready_i(sum_ready_i)
+  );
+
+  assign rec_kind_o = record.kind;
+  assign rec_start_o = record.start_time;
+  assign rec_end_o = record.end_time;
+  assign rec_count_o = record.count;
+  assign rec_at_first_o = record.at_first;
+  assign rec_at_last_o = record.at_last;
+
+  assign sum_status_o = summary.status;
+  assign sum_offset_o = summary.offset;
+  assign sum_count_o = summary.count;
+  assign sum_time_in_range_o = summary.time_in_range;
+  assign sum_min_o = summary.min_value;
+  assign sum_max_o = summary.max_value;
+  assign sum_first_time_o = summary.first_time;
+  assign sum_first_value_o = summary.first_value;
+  assign sum_last_time_o = summary.last_time;
+  assign sum_last_value_o = summary.last_value;
+  assign sum_total_o = summary.sum;
+  assign sum_overflow_o = summary.sum_overflow;
+
+endmodule
