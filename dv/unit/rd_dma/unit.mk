@@ -1,0 +1,5 @@
+UNIT_TESTS += rd_dma
+rd_dma_TOP := tb_rd_dma
+rd_dma_FILES := dv/unit/rd_dma/rd_dma.f
+rd_dma_CPP := dv/unit/rd_dma/rd_dma_main.cpp
+rd_dma_ARGS := +jobs=6
