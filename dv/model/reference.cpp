@@ -185,6 +185,68 @@ void add_sample(Aggregates& a, const Job& job, const DecodedSample& sample, __in
   if (job.value_int) sum += static_cast<int32_t>(sample.value);
 }
 
+// intervals and aggregates, sample by sample over the blocks that ended OK, in block order
+class Results {
+ public:
+  explicit Results(const Job& job) : job_(job) {}
+
+  void add_block(uint32_t index, const std::vector<DecodedSample>& samples, Expected& expected) {
+    if (previous_ok_ != kNoBlock && !samples.empty() && samples.front().time <= previous_last_time_) {
+      // two OK blocks overlap in time when the block between them was not header-valid
+      expected.unspecified_blocks.push_back(previous_ok_);
+      expected.unspecified_blocks.push_back(index);
+    }
+
+    bool in_match = false;
+    for (size_t i = 0; i < samples.size(); ++i) {
+      const DecodedSample& sample = samples[i];
+      bool match = sample_matches(job_, sample.value, sample.time, sample.quality);
+      if (match) {
+        add_sample(expected.aggregates, job_, sample, sum_);
+        uint64_t end = sample.time + sample.step;
+        if (in_match) {
+          open_.end_time = end;
+          open_.count += 1;
+        } else if (i == 0 && have_open_ && open_at_last_ && open_.last_block + 1 == index &&
+                   open_.end_time >= sample.time) {
+          // the joined interval ends where its last sample ends, even when that is earlier
+          open_.end_time = end;
+          open_.last_block = index;
+          open_.count += 1;
+        } else {
+          if (have_open_) expected.intervals.push_back(open_);
+          open_ = {sample.time, end, index, index, 1};
+          have_open_ = true;
+        }
+      }
+      in_match = match;
+      open_at_last_ = match && i + 1 == samples.size();
+    }
+    if (samples.empty()) open_at_last_ = false;
+    previous_ok_ = index;
+    previous_last_time_ = samples.empty() ? 0 : samples.back().time;
+  }
+
+  void finish(Expected& expected) {
+    if (have_open_) expected.intervals.push_back(open_);
+    Aggregates& a = expected.aggregates;
+    if (job_.value_int) {
+      a.sum = static_cast<int64_t>(static_cast<uint64_t>(static_cast<unsigned __int128>(sum_)));
+      a.sum_overflow = sum_ > INT64_MAX || sum_ < INT64_MIN;
+    }
+    expected.aggregates_written = true;
+  }
+
+ private:
+  const Job& job_;
+  __int128 sum_ = 0;
+  Interval open_{};
+  bool have_open_ = false;
+  bool open_at_last_ = false;
+  uint32_t previous_ok_ = kNoBlock;
+  uint64_t previous_last_time_ = 0;
+};
+
 Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults,
              uint32_t abort_from) {
   Expected expected;
@@ -244,7 +306,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
   bool policy_abort = job.abort_on_error && lowest_flag != kNoBlock;
   uint32_t stop = job.abort_on_error ? lowest_flag : kNoBlock;
   bool host_abort = false;
-  std::vector<Candidate> committed;
+  Results results(job);
   for (uint32_t k = 0; k < count; ++k) {
     if (!candidate[k]) continue;
     if (k >= stop) {
@@ -261,7 +323,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     expected.status[k] = done.status;
     expected.offset[k] = done.offset;
     if (done.status == kStatusOk) {
-      committed.push_back(std::move(done));
+      results.add_block(done.index, done.samples, expected);
     } else if (job.abort_on_error) {
       policy_abort = true;
       stop = k;
@@ -289,58 +351,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     expected.completion_code = kJobAborted;
   }
 
-  // intervals and aggregates, sample by sample over the blocks that ended OK
-  __int128 sum = 0;
-  Interval open{};
-  bool have_open = false;
-  bool open_at_last = false;
-  uint32_t previous_ok = kNoBlock;
-  uint64_t previous_last_time = 0;
-  for (const Candidate& block : committed) {
-    const std::vector<DecodedSample>& samples = block.samples;
-    if (previous_ok != kNoBlock && !samples.empty() && samples.front().time <= previous_last_time) {
-      // two OK blocks overlap in time when the block between them was not header-valid
-      expected.unspecified_blocks.push_back(previous_ok);
-      expected.unspecified_blocks.push_back(block.index);
-    }
-
-    bool in_match = false;
-    for (size_t i = 0; i < samples.size(); ++i) {
-      const DecodedSample& sample = samples[i];
-      bool match = sample_matches(job, sample.value, sample.time, sample.quality);
-      if (match) {
-        add_sample(expected.aggregates, job, sample, sum);
-        uint64_t end = sample.time + sample.step;
-        if (in_match) {
-          open.end_time = end;
-          open.count += 1;
-        } else if (i == 0 && have_open && open_at_last && open.last_block + 1 == block.index &&
-                   open.end_time >= sample.time) {
-          // the joined interval ends where its last sample ends, even when that is earlier
-          open.end_time = end;
-          open.last_block = block.index;
-          open.count += 1;
-        } else {
-          if (have_open) expected.intervals.push_back(open);
-          open = {sample.time, end, block.index, block.index, 1};
-          have_open = true;
-        }
-      }
-      in_match = match;
-      open_at_last = match && i + 1 == samples.size();
-    }
-    if (samples.empty()) open_at_last = false;
-    previous_ok = block.index;
-    previous_last_time = samples.empty() ? 0 : samples.back().time;
-  }
-  if (have_open) expected.intervals.push_back(open);
-
-  Aggregates& a = expected.aggregates;
-  if (job.value_int) {
-    a.sum = static_cast<int64_t>(static_cast<uint64_t>(static_cast<unsigned __int128>(sum)));
-    a.sum_overflow = sum > INT64_MAX || sum < INT64_MIN;
-  }
-  expected.aggregates_written = true;
+  results.finish(expected);
 
   // outcome counts and quarantine entries
   for (uint32_t k = 0; k < count; ++k) {

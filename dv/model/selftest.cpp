@@ -392,7 +392,7 @@ void test_directory() {
   check_statuses(run_archive(base, job), all_ok, "clean archive");
 
   auto reseal = [](Archive& archive, size_t k) {
-    seal_header(archive.headers[k], archive.payloads[k].data(), archive.headers[k].payload_length);
+    seal_header(archive.headers[k], archive.payloads[k].data(), static_cast<uint32_t>(archive.payloads[k].size()));
   };
   struct Case {
     const char* name;
