@@ -12,7 +12,12 @@ TOP_HDR := $(wildcard dv/harness/*.h) dv/model/mcs_model.h
 # name, or name:seed for a test run on more than one seed
 TOP_TESTS := \
   registers_reset \
-  basic_job
+  basic_job \
+  segment_types \
+  structural_codes \
+  directory_codes \
+  crc_mismatch \
+  flipped_bytes
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)

@@ -49,8 +49,24 @@ void AxiMemory::reset() {
   writes_outstanding_ = 0;
 }
 
-bool AxiMemory::write_pending(uint64_t beat_addr) const {
-  return pending_writes_.count(beat_addr & ~uint64_t(kBeatBytes - 1)) != 0;
+bool AxiMemory::write_pending(uint64_t addr, unsigned bytes) const {
+  for (uint64_t byte = addr; byte < addr + bytes; ++byte) {
+    auto found = pending_writes_.find(byte & ~uint64_t(kBeatBytes - 1));
+    if (found == pending_writes_.end()) continue;
+    for (uint32_t strobe : found->second) {
+      if (strobe >> (byte % kBeatBytes) & 1) return true;
+    }
+  }
+  return false;
+}
+
+std::vector<uint64_t> AxiMemory::pending_write_addresses() const {
+  std::vector<uint64_t> addresses;
+  for (const auto& pending : pending_writes_) {
+    for (size_t i = 0; i < pending.second.size(); ++i) addresses.push_back(pending.first);
+  }
+  for (const Address& queued : aw_queue_) addresses.push_back(queued.addr);
+  return addresses;
 }
 
 unsigned AxiMemory::error_response(uint64_t addr) const {
@@ -84,7 +100,9 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
       uint64_t addr = burst.addr + uint64_t(burst.sent) * kBeatBytes;
       load_beat(memory_, addr, r_data_);
       r_id_ = burst.id;
-      r_response_ = options.read_errors.count(addr) ? error_response(addr) : kResponseOkay;
+      bool reread = options.reread_errors.count(addr) && beat_reads_[addr] > 0;
+      r_response_ = (options.read_errors.count(addr) || reread) ? error_response(addr)
+                                                                 : kResponseOkay;
       r_last_ = burst.sent + 1 == burst.beats;
       r_valid_ = true;
     }
@@ -208,7 +226,8 @@ void AxiMemory::complete_write(const Address& request, const WriteBeat& data, ui
                                                                 : kResponseOkay;
   uint64_t due = cycle + random_.range(options.write_latency_min, options.write_latency_max);
   if (!b_queue_.empty()) due = std::max(due, b_queue_.back().due);
-  b_queue_.push_back(Response{request.addr, response, due});
+  b_queue_.push_back(Response{request.addr, beat.strobe, response, due});
+  pending_writes_[request.addr].push_back(beat.strobe);
 }
 
 void AxiMemory::update(uint64_t cycle) {
@@ -216,8 +235,24 @@ void AxiMemory::update(uint64_t cycle) {
 
   if (ar_fire_) accept_read(ar_seen_, cycle);
 
+  // responses first, so a b in the same cycle as a new write counts as arrived
+  if (b_fire_) {
+    Response response = b_queue_.front();
+    b_queue_.pop_front();
+    b_valid_ = false;
+    --writes_outstanding_;
+    auto pending = pending_writes_.find(response.addr);
+    if (pending != pending_writes_.end()) {
+      auto& strobes = pending->second;
+      strobes.erase(std::find(strobes.begin(), strobes.end(), response.strobe));
+      if (strobes.empty()) pending_writes_.erase(pending);
+    }
+    if (on_write_response) on_write_response(response.addr, response.response, cycle);
+  }
+
   if (r_fire_) {
     Burst& burst = bursts_[r_burst_];
+    ++beat_reads_[burst.addr + uint64_t(burst.sent) * kBeatBytes];
     ++burst.sent;
     ++read_beats_;
     if (burst.sent == burst.beats) {
@@ -233,7 +268,6 @@ void AxiMemory::update(uint64_t cycle) {
                   format("cycle %llu: more than 256 writes outstanding", (unsigned long long)cycle));
     ++writes_outstanding_;
     aw_queue_.push_back(aw_seen_);
-    ++pending_writes_[aw_seen_.addr & ~uint64_t(kBeatBytes - 1)];
   }
   if (w_fire_) {
     checks_.check(w_last_seen_, format("cycle %llu: WLAST low on a single-beat write",
@@ -246,15 +280,6 @@ void AxiMemory::update(uint64_t cycle) {
     w_queue_.pop_front();
   }
 
-  if (b_fire_) {
-    Response response = b_queue_.front();
-    b_queue_.pop_front();
-    b_valid_ = false;
-    --writes_outstanding_;
-    auto pending = pending_writes_.find(response.addr);
-    if (pending != pending_writes_.end() && --pending->second == 0) pending_writes_.erase(pending);
-    if (on_write_response) on_write_response(response.addr, response.response, cycle);
-  }
 }
 
 }  // namespace tb

@@ -33,6 +33,8 @@ struct MemoryOptions {
   // beat addresses answered with an error, slverr or decerr by address bit 5
   std::set<uint64_t> read_errors;
   std::set<uint64_t> write_errors;
+  // beats that read correctly the first time and fail on every later read
+  std::set<uint64_t> reread_errors;
 
   // the first burst starting inside [drop_low, drop_high) never returns
   bool drop_read = false;
@@ -60,7 +62,10 @@ class AxiMemory {
   unsigned reads_outstanding() const { return static_cast<unsigned>(bursts_.size()); }
   unsigned max_reads_outstanding() const { return max_reads_outstanding_; }
   unsigned writes_outstanding() const { return writes_outstanding_; }
-  bool write_pending(uint64_t beat_addr) const;
+  // true while a write that covers any of the bytes waits for its b response
+  bool write_pending(uint64_t addr, unsigned bytes) const;
+  // beat addresses of writes issued and not yet answered
+  std::vector<uint64_t> pending_write_addresses() const;
   bool read_dropped() const { return dropped_; }
 
   uint64_t last_activity() const { return last_activity_; }
@@ -93,6 +98,7 @@ class AxiMemory {
   };
   struct Response {
     uint64_t addr;
+    uint32_t strobe;
     unsigned response;
     uint64_t due;
   };
@@ -143,7 +149,8 @@ class AxiMemory {
   std::deque<Address> aw_queue_;
   std::deque<WriteBeat> w_queue_;
   std::deque<Response> b_queue_;
-  std::map<uint64_t, unsigned> pending_writes_;
+  std::map<uint64_t, std::vector<uint32_t>> pending_writes_;
+  std::map<uint64_t, unsigned> beat_reads_;
   unsigned writes_outstanding_ = 0;
   unsigned max_reads_outstanding_ = 0;
   bool dropped_ = false;

@@ -6,7 +6,7 @@
 namespace tb {
 
 Bench::Bench(uint64_t seed, int argc, char** argv)
-    : random(seed), axi(memory, checks, random), lite(checks, random), writes(checks) {
+    : random(seed), axi(memory, checks, random), lite(checks, random), writes(checks, axi) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
   context_->commandArgs(argc, argv);
@@ -14,9 +14,12 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   context_->fatalOnError(false);
   dut_ = std::make_unique<Vmcs_tb>(context_.get(), "top");
   axi.on_write = [this](const WriteBeat& beat, uint64_t cycle) {
-    writes.observe(beat, axi.writes_outstanding(), cycle);
+    writes.observe(beat, cycle);
   };
+  // start with reset high so the asynchronous reset sees a falling edge
   dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
   dut_->rst_ni = 0;
   dut_->eval();
   rst_n_ = false;

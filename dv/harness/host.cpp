@@ -80,6 +80,7 @@ void Host::configure(uint32_t irq_enable) {
   bench.write(reg::kQlBaseHi, uint32_t(layout.qlog_base >> 32));
   bench.write(reg::kQlSize, layout.qlog_size);
   bench.write(reg::kIrqEnable, irq_enable);
+  bench.write(reg::kWatchdog, layout.watchdog);
   bench.write(reg::kCtrl, 1);
 
   sq_tail = bench.read(reg::kSqHead);
@@ -169,7 +170,7 @@ void Host::read_records(uint32_t tail) {
   if (count > layout.result_size) return;
   for (uint32_t n = 0; n < count; ++n) {
     uint64_t addr = layout.result_base + uint64_t(result_head & kIndexMask) * 32;
-    bench.checks.check(!bench.axi.write_pending(addr),
+    bench.checks.check(!bench.axi.write_pending(addr, 32),
                        format("record at 0x%llx visible before its B response",
                               (unsigned long long)addr));
     uint8_t bytes[32];
@@ -195,7 +196,7 @@ void Host::read_qlog(uint32_t tail) {
   if (count > layout.qlog_size) return;
   for (uint32_t n = 0; n < count; ++n) {
     uint64_t addr = layout.qlog_base + uint64_t(qlog_head & kIndexMask) * 16;
-    bench.checks.check(!bench.axi.write_pending(addr),
+    bench.checks.check(!bench.axi.write_pending(addr, 16),
                        format("quarantine entry at 0x%llx visible before its B response",
                               (unsigned long long)addr));
     uint8_t bytes[16];
@@ -214,7 +215,7 @@ void Host::read_completions(unsigned tail) {
   while (cq_head != tail) {
     unsigned index = cq_head % kRingEntries;
     uint64_t addr = layout.cq_base + uint64_t(index) * mcs::kCompletionBytes;
-    bench.checks.check(!bench.axi.write_pending(addr),
+    bench.checks.check(!bench.axi.write_pending(addr, 64),
                        format("completion entry %u visible before its B response", index));
     uint8_t bytes[mcs::kCompletionBytes];
     bench.memory.read(addr, mcs::kCompletionBytes, bytes);
@@ -253,15 +254,39 @@ void Host::service() {
   last_poll_ = bench.cycle();
 }
 
+void Host::dump(const JobRun& run) {
+  std::string written;
+  std::string missing;
+  uint32_t blocks = std::min<uint32_t>(run.job.block_count, mcs::kMaxBlocks);
+  for (uint32_t block = 0; block < blocks; ++block) {
+    uint64_t addr = run.job.status_addr + block;
+    if (bench.writes.status_writes(addr)) {
+      written += format(" %u:%s", block, mcs::status_name(bench.memory.read_u8(addr)));
+    } else if (!run.expected.status.empty()) {
+      missing += format(" %u(model %s)", block, mcs::status_name(run.expected.status[block]));
+    }
+  }
+  std::printf("job %u at cycle %llu: reads outstanding %u, writes outstanding %u, records %zu\n",
+              run.job.job_id, (unsigned long long)bench.cycle(), bench.axi.reads_outstanding(),
+              bench.axi.writes_outstanding(), run.records.size());
+  std::printf("  status written:%s\n", written.substr(0, 1500).c_str());
+  std::printf("  status missing:%s\n", missing.substr(0, 1500).c_str());
+}
+
 void Host::wait_done(JobRun& run, uint64_t limit) {
   uint64_t start = bench.cycle();
-  while (!run.done) {
-    if (bench.cycle() - start > limit) {
-      throw Abandon(format("job %u not complete after %llu cycles", run.job.job_id,
-                           (unsigned long long)limit));
+  try {
+    while (!run.done) {
+      if (bench.cycle() - start > limit) {
+        throw Abandon(format("job %u not complete after %llu cycles", run.job.job_id,
+                             (unsigned long long)limit));
+      }
+      bench.tick(poll_interval);
+      service();
     }
-    bench.tick(poll_interval);
-    service();
+  } catch (const Abandon&) {
+    dump(run);
+    throw;
   }
   // leftovers that became visible with the completion
   if (consume_results) read_records(bench.read(reg::kRrTail) & 0x1ffffff);

@@ -57,6 +57,8 @@ struct Layout {
   uint64_t qlog_base = 0x30000000;
   uint32_t qlog_size = 4096;
   uint64_t job_area = 0x40000000;
+  // well below the harness watchdog, so a stuck lane ends its block and the job goes on
+  uint32_t watchdog = 8192;
 };
 
 struct Completion {
@@ -127,6 +129,8 @@ class Host {
   void check(JobRun& run, const mcs::Expected& expected, bool host_aborted = false);
   void check(JobRun& run);
   mcs::Expected reference(const JobRun& run) const;
+  // status bytes and bus state, printed when a job hangs
+  void dump(const JobRun& run);
 
   Bench& bench;
   Layout layout;

@@ -1,6 +1,7 @@
 #include "scenario.h"
 
 #include <algorithm>
+#include <cstring>
 
 namespace tb {
 
@@ -76,6 +77,85 @@ uint64_t archive_payload_bytes(const mcs::Archive& archive) {
   uint64_t total = 0;
   for (const mcs::Header& header : archive.headers) total += (header.payload_length + 31) & ~31u;
   return total;
+}
+
+mcs::Archive build_archive(const std::vector<BlockPlan>& plans, bool value_int,
+                           uint64_t window_base, uint32_t tag) {
+  mcs::Archive archive;
+  archive.value_int = value_int;
+  archive.tag = tag;
+  archive.window_base = window_base;
+  archive.directory_addr = window_base;
+  for (const BlockPlan& plan : plans) {
+    std::vector<uint8_t> payload = mcs::encode_segments(plan.segments);
+    mcs::Header header =
+        mcs::summarize_block(plan.segments, plan.base_time, value_int, plan.start_quality);
+    header.magic = mcs::kBlockMagic;
+    header.tag = tag;
+    header.base_time = plan.base_time;
+    header.value_type = value_int ? 1 : 0;
+    header.payload_length = uint32_t(payload.size());
+    archive.headers.push_back(header);
+    archive.payloads.push_back(payload);
+    archive.segments.push_back(plan.segments);
+  }
+  archive.repack();
+  fit_window(archive);
+  return archive;
+}
+
+void fit_window(mcs::Archive& archive, uint64_t slack) {
+  uint64_t end = archive.directory_addr - archive.window_base +
+                 uint64_t(archive.headers.size()) * mcs::kHeaderBytes;
+  for (const mcs::Header& header : archive.headers) {
+    end = std::max<uint64_t>(end, header.payload_offset + ((header.payload_length + 31) & ~31u));
+  }
+  archive.window_size = end + slack;
+}
+
+uint64_t block_end(const BlockPlan& plan) {
+  uint64_t time = plan.base_time;
+  uint64_t step = 1;
+  for (const mcs::Segment& segment : plan.segments) {
+    switch (segment.kind) {
+      case mcs::Segment::Run: time += uint64_t(segment.count) * step; break;
+      case mcs::Segment::Literal: time += uint64_t(segment.deltas.size()) * step; break;
+      case mcs::Segment::Step: step = segment.step; break;
+      default: break;
+    }
+  }
+  return time;
+}
+
+JobRun& run_job(Bench& bench, Host& host, const mcs::Job& job, const mcs::Faults& faults) {
+  JobRun& run = host.submit(job, faults);
+  host.wait_done(run);
+  std::printf("%s\n", describe(run.completion).c_str());
+  host.check(run);
+  (void)bench;
+  return run;
+}
+
+void PayloadMeter::attach(Bench& bench, const mcs::Archive& archive) {
+  uint64_t directory_low = archive.directory_addr;
+  uint64_t directory_high = directory_low + uint64_t(archive.headers.size()) * mcs::kHeaderBytes;
+  uint64_t window_low = archive.window_base;
+  uint64_t window_high = archive.window_base + archive.window_size;
+  auto previous = bench.axi.on_read;
+  bench.axi.on_read = [=](uint64_t addr, unsigned beats, uint64_t cycle) {
+    if (previous) previous(addr, beats, cycle);
+    if (addr >= directory_low && addr < directory_high) {
+      header_bytes += uint64_t(beats) * kBeatBytes;
+    } else if (addr >= window_low && addr < window_high) {
+      bytes += uint64_t(beats) * kBeatBytes;
+    }
+  };
+}
+
+uint32_t float_bits(float value) {
+  uint32_t bits;
+  std::memcpy(&bits, &value, 4);
+  return bits;
 }
 
 }  // namespace tb

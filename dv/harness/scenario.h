@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <vector>
 
 #include "bench.h"
 #include "host.h"
@@ -30,5 +31,38 @@ void random_traffic(Bench& bench, double pressure);
 void reseal(mcs::Archive& archive, uint32_t block);
 
 uint64_t archive_payload_bytes(const mcs::Archive& archive);
+
+struct BlockPlan {
+  std::vector<mcs::Segment> segments;
+  uint64_t base_time = 0;
+  uint8_t start_quality = 192;
+};
+
+// packs the planned blocks after a directory at window_base and seals every header
+mcs::Archive build_archive(const std::vector<BlockPlan>& plans, bool value_int,
+                           uint64_t window_base = 0x100000, uint32_t tag = 0x54534554u);
+// window size from the end of the last payload plus slack
+void fit_window(mcs::Archive& archive, uint64_t slack = 0);
+// end time of a planned block: its base plus the time its samples cover
+uint64_t block_end(const BlockPlan& plan);
+
+// submits one job, waits for it and compares it with the model
+JobRun& run_job(Bench& bench, Host& host, const mcs::Job& job,
+                const mcs::Faults& faults = mcs::Faults());
+
+// payload bytes read on the bus, reads outside the directory and inside the window
+struct PayloadMeter {
+  void attach(Bench& bench, const mcs::Archive& archive);
+  uint64_t bytes = 0;
+  uint64_t header_bytes = 0;
+};
+
+// value patterns
+uint32_t float_bits(float value);
+constexpr uint32_t kNegativeZero = 0x80000000u;
+constexpr uint32_t kPositiveInfinity = 0x7f800000u;
+constexpr uint32_t kNegativeInfinity = 0xff800000u;
+constexpr uint32_t kQuietNan = 0x7fc00000u;
+constexpr uint32_t kNegativeNan = 0xffc00001u;
 
 }  // namespace tb

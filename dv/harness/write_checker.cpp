@@ -21,7 +21,14 @@ unsigned WriteChecker::status_writes(uint64_t addr) const {
   return found == status_writes_.end() ? 0 : found->second;
 }
 
-void WriteChecker::observe(const WriteBeat& beat, unsigned writes_outstanding, uint64_t cycle) {
+bool WriteChecker::in_completion_ring(uint64_t addr) const {
+  for (const Region& region : regions_) {
+    if (region.completion && addr >= region.base && addr - region.base < region.bytes) return true;
+  }
+  return false;
+}
+
+void WriteChecker::observe(const WriteBeat& beat, uint64_t cycle) {
   bool completion = false;
   unsigned stray = 0;
   for (unsigned i = 0; i < kBeatBytes; ++i) {
@@ -46,11 +53,23 @@ void WriteChecker::observe(const WriteBeat& beat, unsigned writes_outstanding, u
                                    "every structure of the job",
                                    (unsigned long long)cycle, (unsigned long long)beat.addr,
                                    beat.strobe, stray));
-  if (completion) {
-    ++completion_writes_;
-    checks_.check(writes_outstanding == 1,
-                  format("cycle %llu: completion entry written with %u other writes awaiting B",
-                         (unsigned long long)cycle, writes_outstanding - 1));
+  if (!completion) return;
+
+  ++completion_writes_;
+  unsigned others = 0;
+  uint64_t first_other = 0;
+  for (uint64_t pending : axi_.pending_write_addresses()) {
+    if (in_completion_ring(pending)) continue;
+    if (others++ == 0) first_other = pending;
+  }
+  checks_.check(others == 0, format("cycle %llu: completion entry 0x%llx written with %u job writes "
+                                    "awaiting B (lowest 0x%llx)",
+                                    (unsigned long long)cycle, (unsigned long long)beat.addr, others,
+                                    (unsigned long long)first_other));
+  if (completion_after_reads) {
+    checks_.check(axi_.reads_outstanding() == 0,
+                  format("cycle %llu: completion entry written with %u reads outstanding",
+                         (unsigned long long)cycle, axi_.reads_outstanding()));
   }
 }
 

@@ -12,7 +12,7 @@ namespace tb {
 
 class WriteChecker {
  public:
-  explicit WriteChecker(Checks& checks) : checks_(checks) {}
+  WriteChecker(Checks& checks, const AxiMemory& axi) : checks_(checks), axi_(axi) {}
 
   void allow(uint64_t base, uint64_t bytes, const std::string& name);
   void allow_status(uint64_t base, uint32_t blocks);
@@ -20,7 +20,10 @@ class WriteChecker {
   void clear();
   void clear_status_counts() { status_writes_.clear(); }
 
-  void observe(const WriteBeat& beat, unsigned writes_outstanding, uint64_t cycle);
+  void observe(const WriteBeat& beat, uint64_t cycle);
+
+  // a completion entry normally follows the last read of its job
+  bool completion_after_reads = true;
 
   unsigned status_writes(uint64_t addr) const;
   uint64_t stray_bytes() const { return stray_bytes_; }
@@ -35,7 +38,10 @@ class WriteChecker {
     bool completion;
   };
 
+  bool in_completion_ring(uint64_t addr) const;
+
   Checks& checks_;
+  const AxiMemory& axi_;
   std::vector<Region> regions_;
   std::map<uint64_t, unsigned> status_writes_;
   uint64_t stray_bytes_ = 0;
