@@ -89,6 +89,9 @@ module mcs_rd_dma
   logic issue;
   axi_ax_t issue_ar;
   logic [1:0] ar_queue_level;
+  logic count_payload_q;
+  logic count_header_q;
+  beats_t count_beats_q;
   logic [63:0] payload_bytes_q;
   logic [63:0] header_bytes_q;
   logic reasm_idle;
@@ -312,20 +315,33 @@ module mcs_rd_dma
     .mem_timeout_o   (mem_timeout_o)
   );
 
-  // byte counters
+  // byte counters, one cycle behind the grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_payload_q <= 1'b0;
+      count_header_q  <= 1'b0;
       payload_bytes_q <= '0;
       header_bytes_q  <= '0;
-    end else if (job_start_i) begin
-      payload_bytes_q <= '0;
-      header_bytes_q  <= '0;
-    end else if (issue) begin
-      if (!grant_header) begin
-        payload_bytes_q <= payload_bytes_q + (64'(grant_beats) << BeatShift);
-      end else if (!grant[ReadClientDescriptor]) begin
-        header_bytes_q <= header_bytes_q + (64'(grant_beats) << BeatShift);
+    end else begin
+      count_payload_q <= issue && !grant_header && !job_start_i;
+      count_header_q  <= issue && grant_header && !grant[ReadClientDescriptor] && !job_start_i;
+      if (job_start_i) begin
+        payload_bytes_q <= '0;
+        header_bytes_q  <= '0;
+      end else begin
+        if (count_payload_q) begin
+          payload_bytes_q <= payload_bytes_q + (64'(count_beats_q) << BeatShift);
+        end
+        if (count_header_q) begin
+          header_bytes_q <= header_bytes_q + (64'(count_beats_q) << BeatShift);
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      count_beats_q <= grant_beats;
     end
   end
 

@@ -42,11 +42,12 @@ module mcs_rd_split
   burst_beats_t split_beats_q;
   logic split_first_q;
   logic split_window_error_q;
+  logic split_above_base_q;
+  logic split_checked_q;
   logic split_last;
+  logic [AddrWidth:0] split_end;
 
   payload_beats_t head_beats;
-  logic [AddrWidth:0] head_end;
-  logic head_inside;
   burst_beats_t head_room;
   payload_beats_t left_after;
 
@@ -67,11 +68,10 @@ module mcs_rd_split
     .level_o     (queue_level)
   );
 
-  // window check at load
+  // load, then check the window end one cycle later to keep the adder off the queue output
   assign head_beats = payload_beats_t'(({1'b0, head.length} + (PayloadLengthWidth + 1)'(BeatBytes - 1))
                                        >> BeatShift);
-  assign head_end = {1'b0, head.addr} + ((AddrWidth + 1)'(head_beats) << BeatShift);
-  assign head_inside = (head.addr >= window_base_i) && (head_end <= window_end_i);
+  assign split_end = {1'b0, split_addr_q} + ((AddrWidth + 1)'(split_left_q) << BeatShift);
   assign head_room = burst_beats_t'(BurstBeats) - burst_beats_t'(head.addr[BurstShift-1:BeatShift]);
 
   assign head_pop = head_valid && !split_valid_q && !flush_i;
@@ -82,13 +82,19 @@ module mcs_rd_split
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_valid_q <= 1'b0;
+      split_valid_q   <= 1'b0;
+      split_checked_q <= 1'b0;
     end else if (flush_i) begin
-      split_valid_q <= 1'b0;
+      split_valid_q   <= 1'b0;
+      split_checked_q <= 1'b0;
     end else if (head_pop) begin
-      split_valid_q <= 1'b1;
+      split_valid_q   <= 1'b1;
+      split_checked_q <= 1'b0;
     end else if (burst_grant_i && split_last) begin
-      split_valid_q <= 1'b0;
+      split_valid_q   <= 1'b0;
+      split_checked_q <= 1'b0;
+    end else if (split_valid_q) begin
+      split_checked_q <= 1'b1;
     end
   end
 
@@ -98,7 +104,9 @@ module mcs_rd_split
       split_left_q <= head_beats;
       split_beats_q <= clip_beats(head_beats, head_room);
       split_first_q <= 1'b1;
-      split_window_error_q <= !head_inside;
+      split_above_base_q <= head.addr >= window_base_i;
+    end else if (split_valid_q && !split_checked_q) begin
+      split_window_error_q <= !split_above_base_q || (split_end > window_end_i);
     end else if (burst_grant_i) begin
       // every burst after the first starts on a 1 KiB boundary
       split_addr_q  <= {split_addr_q[AddrWidth-1:BurstShift] + 1'b1, BurstShift'(0)};
@@ -108,7 +116,7 @@ module mcs_rd_split
     end
   end
 
-  assign burst_valid_o = split_valid_q;
+  assign burst_valid_o = split_valid_q && split_checked_q;
   assign burst_addr_o = split_addr_q;
   assign burst_beats_o = split_beats_q;
   assign burst_first_o = split_first_q;
@@ -118,7 +126,7 @@ module mcs_rd_split
 
   // checks
   grant_only_when_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_grant_i |-> split_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_grant_i |-> burst_valid_o);
 
   payload_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pay_valid_i |-> pay_i.length != '0);
