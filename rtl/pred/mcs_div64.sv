@@ -15,10 +15,10 @@ module mcs_div64
   output logic [TimeWidth-1:0]                 remainder_o
 );
 
-  localparam int unsigned DigitBits = 2;
-  localparam int unsigned Steps = TimeWidth / DigitBits;
+  localparam int unsigned Steps = TimeWidth;
   localparam int unsigned StepWidth = $clog2(Steps);
-  localparam int unsigned PartialWidth = TimeWidth + DigitBits;
+  localparam int unsigned PartialWidth = TimeWidth + 1;
+  localparam int unsigned DoubledWidth = 2 ** (OwnerWidth + 1);
 
   typedef enum logic {
     DivIdle,
@@ -32,35 +32,33 @@ module mcs_div64
   logic [Requesters-1:0] rsp_valid_q;
 
   logic [TimeWidth-1:0] divisor_q;
-  logic [PartialWidth-1:0] divisor_x3_q;
   logic [TimeWidth-1:0] remainder_q;
   logic [TimeWidth-1:0] quotient_q;
 
+  logic [DoubledWidth-1:0] doubled_valid;
   logic grant_found;
   logic [OwnerWidth-1:0] grant_index;
   logic [Requesters-1:0] grant;
   logic start;
 
   logic [PartialWidth-1:0] partial;
-  logic [PartialWidth:0] minus_x1;
-  logic [PartialWidth:0] minus_x2;
-  logic [PartialWidth:0] minus_x3;
-  logic [DigitBits-1:0] digit;
+  logic [PartialWidth:0] difference;
+  logic digit;
   logic [TimeWidth-1:0] next_remainder;
 
-  // round-robin grant starting at priority_q
+  // round-robin grant starting at priority_q, over the requests written out twice
+  assign doubled_valid = DoubledWidth'({req_valid_i, req_valid_i});
+
   always_comb begin
     grant_found = 1'b0;
     grant_index = '0;
     for (int unsigned offset = 0; offset < Requesters; offset++) begin
-      int unsigned candidate;
-      candidate = int'(priority_q) + offset;
-      if (candidate >= Requesters) begin
-        candidate -= Requesters;
-      end
-      if (!grant_found && req_valid_i[candidate]) begin
+      logic [OwnerWidth:0] position;
+      position = {1'b0, priority_q} + (OwnerWidth + 1)'(offset);
+      if (!grant_found && doubled_valid[position]) begin
         grant_found = 1'b1;
-        grant_index = OwnerWidth'(candidate);
+        grant_index = (position >= (OwnerWidth + 1)'(Requesters)) ?
+            OwnerWidth'(position - (OwnerWidth + 1)'(Requesters)) : OwnerWidth'(position);
       end
     end
   end
@@ -74,27 +72,11 @@ module mcs_div64
 
   assign req_ready_o = grant;
 
-  // one radix-4 digit per cycle from three trial subtractions
-  assign partial = {remainder_q, quotient_q[TimeWidth-1-:DigitBits]};
-  assign minus_x1 = {1'b0, partial} - {3'b000, divisor_q};
-  assign minus_x2 = {1'b0, partial} - {2'b00, divisor_q, 1'b0};
-  assign minus_x3 = {1'b0, partial} - {1'b0, divisor_x3_q};
-
-  always_comb begin
-    if (!minus_x3[PartialWidth]) begin
-      digit = 2'd3;
-      next_remainder = minus_x3[TimeWidth-1:0];
-    end else if (!minus_x2[PartialWidth]) begin
-      digit = 2'd2;
-      next_remainder = minus_x2[TimeWidth-1:0];
-    end else if (!minus_x1[PartialWidth]) begin
-      digit = 2'd1;
-      next_remainder = minus_x1[TimeWidth-1:0];
-    end else begin
-      digit = 2'd0;
-      next_remainder = partial[TimeWidth-1:0];
-    end
-  end
+  // one quotient bit per cycle, restoring shift and subtract
+  assign partial = {remainder_q, quotient_q[TimeWidth-1]};
+  assign difference = {1'b0, partial} - {2'b00, divisor_q};
+  assign digit = !difference[PartialWidth];
+  assign next_remainder = digit ? difference[TimeWidth-1:0] : partial[TimeWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,12 +105,11 @@ module mcs_div64
   always_ff @(posedge clk_i) begin
     if (start) begin
       divisor_q <= divisor_i[grant_index];
-      divisor_x3_q <= {2'b00, divisor_i[grant_index]} + {1'b0, divisor_i[grant_index], 1'b0};
       remainder_q <= '0;
       quotient_q <= dividend_i[grant_index];
     end else if (state_q == DivBusy) begin
       remainder_q <= next_remainder;
-      quotient_q <= {quotient_q[TimeWidth-DigitBits-1:0], digit};
+      quotient_q <= {quotient_q[TimeWidth-2:0], digit};
     end
   end
 

@@ -11,7 +11,7 @@
 namespace {
 
 constexpr int kRequesters = 4;
-constexpr uint64_t kMaxLatency = 34;
+constexpr uint64_t kMaxLatency = 66;
 constexpr uint64_t kWatchdogCycles = 400;
 
 struct Division {
