@@ -62,6 +62,7 @@ class Decoder {
       uint8_t byte;
       if (!take(byte)) return false;
       if (i + 1 == limit.bytes && byte > limit.last_max) {
+        // reported at the element offset like every other decoder code
         fault(kStatusBadVarint, element_);
         return false;
       }

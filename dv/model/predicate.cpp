@@ -7,6 +7,7 @@ namespace {
 constexpr uint32_t kNegativeInfinityKey = 0x007FFFFFu;
 constexpr uint32_t kPositiveInfinityKey = 0xFF800000u;
 
+// the NaN policy is applied to binary32 jobs only
 bool value_term(const Job& job, const Term& term, uint32_t value) {
   if (!job.value_int && !job.nan_ordered && is_nan(value)) return false;
   uint32_t key = value_key(job.value_int, value);

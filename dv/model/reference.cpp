@@ -38,7 +38,7 @@ struct DirectoryState {
   std::vector<uint32_t> previous_valid;  // nearest header-valid block below, or kNoBlock
 };
 
-// checks up to WINDOW, the ones that decide header-valid
+// checks up to WINDOW, the ones that decide header-valid, in table order (WINDOW before ORDER)
 uint8_t entry_checks(const Job& job, const Entry& entry) {
   const Header& h = entry.header;
   if (entry.read_error) return kStatusDirReadError;
@@ -127,6 +127,7 @@ Candidate process_candidate(const Memory& mem, const Job& job, const Faults& fau
   }
 
   // payload fetch
+  // unreachable while the re-read entry passes WINDOW, kept for a changed entry that still does
   uint64_t fetch = round_up32(h.payload_length);
   if (static_cast<u128>(h.payload_offset) + fetch > job.window_size) {
     result.status = kStatusPayloadWindow;
@@ -134,6 +135,7 @@ Candidate process_candidate(const Memory& mem, const Job& job, const Faults& fau
   }
   result.fetch_bytes = fetch;
   uint64_t addr = job.window_base + h.payload_offset;
+  // the k - 1 layout rule passes an offset that is not a multiple of 32 when block k - 1 has one
   if (addr % 32 != 0) expected.unspecified_blocks.push_back(index);
 
   uint64_t first_beat = addr & ~31ull;
@@ -302,7 +304,8 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     }
   }
 
-  // candidates in block order until an abort
+  // candidates in block order until an abort; any flag under the abort policy gives POLICY_ABORTED,
+  // even when no candidate lies above it
   bool policy_abort = job.abort_on_error && lowest_flag != kNoBlock;
   uint32_t stop = job.abort_on_error ? lowest_flag : kNoBlock;
   bool host_abort = false;

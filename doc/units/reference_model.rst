@@ -1,0 +1,181 @@
+Reference model
+===============
+
+The reference model is a C++ library in ``dv/model`` that predicts, from a
+memory image and a job, every result the interface specification defines for
+that job. It was written from the specification alone and shares no code with
+the RTL. The top-level testbench and the unit testbenches link it through
+``MODEL_SRCS`` (set in ``dv/model/model.mk``) and include ``mcs_model.h``, its
+only public header. Everything lives in namespace ``mcs``.
+
+The model is deliberately plain. Every candidate payload is decoded byte by
+byte, and the predicate is evaluated on every sample. Zone maps are used only
+to decide ``PRUNED``, never to shortcut a result.
+
+Job reference
+-------------
+
+``run_reference`` takes the memory image, the job, the ring settings at job
+start and the injected read faults. It validates the descriptor, checks the
+result ring size, then runs the directory pass, the abort policy, the
+candidate pass, the payload fetch and decode of each candidate in block
+order, and folds every block that ends ``OK`` into the intervals and
+aggregates as it commits. ``run_reference_aborted`` does the same for a host
+abort whose first aborted candidate is ``abort_from``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``Expected``
+     - Content
+   * - ``completion_code``
+     - completion code of the job
+   * - ``status``, ``offset``
+     - status byte of every block and the payload offset of detection, empty
+       when no block status is written
+   * - ``intervals``
+     - result records in the order they become visible
+   * - ``aggregates``, ``aggregates_written``
+     - the 64-byte aggregate area, and whether it is written at all
+   * - ``qlog``
+     - one quarantine entry per flagged block, in block order
+   * - ``qlog_written``, ``qlog_dropped``
+     - split of ``qlog`` by the free log space at job start
+   * - ``blocks_ok`` to ``blocks_aborted``
+     - completion entry counts
+   * - ``payload_bytes``, ``payload_bytes_max``
+     - payload bytes the engine must fetch, and the most it may fetch when an
+       abort lets it read ahead of the failing block
+   * - ``unspecified_blocks``
+     - blocks whose outcome depends on a point the specification leaves open
+
+The quarantine entries may be written in any order, so the testbench compares
+them as a set. The quarantine counts assume that software consumes nothing
+while the job runs. Bucket entries are all zero in this version and are not
+modelled.
+
+Read faults are described by ``Faults``. An address in ``bad_beats`` fails on
+every read. An address in ``reread_bad_beats`` reads correctly in the
+directory pass and fails from the candidate pass on, which is the only way to
+reach ``HEADER_READ_ERROR``. ``reread_memory``, when set, is the memory seen
+from the candidate pass on and reaches ``HEADER_CHANGED``. The testbench's
+memory model must apply the same faults to the same reads.
+
+A payload read error is predicted from the first failing beat of the payload.
+The error also covers every later beat of its 1 KiB burst, but that never
+changes the prediction because bytes are examined in order.
+
+Archives
+--------
+
+``make_archive`` builds a directory and packed payloads from an
+``ArchiveSpec`` and a seed. Every block is valid by construction: the header
+summary is worked out from the segments, bases increase, payloads are packed
+after the directory and both CRCs are sealed. ``Archive::store`` writes the
+image to a ``Memory`` and ``Archive::describe`` fills the descriptor fields
+that follow from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ArchiveSpec`` field
+     - Effect
+   * - ``mean_payload_bytes``
+     - payload size, drawn between half and one and a half times the mean
+   * - ``mean_run_bytes``
+     - run length and delta width, a larger value gives longer runs and wider
+       deltas
+   * - ``literal_probability``, ``max_literal_group``
+     - share of literal groups and their largest sample count
+   * - ``step_change_probability``, ``quality_change_probability``
+     - share of step and quality changes
+   * - ``special_value_probability``
+     - NaNs of both signs, infinities and both zeros in binary32 archives
+   * - ``long_gap_probability``
+     - a gap of 2^20 to 2^40 ns before a block
+   * - ``padding_probability``
+     - non-minimal varints
+   * - ``large_block_probability``
+     - a block of exactly 65,535 samples or exactly 65,536 payload bytes
+
+Most blocks start exactly where the previous block's last sample ends, so
+matching runs join across blocks. Others start inside that sample's step or
+after a short gap.
+
+Fuzzer
+------
+
+``fuzz_archive`` injects one fault into each of a given fraction of the
+blocks and repacks the archive, so the neighbours of a damaged block stay
+valid. With ``recompute_crc`` set both CRCs of a faulted block are sealed
+again, so only the structural checks can find the fault. Otherwise they are
+sealed over the block as it was before the fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fault
+   * - ``bit_flip``
+     - one payload bit inverted
+   * - ``truncation``
+     - payload and its length cut short
+   * - ``bad_count``
+     - one run or literal count set to zero, lowered, raised or above 65,535
+   * - ``time_reversal``
+     - base moved so that the samples reach the next block, or behind the
+       previous block
+
+The expected status of a fuzzed block comes from ``run_reference``, never
+from the fuzzer. A bit flip with recomputed CRCs often leaves a valid block,
+and the reference then predicts ``OK``.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a point open, the model takes the reading
+below and says so at that place in the source.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading
+   * - window that ends exactly at 2^64
+     - valid
+   * - used term in descriptor validation
+     - a term set in the use mask of a product below the product count
+   * - NaN policy on integer jobs
+     - ignored
+   * - term range with low above high
+     - false in the zone map, because it is disjoint from every range
+   * - read error on a beat after the end marker
+     - ``TRAILING_BYTES``, because those bytes are never examined
+   * - offset of ``BAD_VARINT``
+     - the element offset
+   * - following entry that changed but passes its header CRC
+     - its new base gives the next bound
+   * - end time of a joined interval
+     - that of its last sample, even when the earlier part ended later
+   * - two ``OK`` blocks that overlap in time
+     - results in block order, both blocks listed as unspecified
+   * - flag under the abort policy with no candidate above it
+     - ``POLICY_ABORTED``
+   * - host abort and policy abort in one job
+     - ``POLICY_ABORTED``, the aborted blocks listed as unspecified
+   * - aggregate area of a job that ends in ``CONFIG_ERROR``
+     - not written
+
+Self-test
+---------
+
+``make model-selftest`` builds the library with the self-test in
+``$(BUILD)/model`` and runs it. It checks worked cases with their expected
+values written out: the CRC-32C check value, float keys and their order,
+varints and zigzag, one payload per decoder status with its offset, interval
+joins and the gap rule, a run split by a time term, NaN policies, every
+directory and candidate pass status, the abort policy, host abort,
+quarantine space and descriptor validation. It then round-trips generated
+archives through the encoder and the decoder, including blocks at both size
+limits, and checks that stale CRCs catch every fuzzed block. It ends with
+``model-selftest: N checks, M failed`` and exits non-zero on any failure.
