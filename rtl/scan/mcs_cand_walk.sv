@@ -33,7 +33,8 @@ module mcs_cand_walk
 );
 
   localparam int unsigned WordIndexWidth = MapAddrWidth + 1;
-  localparam int unsigned RunEntries = 8;
+  // one short of the output depth, so that the candidate waiting on the next run always fits
+  localparam int unsigned RunEntries = 7;
   localparam int unsigned RunWidth = $clog2(RunEntries + 1);
   localparam int unsigned EntriesPerBurst = BurstBytes / HeaderBytes;
   localparam int unsigned OutDepth = 8;
@@ -329,8 +330,8 @@ module mcs_cand_walk
         build_valid_q <= 1'b1;
         if (entry_appends) begin
           build_q.entries <= build_q.entries + 1'b1;
-          build_q.cand_mask[build_q.entries[RunWidth-2:0]] <= cand_bits_q[entry_bit];
-          build_q.follow_mask[build_q.entries[RunWidth-2:0]] <= follow_bits_q[entry_bit];
+          build_q.cand_mask[build_q.entries] <= cand_bits_q[entry_bit];
+          build_q.follow_mask[build_q.entries] <= follow_bits_q[entry_bit];
         end else begin
           build_q <= '{
             start: entry_index,
@@ -403,8 +404,8 @@ module mcs_cand_walk
   assign run_pop = data_take && second_beat_q && (run_entry_q == run_head.entries - 1'b1);
   assign beat_tag = '{
     index: run_head.start + BlockIndexWidth'(run_entry_q),
-    is_cand: run_head.cand_mask[run_entry_q[RunWidth-2:0]],
-    follow: run_head.follow_mask[run_entry_q[RunWidth-2:0]]
+    is_cand: run_head.cand_mask[run_entry_q],
+    follow: run_head.follow_mask[run_entry_q]
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -736,6 +737,6 @@ module mcs_cand_walk
 
   runs_fit_a_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_valid_o |-> 32'(cmd_run_q.entries) <= EntriesPerBurst);
+    cmd_valid_o |-> (32'(cmd_run_q.entries) <= EntriesPerBurst) && (RunEntries < OutDepth));
 
 endmodule

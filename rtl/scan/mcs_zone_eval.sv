@@ -130,7 +130,9 @@ module mcs_zone_eval
     assign contained = (term_low_q[t] <= block_low) && (block_high <= term_high_q[t]);
     assign term_false[t] = term_empty_q[t] || (block_low > term_high_q[t])
                            || (term_low_q[t] > block_high);
-    assign term_true[t] = contained && !((term_kind_q[t] == TermValue) && reaches_nan)
+    // blocks that failed their bounds can have inverted ranges, false wins for them
+    assign term_true[t] = contained && !term_false[t]
+                          && !((term_kind_q[t] == TermValue) && reaches_nan)
                           && (term_kind_q[t] != TermInvalid);
   end
 
