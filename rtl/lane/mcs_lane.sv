@@ -31,6 +31,8 @@ module mcs_lane
   // room for every group in the decode pipeline plus two
   localparam int unsigned ElemDepth = 8;
   localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
+  localparam int unsigned VerdictDepth = 3;
+  localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
 
   typedef enum logic [1:0] {
     PhaseIdle,
@@ -53,7 +55,7 @@ module mcs_lane
   logic verdict_valid;
   logic verdict_ok;
   logic verdict_pop;
-  logic [1:0] verdict_level;
+  logic [VerdictLevelWidth-1:0] verdict_level;
 
   logic window_progress;
   logic window_pop;
@@ -119,9 +121,10 @@ module mcs_lane
   // blocks offered during an abort are taken and dropped
   assign block_ready_o = block_push_ready || abort_i;
 
+  // a verdict can arrive before its block is taken, so one entry more than the blocks held
   mcs_fifo #(
     .data_t(logic),
-    .Depth (2)
+    .Depth (VerdictDepth)
   ) u_verdict_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -199,7 +202,7 @@ module mcs_lane
 
   // block sequencing
   assign start = (phase_q == PhaseIdle) && block_valid && !flush;
-  assign halt = (phase_q != PhaseDecode) || flush;
+  assign halt = (phase_q != PhaseDecode) || flush || timeout_i;
   assign late_timeout = timeout_i && (phase_q == PhaseFinish) && !end_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,8 +336,9 @@ module mcs_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_valid_i && !block_ready_o |=> block_valid_i && $stable(block_i));
 
-  verdicts_within_blocks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_level <= block_level);
+  verdicts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_level <= VerdictLevelWidth'(block_level) + VerdictLevelWidth'(1));
 
   decode_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
