@@ -1,0 +1,748 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_lane.h"
+#include "mcs_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t kBeatBytes = 32;
+constexpr int kFifoLines = 128;
+constexpr uint64_t kWatchdogCycles = 20000;
+constexpr uint64_t kTimeMax = ~0ull;
+
+enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2 };
+
+struct BlockCase {
+  std::string label;
+  std::vector<uint8_t> payload;
+  mcs::BlockInfo info;
+  int bad_beat = -1;
+  bool window_error = false;
+  bool crc_ok = true;
+  bool timeout = false;
+  mcs::DecodeResult expect;
+};
+
+struct Traffic {
+  int beat_gap_percent = 0;
+  int ready_percent = 100;
+  int verdict_delay_max = 0;
+  bool early_beats = false;
+  int timeout_delay_max = 300;
+};
+
+struct Stop {
+  enum Kind { None, Abort, Reset } kind = None;
+  uint64_t after_cycles = 0;
+  int hold_cycles = 0;
+};
+
+// expected result, read errors and window errors both taken at their first bad beat
+void settle(BlockCase& block) {
+  uint32_t first_bad = mcs::kNoBadOffset;
+  if (block.window_error) {
+    first_bad = 0;
+  } else if (block.bad_beat >= 0) {
+    first_bad = kBeatBytes * static_cast<uint32_t>(block.bad_beat);
+  }
+  block.expect = mcs::decode_block(block.payload.data(), static_cast<uint32_t>(block.payload.size()),
+                                   block.info, first_bad, block.crc_ok);
+  if (block.window_error && block.expect.status == mcs::kStatusPayloadReadError) {
+    block.expect.status = mcs::kStatusPayloadWindow;
+  }
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_lane(context)), rng_(seed) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t checks() const { return checks_; }
+  uint64_t failed() const { return failed_; }
+  uint64_t cycle() const { return cycle_; }
+
+  bool check(bool condition, const std::string& what) {
+    ++checks_;
+    if (!condition) {
+      ++failed_;
+      if (failed_ <= 30) {
+        std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+      }
+    }
+    return condition;
+  }
+
+  void idle_inputs() {
+    top_->job_start_i = 0;
+    top_->abort_i = 0;
+    top_->timeout_i = 0;
+    top_->block_valid_i = 0;
+    top_->beat_valid_i = 0;
+    top_->verdict_valid_i = 0;
+    top_->elem_ready_i = 0;
+  }
+
+  void reset(int cycles) {
+    idle_inputs();
+    top_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) clock();
+    top_->rst_ni = 1;
+    clock();
+    lines_ = kFifoLines;
+  }
+
+  void job_start(bool value_int) {
+    idle_inputs();
+    top_->value_int_i = value_int;
+    top_->job_start_i = 1;
+    clock();
+    top_->job_start_i = 0;
+    lines_ = kFifoLines;
+  }
+
+  void clock() {
+    top_->clk_i = 0;
+    top_->eval();
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+  }
+
+  // drives a list of blocks through the lane and checks every element; returns cycles used
+  uint64_t run(std::vector<BlockCase>& blocks, const Traffic& traffic, const Stop& stop = Stop()) {
+    const size_t count = blocks.size();
+    size_t offered = 0;
+    size_t head = 0;
+    size_t beat_block = 0;
+    uint32_t beat_index = 0;
+    size_t cursor = 0;
+    std::deque<std::pair<uint64_t, bool>> verdicts;
+    uint64_t last_verdict = 0;
+    std::vector<bool> timeout_sent(count, false);
+    int64_t timeout_countdown = -1;
+    uint64_t start = cycle_;
+    uint64_t last_progress = cycle_;
+    bool timeout_armed_for_head = false;
+    uint64_t end_cycle = cycle_;
+
+    while (head < count || beat_block < count || !verdicts.empty()) {
+      idle_inputs();
+
+      // block port, at most two blocks held by the lane
+      if (offered < count && offered - head < 2) {
+        const BlockCase& b = blocks[offered];
+        top_->block_valid_i = 1;
+        top_->block_index_i = static_cast<uint16_t>(offered);
+        top_->block_base_time_i = b.info.base_time;
+        top_->block_sample_count_i = static_cast<uint16_t>(b.info.sample_count);
+        top_->block_min_value_i = b.info.min_value;
+        top_->block_max_value_i = b.info.max_value;
+        top_->block_quality_low_i = b.info.quality_low;
+        top_->block_quality_high_i = b.info.quality_high;
+        top_->block_payload_length_i = static_cast<uint32_t>(b.payload.size());
+        top_->block_next_valid_i = b.info.has_next;
+        top_->block_next_base_i = b.info.next_bound;
+      }
+
+      // payload beats within the line credit
+      bool beat_sent = false;
+      bool beat_last = false;
+      size_t beat_limit = offered + ((traffic.early_beats && top_->block_valid_i) ? 1 : 0);
+      bool gap = static_cast<int>(rng_() % 100) < traffic.beat_gap_percent;
+      if (beat_block < beat_limit && lines_ > 0 && !gap) {
+        beat_last = drive_beat(blocks[beat_block], beat_index);
+        beat_sent = true;
+      }
+
+      // verdicts in block order, one per cycle
+      if (!verdicts.empty() && verdicts.front().first <= cycle_) {
+        top_->verdict_valid_i = 1;
+        top_->verdict_ok_i = verdicts.front().second;
+        verdicts.pop_front();
+      }
+
+      // watchdog pulse for a flagged head block, only while no element waits at the output
+      if (head < offered && head < count && blocks[head].timeout && !timeout_sent[head]) {
+        if (!timeout_armed_for_head) {
+          timeout_countdown = static_cast<int64_t>(rng_() % (traffic.timeout_delay_max + 1));
+          timeout_armed_for_head = true;
+        }
+        if (timeout_countdown > 0) {
+          --timeout_countdown;
+        } else if (!top_->elem_valid_o) {
+          top_->timeout_i = 1;
+          timeout_sent[head] = true;
+        }
+      }
+
+      top_->elem_ready_i = static_cast<int>(rng_() % 100) < traffic.ready_percent;
+
+      if (stop.kind != Stop::None && cycle_ - start >= stop.after_cycles) {
+        interrupt(stop);
+        return cycle_ - start;
+      }
+
+      // sample the handshakes, then clock
+      top_->clk_i = 0;
+      top_->eval();
+      const bool block_taken = top_->block_valid_i && top_->block_ready_o;
+      const bool line_freed = top_->line_free_o;
+      const bool elem_taken = top_->elem_valid_o && top_->elem_ready_i;
+      Elem elem = sample_elem();
+      if (top_->progress_o) last_progress = cycle_;
+      top_->clk_i = 1;
+      top_->eval();
+      ++cycle_;
+
+      if (block_taken) ++offered;
+      if (line_freed) ++lines_;
+      if (beat_sent) {
+        --lines_;
+        ++beat_index;
+        if (beat_last) {
+          int delay = traffic.verdict_delay_max ? static_cast<int>(rng_() % (traffic.verdict_delay_max + 1)) : 0;
+          uint64_t when = std::max(cycle_ + delay, last_verdict + 1);
+          last_verdict = when;
+          verdicts.push_back({when, blocks[beat_block].crc_ok});
+          ++beat_block;
+          beat_index = 0;
+        }
+      }
+      if (elem_taken) {
+        if (!check(head < count, "element with no block outstanding")) break;
+        if (consume(blocks[head], elem, cursor, timeout_sent[head], head)) {
+          ++head;
+          end_cycle = cycle_;
+          cursor = 0;
+          timeout_armed_for_head = false;
+        }
+      }
+      check(lines_ >= 0 && lines_ <= kFifoLines, "line credit out of range");
+      if (cycle_ - last_progress > kWatchdogCycles) {
+        check(false, "watchdog, no progress with blocks outstanding (head " + std::to_string(head) + ")");
+        return cycle_ - start;
+      }
+    }
+
+    uint64_t used = end_cycle - start;
+    for (int i = 0; i < 64 && top_->busy_o; ++i) {
+      idle_inputs();
+      top_->clk_i = 0;
+      top_->eval();
+      if (top_->line_free_o) ++lines_;
+      top_->clk_i = 1;
+      top_->eval();
+      ++cycle_;
+    }
+    check(!top_->busy_o, "busy after every block ended");
+    check(!top_->elem_valid_o, "element left after every block ended");
+    check(lines_ == kFifoLines, "line credit not returned, " + std::to_string(lines_));
+    return used;
+  }
+
+ private:
+  struct Elem {
+    uint8_t kind;
+    uint32_t count;
+    uint32_t value0, value1;
+    uint64_t time_start, step;
+    uint8_t quality, status;
+    uint32_t offset;
+  };
+
+  Elem sample_elem() {
+    Elem e;
+    e.kind = top_->elem_kind_o;
+    e.count = top_->elem_count_o;
+    e.value0 = top_->elem_value0_o;
+    e.value1 = top_->elem_value1_o;
+    e.time_start = top_->elem_time_start_o;
+    e.step = top_->elem_step_o;
+    e.quality = top_->elem_quality_o;
+    e.status = top_->elem_status_o;
+    e.offset = top_->elem_offset_o;
+    return e;
+  }
+
+  // one beat of a block's payload, garbage past the payload end; true on the last beat
+  bool drive_beat(const BlockCase& block, uint32_t index) {
+    const uint32_t length = static_cast<uint32_t>(block.payload.size());
+    const uint32_t beats = (length + kBeatBytes - 1) / kBeatBytes;
+    const uint32_t begin = index * kBeatBytes;
+    const uint32_t valid = std::min(kBeatBytes, length - begin);
+    uint8_t bytes[kBeatBytes];
+    for (uint32_t i = 0; i < kBeatBytes; ++i) {
+      bytes[i] = i < valid ? block.payload[begin + i] : static_cast<uint8_t>(rng_());
+    }
+    for (int w = 0; w < 8; ++w) {
+      uint32_t word;
+      std::memcpy(&word, bytes + 4 * w, 4);
+      top_->beat_data_i[w] = word;
+    }
+    top_->beat_valid_i = 1;
+    top_->beat_bytes_i = valid;
+    top_->beat_first_i = index == 0;
+    top_->beat_last_i = index + 1 == beats;
+    top_->beat_window_error_i = block.window_error;
+    top_->beat_read_error_i = block.bad_beat >= 0 && static_cast<int>(index) >= block.bad_beat &&
+                              (index / 32 == static_cast<uint32_t>(block.bad_beat) / 32);
+    return index + 1 == beats;
+  }
+
+  bool sample_matches(const BlockCase& block, size_t index, uint64_t time, uint32_t value,
+                      uint8_t quality, uint64_t step) {
+    if (index >= block.expect.samples.size()) {
+      return check(false, block.label + ": sample " + std::to_string(index) + " beyond the " +
+                              std::to_string(block.expect.samples.size()) + " expected");
+    }
+    const mcs::DecodedSample& want = block.expect.samples[index];
+    bool same = want.time == time && want.value == value && want.quality == quality && want.step == step;
+    if (!same) {
+      char text[256];
+      std::snprintf(text, sizeof(text),
+                    "%s: sample %zu got t=%llu v=0x%08x q=%u s=%llu, want t=%llu v=0x%08x q=%u s=%llu",
+                    block.label.c_str(), index, static_cast<unsigned long long>(time), value, quality,
+                    static_cast<unsigned long long>(step), static_cast<unsigned long long>(want.time),
+                    want.value, want.quality, static_cast<unsigned long long>(want.step));
+      return check(false, text);
+    }
+    ++checks_;
+    return true;
+  }
+
+  // checks one element against the head block; true when it ended the block
+  bool consume(const BlockCase& block, const Elem& e, size_t& cursor, bool timed_out, size_t index) {
+    switch (e.kind) {
+      case kElemRun:
+        check(e.count >= 1, block.label + ": run of zero samples");
+        for (uint32_t i = 0; i < e.count; ++i) {
+          if (!sample_matches(block, cursor, e.time_start + i * e.step, e.value0, e.quality, e.step)) break;
+          ++cursor;
+        }
+        return false;
+      case kElemSamples:
+        check(e.count == 1 || e.count == 2, block.label + ": literal element count " + std::to_string(e.count));
+        if (sample_matches(block, cursor, e.time_start, e.value0, e.quality, e.step)) ++cursor;
+        if (e.count == 2 && sample_matches(block, cursor, e.time_start + e.step, e.value1, e.quality, e.step)) {
+          ++cursor;
+        }
+        return false;
+      case kElemEnd: {
+        ++ended_;
+        if (e.status == mcs::kStatusWatchdog) {
+          check(timed_out, block.label + ": watchdog end without a timeout");
+          check(e.offset <= block.payload.size(), block.label + ": watchdog offset past the payload");
+          ++watchdogs_;
+          return true;
+        }
+        char text[256];
+        std::snprintf(text, sizeof(text), "%s (block %zu): end 0x%02x at %u, want 0x%02x at %u",
+                      block.label.c_str(), index, e.status, e.offset, block.expect.status,
+                      block.expect.offset);
+        check(e.status == block.expect.status && e.offset == block.expect.offset, text);
+        check(cursor == block.expect.samples.size(),
+              block.label + ": " + std::to_string(cursor) + " samples, want " +
+                  std::to_string(block.expect.samples.size()));
+        ++status_seen_[e.status];
+        return true;
+      }
+      default:
+        check(false, "unknown element kind");
+        return false;
+    }
+  }
+
+  // abort or reset in mid-traffic; nothing may come out afterwards
+  void interrupt(const Stop& stop) {
+    idle_inputs();
+    if (stop.kind == Stop::Abort) {
+      for (int i = 0; i < stop.hold_cycles; ++i) {
+        idle_inputs();
+        top_->abort_i = 1;
+        top_->elem_ready_i = rng_() & 1;
+        top_->block_valid_i = i < 2;
+        clock();
+        check(!top_->elem_valid_o, "element after abort");
+        check(!top_->busy_o, "busy after abort");
+        check(top_->block_ready_o, "block port refuses during abort");
+      }
+      job_start(top_->value_int_i);
+    } else {
+      reset(stop.hold_cycles);
+      check(!top_->elem_valid_o && !top_->busy_o && !top_->line_free_o, "outputs after reset");
+    }
+    // first cycle after the abort or reset: the lane takes a block at once
+    check(top_->block_ready_o, "block port not ready after recovery");
+  }
+
+ public:
+  void report_statuses() const {
+    std::printf("lane: %llu blocks ended, %llu by watchdog; statuses:",
+                static_cast<unsigned long long>(ended_), static_cast<unsigned long long>(watchdogs_));
+    for (int s = 0; s < 256; ++s) {
+      if (status_seen_[s]) std::printf(" %s=%llu", mcs::status_name(static_cast<uint8_t>(s)),
+                                       static_cast<unsigned long long>(status_seen_[s]));
+    }
+    std::printf("\n");
+  }
+
+  uint64_t status_seen(uint8_t status) const { return status_seen_[status]; }
+
+ private:
+  Vtb_lane* top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t checks_ = 0;
+  uint64_t failed_ = 0;
+  int lines_ = kFifoLines;
+  uint64_t ended_ = 0;
+  uint64_t watchdogs_ = 0;
+  uint64_t status_seen_[256] = {};
+};
+
+mcs::BlockInfo plain_info(uint64_t base, uint32_t samples, uint32_t min_value, uint32_t max_value) {
+  mcs::BlockInfo info;
+  info.base_time = base;
+  info.sample_count = samples;
+  info.min_value = min_value;
+  info.max_value = max_value;
+  info.quality_low = 0;
+  info.quality_high = 0;
+  info.value_int = true;
+  return info;
+}
+
+struct Directed {
+  std::string label;
+  std::vector<uint8_t> payload;
+  mcs::BlockInfo info;
+  uint8_t status;
+  uint32_t offset;
+  std::vector<mcs::DecodedSample> samples;
+};
+
+// payloads worked out by hand from the payload and structural check rules
+std::vector<Directed> directed_cases() {
+  std::vector<Directed> cases;
+  const uint64_t t0 = 5000;
+
+  // run of three samples of +2: tag, zigzag(2) = 4, count 3
+  cases.push_back({"run", {0x01, 0x04, 0x03, 0x0f}, plain_info(t0, 3, 2, 2), mcs::kStatusOk, 0,
+                   {{t0, 2, 0, 1}, {t0 + 1, 2, 0, 1}, {t0 + 2, 2, 0, 1}}});
+
+  // step 10, literal group of +1, -1, -2 (zigzag 2, 1, 3)
+  cases.push_back({"step and literal",
+                   {0x03, 0x0a, 0x02, 0x03, 0x02, 0x01, 0x03, 0x0f},
+                   plain_info(t0, 3, 0xfffffffeu, 1),
+                   mcs::kStatusOk,
+                   0,
+                   {{t0, 1, 0, 10}, {t0 + 10, 0, 0, 10}, {t0 + 20, 0xfffffffeu, 0, 10}}});
+
+  // quality 7 then a run of one sample of -1 with a two-byte count (0x81 0x00 = 1)
+  {
+    Directed d{"quality and padded count", {0x04, 0x07, 0x01, 0x01, 0x81, 0x00, 0x0f},
+               plain_info(t0, 1, 0xffffffffu, 0xffffffffu), mcs::kStatusOk, 0,
+               {{t0, 0xffffffffu, 7, 1}}};
+    d.info.quality_low = 0;
+    d.info.quality_high = 7;
+    cases.push_back(d);
+  }
+
+  // a ten-byte step of 2^63 and one sample: t0 + 2^63 + 2^63 passes 2^64 - 1 only at the second sample
+  cases.push_back({"largest step",
+                   {0x03, 0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x01, 0x01, 0x00, 0x02, 0x0f},
+                   plain_info(t0, 2, 0, 0),
+                   mcs::kStatusTimeOrder,
+                   11,
+                   {}});
+
+  cases.push_back({"unknown tag", {0x05, 0x0f}, plain_info(t0, 1, 0, 0), mcs::kStatusUnknownSegment, 0, {}});
+  cases.push_back({"delta cut by the end", {0x01, 0x80}, plain_info(t0, 1, 0, 0), mcs::kStatusTruncated, 0, {}});
+  cases.push_back({"no end marker", {0x01, 0x00, 0x01}, plain_info(t0, 1, 0, 0), mcs::kStatusTruncated, 3,
+                   {{t0, 0, 0, 1}}});
+  cases.push_back({"trailing bytes", {0x01, 0x00, 0x01, 0x0f, 0x00}, plain_info(t0, 1, 0, 0),
+                   mcs::kStatusTrailingBytes, 4, {{t0, 0, 0, 1}}});
+  cases.push_back({"fifth delta byte above 0x0f", {0x01, 0x80, 0x80, 0x80, 0x80, 0x10, 0x01, 0x0f},
+                   plain_info(t0, 1, 0, 0), mcs::kStatusBadVarint, 0, {}});
+  cases.push_back({"third count byte with bit 7", {0x02, 0x80, 0x80, 0x80, 0x0f}, plain_info(t0, 1, 0, 0),
+                   mcs::kStatusBadVarint, 0, {}});
+  cases.push_back({"zero count", {0x01, 0x00, 0x00, 0x0f}, plain_info(t0, 1, 0, 0), mcs::kStatusZeroCount, 0, {}});
+  cases.push_back({"count above header", {0x01, 0x00, 0x02, 0x0f}, plain_info(t0, 1, 0, 0),
+                   mcs::kStatusCountOverflow, 0, {}});
+  cases.push_back({"zero step", {0x03, 0x00, 0x01, 0x00, 0x01, 0x0f}, plain_info(t0, 1, 0, 0),
+                   mcs::kStatusZeroStep, 0, {}});
+  cases.push_back({"value above maximum", {0x01, 0x02, 0x01, 0x0f}, plain_info(t0, 1, 0, 0),
+                   mcs::kStatusValueRange, 0, {}});
+  {
+    Directed d{"second literal out of range", {0x02, 0x02, 0x00, 0x02, 0x0f}, plain_info(t0, 2, 0, 0),
+               mcs::kStatusValueRange, 3, {{t0, 0, 0, 1}}};
+    cases.push_back(d);
+  }
+  {
+    Directed d{"quality above summary", {0x04, 0x09, 0x01, 0x00, 0x01, 0x0f}, plain_info(t0, 1, 0, 0),
+               mcs::kStatusQualityRange, 2, {}};
+    d.info.quality_high = 8;
+    cases.push_back(d);
+  }
+  {
+    // second sample reaches the next block's base
+    Directed d{"sample at next base", {0x01, 0x00, 0x02, 0x0f}, plain_info(t0, 2, 0, 0),
+               mcs::kStatusTimeOrder, 0, {}};
+    d.info.has_next = true;
+    d.info.next_bound = t0 + 1;
+    cases.push_back(d);
+  }
+  cases.push_back({"end before the header count", {0x01, 0x00, 0x01, 0x0f}, plain_info(t0, 2, 0, 0),
+                   mcs::kStatusSampleCount, 3, {{t0, 0, 0, 1}}});
+  return cases;
+}
+
+// header limits for a block, taken from its own samples
+mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uint64_t next_bound) {
+  mcs::BlockInfo info;
+  info.base_time = h.base_time;
+  info.sample_count = h.sample_count;
+  info.min_value = h.min_value;
+  info.max_value = h.max_value;
+  info.quality_low = h.quality_low;
+  info.quality_high = h.quality_high;
+  info.value_int = value_int;
+  info.has_next = has_next;
+  info.next_bound = next_bound;
+  return info;
+}
+
+// random blocks with every segment type, fuzzed payloads and headers, bad beats and crc verdicts
+std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool value_int, double fault_rate,
+                                     int timeout_percent) {
+  std::vector<BlockCase> blocks;
+  uint64_t archive_seed = rng();
+  while (blocks.size() < wanted) {
+    mcs::ArchiveSpec spec;
+    spec.blocks = 16;
+    spec.value_int = value_int;
+    spec.mean_payload_bytes = 64 + static_cast<uint32_t>(rng() % 1500);
+    spec.mean_run_bytes = 2.5 + static_cast<double>(rng() % 30) / 10.0;
+    spec.literal_probability = static_cast<double>(rng() % 50) / 100.0;
+    spec.max_literal_group = 1 + static_cast<uint32_t>(rng() % 40);
+    spec.step_change_probability = static_cast<double>(rng() % 20) / 100.0;
+    spec.quality_change_probability = static_cast<double>(rng() % 20) / 100.0;
+    spec.special_value_probability = value_int ? 0.0 : 0.05;
+    spec.padding_probability = (rng() % 3 == 0) ? 0.2 : 0.0;
+    spec.large_block_probability = (rng() % 8 == 0) ? 0.1 : 0.0;
+    spec.long_gap_probability = 0.05;
+    spec.mean_step = 1 + rng() % 5000;
+    spec.quality_low = static_cast<uint8_t>(rng() % 100);
+    spec.quality_high = static_cast<uint8_t>(spec.quality_low + rng() % 100);
+    spec.first_base_time = (rng() % 16 == 0) ? (kTimeMax - (1ull << 30)) : 1000 + rng() % 100000;
+    mcs::Archive archive = mcs::make_archive(spec, archive_seed++);
+    if (fault_rate > 0) mcs::fuzz_archive(archive, fault_rate, rng() & 1, rng());
+
+    for (size_t k = 0; k < archive.headers.size() && blocks.size() < wanted; ++k) {
+      const mcs::Header& h = archive.headers[k];
+      bool has_next = k + 1 < archive.headers.size() && archive.headers[k + 1].base_time > h.base_time;
+      uint64_t next_bound = has_next ? archive.headers[k + 1].base_time : 0;
+      BlockCase block;
+      block.label = "random " + std::to_string(blocks.size());
+      block.payload = archive.payloads[k];
+      block.info = info_for(h, value_int, has_next, next_bound);
+
+      // header and beat faults on top of the payload fuzzing
+      if (static_cast<double>(rng() % 1000) < fault_rate * 1000.0) {
+        switch (rng() % 9) {
+          case 0:
+            block.info.sample_count = std::max<uint32_t>(1, block.info.sample_count - 1 - rng() % 3);
+            break;
+          case 1:
+            block.info.sample_count = std::min<uint32_t>(65535, block.info.sample_count + 1);
+            break;
+          case 2:
+            block.info.max_value = block.info.min_value;
+            break;
+          case 3:
+            block.info.quality_high = block.info.quality_low;
+            break;
+          case 4:
+            block.info.has_next = true;
+            block.info.next_bound = h.base_time + 1 + rng() % 64;
+            break;
+          case 5:
+            block.bad_beat = static_cast<int>(rng() % ((block.payload.size() + 31) / 32));
+            break;
+          case 6:
+            block.window_error = true;
+            break;
+          case 7:
+            block.payload.push_back(static_cast<uint8_t>(rng()));
+            break;
+          default:
+            for (int i = 0; i < 3; ++i) block.payload[rng() % block.payload.size()] = static_cast<uint8_t>(rng());
+            break;
+        }
+      }
+      block.crc_ok = rng() % 10 != 0;
+      block.timeout = static_cast<int>(rng() % 100) < timeout_percent;
+      settle(block);
+      blocks.push_back(block);
+    }
+  }
+  return blocks;
+}
+
+uint64_t arg_value(VerilatedContext& context, const char* name, uint64_t fallback) {
+  std::string key = std::string(name) + "=";
+  const char* arg = context.commandArgsPlusMatch(key.c_str());
+  if (arg && std::strlen(arg) > key.size() + 1) return std::strtoull(arg + key.size() + 1, nullptr, 0);
+  return fallback;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  const uint64_t seed = arg_value(context, "seed", 1);
+  const size_t random_count = arg_value(context, "blocks", 400);
+
+  Bench bench(&context, seed);
+  bench.reset(4);
+  bench.job_start(true);
+
+  // directed payloads, hand-worked expectations checked against the model as well
+  std::vector<BlockCase> directed;
+  for (const Directed& d : directed_cases()) {
+    BlockCase block;
+    block.label = d.label;
+    block.payload = d.payload;
+    block.info = d.info;
+    settle(block);
+    bool model_agrees = block.expect.status == d.status && block.expect.offset == d.offset &&
+                        block.expect.samples.size() == d.samples.size();
+    for (size_t i = 0; model_agrees && i < d.samples.size(); ++i) {
+      const mcs::DecodedSample& a = block.expect.samples[i];
+      const mcs::DecodedSample& b = d.samples[i];
+      model_agrees = a.time == b.time && a.value == b.value && a.quality == b.quality && a.step == b.step;
+    }
+    bench.check(model_agrees, "model disagrees with the hand-worked case " + d.label);
+    block.expect.status = d.status;
+    block.expect.offset = d.offset;
+    block.expect.samples = d.samples;
+    directed.push_back(block);
+  }
+  bench.run(directed, Traffic());
+  {
+    // a crc mismatch and a window error on clean payloads
+    std::vector<BlockCase> verdicts(directed.begin(), directed.begin() + 2);
+    verdicts[0].crc_ok = false;
+    verdicts[1].window_error = true;
+    for (BlockCase& b : verdicts) settle(b);
+    bench.check(verdicts[0].expect.status == mcs::kStatusCrcMismatch && verdicts[0].expect.offset == 4,
+                "crc mismatch expected at the payload length");
+    bench.run(verdicts, Traffic());
+  }
+
+  // random blocks under random beat gaps, backpressure, verdict delays and timeouts
+  const struct {
+    const char* name;
+    bool value_int;
+    double fault_rate;
+    Traffic traffic;
+    int timeout_percent;
+  } mixes[] = {
+      {"clean int", true, 0.0, {0, 100, 0, false, 300}, 0},
+      {"clean float, backpressure", false, 0.0, {20, 40, 8, true, 300}, 0},
+      {"faults int", true, 0.5, {10, 70, 20, true, 300}, 0},
+      {"faults float", false, 0.5, {30, 90, 3, false, 300}, 0},
+      {"timeouts", true, 0.2, {15, 60, 10, true, 60}, 40},
+  };
+  for (const auto& mix : mixes) {
+    bench.job_start(mix.value_int);
+    std::vector<BlockCase> blocks =
+        random_blocks(bench.rng(), random_count / 5, mix.value_int, mix.fault_rate, mix.timeout_percent);
+    uint64_t before = bench.failed();
+    bench.run(blocks, mix.traffic);
+    std::printf("lane: mix '%s', %zu blocks, %llu failures\n", mix.name, blocks.size(),
+                static_cast<unsigned long long>(bench.failed() - before));
+  }
+
+  // abort and reset in mid-traffic, then clean traffic again
+  for (int round = 0; round < 4; ++round) {
+    bench.job_start(true);
+    std::vector<BlockCase> blocks = random_blocks(bench.rng(), 12, true, 0.3, 0);
+    Stop stop;
+    stop.kind = (round & 1) ? Stop::Reset : Stop::Abort;
+    stop.after_cycles = 50 + bench.rng()() % 2000;
+    stop.hold_cycles = 2 + static_cast<int>(bench.rng()() % 20);
+    bench.run(blocks, {10, 80, 5, true, 300}, stop);
+    bench.job_start(true);
+    std::vector<BlockCase> after = random_blocks(bench.rng(), 6, true, 0.3, 0);
+    bench.run(after, {10, 80, 5, true, 300});
+  }
+
+  // sustained rate on a run-heavy payload, no backpressure
+  {
+    bench.job_start(true);
+    mcs::ArchiveSpec spec;
+    spec.blocks = 6;
+    spec.value_int = true;
+    spec.mean_payload_bytes = 12000;
+    spec.mean_run_bytes = 5.2;
+    spec.literal_probability = 0.0;
+    spec.step_change_probability = 0.0;
+    spec.quality_change_probability = 0.05;
+    mcs::Archive archive = mcs::make_archive(spec, seed + 7);
+    std::vector<BlockCase> blocks;
+    uint64_t bytes = 0;
+    uint64_t run_bytes = 0;
+    uint64_t runs = 0;
+    uint64_t others = 0;
+    for (size_t k = 0; k < archive.headers.size(); ++k) {
+      const mcs::Header& h = archive.headers[k];
+      bool has_next = k + 1 < archive.headers.size();
+      BlockCase block;
+      block.label = "rate " + std::to_string(k);
+      block.payload = archive.payloads[k];
+      block.info = info_for(h, true, has_next, has_next ? archive.headers[k + 1].base_time : 0);
+      settle(block);
+      bench.check(block.expect.status == mcs::kStatusOk, "rate payload decodes clean in the model");
+      bytes += block.payload.size();
+      for (const mcs::Segment& segment : archive.segments[k]) {
+        if (segment.kind == mcs::Segment::Run) {
+          run_bytes += mcs::encode_segments({segment}).size();
+          ++runs;
+        } else if (segment.kind != mcs::Segment::End) {
+          ++others;
+        }
+      }
+      blocks.push_back(block);
+    }
+    uint64_t cycles = bench.run(blocks, Traffic());
+    double rate = static_cast<double>(bytes) / static_cast<double>(cycles);
+    double mean_run = runs ? static_cast<double>(run_bytes) / static_cast<double>(runs) : 0.0;
+    std::printf("lane: %llu payload bytes in %llu cycles, %.3f bytes per cycle "
+                "(%llu runs of %.2f bytes mean, %llu other segments, %zu blocks)\n",
+                static_cast<unsigned long long>(bytes), static_cast<unsigned long long>(cycles), rate,
+                static_cast<unsigned long long>(runs), mean_run, static_cast<unsigned long long>(others),
+                blocks.size());
+    bench.check(mean_run >= 4.0, "rate payload has a mean run of at least 4 bytes");
+    bench.check(rate >= 4.0, "sustained rate of at least 4 bytes per cycle");
+  }
+
+  bench.report_statuses();
+  std::printf("lane: %llu checks, %llu failed\n", static_cast<unsigned long long>(bench.checks()),
+              static_cast<unsigned long long>(bench.failed()));
+  return bench.failed() == 0 ? 0 : 1;
+}

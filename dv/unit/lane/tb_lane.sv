@@ -1,0 +1,110 @@
+module tb_lane
+  import mcs_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          job_start_i,
+  input  logic                          abort_i,
+  input  logic                          timeout_i,
+  input  logic                          value_int_i,
+  input  logic                          block_valid_i,
+  output logic                          block_ready_o,
+  input  logic [BlockIndexWidth-1:0]    block_index_i,
+  input  logic [TimeWidth-1:0]          block_base_time_i,
+  input  logic [SampleCountWidth-1:0]   block_sample_count_i,
+  input  logic [ValueWidth-1:0]         block_min_value_i,
+  input  logic [ValueWidth-1:0]         block_max_value_i,
+  input  logic [QualityWidth-1:0]       block_quality_low_i,
+  input  logic [QualityWidth-1:0]       block_quality_high_i,
+  input  logic [PayloadLengthWidth-1:0] block_payload_length_i,
+  input  logic                          block_next_valid_i,
+  input  logic [TimeWidth-1:0]          block_next_base_i,
+  input  logic                          beat_valid_i,
+  input  logic [DataWidth-1:0]          beat_data_i,
+  input  logic [5:0]                    beat_bytes_i,
+  input  logic                          beat_read_error_i,
+  input  logic                          beat_window_error_i,
+  input  logic                          beat_first_i,
+  input  logic                          beat_last_i,
+  output logic                          line_free_o,
+  input  logic                          verdict_valid_i,
+  input  logic                          verdict_ok_i,
+  output logic                          elem_valid_o,
+  input  logic                          elem_ready_i,
+  output logic [1:0]                    elem_kind_o,
+  output logic [SampleCountWidth-1:0]   elem_count_o,
+  output logic [ValueWidth-1:0]         elem_value0_o,
+  output logic [ValueWidth-1:0]         elem_value1_o,
+  output logic [TimeWidth-1:0]          elem_time_start_o,
+  output logic [TimeWidth-1:0]          elem_step_o,
+  output logic [QualityWidth-1:0]       elem_quality_o,
+  output logic [7:0]                    elem_status_o,
+  output logic [PayloadLengthWidth-1:0] elem_offset_o,
+  output logic                          busy_o,
+  output logic                          progress_o
+);
+
+  job_t job;
+  block_t block;
+  lane_beat_t beat;
+  elem_t elem;
+
+  always_comb begin
+    job = '0;
+    job.value_int = value_int_i;
+
+    block = '0;
+    block.index = block_index_i;
+    block.base_time = block_base_time_i;
+    block.sample_count = block_sample_count_i;
+    block.min_value = block_min_value_i;
+    block.max_value = block_max_value_i;
+    block.quality_low = block_quality_low_i;
+    block.quality_high = block_quality_high_i;
+    block.payload_length = block_payload_length_i;
+    block.next_valid = block_next_valid_i;
+    block.next_base = block_next_base_i;
+
+    beat.data = beat_data_i;
+    beat.bytes = beat_bytes_i;
+    beat.read_error = beat_read_error_i;
+    beat.window_error = beat_window_error_i;
+    beat.first = beat_first_i;
+    beat.last = beat_last_i;
+  end
+
+  mcs_lane #(
+    .Cfg(DefaultCfg)
+  ) u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .job_i          (job),
+    .job_start_i    (job_start_i),
+    .abort_i        (abort_i),
+    .timeout_i      (timeout_i),
+    .block_valid_i  (block_valid_i),
+    .block_i        (block),
+    .block_ready_o  (block_ready_o),
+    .beat_valid_i   (beat_valid_i),
+    .beat_i         (beat),
+    .line_free_o    (line_free_o),
+    .verdict_valid_i(verdict_valid_i),
+    .verdict_ok_i   (verdict_ok_i),
+    .elem_valid_o   (elem_valid_o),
+    .elem_o         (elem),
+    .elem_ready_i   (elem_ready_i),
+    .busy_o         (busy_o),
+    .progress_o     (progress_o)
+  );
+
+  assign elem_kind_o = elem.kind;
+  assign elem_count_o = elem.count;
+  assign elem_value0_o = elem.value0;
+  assign elem_value1_o = elem.value1;
+  assign elem_time_start_o = elem.time_start;
+  assign elem_step_o = elem.step;
+  assign elem_quality_o = elem.quality;
+  assign elem_status_o = elem.status;
+  assign elem_offset_o = elem.offset;
+
+endmodule
