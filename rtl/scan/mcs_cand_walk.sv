@@ -670,7 +670,7 @@ module mcs_cand_walk
   assign out_take = cand_valid_o && cand_ready_i;
 
   // space in the output fifo held for candidates in flight
-  assign reserved_next = reserved_q + (build_close ? build_cands : '0) - OutLevelWidth'(out_push);
+  assign reserved_next = reserved_q + (build_close ? OutLevelWidth'(build_cands) : '0) - OutLevelWidth'(out_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
