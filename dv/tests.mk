@@ -17,7 +17,17 @@ TOP_TESTS := \
   structural_codes \
   directory_codes \
   crc_mismatch \
-  flipped_bytes
+  flipped_bytes \
+  float_specials \
+  time_edge_run \
+  interval_multi_block \
+  recording_gap \
+  pruning_terms \
+  timestamp_overflow \
+  last_block_window_end \
+  back_to_back_edge_match \
+  descriptor_errors \
+  config_error
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)
