@@ -707,6 +707,80 @@ void test_round_trip() {
   }
 }
 
+// zone maps never prune a block with a match, and a true zone map means every sample matches
+void test_zone_soundness() {
+  std::mt19937_64 rng(21);
+  unsigned pruned = 0;
+  unsigned certain = 0;
+  bool sound = true;
+  for (int round = 0; round < 40 && sound; ++round) {
+    ArchiveSpec spec;
+    spec.blocks = 12;
+    spec.mean_payload_bytes = 120;
+    spec.value_int = round % 2 == 0;
+    spec.special_value_probability = 0.1;
+    spec.quality_change_probability = 0.2;
+    spec.quality_low = 10;
+    spec.quality_high = 40;
+    Archive archive = make_archive(spec, 300 + round);
+    Job job = match_all_job(archive);
+    job.nan_ordered = (rng() & 1) != 0;
+    job.term_count = static_cast<uint8_t>(1 + rng() % 3);
+    job.product_count = static_cast<uint8_t>(1 + rng() % 2);
+    const Header& first = archive.headers.front();
+    const Header& last = archive.headers.back();
+    for (unsigned t = 0; t < job.term_count; ++t) {
+      Term& term = job.terms[t];
+      term.kind = static_cast<uint8_t>(rng() % 3);
+      if (term.kind == kTermTime) {
+        uint64_t span = last.base_time - first.base_time + 1;
+        term.low = first.base_time + rng() % span;
+        term.high = term.low + rng() % span;
+      } else if (term.kind == kTermQuality) {
+        term.low = 5 + rng() % 40;
+        term.high = term.low + rng() % 20;
+      } else {
+        const Header& h = archive.headers[rng() % archive.headers.size()];
+        term.low = (rng() & 1) ? h.min_value : static_cast<uint32_t>(rng());
+        term.high = (rng() & 1) ? h.max_value : static_cast<uint32_t>(rng());
+      }
+    }
+    for (unsigned p = 0; p < job.product_count; ++p) {
+      job.products[p].use_mask = static_cast<uint8_t>(1 + rng() % ((1u << job.term_count) - 1));
+      job.products[p].negate_mask = static_cast<uint8_t>(rng() % (1u << job.term_count));
+    }
+
+    Expected result = run_archive(archive, job);
+    for (size_t k = 0; k < archive.headers.size(); ++k) {
+      const Header& h = archive.headers[k];
+      bool has_next = k + 1 < archive.headers.size();
+      uint64_t next_bound = has_next ? archive.headers[k + 1].base_time : 0;
+      ZoneRange zone = {h.min_value, h.max_value, h.quality_low, h.quality_high, h.base_time,
+                        has_next ? next_bound - 1 : ~0ull};
+      Tristate verdict = zone_predicate(job, zone);
+      unsigned matches = 0;
+      std::vector<DecodedSample> samples = expand_segments(archive.segments[k], h.base_time, h.quality_low);
+      for (const DecodedSample& sample : samples) {
+        matches += sample_matches(job, sample.value, sample.time, sample.quality) ? 1 : 0;
+      }
+      if (verdict == kFalse) {
+        ++pruned;
+        sound = sound && matches == 0 && result.status[k] == kStatusPruned;
+      } else {
+        sound = sound && result.status[k] == kStatusOk;
+      }
+      if (verdict == kTrue) {
+        ++certain;
+        sound = sound && matches == samples.size();
+      }
+      if (!sound) std::printf("  zone soundness broken in round %d block %zu\n", round, k);
+    }
+  }
+  check(sound, "zone map soundness");
+  check(pruned > 0 && certain > 0, "zone map reaches false and true");
+  std::printf("zone maps: %u pruned, %u certain\n", pruned, certain);
+}
+
 }  // namespace
 
 int main() {
@@ -717,6 +791,7 @@ int main() {
   test_float();
   test_directory();
   test_descriptor();
+  test_zone_soundness();
   test_round_trip();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
