@@ -295,15 +295,15 @@ struct Expected {
   std::vector<Interval> intervals;
   Aggregates aggregates;
   bool aggregates_written = false;
-  std::vector<QlogEntry> qlog;  // in block order; the engine may write them in any order
+  std::vector<QlogEntry> qlog;  // in block order, though the engine may write them in any order
   uint32_t qlog_written = 0, qlog_dropped = 0;  // assuming software consumes nothing during the job
   uint32_t blocks_ok = 0, blocks_pruned = 0, blocks_flagged = 0, blocks_aborted = 0;
-  // payload bytes the engine must fetch: candidates' payload lengths rounded up to 32
+  // candidates' payload lengths rounded up to 32, which the engine must fetch
   uint64_t payload_bytes = 0;
   // at most this many when an abort lets the engine fetch ahead of the failing block
   uint64_t payload_bytes_max = 0;
   uint64_t directory_bytes = 0;
-  // blocks whose outcome the specification leaves open; the model still gives its own reading
+  // blocks whose outcome the specification leaves open, predicted by the model's own reading
   std::vector<uint32_t> unspecified_blocks;
 };
 

@@ -304,8 +304,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     }
   }
 
-  // candidates in block order until an abort; any flag under the abort policy gives POLICY_ABORTED,
-  // even when no candidate lies above it
+  // any flag under the abort policy gives POLICY_ABORTED, even with no candidate above it
   bool policy_abort = job.abort_on_error && lowest_flag != kNoBlock;
   uint32_t stop = job.abort_on_error ? lowest_flag : kNoBlock;
   bool host_abort = false;
