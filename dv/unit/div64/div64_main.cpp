@@ -72,7 +72,7 @@ class Bench {
         {ones, ones - 1}, {ones, 2},       {ones, 3},        {5, 7},             {7, 5},
         {1, ones},       {0, ones},       {1ull << 63, 1},  {1ull << 63, 2},    {1ull << 63, 1ull << 63},
         {(1ull << 63) - 1, 1ull << 63},   {ones, 1ull << 32}, {1ull << 32, (1ull << 32) + 1},
-        {12345678901234567ull, 1000},     {ones, 0x5555555555555555ull}, {ones, 0xAAAAAAAAAAAAAAAAull},
+        {12345678901234567ull, 1000},    {0, 0},          {ones, 0},         {0x123456789abcdefull, 0},     {ones, 0x5555555555555555ull}, {ones, 0xAAAAAAAAAAAAAAAAull},
     };
     for (unsigned shift = 0; shift < 64; ++shift) {
       corners.push_back({ones, 1ull << shift});
@@ -205,8 +205,10 @@ class Bench {
       check(requester.phase == Phase::Waiting, "response without a granted request", i);
       if (requester.phase != Phase::Waiting) continue;
       const Division& division = requester.current;
-      const uint64_t want_quotient = division.dividend / division.divisor;
-      const uint64_t want_remainder = division.dividend % division.divisor;
+      // a zero divisor is answered with an all-ones quotient and the dividend as remainder
+      const bool by_zero = division.divisor == 0;
+      const uint64_t want_quotient = by_zero ? ~0ull : division.dividend / division.divisor;
+      const uint64_t want_remainder = by_zero ? division.dividend : division.dividend % division.divisor;
       check(quotient == want_quotient, "quotient", division.dividend);
       check(remainder == want_remainder, "remainder", division.dividend);
       if (quotient != want_quotient || remainder != want_remainder) {
