@@ -36,6 +36,7 @@ module mcs_cand_walk
   // one short of the output depth, so that the candidate waiting on the next run always fits
   localparam int unsigned RunEntries = 7;
   localparam int unsigned RunWidth = $clog2(RunEntries + 1);
+  localparam int unsigned MaskWidth = 2 ** RunWidth;
   localparam int unsigned EntriesPerBurst = BurstBytes / HeaderBytes;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1);
@@ -60,8 +61,8 @@ module mcs_cand_walk
   typedef struct packed {
     logic [BlockIndexWidth-1:0] start;
     logic [RunWidth-1:0] entries;
-    logic [RunEntries-1:0] cand_mask;
-    logic [RunEntries-1:0] follow_mask;
+    logic [MaskWidth-1:0] cand_mask;
+    logic [MaskWidth-1:0] follow_mask;
   } run_t;
 
   typedef struct packed {
@@ -336,8 +337,8 @@ module mcs_cand_walk
           build_q <= '{
             start: entry_index,
             entries: RunWidth'(1),
-            cand_mask: RunEntries'(cand_bits_q[entry_bit]),
-            follow_mask: RunEntries'(follow_bits_q[entry_bit])
+            cand_mask: MaskWidth'(cand_bits_q[entry_bit]),
+            follow_mask: MaskWidth'(follow_bits_q[entry_bit])
           };
         end
       end else if (build_close) begin

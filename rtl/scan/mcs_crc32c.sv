@@ -22,6 +22,7 @@ module mcs_crc32c
 );
 
   localparam logic [CrcWidth-1:0] Polynomial = 32'h82f6_3b78;
+  localparam int unsigned StateEntries = 2 ** ContextWidth;
 
   typedef logic [CrcWidth-1:0][CrcWidth-1:0] state_matrix_t;
   typedef logic [CrcWidth-1:0][DataWidth-1:0] data_matrix_t;
@@ -149,7 +150,7 @@ module mcs_crc32c
   end
 
   // state loop
-  logic [CrcWidth-1:0] state_q[Contexts];
+  logic [CrcWidth-1:0] state_q[StateEntries];
   logic [CrcWidth-1:0] loop_base;
   logic finish_valid_q;
   logic [ByteCountWidth-1:0] finish_bytes_q;
