@@ -1,0 +1,220 @@
+Directory scanner
+=================
+
+``mcs_dir_scan`` runs the directory pass and the candidate pass of every job.
+It owns two bitmaps of 65,536 bits and a status queue. It instantiates the
+header checker (``mcs_hdr_check``, which holds its own ``mcs_crc32c``), the
+zone-map evaluator (``mcs_zone_eval``) and the candidate walk
+(``mcs_cand_walk``, which holds a second header checker and zone-map
+evaluator).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``, ``job_start_i``, ``abort_i``
+     - in
+     - job context, see the microarchitecture conventions
+   * - ``dir_cmd_valid_o``, ``dir_cmd_o``, ``dir_cmd_ready_i``
+     - out, out, in
+     - directory reads on read client 1
+   * - ``dir_data_valid_i``, ``dir_data_i``
+     - in
+     - directory data, one beat per cycle at most, no ready
+   * - ``cand_cmd_valid_o``, ``cand_cmd_o``, ``cand_cmd_ready_i``
+     - out, out, in
+     - candidate-pass reads on read client 2
+   * - ``cand_data_valid_i``, ``cand_data_i``
+     - in
+     - candidate-pass data, no ready
+   * - ``cand_valid_o``, ``cand_o``, ``cand_ready_i``
+     - out, out, in
+     - candidates to the dispatcher in block order
+   * - ``status_valid_o``, ``status_o``, ``status_ready_i``
+     - out, out, in
+     - status events for blocks that are not candidates, and ``ABORTED`` events
+   * - ``done_o``
+     - out
+     - both passes over, status queue empty, no read of the scanner outstanding
+
+Directory pass
+--------------
+
+The directory is read in commands that end at the next 1 KiB boundary or at
+the last entry, so a command holds at most 16 entries (32 beats). A command is
+issued while fewer than ``Cfg.read_slots`` commands are in flight and the
+status queue has room for 16 more headers beyond those already reserved. Room
+is reserved when a command is issued and released when its blocks are
+classified, so directory data, which has no ready, always finds room. The
+status queue holds 256 events.
+
+Each pair of beats forms one entry. The header checker feeds both beats to
+its CRC engine (bytes 0x2C to 0x33 masked) and, in parallel, unpacks the
+fields, checks magic, tag, value type and bounds, and forms two payload ends:
+the packed end (offset plus length rounded up to 32) and the rounded end
+(offset plus length, rounded up to 32). The window compare takes a stage of
+its own. The fields wait in a four-entry queue until the CRC result arrives,
+five cycles after the second beat, and the first failing check in
+specification order gives the entry status. An entry whose status is still
+none at this point is header-valid.
+
+The neighbour stage compares each entry with registers that describe earlier
+entries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+     - Used for
+   * - last valid base
+     - base time of the nearest earlier header-valid entry
+     - ``ORDER``
+   * - last valid end
+     - rounded end of the nearest earlier header-valid entry, 0 when none
+     - ``LAYOUT`` when entry k - 1 is not header-valid
+   * - previous header-valid, previous end
+     - header-valid flag and packed end of entry k - 1
+     - ``LAYOUT`` when entry k - 1 is header-valid
+   * - previous base
+     - base time of entry k - 1, valid or not
+     - next bound of block k - 1
+
+The registers change only with the header-valid flag of the entry, which is
+known before the neighbour stage, so the 64-bit compares sit alone in their
+stage and the rate of one entry every two cycles holds.
+
+Block k is held until entry k + 1 has passed the neighbour stage. It then
+enters the zone-map evaluator with a next bound when entry k + 1 is
+header-valid and has a larger base. The last block enters on its own, one
+cycle after its neighbour stage, without a next bound.
+
+Zone map
+~~~~~~~~
+
+``mcs_zone_eval`` has three stages: span end and value keys, one range
+compare per term, then negation and the sum of products. It accepts one block
+per cycle. A term is false when its range is empty or disjoint from the
+block's range, and true when the block's range lies inside it. Under NaN
+policy 0 a binary32 value term whose block range reaches a NaN key is never
+true. Blocks with inverted ranges (those that failed ``BOUNDS``) can meet both
+conditions, and false then wins. Only terms below the term count and products
+below the product count take part. The block is pruned when every product is
+false.
+
+Classification
+~~~~~~~~~~~~~~
+
+Blocks leave the evaluator in block order. A block with a directory-pass
+status keeps it, a block that passed every check is ``PRUNED`` when its
+predicate is false and a candidate otherwise. Every block that is not a
+candidate gets a status event with offset 0. The first block with a flag code
+sets the lowest flagged index.
+
+Two bitmaps are written, one 256-bit word at a time through ``mcs_ram_1rw``
+(256 words each):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bitmap
+     - Bit k is set when
+   * - candidate
+     - block k is a candidate
+   * - follow
+     - block k + 1 exists and is header-valid
+
+The follow bitmap stands in for a header-valid bitmap. The candidate pass only
+needs to know whether the entry after a candidate is read, and storing that
+bit at the candidate's own position keeps it in the same word. Bits are
+gathered in registers and a word is written when its last bit or the last
+block is classified. Nothing is cleared between jobs, because the walk masks
+every bit at or above the index it was given.
+
+Candidate pass
+--------------
+
+The walk starts one cycle after the last block is classified, so a flag on the
+last block still limits it. Under the abort policy with a flagged block, the
+walk limit is the lowest flagged index, otherwise the block count.
+
+The walk reads one word of both bitmaps, masks candidate bits at or above the
+limit, and forms the set of entries to read: every candidate, and the entry
+after a candidate whose follow bit is set. A carry takes the follower of bit
+255 into the next word. A priority encoder takes one entry per cycle and
+appends it to the run being built while it is contiguous, the run holds fewer
+than seven entries and the entry does not start a new 1 KiB block of the
+directory. Otherwise the run is issued as a command and a new one starts.
+
+Re-read candidates go to an eight-entry output queue, and a run is issued only
+when the queue has room for its candidates beyond those already in flight.
+Runs hold at most seven entries because a candidate whose follower lies in the
+next run keeps its room while it waits. With seven, the next run always fits
+once the others have drained.
+
+Data returns in command order. Each entry passes the header checker. A
+candidate waits for the next entry when its follow bit is set and is released
+with it, or one cycle later when the bit is clear. It then gets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - When
+   * - ``HEADER_READ_ERROR``
+     - either beat of its entry returned an error
+   * - ``HEADER_CHANGED``
+     - it fails its header CRC or a check up to ``WINDOW``, fails ``ORDER`` or ``LAYOUT`` against the entry read just before it, or the zone map with the re-read follower prunes it
+   * - none
+     - otherwise, and the block is decoded
+
+``ORDER`` and ``LAYOUT`` are repeated only when the entry read just before is
+block k - 1 and passed its own checks. When block k - 1 was not read in the
+candidate pass, they are not repeated, because the scanner keeps no copy of
+earlier headers. The follower gives a next bound when it returned no read
+error, passes its header CRC and has a larger base.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``block_t`` field
+     - Value
+   * - ``payload_addr``
+     - window base plus payload offset
+   * - ``header_state``
+     - CRC register after the 64 masked header bytes, not inverted
+   * - ``next_valid``, ``next_base``
+     - next bound from the re-read follower
+   * - ``seq``, ``start_bucket``, ``bucket_edge``
+     - zero, filled in by the dispatcher
+
+Aborts
+------
+
+Every block ends with exactly one status. ``ABORTED`` events are sent after
+the reads of the scanner have returned, in block order, one per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``ABORTED`` for
+   * - abort policy, flagged block in the directory pass
+     - candidates at or above the lowest flagged index, after every candidate below it has been taken by the dispatcher
+   * - ``abort_i`` in the directory pass
+     - candidates already classified, then every block from the first unclassified index to the block count
+   * - ``abort_i`` in the candidate pass
+     - every candidate from the one after the last candidate taken by the dispatcher
+
+When ``abort_i`` rises the scanner stops issuing, drops a command that was not
+yet accepted, ignores read data and empties the output queue. Before the walk
+for the directory-pass case, the partly gathered bitmap word is written. An
+abort during the policy events changes nothing, because the remaining events
+are ``ABORTED`` either way.
+
+``done_o`` falls at ``job_start_i``. It rises once the aborted events are
+sent, the status queue is empty and every beat of both read clients has
+returned. Because the scanner waits for those beats, the read DMA must deliver
+the header data that was in flight when the abort was raised.
