@@ -22,11 +22,12 @@ std::vector<DecodedSample> block_samples(const Archive& archive, size_t k) {
 }
 
 // one run or literal count changed, or the header count when the segments are unknown
-bool bad_count(Archive& archive, size_t k, std::mt19937_64& rng) {
+bool bad_count(Archive& archive, size_t k, std::mt19937_64& rng, std::string& detail) {
   if (k >= archive.segments.size()) {
     Header& h = archive.headers[k];
     uint32_t count = h.sample_count;
     h.sample_count = count > 1 && (rng() & 1) ? count - 1 : std::min<uint32_t>(count + 1, kMaxSamples);
+    detail = "header count " + std::to_string(count) + " to " + std::to_string(h.sample_count);
     return h.sample_count != count;
   }
   std::vector<Segment> segments = archive.segments[k];
@@ -35,7 +36,8 @@ bool bad_count(Archive& archive, size_t k, std::mt19937_64& rng) {
     if (segments[i].kind == Segment::Run || segments[i].kind == Segment::Literal) counted.push_back(i);
   }
   if (counted.empty()) return false;
-  Segment& segment = segments[counted[rng() % counted.size()]];
+  size_t chosen = counted[rng() % counted.size()];
+  Segment& segment = segments[chosen];
   uint32_t count = segment.count;
   switch (rng() % 4) {
     case 0: segment.count = 0; break;
@@ -44,12 +46,15 @@ bool bad_count(Archive& archive, size_t k, std::mt19937_64& rng) {
     default: segment.count = 65536 + static_cast<uint32_t>(rng() % 1024); break;
   }
   archive.payloads[k] = encode_segments(segments);
+  detail = "segment " + std::to_string(chosen) + " count " + std::to_string(count) + " to " +
+           std::to_string(segment.count);
   return true;
 }
 
 // moves the base so that samples reach the next block, leave the time range or fall behind the previous block
-bool time_reversal(Archive& archive, size_t k, std::mt19937_64& rng) {
+bool time_reversal(Archive& archive, size_t k, std::mt19937_64& rng, std::string& detail) {
   Header& h = archive.headers[k];
+  detail = "base " + std::to_string(h.base_time) + " to ";
   std::vector<DecodedSample> samples = block_samples(archive, k);
   if (samples.empty()) return false;
   uint64_t span = samples.back().time - h.base_time;
@@ -61,16 +66,19 @@ bool time_reversal(Archive& archive, size_t k, std::mt19937_64& rng) {
     uint64_t high = next - h.base_time - 1;
     if (low <= high) {
       h.base_time += low + rng() % (high - low + 1);
+      detail += std::to_string(h.base_time);
       return true;
     }
   }
   if (k > 0) {
     uint64_t previous = archive.headers[k - 1].base_time;
     h.base_time = previous - std::min<uint64_t>(previous, rng() % 1000);
+    detail += std::to_string(h.base_time);
     return true;
   }
   uint64_t end_room = ~0ull - span;
   h.base_time = end_room - std::min<uint64_t>(end_room, rng() % last_step);
+  detail += std::to_string(h.base_time);
   return true;
 }
 
@@ -97,22 +105,26 @@ std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recom
     std::vector<uint8_t>& payload = archive.payloads[k];
     std::string kind = kKinds[rng() % 4];
     bool applied = false;
+    std::string detail;
     if (kind == "truncation" && payload.size() < 2) kind = "bit_flip";
     if (kind == "bit_flip") {
       size_t bit = rng() % (payload.size() * 8);
       payload[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+      detail = "byte " + std::to_string(bit / 8) + " bit " + std::to_string(bit % 8);
       applied = true;
     } else if (kind == "truncation") {
-      payload.resize(1 + rng() % (payload.size() - 1));
+      size_t length = payload.size();
+      payload.resize(1 + rng() % (length - 1));
+      detail = "length " + std::to_string(length) + " to " + std::to_string(payload.size());
       applied = true;
     } else if (kind == "bad_count") {
-      applied = bad_count(archive, k, rng);
+      applied = bad_count(archive, k, rng, detail);
     } else {
-      applied = time_reversal(archive, k, rng);
+      applied = time_reversal(archive, k, rng, detail);
     }
     if (!applied) continue;
     stale[k] = !recompute_crc;
-    cases.push_back({static_cast<uint32_t>(k), kind});
+    cases.push_back({static_cast<uint32_t>(k), kind, detail});
   }
 
   archive.repack();

@@ -366,6 +366,7 @@ Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time,
 struct FuzzCase {
   uint32_t block;
   std::string kind;
+  std::string detail;  // what was changed, for printing misses
 };
 std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recompute_crc, uint64_t seed);
 
