@@ -57,6 +57,7 @@ module mcs_wr_ring
   logic space_one_q;
   logic space_two_q;
   logic pushed_q;
+  logic rewound_q;
   logic space_ok;
 
   logic queue_ready;
@@ -92,17 +93,20 @@ module mcs_wr_ring
       space_one_q <= 1'b0;
       space_two_q <= 1'b0;
       pushed_q <= 1'b0;
+      rewound_q <= 1'b0;
     end else begin
       space_one_q <= space >= SpaceWidth'(1);
       space_two_q <= space >= SpaceWidth'(2);
       pushed_q <= push;
+      rewound_q <= res_rewind_i;
     end
   end
 
   assign space_ok = space_two_q || (space_one_q && !pushed_q);
 
   // accept, write or drop
-  assign res_ready_o = space_ok ? queue_ready : abort_i;
+  // the cycle after a rewind the space estimate is stale, so wait rather than drop
+  assign res_ready_o = !rewound_q && (space_ok ? queue_ready : abort_i);
   assign accept = res_valid_i && res_ready_o;
   assign push = accept && space_ok;
   assign drop = accept && !space_ok;
