@@ -303,18 +303,20 @@ module mcs_agg_lane
 
   always_ff @(posedge clk_i) begin
     if (f_valid_q && f_block_end_q && sum_free) begin
-      summary_q.status <= f_status_q;
-      summary_q.offset <= f_offset_q;
-      summary_q.count <= count_q;
-      summary_q.time_in_range <= time_in_range_q;
-      summary_q.min_value <= min_q;
-      summary_q.max_value <= max_q;
-      summary_q.first_time <= first_q.time_stamp;
-      summary_q.first_value <= first_q.value;
-      summary_q.last_time <= last_q.time_stamp;
-      summary_q.last_value <= last_q.value;
-      summary_q.sum <= sum_q;
-      summary_q.sum_overflow <= overflow_q;
+      summary_q <= '{
+        status: f_status_q,
+        offset: f_offset_q,
+        count: count_q,
+        time_in_range: time_in_range_q,
+        min_value: min_q,
+        max_value: max_q,
+        first_time: first_q.time_stamp,
+        first_value: first_q.value,
+        last_time: last_q.time_stamp,
+        last_value: last_q.value,
+        sum: sum_q,
+        sum_overflow: overflow_q
+      };
     end
   end
 

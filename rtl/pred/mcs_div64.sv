@@ -124,7 +124,8 @@ module mcs_div64
   assert property (@(posedge clk_i) disable iff (!rst_ni) (req_ready_o & ~req_valid_i) == '0);
 
   grant_only_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_ready_o != '0) |-> state_q == DivIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (req_ready_o != '0) |-> state_q == DivIdle);
 
   response_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_valid_o));

@@ -245,7 +245,8 @@ module mcs_pred_lane
 
     for (genvar t = 0; t < Terms; t++) begin : g_term
       assign a_fixed_hit[s][t] =
-          (value_term[t] && !a_nan[s] && (value_low[t] <= a_key[s]) && (a_key[s] <= value_high[t])) ||
+          (value_term[t] && !a_nan[s] && (value_low[t] <= a_key[s]) &&
+           (a_key[s] <= value_high[t])) ||
           (quality_term[t] && (quality_low[t] <= a_elem_q.quality) &&
            (a_elem_q.quality <= quality_high[t]));
     end
@@ -541,8 +542,5 @@ module mcs_pred_lane
   split_pieces_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceEmit |-> piece_count_q != '0 && piece_count_q < piece_left_q);
-
-  config_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) Terms <= MaxTerms && Products <= MaxProducts);
 
 endmodule

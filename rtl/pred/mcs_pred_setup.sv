@@ -37,11 +37,22 @@ module mcs_pred_setup
   logic [Terms-1:0][ValueWidth-1:0] low_float_key;
   logic [Terms-1:0][ValueWidth-1:0] high_float_key;
   logic [Terms-1:0] term_used;
+  logic [Edges-1:0][TimeWidth-1:0] job_edge;
+  logic [Edges-1:0] job_edge_valid;
 
   logic [PassWidth-1:0] passes_left_q;
   logic odd_pass_q;
   logic [Edges-1:0][TimeWidth-1:0] sort_edge_q;
   logic [Edges-1:0] sort_valid_q;
+
+  // invalid edges sort to the top
+  function automatic logic swap(input logic lower_valid, input logic [TimeWidth-1:0] lower_edge,
+                                input logic upper_valid, input logic [TimeWidth-1:0] upper_edge);
+    if (!lower_valid) begin
+      return upper_valid;
+    end
+    return upper_valid && (upper_edge < lower_edge);
+  endfunction
 
   // bound keys
   for (genvar t = 0; t < Terms; t++) begin : g_key
@@ -56,6 +67,14 @@ module mcs_pred_setup
     );
 
     assign term_used[t] = (4'(t) < job_i.term_count);
+
+    // an edge of 0 or 2^64 can never fall strictly inside a run
+    assign job_edge[2*t] = job_i.terms[t].low;
+    assign job_edge[2*t+1] = job_i.terms[t].high + 1'b1;
+    assign job_edge_valid[2*t] = term_used[t] && (job_i.terms[t].kind == TermTime) &&
+        (job_i.terms[t].low != '0);
+    assign job_edge_valid[2*t+1] = term_used[t] && (job_i.terms[t].kind == TermTime) &&
+        (job_i.terms[t].high != '1);
   end
 
   // per-job registers
@@ -79,11 +98,8 @@ module mcs_pred_setup
         time_term_o[t] <= term_used[t] && (job_i.terms[t].kind == TermTime);
         quality_term_o[t] <= term_used[t] && (job_i.terms[t].kind == TermQuality);
         high_is_max_o[t] <= (job_i.terms[t].high == '1);
-        edge_valid_o[2*t] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
-            (job_i.terms[t].low != '0);
-        edge_valid_o[2*t+1] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
-            (job_i.terms[t].high != '1);
       end
+      edge_valid_o <= job_edge_valid;
       for (int unsigned p = 0; p < Products; p++) begin
         product_used_o[p] <= (4'(p) < job_i.product_count);
         product_use_o[p] <= job_i.products[p].use_mask[Terms-1:0] & term_used;
@@ -101,9 +117,8 @@ module mcs_pred_setup
                                            : high_float_key[t];
         quality_low_o[t] <= job_i.terms[t].low[QualityWidth-1:0];
         quality_high_o[t] <= job_i.terms[t].high[QualityWidth-1:0];
-        edge_o[2*t] <= job_i.terms[t].low;
-        edge_o[2*t+1] <= job_i.terms[t].high + 1'b1;
       end
+      edge_o <= job_edge;
     end
   end
 
@@ -116,12 +131,7 @@ module mcs_pred_setup
     end else if (job_start_i) begin
       passes_left_q <= PassWidth'(Edges);
       odd_pass_q <= 1'b0;
-      for (int unsigned t = 0; t < Terms; t++) begin
-        sort_valid_q[2*t] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
-            (job_i.terms[t].low != '0);
-        sort_valid_q[2*t+1] <= term_used[t] && (job_i.terms[t].kind == TermTime) &&
-            (job_i.terms[t].high != '1);
-      end
+      sort_valid_q <= job_edge_valid;
     end else if (passes_left_q != '0) begin
       passes_left_q <= passes_left_q - 1'b1;
       odd_pass_q <= !odd_pass_q;
@@ -137,10 +147,7 @@ module mcs_pred_setup
 
   always_ff @(posedge clk_i) begin
     if (job_start_i) begin
-      for (int unsigned t = 0; t < Terms; t++) begin
-        sort_edge_q[2*t] <= job_i.terms[t].low;
-        sort_edge_q[2*t+1] <= job_i.terms[t].high + 1'b1;
-      end
+      sort_edge_q <= job_edge;
     end else if (passes_left_q != '0) begin
       for (int unsigned k = 0; k + 1 < Edges; k++) begin
         if (k[0] == odd_pass_q && swap(sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1],
@@ -151,15 +158,6 @@ module mcs_pred_setup
       end
     end
   end
-
-  // invalid edges sort to the top
-  function automatic logic swap(input logic lower_valid, input logic [TimeWidth-1:0] lower_edge,
-                                input logic upper_valid, input logic [TimeWidth-1:0] upper_edge);
-    if (!lower_valid) begin
-      return upper_valid;
-    end
-    return upper_valid && (upper_edge < lower_edge);
-  endfunction
 
   assign ready_o = (passes_left_q == '0);
   assign sorted_edge_o = sort_edge_q;
@@ -175,7 +173,9 @@ module mcs_pred_setup
       ready_o && sort_valid_q[k+1] |-> sort_edge_q[k] <= sort_edge_q[k+1]);
   end
 
-  terms_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) Terms <= MaxTerms && Products <= MaxProducts);
+`ifndef SYNTHESIS
+  initial assert (Terms <= MaxTerms && Products <= MaxProducts)
+  else $fatal(1, "predicate larger than a job descriptor holds");
+`endif
 
 endmodule
