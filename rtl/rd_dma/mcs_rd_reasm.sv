@@ -87,6 +87,7 @@ module mcs_rd_reasm
   logic select_valid;
   logic [Sources-1:0] select_grant;
   logic [SourceWidth-1:0] select_index;
+  entry_t select_entry;
   logic next_valid_q;
   burst_t next_q;
   logic cur_valid_q;
@@ -247,6 +248,15 @@ module mcs_rd_reasm
 
   assign queue_pop = next_open ? select_grant : '0;
 
+  always_comb begin
+    select_entry = '0;
+    for (int unsigned i = 0; i < Sources; i++) begin
+      if (select_grant[i]) begin
+        select_entry = queue_head[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b0;
@@ -269,7 +279,7 @@ module mcs_rd_reasm
 
   always_ff @(posedge clk_i) begin
     if (next_open && select_valid) begin
-      next_q <= '{source: select_index, entry: queue_head[select_index]};
+      next_q <= '{source: select_index, entry: select_entry};
     end
     if (next_take) begin
       cur_q <= next_q;
