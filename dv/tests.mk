@@ -27,7 +27,30 @@ TOP_TESTS := \
   last_block_window_end \
   back_to_back_edge_match \
   descriptor_errors \
-  config_error
+  config_error \
+  payload_read_error \
+  directory_read_error \
+  abort_policy \
+  write_error_job \
+  write_error_completion \
+  dropped_read \
+  host_abort \
+  host_abort_reads_in_flight \
+  abort_at_completion \
+  result_ring_exact \
+  qlog_full \
+  completion_ring_full \
+  irq_coalesce \
+  registers_busy \
+  registers_w1c_race \
+  reset_mid_traffic \
+  random_jobs:1 \
+  random_jobs:2 \
+  random_jobs:3 \
+  random_jobs:4 \
+  fuzz_corpus \
+  throughput \
+  pruning_measure
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)

@@ -1,5 +1,7 @@
 #include "bench.h"
 
+#include <cstdlib>
+
 #include "Vmcs_tb.h"
 #include "verilated.h"
 
@@ -7,6 +9,7 @@ namespace tb {
 
 Bench::Bench(uint64_t seed, int argc, char** argv)
     : random(seed), axi(memory, checks, random), lite(checks, random), writes(checks, axi) {
+  arguments_.assign(argv, argv + argc);
   context_ = std::make_unique<VerilatedContext>();
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
   context_->commandArgs(argc, argv);
@@ -26,6 +29,16 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
 }
 
 Bench::~Bench() { dut_->final(); }
+
+uint64_t Bench::plusarg(const char* name, uint64_t fallback) const {
+  std::string prefix = std::string("+") + name + "=";
+  for (const std::string& argument : arguments_) {
+    if (argument.compare(0, prefix.size(), prefix) == 0) {
+      return std::strtoull(argument.c_str() + prefix.size(), nullptr, 0);
+    }
+  }
+  return fallback;
+}
 
 bool Bench::irq() const { return dut_->irq_o; }
 

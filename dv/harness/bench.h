@@ -4,6 +4,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <vector>
 
 #include "axi_memory.h"
 #include "checks.h"
@@ -40,6 +41,8 @@ class Bench {
   void touch() { last_activity_ = cycle_; }
 
   uint64_t cycle() const { return cycle_; }
+  // value of +name=value on the command line, or the fallback
+  uint64_t plusarg(const char* name, uint64_t fallback) const;
   bool irq() const;
   bool in_reset() const { return !rst_n_; }
 
@@ -54,6 +57,7 @@ class Bench {
  private:
   void check_reset_outputs();
 
+  std::vector<std::string> arguments_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmcs_tb> dut_;
   uint64_t cycle_ = 0;

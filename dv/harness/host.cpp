@@ -68,7 +68,7 @@ uint32_t Host::advance(uint32_t pointer, uint32_t count, uint32_t size) const {
   return phase | uint32_t(next);
 }
 
-void Host::configure(uint32_t irq_enable) {
+void Host::configure(uint32_t irq_enable, bool enable) {
   bench.write(reg::kSqBaseLo, uint32_t(layout.sq_base));
   bench.write(reg::kSqBaseHi, uint32_t(layout.sq_base >> 32));
   bench.write(reg::kCqBaseLo, uint32_t(layout.cq_base));
@@ -81,7 +81,7 @@ void Host::configure(uint32_t irq_enable) {
   bench.write(reg::kQlSize, layout.qlog_size);
   bench.write(reg::kIrqEnable, irq_enable);
   bench.write(reg::kWatchdog, layout.watchdog);
-  bench.write(reg::kCtrl, 1);
+  if (enable) bench.write(reg::kCtrl, 1);
 
   sq_tail = bench.read(reg::kSqHead);
   cq_head = bench.read(reg::kCqTail);

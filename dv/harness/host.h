@@ -111,7 +111,7 @@ class Host {
   Host(Bench& bench, const Layout& layout = Layout());
 
   // writes the ring registers, enables the engine and interrupts
-  void configure(uint32_t irq_enable = reg::kIrqCompletion | reg::kIrqFatal);
+  void configure(uint32_t irq_enable = reg::kIrqCompletion | reg::kIrqFatal, bool enable = true);
 
   // job structures are placed in the job area, one slot per job
   uint64_t next_job_area(uint64_t bytes);

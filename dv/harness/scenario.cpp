@@ -7,6 +7,8 @@ namespace tb {
 
 void start(Bench& bench, Host& host, uint32_t irq_enable) {
   bench.reset(8);
+  bench.writes.clear();
+  bench.writes.clear_status_counts();
   host.configure(irq_enable);
 }
 
@@ -156,6 +158,29 @@ uint32_t float_bits(float value) {
   uint32_t bits;
   std::memcpy(&bits, &value, 4);
   return bits;
+}
+
+}  // namespace tb
+
+namespace tb {
+
+uint32_t first_aborted(Bench& bench, const JobRun& run) {
+  for (uint32_t block = 0; block < run.job.block_count; ++block) {
+    if (bench.memory.read_u8(run.job.status_addr + block) == mcs::kStatusAborted) return block;
+  }
+  return run.job.block_count;
+}
+
+void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
+  uint32_t from = first_aborted(bench, run);
+  std::printf("job %u cut short from block %u of %u\n", run.job.job_id, from,
+              run.job.block_count);
+  mcs::Expected expected =
+      mcs::run_reference_aborted(bench.memory, run.job, run.regs, run.faults, from);
+  expected.completion_code = code;
+  host.check(run, expected, true);
+  bench.checks.equal(run.completion.records_written, run.records.size(),
+                     format("job %u records written against records visible", run.job.job_id));
 }
 
 }  // namespace tb

@@ -66,3 +66,12 @@ constexpr uint32_t kQuietNan = 0x7fc00000u;
 constexpr uint32_t kNegativeNan = 0xffc00001u;
 
 }  // namespace tb
+
+namespace tb {
+
+// lowest block whose status byte is ABORTED, or the block count
+uint32_t first_aborted(Bench& bench, const JobRun& run);
+// compares a job that was cut short with the model's aborted reading, under the given code
+void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
+
+}  // namespace tb

@@ -1,0 +1,161 @@
+#include "host.h"
+#include "registry.h"
+#include "scenario.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr uint32_t kAbortRequest = 1u << 31;
+
+mcs::Archive long_archive(Bench& bench, uint32_t blocks, uint64_t base) {
+  mcs::ArchiveSpec spec;
+  spec.blocks = blocks;
+  spec.mean_payload_bytes = 1024;
+  spec.window_base = spec.directory_addr = base;
+  return store_archive(bench, spec, bench.random.next());
+}
+
+}  // namespace
+
+TB_TEST(host_abort) {
+  Host host(bench);
+  start(bench, host);
+
+  uint64_t payload_reads = 0;
+  mcs::Archive archive = long_archive(bench, 30, 0x100000);
+  uint64_t payload_low = archive.directory_addr + archive.headers.size() * mcs::kHeaderBytes;
+  bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
+    if (addr >= payload_low) ++payload_reads;
+  };
+
+  // wrong index and a missing request bit are both ignored
+  mcs::Job ignored = job_for(archive, 0xf00);
+  middle_value_term(ignored, archive);
+  JobRun& first = host.submit(ignored);
+  bench.wait([&] { return payload_reads >= 3; }, 100000, "payload reads");
+  bench.write(reg::kAbort, kAbortRequest | ((first.sq_index + 1) % 64));
+  bench.write(reg::kAbort, first.sq_index);
+  host.wait_done(first);
+  host.check(first);
+
+  // aborts at three depths into the job
+  uint16_t job_id = 0xf01;
+  for (uint64_t depth : {2u, 9u, 20u}) {
+    mcs::Job job = job_for(archive, job_id++);
+    middle_value_term(job, archive);
+    JobRun& run = host.submit(job);
+    uint64_t start_reads = payload_reads;
+    bench.wait([&] { return payload_reads >= start_reads + depth; }, 200000, "payload reads");
+    bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+    host.wait_done(run);
+    std::printf("abort after %llu payload reads: %s\n", (unsigned long long)depth,
+                describe(run.completion).c_str());
+    bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code after abort");
+    check_cut_short(bench, host, run, mcs::kJobAborted);
+    bench.checks.check(run.completion.blocks_aborted > 0, "some blocks ABORTED");
+  }
+  bench.axi.on_read = nullptr;
+
+  // the engine runs on normally afterwards
+  mcs::Job after = job_for(archive, job_id++);
+  middle_value_term(after, archive);
+  run_job(bench, host, after);
+}
+
+TB_TEST(host_abort_reads_in_flight) {
+  Host host(bench);
+  start(bench, host);
+  bench.axi.options.read_latency = 1500;
+  bench.axi.options.latency_jitter = 300;
+
+  mcs::Archive archive = long_archive(bench, 40, 0x100000);
+  uint64_t payload_low = archive.directory_addr + archive.headers.size() * mcs::kHeaderBytes;
+  bool payload_seen = false;
+  bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
+    if (addr >= payload_low) payload_seen = true;
+  };
+  mcs::Job job = job_for(archive, 0xf10);
+  JobRun& run = host.submit(job);
+  bench.wait([&] { return payload_seen; }, 100000, "a payload read");
+  bench.wait([&] { return bench.axi.reads_outstanding() == 16; }, 100000,
+             "16 reads outstanding with payloads");
+  bench.axi.on_read = nullptr;
+  bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+  std::printf("abort with %u reads outstanding at cycle %llu\n", bench.axi.reads_outstanding(),
+              (unsigned long long)bench.cycle());
+  host.wait_done(run);
+  std::printf("%s\n", describe(run.completion).c_str());
+  bench.checks.equal(bench.axi.max_reads_outstanding(), 16, "peak reads outstanding");
+  bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code");
+  check_cut_short(bench, host, run, mcs::kJobAborted);
+
+  bench.axi.options.read_latency = 200;
+  bench.axi.options.latency_jitter = 32;
+  run_job(bench, host, job_for(archive, 0xf11));
+}
+
+TB_TEST(abort_at_completion) {
+  mcs::ArchiveSpec spec;
+  spec.blocks = 3;
+  spec.mean_payload_bytes = 200;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  mcs::ArchiveSpec other = spec;
+  other.window_base = other.directory_addr = 0x300000;
+  mcs::Archive next_archive = store_archive(bench, other, bench.random.next());
+
+  bench.axi.options.latency_jitter = 0;
+  bench.axi.options.write_latency_min = bench.axi.options.write_latency_max = 4;
+  bench.lite.random_timing = false;
+
+  // every run starts from reset, so the engine timing repeats and the abort can be placed by cycle
+  auto run_pair = [&](int64_t abort_at, uint64_t& last_status_cycle, unsigned& outcome) {
+    Host host(bench);
+    start(bench, host);
+    mcs::Job first = job_for(archive, 0xf20);
+    mcs::Job second = job_for(next_archive, 0xf21);
+    middle_value_term(first, archive);
+    middle_value_term(second, next_archive);
+    JobRun& run_first = host.submit(first, mcs::Faults(), false);
+    JobRun& run_second = host.submit(second, mcs::Faults(), false);
+    uint64_t status_low = run_first.job.status_addr;
+    uint64_t status_high = status_low + first.block_count;
+    last_status_cycle = 0;
+    bench.axi.on_write_response = [&](uint64_t addr, unsigned, uint64_t cycle) {
+      if (addr + 32 > status_low && addr < status_high) last_status_cycle = cycle;
+    };
+    host.ring_doorbell();
+    uint64_t doorbell = bench.cycle();
+    if (abort_at >= 0) {
+      bench.wait([&] { return bench.cycle() >= doorbell + uint64_t(abort_at); }, 1000000,
+                 "abort time");
+      bench.post(reg::kAbort, kAbortRequest | run_first.sq_index);
+    }
+    host.wait_done(run_second);
+    bench.axi.on_write_response = nullptr;
+    last_status_cycle -= doorbell;
+
+    outcome = run_first.completion.code;
+    if (outcome == mcs::kJobAborted) {
+      check_cut_short(bench, host, run_first, mcs::kJobAborted);
+    } else {
+      host.check(run_first);
+    }
+    host.check(run_second);
+  };
+
+  uint64_t calibration = 0;
+  unsigned outcome = 0;
+  run_pair(-1, calibration, outcome);
+  std::printf("last status byte of the first job answered %llu cycles after the doorbell\n",
+              (unsigned long long)calibration);
+  unsigned aborted = 0;
+  unsigned ignored = 0;
+  for (int64_t offset = -60; offset <= 20; offset += 2) {
+    uint64_t last = 0;
+    run_pair(int64_t(calibration) + offset, last, outcome);
+    (outcome == mcs::kJobAborted ? aborted : ignored)++;
+  }
+  std::printf("sweep: %u aborted, %u ignored\n", aborted, ignored);
+  bench.checks.check(aborted > 0 && ignored > 0, "the sweep crosses the end of the query phase");
+}

@@ -1,0 +1,247 @@
+#include "host.h"
+#include "registry.h"
+#include "scenario.h"
+
+using namespace tb;
+
+namespace {
+
+uint64_t payload_addr(const mcs::Archive& archive, uint32_t block) {
+  return archive.window_base + archive.headers[block].payload_offset;
+}
+
+void add_fault(Bench& bench, mcs::Faults& faults, uint64_t beat) {
+  faults.bad_beats.insert(beat);
+  bench.axi.options.read_errors.insert(beat);
+}
+
+void add_reread_fault(Bench& bench, mcs::Faults& faults, uint64_t beat) {
+  faults.reread_bad_beats.insert(beat);
+  bench.axi.options.reread_errors.insert(beat);
+}
+
+}  // namespace
+
+TB_TEST(payload_read_error) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 10;
+  spec.mean_payload_bytes = 1800;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+
+  // a beat in the middle of a burst, a first beat, and the first beat after a 1 KiB boundary
+  mcs::Faults faults;
+  add_fault(bench, faults, payload_addr(archive, 2) + 3 * 32);
+  add_fault(bench, faults, payload_addr(archive, 5));
+  uint64_t start7 = payload_addr(archive, 7);
+  uint64_t boundary = (start7 | 1023) + 1;
+  if (boundary < start7 + archive.headers[7].payload_length) add_fault(bench, faults, boundary);
+
+  mcs::Job job = job_for(archive, 0xe00);
+  middle_value_term(job, archive);
+  JobRun& run = run_job(bench, host, job, faults);
+  bench.checks.equal(run.expected.status[2], mcs::kStatusPayloadReadError, "model status of block 2");
+  bench.checks.equal(run.expected.status[5], mcs::kStatusPayloadReadError, "model status of block 5");
+}
+
+TB_TEST(directory_read_error) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 40;
+  spec.mean_payload_bytes = 200;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  uint64_t directory = archive.directory_addr;
+
+  mcs::Faults faults;
+  // second beat of entry 5 and first beat of entry 20, both inside a directory burst
+  add_fault(bench, faults, directory + 5 * 64 + 32);
+  add_fault(bench, faults, directory + 20 * 64);
+  // entries 10 and 14 fail only when the candidate pass reads them again
+  add_reread_fault(bench, faults, directory + 10 * 64);
+  add_reread_fault(bench, faults, directory + 14 * 64 + 32);
+  // a bad magic next to candidates
+  bench.memory.write_u32(directory + 25 * 64, 0);
+
+  mcs::Job job = job_for(archive, 0xe10);
+  JobRun& run = run_job(bench, host, job, faults);
+  bench.checks.equal(run.expected.status[5], mcs::kStatusDirReadError, "model status of block 5");
+  bench.checks.equal(run.expected.status[20], mcs::kStatusDirReadError, "model status of block 20");
+  bench.checks.equal(run.expected.status[10], mcs::kStatusHeaderReadError, "model status of block 10");
+  for (uint32_t k : {4u, 6u, 19u, 21u, 24u, 26u}) {
+    bench.checks.equal(bench.memory.read_u8(run.job.status_addr + k), mcs::kStatusOk,
+                       format("neighbour block %u stays OK", k));
+  }
+}
+
+TB_TEST(abort_policy) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 12;
+  spec.mean_payload_bytes = 400;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  mcs::Archive second = store_archive(bench, [&] {
+    mcs::ArchiveSpec other = spec;
+    other.window_base = other.directory_addr = 0x900000;
+    return other;
+  }(), bench.random.next());
+
+  // bad magic in block 6, found by the directory pass
+  bench.memory.write_u32(archive.directory_addr + 6 * 64, 0x12345678);
+  mcs::Job job = job_for(archive, 0xe20);
+  job.abort_on_error = true;
+  JobRun& run = run_job(bench, host, job);
+  bench.checks.equal(run.expected.completion_code, mcs::kJobPolicyAborted, "model code");
+
+  // a payload fault in block 4, found by the decoder
+  const mcs::Header& header = second.headers[4];
+  bench.memory.write_u8(second.window_base + header.payload_offset, 0x7e);
+  mcs::Job decoded = job_for(second, 0xe21);
+  decoded.abort_on_error = true;
+  run_job(bench, host, decoded);
+
+  // the same policy with nothing to find
+  mcs::Archive clean = store_archive(bench, [&] {
+    mcs::ArchiveSpec other = spec;
+    other.window_base = other.directory_addr = 0xa00000;
+    return other;
+  }(), bench.random.next());
+  mcs::Job quiet = job_for(clean, 0xe22);
+  quiet.abort_on_error = true;
+  middle_value_term(quiet, clean);
+  run_job(bench, host, quiet);
+}
+
+TB_TEST(write_error_job) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 12;
+  spec.mean_payload_bytes = 600;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+
+  // error on the aggregate area, written after every block has its status
+  mcs::Job job = job_for(archive, 0xe30);
+  middle_value_term(job, archive);
+  job.aggregate_addr = host.next_job_area(mcs::kAggregateBytes);
+  bench.axi.options.write_errors.insert(job.aggregate_addr);
+  JobRun& run = host.submit(job);
+  host.wait_done(run);
+  mcs::Expected expected = run.expected;
+  expected.completion_code = mcs::kJobWriteError;
+  host.check(run, expected);
+  bench.axi.options.write_errors.clear();
+
+  // error on the fourth result record, which cuts the job short
+  mcs::Job cut = job_for(archive, 0xe31);
+  middle_value_term(cut, archive);
+  uint32_t tail = host.result_tail_predicted & 0xffffff;
+  uint64_t record = host.layout.result_base + uint64_t((tail + 3) % host.layout.result_size) * 32;
+  bench.axi.options.write_errors.insert(record & ~uint64_t(31));
+  JobRun& cut_run = host.submit(cut);
+  bench.checks.check(cut_run.expected.intervals.size() >= 4,
+                     "the job writes at least four records (test construction)");
+  host.wait_done(cut_run);
+  bench.axi.options.write_errors.clear();
+  bench.checks.equal(cut_run.completion.code, mcs::kJobWriteError, "code after a record write error");
+  uint32_t from = first_aborted(bench, cut_run);
+  mcs::Expected cut_expected =
+      mcs::run_reference_aborted(bench.memory, cut_run.job, cut_run.regs, cut_run.faults, from);
+  for (uint32_t k = 0; k < cut.block_count; ++k) {
+    bench.checks.equal(bench.writes.status_writes(cut_run.job.status_addr + k), 1,
+                       format("block %u status written once after the write error", k));
+    bench.checks.equal(bench.memory.read_u8(cut_run.job.status_addr + k), cut_expected.status[k],
+                       format("block %u status after the write error", k));
+  }
+  host.result_tail_predicted = bench.read(reg::kRrTail);
+
+  // the next job is unaffected
+  mcs::Job after = job_for(archive, 0xe32);
+  middle_value_term(after, archive);
+  run_job(bench, host, after);
+}
+
+TB_TEST(write_error_completion) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 4;
+  spec.mean_payload_bytes = 300;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+
+  bench.axi.options.write_errors.insert(host.layout.cq_base + 0 * mcs::kCompletionBytes);
+  mcs::Job job = job_for(archive, 0xe40);
+  host.submit(job);
+  bench.wait([&] { return !bench.in_reset() && bench.irq(); }, 200000, "fatal interrupt");
+  bench.tick(4);
+  uint32_t status = bench.read(reg::kStatus);
+  bench.checks.check(status & reg::kStatusCqWriteError, "STATUS.CQ_WRITE_ERROR set");
+  bench.checks.check(status & reg::kStatusHalted, "STATUS.HALTED set");
+  bench.checks.check(bench.read(reg::kIrqStatus) & reg::kIrqFatal, "IRQ_STATUS.FATAL set");
+
+  // halted: a new doorbell starts nothing, and the fatal bits survive W1C and writes
+  mcs::Job next = job_for(archive, 0xe41);
+  host.submit(next);
+  bench.touch();
+  bench.tick(5000);
+  bench.checks.equal(bench.read(reg::kSqHead), 1, "SQ_HEAD held while halted");
+  bench.write(reg::kIrqStatus, reg::kIrqFatal);
+  status = bench.read(reg::kStatus);
+  bench.checks.check((status & reg::kStatusHalted) && (status & reg::kStatusCqWriteError),
+                     "fatal status bits held until reset");
+
+  // reset clears the halt
+  bench.axi.options.write_errors.clear();
+  Host fresh(bench);
+  start(bench, fresh);
+  bench.checks.equal(bench.read(reg::kStatus), 0, "STATUS clear after reset");
+  run_job(bench, fresh, job_for(archive, 0xe42));
+}
+
+TB_TEST(dropped_read) {
+  Host host(bench);
+  host.layout.watchdog = 3000;
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 6;
+  spec.mean_payload_bytes = 800;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  bench.axi.options.drop_read = true;
+  bench.axi.options.drop_low = archive.window_base + archive.headers[2].payload_offset;
+  bench.axi.options.drop_high = archive.window_base + archive.window_size;
+  bench.writes.completion_after_reads = false;
+
+  host.submit(job_for(archive, 0xe50));
+  bench.wait([&] { return bench.axi.read_dropped(); }, 100000, "the dropped payload read");
+  uint64_t dropped_at = bench.cycle();
+  bench.wait([&] { return bench.irq(); }, 20000, "fatal interrupt after the dropped read");
+  std::printf("interrupt %llu cycles after the dropped read\n",
+              (unsigned long long)(bench.cycle() - dropped_at));
+  bench.checks.check(bench.cycle() - dropped_at >= 3000, "no timeout before WATCHDOG cycles");
+  bench.tick(4);
+  uint32_t status = bench.read(reg::kStatus);
+  bench.checks.check(status & reg::kStatusMemTimeout, "STATUS.MEM_TIMEOUT set");
+  bench.checks.check(status & reg::kStatusHalted, "STATUS.HALTED set");
+  bench.checks.check(bench.read(reg::kIrqStatus) & reg::kIrqFatal, "IRQ_STATUS.FATAL set");
+
+  host.submit(job_for(archive, 0xe51));
+  bench.touch();
+  bench.tick(5000);
+  bench.checks.equal(bench.read(reg::kSqHead), 1, "SQ_HEAD held while halted");
+
+  // reset with the memory side clears it
+  bench.axi.options.drop_read = false;
+  bench.writes.completion_after_reads = true;
+  Host fresh(bench);
+  start(bench, fresh);
+  bench.checks.equal(bench.read(reg::kStatus), 0, "STATUS clear after reset");
+  run_job(bench, fresh, job_for(archive, 0xe52));
+}

@@ -1,0 +1,231 @@
+#include <algorithm>
+
+#include "host.h"
+#include "registry.h"
+#include "scenario.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr double kClockGhz = 0.36;
+
+mcs::ArchiveSpec random_spec(Random& random, uint64_t base) {
+  mcs::ArchiveSpec spec;
+  spec.blocks = random.range(4, 24);
+  spec.value_int = random.chance(0.5);
+  spec.mean_payload_bytes = random.range(128, 2048);
+  spec.mean_run_bytes = 2.0 + random.below(8);
+  spec.literal_probability = random.below(50) / 100.0;
+  spec.step_change_probability = random.below(20) / 100.0;
+  spec.quality_change_probability = random.below(20) / 100.0;
+  spec.special_value_probability = spec.value_int ? 0.0 : random.below(10) / 100.0;
+  spec.padding_probability = random.below(20) / 100.0;
+  spec.long_gap_probability = random.below(20) / 100.0;
+  spec.window_base = spec.directory_addr = base;
+  spec.window_slack = random.chance(0.5) ? 32 * random.below(8) : 0;
+  return spec;
+}
+
+void random_predicate(Random& random, mcs::Job& job, const mcs::Archive& archive) {
+  const mcs::Header& first = archive.headers.front();
+  const mcs::Header& last = archive.headers.back();
+  job.term_count = uint8_t(random.range(1, 6));
+  for (unsigned t = 0; t < job.term_count; ++t) {
+    mcs::Term& term = job.terms[t];
+    term.kind = uint8_t(random.below(3));
+    if (term.kind == mcs::kTermValue) {
+      const mcs::Header& a = archive.headers[random.below(archive.headers.size())];
+      const mcs::Header& b = archive.headers[random.below(archive.headers.size())];
+      uint32_t low = random.chance(0.5) ? a.min_value : a.max_value;
+      uint32_t high = random.chance(0.5) ? b.max_value : b.min_value;
+      if (mcs::value_key(archive.value_int, low) > mcs::value_key(archive.value_int, high)) {
+        std::swap(low, high);
+      }
+      term.low = low;
+      term.high = high;
+    } else if (term.kind == mcs::kTermTime) {
+      uint64_t span = last.base_time - first.base_time + 1;
+      uint64_t low = first.base_time + random.below(span);
+      term.low = low;
+      term.high = low + random.below(span);
+    } else {
+      uint64_t low = random.below(256);
+      term.low = low;
+      term.high = low + random.below(256 - low);
+    }
+  }
+  job.product_count = uint8_t(random.range(1, 3));
+  for (unsigned p = 0; p < job.product_count; ++p) {
+    uint8_t all = uint8_t((1u << job.term_count) - 1);
+    job.products[p].use_mask = uint8_t(random.next()) & all;
+    job.products[p].negate_mask = uint8_t(random.next()) & job.products[p].use_mask;
+  }
+  job.nan_ordered = random.chance(0.5);
+}
+
+}  // namespace
+
+TB_TEST(random_jobs) {
+  Host host(bench);
+  start(bench, host);
+  random_traffic(bench, 0.1 + bench.random.below(40) / 100.0);
+  bench.axi.options.read_latency = bench.random.range(20, 400);
+  bench.set_watchdog(40000);
+
+  uint16_t job_id = 0x2000;
+  for (unsigned round = 0; round < 2; ++round) {
+    for (unsigned i = 0; i < 3; ++i) {
+      mcs::ArchiveSpec spec = random_spec(bench.random, 0x1000000 * (1 + i));
+      mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
+      if (bench.random.chance(0.4)) {
+        mcs::fuzz_archive(archive, 0.15, bench.random.chance(0.7), bench.random.next());
+      }
+      archive.store(bench.memory);
+      mcs::Job job = job_for(archive, job_id++);
+      random_predicate(bench.random, job, archive);
+      job.abort_on_error = bench.random.chance(0.2);
+      host.submit(job, mcs::Faults(), false);
+    }
+    host.ring_doorbell();
+    host.wait_all(4000000);
+    for (JobRun& run : host.runs) {
+      if (run.job.job_id >= job_id - 3) host.check(run);
+    }
+  }
+  for (const JobRun& run : host.runs) std::printf("%s\n", describe(run.completion).c_str());
+}
+
+TB_TEST(fuzz_corpus) {
+  Host host(bench);
+  start(bench, host);
+  bench.set_watchdog(40000);
+
+  uint32_t blocks = uint32_t(bench.plusarg("blocks", 1000));
+  mcs::ArchiveSpec spec;
+  spec.blocks = blocks;
+  spec.mean_payload_bytes = 256;
+  spec.value_int = true;
+  mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
+  std::vector<mcs::FuzzCase> cases = mcs::fuzz_archive(archive, 0.5, true, bench.random.next());
+  archive.store(bench.memory);
+
+  mcs::Job job = job_for(archive, 0x2100);
+  JobRun& run = host.submit(job);
+  host.wait_done(run, 40000000);
+  std::printf("%s\n", describe(run.completion).c_str());
+  host.check(run);
+
+  // detection: the share of faulty blocks whose status equals the model's
+  unsigned faulty = 0;
+  unsigned detected = 0;
+  for (const mcs::FuzzCase& fault : cases) {
+    uint8_t want = run.expected.status[fault.block];
+    if (!mcs::status_flags(want)) continue;
+    ++faulty;
+    uint8_t got = bench.memory.read_u8(run.job.status_addr + fault.block);
+    if (got == want) {
+      ++detected;
+    } else {
+      std::printf("miss: block %u %s: %s, expected %s\n", fault.block, fault.kind.c_str(),
+                  mcs::status_name(got), mcs::status_name(want));
+    }
+  }
+  double share = faulty ? 100.0 * detected / faulty : 0.0;
+  std::printf("structural detection: %u of %u faulty blocks (%.2f%%), %zu faults injected in %u "
+              "blocks\n",
+              detected, faulty, share, cases.size(), blocks);
+  bench.checks.check(faulty > 0, "the corpus has faulty blocks");
+  bench.checks.check(share >= 99.0, format("structural detection %.2f%% below 99%%", share));
+}
+
+TB_TEST(throughput) {
+  Host host(bench);
+  start(bench, host, reg::kIrqCompletion);
+  bench.set_watchdog(40000);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = uint32_t(bench.plusarg("blocks", 2000));
+  spec.mean_payload_bytes = 4096;
+  spec.mean_run_bytes = 4.0;
+  spec.value_int = true;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  uint64_t archive_bytes = archive_payload_bytes(archive);
+
+  // a value term and a time term that every zone map admits
+  mcs::Job job = job_for(archive, 0x2200);
+  job.value_int = true;
+  uint32_t low = 0x7fffffff;
+  uint32_t high = 0x80000000;
+  for (const mcs::Header& header : archive.headers) {
+    low = int32_t(header.min_value) < int32_t(low) ? header.min_value : low;
+    high = int32_t(header.max_value) > int32_t(high) ? header.max_value : high;
+  }
+  add_term(job, mcs::kTermValue, low, high);
+  add_term(job, mcs::kTermTime, archive.headers.front().base_time, ~uint64_t(0));
+
+  PayloadMeter meter;
+  meter.attach(bench, archive);
+  uint64_t stall_cycles = 0;
+  uint64_t idle_cycles = 0;
+  uint64_t irq_cycle = 0;
+  bench.on_cycle = [&](uint64_t cycle) {
+    if (bench.axi.reads_outstanding() == 0) ++idle_cycles;
+    if (bench.axi.reads_outstanding() == 16) ++stall_cycles;
+    if (!irq_cycle && bench.irq()) irq_cycle = cycle;
+  };
+  host.poll_interval = 500;
+  JobRun& run = host.submit(job, mcs::Faults(), false);
+  auto doorbell = bench.post(reg::kSqTail, host.sq_tail);
+  bench.wait([&] { return doorbell->done; }, 1000, "doorbell");
+  host.wait_done(run, 40000000);
+  bench.on_cycle = nullptr;
+  bench.axi.on_read = nullptr;
+  host.check(run);
+
+  uint64_t cycles = irq_cycle - doorbell->accept_cycle;
+  double bytes_per_cycle = double(meter.bytes) / double(cycles);
+  double rate = bytes_per_cycle * kClockGhz;
+  std::printf("throughput: %llu payload bytes of %llu in %llu cycles, %.3f bytes per cycle, "
+              "%.2f GB/s at 360 MHz\n",
+              (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
+              (unsigned long long)cycles, bytes_per_cycle, rate);
+  std::printf("records %u (%.2f per KiB), cycles with all 16 slots busy %llu, with no read "
+              "outstanding %llu, peak slots %u, lanes %d\n",
+              run.completion.records_written, 1024.0 * run.completion.records_written / meter.bytes,
+              (unsigned long long)stall_cycles, (unsigned long long)idle_cycles,
+              bench.axi.max_reads_outstanding(), MCS_TB_LANES);
+  bench.checks.check(rate >= 10.0, format("throughput %.2f GB/s below 10.0 GB/s", rate));
+}
+
+TB_TEST(pruning_measure) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 200;
+  spec.mean_payload_bytes = 1024;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  uint64_t archive_bytes = archive_payload_bytes(archive);
+
+  // a time range over ten consecutive blocks
+  mcs::Job job = job_for(archive, 0x2300);
+  uint64_t low = archive.headers[95].base_time + 1;
+  uint64_t high = archive.headers[104].base_time + 1;
+  add_term(job, mcs::kTermTime, low, high);
+
+  PayloadMeter meter;
+  meter.attach(bench, archive);
+  JobRun& run = run_job(bench, host, job);
+  bench.axi.on_read = nullptr;
+  double admitted = 100.0 * (spec.blocks - run.expected.blocks_pruned) / spec.blocks;
+  double fetched = 100.0 * meter.bytes / archive_bytes;
+  std::printf("pruning: zone maps admit %.1f%% of blocks, %llu of %llu payload bytes fetched "
+              "(%.2f%%)\n",
+              admitted, (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
+              fetched);
+  bench.checks.check(admitted >= 4.0 && admitted <= 6.0,
+                     format("zone maps admit %.1f%%, not about 5%% (test construction)", admitted));
+  bench.checks.equal(meter.bytes, run.expected.payload_bytes, "payload bytes read on the bus");
+  bench.checks.check(fetched < 8.0, format("%.2f%% of the archive fetched, not under 8%%", fetched));
+}
