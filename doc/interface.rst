@@ -360,11 +360,12 @@ A descriptor is invalid, and the job completes at once with
 - the block count is 0 or above 65,536;
 - the bucket count is above 1,024, or it is nonzero and the width is zero;
 - the term count is above 8, or the product count is 0 or above 8;
-- a used term has a kind above 2, or a quality term has a bound above 255;
+- a used term (one in the use mask of a product below the product count) has
+  a kind above 2, or a used quality term has a bound above 255;
 - a product of index below the product count uses or negates a term of index
   not below the term count;
 - the window base is not 32-byte aligned, the window size is zero, or base plus
-  size passes 2^64;
+  size is above 2^64;
 - the directory address is not 64-byte aligned, or the directory
   (``64 * block count`` bytes) is not inside the window;
 - the aggregate area address is not 32-byte aligned.
@@ -391,6 +392,8 @@ keys is the IEEE 754 total order with both zeros equal: negative NaNs first,
 then negative infinity, the finite values, positive infinity and positive
 NaNs. Under NaN policy 0 a NaN sample fails every value term before
 negation. Under policy 1 it is compared by its key like any other value.
+Integer jobs ignore the NaN policy. A term whose low bound is above its high
+bound matches nothing.
 
 Each product ``p`` below the product count is the AND, over every term ``t``
 set in its use mask, of term ``t`` XORed with bit ``t`` of its negate mask. A
@@ -506,11 +509,11 @@ Only header-valid entries serve as neighbours:
 
 - the ``ORDER`` check of block ``k`` compares with the nearest header-valid
   block below ``k``, and passes when there is none;
-- when block ``k - 1`` is header-valid, the ``LAYOUT`` check requires the
-  offset of block ``k`` to equal the offset of block ``k - 1`` plus its length
-  rounded up to 32. Otherwise it requires an offset that is a multiple of 32
-  and not below the end, rounded up to 32, of the nearest header-valid block
-  below ``k`` (0 when there is none);
+- the ``LAYOUT`` check requires an offset that is a multiple of 32. When
+  block ``k - 1`` is header-valid, it also requires the offset of block ``k``
+  to equal the offset of block ``k - 1`` plus its length rounded up to 32.
+  Otherwise it requires an offset not below the end, rounded up to 32, of the
+  nearest header-valid block below ``k`` (0 when there is none);
 - the next bound of block ``k`` is the base timestamp of block ``k + 1`` when
   that block exists, is header-valid and has a base above that of block
   ``k``. Otherwise block ``k`` has no next bound.
@@ -526,7 +529,8 @@ the block's range are disjoint. It is true when the block's range lies inside
 the term's range, except that a value term under NaN policy 0 is only unknown
 when the block's value range reaches a NaN key (minimum key below that of
 negative infinity, or maximum key above that of positive infinity).
-Otherwise it is unknown. Negation swaps true and false. A product is false
+Otherwise it is unknown. A term that matches nothing is false. Negation swaps
+true and false. A product is false
 when any used term is false, true when all are true, and unknown otherwise.
 The predicate is true when any product is true, false when all are false, and
 unknown otherwise. A block whose predicate is false gets ``PRUNED``.
@@ -786,6 +790,8 @@ hold:
 - the end time of the first interval is at or after the start time of the
   second.
 
+A joined interval ends where its last part ends.
+
 Intervals are written to the result ring in block order, and within a block
 in time order, one 32-byte record each. Block order is time order, except
 that a block flagged ``ORDER`` still serves as the neighbour of the next one,
@@ -830,7 +836,8 @@ visible. The engine may write free ring space beyond ``RR_TAIL`` at any time.
 Aggregate area
 ~~~~~~~~~~~~~~
 
-At the end of every job that passed descriptor validation, the engine writes
+At the end of every job that started (it passed descriptor validation and the
+``RR_SIZE`` check), the engine writes
 the aggregate area over the matching samples of every block that ended
 ``OK``:
 
@@ -1008,7 +1015,8 @@ completion ring is full the engine waits for software to advance ``CQ_HEAD``.
 Jobs run one at a time in submission order.
 
 A write error on any job write ends the job as an abort would, with code
-``WRITE_ERROR``. A write error on a completion entry sets
+``WRITE_ERROR``. Otherwise a job whose abort policy acted completes with
+``POLICY_ABORTED``, even when a host abort arrived as well. A write error on a completion entry sets
 ``CQ_WRITE_ERROR`` and halts the engine until reset. A read slot outstanding
 for more than ``WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
 until reset, because AXI gives a master no way to cancel a read.
