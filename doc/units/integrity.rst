@@ -42,9 +42,9 @@ the same beat on every lane and ``beat_valid_o`` selects one.
 All lanes share one CRC engine with one state per lane. A block's first beat
 loads the state from ``header_state``, so the CRC covers the header and then
 exactly payload-length bytes. The verdict compares the inverted final state
-with ``block_crc``. It appears five cycles after the last beat arrives, four
-cycles after the lane has seen that beat, and verdicts of one lane keep block
-order.
+with ``block_crc``. The CRC engine takes the registered beat, so the verdict
+appears six cycles after the last beat arrives, five cycles after the lane has
+seen that beat, and verdicts of one lane keep block order.
 
 While ``abort_i`` is high, and at ``job_start_i``, the block queues are
 emptied and no beat or verdict is sent.

@@ -82,10 +82,13 @@ module mcs_integrity
   assign beat_bytes = (drain_i.last && (head.tail_bytes != '0)) ? ByteCountWidth'(head.tail_bytes)
                                                                 : ByteCountWidth'(BeatBytes);
 
-  // beat to the lane
+  // beat to the lane, also the crc input so the alignment shift starts from flops
   logic beat_valid_q;
   logic [LaneIdWidth-1:0] beat_lane_q;
   lane_beat_t beat_q;
+  logic [ByteCountWidth-1:0] beat_bytes_q;
+  logic [CrcWidth-1:0] beat_seed_q;
+  logic [CrcWidth-1:0] beat_block_crc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,6 +101,9 @@ module mcs_integrity
   always_ff @(posedge clk_i) begin
     if (drain_take) begin
       beat_lane_q <= drain_lane;
+      beat_bytes_q <= beat_bytes;
+      beat_seed_q <= head.header_state;
+      beat_block_crc_q <= head.block_crc;
       beat_q <= '{
         data: drain_i.data,
         bytes: 6'(beat_bytes),
@@ -125,14 +131,14 @@ module mcs_integrity
   ) u_crc (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .in_valid_i  (drain_take),
-    .in_context_i(drain_lane),
-    .in_first_i  (drain_i.first),
-    .in_last_i   (drain_i.last),
-    .in_seed_i   (head.header_state),
-    .in_data_i   (drain_i.data),
-    .in_bytes_i  (beat_bytes),
-    .in_tag_i    ('{lane: drain_lane, block_crc: head.block_crc}),
+    .in_valid_i  (beat_valid_q && !abort_i),
+    .in_context_i(beat_lane_q),
+    .in_first_i  (beat_q.first),
+    .in_last_i   (beat_q.last),
+    .in_seed_i   (beat_seed_q),
+    .in_data_i   (beat_q.data),
+    .in_bytes_i  (beat_bytes_q),
+    .in_tag_i    ('{lane: beat_lane_q, block_crc: beat_block_crc_q}),
     .out_valid_o (crc_valid),
     .out_state_o (crc_state),
     .out_tag_o   (crc_tag)
