@@ -274,6 +274,9 @@ int main(int argc, char** argv) {
   bench.add_corner_cases();
   bench.run(false);
 
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   const bool passed = bench.failed() == 0 && bench.checks() > 0;
   std::printf("div64: %d checks, %d failed\n", bench.checks(), bench.failed());
   return passed ? 0 : 1;

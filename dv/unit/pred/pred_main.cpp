@@ -652,6 +652,9 @@ int main(int argc, char** argv) {
   bench.random_job(false, 0);
 
   bench.print_statistics();
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   const bool passed = bench.failed() == 0 && bench.checks() > 0;
   std::printf("pred: %d checks, %d failed\n", bench.checks(), bench.failed());
   return passed ? 0 : 1;
