@@ -1,3 +1,5 @@
 rtl/commit/mcs_dispatch.sv
 rtl/commit/mcs_result_queue.sv
+rtl/commit/mcs_reorder.sv
+rtl/commit/mcs_merge.sv
 rtl/commit/mcs_agg.sv
