@@ -1,0 +1,988 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_reorder.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLanes = 8;
+constexpr int kLaneCredits = 2;
+constexpr int kSeqModulo = 128;
+constexpr uint64_t kWatchdogCycles = 20000;
+constexpr uint8_t kStatusNone = 0x00;
+constexpr uint8_t kStatusOk = 0x01;
+constexpr uint8_t kStatusAborted = 0x03;
+constexpr uint8_t kFlagThreshold = 0x10;
+constexpr uint8_t kRecordInterval = 0;
+constexpr uint8_t kRecordBlockEnd = 2;
+constexpr uint8_t kCommitStart = 0;
+constexpr uint8_t kCommitRecord = 1;
+constexpr uint8_t kCommitEnd = 2;
+constexpr uint64_t kBeatBytes = 32;
+
+struct Record {
+  uint8_t kind = kRecordInterval;
+  uint64_t start = 0;
+  uint64_t end = 0;
+  uint32_t count = 0;
+  bool at_first = false;
+  bool at_last = false;
+};
+
+struct Summary {
+  uint8_t status = kStatusOk;
+  uint32_t offset = 0;
+  uint32_t count = 0;
+  uint64_t time_in_range = 0;
+  uint32_t min_value = 0;
+  uint32_t max_value = 0;
+  uint64_t first_time = 0;
+  uint32_t first_value = 0;
+  uint64_t last_time = 0;
+  uint32_t last_value = 0;
+  uint64_t sum = 0;
+  bool sum_overflow = false;
+};
+
+enum class EndSeen { kNone, kReal, kAborted };
+
+struct Block {
+  uint16_t index = 0;
+  uint8_t final_status = kStatusNone;
+  uint64_t base = 0;
+  uint64_t addr = 0;
+  uint32_t length = 0;
+  std::vector<Record> records;  // intervals, the block end is implied
+  Summary summary;
+
+  // progress seen at the ports
+  int position = -1;  // place in the candidate stream
+  int lane = -1;
+  bool lane_taken = false;
+  bool integ_taken = false;
+  bool pay_taken = false;
+  size_t records_pushed = 0;  // includes the block end
+  bool summary_pushed = false;
+  bool started = false;
+  size_t records_committed = 0;
+  EndSeen end = EndSeen::kNone;
+  int statuses = 0;
+  uint8_t status_code = 0;
+  uint32_t status_offset = 0;
+  bool credited = false;
+};
+
+struct Job {
+  uint16_t job_id = 0;
+  bool abort_on_error = false;
+  bool value_int = false;
+  uint16_t bucket_count = 0;
+  uint64_t bucket_origin = 0;
+  uint64_t bucket_width = 0;
+  uint64_t aggregate_addr = 0;
+  int64_t host_abort_cycle = -1;  // relative to job start, -1 for none
+  int cand_rate = 80;             // percent of cycles a candidate is offered
+  int ready_rate = 70;            // percent for the lane, integrity and payload ports
+  int res_rate = 80;
+  int status_rate = 70;
+  int push_rate = 80;
+  std::vector<Block> blocks;
+};
+
+struct Interval {
+  uint64_t start;
+  uint64_t end;
+  uint32_t first_block;
+  uint32_t last_block;
+  uint32_t count;
+  bool at_last;
+};
+
+uint32_t value_key(bool value_int, uint32_t bits) {
+  if (value_int) return bits ^ 0x80000000u;
+  if (bits == 0x80000000u) bits = 0;
+  return (bits & 0x80000000u) ? ~bits : (bits | 0x80000000u);
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_reorder(context)), rng_(seed) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  struct Tally {
+    uint64_t jobs = 0;
+    uint64_t host_aborts = 0;
+    uint64_t policy_aborts = 0;
+    uint64_t blocks = 0;
+    uint64_t aborted_ends = 0;
+    uint64_t flagged = 0;
+    uint64_t records = 0;
+    uint64_t rewinds = 0;
+    uint64_t joins = 0;
+    uint64_t full_queue_cycles = 0;
+    uint64_t full_order_cycles = 0;
+  };
+
+  const Tally& tally() const { return tally_; }
+  uint64_t checks() const { return checks_; }
+  uint64_t failed() const { return failed_; }
+
+  void check(bool condition, const char* what, uint64_t detail = 0) {
+    ++checks_;
+    if (!condition) {
+      ++failed_;
+      if (failed_ <= 30) {
+        std::printf("FAIL job %d cycle %llu: %s (0x%llx)\n", job_number_,
+                    static_cast<unsigned long long>(cycle_), what,
+                    static_cast<unsigned long long>(detail));
+      }
+    }
+  }
+
+  void reset() {
+    top_->rst_ni = 0;
+    idle_inputs();
+    for (int i = 0; i < 4; ++i) tick();
+    top_->rst_ni = 1;
+    tick();
+  }
+
+  int random(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  uint64_t random64() { return std::uniform_int_distribution<uint64_t>()(rng_); }
+  bool chance(int percent) { return random(0, 99) < percent; }
+
+  Job make_job(int number);
+  uint32_t pick_value();
+  void run_job(Job& job);
+
+ private:
+  void idle_inputs();
+  void tick();
+  void drive();
+  void observe();
+  void verify_job();
+  void bucket_reference(uint64_t base, uint16_t* bucket, uint64_t* edge) const;
+  bool lane_is_best(int lane, size_t snapshot) const;
+
+  Vtb_reorder* top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t checks_ = 0;
+  uint64_t failed_ = 0;
+  int job_number_ = 0;
+
+  // per job state
+  Job* job_ = nullptr;
+  uint64_t job_cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  size_t next_cand_ = 0;
+  bool cand_offered_ = false;
+  bool abort_ = false;
+  int abort_delay_ = -1;
+  std::vector<Block*> taken_;
+  size_t commit_cursor_ = 0;
+  size_t status_cursor_ = 0;
+  Block* offer_ = nullptr;
+  std::deque<Block*> lanes_[kLanes];
+  int lane_outstanding_[kLanes] = {};
+  uint64_t lane_bytes_[kLanes] = {};
+  struct Snapshot {
+    int outstanding[kLanes];
+    uint64_t bytes[kLanes];
+    uint8_t level[kLanes];
+  };
+  std::vector<Snapshot> history_;
+  int policy_pulses_ = 0;
+  std::vector<Interval> speculative_;
+  std::vector<Interval> committed_;
+  std::vector<std::pair<uint64_t, std::vector<uint32_t>>> beats_;
+  bool finishing_ = false;
+  Tally tally_;
+  bool narrow_values_ = false;
+  int narrow_side_ = 0;
+};
+
+// values that tie or sit at the edges of both orders
+uint32_t Bench::pick_value() {
+  static const uint32_t kPool[] = {0x00000000u, 0x80000000u, 0x3f800000u, 0xbf800000u, 0x7f800000u,
+                                   0xff800000u, 0x7fc00000u, 0xffc00001u, 0x00000001u, 0xffffffffu};
+  static const uint32_t kZeros[] = {0x00000000u, 0x80000000u, 0x3f800000u, 0xbf800000u};
+  if (narrow_values_) return kZeros[chance(60) ? random(0, 1) : 2 + narrow_side_];
+  if (chance(30)) return static_cast<uint32_t>(random64());
+  return kPool[random(0, static_cast<int>(sizeof(kPool) / sizeof(kPool[0])) - 1)];
+}
+
+Job Bench::make_job(int number) {
+  Job job;
+  job.job_id = static_cast<uint16_t>(0x100 + number);
+  job.abort_on_error = chance(30);
+  job.value_int = chance(50);
+  job.aggregate_addr = (random64() & 0x0000ffffffffffe0ull);
+  job.cand_rate = random(20, 100);
+  job.ready_rate = random(30, 100);
+  job.res_rate = chance(20) ? random(5, 30) : random(60, 100);
+  job.status_rate = random(30, 100);
+  job.push_rate = random(30, 100);
+
+  const int count = chance(10) ? random(150, 400) : random(1, 80);
+  const bool high_time = chance(15);
+  const int flag_rate = chance(30) ? 0 : random(2, 20);
+  const int final_rate = chance(30) ? 0 : (chance(15) ? random(60, 90) : random(2, 20));
+  const bool dense = chance(15);
+  const bool aligned = !high_time && chance(30);
+  narrow_values_ = chance(25);
+  narrow_side_ = random(0, 1);
+  const uint64_t aligned_width = static_cast<uint64_t>(random(64, 1 << 16));
+  uint64_t time = high_time ? (~0ull - (1ull << 44)) : (random64() >> 20);
+  uint16_t index = static_cast<uint16_t>(random(0, 50));
+
+  for (int i = 0; i < count; ++i) {
+    Block block;
+    block.index = index;
+    index = static_cast<uint16_t>(index + (chance(70) ? 1 : random(2, 4)));
+    block.base = time;
+    uint64_t span =
+        high_time ? (1ull << random(20, 33)) : static_cast<uint64_t>(random(64, 1 << 22));
+    if (aligned)
+      span = aligned_width * static_cast<uint64_t>(random(0, 3)) + (chance(50) ? 0 : random(1, 3));
+    if (aligned && span == 0) span = aligned_width;
+    time += span;
+    block.addr = (random64() & 0x0000ffffffffffe0ull);
+    block.length = static_cast<uint32_t>(random(1, 65536));
+    if (chance(final_rate)) {
+      block.final_status = chance(50) ? 0x20 : 0x21;
+    }
+
+    int intervals = dense ? random(0, 200) : (chance(10) ? random(20, 140) : random(0, 5));
+    uint64_t cursor = block.base;
+    const uint64_t slot = std::max<uint64_t>(span / (2 * static_cast<uint64_t>(intervals) + 2), 1);
+    intervals = static_cast<int>(std::min<uint64_t>(intervals, span / 2));
+    Summary& summary = block.summary;
+    for (int k = 0; k < intervals; ++k) {
+      Record record;
+      const int reach = static_cast<int>(std::min<uint64_t>(slot, chance(50) ? 8 : 1000));
+      record.start =
+          cursor + ((k == 0 && chance(50)) ? 0 : static_cast<uint64_t>(random(1, reach)));
+      record.end = record.start + static_cast<uint64_t>(
+                                      random(1, static_cast<int>(std::min<uint64_t>(slot, 1000))));
+      record.count = static_cast<uint32_t>(random(1, 65535 / intervals));
+      record.at_first = (record.start == block.base);
+      cursor = record.end;
+      if (k == intervals - 1 && chance(50)) {
+        record.at_last = true;
+        const int shape = random(0, 3);
+        record.end = shape == 0 ? time - 1 : (shape == 1 ? time + 7 : time);
+      }
+      block.records.push_back(record);
+      summary.count += record.count;
+    }
+    if (chance(flag_rate)) {
+      summary.status = static_cast<uint8_t>(chance(50) ? 0x31 : 0x40);
+      summary.offset = static_cast<uint32_t>(random(0, 65535));
+    }
+    if (summary.count != 0) {
+      summary.time_in_range = random64() >> 24;
+      summary.min_value = pick_value();
+      summary.max_value = pick_value();
+      summary.first_time = block.records.front().start;
+      summary.first_value = static_cast<uint32_t>(random64());
+      summary.last_time = block.records.back().end - 1;
+      summary.last_value = static_cast<uint32_t>(random64());
+      summary.sum = job.value_int ? random64() >> random(0, 63) : 0;
+      if (job.value_int && chance(50)) summary.sum = ~summary.sum;
+      summary.sum_overflow = job.value_int && chance(2);
+    }
+    job.blocks.push_back(block);
+  }
+
+  if (chance(40)) {
+    job.bucket_count = 0;
+  } else {
+    job.bucket_count = static_cast<uint16_t>(chance(10) ? 1024 : random(1, 60));
+    const uint64_t first = job.blocks.front().base;
+    const uint64_t total = time - first;
+    job.bucket_origin =
+        chance(30) ? first + total / 4 : (first > 5000 ? first - random(0, 5000) : first);
+    job.bucket_width = std::max<uint64_t>(
+        1, total / std::max<uint64_t>(1, job.bucket_count / static_cast<uint64_t>(random(1, 3))));
+    if (high_time && chance(50)) job.bucket_width = 1ull << 39;
+    if (aligned) {
+      job.bucket_origin = first - aligned_width * static_cast<uint64_t>(random(0, 2));
+      job.bucket_width = aligned_width;
+    }
+  }
+
+  if (chance(25)) {
+    job.host_abort_cycle = random(1, 200 + 30 * count);
+  }
+  return job;
+}
+
+void Bench::idle_inputs() {
+  top_->job_start_i = 0;
+  top_->abort_i = 0;
+  top_->finish_i = 0;
+  top_->cand_valid_i = 0;
+  top_->lane_ready_i = 0;
+  top_->integ_ready_i = 0;
+  top_->pay_ready_i = 0;
+  top_->rec_push_valid_i = 0;
+  top_->sum_push_valid_i = 0;
+  top_->status_ready_i = 0;
+  top_->res_ready_i = 0;
+  top_->wr_ready_i = 0;
+}
+
+void Bench::bucket_reference(uint64_t base, uint16_t* bucket, uint64_t* edge) const {
+  if (job_->bucket_count == 0) {
+    *bucket = 0;
+    *edge = 0;
+    return;
+  }
+  using wide = unsigned __int128;
+  const wide origin = job_->bucket_origin;
+  const wide width = job_->bucket_width;
+  wide index = 0;
+  if (static_cast<wide>(base) >= origin) index = (static_cast<wide>(base) - origin) / width;
+  if (index > static_cast<wide>(job_->bucket_count - 1)) index = job_->bucket_count - 1;
+  const wide upper = origin + (index + 1) * width;
+  *bucket = static_cast<uint16_t>(index);
+  *edge = upper > static_cast<wide>(~0ull) ? ~0ull : static_cast<uint64_t>(upper);
+}
+
+bool Bench::lane_is_best(int lane, size_t snapshot) const {
+  const Snapshot& view = history_[snapshot];
+  if (view.outstanding[lane] >= kLaneCredits) return false;
+  for (int other = 0; other < kLanes; ++other) {
+    if (other == lane || view.outstanding[other] >= kLaneCredits) continue;
+    const uint64_t mine = (view.bytes[lane] << 8) | view.level[lane];
+    const uint64_t theirs = (view.bytes[other] << 8) | view.level[other];
+    if (theirs < mine || (theirs == mine && other < lane)) return false;
+  }
+  return true;
+}
+
+// inputs for the coming clock edge, from the outputs of the last one
+void Bench::drive() {
+  Job& job = *job_;
+
+  if (job.host_abort_cycle >= 0 && job_cycle_ == static_cast<uint64_t>(job.host_abort_cycle))
+    abort_ = true;
+  if (abort_delay_ > 0 && --abort_delay_ == 0) abort_ = true;
+  top_->abort_i = abort_;
+
+  if (!cand_offered_ && next_cand_ < job.blocks.size() && !abort_ && chance(job.cand_rate)) {
+    cand_offered_ = true;
+  }
+  if (abort_) cand_offered_ = false;
+  top_->cand_valid_i = cand_offered_;
+  if (cand_offered_) {
+    const Block& block = job.blocks[next_cand_];
+    top_->cand_index_i = block.index;
+    top_->cand_status_i = block.final_status;
+    top_->cand_base_time_i = block.base;
+    top_->cand_payload_addr_i = block.addr;
+    top_->cand_payload_length_i = block.length & 0x1ffff;
+  }
+
+  uint8_t lane_ready = 0;
+  uint8_t integ_ready = 0;
+  uint8_t pay_ready = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (chance(job.ready_rate)) lane_ready |= 1u << lane;
+    if (chance(job.ready_rate)) integ_ready |= 1u << lane;
+    if (chance(job.ready_rate)) pay_ready |= 1u << lane;
+  }
+  top_->lane_ready_i = lane_ready;
+  top_->integ_ready_i = integ_ready;
+  top_->pay_ready_i = pay_ready;
+
+  // stand-in lanes, each works through its own blocks in order
+  top_->rec_push_valid_i = 0;
+  top_->sum_push_valid_i = 0;
+  if (!abort_) {
+    std::vector<int> record_lanes;
+    std::vector<int> summary_lanes;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      for (Block* block : lanes_[lane]) {
+        if (!block->lane_taken) break;
+        if (block->records_pushed <= block->records.size()) {
+          if ((top_->rec_push_ready_o >> lane) & 1u) record_lanes.push_back(lane);
+          break;
+        }
+      }
+      for (Block* block : lanes_[lane]) {
+        if (block->summary_pushed) continue;
+        if (block->records_pushed > block->records.size() &&
+            ((top_->sum_push_ready_o >> lane) & 1u)) {
+          summary_lanes.push_back(lane);
+        }
+        break;
+      }
+    }
+    if (!record_lanes.empty() && chance(job.push_rate)) {
+      const int lane = record_lanes[random(0, static_cast<int>(record_lanes.size()) - 1)];
+      for (Block* block : lanes_[lane]) {
+        if (block->records_pushed > block->records.size()) continue;
+        Record record;
+        if (block->records_pushed == block->records.size()) {
+          record.kind = kRecordBlockEnd;
+        } else {
+          record = block->records[block->records_pushed];
+        }
+        top_->rec_push_valid_i = 1;
+        top_->rec_push_lane_i = lane;
+        top_->rec_kind_i = record.kind;
+        top_->rec_start_i = record.start;
+        top_->rec_end_i = record.end;
+        top_->rec_count_i = record.count;
+        top_->rec_at_first_i = record.at_first;
+        top_->rec_at_last_i = record.at_last;
+        break;
+      }
+    }
+    if (!summary_lanes.empty() && chance(job.push_rate)) {
+      const int lane = summary_lanes[random(0, static_cast<int>(summary_lanes.size()) - 1)];
+      for (Block* block : lanes_[lane]) {
+        if (block->summary_pushed) continue;
+        const Summary& summary = block->summary;
+        top_->sum_push_valid_i = 1;
+        top_->sum_push_lane_i = lane;
+        top_->sum_status_i = summary.status;
+        top_->sum_offset_i = summary.offset;
+        top_->sum_count_i = summary.count;
+        top_->sum_time_in_range_i = summary.time_in_range;
+        top_->sum_min_i = summary.min_value;
+        top_->sum_max_i = summary.max_value;
+        top_->sum_first_time_i = summary.first_time;
+        top_->sum_first_value_i = summary.first_value;
+        top_->sum_last_time_i = summary.last_time;
+        top_->sum_last_value_i = summary.last_value;
+        top_->sum_sum_i = summary.sum;
+        top_->sum_overflow_i = summary.sum_overflow;
+        break;
+      }
+    }
+  }
+
+  top_->status_ready_i = chance(job.status_rate);
+  top_->res_ready_i = chance(job.res_rate);
+  top_->wr_ready_i = chance(70);
+}
+
+// handshakes of the current cycle, before the clock edge
+void Bench::observe() {
+  Job& job = *job_;
+  check(!(abort_ && top_->cand_ready_o), "candidate accepted under abort");
+  if (top_->cand_valid_i && top_->cand_ready_o) {
+    Block& block = job.blocks[next_cand_];
+    block.position = static_cast<int>(taken_.size());
+    taken_.push_back(&block);
+    ++next_cand_;
+    cand_offered_ = false;
+    last_progress_ = cycle_;
+  }
+
+  // a new offer shows on all three ports at once
+  const uint8_t offered = top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o;
+  if (!abort_ && offered != 0 && offer_ == nullptr) {
+    int lane = -1;
+    for (int candidate = 0; candidate < kLanes; ++candidate) {
+      if ((top_->lane_valid_o >> candidate) & 1u) lane = candidate;
+    }
+    check(lane >= 0 && top_->lane_valid_o == (1u << lane) &&
+              top_->integ_valid_o == top_->lane_valid_o && top_->pay_valid_o == top_->lane_valid_o,
+          "offer not on one lane of all three ports", offered);
+    Block* block = nullptr;
+    for (Block* candidate : taken_) {
+      if (candidate->final_status == kStatusNone && candidate->lane < 0) {
+        block = candidate;
+        break;
+      }
+    }
+    check(block != nullptr && lane >= 0, "offer without a waiting candidate", top_->offer_index_o);
+    if (block != nullptr && lane >= 0) {
+      offer_ = block;
+      block->lane = lane;
+      check(top_->offer_index_o == block->index, "offered index", top_->offer_index_o);
+      check(top_->offer_seq_o == static_cast<uint32_t>(block->position % kSeqModulo),
+            "offered sequence number", top_->offer_seq_o);
+      check(top_->offer_base_time_o == block->base, "offered base time", top_->offer_base_time_o);
+      uint16_t bucket = 0;
+      uint64_t edge = 0;
+      bucket_reference(block->base, &bucket, &edge);
+      check(top_->offer_start_bucket_o == bucket, "start bucket", top_->offer_start_bucket_o);
+      check(top_->offer_bucket_edge_o == edge, "bucket edge", top_->offer_bucket_edge_o);
+      check(top_->pay_addr_o == block->addr, "payload address", top_->pay_addr_o);
+      check(top_->pay_length_o == (block->length & 0x1ffff), "payload length", top_->pay_length_o);
+      check(lane_outstanding_[lane] < kLaneCredits, "lane chosen without credit", lane);
+      // the choice was registered two cycles before the offer shows
+      check(history_.size() >= 2 && lane_is_best(lane, history_.size() - 2), "lane choice", lane);
+      lane_outstanding_[lane] += 1;
+      lane_bytes_[lane] += block->length;
+      lanes_[lane].push_back(block);
+    }
+  }
+  // what the dispatcher holds in this cycle: offers launched and credits returned before it
+  Snapshot view;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    view.outstanding[lane] = lane_outstanding_[lane];
+    view.bytes[lane] = lane_bytes_[lane];
+    view.level[lane] = static_cast<uint8_t>(top_->queue_level_o >> (8 * lane));
+  }
+  history_.push_back(view);
+
+  if (offer_ != nullptr && !abort_) {
+    const uint8_t bit = static_cast<uint8_t>(1u << offer_->lane);
+    if ((top_->lane_valid_o & bit) && (top_->lane_ready_i & bit)) offer_->lane_taken = true;
+    if ((top_->integ_valid_o & bit) && (top_->integ_ready_i & bit)) offer_->integ_taken = true;
+    if ((top_->pay_valid_o & bit) && (top_->pay_ready_i & bit)) offer_->pay_taken = true;
+    if (offer_->lane_taken && offer_->integ_taken && offer_->pay_taken) {
+      offer_ = nullptr;
+      last_progress_ = cycle_;
+    }
+  }
+
+  // stand-in lane pushes
+  if (top_->rec_push_valid_i && ((top_->rec_push_ready_o >> top_->rec_push_lane_i) & 1u)) {
+    for (Block* block : lanes_[top_->rec_push_lane_i]) {
+      if (block->records_pushed > block->records.size()) continue;
+      ++block->records_pushed;
+      break;
+    }
+    last_progress_ = cycle_;
+  }
+  if (top_->sum_push_valid_i && ((top_->sum_push_ready_o >> top_->sum_push_lane_i) & 1u)) {
+    for (Block* block : lanes_[top_->sum_push_lane_i]) {
+      if (block->summary_pushed) continue;
+      block->summary_pushed = true;
+      break;
+    }
+    last_progress_ = cycle_;
+  }
+
+  // commit stream
+  if (top_->commit_fire_o) {
+    last_progress_ = cycle_;
+    while (commit_cursor_ < taken_.size() && taken_[commit_cursor_]->final_status != kStatusNone)
+      ++commit_cursor_;
+    Block* block = commit_cursor_ < taken_.size() ? taken_[commit_cursor_] : nullptr;
+    check(block != nullptr, "commit with no block dispatched", top_->commit_index_o);
+    if (block != nullptr) {
+      check(top_->commit_index_o == block->index, "commit index out of sequence",
+            top_->commit_index_o);
+      switch (top_->commit_kind_o) {
+        case kCommitStart:
+          check(!block->started, "second start for a block", block->index);
+          block->started = true;
+          break;
+        case kCommitRecord: {
+          ++tally_.records;
+          check(block->started && block->lane_taken, "record before start", block->index);
+          const size_t at = block->records_committed;
+          check(at < block->records.size(), "more records than the block has", block->index);
+          if (at < block->records.size()) {
+            const Record& record = block->records[at];
+            check(top_->commit_rec_kind_o == record.kind &&
+                      top_->commit_rec_start_o == record.start &&
+                      top_->commit_rec_end_o == record.end &&
+                      top_->commit_rec_count_o == record.count &&
+                      top_->commit_rec_at_first_o == record.at_first &&
+                      top_->commit_rec_at_last_o == record.at_last,
+                  "committed record differs", at);
+          }
+          ++block->records_committed;
+          break;
+        }
+        case kCommitEnd:
+          check(block->started, "end before start", block->index);
+          if (top_->commit_sum_status_o == kStatusAborted) {
+            check(abort_, "aborted end without abort", block->index);
+            ++tally_.aborted_ends;
+            block->end = EndSeen::kAborted;
+          } else {
+            check(block->records_committed == block->records.size(), "end before every record",
+                  block->index);
+            check(top_->commit_sum_status_o == block->summary.status &&
+                      top_->commit_sum_count_o == block->summary.count,
+                  "committed summary differs", block->index);
+            block->end = EndSeen::kReal;
+          }
+          ++commit_cursor_;
+          break;
+        default:
+          check(false, "unknown commit kind", top_->commit_kind_o);
+      }
+    }
+  }
+
+  // status events, in candidate order
+  if (top_->status_valid_o && top_->status_ready_i) {
+    last_progress_ = cycle_;
+    Block* block = status_cursor_ < taken_.size() ? taken_[status_cursor_] : nullptr;
+    check(block != nullptr, "status with no block dispatched", top_->status_index_o);
+    if (block != nullptr) {
+      check(top_->status_index_o == block->index, "status out of order", top_->status_index_o);
+      ++block->statuses;
+      block->status_code = top_->status_code_o;
+      block->status_offset = top_->status_offset_o;
+      ++status_cursor_;
+    }
+  }
+
+  // credits come back in commit order per lane
+  if (top_->credit_valid_o) {
+    const int lane = top_->credit_lane_o;
+    check(!lanes_[lane].empty() && lane_outstanding_[lane] > 0, "credit for an idle lane", lane);
+    if (!lanes_[lane].empty()) {
+      Block* block = lanes_[lane].front();
+      check(block->started, "credit before the block started", block->index);
+      check(block->records_pushed > block->records.size() && block->summary_pushed,
+            "credit before the lane finished", block->index);
+      block->credited = true;
+      lane_bytes_[lane] -= block->length;
+      lanes_[lane].pop_front();
+      lane_outstanding_[lane] -= 1;
+    }
+  }
+
+  if (top_->policy_abort_o) {
+    ++policy_pulses_;
+    check(job.abort_on_error, "policy abort under the skip policy");
+    if (abort_delay_ < 0 && !abort_) abort_delay_ = random(1, 3);
+  }
+
+  // result ring as the write DMA keeps it
+  const bool taken = top_->res_valid_o && top_->res_ready_i;
+  check(!(taken && (top_->res_commit_o || top_->res_rewind_o)),
+        "record taken with a commit or rewind pulse");
+  check(!(top_->res_commit_o && top_->res_rewind_o), "commit and rewind together");
+  if (taken) {
+    check(top_->res_job_id_o == job.job_id && top_->res_reserved_o == 0, "result job ID",
+          top_->res_job_id_o);
+    speculative_.push_back(Interval{top_->res_start_o, top_->res_end_o, top_->res_first_block_o,
+                                    top_->res_last_block_o, top_->res_count_o, false});
+    last_progress_ = cycle_;
+  }
+  if (top_->res_commit_o) {
+    committed_.insert(committed_.end(), speculative_.begin(), speculative_.end());
+    speculative_.clear();
+  }
+  if (top_->res_rewind_o) {
+    speculative_.clear();
+    ++tally_.rewinds;
+  }
+  if (top_->rec_push_ready_o != 0xff) ++tally_.full_queue_cycles;
+  check(top_->queue_stall_o == static_cast<uint8_t>(~top_->rec_push_ready_o),
+        "stall is a full record queue", top_->queue_stall_o);
+  // taken but without a status: the order queue plus the held candidate and the status register
+  const uint64_t in_flight = taken_.size() - status_cursor_;
+  check(in_flight <= 66, "blocks in flight", in_flight);
+  if (in_flight >= 64) ++tally_.full_order_cycles;
+
+  if (top_->wr_valid_o && top_->wr_ready_i) {
+    std::vector<uint32_t> words(8);
+    for (int word = 0; word < 8; ++word) words[word] = top_->wr_data_o[word];
+    check(top_->wr_strb_o == 0xffffffffu, "aggregate strobes", top_->wr_strb_o);
+    beats_.emplace_back(top_->wr_addr_o, words);
+    last_progress_ = cycle_;
+  }
+}
+
+void Bench::tick() {
+  top_->clk_i = 0;
+  top_->eval();
+  if (job_ != nullptr) observe();
+  top_->clk_i = 1;
+  top_->eval();
+  ++cycle_;
+  ++job_cycle_;
+}
+
+void Bench::run_job(Job& job) {
+  ++job_number_;
+  job_ = nullptr;
+  idle_inputs();
+  top_->job_id_i = job.job_id;
+  top_->abort_on_error_i = job.abort_on_error;
+  top_->value_int_i = job.value_int;
+  top_->bucket_count_i = job.bucket_count;
+  top_->bucket_origin_i = job.bucket_origin;
+  top_->bucket_width_i = job.bucket_width;
+  top_->aggregate_addr_i = job.aggregate_addr;
+  top_->job_start_i = 1;
+  tick();
+  top_->job_start_i = 0;
+
+  job_ = &job;
+  job_cycle_ = 0;
+  last_progress_ = cycle_;
+  next_cand_ = 0;
+  cand_offered_ = false;
+  abort_ = false;
+  abort_delay_ = -1;
+  taken_.clear();
+  commit_cursor_ = 0;
+  status_cursor_ = 0;
+  offer_ = nullptr;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    lanes_[lane].clear();
+    lane_outstanding_[lane] = 0;
+    lane_bytes_[lane] = 0;
+  }
+  history_.clear();
+  policy_pulses_ = 0;
+  speculative_.clear();
+  committed_.clear();
+  beats_.clear();
+  finishing_ = false;
+
+  // query phase
+  while (true) {
+    drive();
+    const bool fed = (next_cand_ == job.blocks.size()) || abort_;
+    if (fed && !cand_offered_ && top_->dispatch_idle_o && top_->reorder_idle_o &&
+        status_cursor_ == taken_.size() && !top_->status_valid_o && abort_delay_ <= 0) {
+      break;
+    }
+    tick();
+    if (cycle_ - last_progress_ > kWatchdogCycles) {
+      check(false, "no progress in the query phase", status_cursor_);
+      return;
+    }
+  }
+
+  // finish
+  idle_inputs();
+  top_->abort_i = abort_;
+  top_->finish_i = 1;
+  top_->res_ready_i = 1;
+  tick();
+  top_->finish_i = 0;
+  last_progress_ = cycle_;
+  while (!(top_->merge_done_o && top_->agg_done_o)) {
+    top_->res_ready_i = chance(job.res_rate);
+    top_->wr_ready_i = chance(70);
+    tick();
+    if (cycle_ - last_progress_ > kWatchdogCycles) {
+      check(false, "no progress after finish");
+      return;
+    }
+  }
+  top_->res_ready_i = 0;
+  top_->wr_ready_i = 0;
+  for (int i = 0; i < 4; ++i) tick();
+  verify_job();
+  job_ = nullptr;
+}
+
+void Bench::verify_job() {
+  Job& job = *job_;
+
+  ++tally_.jobs;
+  tally_.blocks += taken_.size();
+  if (policy_pulses_ > 0)
+    ++tally_.policy_aborts;
+  else if (abort_)
+    ++tally_.host_aborts;
+  for (Block* block : taken_) {
+    if (block->status_code >= kFlagThreshold) ++tally_.flagged;
+  }
+
+  // one status per dispatched block, real until the abort and aborted after it
+  bool aborted_seen = false;
+  bool flagged_seen = false;
+  for (Block* block : taken_) {
+    check(block->statuses == 1, "status count per block", block->index);
+    uint8_t expected = block->final_status;
+    uint32_t offset = 0;
+    if (block->final_status == kStatusNone) {
+      if (block->end == EndSeen::kReal) {
+        expected = block->summary.status;
+        offset = block->summary.offset;
+      } else {
+        expected = kStatusAborted;
+      }
+    }
+    if (block->status_code == kStatusAborted) {
+      check(abort_ && block->end != EndSeen::kReal, "aborted status without abort or after commit",
+            block->index);
+      aborted_seen = true;
+    } else {
+      check(block->status_code == expected && block->status_offset == offset, "status code",
+            block->index);
+      check(!aborted_seen, "real status after an aborted one", block->index);
+    }
+    check(!(job.abort_on_error && flagged_seen && block->status_code != kStatusAborted),
+          "block after a flagged one under the abort policy", block->index);
+    if (block->status_code >= kFlagThreshold) flagged_seen = true;
+    if (block->end == EndSeen::kNone && block->final_status == kStatusNone) {
+      check(abort_ && !block->started, "lane block neither committed nor aborted", block->index);
+    }
+  }
+  if (job.abort_on_error && !job.blocks.empty()) {
+    bool flagged_before_abort = false;
+    for (Block* block : taken_) {
+      if (block->status_code == kStatusAborted) break;
+      if (block->status_code >= kFlagThreshold) flagged_before_abort = true;
+    }
+    check(policy_pulses_ == (flagged_before_abort ? 1 : 0), "policy abort pulses", policy_pulses_);
+  }
+  if (!abort_) check(taken_.size() == job.blocks.size(), "every candidate taken", taken_.size());
+  for (int lane = 0; lane < kLanes; ++lane) {
+    check(abort_ || lanes_[lane].empty(), "credits still owed at the end", lane);
+  }
+
+  // intervals joined over the blocks that ended OK
+  std::vector<Interval> expected;
+  for (Block* block : taken_) {
+    if (block->status_code != kStatusOk) continue;
+    for (size_t k = 0; k < block->records.size(); ++k) {
+      const Record& record = block->records[k];
+      if (k == 0 && !expected.empty()) {
+        Interval& last = expected.back();
+        if (last.last_block + 1 == block->index && last.at_last && record.at_first &&
+            last.end >= record.start) {
+          last.end = record.end;
+          last.last_block = block->index;
+          last.count += record.count;
+          last.at_last = record.at_last;
+          ++tally_.joins;
+          continue;
+        }
+      }
+      expected.push_back(Interval{record.start, record.end, block->index, block->index,
+                                  record.count, record.at_last});
+    }
+  }
+  check(speculative_.empty(), "records left uncommitted after finish", speculative_.size());
+  check(committed_.size() == expected.size(), "interval count", committed_.size());
+  for (size_t i = 0; i < std::min(expected.size(), committed_.size()); ++i) {
+    const Interval& want = expected[i];
+    const Interval& got = committed_[i];
+    check(got.start == want.start && got.end == want.end && got.first_block == want.first_block &&
+              got.last_block == want.last_block && got.count == want.count,
+          "interval differs", i);
+  }
+
+  // aggregate area over the blocks that ended OK
+  uint64_t count = 0;
+  uint64_t time_in_range = 0;
+  uint32_t min_value = 0;
+  uint32_t max_value = 0;
+  uint64_t first_time = 0;
+  uint32_t first_value = 0;
+  uint64_t last_time = 0;
+  uint32_t last_value = 0;
+  __int128 sum = 0;
+  bool overflow = false;
+  bool any = false;
+  for (Block* block : taken_) {
+    if (block->status_code != kStatusOk || block->summary.count == 0) continue;
+    const Summary& summary = block->summary;
+    count += summary.count;
+    time_in_range += summary.time_in_range;
+    if (!any || value_key(job.value_int, summary.min_value) < value_key(job.value_int, min_value)) {
+      min_value = summary.min_value;
+    }
+    if (!any || value_key(job.value_int, summary.max_value) > value_key(job.value_int, max_value)) {
+      max_value = summary.max_value;
+    }
+    if (!any) {
+      first_time = summary.first_time;
+      first_value = summary.first_value;
+    }
+    last_time = summary.last_time;
+    last_value = summary.last_value;
+    if (job.value_int) {
+      sum += static_cast<int64_t>(summary.sum);
+      overflow = overflow || summary.sum_overflow;
+    }
+    any = true;
+  }
+  overflow =
+      overflow || sum > static_cast<__int128>(INT64_MAX) || sum < static_cast<__int128>(INT64_MIN);
+
+  std::vector<uint8_t> area(64, 0);
+  auto put = [&area](size_t offset, uint64_t value, int bytes) {
+    for (int b = 0; b < bytes; ++b) area[offset + b] = static_cast<uint8_t>(value >> (8 * b));
+  };
+  put(0x00, count, 8);
+  put(0x08, time_in_range, 8);
+  put(0x10, min_value, 4);
+  put(0x14, max_value, 4);
+  put(0x18, first_time, 8);
+  put(0x20, first_value, 4);
+  put(0x24, last_value, 4);
+  put(0x28, last_time, 8);
+  put(0x30, static_cast<uint64_t>(sum), 8);
+  put(0x38, (overflow ? 1u : 0u) | (any ? 2u : 0u), 4);
+
+  check(beats_.size() == 2u + job.bucket_count, "aggregate beat count", beats_.size());
+  for (size_t beat = 0; beat < beats_.size(); ++beat) {
+    check(beats_[beat].first == job.aggregate_addr + kBeatBytes * beat, "aggregate address",
+          beats_[beat].first);
+    bool same = true;
+    for (int word = 0; word < 8; ++word) {
+      uint32_t want = 0;
+      if (beat < 2) {
+        for (int b = 0; b < 4; ++b)
+          want |= static_cast<uint32_t>(area[beat * 32 + word * 4 + b]) << (8 * b);
+      }
+      same = same && beats_[beat].second[word] == want;
+    }
+    check(same, "aggregate data", beat);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int jobs = 60;
+  if (const char* arg = context->commandArgsPlusMatch("seed=")) {
+    if (std::strlen(arg) > 6) seed = std::strtoull(arg + 6, nullptr, 10);
+  }
+  if (const char* arg = context->commandArgsPlusMatch("jobs=")) {
+    if (std::strlen(arg) > 6) jobs = std::atoi(arg + 6);
+  }
+
+  Bench bench(context.get(), seed);
+  bench.reset();
+  for (int number = 0; number < jobs; ++number) {
+    Job job = bench.make_job(number);
+    bench.run_job(job);
+  }
+
+  const auto& tally = bench.tally();
+  std::printf(
+      "jobs %llu, blocks %llu, records %llu, flagged %llu, joins %llu, rewinds %llu\n",
+      static_cast<unsigned long long>(tally.jobs), static_cast<unsigned long long>(tally.blocks),
+      static_cast<unsigned long long>(tally.records),
+      static_cast<unsigned long long>(tally.flagged), static_cast<unsigned long long>(tally.joins),
+      static_cast<unsigned long long>(tally.rewinds));
+  std::printf(
+      "host aborts %llu, policy aborts %llu, aborted ends %llu, full queue cycles %llu, full order "
+      "cycles %llu\n",
+      static_cast<unsigned long long>(tally.host_aborts),
+      static_cast<unsigned long long>(tally.policy_aborts),
+      static_cast<unsigned long long>(tally.aborted_ends),
+      static_cast<unsigned long long>(tally.full_queue_cycles),
+      static_cast<unsigned long long>(tally.full_order_cycles));
+  std::printf("reorder: %llu checks, %llu failed\n",
+              static_cast<unsigned long long>(bench.checks()),
+              static_cast<unsigned long long>(bench.failed()));
+  return bench.failed() == 0 ? 0 : 1;
+}
