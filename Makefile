@@ -19,7 +19,7 @@ all: lint elab test
 
 # lint both simulators' front ends on the shipped build
 lint:
-	$(LINT_VERILATOR) -f $(SIM_F) -f rtl/lint_waivers.vlt --top-module mcs_top
+	$(LINT_VERILATOR) rtl/lint_waivers.vlt -f $(SIM_F) --top-module mcs_top
 	$(LINT_SLANG) -f $(SIM_F) --top mcs_top
 
 elab:

@@ -123,8 +123,6 @@ package mcs_pkg;
   } axi_rsp_t;
 
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlvErr = 2'b10;
-  localparam logic [1:0] RespDecErr = 2'b11;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [2:0] Size32Bytes = 3'd5;
 

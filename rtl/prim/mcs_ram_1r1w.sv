@@ -25,12 +25,23 @@ module mcs_ram_1r1w #(
     logic [Rows-1:0][Cols*MacroBits-1:0] rdata_rows;
     logic [RowWidth-1:0] read_row_q;
 
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+
     assign wdata_padded = {{(Cols * MacroBits - Width) {1'b0}}, wdata_i};
+
+    if (Rows > 1) begin : g_rows
+      assign write_row = RowWidth'(waddr_i[AddrWidth-1:7]);
+      assign read_row = RowWidth'(raddr_i[AddrWidth-1:7]);
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row = '0;
+    end
 
     // row select follows the macro's one-cycle read
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        read_row_q <= RowWidth'(raddr_i >> 7);
+        read_row_q <= read_row;
       end
     end
 
@@ -38,8 +49,8 @@ module mcs_ram_1r1w #(
       logic row_we;
       logic row_re;
 
-      assign row_we = we_i && ((waddr_i >> 7) == row);
-      assign row_re = re_i && ((raddr_i >> 7) == row);
+      assign row_we = we_i && (write_row == RowWidth'(row));
+      assign row_re = re_i && (read_row == RowWidth'(row));
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         fakeregfile_128x64 u_macro (

@@ -24,18 +24,26 @@ module mcs_ram_1rw #(
     logic [Rows-1:0][Cols*MacroBits-1:0] rdata_rows;
     logic [RowWidth-1:0] read_row_q;
 
+    logic [RowWidth-1:0] row_select;
+
     assign wdata_padded = {{(Cols * MacroBits - Width) {1'b0}}, wdata_i};
+
+    if (Rows > 1) begin : g_rows
+      assign row_select = RowWidth'(addr_i[AddrWidth-1:8]);
+    end else begin : g_one_row
+      assign row_select = '0;
+    end
 
     always_ff @(posedge clk_i) begin
       if (en_i && !we_i) begin
-        read_row_q <= RowWidth'(addr_i >> 8);
+        read_row_q <= row_select;
       end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       logic row_en;
 
-      assign row_en = en_i && ((addr_i >> 8) == row);
+      assign row_en = en_i && (row_select == RowWidth'(row));
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         fakeram7_256x256 u_macro (
