@@ -26,7 +26,8 @@ module mcs_fifo #(
   assign pop = pop_valid_o && pop_ready_i;
 
   if (!UseRam) begin : g_flops
-    data_t mem_q[Depth];
+    // padded to a power of two so that no index can point past the array
+    data_t mem_q[2**IndexWidth];
     logic [IndexWidth-1:0] write_index_q;
     logic [IndexWidth-1:0] read_index_q;
     logic [LevelWidth-1:0] level_q;

@@ -23,7 +23,6 @@ module mcs_ram_1r1w #(
 
     logic [Cols*MacroBits-1:0] wdata_padded;
     logic [Rows-1:0][Cols*MacroBits-1:0] rdata_rows;
-    logic [RowWidth-1:0] read_row_q;
 
     logic [RowWidth-1:0] write_row;
     logic [RowWidth-1:0] read_row;
@@ -36,13 +35,6 @@ module mcs_ram_1r1w #(
     end else begin : g_one_row
       assign write_row = '0;
       assign read_row = '0;
-    end
-
-    // row select follows the macro's one-cycle read
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -67,7 +59,20 @@ module mcs_ram_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_rows[read_row_q][Width-1:0];
+    if (Rows > 1) begin : g_read_mux
+      logic [RowWidth-1:0] read_row_q;
+
+      // row select follows the macro's one-cycle read
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata_o = rdata_rows[read_row_q][Width-1:0];
+    end else begin : g_read_one
+      assign rdata_o = rdata_rows[0][Width-1:0];
+    end
   end else begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;

@@ -22,7 +22,6 @@ module mcs_ram_1rw #(
 
     logic [Cols*MacroBits-1:0] wdata_padded;
     logic [Rows-1:0][Cols*MacroBits-1:0] rdata_rows;
-    logic [RowWidth-1:0] read_row_q;
 
     logic [RowWidth-1:0] row_select;
 
@@ -32,12 +31,6 @@ module mcs_ram_1rw #(
       assign row_select = RowWidth'(addr_i[AddrWidth-1:8]);
     end else begin : g_one_row
       assign row_select = '0;
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        read_row_q <= row_select;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -57,7 +50,19 @@ module mcs_ram_1rw #(
       end
     end
 
-    assign rdata_o = rdata_rows[read_row_q][Width-1:0];
+    if (Rows > 1) begin : g_read_mux
+      logic [RowWidth-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (en_i && !we_i) begin
+          read_row_q <= row_select;
+        end
+      end
+
+      assign rdata_o = rdata_rows[read_row_q][Width-1:0];
+    end else begin : g_read_one
+      assign rdata_o = rdata_rows[0][Width-1:0];
+    end
   end else begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
