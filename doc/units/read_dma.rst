@@ -1,0 +1,194 @@
+Read DMA
+========
+
+``mcs_rd_dma`` issues every AXI4 read of the engine. It serves three header
+clients and one payload port per lane, keeps 16 read slots of one burst each,
+and reassembles read data that returns out of order and interleaved by ID in
+a 16 KiB buffer. Header data leaves on one ``rd_data`` port per client and
+payload data on the single ``drain`` stream, so neither output has a ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mcs_rd_dma``
+     - header command registers and region checks, lane credits, issue
+       arbiter, slot allocation, AR queue, byte counters
+   * - ``mcs_rd_split``
+     - per lane, a two-entry payload command queue, the window check and the
+       split into bursts
+   * - ``mcs_rd_reasm``
+     - slot table, reassembly buffer, destination queues, beat reader and
+       output registers, slot watchdog
+   * - ``mcs_rd_arb``
+     - round-robin arbiter, used for issue and for the reader
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cmd_valid_i``, ``cmd_i``, ``cmd_ready_o``
+     - in, in, out
+     - header commands, index 0 descriptor, 1 directory, 2 candidate
+   * - ``data_valid_o``, ``data_o``
+     - out
+     - header data in command order per client, at most one beat per cycle
+   * - ``pay_valid_i``, ``pay_i``, ``pay_ready_o``
+     - in, in, out
+     - one ``payload_cmd_t`` per block and lane
+   * - ``line_free_i``
+     - in
+     - one pulse per input FIFO line a lane has consumed
+   * - ``drain_valid_o``, ``drain_o``
+     - out
+     - payload beats, one per cycle over all lanes, in issue order per lane
+   * - ``ar_*``, ``r_*``
+     - out, in
+     - AXI4 read channels; ``r_ready_o`` is high in every cycle after reset
+   * - ``idle_o``
+     - out
+     - no slot outstanding and nothing queued or draining
+   * - ``mem_timeout_o``
+     - out
+     - sticky until reset, a slot outstanding past ``watchdog_limit``
+   * - ``payload_bytes_o``, ``header_bytes_o``
+     - out
+     - bytes read in the current job for payloads and for clients 1 and 2
+
+Issue
+-----
+
+A header command is taken into a one-entry register per client, where its
+region check is made. Client 0 must lie inside the submission ring (16 KiB
+from ``sq_base``) and clients 1 and 2 inside the job window. A command has 1
+to 32 beats, is 32-byte aligned and never crosses a 1 KiB boundary, which an
+assertion checks.
+
+A payload command enters the lane's two-entry queue. When the splitter is
+empty it takes the head, computes ``ceil(length / 32)`` beats and the first
+burst, which ends at the next 1 KiB boundary or at the end of the payload.
+The window check of the whole rounded payload is made in the following cycle,
+so the burst is offered one cycle after the load. Later bursts start on 1 KiB
+boundaries and carry up to 32 beats.
+
+The issue arbiter grants at most one requester per cycle, round-robin over the
+three clients and the lanes. A requester is eligible when its destination
+queue has room and, unless it is answered without a read, when a slot is free
+and the AR queue has room. A lane is also eligible only when its credit covers
+the whole burst. The credit of a lane starts at ``Cfg.lane_fifo_lines`` at
+``job_start_i``, loses the burst's beats at grant and gains one per
+``line_free_i`` pulse. The lowest free slot is taken and its number is the
+``ARID``. The AR goes through a two-entry queue, so ``ar_ready_i`` never
+reaches the arbiter.
+
+Reassembly
+----------
+
+``r_ready_o`` stays high, and every R beat is registered before it is written.
+The slot table holds, per slot, the burst length, the count of beats received,
+a busy bit and a done bit. A beat is written to the buffer at
+``slot * 32 + count`` together with a one-bit error mark (``RRESP`` bit 1,
+SLVERR or DECERR), and the slot is done when the count reaches the burst
+length. The buffer is ``mcs_ram_1r1w`` of 512 words of 256 bits, and the error
+marks are a second ``mcs_ram_1r1w`` of 512 bits.
+
+Every grant also pushes an entry (slot, beats, first, last, and whether the
+burst is read at all) into the queue of its destination. Each header client
+has a queue of 16 entries and each lane one of 8, so issue order per
+destination is kept whatever order the slots complete in.
+
+The reader selects one destination head whose slot is done, or whose entry
+needs no read, round-robin, and holds it as the next burst while the current
+burst is read one beat per cycle. The next burst follows the last beat of the
+current one without a gap. A slot is freed in the cycle its last beat is read.
+A slot is written only while it is not done and read only once it is done, so
+the buffer never reads a word in the cycle it is written, which an assertion
+checks.
+
+The buffer answers one cycle after the read, and the beat is registered once
+more before it leaves, so data appears two cycles after its read. Header
+beats carry their own error mark. Payload beats carry ``read_error`` from the
+first marked beat of a burst to its last beat, ``first`` on the first beat of
+the payload and ``last`` on its final beat.
+
+Region violations
+-----------------
+
+A header command outside its region is not read. Its entry returns the
+command's beats with ``error`` set and zero data. A payload outside the window
+is not read either, but it is still split into bursts, takes credit and
+drains its beats with ``window_error`` set. Both kinds pass through the same
+destination queues as real bursts, so they keep their place in the order.
+
+Abort
+-----
+
+While ``abort_i`` is high, no payload burst is granted, the payload queues and
+splitters are flushed, and new payload commands are accepted and dropped.
+Reads already issued are received and read out of the buffer as usual, but
+``drain_valid_o`` stays low, so their slots are freed without any beat
+reaching a lane. Header commands of clients 1 and 2 are still accepted and
+answered with error beats without a read, so a scanner that has a command
+pending can finish. Client 0 is served normally, because ``abort`` stays high
+until the next ``job_start`` and the next descriptor is fetched in that time.
+
+Slot watchdog
+-------------
+
+Each slot counts the cycles from its grant until its last beat arrives. When
+a count exceeds ``watchdog_limit`` (0 disables it), ``mem_timeout_o`` rises
+two cycles later and stays high until reset, because the read cannot be
+cancelled.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/rd_dma``) drives the read DMA with a C++ harness.
+Its AXI memory returns each 8-byte word as a hash of its address, accepts AR
+with random backpressure, delays every burst by 1 to 200 cycles and
+interleaves R beats of all ready bursts at random. Chosen beat addresses
+return SLVERR or DECERR, most of them inside a burst. The expected beats,
+errors and byte counts are computed by the harness from the address hash and
+the rules above, and the lanes are modelled with their 128-line FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - random jobs
+     - data, order, ``last``, ``first`` and error marking of every beat per
+       client and lane, region violations at both ends, no read outside the
+       regions, ``ARID`` never reused while outstanding, no 1 KiB crossing,
+       lane FIFO never overrun, byte counters
+   * - throughput
+     - 4 KiB payloads on all lanes, fixed 200-cycle latency, drain rate
+       against 27.8 bytes per cycle
+   * - abort
+     - abort with 16 reads in flight: no payload beat after abort, only the
+       descriptor read issued, header reads answered with errors, idle
+       reached, the next job runs clean
+   * - reset
+     - reset in mid-traffic with memory reset, then a full random job
+   * - watchdog
+     - a dropped read raises ``mem_timeout_o`` between 300 and 310 cycles
+       after issue with a limit of 300, and only reset clears it
+
+.. list-table::
+   :header-rows: 1
+
+   * - Throughput run (seed 1)
+     - Drain rate
+   * - memory returns the oldest ready burst first
+     - 0.990 beats per cycle (31.7 bytes)
+   * - memory interleaves beats of all ready bursts at random
+     - 0.855 beats per cycle (27.3 bytes)
+
+The second figure is below the engine's 27.8 bytes per cycle. With random
+interleaving every burst takes several times its length to complete, and a
+completed burst waits behind an incomplete earlier burst of the same lane, so
+fewer slots are left for reads in flight. The test requires the target only
+for the first memory.
