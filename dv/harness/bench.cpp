@@ -44,13 +44,20 @@ bool Bench::irq() const { return dut_->irq_o; }
 
 void Bench::check_reset_outputs() {
   const Vmcs_tb& dut = *dut_;
-  bool quiet = !dut.lite_aw_ready_o && !dut.lite_w_ready_o && !dut.lite_b_valid_o &&
-               !dut.lite_ar_ready_o && !dut.lite_r_valid_o && !dut.axi_aw_valid_o &&
-               !dut.axi_w_valid_o && !dut.axi_b_ready_o && !dut.axi_ar_valid_o &&
-               !dut.axi_r_ready_o && !dut.irq_o;
-  checks.check(quiet, format("cycle %llu: a ready, valid or irq output is high %s",
-                             (unsigned long long)cycle_,
-                             rst_n_ ? "within two cycles of reset release" : "during reset"));
+  const std::pair<const char*, bool> outputs[] = {
+      {"lite aw_ready", dut.lite_aw_ready_o}, {"lite w_ready", dut.lite_w_ready_o},
+      {"lite b_valid", dut.lite_b_valid_o},   {"lite ar_ready", dut.lite_ar_ready_o},
+      {"lite r_valid", dut.lite_r_valid_o},   {"aw_valid", dut.axi_aw_valid_o},
+      {"w_valid", dut.axi_w_valid_o},         {"b_ready", dut.axi_b_ready_o},
+      {"ar_valid", dut.axi_ar_valid_o},       {"r_ready", dut.axi_r_ready_o},
+      {"irq_o", dut.irq_o}};
+  std::string high;
+  for (const auto& output : outputs) {
+    if (output.second) high += std::string(" ") + output.first;
+  }
+  checks.check(high.empty(), format("cycle %llu: high %s:%s", (unsigned long long)cycle_,
+                                    rst_n_ ? "within two cycles of reset release" : "during reset",
+                                    high.c_str()));
 }
 
 void Bench::tick(unsigned cycles) {

@@ -183,4 +183,49 @@ void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
                      format("job %u records written against records visible", run.job.job_id));
 }
 
+void check_abort_anywhere(Bench& bench, Host& host, JobRun& run, uint8_t code) {
+  const mcs::Expected& full = run.expected;
+  Checks& checks = bench.checks;
+  bool directory_aborts = false;
+  for (uint32_t block = 0; block < run.job.block_count; ++block) {
+    uint8_t want = full.status[block];
+    uint8_t got = bench.memory.read_u8(run.job.status_addr + block);
+    bool candidate = want == mcs::kStatusOk || want >= mcs::kStatusHeaderReadError;
+    if (!candidate && got == mcs::kStatusAborted) directory_aborts = true;
+  }
+  if (!directory_aborts) {
+    check_cut_short(bench, host, run, code);
+    return;
+  }
+
+  std::printf("job %u aborted in the directory pass\n", run.job.job_id);
+  checks.equal(run.completion.code, code, format("job %u completion code", run.job.job_id));
+  uint32_t counts[4] = {0, 0, 0, 0};
+  bool aborted_candidate = false;
+  for (uint32_t block = 0; block < run.job.block_count; ++block) {
+    uint8_t want = full.status[block];
+    uint64_t addr = run.job.status_addr + block;
+    uint8_t got = bench.memory.read_u8(addr);
+    bool candidate = want == mcs::kStatusOk || want >= mcs::kStatusHeaderReadError;
+    checks.equal(bench.writes.status_writes(addr), 1, format("block %u status writes", block));
+    checks.check(got == want || got == mcs::kStatusAborted,
+                 format("block %u status %s, expected %s or ABORTED", block,
+                        mcs::status_name(got), mcs::status_name(want)));
+    if (candidate && aborted_candidate) {
+      checks.equal(got, mcs::kStatusAborted,
+                   format("candidate %u committed after an ABORTED candidate", block));
+    }
+    if (candidate && got == mcs::kStatusAborted) aborted_candidate = true;
+    if (got == mcs::kStatusOk) ++counts[0];
+    if (got == mcs::kStatusPruned) ++counts[1];
+    if (mcs::status_flags(got)) ++counts[2];
+    if (got == mcs::kStatusAborted) ++counts[3];
+  }
+  checks.equal(run.completion.blocks_ok, counts[0], "blocks OK against the status bytes");
+  checks.equal(run.completion.blocks_pruned, counts[1], "blocks PRUNED against the status bytes");
+  checks.equal(run.completion.blocks_flagged, counts[2], "blocks flagged against the status bytes");
+  checks.equal(run.completion.blocks_aborted, counts[3], "blocks ABORTED against the status bytes");
+  checks.equal(run.completion.records_written, run.records.size(), "records written");
+}
+
 }  // namespace tb

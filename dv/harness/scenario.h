@@ -73,5 +73,8 @@ namespace tb {
 uint32_t first_aborted(Bench& bench, const JobRun& run);
 // compares a job that was cut short with the model's aborted reading, under the given code
 void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
+// for an abort that may land in the directory pass: every byte is the full run's status or
+// ABORTED, committed candidates form a prefix, and the counts agree with the bytes
+void check_abort_anywhere(Bench& bench, Host& host, JobRun& run, uint8_t code);
 
 }  // namespace tb

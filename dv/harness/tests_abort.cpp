@@ -69,26 +69,22 @@ TB_TEST(host_abort_reads_in_flight) {
   bench.axi.options.read_latency = 1500;
   bench.axi.options.latency_jitter = 300;
 
-  mcs::Archive archive = long_archive(bench, 40, 0x100000);
-  uint64_t payload_low = archive.directory_addr + archive.headers.size() * mcs::kHeaderBytes;
-  bool payload_seen = false;
-  bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
-    if (addr >= payload_low) payload_seen = true;
-  };
+  // with one lane, sixteen reads are in flight only in a long directory pass
+  mcs::ArchiveSpec spec;
+  spec.blocks = 400;
+  spec.mean_payload_bytes = 128;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
   mcs::Job job = job_for(archive, 0xf10);
+  middle_value_term(job, archive);
   JobRun& run = host.submit(job);
-  bench.wait([&] { return payload_seen; }, 100000, "a payload read");
-  bench.wait([&] { return bench.axi.reads_outstanding() == 16; }, 100000,
-             "16 reads outstanding with payloads");
-  bench.axi.on_read = nullptr;
+  bench.wait([&] { return bench.axi.reads_outstanding() == 16; }, 100000, "16 reads outstanding");
   bench.write(reg::kAbort, kAbortRequest | run.sq_index);
   std::printf("abort with %u reads outstanding at cycle %llu\n", bench.axi.reads_outstanding(),
               (unsigned long long)bench.cycle());
   host.wait_done(run);
   std::printf("%s\n", describe(run.completion).c_str());
   bench.checks.equal(bench.axi.max_reads_outstanding(), 16, "peak reads outstanding");
-  bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code");
-  check_cut_short(bench, host, run, mcs::kJobAborted);
+  check_abort_anywhere(bench, host, run, mcs::kJobAborted);
 
   bench.axi.options.read_latency = 200;
   bench.axi.options.latency_jitter = 32;
