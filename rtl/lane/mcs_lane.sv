@@ -28,8 +28,8 @@ module mcs_lane
   output logic       progress_o
 );
 
-  // room for every group in the decode pipeline plus two
-  localparam int unsigned ElemDepth = 8;
+  // room for every group in the decode pipeline plus three
+  localparam int unsigned ElemDepth = 13;
   localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
   localparam int unsigned VerdictDepth = 3;
   localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
@@ -40,7 +40,10 @@ module mcs_lane
     PhaseFinish
   } phase_e;
 
+  logic abort_q;
+  logic flush_q;
   logic flush;
+  logic value_int_q;
   phase_e phase_q;
   logic start;
   logic halt;
@@ -79,8 +82,9 @@ module mcs_lane
   logic outcome_valid;
   status_e outcome_status;
   logic [OffsetWidth-1:0] outcome_offset;
-  logic [2:0] in_flight;
+  logic [3:0] in_flight;
 
+  logic elem_queued;
   logic elem_push;
   elem_t elem_push_data;
   logic elem_push_ready;
@@ -99,7 +103,23 @@ module mcs_lane
 
   logic unused_fields;
 
-  assign flush = abort_i || job_start_i;
+  // abort and job start reach every queue in the lane, so they act one cycle late from a flop;
+  // the cycle after job start refuses blocks rather than dropping them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      abort_q <= abort_i && !job_start_i;
+      flush_q <= abort_i || job_start_i;
+    end
+  end
+
+  assign flush = flush_q;
+
+  always_ff @(posedge clk_i) begin
+    value_int_q <= job_i.value_int;
+  end
 
   // blocks, the one decoding at the head and the next one behind it
   mcs_fifo #(
@@ -119,7 +139,7 @@ module mcs_lane
   );
 
   // blocks offered during an abort are taken and dropped
-  assign block_ready_o = block_push_ready || abort_i;
+  assign block_ready_o = abort_q || (block_push_ready && !flush);
 
   // a verdict can arrive before its block is taken, so one entry more than the blocks held
   mcs_fifo #(
@@ -189,7 +209,7 @@ module mcs_lane
     .start_i         (start),
     .halt_i          (halt),
     .block_i         (block),
-    .value_int_i     (job_i.value_int),
+    .value_int_i     (value_int_q),
     .group_valid_i   (group_valid),
     .group_i         (group),
     .elem_valid_o    (decode_elem_valid),
@@ -303,13 +323,14 @@ module mcs_lane
     .push_valid_i(elem_push),
     .push_data_i (elem_push_data),
     .push_ready_o(elem_push_ready),
-    .pop_valid_o (elem_valid_o),
+    .pop_valid_o (elem_queued),
     .pop_data_o  (elem_o),
     .pop_ready_i (elem_ready_i),
     .level_o     (elem_level)
   );
 
-  assign busy_o = block_valid;
+  assign elem_valid_o = elem_queued && !flush;
+  assign busy_o = block_valid && !flush;
   assign progress_o = window_progress || parse_issue || discard_pop || verdict_pop ||
                       (elem_valid_o && elem_ready_i);
 

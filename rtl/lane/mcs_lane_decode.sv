@@ -15,38 +15,12 @@ module mcs_lane_decode
   output logic                   outcome_valid_o,
   output status_e                outcome_status_o,
   output logic [OffsetWidth-1:0] outcome_offset_o,
-  output logic [2:0]             in_flight_o
+  output logic [3:0]             in_flight_o
 );
 
   localparam int unsigned SampleTotalWidth = LiteralCountWidth + 1;
-  localparam int unsigned ProductWidth = TimeWidth + SampleCountWidth;
   localparam int unsigned Limbs = TimeWidth / 16;
-
-  typedef struct packed {
-    logic a_valid;
-    tag_kind_e a_kind;
-    status_e a_fault;
-    logic b_valid;
-    slot_kind_e b_kind;
-    status_e b_fault;
-    logic c_valid;
-    status_e c_fault;
-    logic [OffsetWidth-1:0] a_offset;
-    logic [OffsetWidth-1:0] b_offset;
-    logic [OffsetWidth-1:0] c_offset;
-    logic [OffsetWidth-1:0] bad_offset;
-  } slots_t;
-
-  typedef struct packed {
-    slots_t slots;
-    logic [TimeWidth-1:0] step;
-    logic [QualityWidth-1:0] quality;
-    logic [LiteralCountWidth-1:0] literal_count;
-    logic [ValueWidth-1:0] run_delta;
-    logic [LiteralCountWidth-1:0] run_count;
-    logic [ValueWidth-1:0] b_delta;
-    logic [ValueWidth-1:0] bc_delta;
-  } fields_t;
+  localparam int unsigned Nibbles = SampleCountWidth / 4;
 
   typedef struct packed {
     slots_t slots;
@@ -55,8 +29,27 @@ module mcs_lane_decode
     logic [QualityWidth-1:0] quality;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
-    logic [Limbs-1:0][31:0] partial;
   } state_t;
+
+  typedef struct packed {
+    slots_t slots;
+    logic [ValueWidth-1:0] b_value;
+    logic [ValueWidth-1:0] c_value;
+    logic [QualityWidth-1:0] quality;
+    logic [TimeWidth-1:0] step;
+    logic [SampleCountWidth-1:0] count;
+    logic [Limbs-1:0][Nibbles-1:0][19:0] partial;
+  } partial_t;
+
+  typedef struct packed {
+    slots_t slots;
+    logic [ValueWidth-1:0] b_value;
+    logic [ValueWidth-1:0] c_value;
+    logic [QualityWidth-1:0] quality;
+    logic [TimeWidth-1:0] step;
+    logic [SampleCountWidth-1:0] count;
+    logic [Limbs-1:0][31:0] limb;
+  } limb_t;
 
   typedef struct packed {
     slots_t slots;
@@ -78,13 +71,35 @@ module mcs_lane_decode
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
     logic [TimeWidth-1:0] time_start;
-    logic [TimeWidth:0] first_end;
     logic [TimeWidth:0] total_end;
     logic total_overflow;
     logic [TimeWidth:0] bound;
   } timed_t;
 
+  typedef struct packed {
+    slots_t slots;
+    logic [ValueWidth-1:0] b_value;
+    logic [ValueWidth-1:0] c_value;
+    logic [QualityWidth-1:0] quality;
+    logic [TimeWidth-1:0] step;
+    logic [SampleCountWidth-1:0] count;
+    logic [TimeWidth-1:0] time_start;
+  } ordered_t;
+
+  typedef struct packed {
+    logic [SampleCountWidth-1:0] sample_count;
+    logic [ValueWidth-1:0] low_key;
+    logic [ValueWidth-1:0] high_key;
+    logic [QualityWidth-1:0] quality_low;
+    logic [QualityWidth-1:0] quality_high;
+    logic value_int;
+    logic next_valid;
+    logic [TimeWidth-1:0] next_base;
+    logic [OffsetWidth-1:0] length;
+  } limits_t;
+
   logic unused_fields;
+  limits_t limits_q;
   logic flush;
   logic outcome_found;
   status_e found_status;
@@ -93,18 +108,27 @@ module mcs_lane_decode
   status_e outcome_status_q;
   logic [OffsetWidth-1:0] outcome_offset_q;
 
+  logic aligned_valid;
   logic fields_valid_q;
   fields_t fields_q;
-  fields_t fields;
   logic state_valid_q;
   state_t state_q;
   state_t state;
+  logic partial_valid_q;
+  partial_t partial_q;
+  partial_t partial;
+  logic limb_valid_q;
+  limb_t limb_q;
+  limb_t limb;
   logic product_valid_q;
   product_t product_q;
   product_t product;
   logic timed_valid_q;
   timed_t timed_q;
   timed_t timed;
+  logic ordered_valid_q;
+  ordered_t ordered_q;
+  ordered_t ordered;
 
   logic [ValueWidth-1:0] value_q;
   logic [TimeWidth-1:0] step_q;
@@ -114,61 +138,31 @@ module mcs_lane_decode
 
   assign flush = start_i || halt_i;
 
-  // extract the fields of each slot from the slice
-  always_comb begin
-    logic [StepMaxBytes-1:0][7:0] a_bytes;
-    logic [StepMaxBytes-1:0][7:0] b_bytes;
-    logic [StepMaxBytes-1:0][7:0] b_tail;
-    logic [StepMaxBytes-1:0][7:0] c_bytes;
-    logic [StepMaxBytes-1:0][7:0] count_bytes;
-    logic [SliceBytes+StepMaxBytes-1:0][7:0] padded;
-    logic [3:0] run_delta_length;
-    logic [ValueWidth-1:0] c_delta;
-
-    padded = {(StepMaxBytes * 8)'(0), group_i.slice};
-    a_bytes = padded[1+:StepMaxBytes];
-    b_bytes = padded[group_i.b_start+:StepMaxBytes];
-    c_bytes = padded[group_i.c_start+:StepMaxBytes];
-    b_tail = padded[group_i.b_start+5'd1+:StepMaxBytes];
-    run_delta_length = varint_extent(b_tail, DeltaMaxBytes, DeltaLastMax).length;
-    count_bytes = padded[group_i.b_start+5'd1+5'(run_delta_length)+:StepMaxBytes];
-
-    fields.slots.a_valid = group_i.a_valid;
-    fields.slots.a_kind = group_i.a_kind;
-    fields.slots.a_fault = group_i.a_fault;
-    fields.slots.b_valid = group_i.b_valid;
-    fields.slots.b_kind = group_i.b_kind;
-    fields.slots.b_fault = group_i.b_fault;
-    fields.slots.c_valid = group_i.c_valid;
-    fields.slots.c_fault = group_i.c_fault;
-    fields.slots.a_offset = group_i.offset;
-    fields.slots.b_offset = group_i.offset + OffsetWidth'(group_i.b_start);
-    fields.slots.c_offset = group_i.offset + OffsetWidth'(group_i.c_start);
-    fields.slots.bad_offset = group_i.bad_offset;
-
-    fields.step = varint_value(a_bytes, StepMaxBytes);
-    fields.quality = a_bytes[0];
-    fields.literal_count = LiteralCountWidth'(varint_value(a_bytes, CountMaxBytes));
-    fields.run_delta = unzigzag(ValueWidth'(varint_value(b_tail, DeltaMaxBytes)));
-    fields.run_count = LiteralCountWidth'(varint_value(count_bytes, CountMaxBytes));
-    fields.b_delta = unzigzag(ValueWidth'(varint_value(b_bytes, DeltaMaxBytes)));
-    c_delta = unzigzag(ValueWidth'(varint_value(c_bytes, DeltaMaxBytes)));
-    fields.bc_delta = fields.b_delta + c_delta;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fields_valid_q <= 1'b0;
-    end else begin
-      fields_valid_q <= group_valid_i && !flush;
-    end
-  end
-
+  // block limits, captured at start so that no check reads through the block queue
   always_ff @(posedge clk_i) begin
-    if (group_valid_i) begin
-      fields_q <= fields;
+    if (start_i) begin
+      limits_q.sample_count <= block_i.sample_count;
+      limits_q.low_key <= value_key(value_int_i, block_i.min_value);
+      limits_q.high_key <= value_key(value_int_i, block_i.max_value);
+      limits_q.quality_low <= block_i.quality_low;
+      limits_q.quality_high <= block_i.quality_high;
+      limits_q.value_int <= value_int_i;
+      limits_q.next_valid <= block_i.next_valid;
+      limits_q.next_base <= block_i.next_base;
+      limits_q.length <= block_i.payload_length;
     end
   end
+
+  mcs_lane_extract u_extract (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (flush),
+    .group_valid_i  (group_valid_i),
+    .group_i        (group_i),
+    .aligned_valid_o(aligned_valid),
+    .fields_valid_o (fields_valid_q),
+    .fields_o       (fields_q)
+  );
 
   // running value, step, quality and sample count
   always_comb begin
@@ -193,13 +187,13 @@ module mcs_lane_decode
 
     state.step = a_step ? fields_q.step : step_q;
     state.quality = a_quality ? fields_q.quality : quality_q;
-    state.b_value = value_q + (b_run ? fields_q.run_delta : fields_q.b_delta);
-    state.c_value = value_q + fields_q.bc_delta;
+    state.b_value = value_q + fields_q.b_delta;
+    state.c_value = value_q + fields_q.b_delta + fields_q.c_delta;
 
     // literal samples are counted against the header with the group count
     counted = a_literal ? fields_q.literal_count : fields_q.run_count;
     total = samples_q + SampleTotalWidth'(counted);
-    count_fault = (counted > MaxCount) || (total > SampleTotalWidth'(block_i.sample_count));
+    count_fault = (counted > MaxCount) || (total > SampleTotalWidth'(limits_q.sample_count));
 
     if (slots.a_fault == StatusNone) begin
       if (a_step && fields_q.step == '0) begin
@@ -215,9 +209,9 @@ module mcs_lane_decode
         slots.b_fault = StatusZeroCount;
       end else if (b_run && count_fault) begin
         slots.b_fault = StatusCountOverflow;
-      end else if (b_end && samples_q < SampleTotalWidth'(block_i.sample_count)) begin
+      end else if (b_end && samples_q < SampleTotalWidth'(limits_q.sample_count)) begin
         slots.b_fault = StatusSampleCount;
-      end else if (b_end && slots.b_offset + OffsetWidth'(1) < block_i.payload_length) begin
+      end else if (b_end && slots.b_offset + OffsetWidth'(1) < limits_q.length) begin
         slots.b_fault = StatusTrailingBytes;
       end
     end
@@ -229,11 +223,6 @@ module mcs_lane_decode
       state.count = slots.c_valid ? SampleCountWidth'(2) : SampleCountWidth'(1);
     end else begin
       state.count = '0;
-    end
-
-    // count times step in 16-bit limbs, summed in the next stage
-    for (int unsigned limb = 0; limb < Limbs; limb++) begin
-      state.partial[limb] = 32'(state.count) * 32'(state.step[16*limb+:16]);
     end
   end
 
@@ -275,7 +264,7 @@ module mcs_lane_decode
     end
   end
 
-  // range checks, product and time bound
+  // range checks, and count times step as nibble by limb partial products
   always_comb begin
     logic [ValueWidth-1:0] low_key;
     logic [ValueWidth-1:0] high_key;
@@ -283,17 +272,16 @@ module mcs_lane_decode
     logic [ValueWidth-1:0] c_key;
     logic samples;
     logic quality_fault;
-    logic [ProductWidth-1:0] sum;
     slots_t slots;
 
     slots = state_q.slots;
-    low_key = value_key(value_int_i, block_i.min_value);
-    high_key = value_key(value_int_i, block_i.max_value);
-    b_key = value_key(value_int_i, state_q.b_value);
-    c_key = value_key(value_int_i, state_q.c_value);
+    low_key = limits_q.low_key;
+    high_key = limits_q.high_key;
+    b_key = value_key(limits_q.value_int, state_q.b_value);
+    c_key = value_key(limits_q.value_int, state_q.c_value);
     samples = slots.b_valid && slots.b_kind inside {SlotRun, SlotDelta};
-    quality_fault = (state_q.quality < block_i.quality_low) ||
-                    (state_q.quality > block_i.quality_high);
+    quality_fault = (state_q.quality < limits_q.quality_low) ||
+                    (state_q.quality > limits_q.quality_high);
 
     if (slots.b_fault == StatusNone && samples) begin
       if (b_key < low_key || b_key > high_key) begin
@@ -310,32 +298,95 @@ module mcs_lane_decode
       end
     end
 
-    sum = '0;
-    for (int unsigned limb = 0; limb < Limbs; limb++) begin
-      sum = sum + (ProductWidth'(state_q.partial[limb]) << (16 * limb));
+    partial.slots = slots;
+    partial.b_value = state_q.b_value;
+    partial.c_value = state_q.c_value;
+    partial.quality = state_q.quality;
+    partial.step = state_q.step;
+    partial.count = state_q.count;
+    for (int unsigned index = 0; index < Limbs; index++) begin
+      for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
+        partial.partial[index][nibble] = 20'(state_q.count[4*nibble+:4]) *
+                                         20'(state_q.step[16*index+:16]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_valid_q <= 1'b0;
+    end else begin
+      partial_valid_q <= state_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_valid_q) begin
+      partial_q <= partial;
+    end
+  end
+
+  // limb products
+  always_comb begin
+    limb.slots = partial_q.slots;
+    limb.b_value = partial_q.b_value;
+    limb.c_value = partial_q.c_value;
+    limb.quality = partial_q.quality;
+    limb.step = partial_q.step;
+    limb.count = partial_q.count;
+    for (int unsigned index = 0; index < Limbs; index++) begin
+      limb.limb[index] = '0;
+      for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
+        limb.limb[index] = limb.limb[index] + (32'(partial_q.partial[index][nibble]) << (4 * nibble));
+      end
     end
 
-    product.slots = slots;
-    product.b_value = state_q.b_value;
-    product.c_value = state_q.c_value;
-    product.quality = state_q.quality;
-    product.step = state_q.step;
-    product.count = state_q.count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limb_valid_q <= 1'b0;
+    end else begin
+      limb_valid_q <= partial_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (partial_valid_q) begin
+      limb_q <= limb;
+    end
+  end
+
+  // product of count and step, and the bound that time order compares against
+  always_comb begin
+    logic [WideWidth-1:0] sum;
+
+    sum = '0;
+    for (int unsigned index = 0; index < Limbs; index++) begin
+      sum = sum + (WideWidth'(limb_q.limb[index]) << (16 * index));
+    end
+
+    product.slots = limb_q.slots;
+    product.b_value = limb_q.b_value;
+    product.c_value = limb_q.c_value;
+    product.quality = limb_q.quality;
+    product.step = limb_q.step;
+    product.count = limb_q.count;
     product.product = sum[TimeWidth-1:0];
-    product.product_overflow = sum[ProductWidth-1:TimeWidth] != '0;
-    product.bound = {1'b0, block_i.next_base} + {1'b0, state_q.step};
+    product.product_overflow = sum[WideWidth-1:TimeWidth] != '0;
+    product.bound = {1'b0, limits_q.next_base} + {1'b0, limb_q.step};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= state_valid_q && !flush;
+      product_valid_q <= limb_valid_q && !flush;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_valid_q) begin
+    if (limb_valid_q) begin
       product_q <= product;
     end
   end
@@ -349,7 +400,6 @@ module mcs_lane_decode
     timed.step = product_q.step;
     timed.count = product_q.count;
     timed.time_start = time_q;
-    timed.first_end = {1'b0, time_q} + {1'b0, product_q.step};
     timed.total_end = {1'b0, time_q} + {1'b0, product_q.product};
     timed.total_overflow = product_q.product_overflow;
     timed.bound = product_q.bound;
@@ -375,74 +425,99 @@ module mcs_lane_decode
     end
   end
 
-  // time order, first fault in element order, element out
+  // time order
   always_comb begin
-    logic [TimeWidth:0] b_end_time;
-    logic b_late;
+    logic first_late;
     logic total_late;
     logic b_samples;
-    status_e b_fault;
-    status_e c_fault;
+
+    b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta};
+    total_late = timed_q.total_overflow || timed_q.total_end[TimeWidth] ||
+                 (limits_q.next_valid && timed_q.total_end >= timed_q.bound);
+
+    // the first of two literal samples ends one step after its start, which is compared
+    // without forming that sum: t + step passes 2^64 - 1 exactly when t > ~step
+    first_late = (timed_q.time_start > ~timed_q.step) ||
+                 (limits_q.next_valid && timed_q.time_start >= limits_q.next_base);
+
+    ordered.slots = timed_q.slots;
+    if (b_samples && ordered.slots.b_fault == StatusNone &&
+        (timed_q.slots.c_valid ? first_late : total_late)) begin
+      ordered.slots.b_fault = StatusTimeOrder;
+    end
+    if (timed_q.slots.c_valid && ordered.slots.c_fault == StatusNone && total_late) begin
+      ordered.slots.c_fault = StatusTimeOrder;
+    end
+    ordered.b_value = timed_q.b_value;
+    ordered.c_value = timed_q.c_value;
+    ordered.quality = timed_q.quality;
+    ordered.step = timed_q.step;
+    ordered.count = timed_q.count;
+    ordered.time_start = timed_q.time_start;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_valid_q <= 1'b0;
+    end else begin
+      ordered_valid_q <= timed_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (timed_valid_q) begin
+      ordered_q <= ordered;
+    end
+  end
+
+  // first fault in element order, element out
+  always_comb begin
+    logic b_samples;
     status_e status;
     logic [OffsetWidth-1:0] offset;
     logic found;
 
-    b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta};
-    total_late = timed_q.total_overflow || timed_q.total_end[TimeWidth] ||
-                 (block_i.next_valid && timed_q.total_end >= timed_q.bound);
-    b_end_time = timed_q.slots.c_valid ? timed_q.first_end : timed_q.total_end;
-    b_late = (!timed_q.slots.c_valid && timed_q.total_overflow) || b_end_time[TimeWidth] ||
-             (block_i.next_valid && b_end_time >= timed_q.bound);
-
-    b_fault = timed_q.slots.b_fault;
-    if (b_samples && b_fault == StatusNone && b_late) begin
-      b_fault = StatusTimeOrder;
-    end
-    c_fault = timed_q.slots.c_fault;
-    if (timed_q.slots.c_valid && c_fault == StatusNone && total_late) begin
-      c_fault = StatusTimeOrder;
-    end
-
+    b_samples = ordered_q.slots.b_valid && ordered_q.slots.b_kind inside {SlotRun, SlotDelta};
     found = 1'b1;
     status = StatusNone;
     offset = '0;
-    if (timed_q.slots.a_valid && timed_q.slots.a_fault != StatusNone) begin
-      status = timed_q.slots.a_fault;
-      offset = timed_q.slots.a_offset;
-    end else if (timed_q.slots.b_valid && b_fault != StatusNone) begin
-      status = b_fault;
-      offset = timed_q.slots.b_offset;
-    end else if (timed_q.slots.c_valid && c_fault != StatusNone) begin
-      status = c_fault;
-      offset = timed_q.slots.c_offset;
-    end else if (timed_q.slots.b_valid && timed_q.slots.b_kind == SlotEnd) begin
+    if (ordered_q.slots.a_valid && ordered_q.slots.a_fault != StatusNone) begin
+      status = ordered_q.slots.a_fault;
+      offset = ordered_q.slots.a_offset;
+    end else if (ordered_q.slots.b_valid && ordered_q.slots.b_fault != StatusNone) begin
+      status = ordered_q.slots.b_fault;
+      offset = ordered_q.slots.b_offset;
+    end else if (ordered_q.slots.c_valid && ordered_q.slots.c_fault != StatusNone) begin
+      status = ordered_q.slots.c_fault;
+      offset = ordered_q.slots.c_offset;
+    end else if (ordered_q.slots.b_valid && ordered_q.slots.b_kind == SlotEnd) begin
       status = StatusOk;
     end else begin
       found = 1'b0;
     end
     if (status inside {StatusPayloadReadError, StatusPayloadWindow}) begin
-      offset = timed_q.slots.bad_offset;
+      offset = ordered_q.slots.bad_offset;
     end else if (status == StatusTrailingBytes) begin
-      offset = timed_q.slots.b_offset + OffsetWidth'(1);
+      offset = ordered_q.slots.b_offset + OffsetWidth'(1);
     end
 
-    outcome_found = timed_valid_q && !outcome_q && found;
+    outcome_found = ordered_valid_q && !outcome_q && found;
     found_status = status;
     found_offset = offset;
 
-    elem_valid_o = timed_valid_q && !outcome_q && b_samples && b_fault == StatusNone &&
-                   !(timed_q.slots.a_valid && timed_q.slots.a_fault != StatusNone);
+    elem_valid_o = ordered_valid_q && !outcome_q && b_samples && ordered_q.slots.b_fault == StatusNone &&
+                   !(ordered_q.slots.a_valid && ordered_q.slots.a_fault != StatusNone);
     elem_o = '0;
-    elem_o.kind = (timed_q.slots.b_kind == SlotRun) ? ElemRun : ElemSamples;
-    elem_o.count = timed_q.count;
-    if (timed_q.slots.b_kind == SlotDelta && !(timed_q.slots.c_valid && c_fault == StatusNone)) begin
+    elem_o.kind = (ordered_q.slots.b_kind == SlotRun) ? ElemRun : ElemSamples;
+    elem_o.count = ordered_q.count;
+    if (ordered_q.slots.b_kind == SlotDelta && !(ordered_q.slots.c_valid && ordered_q.slots.c_fault == StatusNone)) begin
       elem_o.count = SampleCountWidth'(1);
     end
-    elem_o.value0 = timed_q.b_value;
-    elem_o.value1 = timed_q.c_value;
-    elem_o.time_start = timed_q.time_start;
-    elem_o.step = timed_q.step;
-    elem_o.quality = timed_q.quality;
+    elem_o.value0 = ordered_q.b_value;
+    elem_o.value1 = ordered_q.c_value;
+    elem_o.time_start = ordered_q.time_start;
+    elem_o.step = ordered_q.step;
+    elem_o.quality = ordered_q.quality;
     elem_o.status = StatusNone;
   end
 
@@ -464,13 +539,14 @@ module mcs_lane_decode
 
   assign unused_fields = ^{block_i.index, block_i.status, block_i.seq, block_i.payload_addr,
                            block_i.block_crc, block_i.header_state, block_i.start_bucket,
-                           block_i.bucket_edge, timed_q.slots.a_kind};
+                           block_i.bucket_edge, block_i.payload_length, ordered_q.slots.a_kind};
 
   assign outcome_valid_o = outcome_q;
   assign outcome_status_o = outcome_status_q;
   assign outcome_offset_o = outcome_offset_q;
-  assign in_flight_o = 3'(group_valid_i) + 3'(fields_valid_q) + 3'(state_valid_q) +
-                       3'(product_valid_q) + 3'(timed_valid_q);
+  assign in_flight_o = 4'(group_valid_i) + 4'(aligned_valid) + 4'(fields_valid_q) +
+                       4'(state_valid_q) + 4'(partial_valid_q) + 4'(limb_valid_q) +
+                       4'(product_valid_q) + 4'(timed_valid_q) + 4'(ordered_valid_q);
 
   // nothing leaves after the outcome, and slots stay in order
   no_element_after_outcome :
@@ -478,8 +554,8 @@ module mcs_lane_decode
 
   slot_c_needs_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    timed_valid_q && timed_q.slots.c_valid |-> timed_q.slots.b_valid &&
-                                             timed_q.slots.b_kind == SlotDelta);
+    ordered_valid_q && ordered_q.slots.c_valid |-> ordered_q.slots.b_valid &&
+                                                 ordered_q.slots.b_kind == SlotDelta);
 
   groups_stop_at_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -201,13 +201,13 @@ module mcs_lane_parse
   assign next_pointer = group.c_valid ? c_stop : group.b_valid ? b_stop : a_stop;
   assign pop_o = issue && !terminal && !window_head_last_i && next_pointer >= LineLocal;
 
+  // only used when the group is clean, so the wanted slots stand in for the valid ones
   always_comb begin
     literal_next = literal_left_q;
     if (in_literal) begin
-      literal_next = literal_left_q - LiteralCountWidth'(1) - LiteralCountWidth'(group.c_valid);
-    end else if (group.a_valid && group.a_kind == KindLiteral) begin
-      literal_next = literal_count - LiteralCountWidth'(group.b_valid) -
-                     LiteralCountWidth'(group.c_valid);
+      literal_next = literal_left_q - (c_want ? LiteralCountWidth'(2) : LiteralCountWidth'(1));
+    end else if (first.tag_kind == KindLiteral) begin
+      literal_next = c_want ? literal_count - LiteralCountWidth'(2) : '0;
     end
   end
 

@@ -12,7 +12,7 @@ package mcs_lane_pkg;
   // longest group: a step change of 11 bytes followed by a run of 9
   localparam int unsigned SliceBytes = 21;
   localparam int unsigned SliceIndexWidth = 5;
-  localparam int unsigned SecondReach = 12;
+  localparam int unsigned SecondReach = 16;
 
   // varint limits
   localparam int unsigned DeltaMaxBytes = 5;
@@ -79,6 +79,32 @@ package mcs_lane_pkg;
     logic [SliceBytes-1:0][7:0] slice;
   } group_t;
 
+  // slots as they travel down the check pipeline, with their payload offsets
+  typedef struct packed {
+    logic a_valid;
+    tag_kind_e a_kind;
+    status_e a_fault;
+    logic b_valid;
+    slot_kind_e b_kind;
+    status_e b_fault;
+    logic c_valid;
+    status_e c_fault;
+    logic [OffsetWidth-1:0] a_offset;
+    logic [OffsetWidth-1:0] b_offset;
+    logic [OffsetWidth-1:0] c_offset;
+    logic [OffsetWidth-1:0] bad_offset;
+  } slots_t;
+
+  typedef struct packed {
+    slots_t slots;
+    logic [TimeWidth-1:0] step;
+    logic [QualityWidth-1:0] quality;
+    logic [LiteralCountWidth-1:0] literal_count;
+    logic [LiteralCountWidth-1:0] run_count;
+    logic [ValueWidth-1:0] b_delta;
+    logic [ValueWidth-1:0] c_delta;
+  } fields_t;
+
   typedef struct packed {
     logic [3:0] length;
     logic bad;
@@ -122,6 +148,8 @@ package mcs_lane_pkg;
     end
     return value;
   endfunction
+
+  localparam int unsigned WideWidth = TimeWidth + SampleCountWidth;
 
   function automatic logic [ValueWidth-1:0] unzigzag(input logic [ValueWidth-1:0] coded);
     return (coded >> 1) ^ {ValueWidth{coded[0]}};

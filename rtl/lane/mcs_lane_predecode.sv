@@ -6,15 +6,15 @@ module mcs_lane_predecode
   output position_t [LineBytes-1:0] position_o
 );
 
-  // positions whose varint extents a tag or delta of this line can reach
-  localparam int unsigned ExtentPositions = LineBytes + 1 + DeltaMaxBytes;
+  // every index a four-bit length can form, though only LineBytes + 6 are reachable
+  localparam int unsigned ExtentPositions = LineBytes + 16;
 
-  logic [SpanBytes+StepMaxBytes-1:0][7:0] padded;
+  logic [ExtentPositions+StepMaxBytes-1:0][7:0] padded;
   extent_t [ExtentPositions-1:0] delta_extent;
   extent_t [ExtentPositions-1:0] count_extent;
   extent_t [LineBytes:0] step_extent;
 
-  assign padded = {(StepMaxBytes * 8)'(0), span_i};
+  assign padded = {((ExtentPositions + StepMaxBytes - SpanBytes) * 8)'(0), span_i};
 
   // varint extents at every position
   always_comb begin

@@ -37,6 +37,7 @@ module mcs_lane_window
   logic input_pop;
   logic [LevelWidth-1:0] input_level;
 
+  logic pending_open;
   logic pending_valid_q;
   raw_line_t pending_q;
   logic predecode_valid;
@@ -84,7 +85,9 @@ module mcs_lane_window
   assign predecode_valid = pending_valid_q && (pending_q.last || input_valid);
   assign span = {pending_q.last ? (LookaheadBytes * 8)'(0)
                                 : input_line.data[LookaheadBytes-1:0], pending_q.data};
-  assign input_pop = input_valid && (!pending_valid_q || (predecode_valid && line_ready));
+  // the pending line loads on its own enable, to keep its fanout off the fifo pop
+  assign pending_open = !pending_valid_q || (predecode_valid && line_ready);
+  assign input_pop = input_valid && pending_open;
   assign line_free_o = input_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,7 +103,7 @@ module mcs_lane_window
   end
 
   always_ff @(posedge clk_i) begin
-    if (input_pop) begin
+    if (pending_open) begin
       pending_q <= input_line;
     end
   end

@@ -110,6 +110,8 @@ class Bench {
     top_->job_start_i = 1;
     clock();
     top_->job_start_i = 0;
+    // payload never follows job start this closely, because the directory pass comes first
+    clock();
     lines_ = kFifoLines;
   }
 
