@@ -81,6 +81,16 @@ else
   done
 fi
 
+# functional cover points summed over the top-level runs
+if ls "$logs"/top-*.log > /dev/null 2>&1; then
+  awk '$1 == "cover" { sum[$2] += $3 } END { for (p in sum) print p, sum[p] }' \
+    "$logs"/top-*.log | sort > "$out/cover.txt"
+  total=$(wc -l < "$out/cover.txt")
+  hit=$(awk '$2 > 0' "$out/cover.txt" | wc -l)
+  missed=$(awk '$2 == 0 { printf " %s", $1 }' "$out/cover.txt")
+  echo "cover points hit: $hit of $total${missed:+, missed:$missed}"
+fi
+
 passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
 blocking=$(grep -c '^FAIL ' "$results")

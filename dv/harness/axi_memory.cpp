@@ -4,6 +4,7 @@
 #include <cstring>
 
 #include "Vmcs_tb.h"
+#include "cover.h"
 
 namespace tb {
 
@@ -97,6 +98,7 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
     if (!due.empty()) {
       r_burst_ = due[random_.below(due.size())];
       const Burst& burst = bursts_[r_burst_];
+      if (last_r_unfinished_ && burst.id != last_r_id_) cover("read_interleaved");
       uint64_t addr = burst.addr + uint64_t(burst.sent) * kBeatBytes;
       load_beat(memory_, addr, r_data_);
       r_id_ = burst.id;
@@ -105,6 +107,10 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
                                                                  : kResponseOkay;
       r_last_ = burst.sent + 1 == burst.beats;
       r_valid_ = true;
+      if (r_response_ != kResponseOkay) {
+        cover(burst.sent == 0 ? "read_error_first_beat"
+                              : r_last_ ? "read_error_last_beat" : "read_error_mid_burst");
+      }
     }
   }
 
@@ -203,6 +209,9 @@ void AxiMemory::accept_read(const Address& request, uint64_t cycle) {
   }
   bursts_.push_back(burst);
   ids_in_use_.insert(request.id);
+  if (bursts_.size() == kMaxReads) cover("read_slots_all_busy");
+  if (beats == 32) cover("read_32_beats");
+  if ((request.addr + beats * kBeatBytes) % kBoundary == 0) cover("read_ends_at_1k");
   max_reads_outstanding_ = std::max<unsigned>(max_reads_outstanding_, bursts_.size());
   if (on_read) on_read(request.addr, beats, cycle);
 }
@@ -227,6 +236,7 @@ void AxiMemory::complete_write(const Address& request, const WriteBeat& data, ui
   uint64_t due = cycle + random_.range(options.write_latency_min, options.write_latency_max);
   if (!b_queue_.empty()) due = std::max(due, b_queue_.back().due);
   b_queue_.push_back(Response{request.addr, beat.strobe, response, due});
+  if (response != kResponseOkay) cover("write_error_response");
   pending_writes_[request.addr].push_back(beat.strobe);
 }
 
@@ -252,6 +262,9 @@ void AxiMemory::update(uint64_t cycle) {
 
   if (r_fire_) {
     Burst& burst = bursts_[r_burst_];
+    last_r_id_ = burst.id;
+    last_r_unfinished_ = burst.sent + 1 < burst.beats;
+    if (burst.sent + 1 == burst.beats && r_burst_ > 0) cover("read_out_of_order");
     ++beat_reads_[burst.addr + uint64_t(burst.sent) * kBeatBytes];
     ++burst.sent;
     ++read_beats_;
@@ -267,11 +280,13 @@ void AxiMemory::update(uint64_t cycle) {
     checks_.check(writes_outstanding_ < kMaxWrites,
                   format("cycle %llu: more than 256 writes outstanding", (unsigned long long)cycle));
     ++writes_outstanding_;
+    if (writes_outstanding_ > 64) cover("writes_over_64_outstanding");
     aw_queue_.push_back(aw_seen_);
   }
   if (w_fire_) {
     checks_.check(w_last_seen_, format("cycle %llu: WLAST low on a single-beat write",
                                        (unsigned long long)cycle));
+    if (aw_queue_.empty()) cover("write_data_before_address");
     w_queue_.push_back(w_seen_);
   }
   while (!aw_queue_.empty() && !w_queue_.empty()) {

@@ -124,6 +124,8 @@ class AxiMemory {
   bool r_last_ = false;
   uint8_t r_data_[kBeatBytes] = {};
   bool b_valid_ = false;
+  unsigned last_r_id_ = 0;
+  bool last_r_unfinished_ = false;
 
   // handshakes seen before the edge
   bool ar_fire_ = false;

@@ -3,6 +3,7 @@
 #include <cstdlib>
 
 #include "Vmcs_tb.h"
+#include "cover.h"
 #include "verilated.h"
 
 namespace tb {
@@ -108,6 +109,8 @@ void Bench::wait(const std::function<bool()>& done, uint64_t limit, const std::s
 }
 
 void Bench::assert_reset() {
+  if (axi.reads_outstanding()) cover("reset_reads_in_flight");
+  if (axi.writes_outstanding()) cover("reset_writes_in_flight");
   rst_n_ = false;
   cycles_since_release_ = 0;
   axi.reset();

@@ -1,5 +1,7 @@
 #include "host.h"
 
+#include "cover.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
@@ -168,6 +170,8 @@ void Host::read_records(uint32_t tail) {
   bench.checks.check(count <= layout.result_size,
                      format("RR_TAIL 0x%x out of range for head 0x%x", tail, result_head));
   if (count > layout.result_size) return;
+  if ((tail & kPhaseBit) != (result_head & kPhaseBit)) cover("result_ring_wrap");
+  if (count == layout.result_size) cover("result_ring_full_wait");
   for (uint32_t n = 0; n < count; ++n) {
     uint64_t addr = layout.result_base + uint64_t(result_head & kIndexMask) * 32;
     bench.checks.check(!bench.axi.write_pending(addr, 32),
@@ -212,6 +216,7 @@ void Host::read_qlog(uint32_t tail) {
 }
 
 void Host::read_completions(unsigned tail) {
+  if (tail == (cq_head ^ kRingEntries)) cover("completion_ring_full");
   while (cq_head != tail) {
     unsigned index = cq_head % kRingEntries;
     uint64_t addr = layout.cq_base + uint64_t(index) * mcs::kCompletionBytes;
@@ -309,6 +314,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   const Completion& c = run.completion;
   std::string name = format("job %u", job.job_id);
   if (!checks.check(run.done, name + ": no completion entry")) return;
+  cover("completion_code_" + std::to_string(c.code));
 
   // completion entry
   checks.equal(c.job_id, job.job_id, name + " completion job ID");
@@ -353,6 +359,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
       uint64_t addr = job.status_addr + block;
       unsigned writes = bench.writes.status_writes(addr);
       uint8_t status = bench.memory.read_u8(addr);
+      cover(std::string("status_") + mcs::status_name(status));
       bool counted = checks.check(writes == 1, format("%s block %u status written %u times",
                                                       name.c_str(), block, writes));
       if (open.count(block)) {

@@ -1,6 +1,7 @@
 #include "lite_driver.h"
 
 #include "Vmcs_tb.h"
+#include "cover.h"
 
 namespace tb {
 
@@ -17,6 +18,8 @@ std::shared_ptr<LiteAccess> LiteDriver::start_write(uint32_t addr, uint32_t data
   access->addr = addr;
   access->data = data;
   plan(*access);
+  cover(access->order == 0 ? "lite_address_first" : access->order == 1 ? "lite_data_first"
+                                                                         : "lite_together");
   writes_.push_back(access);
   return access;
 }

@@ -4,6 +4,7 @@
 #include <string>
 
 #include "bench.h"
+#include "cover.h"
 #include "registry.h"
 #include "verilated.h"
 
@@ -56,6 +57,7 @@ int main(int argc, char** argv) {
   }
   bool ok = bench.checks.failed() == 0 && bench.checks.count() > 0;
   if (bench.checks.count() == 0) std::printf("error: the test made no checks\n");
+  tb::print_cover();
   std::printf("cycles %llu\n", (unsigned long long)bench.cycle());
   std::printf("%s: %llu checks, %llu failed\n", name.c_str(),
               (unsigned long long)bench.checks.count(),

@@ -1,5 +1,7 @@
 #include "scenario.h"
 
+#include "cover.h"
+
 #include <algorithm>
 #include <cstring>
 
@@ -175,6 +177,7 @@ void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
   uint32_t from = first_aborted(bench, run);
   std::printf("job %u cut short from block %u of %u\n", run.job.job_id, from,
               run.job.block_count);
+  cover("abort_query_phase");
   mcs::Expected expected =
       mcs::run_reference_aborted(bench.memory, run.job, run.regs, run.faults, from);
   expected.completion_code = code;
@@ -199,6 +202,7 @@ void check_abort_anywhere(Bench& bench, Host& host, JobRun& run, uint8_t code) {
   }
 
   std::printf("job %u aborted in the directory pass\n", run.job.job_id);
+  cover("abort_directory_pass");
   checks.equal(run.completion.code, code, format("job %u completion code", run.job.job_id));
   uint32_t counts[4] = {0, 0, 0, 0};
   bool aborted_candidate = false;

@@ -1,3 +1,4 @@
+#include "cover.h"
 #include "host.h"
 #include "registry.h"
 #include "scenario.h"
@@ -38,6 +39,7 @@ TB_TEST(host_abort) {
   bench.write(reg::kAbort, first.sq_index);
   host.wait_done(first);
   host.check(first);
+  if (first.completion.code == mcs::kJobOk) cover("abort_ignored");
 
   // aborts at three depths into the job
   uint16_t job_id = 0xf01;
@@ -151,6 +153,7 @@ TB_TEST(abort_at_completion) {
     uint64_t last = 0;
     run_pair(int64_t(calibration) + offset, last, outcome);
     (outcome == mcs::kJobAborted ? aborted : ignored)++;
+    if (outcome != mcs::kJobAborted) cover("abort_ignored");
   }
   std::printf("sweep: %u aborted, %u ignored\n", aborted, ignored);
   bench.checks.check(aborted > 0 && ignored > 0, "the sweep crosses the end of the query phase");

@@ -1,3 +1,4 @@
+#include "cover.h"
 #include "host.h"
 #include "registry.h"
 #include "scenario.h"
@@ -62,7 +63,9 @@ TB_TEST(qlog_full) {
   mcs::Job job = job_for(archive, 0x1100);
   JobRun& run = run_job(bench, host, job);
   bench.checks.equal(run.expected.qlog_written, 4, "model writes four entries");
-  bench.checks.equal(bench.read(reg::kQlDrops), run.expected.qlog_dropped, "QL_DROPS");
+  uint32_t drops = bench.read(reg::kQlDrops);
+  bench.checks.equal(drops, run.expected.qlog_dropped, "QL_DROPS");
+  if (drops) cover("qlog_drop");
   bench.checks.check(bench.read(reg::kIrqStatus) & reg::kIrqQlogDrop, "IRQ_STATUS.QLOG_DROP set");
   bench.checks.equal(bench.read(reg::kQlTail), 1u << 24, "QL_TAIL wrapped once");
 
@@ -138,6 +141,7 @@ TB_TEST(irq_coalesce) {
     bool set = bench.read(reg::kIrqStatus) & reg::kIrqCompletion;
     bench.checks.equal(set, i % 3 == 0, format("COMPLETION after completion %d with COUNT 3", i));
     bench.checks.equal(bench.irq(), i % 3 == 0, format("irq_o after completion %d", i));
+    if (set && i % 3 == 0) cover("irq_count_set");
     if (set) bench.write(reg::kIrqStatus, reg::kIrqCompletion);
   }
 
@@ -174,6 +178,7 @@ TB_TEST(irq_coalesce) {
                        format("interrupt delay %llu for TIMEOUT %u", (unsigned long long)delay,
                               timeout));
     host.check(run);
+    if (delay >= timeout && delay <= timeout + 16) cover("irq_timeout_set");
     bench.write(reg::kIrqStatus, reg::kIrqCompletion);
     bench.tick(4);
   }
