@@ -1,53 +1,53 @@
 module mcs_err_mgr
   import mcs_pkg::*;
 #(
-    parameter mcs_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned Lanes = Cfg.lanes
+  parameter mcs_cfg_t Cfg = DefaultCfg,
+  localparam int unsigned Lanes = Cfg.lanes
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  reg_cfg_t                            cfg_i,
-    input  job_t                                job_i,
-    input  logic                                job_start_i,
-    input  logic                                job_active_i,
-    input  logic                                finish_i,
-    output logic                                finish_done_o,
-    input  logic                                scan_status_valid_i,
-    input  status_event_t                       scan_status_i,
-    output logic                                scan_status_ready_o,
-    input  logic                                commit_status_valid_i,
-    input  status_event_t                       commit_status_i,
-    output logic                                commit_status_ready_o,
-    input  logic                                host_abort_i,
-    input  logic                                policy_abort_i,
-    input  logic                                write_error_i,
-    input  logic                                mem_timeout_i,
-    output logic                                abort_o,
-    input  logic                                scan_done_i,
-    input  logic                                dispatch_idle_i,
-    input  logic                                reorder_idle_i,
-    input  logic                                read_idle_i,
-    input  logic          [          Lanes-1:0] lane_busy_i,
-    input  logic          [          Lanes-1:0] lane_progress_i,
-    input  logic          [          Lanes-1:0] lane_stall_i,
-    output logic          [          Lanes-1:0] lane_timeout_o,
-    output logic                                query_done_o,
-    output job_code_e                           query_code_o,
-    output logic                                status_valid_o,
-    output wr_cmd_t                             status_cmd_o,
-    input  logic                                status_ready_i,
-    output logic                                qlog_valid_o,
-    output wr_cmd_t                             qlog_cmd_o,
-    input  logic                                qlog_ready_i,
-    input  logic                                qlog_ack_valid_i,
-    output logic          [BigRingPtrWidth-1:0] qlog_tail_o,
-    output logic          [               31:0] qlog_drops_o,
-    output logic                                qlog_drop_event_o,
-    output logic          [BlockCountWidth-1:0] blocks_ok_o,
-    output logic          [BlockCountWidth-1:0] blocks_pruned_o,
-    output logic          [BlockCountWidth-1:0] blocks_flagged_o,
-    output logic          [BlockCountWidth-1:0] blocks_aborted_o,
-    output logic          [               31:0] qlog_written_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  reg_cfg_t                            cfg_i,
+  input  job_t                                job_i,
+  input  logic                                job_start_i,
+  input  logic                                job_active_i,
+  input  logic                                finish_i,
+  output logic                                finish_done_o,
+  input  logic                                scan_status_valid_i,
+  input  status_event_t                       scan_status_i,
+  output logic                                scan_status_ready_o,
+  input  logic                                commit_status_valid_i,
+  input  status_event_t                       commit_status_i,
+  output logic                                commit_status_ready_o,
+  input  logic                                host_abort_i,
+  input  logic                                policy_abort_i,
+  input  logic                                write_error_i,
+  input  logic                                mem_timeout_i,
+  output logic                                abort_o,
+  input  logic                                scan_done_i,
+  input  logic                                dispatch_idle_i,
+  input  logic                                reorder_idle_i,
+  input  logic                                read_idle_i,
+  input  logic          [          Lanes-1:0] lane_busy_i,
+  input  logic          [          Lanes-1:0] lane_progress_i,
+  input  logic          [          Lanes-1:0] lane_stall_i,
+  output logic          [          Lanes-1:0] lane_timeout_o,
+  output logic                                query_done_o,
+  output job_code_e                           query_code_o,
+  output logic                                status_valid_o,
+  output wr_cmd_t                             status_cmd_o,
+  input  logic                                status_ready_i,
+  output logic                                qlog_valid_o,
+  output wr_cmd_t                             qlog_cmd_o,
+  input  logic                                qlog_ready_i,
+  input  logic                                qlog_ack_valid_i,
+  output logic          [BigRingPtrWidth-1:0] qlog_tail_o,
+  output logic          [               31:0] qlog_drops_o,
+  output logic                                qlog_drop_event_o,
+  output logic          [BlockCountWidth-1:0] blocks_ok_o,
+  output logic          [BlockCountWidth-1:0] blocks_pruned_o,
+  output logic          [BlockCountWidth-1:0] blocks_flagged_o,
+  output logic          [BlockCountWidth-1:0] blocks_aborted_o,
+  output logic          [               31:0] qlog_written_o
 );
 
   localparam int unsigned InputDepth = 2;
@@ -127,35 +127,35 @@ module mcs_err_mgr
 
   // status event queues
   mcs_fifo #(
-      .data_t(status_event_t),
-      .Depth (InputDepth)
+    .data_t(status_event_t),
+    .Depth (InputDepth)
   ) u_scan_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(scan_status_valid_i),
-      .push_data_i (scan_status_i),
-      .push_ready_o(scan_status_ready_o),
-      .pop_valid_o (scan_valid),
-      .pop_data_o  (scan_event),
-      .pop_ready_i (scan_pop),
-      .level_o     (scan_level)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(scan_status_valid_i),
+    .push_data_i (scan_status_i),
+    .push_ready_o(scan_status_ready_o),
+    .pop_valid_o (scan_valid),
+    .pop_data_o  (scan_event),
+    .pop_ready_i (scan_pop),
+    .level_o     (scan_level)
   );
 
   mcs_fifo #(
-      .data_t(status_event_t),
-      .Depth (InputDepth)
+    .data_t(status_event_t),
+    .Depth (InputDepth)
   ) u_commit_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(commit_status_valid_i),
-      .push_data_i (commit_status_i),
-      .push_ready_o(commit_status_ready_o),
-      .pop_valid_o (commit_valid),
-      .pop_data_o  (commit_event),
-      .pop_ready_i (commit_pop),
-      .level_o     (commit_level)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(commit_status_valid_i),
+    .push_data_i (commit_status_i),
+    .push_ready_o(commit_status_ready_o),
+    .pop_valid_o (commit_valid),
+    .pop_data_o  (commit_event),
+    .pop_ready_i (commit_pop),
+    .level_o     (commit_level)
   );
 
   // round-robin pick, one event per cycle
@@ -294,25 +294,25 @@ module mcs_err_mgr
 
   // quarantine log
   mcs_qlog u_qlog (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .job_start_i     (job_start_i),
-      .job_id_i        (job_i.job_id),
-      .base_i          (cfg_i.qlog_base),
-      .size_i          (cfg_i.qlog_size),
-      .head_i          (cfg_i.qlog_head),
-      .entry_valid_i   (line_accept && event_flagged_q),
-      .entry_ready_o   (qlog_entry_ready),
-      .entry_i         (event_q),
-      .qlog_valid_o    (qlog_valid_o),
-      .qlog_cmd_o      (qlog_cmd_o),
-      .qlog_ready_i    (qlog_ready_i),
-      .qlog_ack_valid_i(qlog_ack_valid_i),
-      .tail_o          (qlog_tail_o),
-      .drops_o         (qlog_drops_o),
-      .drop_event_o    (qlog_drop_event_o),
-      .written_o       (qlog_written_o),
-      .idle_o          (qlog_idle)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_start_i     (job_start_i),
+    .job_id_i        (job_i.job_id),
+    .base_i          (cfg_i.qlog_base),
+    .size_i          (cfg_i.qlog_size),
+    .head_i          (cfg_i.qlog_head),
+    .entry_valid_i   (line_accept && event_flagged_q),
+    .entry_ready_o   (qlog_entry_ready),
+    .entry_i         (event_q),
+    .qlog_valid_o    (qlog_valid_o),
+    .qlog_cmd_o      (qlog_cmd_o),
+    .qlog_ready_i    (qlog_ready_i),
+    .qlog_ack_valid_i(qlog_ack_valid_i),
+    .tail_o          (qlog_tail_o),
+    .drops_o         (qlog_drops_o),
+    .drop_event_o    (qlog_drop_event_o),
+    .written_o       (qlog_written_o),
+    .idle_o          (qlog_idle)
   );
 
   // abort decision and completion code
@@ -403,14 +403,14 @@ module mcs_err_mgr
   // lane watchdogs
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_watchdog
     mcs_watchdog u_watchdog (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .clear_i   (job_start_i),
-        .limit_i   (cfg_i.watchdog_limit),
-        .busy_i    (lane_busy_i[lane]),
-        .stall_i   (lane_stall_i[lane]),
-        .progress_i(lane_progress_i[lane]),
-        .timeout_o (lane_timeout_o[lane])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (job_start_i),
+      .limit_i   (cfg_i.watchdog_limit),
+      .busy_i    (lane_busy_i[lane]),
+      .stall_i   (lane_stall_i[lane]),
+      .progress_i(lane_progress_i[lane]),
+      .timeout_o (lane_timeout_o[lane])
     );
   end
 
@@ -418,7 +418,7 @@ module mcs_err_mgr
   status_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     status_valid_o && !status_ready_i |=> status_valid_o && $stable(
-      status_cmd_o
+    status_cmd_o
   ));
 
   one_byte_per_event :

@@ -1,25 +1,25 @@
 module mcs_qlog
   import mcs_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  job_start_i,
-    input  logic          [                 15:0] job_id_i,
-    input  logic          [        AddrWidth-1:0] base_i,
-    input  logic          [BigRingIndexWidth-1:0] size_i,
-    input  logic          [  BigRingPtrWidth-1:0] head_i,
-    input  logic                                  entry_valid_i,
-    output logic                                  entry_ready_o,
-    input  status_event_t                         entry_i,
-    output logic                                  qlog_valid_o,
-    output wr_cmd_t                               qlog_cmd_o,
-    input  logic                                  qlog_ready_i,
-    input  logic                                  qlog_ack_valid_i,
-    output logic          [  BigRingPtrWidth-1:0] tail_o,
-    output logic          [                 31:0] drops_o,
-    output logic                                  drop_event_o,
-    output logic          [                 31:0] written_o,
-    output logic                                  idle_o
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  job_start_i,
+  input  logic          [                 15:0] job_id_i,
+  input  logic          [        AddrWidth-1:0] base_i,
+  input  logic          [BigRingIndexWidth-1:0] size_i,
+  input  logic          [  BigRingPtrWidth-1:0] head_i,
+  input  logic                                  entry_valid_i,
+  output logic                                  entry_ready_o,
+  input  status_event_t                         entry_i,
+  output logic                                  qlog_valid_o,
+  output wr_cmd_t                               qlog_cmd_o,
+  input  logic                                  qlog_ready_i,
+  input  logic                                  qlog_ack_valid_i,
+  output logic          [  BigRingPtrWidth-1:0] tail_o,
+  output logic          [                 31:0] drops_o,
+  output logic                                  drop_event_o,
+  output logic          [                 31:0] written_o,
+  output logic                                  idle_o
 );
 
   localparam int unsigned EntryShift = $clog2(QlogEntryBytes);
@@ -113,19 +113,19 @@ module mcs_qlog
 
   // write queue
   mcs_fifo #(
-      .data_t(entry_t),
-      .Depth (QueueDepth)
+    .data_t(entry_t),
+    .Depth (QueueDepth)
   ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(push),
-      .push_data_i (push_entry),
-      .push_ready_o(queue_ready),
-      .pop_valid_o (pop_valid),
-      .pop_data_o  (pop_entry),
-      .pop_ready_i (qlog_ready_i),
-      .level_o     (queue_level)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(push),
+    .push_data_i (push_entry),
+    .push_ready_o(queue_ready),
+    .pop_valid_o (pop_valid),
+    .pop_data_o  (pop_entry),
+    .pop_ready_i (qlog_ready_i),
+    .level_o     (queue_level)
   );
 
   always_comb begin
@@ -138,18 +138,18 @@ module mcs_qlog
 
   assign qlog_valid_o = pop_valid;
   assign qlog_cmd_o = '{
-          addr: {pop_entry.line, BeatShift'(0)},
-          data: pop_entry.upper ? {entry_bytes, EntryBits'(0)} : {EntryBits'(0), entry_bytes},
-          strb:
-          pop_entry.upper
-          ?
-          {{QlogEntryBytes{1'b1}}, {QlogEntryBytes{1'b0}}}
-          : {
-          {QlogEntryBytes{1'b0}}
-          ,
-          {QlogEntryBytes{1'b1}}
-          }
-      };
+      addr: {pop_entry.line, BeatShift'(0)},
+      data: pop_entry.upper ? {entry_bytes, EntryBits'(0)} : {EntryBits'(0), entry_bytes},
+      strb:
+      pop_entry.upper
+      ?
+      {{QlogEntryBytes{1'b1}}, {QlogEntryBytes{1'b0}}}
+      : {
+      {QlogEntryBytes{1'b0}}
+      ,
+      {QlogEntryBytes{1'b1}}
+      }
+    };
 
   assign tail_o = visible_q;
   assign drops_o = drops_q;

@@ -1,12 +1,12 @@
 module mcs_watchdog (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        clear_i,
-    input  logic [31:0] limit_i,
-    input  logic        busy_i,
-    input  logic        stall_i,
-    input  logic        progress_i,
-    output logic        timeout_o
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        clear_i,
+  input  logic [31:0] limit_i,
+  input  logic        busy_i,
+  input  logic        stall_i,
+  input  logic        progress_i,
+  output logic        timeout_o
 );
 
   logic [31:0] idle_q;

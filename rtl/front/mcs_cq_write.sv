@@ -1,23 +1,23 @@
 module mcs_cq_write
   import mcs_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            start_i,
-    input  logic       [     AddrWidth-1:0] cq_base_i,
-    input  logic       [  RingPtrWidth-1:0] cq_tail_i,
-    input  logic       [              15:0] job_id_i,
-    input  job_code_e                       code_i,
-    input  logic       [RingIndexWidth-1:0] sq_index_i,
-    input  logic       [              31:0] block_count_i,
-    input  job_stats_t                      stats_i,
-    output logic                            cq_valid_o,
-    output wr_cmd_t                         cq_cmd_o,
-    input  logic                            cq_ready_i,
-    input  logic                            cq_ack_valid_i,
-    input  logic                            cq_ack_error_i,
-    output logic                            done_o,
-    output logic                            error_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            start_i,
+  input  logic       [     AddrWidth-1:0] cq_base_i,
+  input  logic       [  RingPtrWidth-1:0] cq_tail_i,
+  input  logic       [              15:0] job_id_i,
+  input  job_code_e                       code_i,
+  input  logic       [RingIndexWidth-1:0] sq_index_i,
+  input  logic       [              31:0] block_count_i,
+  input  job_stats_t                      stats_i,
+  output logic                            cq_valid_o,
+  output wr_cmd_t                         cq_cmd_o,
+  input  logic                            cq_ready_i,
+  input  logic                            cq_ack_valid_i,
+  input  logic                            cq_ack_error_i,
+  output logic                            done_o,
+  output logic                            error_o
 );
 
   localparam int unsigned EntryBeats = CompletionBytes / BeatBytes;
@@ -103,10 +103,10 @@ module mcs_cq_write
 
   assign cq_valid_o = sending_q;
   assign cq_cmd_o = '{
-          addr: entry_addr_q | AddrWidth'({second_beat_q, BeatShift'(0)}),
-          data: entry_q[second_beat_q],
-          strb: '1
-      };
+      addr: entry_addr_q | AddrWidth'({second_beat_q, BeatShift'(0)}),
+      data: entry_q[second_beat_q],
+      strb: '1
+    };
 
   assign done_o = done_q;
   assign error_o = error_q;
@@ -122,7 +122,7 @@ module mcs_cq_write
   beat_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq_valid_o && !cq_ready_i |=> cq_valid_o && $stable(
-      cq_cmd_o
+    cq_cmd_o
   ));
 
 endmodule

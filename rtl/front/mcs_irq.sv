@@ -1,17 +1,17 @@
 module mcs_irq
   import mcs_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic [        7:0] coalesce_count_i,
-    input  logic [       23:0] coalesce_timeout_i,
-    input  logic [IrqBits-1:0] irq_enable_i,
-    input  logic [IrqBits-1:0] irq_clear_i,
-    input  logic               completion_i,
-    input  logic               fatal_i,
-    input  logic               qlog_drop_i,
-    output logic [IrqBits-1:0] irq_status_o,
-    output logic               irq_o
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  logic [        7:0] coalesce_count_i,
+  input  logic [       23:0] coalesce_timeout_i,
+  input  logic [IrqBits-1:0] irq_enable_i,
+  input  logic [IrqBits-1:0] irq_clear_i,
+  input  logic               completion_i,
+  input  logic               fatal_i,
+  input  logic               qlog_drop_i,
+  output logic [IrqBits-1:0] irq_status_o,
+  output logic               irq_o
 );
 
   logic [IrqBits-1:0] status_q;

@@ -1,30 +1,31 @@
 module mcs_regs
   import mcs_pkg::*;
 #(
-    parameter type axil_req_t = mcs_pkg::axil_req_t,
-    parameter type axil_rsp_t = mcs_pkg::axil_rsp_t
+  parameter type axil_req_t = mcs_pkg::axil_req_t,
+  parameter type axil_rsp_t = mcs_pkg::axil_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  axil_req_t                       s_axil_req_i,
-    output axil_rsp_t                       s_axil_rsp_o,
-    output reg_cfg_t                        cfg_o,
-    output logic      [   RingPtrWidth-1:0] sq_tail_o,
-    output logic      [   RingPtrWidth-1:0] cq_head_o,
-    output logic      [        IrqBits-1:0] irq_enable_o,
-    output logic      [        IrqBits-1:0] irq_clear_o,
-    output logic                            abort_write_o,
-    output logic      [ RingIndexWidth-1:0] abort_index_o,
-    input  logic                            busy_i,
-    input  logic                            mem_timeout_i,
-    input  logic                            cq_write_error_i,
-    input  logic      [   RingPtrWidth-1:0] sq_head_i,
-    input  logic      [   RingPtrWidth-1:0] cq_tail_i,
-    input  logic      [               31:0] jobs_done_i,
-    input  logic      [        IrqBits-1:0] irq_status_i,
-    input  logic      [BigRingPtrWidth-1:0] result_tail_i,
-    input  logic      [BigRingPtrWidth-1:0] qlog_tail_i,
-    input  logic      [               31:0] qlog_drops_i
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  axil_req_t                       s_axil_req_i,
+  output axil_rsp_t                       s_axil_rsp_o,
+  output reg_cfg_t                        cfg_o,
+  output logic      [   RingPtrWidth-1:0] sq_tail_o,
+  output logic      [   RingPtrWidth-1:0] cq_head_o,
+  output logic      [        IrqBits-1:0] irq_enable_o,
+  output logic      [        IrqBits-1:0] irq_clear_o,
+  output logic                            abort_write_o,
+  output logic      [ RingIndexWidth-1:0] abort_index_o,
+  input  logic                            busy_i,
+  input  logic                            mem_timeout_i,
+  input  logic                            cq_write_error_i,
+  input  logic      [   RingPtrWidth-1:0] sq_head_i,
+  input  logic      [   RingPtrWidth-1:0] cq_tail_i,
+  input  logic      [               31:0] jobs_done_i,
+  input  logic      [        IrqBits-1:0] irq_status_i,
+  input  logic      [BigRingPtrWidth-1:0] result_tail_i,
+  input  logic      [BigRingPtrWidth-1:0] qlog_tail_i,
+  input  logic      [               31:0] qlog_drops_i,
+  input  logic                            qlog_drop_event_i
 );
 
   localparam int unsigned SqBaseLowBits = 8;
@@ -200,7 +201,8 @@ module mcs_regs
         RegQlBaseHi: if (!busy_i) ql_base_q[63:32] <= write_data_q;
         RegQlSize: if (!busy_i) ql_size_q <= write_data_q[BigRingIndexWidth-1:0];
         RegQlHead: ql_head_q <= write_data_q[BigRingPtrWidth-1:0];
-        RegQlDrops: drops_offset_q <= qlog_drops_i;
+        // a drop reported in the cycle of the clear stays counted
+        RegQlDrops: drops_offset_q <= qlog_drops_i - 32'(qlog_drop_event_i);
         default: ;
       endcase
     end
@@ -266,19 +268,19 @@ module mcs_regs
 
   // register settings for the units
   assign cfg_o = '{
-          enable: enable_q,
-          sq_base: sq_base,
-          cq_base: cq_base,
-          result_base: rr_base,
-          result_size: rr_size_q,
-          result_head: rr_head_q,
-          qlog_base: ql_base,
-          qlog_size: ql_size_q,
-          qlog_head: ql_head_q,
-          watchdog_limit: watchdog_q,
-          coalesce_count: coalesce_count_q,
-          coalesce_timeout: coalesce_timeout_q
-      };
+      enable: enable_q,
+      sq_base: sq_base,
+      cq_base: cq_base,
+      result_base: rr_base,
+      result_size: rr_size_q,
+      result_head: rr_head_q,
+      qlog_base: ql_base,
+      qlog_size: ql_size_q,
+      qlog_head: ql_head_q,
+      watchdog_limit: watchdog_q,
+      coalesce_count: coalesce_count_q,
+      coalesce_timeout: coalesce_timeout_q
+    };
 
   assign sq_tail_o = sq_tail_q;
   assign cq_head_o = cq_head_q;
@@ -292,7 +294,7 @@ module mcs_regs
   r_data_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_q && !s_axil_req_i.r_ready |=> r_valid_q && $stable(
-      r_data_q
+    r_data_q
   ));
 
   one_write_at_a_time :

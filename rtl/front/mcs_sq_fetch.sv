@@ -1,23 +1,23 @@
 module mcs_sq_fetch
   import mcs_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  logic      [        AddrWidth-1:0] addr_i,
-    input  logic      [   RingIndexWidth-1:0] index_i,
-    input  logic      [BigRingIndexWidth-1:0] result_size_i,
-    output logic                              rd_cmd_valid_o,
-    output rd_cmd_t                           rd_cmd_o,
-    input  logic                              rd_cmd_ready_i,
-    input  logic                              rd_data_valid_i,
-    input  rd_data_t                          rd_data_i,
-    output logic                              data_done_o,
-    output logic                              done_o,
-    output job_code_e                         code_o,
-    output job_t                              job_o,
-    output logic      [                 15:0] job_id_o,
-    output logic      [                 31:0] block_count_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              start_i,
+  input  logic      [        AddrWidth-1:0] addr_i,
+  input  logic      [   RingIndexWidth-1:0] index_i,
+  input  logic      [BigRingIndexWidth-1:0] result_size_i,
+  output logic                              rd_cmd_valid_o,
+  output rd_cmd_t                           rd_cmd_o,
+  input  logic                              rd_cmd_ready_i,
+  input  logic                              rd_data_valid_i,
+  input  rd_data_t                          rd_data_i,
+  output logic                              data_done_o,
+  output logic                              done_o,
+  output job_code_e                         code_o,
+  output job_t                              job_o,
+  output logic      [                 15:0] job_id_o,
+  output logic      [                 31:0] block_count_o
 );
 
   localparam int unsigned DescriptorBeats = DescriptorBytes / BeatBytes;
@@ -299,7 +299,7 @@ module mcs_sq_fetch
   command_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_q && !rd_cmd_ready_i |=> cmd_valid_q && $stable(
-      cmd_addr_q
+    cmd_addr_q
   ));
 
 endmodule
