@@ -1,0 +1,1700 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_front.h"
+#include "mcs_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLanes = 2;
+constexpr uint64_t kStallLimit = 20000;
+
+// register map, from the interface specification
+constexpr uint32_t kRegId = 0x000, kRegVersion = 0x004, kRegCtrl = 0x008, kRegStatus = 0x00C;
+constexpr uint32_t kRegIrqStatus = 0x010, kRegIrqEnable = 0x014, kRegIrqCoalesce = 0x018;
+constexpr uint32_t kRegWatchdog = 0x01C, kRegSqBaseLo = 0x020, kRegSqBaseHi = 0x024;
+constexpr uint32_t kRegSqTail = 0x028, kRegSqHead = 0x02C, kRegCqBaseLo = 0x030;
+constexpr uint32_t kRegCqBaseHi = 0x034, kRegCqHead = 0x038, kRegCqTail = 0x03C;
+constexpr uint32_t kRegRrBaseLo = 0x040, kRegRrBaseHi = 0x044, kRegRrSize = 0x048;
+constexpr uint32_t kRegRrHead = 0x04C, kRegRrTail = 0x050, kRegQlBaseLo = 0x058;
+constexpr uint32_t kRegQlBaseHi = 0x05C, kRegQlSize = 0x060, kRegQlHead = 0x064;
+constexpr uint32_t kRegQlTail = 0x068, kRegQlDrops = 0x06C, kRegAbort = 0x070;
+constexpr uint32_t kRegJobsDone = 0x074;
+
+constexpr uint32_t kStatusBusy = 1, kStatusMemTimeout = 2, kStatusCqError = 4, kStatusHalted = 8;
+constexpr uint32_t kIrqCompletion = 1, kIrqFatal = 2, kIrqQlogDrop = 4;
+
+struct RegSpec {
+  uint32_t offset;
+  uint32_t reset;
+  uint32_t write_mask;  // bits that hold a written value, 0 for read-only
+};
+
+const RegSpec kRegSpecs[] = {
+    {kRegId, 0x4553434D, 0},          {kRegVersion, 0x00010000, 0},  {kRegCtrl, 0, 0x1},
+    {kRegStatus, 0, 0},               {kRegIrqEnable, 0, 0x7},       {kRegIrqCoalesce, 0, 0xFFFFFFFF},
+    {kRegWatchdog, 0x00100000, 0xFFFFFFFF}, {kRegSqBaseLo, 0, 0xFFFFFF00}, {kRegSqBaseHi, 0, 0xFFFFFFFF},
+    {kRegSqHead, 0, 0},               {kRegCqBaseLo, 0, 0xFFFFFFC0}, {kRegCqBaseHi, 0, 0xFFFFFFFF},
+    {kRegCqHead, 0, 0x7F},            {kRegCqTail, 0, 0},            {kRegRrBaseLo, 0, 0xFFFFFFE0},
+    {kRegRrBaseHi, 0, 0xFFFFFFFF},    {kRegRrSize, 0, 0x00FFFFFF},   {kRegRrHead, 0, 0x01FFFFFF},
+    {kRegQlBaseLo, 0, 0xFFFFFFF0},    {kRegQlBaseHi, 0, 0xFFFFFFFF}, {kRegQlSize, 0, 0x00FFFFFF},
+    {kRegQlHead, 0, 0x01FFFFFF},      {kRegQlTail, 0, 0},            {kRegJobsDone, 0, 0},
+};
+
+uint64_t wide_bits(const uint32_t* words, unsigned lsb, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; ++i) {
+    unsigned bit = lsb + i;
+    if ((words[bit / 32] >> (bit % 32)) & 1u) value |= 1ull << i;
+  }
+  return value;
+}
+
+uint64_t load_le(const uint8_t* bytes, unsigned count) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < count; ++i) value |= static_cast<uint64_t>(bytes[i]) << (8 * i);
+  return value;
+}
+
+void store_le(uint8_t* bytes, uint64_t value, unsigned count) {
+  for (unsigned i = 0; i < count; ++i) bytes[i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+struct Event {
+  uint16_t index;
+  uint8_t status;
+  uint32_t offset;
+};
+
+// what the harness expects from one submitted descriptor
+struct JobPlan {
+  uint8_t descriptor[256];
+  std::set<unsigned> bad_beats;
+  std::vector<Event> scan_events;
+  std::vector<Event> commit_events;
+  int policy_abort_after = -1;  // accepted events before a policy_abort pulse
+  int write_error_after = -1;   // accepted events before write_error rises
+  bool write_error_late = false;  // write_error rises after query_done instead
+  bool cq_error = false;
+  uint32_t records_written = 0, records_dropped = 0;
+  uint64_t payload_bytes = 0, header_bytes = 0;
+};
+
+struct Completion {
+  uint8_t bytes[64];
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_front(context)), rng_(seed) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  // checks
+  void check(bool condition, const std::string& what) {
+    ++checks_;
+    if (!condition) {
+      ++failed_;
+      if (failed_ <= 40) std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+    }
+  }
+  void check_eq(uint64_t got, uint64_t want, const std::string& what) {
+    char text[64];
+    std::snprintf(text, sizeof text, " (got 0x%llx, want 0x%llx)", static_cast<unsigned long long>(got),
+                  static_cast<unsigned long long>(want));
+    check(got == want, what + text);
+  }
+  int checks() const { return checks_; }
+  int failed() const { return failed_; }
+
+  uint32_t random(uint32_t limit) { return static_cast<uint32_t>(rng_() % limit); }
+  bool chance(unsigned percent) { return random(100) < percent; }
+
+  // clocking
+  void reset(int cycles = 4) {
+    in_reset_ = true;
+    top_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) {
+      step();
+      check_quiet_in_reset();
+    }
+    clear_model();
+    in_reset_ = false;
+    top_->rst_ni = 1;
+  }
+
+  void step() {
+    drive();
+    top_->clk_i = 0;
+    top_->eval();
+    sample();
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t limit = kStallLimit) {
+    uint64_t start = cycle_;
+    while (!done()) {
+      if (cycle_ - start > limit) {
+        check(false, "watchdog: no progress");
+        return false;
+      }
+      step();
+    }
+    return true;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+  }
+
+  // register bus
+  uint64_t write(uint32_t addr, uint32_t data) {
+    LiteOp op;
+    op.write = true;
+    op.addr = addr;
+    op.data = data;
+    op.aw_delay = quick_writes ? 0 : random(4);
+    op.w_delay = quick_writes || chance(30) ? op.aw_delay : random(4);
+    lite_ops_.push_back(op);
+    run_until([&] { return lite_ops_.empty(); });
+    return last_write_exec_;
+  }
+
+  uint32_t read(uint32_t addr) {
+    LiteOp op;
+    op.write = false;
+    op.addr = addr;
+    op.aw_delay = random(3);
+    lite_ops_.push_back(op);
+    run_until([&] { return lite_ops_.empty(); });
+    return last_read_data_;
+  }
+
+  // configuration
+  void configure(uint64_t sq_base, uint64_t cq_base, uint32_t rr_size, uint64_t ql_base, uint32_t ql_size) {
+    sq_base_ = sq_base;
+    cq_base_ = cq_base;
+    ql_base_ = ql_base;
+    ql_size_ = ql_size;
+    write(kRegSqBaseLo, static_cast<uint32_t>(sq_base));
+    write(kRegSqBaseHi, static_cast<uint32_t>(sq_base >> 32));
+    write(kRegCqBaseLo, static_cast<uint32_t>(cq_base));
+    write(kRegCqBaseHi, static_cast<uint32_t>(cq_base >> 32));
+    write(kRegRrSize, rr_size);
+    write(kRegQlBaseLo, static_cast<uint32_t>(ql_base));
+    write(kRegQlBaseHi, static_cast<uint32_t>(ql_base >> 32));
+    write(kRegQlSize, ql_size);
+    rr_size_ = rr_size;
+  }
+
+  // places a descriptor in the next submission slot and rings the doorbell
+  void submit(const JobPlan& plan) {
+    if (plan_order_.size() >= 60) wait_jobs_done();
+    if (auto_consume && cq_head_model_ != (cq_written_ & 127)) set_cq_head(cq_written_ & 127);
+    unsigned slot = sq_tail_ & 63;
+    plans_[slot] = plan;
+    plan_order_.push_back(slot);
+    sq_tail_ = (sq_tail_ + 1) & 127;
+    write(kRegSqTail, sq_tail_);
+  }
+
+  bool wait_jobs_done() {
+    return run_until([&] { return plan_order_.empty() && completions_pending_ == 0; }, 400000);
+  }
+
+  // plans
+  // a valid descriptor with a small directory inside its window
+  void valid_descriptor(uint8_t* d, uint32_t blocks) {
+    std::memset(d, 0, 256);
+    store_le(d + 0x00, rng_() & 0xFFFF, 2);
+    d[0x02] = static_cast<uint8_t>(random(8));
+    d[0x03] = 1;
+    store_le(d + 0x04, rng_(), 4);
+    uint64_t window_base = (rng_() & 0x0000FFFFFFFFFFE0ull);
+    uint64_t first_entry = (window_base + 63) & ~63ull;
+    uint64_t slack = random(64) * 64;
+    uint64_t window_size = (first_entry - window_base) + 64ull * blocks + slack + random(64);
+    store_le(d + 0x08, window_base, 8);
+    store_le(d + 0x10, window_size, 8);
+    store_le(d + 0x18, first_entry + random(static_cast<uint32_t>(slack / 64 + 1)) * 64, 8);
+    store_le(d + 0x20, blocks, 4);
+    uint16_t buckets = static_cast<uint16_t>(random(1025));
+    store_le(d + 0x24, buckets, 2);
+    uint8_t terms = static_cast<uint8_t>(random(9));
+    uint8_t products = static_cast<uint8_t>(1 + random(8));
+    d[0x26] = terms;
+    d[0x27] = products;
+    store_le(d + 0x28, rng_(), 8);
+    store_le(d + 0x30, buckets ? (rng_() | 1) : rng_() * random(2), 8);
+    store_le(d + 0x38, 0x100000000ull + (rng_() & 0xFFFFFFull), 8);
+    store_le(d + 0x40, rng_() & ~31ull, 8);
+    uint8_t term_mask = static_cast<uint8_t>(terms >= 8 ? 0xFF : (1u << terms) - 1);
+    for (int p = 0; p < 8; ++p) {
+      uint8_t use = static_cast<uint8_t>(rng_());
+      uint8_t negate = static_cast<uint8_t>(rng_());
+      if (p < products) {
+        use &= term_mask;
+        negate &= term_mask;
+      }
+      d[0x50 + 2 * p] = use;
+      d[0x51 + 2 * p] = negate;
+    }
+    for (int t = 0; t < 8; ++t) {
+      uint8_t* term = d + 0x60 + 20 * t;
+      term[0] = static_cast<uint8_t>(random(3));
+      if (t >= terms && chance(30)) term[0] = static_cast<uint8_t>(random(256));
+      term[1] = static_cast<uint8_t>(rng_());
+      uint64_t low = rng_(), high = rng_();
+      if (term[0] == 2) {
+        low &= 0xFF;
+        high &= 0xFF;
+      }
+      store_le(term + 4, low, 8);
+      store_le(term + 12, high, 8);
+    }
+    store_le(d + 0x48, rng_(), 8);
+  }
+
+  // spreads one status per block over the two event streams
+  void plan_events(JobPlan& plan, uint32_t blocks, unsigned flagged_percent) {
+    static const uint8_t kFlags[] = {0x10, 0x11, 0x12, 0x13, 0x14, 0x15, 0x16, 0x17, 0x18, 0x20,
+                                     0x21, 0x28, 0x29, 0x30, 0x31, 0x32, 0x33, 0x34, 0x35, 0x36,
+                                     0x37, 0x38, 0x39, 0x3A, 0x40, 0x48};
+    std::vector<uint16_t> order(blocks);
+    for (uint32_t k = 0; k < blocks; ++k) order[k] = static_cast<uint16_t>(k);
+    if (chance(50)) std::shuffle(order.begin(), order.end(), rng_);
+    for (uint16_t index : order) {
+      Event event{index, 0, 0};
+      bool scan = chance(50);
+      if (chance(flagged_percent)) {
+        event.status = kFlags[random(sizeof kFlags)];
+        event.offset = random(1u << 17);
+      } else {
+        event.status = scan ? 0x02 : (chance(80) ? 0x01 : 0x03);
+      }
+      (scan ? plan.scan_events : plan.commit_events).push_back(event);
+    }
+    plan.records_written = static_cast<uint32_t>(rng_());
+    plan.records_dropped = static_cast<uint32_t>(rng_());
+    plan.payload_bytes = rng_();
+    plan.header_bytes = rng_();
+  }
+
+  // knobs
+  uint32_t lite_ready_percent = 100;
+  unsigned rd_ready_percent = 70;
+  unsigned rd_beat_percent = 60;
+  unsigned event_percent = 70;
+  unsigned write_ready_percent = 70;
+  unsigned ack_latency = 12;
+  bool hold_cq_ready = false;
+  bool auto_consume = true;
+  bool quick_writes = false;
+  uint64_t read_busy_until = 0;
+  bool lanes_active = false;
+  uint32_t watchdog_limit = 0x00100000;
+
+  // observations
+  uint64_t cycle() const { return cycle_; }
+  uint64_t completion_ack_cycle() const { return completion_ack_cycle_; }
+  const std::vector<Completion>& completions() const { return completions_; }
+  uint64_t drop_events() const { return drop_events_; }
+  const std::vector<uint64_t>& drop_cycles() const { return drop_cycles_; }
+  uint32_t qlog_logged_total() const { return qlog_logged_total_; }
+  uint32_t qlog_acked() const { return qlog_acked_; }
+  uint32_t jobs_started() const { return jobs_started_; }
+  uint64_t host_abort_pulses() const { return host_abort_pulses_; }
+  uint64_t lane_timeouts() const { return lane_timeouts_; }
+  uint64_t cq_beats() const { return cq_beats_; }
+  bool job_running() const { return job_running_; }
+  uint64_t query_done_cycle() const { return query_done_cycle_; }
+  uint64_t job_start_cycle() const { return job_start_cycle_; }
+  unsigned current_slot() const { return current_slot_; }
+  uint32_t events_sent() const { return events_sent_; }
+  bool irq() const { return top_->irq_o; }
+  void set_mem_timeout(bool value) { mem_timeout_ = value; }
+  void set_result_tail(uint32_t value) { result_tail_ = value; }
+  void expect_host_abort_at(uint64_t cycle, bool accepted) {
+    abort_expect_cycle_ = cycle;
+    abort_expect_accept_ = accepted;
+  }
+  void set_ql_head(uint32_t value) {
+    ql_head_ = value;
+    write(kRegQlHead, value);
+  }
+  void expect_qlog_space(int64_t space) { qlog_space_ = space; }
+  void set_ql_size(uint32_t value) { ql_size_ = value; }
+  uint32_t ql_tail_model() const { return ql_visible_; }
+
+ private:
+  struct LiteOp {
+    bool write = false;
+    uint32_t addr = 0, data = 0;
+    unsigned aw_delay = 0, w_delay = 0;
+    bool aw_done = false, w_done = false, issued = false;
+    uint64_t aw_cycle = 0, w_cycle = 0;
+  };
+
+  struct Beat {
+    uint64_t addr;
+    bool error;
+    bool last;
+  };
+
+  struct Outstanding {
+    int client;  // 1 status, 2 qlog, 4 completion
+    uint64_t due;
+    bool error;
+  };
+
+  // drive inputs
+  void drive() {
+    Vtb_front* t = top_;
+    if (in_reset_) {
+      zero_inputs();
+      return;
+    }
+
+    // register bus
+    t->aw_valid_i = 0;
+    t->w_valid_i = 0;
+    t->ar_valid_i = 0;
+    t->b_ready_i = chance(80);
+    t->r_ready_i = chance(80);
+    if (!lite_ops_.empty()) {
+      LiteOp& op = lite_ops_.front();
+      if (op.write) {
+        if (!op.aw_done && op.aw_delay == 0) {
+          t->aw_valid_i = 1;
+          t->aw_addr_i = op.addr;
+        }
+        if (!op.w_done && op.w_delay == 0) {
+          t->w_valid_i = 1;
+          t->w_data_i = op.data;
+        }
+      } else if (!op.issued && op.aw_delay == 0) {
+        t->ar_valid_i = 1;
+        t->ar_addr_i = op.addr;
+      }
+    }
+
+    // descriptor reads
+    t->rd_cmd_ready_i = chance(rd_ready_percent);
+    t->rd_data_valid_i = 0;
+    if (!beats_.empty() && beat_wait_ == 0 && chance(rd_beat_percent)) {
+      const Beat& beat = beats_.front();
+      t->rd_data_valid_i = 1;
+      t->rd_data_error_i = beat.error;
+      t->rd_data_last_i = beat.last;
+      uint8_t data[32];
+      descriptor_beat(beat.addr, data);
+      for (int w = 0; w < 8; ++w) t->rd_data_i[w] = static_cast<uint32_t>(load_le(data + 4 * w, 4));
+    }
+
+    // status events
+    t->scan_valid_i = 0;
+    t->commit_valid_i = 0;
+    if (job_running_ && !query_done_seen_) {
+      drive_stream(scan_queue_, scan_hold_, t->scan_valid_i, t->scan_index_i, t->scan_status_i, t->scan_offset_i);
+      drive_stream(commit_queue_, commit_hold_, t->commit_valid_i, t->commit_index_i, t->commit_status_i,
+                   t->commit_offset_i);
+    }
+    bool streams_empty = scan_queue_.empty() && commit_queue_.empty() && !scan_hold_ && !commit_hold_;
+    if (job_running_) {
+      t->scan_done_i = !job_start_now() && scan_queue_.empty() && !scan_hold_ && settle_ == 0;
+      t->reorder_idle_i = commit_queue_.empty() && !commit_hold_;
+      t->dispatch_idle_i = streams_empty || chance(50);
+      t->read_idle_i = (streams_empty || chance(30)) && cycle_ >= read_busy_until;
+    } else {
+      t->scan_done_i = 1;
+      t->reorder_idle_i = 1;
+      t->dispatch_idle_i = 1;
+      t->read_idle_i = 1;
+    }
+    t->policy_abort_i = policy_pulse_;
+    t->write_error_i = write_error_level_;
+    t->mem_timeout_i = mem_timeout_;
+    t->units_finish_done_i = finish_done_level_;
+    t->write_idle_i = outstanding_.empty() && !t->status_valid_o && !t->qlog_valid_o;
+    t->records_written_i = stats_plan_.records_written;
+    t->records_dropped_i = stats_plan_.records_dropped;
+    t->payload_bytes_i = stats_plan_.payload_bytes;
+    t->header_bytes_i = stats_plan_.header_bytes;
+    t->result_tail_i = result_tail_;
+
+    // writes
+    t->status_ready_i = chance(write_ready_percent);
+    t->qlog_ready_i = chance(write_ready_percent);
+    t->cq_ready_i = !hold_cq_ready && chance(write_ready_percent);
+    t->qlog_ack_valid_i = 0;
+    t->cq_ack_valid_i = 0;
+    t->cq_ack_error_i = 0;
+    if (!outstanding_.empty() && outstanding_.front().due <= cycle_) {
+      const Outstanding& head = outstanding_.front();
+      if (head.client == 2) t->qlog_ack_valid_i = 1;
+      if (head.client == 4) {
+        t->cq_ack_valid_i = 1;
+        t->cq_ack_error_i = head.error;
+      }
+      ack_now_ = true;
+    } else {
+      ack_now_ = false;
+    }
+
+    // lanes
+    uint32_t busy = 0, progress = 0, stall = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (lanes_active) {
+        if (chance(2)) lane_busy_[lane] = !lane_busy_[lane];
+        if (lane_busy_[lane] && chance(3)) progress |= 1u << lane;
+        if (chance(10)) stall |= 1u << lane;
+      } else {
+        lane_busy_[lane] = false;
+      }
+      if (lane_busy_[lane]) busy |= 1u << lane;
+    }
+    t->lane_busy_i = busy;
+    t->lane_progress_i = progress;
+    t->lane_stall_i = stall;
+  }
+
+  void drive_stream(std::deque<Event>& queue, bool& hold, CData& valid, SData& index, CData& status, IData& offset) {
+    if (!hold && !queue.empty() && settle_ == 0 && chance(event_percent)) hold = true;
+    if (hold) {
+      const Event& event = queue.front();
+      valid = 1;
+      index = event.index;
+      status = event.status;
+      offset = event.offset;
+    }
+  }
+
+  bool job_start_now() const { return top_->job_start_o; }
+
+  void zero_inputs() {
+    Vtb_front* t = top_;
+    t->aw_valid_i = 0;
+    t->w_valid_i = 0;
+    t->ar_valid_i = 0;
+    t->b_ready_i = 0;
+    t->r_ready_i = 0;
+    t->rd_cmd_ready_i = 0;
+    t->rd_data_valid_i = 0;
+    t->scan_valid_i = 0;
+    t->commit_valid_i = 0;
+    t->status_ready_i = 0;
+    t->qlog_ready_i = 0;
+    t->cq_ready_i = 0;
+    t->qlog_ack_valid_i = 0;
+    t->cq_ack_valid_i = 0;
+    t->cq_ack_error_i = 0;
+    t->policy_abort_i = 0;
+    t->write_error_i = 0;
+    t->mem_timeout_i = 0;
+    t->lane_busy_i = 0;
+    t->lane_progress_i = 0;
+    t->lane_stall_i = 0;
+    t->scan_done_i = 1;
+    t->dispatch_idle_i = 1;
+    t->reorder_idle_i = 1;
+    t->read_idle_i = 1;
+    t->write_idle_i = 1;
+    t->units_finish_done_i = 0;
+  }
+
+  void check_quiet_in_reset() {
+    Vtb_front* t = top_;
+    check(!t->aw_ready_o && !t->w_ready_o && !t->ar_ready_o && !t->b_valid_o && !t->r_valid_o,
+          "register bus quiet in reset");
+    check(!t->irq_o && !t->rd_cmd_valid_o && !t->cq_valid_o && !t->status_valid_o && !t->qlog_valid_o,
+          "outputs quiet in reset");
+    check(!t->job_start_o && !t->job_active_o && !t->query_done_o && !t->abort_o, "job outputs low in reset");
+  }
+
+  void descriptor_beat(uint64_t addr, uint8_t* data) {
+    uint64_t offset = addr - sq_base_;
+    unsigned slot = static_cast<unsigned>(offset / 256);
+    unsigned beat = static_cast<unsigned>((offset % 256) / 32);
+    auto found = plans_.find(slot);
+    if (offset >= 64 * 256 || found == plans_.end()) {
+      std::memset(data, 0xA5, 32);
+      return;
+    }
+    std::memcpy(data, found->second.descriptor + 32 * beat, 32);
+    if (found->second.bad_beats.count(beat)) std::memset(data, 0x5A, 32);
+  }
+
+  // sample transfers
+  void sample() {
+    Vtb_front* t = top_;
+    if (in_reset_) return;
+
+    sample_lite();
+
+    if (beat_wait_ > 0) --beat_wait_;
+    if (ack_now_) outstanding_.pop_front();
+    if (settle_ > 0) --settle_;
+    policy_pulse_ = false;
+
+    // descriptor fetch
+    if (t->rd_cmd_valid_o && t->rd_cmd_ready_i) {
+      uint64_t addr = t->rd_cmd_addr_o;
+      check(plan_order_.size() > 0, "descriptor fetch without a pending submission");
+      unsigned slot = plan_order_.empty() ? 0 : plan_order_.front();
+      check_eq(addr, sq_base_ + 256ull * slot, "descriptor address");
+      check_eq(t->rd_cmd_beats_o, 8, "descriptor beats");
+      check(!fetch_open_, "one descriptor fetch at a time");
+      fetch_open_ = true;
+      fetch_slot_ = slot;
+      const JobPlan& plan = plans_[slot];
+      for (unsigned beat = 0; beat < 8; ++beat) {
+        beats_.push_back({addr + 32 * beat, plan.bad_beats.count(beat) > 0, beat == 7});
+      }
+      beat_wait_ = 2 + random(6);
+    }
+    if (t->rd_data_valid_i) {
+      beats_.pop_front();
+      if (t->rd_data_last_i) {
+        fetch_open_ = false;
+        fetch_done_cycle_ = cycle_;
+      }
+    }
+
+    // job start
+    if (t->job_start_o) on_job_start();
+    if (t->job_active_o) check(job_running_, "job_active only while a job runs");
+    if (t->host_abort_o) {
+      ++host_abort_pulses_;
+      check(t->job_active_o && !t->query_done_o, "host abort only in the query phase");
+      host_abort_taken_ = true;
+    }
+    if (abort_expect_cycle_ == cycle_) {
+      check_eq(t->host_abort_o, abort_expect_accept_, "host abort decision at the write");
+    }
+    if (t->abort_o && job_running_ && !abort_seen_) {
+      abort_seen_ = true;
+      convert_to_aborted(scan_queue_, scan_hold_);
+      convert_to_aborted(commit_queue_, commit_hold_);
+    }
+
+    // status events
+    if (t->scan_valid_i && t->scan_ready_o) accept_event(scan_queue_, scan_hold_);
+    if (t->commit_valid_i && t->commit_ready_o) accept_event(commit_queue_, commit_hold_);
+
+    // query done and finish
+    if (t->query_done_o) {
+      check(job_running_ && !query_done_seen_, "one query_done per job");
+      check(scan_queue_.empty() && commit_queue_.empty() && !scan_hold_ && !commit_hold_,
+            "query_done after every status event");
+      query_done_seen_ = true;
+      for (size_t k = 0; k < status_written_.size(); ++k) {
+        if (!status_written_[k]) {
+          check(false, "status byte taken before query_done for block " + std::to_string(k));
+          break;
+        }
+      }
+      check(flagged_pending_.size() == job_drops_, "quarantine entries taken before query_done");
+      query_done_cycle_ = cycle_;
+      if (current_.write_error_late) late_error_due_ = cycle_ + 1;
+    }
+    if (late_error_due_ == cycle_ && late_error_due_ != 0) write_error_level_ = true;
+    if (t->finish_o) {
+      check(query_done_seen_, "finish after query_done");
+      finish_due_ = cycle_ + 1 + random(20);
+    }
+    if (finish_due_ != 0 && cycle_ >= finish_due_) {
+      finish_done_level_ = true;
+      finish_due_ = 0;
+    }
+
+    sample_writes();
+    sample_watchdog();
+
+    if (t->qlog_drop_event_o) {
+      ++drop_events_;
+      drop_cycles_.push_back(cycle_);
+      ++job_drops_;
+    }
+  }
+
+  void sample_lite() {
+    Vtb_front* t = top_;
+    if (lite_ops_.empty()) return;
+    LiteOp& op = lite_ops_.front();
+    if (op.write) {
+      if (t->aw_valid_i && t->aw_ready_o) {
+        op.aw_done = true;
+        op.aw_cycle = cycle_;
+      }
+      if (t->w_valid_i && t->w_ready_o) {
+        op.w_done = true;
+        op.w_cycle = cycle_;
+      }
+      if (op.aw_delay > 0) --op.aw_delay;
+      if (op.w_delay > 0) --op.w_delay;
+      if (t->b_valid_o && t->b_ready_i) {
+        check(op.aw_done && op.w_done, "write response after both channels");
+        check_eq(t->b_resp_o, 0, "write response OKAY");
+        last_write_exec_ = std::max(op.aw_cycle, op.w_cycle) + 1;
+        lite_ops_.pop_front();
+      }
+    } else {
+      if (t->ar_valid_i && t->ar_ready_o) op.issued = true;
+      if (op.aw_delay > 0) --op.aw_delay;
+      if (t->r_valid_o && t->r_ready_i) {
+        check(op.issued, "read data after address");
+        check_eq(t->r_resp_o, 0, "read response OKAY");
+        last_read_data_ = t->r_data_o;
+        lite_ops_.pop_front();
+      }
+    }
+  }
+
+  void on_job_start() {
+    Vtb_front* t = top_;
+    check(!job_running_, "job_start while a job runs");
+    check(fetch_slot_valid(), "job_start after a descriptor fetch");
+    unsigned slot = fetch_slot_;
+    current_slot_ = slot;
+    current_ = plans_[slot];
+    const uint8_t* d = current_.descriptor;
+    mcs::Job job = mcs::read_descriptor(d);
+    check(mcs::descriptor_valid(job) && current_.bad_beats.empty() && rr_size_ >= 32769,
+          "job started only for a valid descriptor");
+
+    // job fields as the units see them
+    check_eq(t->job_id_o, job.job_id, "job id");
+    check_eq(t->job_sq_index_o, slot, "job submission index");
+    check_eq(t->job_flags_o, (job.abort_on_error ? 4 : 0) | (job.nan_ordered ? 2 : 0) | (job.value_int ? 1 : 0),
+             "job flags");
+    check_eq(t->job_tag_o, job.tag, "job tag");
+    check_eq(t->job_window_base_o, job.window_base, "window base");
+    check_eq(t->job_window_size_o, job.window_size, "window size");
+    check_eq(t->job_directory_o, job.directory_addr, "directory address");
+    check_eq(t->job_block_count_o, job.block_count, "block count");
+    check_eq(t->job_bucket_count_o, job.bucket_count, "bucket count");
+    check_eq(t->job_bucket_origin_o, job.bucket_origin, "bucket origin");
+    check_eq(t->job_bucket_width_o, job.bucket_width, "bucket width");
+    check_eq(t->job_status_addr_o, job.status_addr, "status address");
+    check_eq(t->job_aggregate_addr_o, job.aggregate_addr, "aggregate address");
+    check_eq(t->job_term_count_o, job.term_count, "term count");
+    check_eq(t->job_product_count_o, job.product_count, "product count");
+    for (unsigned term = 0; term < 8; ++term) {
+      bool present = term < job.term_count;
+      check_eq(t->job_term_kind_o >> (2 * term) & 3, present ? (job.terms[term].kind & 3) : 0, "term kind");
+      check_eq(wide_bits(t->job_term_low_o.data(), 64 * term, 64), present ? job.terms[term].low : 0, "term low");
+      check_eq(wide_bits(t->job_term_high_o.data(), 64 * term, 64), present ? job.terms[term].high : 0,
+               "term high");
+    }
+    for (unsigned product = 0; product < 8; ++product) {
+      bool present = product < job.product_count;
+      check_eq(t->job_use_mask_o >> (8 * product) & 0xFF, present ? job.products[product].use_mask : 0, "use mask");
+      check_eq(t->job_negate_mask_o >> (8 * product) & 0xFF, present ? job.products[product].negate_mask : 0,
+               "negate mask");
+    }
+
+    job_running_ = true;
+    ++jobs_started_;
+    job_start_cycle_ = cycle_;
+    job_ = job;
+    query_done_seen_ = false;
+    abort_seen_ = false;
+    host_abort_taken_ = false;
+    finish_done_level_ = false;
+    write_error_level_ = false;
+    late_error_due_ = 0;
+    events_sent_ = 0;
+    job_drops_ = 0;
+    job_logged_ = 0;
+    policy_seen_ = false;
+    first_cause_ = mcs::kJobOk;
+    status_written_.assign(job.block_count, 0);
+    status_expected_.assign(job.block_count, 0);
+    flagged_pending_.clear();
+    std::fill(std::begin(counts_), std::end(counts_), 0u);
+    stats_plan_ = current_;
+    scan_queue_.assign(current_.scan_events.begin(), current_.scan_events.end());
+    commit_queue_.assign(current_.commit_events.begin(), current_.commit_events.end());
+    scan_hold_ = false;
+    commit_hold_ = false;
+    settle_ = 3;
+  }
+
+  bool fetch_slot_valid() const { return !plan_order_.empty() && plan_order_.front() == fetch_slot_; }
+
+  // an event already on the stream must stay as presented
+  void convert_to_aborted(std::deque<Event>& queue, bool hold) {
+    for (size_t i = hold ? 1 : 0; i < queue.size(); ++i) {
+      queue[i].status = mcs::kStatusAborted;
+      queue[i].offset = 0;
+    }
+  }
+
+  void accept_event(std::deque<Event>& queue, bool& hold) {
+    Vtb_front* t = top_;
+    Event event = queue.front();
+    queue.pop_front();
+    hold = false;
+    // the stream shows what was really taken
+    if (&queue == &scan_queue_) {
+      event.index = t->scan_index_i;
+      event.status = t->scan_status_i;
+      event.offset = t->scan_offset_i;
+    } else {
+      event.index = t->commit_index_i;
+      event.status = t->commit_status_i;
+      event.offset = t->commit_offset_i;
+    }
+    check(event.index < status_expected_.size() && status_expected_[event.index] == 0, "one event per block");
+    if (event.index >= status_expected_.size()) return;
+    status_expected_[event.index] = event.status;
+    bool flagged = event.status >= 0x10;
+    if (event.status == 0x01) ++counts_[0];
+    if (event.status == 0x02) ++counts_[1];
+    if (flagged) ++counts_[2];
+    if (event.status == 0x03) ++counts_[3];
+    if (flagged) flagged_pending_[event.index] = event;
+    if (flagged && job_.abort_on_error && first_cause_ == mcs::kJobOk) first_cause_ = mcs::kJobPolicyAborted;
+    ++events_sent_;
+    if (current_.policy_abort_after >= 0 && events_sent_ == static_cast<uint32_t>(current_.policy_abort_after)) {
+      policy_pulse_ = true;
+      if (first_cause_ == mcs::kJobOk) first_cause_ = mcs::kJobPolicyAborted;
+    }
+    if (current_.write_error_after >= 0 && events_sent_ == static_cast<uint32_t>(current_.write_error_after)) {
+      write_error_level_ = true;
+    }
+  }
+
+  void sample_writes() {
+    Vtb_front* t = top_;
+
+    // status bytes
+    if (t->status_valid_o && t->status_ready_i) {
+      uint64_t addr = t->status_addr_o;
+      check_eq(addr % 32, 0, "status write aligned");
+      uint32_t strobes = t->status_strb_o;
+      check(strobes != 0, "status write carries a byte");
+      for (unsigned lane = 0; lane < 32; ++lane) {
+        if (!((strobes >> lane) & 1)) continue;
+        uint64_t byte_addr = addr + lane;
+        uint64_t index = byte_addr - job_.status_addr;
+        bool inside = byte_addr >= job_.status_addr && index < job_.block_count;
+        check(inside, "status byte inside the status array");
+        if (!inside) continue;
+        check(status_written_[index] == 0, "status byte written once");
+        status_written_[index] = 1;
+        uint8_t value = static_cast<uint8_t>(t->status_data_o[lane / 4] >> (8 * (lane % 4)));
+        check_eq(value, status_expected_[index], "status byte value");
+      }
+      outstanding_.push_back({1, cycle_ + 1 + random(ack_latency), false});
+    }
+
+    // quarantine entries
+    if (t->qlog_valid_o && t->qlog_ready_i) {
+      uint64_t addr = t->qlog_addr_o;
+      check_eq(addr % 32, 0, "quarantine write aligned");
+      uint32_t strobes = t->qlog_strb_o;
+      check(strobes == 0x0000FFFFu || strobes == 0xFFFF0000u, "quarantine strobes cover one half");
+      unsigned half = strobes == 0xFFFF0000u ? 1 : 0;
+      uint64_t entry_addr = addr + 16 * half;
+      check_eq(entry_addr, ql_base_ + 16ull * (ql_issue_ & 0xFFFFFF), "quarantine entry at the log tail");
+      uint8_t bytes[16];
+      for (unsigned i = 0; i < 16; ++i) {
+        unsigned lane = 16 * half + i;
+        bytes[i] = static_cast<uint8_t>(t->qlog_data_o[lane / 4] >> (8 * (lane % 4)));
+      }
+      uint16_t job_id = static_cast<uint16_t>(load_le(bytes, 2));
+      uint8_t status = bytes[2];
+      uint32_t index = static_cast<uint32_t>(load_le(bytes + 4, 4));
+      uint32_t offset = static_cast<uint32_t>(load_le(bytes + 8, 4));
+      check_eq(job_id, job_.job_id, "quarantine job id");
+      check(bytes[3] == 0 && load_le(bytes + 12, 4) == 0, "quarantine reserved bytes zero");
+      auto found = flagged_pending_.find(index);
+      check(found != flagged_pending_.end(), "quarantine entry for a flagged block, once");
+      if (found != flagged_pending_.end()) {
+        check_eq(status, found->second.status, "quarantine status");
+        check_eq(offset, found->second.status < 0x28 ? 0 : found->second.offset, "quarantine offset");
+        flagged_pending_.erase(found);
+      }
+      ql_issue_ = advance(ql_issue_, ql_size_);
+      ++job_logged_;
+      ++qlog_logged_total_;
+      outstanding_.push_back({2, cycle_ + 1 + random(ack_latency), false});
+    }
+    if (t->qlog_ack_valid_i) {
+      ql_visible_ = advance(ql_visible_, ql_size_);
+      ++qlog_acked_;
+    }
+
+    // completion entry
+    if (t->cq_valid_o && t->cq_ready_i) {
+      uint64_t addr = t->cq_addr_o;
+      unsigned slot = cq_written_ & 63;
+      check_eq(addr, cq_base_ + 64ull * slot + 32ull * cq_beat_, "completion address");
+      check_eq(t->cq_strb_o, 0xFFFFFFFFu, "completion strobes");
+      check(outstanding_writes_of(1) == 0 && outstanding_writes_of(2) == 0,
+            "completion after every other write has its response");
+      check(static_cast<uint8_t>((cq_written_ - cq_head_model_) & 127) < 64, "completion ring has space");
+      for (unsigned i = 0; i < 32; ++i) {
+        cq_entry_[32 * cq_beat_ + i] = static_cast<uint8_t>(t->cq_data_o[i / 4] >> (8 * (i % 4)));
+      }
+      bool last = cq_beat_ == 1;
+      bool error = last && current_cq_error();
+      outstanding_.push_back({4, cycle_ + 1 + random(ack_latency), error});
+      cq_beat_ ^= 1;
+      ++cq_beats_;
+      if (last) {
+        ++completions_pending_;
+        pending_entry_ = true;
+      }
+    }
+    if (t->cq_ack_valid_i) {
+      ++cq_acks_;
+      if (cq_acks_ == 2) {
+        cq_acks_ = 0;
+        finish_completion(t->cq_ack_error_i);
+      }
+    }
+  }
+
+  bool current_cq_error() {
+    unsigned slot = completing_slot();
+    return plans_[slot].cq_error;
+  }
+
+  unsigned completing_slot() const { return plan_order_.empty() ? 0 : plan_order_.front(); }
+
+  int outstanding_writes_of(int client) const {
+    int count = 0;
+    for (const Outstanding& entry : outstanding_) count += entry.client == client;
+    return count;
+  }
+
+  static uint32_t advance(uint32_t pointer, uint32_t size) {
+    uint32_t index = pointer & 0xFFFFFF;
+    uint32_t phase = pointer & 0x1000000;
+    if (size == 0 || index + 1 >= size) return phase ^ 0x1000000;
+    return phase | (index + 1);
+  }
+
+  // compares the written entry with the one built from the submission and the stream
+  void finish_completion(bool error) {
+    unsigned slot = completing_slot();
+    const JobPlan& plan = plans_[slot];
+    mcs::Job job = mcs::read_descriptor(plan.descriptor);
+    bool started = plan.bad_beats.empty() && mcs::descriptor_valid(job) && rr_size_ >= 32769;
+    uint8_t code;
+    if (!plan.bad_beats.empty()) {
+      code = mcs::kJobReadError;
+    } else if (!mcs::descriptor_valid(job)) {
+      code = mcs::kJobDescriptorError;
+    } else if (rr_size_ < 32769) {
+      code = mcs::kJobConfigError;
+    } else if (write_error_level_) {
+      code = mcs::kJobWriteError;
+    } else if (host_abort_taken_ && first_cause_ == mcs::kJobOk) {
+      code = mcs::kJobAborted;
+    } else {
+      code = first_cause_;
+    }
+    if (started) check(job_running_ && query_done_seen_, "completion of a started job after query_done");
+
+    const uint8_t* e = cq_entry_;
+    std::string where = " (slot " + std::to_string(slot) + ")";
+    if (!plan.bad_beats.count(0)) check_eq(load_le(e + 0x00, 2), job.job_id, "completion job id" + where);
+    check_eq(e[0x02], code, "completion code" + where);
+    check_eq(e[0x03], ((cq_written_ / 64) % 2) == 0 ? 1 : 0, "completion phase" + where);
+    check_eq(load_le(e + 0x04, 2), slot, "completion submission index" + where);
+    check_eq(load_le(e + 0x06, 2), 0, "completion reserved" + where);
+    if (!plan.bad_beats.count(1)) check_eq(load_le(e + 0x08, 4), job.block_count, "completion block count" + where);
+    check_eq(load_le(e + 0x0C, 4), started ? counts_[0] : 0, "completion blocks ok" + where);
+    check_eq(load_le(e + 0x10, 4), started ? counts_[1] : 0, "completion blocks pruned" + where);
+    check_eq(load_le(e + 0x14, 4), started ? counts_[2] : 0, "completion blocks flagged" + where);
+    check_eq(load_le(e + 0x18, 4), started ? counts_[3] : 0, "completion blocks aborted" + where);
+    check_eq(load_le(e + 0x1C, 4), started ? plan.records_written : 0, "completion records written" + where);
+    check_eq(load_le(e + 0x20, 4), started ? plan.records_dropped : 0, "completion records dropped" + where);
+    check_eq(load_le(e + 0x24, 4), started ? job_logged_ : 0, "completion quarantine written" + where);
+    check_eq(load_le(e + 0x28, 8), started ? plan.payload_bytes : 0, "completion payload bytes" + where);
+    check_eq(load_le(e + 0x30, 8), started ? plan.header_bytes : 0, "completion header bytes" + where);
+    check_eq(load_le(e + 0x38, 8), 0, "completion reserved tail" + where);
+
+    if (started) {
+      for (size_t k = 0; k < status_written_.size(); ++k) {
+        if (!status_written_[k]) {
+          check(false, "status byte missing for block " + std::to_string(k));
+          break;
+        }
+      }
+      check(flagged_pending_.size() == job_drops_, "every flagged block logged or dropped");
+      if (qlog_space_ >= 0) {
+        check_eq(job_logged_, std::min<int64_t>(counts_[2], qlog_space_), "quarantine entries up to the space");
+        qlog_space_ -= job_logged_;
+      }
+    }
+
+    Completion completion;
+    std::memcpy(completion.bytes, cq_entry_, 64);
+    completions_.push_back(completion);
+    completion_ack_cycle_ = cycle_;
+    if (!error) ++cq_written_;
+    cq_error_seen_ = cq_error_seen_ || error;
+    --completions_pending_;
+    pending_entry_ = false;
+    plan_order_.pop_front();
+    job_running_ = false;
+    finish_done_level_ = false;
+    stats_plan_ = JobPlan();
+  }
+
+  void sample_watchdog() {
+    Vtb_front* t = top_;
+    uint32_t limit = watchdog_limit;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      bool busy = (t->lane_busy_i >> lane) & 1;
+      bool progress = (t->lane_progress_i >> lane) & 1;
+      bool stall = (t->lane_stall_i >> lane) & 1;
+      bool timeout = (t->lane_timeout_o >> lane) & 1;
+      check_eq(timeout, watchdog_due_[lane], "lane watchdog timeout");
+      lane_timeouts_ += timeout;
+      watchdog_due_[lane] = false;
+      if (t->job_start_o || !busy || progress) {
+        watchdog_count_[lane] = 0;
+      } else if (!stall) {
+        ++watchdog_count_[lane];
+        if (limit != 0 && watchdog_count_[lane] >= limit) {
+          watchdog_due_[lane] = true;
+          watchdog_count_[lane] = 0;
+        }
+      }
+    }
+  }
+
+ public:
+  void clear_model() {
+    lite_ops_.clear();
+    beats_.clear();
+    outstanding_.clear();
+    plans_.clear();
+    plan_order_.clear();
+    scan_queue_.clear();
+    commit_queue_.clear();
+    scan_hold_ = commit_hold_ = false;
+    fetch_open_ = false;
+    job_running_ = false;
+    query_done_seen_ = false;
+    finish_done_level_ = false;
+    write_error_level_ = false;
+    mem_timeout_ = false;
+    policy_pulse_ = false;
+    completions_pending_ = 0;
+    cq_beat_ = 0;
+    cq_acks_ = 0;
+    cq_written_ = 0;
+    cq_head_model_ = 0;
+    sq_tail_ = 0;
+    sq_base_ = cq_base_ = ql_base_ = 0;
+    ql_size_ = 0;
+    ql_issue_ = ql_visible_ = ql_head_ = 0;
+    rr_size_ = 0;
+    watchdog_limit = 0x00100000;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      watchdog_count_[lane] = 0;
+      watchdog_due_[lane] = false;
+      lane_busy_[lane] = false;
+    }
+    qlog_space_ = -1;
+    stats_plan_ = JobPlan();
+    abort_expect_cycle_ = ~0ull;
+    late_error_due_ = 0;
+    finish_due_ = 0;
+  }
+
+  void set_cq_head(uint32_t value) {
+    cq_head_model_ = value;
+    write(kRegCqHead, value);
+  }
+  uint32_t cq_written() const { return cq_written_; }
+
+ private:
+  Vtb_front* top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int checks_ = 0;
+  int failed_ = 0;
+  bool in_reset_ = false;
+
+  std::deque<LiteOp> lite_ops_;
+  uint64_t last_write_exec_ = 0;
+  uint32_t last_read_data_ = 0;
+
+  std::deque<Beat> beats_;
+  int beat_wait_ = 0;
+  bool fetch_open_ = false;
+  unsigned fetch_slot_ = 0;
+  uint64_t fetch_done_cycle_ = 0;
+
+  std::map<unsigned, JobPlan> plans_;
+  std::deque<unsigned> plan_order_;
+  uint32_t sq_tail_ = 0;
+  uint64_t sq_base_ = 0, cq_base_ = 0, ql_base_ = 0;
+  uint32_t ql_size_ = 0, rr_size_ = 0;
+  uint32_t ql_issue_ = 0, ql_visible_ = 0, ql_head_ = 0;
+  int64_t qlog_space_ = -1;
+
+  bool job_running_ = false;
+  mcs::Job job_;
+  JobPlan current_;
+  JobPlan stats_plan_;
+  unsigned current_slot_ = 0;
+  uint64_t job_start_cycle_ = 0;
+  uint32_t jobs_started_ = 0;
+  std::deque<Event> scan_queue_, commit_queue_;
+  bool scan_hold_ = false, commit_hold_ = false;
+  int settle_ = 0;
+  bool query_done_seen_ = false;
+  uint64_t query_done_cycle_ = 0;
+  bool abort_seen_ = false;
+  bool host_abort_taken_ = false;
+  uint64_t host_abort_pulses_ = 0;
+  uint64_t abort_expect_cycle_ = ~0ull;
+  bool abort_expect_accept_ = false;
+  bool policy_pulse_ = false;
+  bool policy_seen_ = false;
+  uint8_t first_cause_ = 0;
+  bool write_error_level_ = false;
+  uint64_t late_error_due_ = 0;
+  bool mem_timeout_ = false;
+  uint64_t finish_due_ = 0;
+  bool finish_done_level_ = false;
+  uint32_t result_tail_ = 0;
+  uint32_t events_sent_ = 0;
+  std::vector<uint8_t> status_written_;
+  std::vector<uint8_t> status_expected_;
+  std::map<uint32_t, Event> flagged_pending_;
+  uint32_t counts_[4] = {0, 0, 0, 0};
+  uint32_t job_drops_ = 0;
+  uint32_t job_logged_ = 0;
+  uint32_t qlog_logged_total_ = 0;
+  uint32_t qlog_acked_ = 0;
+  uint64_t drop_events_ = 0;
+  std::vector<uint64_t> drop_cycles_;
+
+  std::deque<Outstanding> outstanding_;
+  bool ack_now_ = false;
+  uint8_t cq_entry_[64];
+  unsigned cq_beat_ = 0;
+  unsigned cq_acks_ = 0;
+  uint32_t cq_written_ = 0;
+  uint32_t cq_head_model_ = 0;
+  uint64_t cq_beats_ = 0;
+  int completions_pending_ = 0;
+  bool pending_entry_ = false;
+  bool cq_error_seen_ = false;
+  uint64_t completion_ack_cycle_ = 0;
+  std::vector<Completion> completions_;
+
+  uint32_t watchdog_count_[kLanes] = {};
+  uint64_t lane_timeouts_ = 0;
+  bool watchdog_due_[kLanes] = {};
+  bool lane_busy_[kLanes] = {};
+};
+
+// tests
+
+void test_register_map(Bench& bench) {
+  for (const RegSpec& reg : kRegSpecs) {
+    bench.check_eq(bench.read(reg.offset), reg.reset, "reset value of register " + std::to_string(reg.offset));
+  }
+  bench.check_eq(bench.read(kRegIrqStatus), 0, "IRQ_STATUS reset");
+  bench.check_eq(bench.read(kRegRrTail), 0, "RR_TAIL reset");
+  bench.check_eq(bench.read(kRegQlDrops), 0, "QL_DROPS reset");
+  bench.check_eq(bench.read(kRegAbort), 0, "ABORT reads zero");
+  bench.check_eq(bench.read(kRegSqTail), 0, "SQ_TAIL reset");
+
+  // read-write masks and read-only registers; CTRL stays clear so no job starts
+  for (const RegSpec& reg : kRegSpecs) {
+    if (reg.offset == kRegCtrl) continue;
+    bench.write(reg.offset, 0xFFFFFFFF);
+    uint32_t want = reg.write_mask ? reg.write_mask : reg.reset;
+    bench.check_eq(bench.read(reg.offset), want, "all-ones write to register " + std::to_string(reg.offset));
+    uint32_t pattern = static_cast<uint32_t>(bench.random(0xFFFFFFFFu));
+    bench.write(reg.offset, pattern);
+    want = reg.write_mask ? (pattern & reg.write_mask) : reg.reset;
+    bench.check_eq(bench.read(reg.offset), want, "pattern write to register " + std::to_string(reg.offset));
+  }
+  bench.write(kRegCtrl, 0xFFFFFFFE);
+  bench.check_eq(bench.read(kRegCtrl), 0, "CTRL keeps only bit 0");
+
+  // unmapped offsets
+  const uint32_t unmapped[] = {0x054, 0x078, 0x07C, 0x100, 0x800, 0xFFC, 0x001, 0x00A};
+  for (uint32_t offset : unmapped) {
+    bench.write(offset, 0xFFFFFFFF);
+    bench.check_eq(bench.read(offset), 0, "unmapped offset reads zero " + std::to_string(offset));
+  }
+  bench.check_eq(bench.read(kRegId), 0x4553434D, "ID after unmapped writes");
+
+  bench.set_result_tail(0x1234567);
+  bench.idle(2);
+  bench.check_eq(bench.read(kRegRrTail), 0x1234567, "RR_TAIL follows the write DMA");
+  bench.set_result_tail(0);
+
+  // SQ_TAIL more than 64 ahead of SQ_HEAD is dropped
+  bench.write(kRegSqTail, 64);
+  bench.check_eq(bench.read(kRegSqTail), 64, "SQ_TAIL 64 ahead accepted");
+  bench.write(kRegSqTail, 65);
+  bench.check_eq(bench.read(kRegSqTail), 64, "SQ_TAIL 65 ahead ignored");
+  bench.write(kRegSqTail, 127);
+  bench.check_eq(bench.read(kRegSqTail), 64, "SQ_TAIL 127 ahead ignored");
+  bench.write(kRegSqTail, 0);
+  bench.check_eq(bench.read(kRegSqTail), 0, "SQ_TAIL back to head");
+  bench.check_eq(bench.read(kRegStatus), 0, "no job while CTRL.ENABLE is clear");
+}
+
+void base_setup(Bench& bench, uint32_t ql_size) {
+  bench.configure(0x0000123400000000ull, 0x0000200000001000ull, 40000, 0x0000300000000010ull, ql_size);
+  bench.write(kRegCtrl, 1);
+}
+
+JobPlan job_with_events(Bench& bench, uint32_t blocks, unsigned flagged_percent) {
+  JobPlan plan;
+  bench.valid_descriptor(plan.descriptor, blocks);
+  plan.descriptor[0x02] &= 3;  // skip policy
+  bench.plan_events(plan, blocks, flagged_percent);
+  return plan;
+}
+
+void test_descriptor_validation(Bench& bench, int count) {
+  for (int n = 0; n < count; ++n) {
+    JobPlan plan;
+    uint32_t blocks = 1 + bench.random(24);
+    bench.valid_descriptor(plan.descriptor, blocks);
+    uint8_t* d = plan.descriptor;
+    // one rule broken, or none
+    switch (bench.random(22)) {
+      case 0: d[0x03] = static_cast<uint8_t>(2 + bench.random(250)); break;
+      case 1: d[0x02] |= static_cast<uint8_t>(8 << bench.random(5)); break;
+      case 2: store_le(d + 0x20, 0, 4); break;
+      case 3: store_le(d + 0x20, 65537 + bench.random(1000), 4); break;
+      case 4: store_le(d + 0x24, 1025 + bench.random(100), 2); break;
+      case 5:
+        store_le(d + 0x24, 1 + bench.random(1024), 2);
+        store_le(d + 0x30, 0, 8);
+        break;
+      case 6: d[0x26] = static_cast<uint8_t>(9 + bench.random(200)); break;
+      case 7: d[0x27] = 0; break;
+      case 8: d[0x27] = static_cast<uint8_t>(9 + bench.random(200)); break;
+      case 9: {
+        d[0x26] = 3;
+        d[0x27] = 2;
+        d[0x50] = 0x01;
+        d[0x52] = 0x06;
+        d[0x60 + 20 * bench.random(3)] = static_cast<uint8_t>(3 + bench.random(250));
+        break;
+      }
+      case 10: {
+        d[0x26] = 2;
+        d[0x27] = 1;
+        d[0x50] = 0x02;
+        d[0x60 + 20] = 2;
+        store_le(d + 0x60 + 20 + 4 + 8 * bench.random(2), 256 + bench.random(1000), 8);
+        break;
+      }
+      case 11: {
+        d[0x26] = static_cast<uint8_t>(bench.random(8));
+        d[0x27] = 8;
+        d[0x50 + 2 * bench.random(8) + bench.random(2)] |= 0x80;
+        break;
+      }
+      case 12: d[0x08] |= static_cast<uint8_t>(1 + bench.random(31)); break;
+      case 13: store_le(d + 0x10, 0, 8); break;
+      case 14: {
+        // window reaching past 2^64, or ending exactly there
+        uint64_t base = load_le(d + 0x08, 8);
+        store_le(d + 0x10, (0ull - base) + (bench.chance(50) ? 0 : 32), 8);
+        break;
+      }
+      case 15: d[0x18] |= static_cast<uint8_t>(1 + bench.random(63)); break;
+      case 16: {
+        uint64_t base = load_le(d + 0x08, 8);
+        store_le(d + 0x18, base - 64 * (1 + bench.random(4)), 8);
+        break;
+      }
+      case 17: {
+        uint64_t base = load_le(d + 0x08, 8);
+        uint64_t size = load_le(d + 0x10, 8);
+        uint32_t count = static_cast<uint32_t>(load_le(d + 0x20, 4));
+        store_le(d + 0x18, ((base + size - 64ull * count) & ~63ull) + 64 * (bench.random(3)), 8);
+        break;
+      }
+      case 18: d[0x40] |= static_cast<uint8_t>(1 + bench.random(31)); break;
+      case 19: {
+        // a broken term that no active product uses
+        d[0x26] = 4;
+        d[0x27] = 1;
+        d[0x50] = 0x01;
+        d[0x51] = 0x00;
+        d[0x60 + 20 * 3] = 7;
+        break;
+      }
+      default: break;
+    }
+    mcs::Job job = mcs::read_descriptor(d);
+    if (mcs::descriptor_valid(job) && job.block_count <= 64) {
+      bench.plan_events(plan, job.block_count, 10);
+    }
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+}
+
+void test_config_and_read_errors(Bench& bench) {
+  uint32_t started = bench.jobs_started();
+  // RR_SIZE below the minimum
+  bench.write(kRegCtrl, 0);
+  bench.write(kRegRrSize, 32768);
+  bench.configure(0x0000123400000000ull, 0x0000200000001000ull, 32768, 0x0000300000000010ull, 8);
+  bench.write(kRegCtrl, 1);
+  for (int n = 0; n < 3; ++n) {
+    JobPlan plan;
+    bench.valid_descriptor(plan.descriptor, 4);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  bench.write(kRegCtrl, 0);
+  bench.configure(0x0000123400000000ull, 0x0000200000001000ull, 32769, 0x0000300000000010ull, 8);
+  bench.write(kRegCtrl, 1);
+  for (int n = 0; n < 6; ++n) {
+    JobPlan plan;
+    bench.valid_descriptor(plan.descriptor, 4);
+    plan.bad_beats.insert(bench.random(8));
+    if (bench.chance(30)) plan.bad_beats.insert(bench.random(8));
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  bench.check_eq(bench.jobs_started(), started, "no job_start for config and read errors");
+}
+
+void test_jobs(Bench& bench, int count, bool backpressure) {
+  bench.write_ready_percent = backpressure ? 40 : 100;
+  bench.event_percent = backpressure ? 50 : 100;
+  bench.rd_ready_percent = backpressure ? 50 : 100;
+  bench.rd_beat_percent = backpressure ? 50 : 100;
+  for (int n = 0; n < count; ++n) {
+    uint32_t blocks = 1 + bench.random(bench.chance(20) ? 600 : 70);
+    JobPlan plan = job_with_events(bench, blocks, bench.random(40));
+    bench.submit(plan);
+    if (bench.chance(50)) bench.wait_jobs_done();
+  }
+  bench.wait_jobs_done();
+  bench.write_ready_percent = 70;
+  bench.event_percent = 70;
+  bench.rd_ready_percent = 70;
+  bench.rd_beat_percent = 60;
+}
+
+void test_policies(Bench& bench) {
+  // abort policy with a flagged block
+  for (int n = 0; n < 4; ++n) {
+    JobPlan plan = job_with_events(bench, 30, 10);
+    plan.descriptor[0x02] |= 4;
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  // policy_abort from the reorder unit
+  for (int n = 0; n < 3; ++n) {
+    JobPlan plan = job_with_events(bench, 40, 0);
+    plan.policy_abort_after = 5 + bench.random(20);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  // write error in the query phase, and after query_done
+  for (int n = 0; n < 3; ++n) {
+    JobPlan plan = job_with_events(bench, 40, 5);
+    plan.write_error_after = 3 + bench.random(30);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  for (int n = 0; n < 2; ++n) {
+    JobPlan plan = job_with_events(bench, 20, 5);
+    plan.write_error_late = true;
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+}
+
+void test_host_abort(Bench& bench) {
+  // abort written at random points of the job, also with the wrong index and without bit 31
+  for (int n = 0; n < 40; ++n) {
+    bool late = n >= 16;
+    JobPlan plan = job_with_events(bench, late ? 4 : 60 + bench.random(60), late ? 0 : 5);
+    bench.event_percent = late ? 100 : 70;
+    bench.submit(plan);
+    if (late) {
+      bench.run_until([&] { return bench.job_running() && bench.events_sent() == 4; });
+      bench.idle(static_cast<int>(bench.random(6)));
+    } else {
+      bench.run_until([&] { return bench.job_running(); });
+      bench.idle(static_cast<int>(bench.random(80)));
+    }
+    unsigned slot = bench.current_slot();
+    uint64_t start = bench.job_start_cycle();
+    uint32_t value = 0x80000000u | slot;
+    int variant = late ? 5 : static_cast<int>(bench.random(6));
+    if (variant == 0) value = ((slot + 1 + bench.random(62)) % 64) | 0x80000000u;
+    if (variant == 1) value = slot;
+    uint64_t before = bench.host_abort_pulses();
+    uint64_t exec = bench.write(kRegAbort, value);
+    bool pulsed = bench.host_abort_pulses() != before;
+    bool done_before = bench.query_done_cycle() > start && bench.query_done_cycle() <= exec;
+    bool want = variant > 1 && exec >= start && !done_before;
+    bench.check_eq(pulsed, want, "host abort taken exactly in the query phase");
+    bench.wait_jobs_done();
+    uint8_t code = bench.completions().back().bytes[2];
+    bench.check_eq(code, pulsed ? mcs::kJobAborted : mcs::kJobOk, "completion code follows the host abort");
+    if (late) {
+      // the next job never sees the abort
+      JobPlan next = job_with_events(bench, 3, 0);
+      bench.submit(next);
+      bench.wait_jobs_done();
+      bench.check_eq(bench.completions().back().bytes[2], mcs::kJobOk, "abort never reaches the next job");
+    }
+  }
+  // the read DMA is held busy so that query_done falls at a chosen cycle near the abort write
+  bench.quick_writes = true;
+  int hits = 0;
+  for (int n = 0; n < 36; ++n) {
+    JobPlan plan = job_with_events(bench, 1, 0);
+    bench.submit(plan);
+    bench.read_busy_until = ~0ull;
+    bench.run_until([&] { return bench.job_running() && bench.events_sent() == 1; });
+    bench.idle(12);
+    uint64_t start = bench.job_start_cycle();
+    bench.read_busy_until = bench.cycle();
+    bench.idle(n % 6);
+    uint64_t before = bench.host_abort_pulses();
+    uint64_t exec = bench.write(kRegAbort, 0x80000000u | bench.current_slot());
+    bool pulsed = bench.host_abort_pulses() != before;
+    bool done_before = bench.query_done_cycle() > start && bench.query_done_cycle() <= exec;
+    bench.check_eq(pulsed, !done_before, "abort near query_done taken only before it");
+    bench.read_busy_until = 0;
+    bench.wait_jobs_done();
+    hits += bench.query_done_cycle() == exec;
+    bench.check_eq(bench.completions().back().bytes[2], pulsed ? mcs::kJobAborted : mcs::kJobOk,
+                   "completion code of an abort near query_done");
+  }
+  bench.check(hits > 0, "an abort write fell in the query_done cycle");
+  bench.quick_writes = false;
+  bench.event_percent = 70;
+}
+
+void test_coalescing(Bench& bench) {
+  bench.write(kRegIrqEnable, kIrqCompletion);
+  bench.write(kRegIrqStatus, 7);
+  // by count
+  for (uint32_t count : {0u, 1u, 3u, 5u}) {
+    bench.write(kRegIrqCoalesce, count);
+    bench.write(kRegIrqStatus, 7);
+    uint32_t needed = count <= 1 ? 1 : count;
+    for (uint32_t n = 1; n <= needed; ++n) {
+      JobPlan plan = job_with_events(bench, 2, 0);
+      bench.submit(plan);
+      bench.wait_jobs_done();
+      bench.idle(3);
+      uint32_t status = bench.read(kRegIrqStatus);
+      bench.check_eq(status & kIrqCompletion, n == needed ? 1 : 0,
+                     "COMPLETION after " + std::to_string(n) + " of COUNT " + std::to_string(count));
+      bench.check_eq(bench.irq(), n == needed, "irq follows COMPLETION and IRQ_ENABLE");
+    }
+    bench.write(kRegIrqStatus, kIrqCompletion);
+    bench.check(!bench.irq(), "irq low after W1C");
+  }
+  // by timeout
+  for (uint32_t timeout : {10u, 37u, 200u}) {
+    bench.write(kRegIrqCoalesce, (timeout << 8) | 50);
+    bench.write(kRegIrqStatus, 7);
+    JobPlan plan = job_with_events(bench, 2, 0);
+    bench.submit(plan);
+    bench.run_until([&] { return bench.irq(); }, 5000);
+    uint64_t elapsed = bench.cycle() - bench.completion_ack_cycle();
+    // counted in the cycle after the second acknowledgement, set TIMEOUT cycles later
+    bench.check(elapsed == timeout + 2,
+                "COMPLETION after TIMEOUT cycles (" + std::to_string(elapsed) + " for " + std::to_string(timeout) + ")");
+    bench.write(kRegIrqStatus, 7);
+  }
+  bench.write(kRegIrqCoalesce, 0);
+  bench.write(kRegIrqEnable, 0);
+  bench.write(kRegIrqStatus, 7);
+}
+
+void test_quarantine(Bench& bench) {
+  // a small log and a static head: the first entries fit, the rest are dropped
+  bench.reset();
+  base_setup(bench, 6);
+  bench.expect_qlog_space(6);
+  uint64_t drops_before = bench.drop_events();
+  for (int n = 0; n < 3; ++n) {
+    JobPlan plan = job_with_events(bench, 20, 40);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  bench.idle(30);
+  bench.check_eq(bench.read(kRegQlTail), bench.ql_tail_model(), "QL_TAIL over acknowledged entries");
+  bench.check_eq(bench.read(kRegQlDrops), bench.drop_events() - drops_before, "QL_DROPS counts every drop");
+
+  // freeing the log lets entries through again, across the wrap
+  for (int n = 0; n < 4; ++n) {
+    bench.set_ql_head(bench.ql_tail_model());
+    bench.expect_qlog_space(6);
+    JobPlan plan = job_with_events(bench, 30, 50);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+    bench.idle(30);
+    bench.check_eq(bench.read(kRegQlTail), bench.ql_tail_model(), "QL_TAIL after the wrap");
+  }
+
+  // a disabled log drops everything
+  bench.write(kRegCtrl, 0);
+  bench.write(kRegQlSize, 0);
+  bench.write(kRegCtrl, 1);
+  bench.set_ql_size(0);
+  bench.expect_qlog_space(0);
+  JobPlan disabled = job_with_events(bench, 30, 60);
+  bench.submit(disabled);
+  bench.wait_jobs_done();
+  bench.expect_qlog_space(-1);
+}
+
+// a W1C of QLOG_DROP and a clear of QL_DROPS racing a stream of drops
+void test_races(Bench& bench) {
+  bench.write(kRegCtrl, 0);
+  bench.write(kRegQlSize, 0);
+  bench.set_ql_size(0);
+  bench.write(kRegCtrl, 1);
+  bench.write(kRegIrqEnable, kIrqQlogDrop);
+  bench.event_percent = 100;
+  auto count_from = [&](uint64_t first) {
+    uint64_t count = 0;
+    for (uint64_t c : bench.drop_cycles()) count += c >= first;
+    return count;
+  };
+  for (int n = 0; n < 40; ++n) {
+    JobPlan plan = job_with_events(bench, 120, 60 + bench.random(41));
+    bench.submit(plan);
+    bench.run_until([&] { return bench.drop_events() > 0 && bench.job_running(); });
+    bench.idle(static_cast<int>(bench.random(20)));
+
+    // a drop seen in the cycle of the W1C sets the bit again
+    uint64_t exec = bench.write(kRegIrqStatus, kIrqQlogDrop);
+    uint32_t status = bench.read(kRegIrqStatus);
+    bool drop_in_cycle = count_from(exec) != count_from(exec + 1);
+    bool drop_after = count_from(exec + 1) != 0;
+    if (drop_in_cycle) bench.check_eq(status & kIrqQlogDrop, kIrqQlogDrop, "set wins over W1C in one cycle");
+    if (!drop_in_cycle && !drop_after) bench.check_eq(status & kIrqQlogDrop, 0, "W1C clears QLOG_DROP");
+
+    // a drop seen in the cycle of the clearing write still counts
+    uint64_t clear_exec = bench.write(kRegQlDrops, 0);
+    uint64_t low = count_from(clear_exec);
+    uint32_t value = bench.read(kRegQlDrops);
+    uint64_t high = count_from(clear_exec);
+    bench.check(value >= low && value <= high, "QL_DROPS counts from its clearing write on");
+    bench.wait_jobs_done();
+    bench.idle(3);
+    bench.write(kRegIrqStatus, kIrqQlogDrop);
+    bench.check_eq(bench.read(kRegIrqStatus) & kIrqQlogDrop, 0, "QLOG_DROP clear while idle");
+    uint64_t idle_exec = bench.write(kRegQlDrops, 0);
+    bench.check_eq(bench.read(kRegQlDrops), count_from(idle_exec), "QL_DROPS cleared while idle");
+  }
+  bench.event_percent = 70;
+  bench.write(kRegIrqEnable, 0);
+  bench.write(kRegIrqStatus, 7);
+}
+
+void test_busy_writes(Bench& bench) {
+  bench.write(kRegCtrl, 0);
+  bench.configure(0x0000123400000000ull, 0x0000200000001000ull, 40000, 0x0000300000000010ull, 16);
+  bench.write(kRegCtrl, 1);
+  JobPlan plan = job_with_events(bench, 300, 0);
+  bench.event_percent = 20;
+  bench.submit(plan);
+  bench.run_until([&] { return bench.job_running(); });
+  bench.check_eq(bench.read(kRegStatus) & kStatusBusy, kStatusBusy, "BUSY while a job runs");
+  const uint32_t guarded[] = {kRegSqBaseLo, kRegSqBaseHi, kRegCqBaseLo, kRegCqBaseHi, kRegRrBaseLo,
+                              kRegRrBaseHi, kRegRrSize,   kRegQlBaseLo, kRegQlBaseHi, kRegQlSize};
+  for (uint32_t offset : guarded) {
+    uint32_t before = bench.read(offset);
+    bench.write(offset, ~before);
+    bench.check_eq(bench.read(offset), before, "write ignored while BUSY at " + std::to_string(offset));
+  }
+  bench.write(kRegWatchdog, 0x1234);
+  bench.check_eq(bench.read(kRegWatchdog), 0x1234, "WATCHDOG writable while BUSY");
+  bench.write(kRegIrqCoalesce, 0x00000A03);
+  bench.check_eq(bench.read(kRegIrqCoalesce), 0x00000A03, "IRQ_COALESCE writable while BUSY");
+  bench.write(kRegIrqCoalesce, 0);
+  bench.write(kRegWatchdog, 0x00100000);
+  bench.event_percent = 70;
+  bench.wait_jobs_done();
+  bench.idle(2);
+  bench.check_eq(bench.read(kRegStatus), 0, "BUSY clear after the completion response");
+}
+
+void test_completion_ring(Bench& bench) {
+  // fill the completion ring, then free one entry
+  bench.auto_consume = false;
+  bench.set_cq_head(bench.cq_written() & 127);
+  uint32_t start = bench.cq_written();
+  for (int n = 0; n < 64; ++n) {
+    JobPlan plan = job_with_events(bench, 1, 0);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  bench.check_eq(bench.cq_written() - start, 64, "64 completions fit the ring");
+  uint64_t beats = bench.cq_beats();
+  JobPlan plan = job_with_events(bench, 1, 0);
+  bench.submit(plan);
+  bench.idle(400);
+  bench.check_eq(bench.cq_beats(), beats, "no completion write into a full ring");
+  bench.check_eq(bench.read(kRegCqTail), (start + 64) & 127, "CQ_TAIL at a full ring");
+  bench.check_eq(bench.read(kRegStatus) & kStatusBusy, kStatusBusy, "BUSY while waiting for ring space");
+  bench.set_cq_head((start + 1) & 127);
+  bench.wait_jobs_done();
+  bench.check_eq(bench.cq_written() - start, 65, "completion written after CQ_HEAD moves");
+  bench.auto_consume = true;
+  bench.set_cq_head(bench.cq_written() & 127);
+  bench.check_eq(bench.read(kRegJobsDone), bench.cq_written(), "JOBS_DONE counts completions");
+  bench.check_eq(bench.read(kRegSqHead), bench.read(kRegSqTail), "SQ_HEAD caught up with SQ_TAIL");
+  bench.check_eq(bench.read(kRegCqTail), bench.cq_written() & 127, "CQ_TAIL follows the written entries");
+}
+
+void test_fatal(Bench& bench, bool cq_error) {
+  bench.write(kRegIrqEnable, kIrqFatal);
+  uint32_t tail = bench.read(kRegCqTail);
+  if (cq_error) {
+    JobPlan plan = job_with_events(bench, 5, 0);
+    plan.cq_error = true;
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  } else {
+    bench.idle(5);
+    bench.set_mem_timeout(true);
+  }
+  bench.idle(3);
+  uint32_t want = (cq_error ? kStatusCqError : kStatusMemTimeout) | kStatusHalted;
+  bench.check_eq(bench.read(kRegStatus), want, "fatal status bits");
+  bench.check(bench.irq(), "FATAL raises the interrupt");
+  bench.check_eq(bench.read(kRegIrqStatus) & kIrqFatal, kIrqFatal, "IRQ_STATUS.FATAL");
+  bench.write(kRegIrqStatus, kIrqFatal);
+  bench.check(!bench.irq(), "FATAL clears by W1C");
+  bench.check_eq(bench.read(kRegCqTail), tail, "CQ_TAIL not advanced by a failed entry");
+  uint32_t started = bench.jobs_started();
+  JobPlan next = job_with_events(bench, 2, 0);
+  bench.submit(next);
+  bench.idle(500);
+  bench.check_eq(bench.jobs_started(), started, "no job starts while HALTED");
+  bench.check_eq(bench.read(kRegStatus), want, "fatal bits are sticky and no fetch starts");
+  bench.check(!bench.irq(), "FATAL does not set again without a new fatal event");
+}
+
+void test_watchdog(Bench& bench) {
+  bench.write(kRegCtrl, 0);
+  for (uint32_t limit : {0u, 1u, 2u, 7u, 40u}) {
+    bench.write(kRegWatchdog, limit);
+    bench.watchdog_limit = limit;
+    bench.lanes_active = true;
+    bench.idle(3000);
+    bench.lanes_active = false;
+    bench.idle(5);
+  }
+  bench.write(kRegWatchdog, 0x00100000);
+  bench.watchdog_limit = 0x00100000;
+}
+
+void test_reset_mid_job(Bench& bench) {
+  base_setup(bench, 16);
+  JobPlan plan = job_with_events(bench, 200, 20);
+  bench.submit(plan);
+  bench.run_until([&] { return bench.job_running() && bench.events_sent() > 50; });
+  bench.reset(3);
+  // the first access after reset is accepted normally
+  bench.check_eq(bench.read(kRegStatus), 0, "STATUS after reset in mid-job");
+  bench.check_eq(bench.read(kRegSqHead), 0, "SQ_HEAD after reset");
+  bench.check_eq(bench.read(kRegQlTail), 0, "QL_TAIL after reset");
+  bench.check_eq(bench.read(kRegJobsDone), 0, "JOBS_DONE after reset");
+  base_setup(bench, 16);
+  JobPlan again = job_with_events(bench, 20, 20);
+  bench.submit(again);
+  bench.wait_jobs_done();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  uint64_t seed = 1;
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  int jobs = 60;
+  const char* jobs_arg = context->commandArgsPlusMatch("jobs=");
+  if (jobs_arg && *jobs_arg) jobs = std::atoi(jobs_arg + 6);
+
+  Bench bench(context.get(), seed);
+  auto run = [&](const char* name, const std::function<void()>& body) {
+    uint64_t cycle = bench.cycle();
+    int checks = bench.checks();
+    int failed = bench.failed();
+    body();
+    std::printf("%-22s %8llu cycles %8d checks %4d failed\n", name,
+                static_cast<unsigned long long>(bench.cycle() - cycle), bench.checks() - checks,
+                bench.failed() - failed);
+  };
+
+  bench.reset();
+  run("register map", [&] { test_register_map(bench); });
+  bench.reset();
+  base_setup(bench, 64);
+  run("descriptor validation", [&] { test_descriptor_validation(bench, jobs * 2); });
+  run("config and read errors", [&] { test_config_and_read_errors(bench); });
+  base_setup(bench, 1 << 20);
+  run("jobs", [&] { test_jobs(bench, jobs, false); });
+  run("jobs with backpressure", [&] { test_jobs(bench, jobs, true); });
+  run("policies", [&] { test_policies(bench); });
+  run("host abort", [&] { test_host_abort(bench); });
+  run("coalescing", [&] { test_coalescing(bench); });
+  run("quarantine log", [&] { test_quarantine(bench); });
+  run("same-cycle races", [&] { test_races(bench); });
+  run("writes while busy", [&] { test_busy_writes(bench); });
+  run("completion ring", [&] { test_completion_ring(bench); });
+  run("watchdog", [&] { test_watchdog(bench); });
+  run("reset in mid-job", [&] { test_reset_mid_job(bench); });
+  run("completion error", [&] { test_fatal(bench, true); });
+  bench.reset();
+  base_setup(bench, 16);
+  run("memory timeout", [&] { test_fatal(bench, false); });
+  bench.reset();
+  run("reset after halt", [&] { test_reset_mid_job(bench); });
+
+  std::printf("jobs started %u, completions %zu, quarantine entries %u, drops %llu, host aborts %llu, "
+              "lane timeouts %llu\n",
+              bench.jobs_started(), bench.completions().size(), bench.qlog_logged_total(),
+              static_cast<unsigned long long>(bench.drop_events()),
+              static_cast<unsigned long long>(bench.host_abort_pulses()),
+              static_cast<unsigned long long>(bench.lane_timeouts()));
+  std::printf("front: %d checks, %d failed\n", bench.checks(), bench.failed());
+  return bench.failed() == 0 ? 0 : 1;
+}
