@@ -1,0 +1,163 @@
+Error manager
+=============
+
+``mcs_err_mgr`` turns block status events into status array writes and
+quarantine log entries, counts the outcomes of every job for its completion
+entry, decides aborts and the completion code, and tells the front end when
+the query phase is over. It also holds one ``mcs_watchdog`` per lane. The
+quarantine log pointers and write queue are in ``mcs_qlog``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Function
+   * - ``scan_status_*``, ``commit_status_*``
+     - status events from the scanner and the reorder unit, valid and ready
+   * - ``status_*``
+     - strobed status array writes on write client 1
+   * - ``qlog_*``
+     - quarantine entries on write client 2, their acknowledgements, the
+       visible tail and the drop count
+   * - ``blocks_*_o``, ``qlog_written_o``
+     - per-job counts for the completion entry
+   * - ``host_abort_i``, ``policy_abort_i``, ``write_error_i``, ``abort_o``,
+       ``query_code_o``
+     - abort decision and completion code
+   * - ``scan_done_i``, ``*_idle_i``, ``query_done_o``, ``finish_i``,
+       ``finish_done_o``
+     - end of the query phase and of the job
+   * - ``lane_*``
+     - lane watchdogs
+
+Status path
+-----------
+
+Each source feeds a two-entry ``mcs_fifo``, so ``scan_status_ready_o`` and
+``commit_status_ready_o`` depend only on the queue levels. One event per
+cycle is taken from the queue heads, alternating between the two sources
+when both have one. The event is registered, then its byte address
+``status_addr + index`` is computed and registered with it. The per-job
+counts are updated at this step.
+
+The gather stage holds one 32-byte line with its strobes. An event whose
+byte falls in the held line sets that byte and its strobe. An event for
+another line moves the held line to the output register and opens a new
+line. The held line is also moved out when no event has been taken for four
+cycles, and when ``finish_i`` has arrived and no event is waiting. Because
+every block has exactly one event, no byte is strobed twice, and a line can
+go out in several writes that strobe disjoint bytes.
+
+A status write carries the 32-byte aligned line address, the status byte in
+lane ``address[4:0]`` and one strobe per byte set. The stage stalls only
+while the output register is full and not accepted, or while a flagged event
+waits for room in the quarantine queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Status counted
+   * - ``blocks_ok_o``
+     - ``OK``
+   * - ``blocks_pruned_o``
+     - ``PRUNED``
+   * - ``blocks_flagged_o``
+     - 0x10 and above
+   * - ``blocks_aborted_o``
+     - ``ABORTED``
+
+The counts and ``qlog_written_o`` clear in the ``job_start_i`` cycle and hold
+their values after the job until the next one.
+
+Quarantine log
+--------------
+
+A flagged event leaves the gather stage together with a request to
+``mcs_qlog``, which decides at once. The log is full when the phase of the
+issue pointer differs from that of ``QL_HEAD`` and the indices are equal,
+which is the specification's occupancy equal to ``QL_SIZE`` for every head
+that software is allowed to write. When the log is full or ``QL_SIZE`` is 0
+the entry is dropped: the drop count increments and ``qlog_drop_event_o``
+pulses in the next cycle. Otherwise the entry goes into a two-entry queue
+and the issue pointer advances. The log never holds the status path back.
+
+An entry is written at ``QL_BASE + 16 * index`` as a 32-byte beat at the
+aligned address, with the 16 bytes and their strobes in the half selected by
+address bit 4. The payload offset is written as zero for codes below
+``PAYLOAD_READ_ERROR``. ``qlog_tail_o`` (``QL_TAIL``) advances by one for
+each ``qlog_ack_valid_i`` pulse. Both pointers wrap from index
+``QL_SIZE - 1`` to 0 and flip their phase. They and the drop count are kept
+across jobs and clear only in reset.
+
+Abort decision and completion code
+----------------------------------
+
+``abort_o`` rises on any of these and stays high until the next
+``job_start_i``:
+
+- ``host_abort_i``, in the ``job_start_i`` cycle or while ``job_active_i``
+  is high before ``query_done_o``;
+- ``policy_abort_i`` while the job is in its query phase;
+- ``write_error_i`` while the job is in its query phase.
+
+A flagged status event in a job with the abort policy does not raise
+``abort_o``, because the scanner and the reorder unit stop the job at the
+right block themselves. It only decides the completion code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``query_code_o``
+     - Condition
+   * - ``WRITE_ERROR``
+     - ``write_error_i`` was seen after ``job_start_i``, at any point up to
+       the completion entry
+   * - ``ABORTED``
+     - otherwise, when the first abort cause of the job was a host abort
+   * - ``POLICY_ABORTED``
+     - otherwise, when the first cause was ``policy_abort_i`` or a flagged
+       event under the abort policy
+   * - ``OK``
+     - in every other case
+
+A host abort and a policy cause in the same cycle give ``ABORTED``. A write
+error on the aggregate area, which is written after ``query_done_o``, still
+gives ``WRITE_ERROR`` because the front end samples the code only once
+``finish_done`` and ``write_idle`` are both high.
+
+End of the query phase
+----------------------
+
+``query_done_o`` pulses once per job, after two consecutive cycles in which
+``job_active_i`` is high, ``scan_done_i``, ``dispatch_idle_i``,
+``reorder_idle_i`` and ``read_idle_i`` are all high, and both event queues,
+the gather stage, the output register and the quarantine queue are empty.
+The ``job_start_i`` cycle is never counted, so a done or idle level left
+over from the previous job cannot end the new one.
+
+``finish_i`` arms the finish. ``finish_done_o`` rises as soon as the status
+path and the quarantine queue are empty, which flushes any line still held,
+and stays high until the next ``job_start_i``.
+
+Lane watchdog
+-------------
+
+Each ``mcs_watchdog`` counts the cycles in which its lane is busy, not
+stalled and shows no progress. The count holds while the lane is stalled,
+and clears on progress, when the lane is not busy and on ``job_start_i``.
+When a counted cycle brings the count to ``WATCHDOG``, ``lane_timeout_o``
+pulses in the next cycle and the count restarts from zero. A ``WATCHDOG`` of
+0 disables the timeout.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/front`` runs the error manager together with
+the front end. It sends status events on both streams in random order and
+timing, with backpressure on every write port, and checks that every status
+byte is written exactly once with its value, that quarantine entries land at
+consecutive log slots with the right content, that drops are counted, and
+that ``query_done`` comes only after every status write and quarantine
+entry has been accepted. A model of the counting rule above checks every
+lane timeout cycle by cycle.

@@ -1,0 +1,193 @@
+Job front end
+=============
+
+``mcs_front_end`` is the software-facing side of the engine. It holds the
+register file behind the AXI4-Lite slave, fetches and validates descriptors,
+starts one job at a time, writes the completion entry and drives the
+interrupt. It contains five submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``mcs_regs``
+     - AXI4-Lite slave, register file, ``cfg_o``, doorbell and abort writes
+   * - ``mcs_job_ctrl``
+     - job state machine, ``SQ_HEAD``, ``CQ_TAIL``, ``JOBS_DONE`` and the fatal bits
+   * - ``mcs_sq_fetch``
+     - descriptor read on read client 0 and descriptor validation
+   * - ``mcs_cq_write``
+     - completion entry on write client 4
+   * - ``mcs_irq``
+     - ``IRQ_STATUS``, completion coalescing and ``irq_o``
+
+Register bus
+------------
+
+The write channel has one holding register for AW and one for W. Each is
+accepted independently, in either order or together. The write takes effect
+in the cycle after both are held, and B is raised in the cycle after that.
+Neither channel accepts again until B has been taken. The read channel takes
+one address at a time. Read data is sampled from the registers in the cycle
+of the AR handshake and held until R is taken, so a read and a write that
+take effect in the same cycle return the old value.
+
+Every ready output is low in reset and in the first cycle after reset is
+released. An access presented in that cycle is accepted in the next one.
+Offsets are decoded on all 12 address bits, so an offset that is not word
+aligned is unmapped.
+
+Job sequencing
+--------------
+
+``mcs_job_ctrl`` runs one job at a time through these states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Leaves when
+   * - ``StIdle``
+     - compares ``SQ_TAIL`` and ``SQ_HEAD`` every cycle
+     - ``CTRL.ENABLE`` is set, ``HALTED`` is clear and the pointers differ
+   * - ``StFetch``
+     - reads and validates the descriptor at ``SQ_HEAD``
+     - validation ends, to ``StRun`` for a valid job or ``StComplete``
+   * - ``StRun``
+     - ``job_active_o`` is high
+     - ``query_done_i``
+   * - ``StFinish``
+     - ``finish_o`` has pulsed, ``query_code_i`` is sampled every cycle
+     - ``finish_done_i`` and ``write_idle_i`` are both high
+   * - ``StComplete``
+     - waits while the completion ring holds 64 entries
+     - ``CQ_TAIL - CQ_HEAD`` is below 64
+   * - ``StCqWait``
+     - the completion entry is written and both acknowledgements counted
+     - the second acknowledgement
+
+``STATUS.BUSY`` is high in every state but ``StIdle``. A register write that
+takes effect in the cycle in which the engine leaves ``StIdle`` is still
+accepted, and the job uses the new value. Writes guarded by ``BUSY`` are
+ignored from the next cycle on.
+
+``job_start_o`` pulses and ``job_active_o`` rises in the same cycle, the
+third cycle after the last descriptor beat. ``job_active_o`` falls in the
+cycle after ``query_done_i``, and ``finish_o`` pulses in that cycle. ``job_o``
+is loaded with the pulse and is not written again until the next valid
+descriptor.
+
+Descriptor fetch and validation
+-------------------------------
+
+The descriptor at ``SQ_BASE + 256 * SQ_HEAD[5:0]`` is read as one 8-beat
+command. A beat that returns an error is stored as zero. ``SQ_HEAD``
+advances in the cycle after the last beat, whether or not a beat failed.
+
+Validation takes three cycles. The first registers the single-field rules
+of the specification together with ``window_base + window_size`` and
+``directory + 64 * block_count`` as 65-bit sums. The second compares the
+sums, so that a window ending exactly at 2^64 passes. The third selects the
+code in this order: ``READ_ERROR`` when any beat failed,
+``DESCRIPTOR_ERROR`` when any rule failed, ``CONFIG_ERROR`` when ``RR_SIZE``
+is below 32,769, otherwise ``OK``.
+
+A term counts as used when a product below the product count has it in its
+use mask. Only used terms are checked for kind and quality bounds. The
+``job_t`` handed to the units carries the descriptor fields unchanged,
+except that terms at or above the term count and products at or above the
+product count are zero, and a term kind is cut to its low two bits.
+
+Host abort
+----------
+
+A write to ``ABORT`` with bit 31 set pulses ``host_abort_o`` in the cycle in
+which it takes effect when all of these hold:
+
+- ``job_active_o`` is high, which includes the ``job_start_o`` cycle;
+- bits 5:0 equal ``job_o.sq_index``;
+- ``query_done_i`` is low in that cycle.
+
+Any other abort write is ignored.
+
+Completion entry
+----------------
+
+The entry is written as two full-strobe beats at ``CQ_BASE + 64 * CQ_TAIL[5:0]``
+and ``+32``. The completion code is the code from validation for a job that
+never started and ``query_code_i`` as sampled on leaving ``StFinish``
+otherwise. The phase bit is the inverse of ``CQ_TAIL[6]``.
+
+For a job that never started, every count and byte total is zero. The job ID
+and block count are taken from the descriptor as read, and read as zero
+where their beat failed.
+
+When both acknowledgements are free of error, ``CQ_TAIL`` and ``JOBS_DONE``
+advance and the interrupt coalescer counts one completion. An error on
+either beat sets ``CQ_WRITE_ERROR`` instead, and leaves ``CQ_TAIL``,
+``JOBS_DONE`` and the coalescer unchanged. ``BUSY`` clears in both cases.
+
+Status and interrupt
+--------------------
+
+``MEM_TIMEOUT`` follows ``mem_timeout_i`` and stays set until reset.
+``HALTED`` is the OR of both fatal bits and blocks ``StIdle`` from starting a
+fetch. ``FATAL`` sets on the cycle in which either fatal bit sets, once per
+bit.
+
+``IRQ_STATUS`` is updated as ``(status & ~clear) | set``, so a hardware set
+wins over a W1C of the same bit. ``irq_o`` is the OR of ``IRQ_STATUS &
+IRQ_ENABLE`` without a register stage.
+
+The coalescer counts completions since ``COMPLETION`` was last set. The bit
+is set by the completion that brings the count to ``COUNT``, by every
+completion when ``COUNT`` is 0 or 1, or ``TIMEOUT`` cycles after the oldest
+counted completion when ``TIMEOUT`` is nonzero. Setting the bit clears the
+count and the timer. A completion is counted in the cycle after its second
+acknowledgement. When that is cycle ``c`` and the timeout path sets the bit,
+it does so in cycle ``c + TIMEOUT``, and the bit reads as set from
+``c + TIMEOUT + 1``.
+
+``QL_DROPS`` is not a counter of its own. The error manager counts drops
+since reset, and a write to ``QL_DROPS`` captures that count as an offset
+that later reads subtract. A drop reported on ``qlog_drop_event_i`` in the
+cycle of the write is left out of the offset, so it still reads as 1
+afterwards.
+
+Same-cycle outcomes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - W1C of an ``IRQ_STATUS`` bit and a hardware set of it
+     - the bit is set
+   * - write to ``QL_DROPS`` and a drop event
+     - ``QL_DROPS`` reads 1
+   * - ``SQ_TAIL`` write and the head compare in ``StIdle``
+     - the new tail is seen one cycle later
+   * - ``SQ_TAIL`` write and ``SQ_HEAD`` advancing
+     - the tail is checked against the old head
+   * - guarded register write and the engine leaving ``StIdle``
+     - the write takes effect and the job uses it
+   * - ``ABORT`` write and ``query_done_i``
+     - the abort is ignored
+   * - ``ABORT`` write and ``job_start_o``
+     - the abort is taken
+   * - register read and register write
+     - the read returns the old value
+
+Verification
+------------
+
+``dv/unit/front`` connects ``mcs_front_end`` to ``mcs_err_mgr`` as
+``mcs_top`` does and plays the other units from C++. Descriptor validity and
+field parsing are checked against the reference model (``read_descriptor``
+and ``descriptor_valid``). Completion entries, status bytes and quarantine
+entries are checked against what the testbench sent, and the register map
+against the table of the interface specification. Run it with
+``make unit-front``.
