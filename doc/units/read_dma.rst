@@ -100,19 +100,22 @@ burst is read at all) into the queue of its destination. Each header client
 has a queue of 16 entries and each lane one of 8, so issue order per
 destination is kept whatever order the slots complete in.
 
-The reader selects one destination head whose slot is done, or whose entry
-needs no read, round-robin, and holds it as the next burst while the current
-burst is read one beat per cycle. The next burst follows the last beat of the
-current one without a gap. A slot is freed in the cycle its last beat is read.
-A slot is written only while it is not done and read only once it is done, so
-the buffer never reads a word in the cycle it is written, which an assertion
-checks.
-
+Each destination has a cursor, the index of the next beat of its head entry.
+A destination is ready when that beat has been written, which is when the
+slot's beat count is above the cursor, or at once for an entry that needs no
+read. The reader grants one ready destination per cycle, round-robin, reads
+the beat and advances the cursor. A burst therefore drains while it still
+arrives, and beats of different lanes and clients can alternate from cycle to
+cycle, while each destination keeps its own order. After the last beat of a
+burst the entry is popped and its slot is freed in the same cycle, and the
+next entry of that destination can be read in the following cycle. A beat is
+counted only after its write, so the buffer never reads a word in the cycle it
+is written, which an assertion checks.
 The buffer answers one cycle after the read, and the beat is registered once
 more before it leaves, so data appears two cycles after its read. Header
 beats carry their own error mark. Payload beats carry ``read_error`` from the
-first marked beat of a burst to its last beat, ``first`` on the first beat of
-the payload and ``last`` on its final beat.
+first marked beat of a burst to its last beat, kept per destination, with
+``first`` on the first beat of the payload and ``last`` on its final beat.
 
 Region violations
 -----------------
@@ -129,8 +132,8 @@ Abort
 While ``abort_i`` is high, no payload burst is granted, the payload queues and
 splitters are flushed, and new payload commands are accepted and dropped.
 Reads already issued are received and read out of the buffer as usual, but
-``drain_valid_o`` stays low, so their slots are freed without any beat
-reaching a lane. Header commands of clients 1 and 2 are still accepted and
+``drain_valid_o`` stays low from the cycle after ``abort_i`` rises, so their
+slots are freed without any further beat reaching a lane. Header commands of clients 1 and 2 are still accepted and
 answered with error beats without a read, so a scanner that has a command
 pending can finish. Client 0 is served normally, because ``abort`` stays high
 until the next ``job_start`` and the next descriptor is fetched in that time.
@@ -180,15 +183,12 @@ the rules above, and the lanes are modelled with their 128-line FIFO.
 .. list-table::
    :header-rows: 1
 
-   * - Throughput run (seed 1)
-     - Drain rate
+   * - Throughput run
+     - Drain rate, seeds 1 to 7
    * - memory returns the oldest ready burst first
-     - 0.990 beats per cycle (31.7 bytes)
+     - 0.992 beats per cycle (31.7 bytes)
    * - memory interleaves beats of all ready bursts at random
-     - 0.855 beats per cycle (27.3 bytes)
+     - 0.889 to 0.907 beats per cycle (28.4 to 29.0 bytes)
 
-The second figure is below the engine's 27.8 bytes per cycle. With random
-interleaving every burst takes several times its length to complete, and a
-completed burst waits behind an incomplete earlier burst of the same lane, so
-fewer slots are left for reads in flight. The test requires the target only
-for the first memory.
+Both runs must reach 27.8 bytes per cycle. The rate counts from the first
+payload command to the last drained beat, so it includes one memory latency.

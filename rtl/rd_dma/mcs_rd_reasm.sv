@@ -49,14 +49,7 @@ module mcs_rd_reasm
     beats_t beats;
     logic first;
     logic last;
-  } entry_t;
-
-  typedef struct packed {
-    logic [SourceWidth-1:0] source;
-    entry_t entry;
-  } burst_t;
-
-  // slot table
+  } entry_t;  // slot table
   logic [Slots-1:0] slot_busy_q;
   logic [Slots-1:0] slot_done_q;
   beats_t [Slots-1:0] slot_count_q;
@@ -80,22 +73,21 @@ module mcs_rd_reasm
   entry_t [Sources-1:0] queue_head;
   logic [Sources-1:0] queue_pop;
   logic [Sources-1:0] queue_empty;
-  logic [Sources-1:0] head_ready;
+  logic [Sources-1:0] beat_ready;
   entry_t push_entry;
 
   // reader
+  beats_t [Sources-1:0] cursor_q;
+  logic [Sources-1:0] cursor_final;
   logic select_valid;
   logic [Sources-1:0] select_grant;
   logic [SourceWidth-1:0] select_index;
-  entry_t select_entry;
-  logic next_valid_q;
-  burst_t next_q;
-  logic cur_valid_q;
-  burst_t cur_q;
-  beats_t cur_index_q;
-  logic cur_final;
-  logic next_take;
-  logic next_open;
+  logic select_synthetic;
+  logic [SlotWidth-1:0] select_slot;
+  logic select_first;
+  logic select_last;
+  beats_t select_cursor;
+  logic select_final;
   logic free_en;
   logic read_en;
   logic [BufferAddrWidth-1:0] read_addr;
@@ -103,6 +95,7 @@ module mcs_rd_reasm
   // output stages
   logic stage_valid_q;
   logic [SourceWidth-1:0] stage_source_q;
+  logic [Sources-1:0] stage_grant_q;
   logic stage_synthetic_q;
   logic stage_start_q;
   logic stage_first_q;
@@ -112,7 +105,7 @@ module mcs_rd_reasm
   logic error_rdata;
   logic beat_error;
   logic run_error;
-  logic sticky_q;
+  logic [Sources-1:0] sticky_q;
   logic [ReadClients-1:0] out_valid_q;
   logic drain_valid_q;
   logic [DataWidth-1:0] out_data_q;
@@ -148,7 +141,7 @@ module mcs_rd_reasm
   assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
 
   // slot table
-  assign free_en = cur_valid_q && cur_final && !cur_q.entry.synthetic;
+  assign free_en = select_valid && select_final && !select_synthetic;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +168,7 @@ module mcs_rd_reasm
               slot_done_q[s] <= 1'b1;
             end
           end
-          if (free_en && (cur_q.entry.slot == SlotWidth'(s))) begin
+          if (free_en && (select_slot == SlotWidth'(s))) begin
             slot_busy_q[s] <= 1'b0;
             slot_done_q[s] <= 1'b0;
           end
@@ -224,71 +217,61 @@ module mcs_rd_reasm
       .level_o     (level)
     );
 
-    assign queue_empty[i] = (level == '0);
-    assign head_ready[i] = queue_valid[i]
-        && (queue_head[i].synthetic || slot_done_q[queue_head[i].slot]);
+    assign queue_empty[i] = (level == '0);    // a beat can leave once it has been written, so a burst drains while it arrives
+    assign beat_ready[i] = queue_valid[i]
+        && (queue_head[i].synthetic || (slot_count_q[queue_head[i].slot] > cursor_q[i]));
+    assign cursor_final[i] = (cursor_q[i] == (queue_head[i].beats - 1'b1));
   end
 
-  // burst selection, kept one burst ahead of the beat reader
-  assign cur_final = (cur_index_q == (cur_q.entry.beats - 1'b1));
-  assign next_take = next_valid_q && (!cur_valid_q || cur_final);
-  assign next_open = !next_valid_q || next_take;
-
+  // one beat per cycle from any destination whose next beat is in the buffer
   mcs_rd_arb #(
     .Requesters(Sources)
   ) u_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .request_i(head_ready),
-    .advance_i(next_open),
+    .request_i(beat_ready),
+    .advance_i(1'b1),
     .valid_o  (select_valid),
     .grant_o  (select_grant),
     .index_o  (select_index)
   );
 
-  assign queue_pop = next_open ? select_grant : '0;
-
   always_comb begin
-    select_entry = '0;
+    select_synthetic = 1'b0;
+    select_slot = '0;
+    select_first = 1'b0;
+    select_last = 1'b0;
+    select_cursor = '0;
+    select_final = 1'b0;
     for (int unsigned i = 0; i < Sources; i++) begin
       if (select_grant[i]) begin
-        select_entry = queue_head[i];
+        select_synthetic = queue_head[i].synthetic;
+        select_slot = queue_head[i].slot;
+        select_first = queue_head[i].first;
+        select_last = queue_head[i].last;
+        select_cursor = cursor_q[i];
+        select_final = cursor_final[i];
       end
     end
   end
+
+  assign queue_pop = select_grant & cursor_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-      cur_valid_q  <= 1'b0;
-      cur_index_q  <= '0;
+      cursor_q <= '0;
     end else begin
-      if (next_open) begin
-        next_valid_q <= select_valid;
+      for (int unsigned i = 0; i < Sources; i++) begin
+        if (select_grant[i]) begin
+          cursor_q[i] <= cursor_final[i] ? '0 : cursor_q[i] + 1'b1;
+        end
       end
-      if (next_take) begin
-        cur_valid_q <= 1'b1;
-        cur_index_q <= '0;
-      end else if (cur_valid_q && cur_final) begin
-        cur_valid_q <= 1'b0;
-      end else if (cur_valid_q) begin
-        cur_index_q <= cur_index_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (next_open && select_valid) begin
-      next_q <= '{source: select_index, entry: select_entry};
-    end
-    if (next_take) begin
-      cur_q <= next_q;
     end
   end
 
   // buffer read
-  assign read_en   = cur_valid_q && !cur_q.entry.synthetic;
-  assign read_addr = {cur_q.entry.slot, cur_index_q[BeatIndexWidth-1:0]};
+  assign read_en   = select_valid && !select_synthetic;
+  assign read_addr = {select_slot, select_cursor[BeatIndexWidth-1:0]};
 
   mcs_ram_1r1w #(
     .Width(DataWidth),
@@ -320,33 +303,36 @@ module mcs_rd_reasm
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= cur_valid_q;
+      stage_valid_q <= select_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cur_valid_q) begin
-      stage_source_q <= cur_q.source;
-      stage_synthetic_q <= cur_q.entry.synthetic;
-      stage_start_q <= (cur_index_q == '0);
-      stage_first_q <= cur_q.entry.first && (cur_index_q == '0);
-      stage_final_q <= cur_final;
-      stage_last_q <= cur_q.entry.last && cur_final;
+    if (select_valid) begin
+      stage_source_q <= select_index;
+      stage_grant_q <= select_grant;
+      stage_synthetic_q <= select_synthetic;
+      stage_start_q <= (select_cursor == '0);
+      stage_first_q <= select_first && (select_cursor == '0);
+      stage_final_q <= select_final;
+      stage_last_q <= select_last && select_final;
     end
   end
 
   // error marking
   assign beat_error = !stage_synthetic_q && error_rdata;
-  assign run_error  = beat_error || (!stage_start_q && sticky_q);
+  assign run_error  = beat_error || (!stage_start_q && ((sticky_q & stage_grant_q) != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sticky_q <= 1'b0;
+      sticky_q <= '0;
       out_valid_q <= '0;
       drain_valid_q <= 1'b0;
     end else begin
-      if (stage_valid_q) begin
-        sticky_q <= run_error;
+      for (int unsigned i = 0; i < Sources; i++) begin
+        if (stage_valid_q && stage_grant_q[i]) begin
+          sticky_q[i] <= run_error;
+        end
       end
       for (int unsigned c = 0; c < ReadClients; c++) begin
         out_valid_q[c] <= stage_valid_q && (stage_source_q == SourceWidth'(c));
@@ -382,9 +368,7 @@ module mcs_rd_reasm
           first: out_first_q,
           last: out_last_q
       };
-
-  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !next_valid_q && !cur_valid_q
-      && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
+  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
 
   // checks
   beat_for_open_slot :
@@ -407,8 +391,12 @@ module mcs_rd_reasm
     alloc_valid_i |-> alloc_beats_i != '0 && alloc_beats_i <= beats_t'(BurstBeats));
 
   free_done_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_en |-> slot_done_q[select_slot]);
+
+  read_written_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_en |-> slot_done_q[cur_q.entry.slot]);
+    read_en |-> slot_busy_q[select_slot]
+        && (select_cursor < slot_count_q[select_slot]));
 
   push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

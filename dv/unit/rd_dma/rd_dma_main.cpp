@@ -696,10 +696,8 @@ void test_throughput(Bench& bench, bool interleaved) {
               interleaved ? "beats interleaved at random" : "oldest burst first",
               static_cast<unsigned long long>(beats),
               static_cast<unsigned long long>(bench.last_drain_cycle() - start), rate, rate * 32);
-  if (!interleaved) {
-    bench.check(rate >= kTargetBeatsPerCycle, "drain below 27.8 bytes per cycle",
-                static_cast<uint64_t>(rate * 1000));
-  }
+  bench.check(rate >= kTargetBeatsPerCycle, "drain below 27.8 bytes per cycle",
+              static_cast<uint64_t>(rate * 1000));
   bench.check_byte_counts();
 }
 
