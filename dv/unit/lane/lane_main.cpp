@@ -744,6 +744,9 @@ int main(int argc, char** argv) {
   }
 
   bench.report_statuses();
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   std::printf("lane: %llu checks, %llu failed\n", static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));
   return bench.failed() == 0 ? 0 : 1;
