@@ -1,0 +1,282 @@
+Decode lane
+===========
+
+``mcs_lane`` decodes the payload of one block at a time into sample elements
+and checks every structural rule of the payload as it goes. It holds at most
+two blocks, the one being decoded and the next one filling. The lane retires
+one run, or one or two literal samples, per cycle, and a segment that emits
+no sample retires in the same cycle as the element after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``, ``job_start_i``
+     - in
+     - job, only the value type is used, and the job start pulse
+   * - ``abort_i``
+     - in
+     - drop everything until the next job start
+   * - ``timeout_i``
+     - in
+     - end the current block with ``WATCHDOG``
+   * - ``block_valid_i``, ``block_i``, ``block_ready_o``
+     - in, in, out
+     - blocks in dispatch order
+   * - ``beat_valid_i``, ``beat_i``
+     - in
+     - payload beats, never refused
+   * - ``line_free_o``
+     - out
+     - one pulse for every line taken from the input FIFO
+   * - ``verdict_valid_i``, ``verdict_ok_i``
+     - in
+     - one CRC verdict per block, never refused
+   * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
+     - out, out, in
+     - run, sample and end elements
+   * - ``busy_o``
+     - out
+     - a block is held
+   * - ``progress_o``
+     - out
+     - a beat, line, group, verdict or element moved in this cycle
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mcs_lane``
+     - block queue (two entries), verdict queue (three entries), element
+       queue (13 entries), block sequencing, discard, end element
+   * - ``mcs_lane_window``
+     - input FIFO, predecode, line FIFO (two entries), byte window
+   * - ``mcs_lane_predecode``
+     - element lengths for the 32 positions of one line
+   * - ``mcs_lane_parse``
+     - parse loop, structural faults found from lengths and limits
+   * - ``mcs_lane_extract``
+     - field values of each retired element
+   * - ``mcs_lane_decode``
+     - running state, range, count and time checks, fault order, elements
+
+Every queue is an ``mcs_fifo``. The input FIFO holds ``Cfg.lane_fifo_lines``
+lines and is RAM-backed. The verdict queue has one entry more than the block
+queue because a verdict can arrive before its block is taken.
+
+Byte window and predecode
+-------------------------
+
+Lines leave the input FIFO in order into a pending register. A line is
+predecoded once the first 16 bytes of its successor are known, or at once
+when it is the last line of its block, in which case zeros stand in for the
+successor. Bytes past the payload length are never trusted, because the parse
+checks every element against the length.
+
+For each of the 32 byte positions of a line, predecode gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - tag kind
+     - run, literal group, step, quality, end or unknown, if a tag is here
+   * - tag length
+     - bytes examined by the segment that a tag here starts, up to and
+       including a byte that breaks a varint limit
+   * - tag bad
+     - one of those bytes breaks a varint limit
+   * - delta length, delta bad
+     - the same for a literal value delta starting here
+   * - pair length, pair bad
+     - length of two consecutive deltas from here, and whether the second
+       breaks its limit
+
+The window is two predecoded lines, 64 bytes. The parse pointer always lies
+in the first line, or at its end when that line is the last of the block. A
+group never reaches past byte 52 of the window, so the second line must be
+present unless the first line is the block's last.
+
+Parse loop
+----------
+
+The parse keeps the pointer, the byte offset of the window and the number of
+literal values still owed by an open literal group. In one cycle it shifts
+the predecoded positions and 21 window bytes by the pointer and forms a group
+of up to three slots:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Contents
+   * - a
+     - a step change, quality change or literal group header, when the pointer
+       is at one
+   * - b
+     - the element after slot a, or at the pointer: a run, an end marker, an
+       unknown tag or a literal value
+   * - c
+     - a second literal value, when the group still owes one
+
+The loop-carried work is the pointer plus the length at the pointer, then
+the length at that position. Two step or quality changes in a row therefore
+take one cycle each. A literal group header is always followed in its group
+by its first one or two values.
+
+Each slot is checked in the order its bytes are examined. A slot whose bytes
+reach the first byte of a beat with a read or window error gives
+``PAYLOAD_READ_ERROR`` or ``PAYLOAD_WINDOW`` at that beat's offset. Otherwise
+a slot that reaches the payload length gives ``TRUNCATED`` at its own offset,
+then a broken varint gives ``BAD_VARINT`` and an unknown tag gives
+``UNKNOWN_SEGMENT``. A faulted slot ends the group and stops the parse, as
+does an end marker. An element that starts at the payload length is truncated
+like any other, which covers a payload without an end marker.
+
+When the pointer moves into the second line, the first line is dropped from
+the window. The parse never drops a block's last line.
+
+Check pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - align
+     - the bytes of each slot are moved to the start of a field
+   * - fields
+     - varint values of step, quality, literal count, delta and run count
+   * - state
+     - running value, step, quality and sample count, with ``ZERO_STEP``,
+       ``ZERO_COUNT``, ``COUNT_OVERFLOW``, ``SAMPLE_COUNT`` and
+       ``TRAILING_BYTES``
+   * - partial
+     - ``VALUE_RANGE`` and ``QUALITY_RANGE``, and sample count times step as
+       16 products of four by sixteen bits
+   * - limb
+     - four 32-bit limb products
+   * - product
+     - the 80-bit product, and the next bound plus step
+   * - time
+     - running timestamp, the only 64-bit sum carried from group to group
+   * - order
+     - ``TIME_ORDER``
+   * - resolve
+     - first fault in element order, element to the element queue
+
+A literal group counts all its samples against the header's sample count
+when the header is checked. The sample count runs over 22 bits, so counts up
+to the 21-bit varint range compare exactly.
+
+A slot whose last sample ends at ``E = t_last + step`` breaks time order when
+``E`` passes 2^64 - 1 or, with a next bound, when ``E`` is at or above the
+next bound plus the step. The first of two literal values is instead checked
+as ``t > ~step`` or ``t`` at or above the next bound, so the time stage forms
+only one sum.
+
+A stage only adds a fault to a slot that has none, so the checks of one
+element keep the specified order. The resolve stage takes the fault of the
+earliest slot, records the block's outcome and sends nothing more for the
+block. Elements of earlier slots and groups are sent. When slot c faults,
+slot b is sent alone with a count of one.
+
+Block sequencing
+----------------
+
+A block starts when it reaches the head of the block queue. The running state
+is then set to value 0, timestamp ``base_time``, step 1 and quality
+``quality_low``, and the block limits (sample count, value keys, quality
+range, next bound, length) are copied from the queue.
+
+Once the outcome is known, or at a timeout, the pipeline is emptied and the
+lane drops window lines until it has dropped the block's last line. The end
+element is sent when the verdict is present, and the verdict is taken with
+it. A clean block ends with ``OK`` and offset 0, or with ``CRC_MISMATCH`` at
+the payload length when the verdict is bad. The block leaves the queue once
+its end element is sent, its last line is dropped and its verdict is taken.
+
+The parse issues a group only when the element queue has room for every
+group already in the pipeline plus this one, so the pipeline never stalls.
+Between two blocks the lane loses about 20 cycles.
+
+Timeout and abort
+-----------------
+
+``timeout_i`` while a block is decoding, or while its end element waits for
+its verdict, sends the end element with ``WATCHDOG`` at once. Its offset is
+the offset of the first element not yet parsed. The lane then drops the
+block's remaining lines as they arrive and takes its verdict before it starts
+the next block.
+
+``abort_i`` and ``job_start_i`` are registered, and the queues, window and
+pipeline are emptied in the following cycle. From that cycle on until the next
+job start, ``elem_valid_o`` and ``busy_o`` are low, and blocks offered are
+taken and dropped. Beats and verdicts that arrive are dropped. In the cycle
+after ``job_start_i`` the lane refuses blocks, and no beat or verdict may
+arrive, which holds because the directory pass always separates a job start
+from its first payload.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/lane``) drives ``mcs_lane`` through a small
+wrapper from a C++ harness. Expected samples, statuses and offsets come from
+``mcs::decode_block`` of the reference model, with ``PAYLOAD_WINDOW`` taking
+the place of ``PAYLOAD_READ_ERROR`` when the beats carry window errors. The
+harness sends at most two blocks ahead of the last end element, keeps the
+128-line credit, fills bytes past the payload with random values, marks read
+errors from a chosen beat to the end of its 32-beat burst, and sends each
+verdict after the block's last beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - directed
+     - 18 payloads worked out by hand, one for each decoder status and the
+       largest step, compared with both the hand result and the model
+   * - crc and window
+     - ``CRC_MISMATCH`` at the payload length, ``PAYLOAD_WINDOW`` at 0
+   * - random mixes
+     - 400 blocks in five mixes: integer and binary32 values, every segment
+       type, non-minimal varints, blocks near 65,535 samples or 65,536 bytes,
+       timestamps near 2^64, payload and header faults from the model's fuzzer
+       and the harness, bad beats, bad verdicts, beat gaps, beats ahead of
+       their block, delayed verdicts, element backpressure and timeouts
+   * - abort and reset
+     - two aborts and two resets in mid-traffic: no element and no busy
+       afterwards, block port ready at once, clean blocks after job start
+   * - rate
+     - six run-heavy blocks, no backpressure, bytes per cycle from the first
+       block offered to the last end element
+
+Every element is compared sample by sample, every end element by status,
+offset and sample count, and after each run the line credit must be whole
+and the lane idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result, seeds 1 to 8
+     - Value
+   * - failed checks
+     - 0
+   * - rate, mean run 4.05 to 4.07 bytes, 5 % quality changes
+     - 4.126 to 4.139 bytes per cycle, target 4.0
+   * - line coverage of the lane and the wrappers it uses, seed 1
+     - 98 % (679 of 689 lines)
+
+A slow-corner synthesis of the lane alone (ASAP7 RVT SS, 2,778 ps, the
+project constraints) was estimated to meet the clock with 6 ps to spare, at
+about 46,000 cells. This is an estimate before placement. The lane has not
+been placed and routed or run at the top level.
