@@ -45,6 +45,31 @@ CONTROL_WORDS = re.compile(
     r"abort|flush|start|last|first|grant|pop|push|level|idle|stall|error")
 
 
+# the test run against a mutant, by unit and file; several tests are joined by "+"
+TESTS = {
+    "lane": {"": "unit-lane"},
+    "pred": {"mcs_div64.sv": "unit-div64", "": "unit-pred"},
+    "commit": {"mcs_dispatch.sv": "unit-reorder", "mcs_reorder.sv": "unit-reorder",
+               "mcs_result_queue.sv": "unit-reorder",
+               "mcs_merge.sv": "top-interval_multi_block+top-recording_gap+top-crc_mismatch",
+               "": "top-basic_job+top-float_specials+top-random_jobs"},
+    "rd_dma": {"": "unit-rd_dma"},
+    "scan": {"mcs_crc32c.sv": "unit-crc32c",
+             "mcs_integrity.sv": "top-crc_mismatch+top-flipped_bytes+top-payload_read_error",
+             "mcs_zone_eval.sv": "top-pruning_terms+top-float_specials",
+             "": "top-directory_codes+top-directory_read_error+top-pruning_terms+top-abort_policy"},
+    "front": {"": "top-registers_reset+top-registers_busy+top-registers_w1c_race"
+                  "+top-descriptor_errors+top-irq_coalesce+top-basic_job"},
+    "err": {"": "top-structural_codes+top-qlog_full+top-host_abort+top-abort_policy"},
+    "wr_dma": {"": "top-basic_job+top-result_ring_exact+top-write_error_job+top-host_abort"},
+}
+
+
+def test_for(unit, file_path):
+    choices = TESTS[unit]
+    return choices.get(os.path.basename(file_path), choices[""])
+
+
 def mutable(text):
     stripped = text.strip()
     if not stripped or stripped.startswith("//"):
@@ -55,16 +80,26 @@ def mutable(text):
         return False
     if "assert property" in stripped or "|->" in stripped or "|=>" in stripped:
         return False
-    return any(old in text for old, _ in OPERATORS)
+    if "rst_ni" in stripped or "$" in stripped or "assert" in stripped:
+        return False
+    return mutate(text) is not None
+
+
+ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[A-Za-z_][\w.\[\]:+\-' ]*?(<=|=)(?!=)")
 
 
 def mutate(text):
     code = text.split("//")[0]
+    # mutate only the right-hand side of an assignment
+    start = 0
+    match = ASSIGNMENT.match(code)
+    if match:
+        start = match.end()
     for old, new in OPERATORS:
-        index = code.find(old)
+        index = code.find(old, start)
+        while index >= 0 and old == "!" and code[index:index + 2] == "!=":
+            index = code.find(old, index + 2)
         if index >= 0:
-            if old == "!" and code[index:index + 2] == "!=":
-                continue
             return old, new, text[:index] + new + text[index + len(old):]
     return None
 
@@ -149,7 +184,7 @@ def main():
     for unit, file_path, number, kind, text in chosen:
         old, new, mutated = mutate(text)
         rows.append([f"M{next_id:02d}", unit, file_path, str(number), kind,
-                     text.strip(), mutated.strip(), f"unit:{unit}"])
+                     text.strip(), mutated.strip(), test_for(unit, file_path)])
         next_id += 1
 
     header = ["id", "unit", "file", "line", "class", "old", "new", "test"]

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of the tree and runs its test."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+
+def load(table):
+    with open(table) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle]
+    header = rows[0]
+    return [dict(zip(header, row)) for row in rows[1:]]
+
+
+def copy_tree(root, destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    ignore = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(root, destination, ignore=ignore)
+
+
+def apply(destination, row):
+    path = os.path.join(destination, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run_one(root, work, row, timeout):
+    destination = os.path.join(work, row["id"])
+    copy_tree(root, destination)
+    if not apply(destination, row):
+        return row["id"], "line gone", ""
+    build = os.path.join(destination, "build")
+    target = row["test"]
+    build_target = "build-" + target
+    log_path = os.path.join(work, row["id"] + ".log")
+    with open(log_path, "w") as log:
+        built = subprocess.run(["make", "-s", build_target, "BUILD=" + build],
+                               cwd=destination, stdout=log, stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return row["id"], "does not build", log_path
+        try:
+            result = subprocess.run(["make", "-s", target, "BUILD=" + build],
+                                    cwd=destination, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row["id"], "timed out", log_path
+    outcome = "killed" if result.returncode != 0 else "survived"
+    return row["id"], outcome, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    with open(args.enabled) as handle:
+        enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    waived = {}
+    if os.path.exists(args.waivers):
+        with open(args.waivers) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, reason = line.rstrip("\n").split(None, 1)
+                    waived[name] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
+
+    rows = [row for row in load(args.table) if row["unit"] in enabled]
+    os.makedirs(args.work, exist_ok=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, root, os.path.abspath(args.work), row, args.timeout)
+                   for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            name, outcome, log_path = future.result()
+            results[name] = outcome
+
+    failed = 0
+    for row in rows:
+        outcome = results[row["id"]]
+        note = ""
+        if outcome != "killed":
+            if row["id"] in waived:
+                note = " (waived: " + waived[row["id"]] + ")"
+            else:
+                failed += 1
+        print(f"{row['id']} {row['unit']:7} {outcome:15} {row['test']}{note}")
+    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    print(f"mutants: {killed} killed of {len(rows)}, {failed} unresolved")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
