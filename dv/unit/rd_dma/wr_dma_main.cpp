@@ -319,6 +319,15 @@ class Bench {
   }
 
   void hold_head(bool hold) { hold_head_ = hold; }
+
+  void add_plain_records(int count) {
+    for (int i = 0; i < count; ++i) {
+      records_pending_.push_back(Step{Step::kRecord, (uint64_t(kResult) << 56) | ++tag_counter_});
+    }
+  }
+
+  void add_commit() { records_pending_.push_back(Step{Step::kCommit, 0}); }
+  void add_rewind() { records_pending_.push_back(Step{Step::kRewind, 0}); }
   uint64_t records_accepted() const { return records_accepted_; }
   uint64_t last_accept_cycle() const { return last_accept_cycle_; }
 
@@ -727,6 +736,25 @@ void test_abort_full(Bench& bench) {
   bench.run_to_idle(100'000);
   std::printf("abort: %u records dropped\n", bench.top()->records_dropped_o);
   bench.check(bench.top()->records_dropped_o > 0, "records dropped under abort");
+
+  // a rewind under abort frees space, and the next records must be written
+  for (int round = 0; round < 8; ++round) {
+    bench.reset(3);
+    bench.job_start();
+    bench.add_plain_records(45);
+    bench.add_commit();
+    bench.add_plain_records(6);
+    for (int i = 0; i < 400; ++i) {
+      bench.step();
+    }
+    bench.abort();
+    bench.add_rewind();
+    bench.add_plain_records(5);
+    bench.add_commit();
+    bench.run_to_idle(10'000);
+    bench.check(bench.top()->records_dropped_o == 1, "only the record waiting at abort dropped",
+                bench.top()->records_dropped_o);
+  }
   bench.hold_head(false);
 }
 
