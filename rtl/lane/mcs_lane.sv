@@ -103,8 +103,8 @@ module mcs_lane
 
   logic unused_fields;
 
-  // abort and job start reach every queue in the lane, so they act one cycle late from a flop;
-  // the cycle after job start refuses blocks rather than dropping them
+  // abort and job start reach every queue in the lane, so they act one cycle late from a flop.
+  // The cycle after job start refuses blocks rather than dropping them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_q <= 1'b0;

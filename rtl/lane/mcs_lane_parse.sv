@@ -91,7 +91,7 @@ module mcs_lane_parse
   assign window_ready = window_valid_i[0] && (window_valid_i[1] || window_head_last_i);
   assign issue = running_q && window_ready && credit_i && !halt_i;
 
-  // limits inside the window; the second line belongs to the block only when the first is not last
+  // limits inside the window, where the second line belongs to the block unless the first is last
   assign length_limit = (length_left_q > OffsetWidth'(NoLimit)) ? NoLimit
                                                                  : LocalWidth'(length_left_q);
   always_comb begin

@@ -133,7 +133,7 @@ package mcs_lane_pkg;
     return extent;
   endfunction
 
-  // value of a varint; bytes after the terminating one are masked off
+  // value of a varint, with bytes after the terminating one masked off
   function automatic logic [63:0] varint_value(input logic [StepMaxBytes-1:0][7:0] bytes,
                                                input int unsigned max_bytes);
     logic [63:0] value;

@@ -604,6 +604,44 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
   return blocks;
 }
 
+// short payloads of tags and varint-like bytes, most of them broken somewhere
+std::vector<BlockCase> garbage_blocks(std::mt19937_64& rng, size_t wanted, bool value_int) {
+  static const uint8_t kTags[] = {0x01, 0x02, 0x03, 0x04, 0x0f, 0x00, 0x05, 0xff};
+  std::vector<BlockCase> blocks;
+  uint64_t base = 1000 + rng() % 1000;
+  for (size_t k = 0; k < wanted; ++k) {
+    BlockCase block;
+    block.label = "garbage " + std::to_string(k);
+    size_t length = 1 + rng() % 120;
+    for (size_t i = 0; i < length; ++i) {
+      uint8_t byte;
+      switch (rng() % 5) {
+        case 0: byte = kTags[rng() % 5]; break;
+        case 1: byte = (rng() % 8) ? kTags[rng() % 5] : kTags[rng() % 8]; break;
+        case 2: byte = static_cast<uint8_t>(0x80 | (rng() & 0x7f)); break;
+        default: byte = static_cast<uint8_t>(rng() % 4); break;
+      }
+      block.payload.push_back(byte);
+    }
+    if (rng() % 2) block.payload.back() = 0x0f;
+    block.info.base_time = (rng() % 8 == 0) ? kTimeMax - rng() % 64 : base;
+    block.info.sample_count = 1 + static_cast<uint32_t>(rng() % 40);
+    block.info.min_value = static_cast<uint32_t>(rng() % 3) - 1;
+    block.info.max_value = block.info.min_value + static_cast<uint32_t>(rng() % 200);
+    block.info.quality_low = static_cast<uint8_t>(rng() % 3);
+    block.info.quality_high = static_cast<uint8_t>(block.info.quality_low + rng() % 3);
+    block.info.value_int = value_int;
+    block.info.has_next = rng() % 2;
+    block.info.next_bound = base + rng() % 300;
+    if (rng() % 10 == 0) block.bad_beat = static_cast<int>(rng() % ((length + 31) / 32));
+    block.crc_ok = rng() % 4 != 0;
+    settle(block);
+    blocks.push_back(block);
+    base += rng() % 500;
+  }
+  return blocks;
+}
+
 uint64_t arg_value(VerilatedContext& context, const char* name, uint64_t fallback) {
   std::string key = std::string(name) + "=";
   const char* arg = context.commandArgsPlusMatch(key.c_str());
@@ -677,6 +715,16 @@ int main(int argc, char** argv) {
     uint64_t before = bench.failed();
     bench.run(blocks, mix.traffic);
     std::printf("lane: mix '%s', %zu blocks, %llu failures\n", mix.name, blocks.size(),
+                static_cast<unsigned long long>(bench.failed() - before));
+  }
+
+  // broken payloads in bulk, every structural check at many offsets
+  {
+    bench.job_start(true);
+    std::vector<BlockCase> blocks = garbage_blocks(bench.rng(), random_count, true);
+    uint64_t before = bench.failed();
+    bench.run(blocks, {10, 70, 4, true, 300});
+    std::printf("lane: mix 'garbage', %zu blocks, %llu failures\n", blocks.size(),
                 static_cast<unsigned long long>(bench.failed() - before));
   }
 
