@@ -68,10 +68,10 @@ Job sequencing
      - the completion entry is written and both acknowledgements counted
      - the second acknowledgement
 
-``STATUS.BUSY`` is high in every state but ``StIdle``. A register write that
-takes effect in the cycle in which the engine leaves ``StIdle`` is still
-accepted, and the job uses the new value. Writes guarded by ``BUSY`` are
-ignored from the next cycle on.
+``STATUS.BUSY`` is high in every state but ``StIdle``, and also in the
+cycle in which ``StIdle`` starts a fetch. The fetch address is taken from
+``SQ_BASE`` in that cycle, so a guarded register write in the same cycle is
+ignored like any other write while ``BUSY`` is set.
 
 ``job_start_o`` pulses and ``job_active_o`` rises in the same cycle, the
 third cycle after the last descriptor beat. ``job_active_o`` falls in the
@@ -173,7 +173,7 @@ Same-cycle outcomes
    * - ``SQ_TAIL`` write and ``SQ_HEAD`` advancing
      - the tail is checked against the old head
    * - guarded register write and the engine leaving ``StIdle``
-     - the write takes effect and the job uses it
+     - the write is ignored
    * - ``ABORT`` write and ``query_done_i``
      - the abort is ignored
    * - ``ABORT`` write and ``job_start_o``

@@ -219,7 +219,7 @@ module mcs_job_ctrl
   assign cq_stats_o = started_q ? stats_i : '0;
 
   // status
-  assign busy_o = (state_q != StIdle);
+  assign busy_o = (state_q != StIdle) || fetch_start_o;
   assign sq_head_o = sq_head_q;
   assign jobs_done_o = jobs_done_q;
   assign mem_timeout_o = mem_timeout_q;
