@@ -5,8 +5,9 @@ Directory scanner
 It owns two bitmaps of 65,536 bits and a status queue. It instantiates the
 header checker (``mcs_hdr_check``, which holds its own ``mcs_crc32c``), the
 zone-map evaluator (``mcs_zone_eval``) and the candidate walk
-(``mcs_cand_walk``, which holds a second header checker and zone-map
-evaluator).
+(``mcs_cand_walk``). The walk holds the candidate re-check
+(``mcs_cand_check``), which has a second header checker and zone-map
+evaluator.
 
 .. list-table::
    :header-rows: 1
