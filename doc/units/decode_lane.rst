@@ -253,6 +253,9 @@ verdict after the block's last beat.
        timestamps near 2^64, payload and header faults from the model's fuzzer
        and the harness, bad beats, bad verdicts, beat gaps, beats ahead of
        their block, delayed verdicts, element backpressure and timeouts
+   * - broken payloads
+     - 400 short payloads of tags and varint bytes with tight header limits,
+       most of them faulted, some with bad beats or bad verdicts
    * - abort and reset
      - two aborts and two resets in mid-traffic: no element and no busy
        afterwards, block port ready at once, clean blocks after job start
@@ -271,8 +274,8 @@ and the lane idle.
      - Value
    * - failed checks
      - 0
-   * - rate, mean run 4.05 to 4.07 bytes, 5 % quality changes
-     - 4.126 to 4.139 bytes per cycle, target 4.0
+   * - rate, mean run 4.04 to 4.07 bytes, 5 % quality changes
+     - 4.106 to 4.132 bytes per cycle, target 4.0
    * - line coverage of the lane and the wrappers it uses, seed 1
      - 98 % (679 of 689 lines)
 
