@@ -833,6 +833,9 @@ int main(int argc, char** argv) {
   test_reset_in_traffic(bench);
   test_watchdog(bench);
 
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   std::printf("rd_dma: %llu checks, %llu failed\n", static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));
   return bench.failed() == 0 ? 0 : 1;
