@@ -35,6 +35,8 @@ TB_TEST(payload_read_error) {
   mcs::Faults faults;
   add_fault(bench, faults, payload_addr(archive, 2) + 3 * 32);
   add_fault(bench, faults, payload_addr(archive, 5));
+  const mcs::Header& last = archive.headers[8];
+  add_fault(bench, faults, (payload_addr(archive, 8) + last.payload_length - 1) & ~uint64_t(31));
   uint64_t start7 = payload_addr(archive, 7);
   uint64_t boundary = (start7 | 1023) + 1;
   if (boundary < start7 + archive.headers[7].payload_length) add_fault(bench, faults, boundary);

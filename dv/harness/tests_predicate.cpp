@@ -1,5 +1,6 @@
 #include <algorithm>
 
+#include "cover.h"
 #include "host.h"
 #include "registry.h"
 #include "scenario.h"
@@ -400,6 +401,7 @@ TB_TEST(descriptor_errors) {
   host.wait_done(run);
   bench.axi.options.read_errors.clear();
   bench.checks.equal(run.completion.code, mcs::kJobReadError, "descriptor read error code");
+  cover("completion_code_" + std::to_string(run.completion.code));
   uint32_t written = 0;
   for (uint32_t k = 0; k < job.block_count; ++k) {
     written += bench.writes.status_writes(run.job.status_addr + k);

@@ -39,9 +39,36 @@ TB_TEST(result_ring_exact) {
   mcs::Job job = job_for(archive, 0x1000);
   job.value_int = true;
   add_term(job, mcs::kTermValue, 1, 1);
+  // slow write responses keep many records in flight, and the host lets the ring fill once
+  bench.axi.options.write_latency_min = 100;
+  bench.axi.options.write_latency_max = 300;
   host.poll_interval = 200;
   bench.set_watchdog(50000);
+  host.consume_results = false;
   JobRun& run = host.submit(job);
+  // the engine stops writing once RR_SIZE records lie ahead of RR_HEAD
+  uint64_t ring_low = host.layout.result_base;
+  uint64_t ring_high = ring_low + uint64_t(host.layout.result_size) * 32;
+  uint64_t record_writes = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    observe(beat, cycle);
+    if (beat.addr >= ring_low && beat.addr < ring_high) ++record_writes;
+  };
+  uint64_t before = ~uint64_t(0);
+  while (record_writes != before || bench.axi.writes_outstanding() != 0) {
+    before = record_writes;
+    bench.touch();
+    bench.tick(3000);
+  }
+  bench.axi.on_write = observe;
+  std::printf("writes stopped after %llu records at cycle %llu, RR_TAIL 0x%07x\n",
+              (unsigned long long)record_writes, (unsigned long long)bench.cycle(),
+              bench.read(reg::kRrTail));
+  bench.checks.check(!run.done, "the job waits for ring space");
+  bench.checks.equal(record_writes, host.layout.result_size, "records written into the ring");
+  if (record_writes == host.layout.result_size) cover("result_ring_full_wait");
+  host.consume_results = true;
   host.wait_done(run, 5000000);
   std::printf("%s\n", describe(run.completion).c_str());
   host.check(run);

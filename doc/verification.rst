@@ -1,0 +1,327 @@
+Mineral-CSE verification
+========================
+
+The engine is verified by self-checking simulations of ``mcs_top`` driven from
+a C++ harness. Every expected result comes from the transaction-level model in
+``dv/model``, which is written from the interface specification alone. The
+harness only compares. It never derives an expected value from the design.
+
+Testbench
+---------
+
+``mcs_tb`` instantiates ``mcs_top`` and flattens both bus structs into plain
+ports, so the harness can drive them without knowing the struct layout. The
+lane count is set with the define ``MCS_TB_LANES`` (1 by default) on top of
+``mcs_pkg::DefaultCfg``. The harness is built once with the simulator's
+compiled flow, with assertions enabled, and each test runs from a random
+initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Role
+   * - ``Bench``
+     - clock, reset with a real falling edge at time zero, cycle watchdog, plusargs
+   * - ``AxiMemory``
+     - AXI4 slave over the model's sparse memory, with protocol checks
+   * - ``LiteDriver``
+     - AXI4-Lite master for register reads and writes
+   * - ``WriteChecker``
+     - allowed write regions per job and per-byte counts on status arrays
+   * - ``Host``
+     - ring set-up, descriptor submission, doorbells, ring consumption and the comparison with the model
+   * - ``scenario``
+     - archive builders, predicates and shared job flows used by the tests
+
+Inputs are applied while the clock is low, handshakes are sampled before the
+rising edge and the harness state advances after it. Valid signals from the
+harness never depend on ready, and a presented beat is held until it is taken.
+
+Memory model
+~~~~~~~~~~~~
+
+Each read burst is given a due cycle of ``read_latency`` plus a random jitter.
+In every cycle one beat is chosen at random among all due bursts, so data
+returns out of order across IDs and interleaved beat by beat. Read data is
+taken from memory when the beat is sent. Writes are applied with their strobes
+when both AW and W have arrived, and B responses return in AW order after a
+random delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``read_latency``
+     - 200
+     - cycles from AR to the first possible beat
+   * - ``latency_jitter``
+     - 32
+     - extra random cycles per burst
+   * - ``ar_ready``, ``r_valid``, ``aw_ready``, ``w_ready``, ``b_valid``
+     - 1.0
+     - probability per cycle, below 1.0 for backpressure or valid gaps
+   * - ``write_latency_min``, ``write_latency_max``
+     - 2, 8
+     - cycles from a complete write to its B response
+   * - ``read_errors``
+     - empty
+     - beat addresses answered with an error
+   * - ``reread_errors``
+     - empty
+     - beat addresses that read correctly once and fail afterwards
+   * - ``write_errors``
+     - empty
+     - beat addresses whose writes get an error response
+   * - ``drop_read``
+     - off
+     - the first burst starting in a given range never returns
+
+An error beat returns SLVERR when address bit 5 is clear and DECERR when it is
+set, so both codes appear in every error test. The same fault sets are passed
+to the model, which predicts every status from them.
+
+Checks in every test
+--------------------
+
+These checks run in every cycle of every test, in addition to what each test
+compares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Failure
+   * - reset quiet
+     - a ready, valid or ``irq_o`` output high during reset or in the two cycles after release
+   * - read requests
+     - ``ARSIZE`` not 5, ``ARBURST`` not INCR, ``ARCACHE`` or ``ARPROT`` nonzero, address not 32-byte aligned, more than 32 beats, a 1 KiB crossing, ``ARID`` reused while outstanding, more than 16 reads outstanding
+   * - write requests
+     - ``AWLEN`` not 0, ``AWSIZE`` not 5, ``AWID`` not 0, ``WLAST`` low, more than 256 writes outstanding
+   * - stability
+     - AR, AW or W dropped or changed while waiting for ready
+   * - write regions
+     - any strobed byte outside the result ring, quarantine log, completion ring, or the status array and aggregate area of a submitted job
+   * - completion order
+     - a completion entry written while a job write awaits its B response or a read is outstanding
+   * - ring visibility
+     - a record, quarantine entry or completion entry below its tail pointer whose write has no B response yet
+   * - register bus
+     - a read or write response without a request
+   * - design assertions
+     - any concurrent assertion of the design, which ends the test
+   * - progress
+     - no AXI handshake, register write or completion for 20,000 cycles (the limit is raised in long tests)
+
+Job tests set ``WATCHDOG`` to 8,192 cycles, well below the harness limit, so a
+stalled lane ends its block with ``WATCHDOG`` and the remaining blocks are
+still compared.
+
+Comparison with the model
+-------------------------
+
+For each job the host compares the completion entry field by field (job ID,
+code, phase, submission index, block counts, records written and dropped,
+quarantine entries, payload bytes and the reserved zeros). It compares every
+status byte and checks that each was written exactly once. The result ring is
+read between ``RR_HEAD`` and ``RR_TAIL`` while the job runs, and records are
+compared one by one. The 64-byte aggregate area and every bucket entry (zero in
+this version) are compared, and quarantine entries are compared in block order
+because the engine may write them in any order. Header bytes are only checked
+to be at least the directory size, because the specification does not say
+whether a following entry shared by two candidates counts twice.
+
+When a job is cut short by a host abort or a write error, the first block with
+status ``ABORTED`` is taken as the abort point and the job is compared with
+``mcs::run_reference_aborted`` from that block. An abort that lands in the
+directory pass can also turn non-candidates into ``ABORTED``. That case is
+checked by rule: every byte is the full run's status or ``ABORTED``, committed
+candidates form a prefix, and the completion counts match the status bytes.
+
+Tests
+-----
+
+A test is named on the command line as ``+test=NAME`` and uses the seed given
+by ``+seed=N`` for its archives, traffic and initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``registers_reset``
+     - reset value and access type of every register, SQ_TAIL doorbell limit, W1C, clear-on-write and write-only registers, unmapped offsets and aliasing, reset clearing written registers
+   * - ``registers_busy``
+     - ring registers ignored while BUSY, the others writable at any time
+   * - ``registers_w1c_race``
+     - a W1C of ``COMPLETION`` swept from 8 cycles before to 8 cycles after the completion entry's B response
+   * - ``basic_job``
+     - one job end to end, BUSY, SQ_HEAD, JOBS_DONE, the completion interrupt and its clearing
+   * - ``segment_types``
+     - runs, literal groups of 1 to 200 deltas with wrapping deltas, step changes up to 2^40, quality changes and longest legal varints, for both value types
+   * - ``structural_codes``
+     - every decoder status through one directed block each, between good blocks
+   * - ``directory_codes``
+     - every directory-pass status through directed entries
+   * - ``crc_mismatch``
+     - a wrong stored block CRC and a payload flip that decodes cleanly, neighbours unaffected
+   * - ``flipped_bytes``
+     - a flipped header byte in a candidate and a flipped payload byte in another
+   * - ``float_specials``
+     - NaNs of both signs, infinities, both zeros and subnormals under both NaN policies, negated terms
+   * - ``time_edge_run``
+     - time-term edges strictly inside runs whose step does not divide the gap, single-sample windows, a step of about 10^6
+   * - ``interval_multi_block``
+     - one interval spanning six blocks
+   * - ``recording_gap``
+     - no join across a one-nanosecond gap, joins for touching and overlapping blocks
+   * - ``pruning_terms``
+     - pruning on each term kind, plain and negated, with payload bytes counted on the bus
+   * - ``timestamp_overflow``
+     - a block ending exactly at 2^64 - 1 and one that passes it
+   * - ``last_block_window_end``
+     - payloads before the directory, the window ending at the directory's end, and a window one beat short
+   * - ``back_to_back_edge_match``
+     - a job ending on a match followed by a job starting on one, which must not join
+   * - ``descriptor_errors``
+     - each validation rule, near misses that must run, and a descriptor read error
+   * - ``config_error``
+     - ``RR_SIZE`` of 1, 32,768 and 32,769
+   * - ``payload_read_error``
+     - read errors on a middle beat, a first beat and the beat after a 1 KiB boundary of payload bursts
+   * - ``directory_read_error``
+     - read errors inside directory bursts, candidate-pass read errors on an entry and on a following entry, and a bad magic next to candidates
+   * - ``abort_policy``
+     - the abort policy with a directory-pass flag, a decoder flag and no flag
+   * - ``write_error_job``
+     - a write error on the aggregate area and on a result record, and a clean job afterwards
+   * - ``write_error_completion``
+     - a write error on a completion entry, the fatal interrupt, the halt and reset
+   * - ``dropped_read``
+     - a payload read that never returns, ``MEM_TIMEOUT`` after ``WATCHDOG`` cycles, the halt and reset
+   * - ``host_abort``
+     - ignored abort writes, and aborts at three depths into a job
+   * - ``host_abort_reads_in_flight``
+     - an abort with all 16 read slots outstanding and a read latency of about 1,500 cycles
+   * - ``abort_at_completion``
+     - an abort swept across the end of the query phase of the first of two queued jobs, from reset each time
+   * - ``result_ring_exact``
+     - ``RR_SIZE`` of 32,769 with 65,531 records from two 65,536-byte payloads. The host reads nothing until the engine has written exactly 32,769 records and stopped, then consumes while the job runs
+   * - ``qlog_full``
+     - a four-entry quarantine log with eight flags, ``QL_DROPS``, ``QLOG_DROP`` and a disabled log
+   * - ``completion_ring_full``
+     - 66 jobs against an unread completion ring, the wait, and the phase after the wrap
+   * - ``irq_coalesce``
+     - ``COUNT`` of 3, 1 and 0, and ``TIMEOUT`` measured from the completion entry's B response
+   * - ``reset_mid_traffic``
+     - reset with reads and writes in flight, a register read and a doorbell waiting from the first cycle after release
+   * - ``random_jobs``
+     - six random jobs per seed with random archives, predicates, policies and fuzzed blocks, under random latency and backpressure on every channel (seeds 1 to 4)
+   * - ``fuzz_corpus``
+     - structural detection on a fuzzed archive with CRCs recomputed
+   * - ``throughput``
+     - the throughput target
+   * - ``pruning_measure``
+     - the pruning target
+
+Measurements
+~~~~~~~~~~~~
+
+``throughput`` builds a 2,000-block archive with payloads averaging 4 KiB and a
+mean run of 4 bytes, and runs one two-term predicate that every zone map admits,
+with a read latency of 200 cycles and no write backpressure. The figure is the
+payload bytes read on the bus over the cycles from the doorbell handshake to
+the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
+density, the cycles with all 16 read slots busy and with none busy, and the
+peak slot occupancy. It fails below 10.0 GB/s.
+
+``pruning_measure`` uses a 200-block archive and a time term over ten
+consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
+payload bytes read reach 8% of the archive.
+
+``fuzz_corpus`` lets the model's fuzzer put one fault (bit flip, truncation,
+bad count or time reversal) into half of the blocks and recompute their CRCs.
+The detection figure is the share of faulty blocks whose status equals the
+model's, and every miss is printed. The default suite runs 1,000 blocks. The
+full corpus of 20,000 blocks is run with ``+blocks=20000`` outside the suite,
+because it takes several minutes.
+
+Cover points
+------------
+
+Every run prints its cover points, and the runner sums them over the
+top-level tests into ``cover.txt`` in its output folder, with the points never
+reached listed in the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reached when
+   * - ``read_slots_all_busy``
+     - 16 reads are outstanding
+   * - ``read_interleaved``
+     - a beat of another ID is sent while a burst is unfinished
+   * - ``read_out_of_order``
+     - a burst finishes while an older one is outstanding
+   * - ``read_error_first_beat``, ``read_error_mid_burst``, ``read_error_last_beat``
+     - an error on that beat of a burst
+   * - ``read_32_beats``, ``read_ends_at_1k``
+     - a burst of 32 beats, a burst ending on a 1 KiB boundary
+   * - ``write_error_response``
+     - a B response with an error
+   * - ``write_data_before_address``
+     - W taken before its AW
+   * - ``writes_over_64_outstanding``
+     - more than 64 writes await B
+   * - ``lite_address_first``, ``lite_data_first``, ``lite_together``
+     - the order of AW and W of a register write
+   * - ``reset_reads_in_flight``, ``reset_writes_in_flight``
+     - reset asserted with reads or writes outstanding
+   * - ``result_ring_wrap``, ``result_ring_full_wait``
+     - ``RR_TAIL`` in the other phase than ``RR_HEAD``, the result ring seen full
+   * - ``qlog_drop``, ``completion_ring_full``
+     - a quarantine entry dropped, the completion ring seen full
+   * - ``abort_directory_pass``, ``abort_query_phase``, ``abort_ignored``
+     - where a host abort took effect, or that it was ignored
+   * - ``irq_count_set``, ``irq_timeout_set``
+     - ``COMPLETION`` set by the count and by the timeout
+   * - ``status_*``
+     - each block status seen in a compared status array
+   * - ``completion_code_*``
+     - each completion code seen in a compared completion entry
+
+The suite does not reach ``status_HEADER_CHANGED``, ``status_PAYLOAD_WINDOW``
+and ``status_WATCHDOG``. An entry changed between the two passes and a payload
+fetched outside the window need memory edited in the middle of a job, and a
+stalled lane needs a design fault.
+
+Running
+-------
+
+``make test`` runs the model self-test, every unit test and every top-level
+test, and prints one line per test and the totals. The top-level tests run in
+parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
+``KNOWN`` when it fails and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``make test``
+     - the whole suite, into ``build/test``
+   * - ``make top``
+     - builds the top-level harness into ``build/top``
+   * - ``make top-NAME SEED=N``
+     - builds and runs one top-level test
+   * - ``make top TB_LANES=8 BUILD=build/lanes8``
+     - builds the harness with eight lanes
+   * - ``make print-TOP_TESTS``
+     - lists the top-level tests of the suite
+
+A test prints ``NAME: N checks, M failed`` as its last line and exits with
+zero only when every check passed and at least one check ran. A test that
+cannot build or run counts as failed.
