@@ -49,7 +49,9 @@ module mcs_rd_reasm
     beats_t beats;
     logic first;
     logic last;
-  } entry_t;  // slot table
+  } entry_t;
+
+  // slot table
   logic [Slots-1:0] slot_busy_q;
   logic [Slots-1:0] slot_done_q;
   beats_t [Slots-1:0] slot_count_q;
@@ -217,7 +219,9 @@ module mcs_rd_reasm
       .level_o     (level)
     );
 
-    assign queue_empty[i] = (level == '0);    // a beat can leave once it has been written, so a burst drains while it arrives
+    assign queue_empty[i] = (level == '0);
+
+    // a beat can leave once it has been written, so a burst drains while it arrives
     assign beat_ready[i] = queue_valid[i]
         && (queue_head[i].synthetic || (slot_count_q[queue_head[i].slot] > cursor_q[i]));
     assign cursor_final[i] = (cursor_q[i] == (queue_head[i].beats - 1'b1));
@@ -368,7 +372,9 @@ module mcs_rd_reasm
           first: out_first_q,
           last: out_last_q
       };
-  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
+
+  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !stage_valid_q
+      && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
 
   // checks
   beat_for_open_slot :

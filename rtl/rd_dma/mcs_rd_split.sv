@@ -69,8 +69,8 @@ module mcs_rd_split
   );
 
   // load, then check the window end one cycle later to keep the adder off the queue output
-  assign head_beats = payload_beats_t'(({1'b0, head.length} + (PayloadLengthWidth + 1)'(BeatBytes - 1))
-                                       >> BeatShift);
+  assign head_beats = payload_beats_t'(head.length[PayloadLengthWidth-1:BeatShift])
+      + payload_beats_t'(head.length[BeatShift-1:0] != '0);
   assign split_end = {1'b0, split_addr_q} + ((AddrWidth + 1)'(split_left_q) << BeatShift);
   assign head_room = burst_beats_t'(BurstBeats) - burst_beats_t'(head.addr[BurstShift-1:BeatShift]);
 

@@ -559,7 +559,8 @@ class Bench {
         sticky = false;
       }
       stats_.error_beats += (inside && beat_response(addr) != 0) ? 1 : 0;
-      stats_.mid_burst_errors += (inside && beat_response(addr) != 0 && addr % kBurstBytes != 0) ? 1 : 0;
+      stats_.mid_burst_errors +=
+          (inside && beat_response(addr) != 0 && addr % kBurstBytes != 0) ? 1 : 0;
       sticky = sticky || (inside && beat_response(addr) != 0);
       drain_expected_[lane].push_back({addr, sticky, !inside, i == 0, i == beats - 1});
     }
@@ -623,9 +624,10 @@ void random_job(Bench& bench, int headers, int payloads, bool with_violations) {
                                         : random_header(rng, kWindowBase, kWindowSize);
     if (with_violations && rng() % 8 == 0) {
       // below the region, or across its upper end
-      command.addr = (rng() & 1) ? command.addr - (client == 0 ? kSqRingBytes : kWindowSize)
-                                 : (client == 0 ? kSqBase + kSqRingBytes : kWindowBase + kWindowSize)
-                                       - kBeatBytes * (command.beats > 1 ? command.beats - 1 : 1);
+      command.addr = (rng() & 1)
+                         ? command.addr - (client == 0 ? kSqRingBytes : kWindowSize)
+                         : (client == 0 ? kSqBase + kSqRingBytes : kWindowBase + kWindowSize) -
+                               kBeatBytes * (command.beats > 1 ? command.beats - 1 : 1);
       if (command.addr % kBurstBytes + kBeatBytes * command.beats > kBurstBytes) {
         command.beats = static_cast<int>((kBurstBytes - command.addr % kBurstBytes) / kBeatBytes);
       }
@@ -636,10 +638,18 @@ void random_job(Bench& bench, int headers, int payloads, bool with_violations) {
     const int lane = static_cast<int>(rng() % kLanes);
     uint32_t length;
     switch (rng() % 4) {
-      case 0: length = 1 + static_cast<uint32_t>(rng() % 64); break;
-      case 1: length = 1 + static_cast<uint32_t>(rng() % 2048); break;
-      case 2: length = 1 + static_cast<uint32_t>(rng() % 8192); break;
-      default: length = 1 + static_cast<uint32_t>(rng() % 65536); break;
+      case 0:
+        length = 1 + static_cast<uint32_t>(rng() % 64);
+        break;
+      case 1:
+        length = 1 + static_cast<uint32_t>(rng() % 2048);
+        break;
+      case 2:
+        length = 1 + static_cast<uint32_t>(rng() % 8192);
+        break;
+      default:
+        length = 1 + static_cast<uint32_t>(rng() % 65536);
+        break;
     }
     const uint64_t span = ((length + kBeatBytes - 1) / kBeatBytes) * kBeatBytes;
     uint64_t addr = kWindowBase + kBeatBytes * (rng() % ((kWindowSize - span) / kBeatBytes + 1));
@@ -661,11 +671,12 @@ void test_random(Bench& bench, int jobs, int headers, int payloads) {
       bench.check_byte_counts();
     }
   }
-  std::printf("random: %d jobs done at cycle %llu, %d header and %d payload commands outside their"
-              " region, %d payload error beats (%d mid-burst), %d reads in flight at peak\n",
-              jobs, static_cast<unsigned long long>(bench.cycle()), bench.stats_.headers_outside,
-              bench.stats_.payloads_outside, bench.stats_.error_beats,
-              bench.stats_.mid_burst_errors, bench.stats_.peak_outstanding);
+  std::printf(
+      "random: %d jobs done at cycle %llu, %d header and %d payload commands outside their"
+      " region, %d payload error beats (%d mid-burst), %d reads in flight at peak\n",
+      jobs, static_cast<unsigned long long>(bench.cycle()), bench.stats_.headers_outside,
+      bench.stats_.payloads_outside, bench.stats_.error_beats, bench.stats_.mid_burst_errors,
+      bench.stats_.peak_outstanding);
 }
 
 // 4 KiB payloads on every lane against a fixed 200-cycle memory
@@ -690,12 +701,14 @@ void test_throughput(Bench& bench, bool interleaved) {
   const uint64_t start = bench.cycle();
   bench.run_to_idle(1'000'000);
   const uint64_t beats = bench.drained_beats() - start_beats;
-  const double rate = static_cast<double>(beats) / static_cast<double>(bench.last_drain_cycle() - start);
-  std::printf("throughput, %s: %llu beats in %llu cycles from the first command, %.3f beats per"
-              " cycle (%.1f bytes)\n",
-              interleaved ? "beats interleaved at random" : "oldest burst first",
-              static_cast<unsigned long long>(beats),
-              static_cast<unsigned long long>(bench.last_drain_cycle() - start), rate, rate * 32);
+  const double rate =
+      static_cast<double>(beats) / static_cast<double>(bench.last_drain_cycle() - start);
+  std::printf(
+      "throughput, %s: %llu beats in %llu cycles from the first command, %.3f beats per"
+      " cycle (%.1f bytes)\n",
+      interleaved ? "beats interleaved at random" : "oldest burst first",
+      static_cast<unsigned long long>(beats),
+      static_cast<unsigned long long>(bench.last_drain_cycle() - start), rate, rate * 32);
   bench.check(rate >= kTargetBeatsPerCycle, "drain below 27.8 bytes per cycle",
               static_cast<uint64_t>(rate * 1000));
   bench.check_byte_counts();

@@ -167,8 +167,7 @@ class Bench {
       case kQlog:
         return {layout_.qlog_base, layout_.qlog_base + 16ull * layout_.qlog_size};
       case kAggregate:
-        return {layout_.aggregate_addr,
-                layout_.aggregate_addr + 64 + 32ull * layout_.bucket_count};
+        return {layout_.aggregate_addr, layout_.aggregate_addr + 64 + 32ull * layout_.bucket_count};
       default:
         return {layout_.cq_base, layout_.cq_base + 64 * 64};
     }
@@ -262,8 +261,7 @@ class Bench {
         strb = (1u << (byte - line)) | static_cast<uint32_t>(rng_());
       }
       const uint64_t tag = (static_cast<uint64_t>(client) << 56) | ++tag_counter_;
-      client_pending_[client - 1].push_back(
-          {line, tag, strb, strobed_inside(line, strb, area)});
+      client_pending_[client - 1].push_back({line, tag, strb, strobed_inside(line, strb, area)});
     }
   }
 
@@ -434,8 +432,8 @@ class Bench {
 
     // client commands
     for (int c = 0; c < kClients; ++c) {
-      const bool offer = !client_pending_[c].empty() &&
-                         (client_held_[c] || percent() < settings_.offer_percent);
+      const bool offer =
+          !client_pending_[c].empty() && (client_held_[c] || percent() < settings_.offer_percent);
       client_held_[c] = offer;
       put(top_->wr_valid_i, c, 1, offer);
       if (offer) {
@@ -490,8 +488,8 @@ class Bench {
       w_queue_.pop_front();
       perform(write);
     }
-    check(static_cast<int>(pending_b_.size()) <= kMaxOutstanding, "more than 256 writes outstanding",
-          pending_b_.size());
+    check(static_cast<int>(pending_b_.size()) <= kMaxOutstanding,
+          "more than 256 writes outstanding", pending_b_.size());
 
     if (b_driving_ && top_->b_ready_o) {
       const Pending done = pending_b_.front();
