@@ -55,12 +55,15 @@ module mcs_qlog
 
   function automatic logic [BigRingPtrWidth-1:0] advance(input logic [BigRingPtrWidth-1:0] pointer,
                                                          input logic [BigRingIndexWidth-1:0] size);
+    logic phase;
     logic [BigRingIndexWidth-1:0] index;
+    phase = pointer[BigRingIndexWidth];
     index = pointer[BigRingIndexWidth-1:0];
     if (index >= size - 1'b1) begin
-      return {~pointer[BigRingIndexWidth], {BigRingIndexWidth{1'b0}}};
+      advance = {~phase, {BigRingIndexWidth{1'b0}}};
+    end else begin
+      advance = {phase, index + 1'b1};
     end
-    return {pointer[BigRingIndexWidth], index + 1'b1};
   endfunction
 
   // full when the phases differ and the indices meet
