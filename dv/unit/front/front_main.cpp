@@ -1695,6 +1695,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.drop_events()),
               static_cast<unsigned long long>(bench.host_abort_pulses()),
               static_cast<unsigned long long>(bench.lane_timeouts()));
+#if VM_COVERAGE
+  const char* coverage_arg = context->commandArgsPlusMatch("coverage=");
+  if (coverage_arg && *coverage_arg) context->coveragep()->write(coverage_arg + 10);
+#endif
   std::printf("front: %d checks, %d failed\n", bench.checks(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }
