@@ -204,7 +204,8 @@ class Bench {
       const bool line_freed = top_->line_free_o;
       const bool elem_taken = top_->elem_valid_o && top_->elem_ready_i;
       Elem elem = sample_elem();
-      if (top_->progress_o) last_progress = cycle_;
+      if (block_taken || elem_taken || beat_sent) last_progress = cycle_;
+      if (elem_taken && !top_->progress_o) check(false, "element taken without a progress pulse");
       top_->clk_i = 1;
       top_->eval();
       ++cycle_;
