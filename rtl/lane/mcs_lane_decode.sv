@@ -22,42 +22,35 @@ module mcs_lane_decode
   localparam int unsigned Limbs = TimeWidth / 16;
   localparam int unsigned Nibbles = SampleCountWidth / 4;
 
+  // what a group's samples carry from the state stage to the element
   typedef struct packed {
-    slots_t slots;
     logic [ValueWidth-1:0] b_value;
     logic [ValueWidth-1:0] c_value;
     logic [QualityWidth-1:0] quality;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
+  } sample_t;
+
+  typedef struct packed {
+    slots_t slots;
+    sample_t sample;
   } state_t;
 
   typedef struct packed {
     slots_t slots;
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
-    logic [QualityWidth-1:0] quality;
-    logic [TimeWidth-1:0] step;
-    logic [SampleCountWidth-1:0] count;
+    sample_t sample;
     logic [Limbs-1:0][Nibbles-1:0][19:0] partial;
   } partial_t;
 
   typedef struct packed {
     slots_t slots;
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
-    logic [QualityWidth-1:0] quality;
-    logic [TimeWidth-1:0] step;
-    logic [SampleCountWidth-1:0] count;
+    sample_t sample;
     logic [Limbs-1:0][31:0] limb;
   } limb_t;
 
   typedef struct packed {
     slots_t slots;
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
-    logic [QualityWidth-1:0] quality;
-    logic [TimeWidth-1:0] step;
-    logic [SampleCountWidth-1:0] count;
+    sample_t sample;
     logic [TimeWidth-1:0] product;
     logic product_overflow;
     logic [TimeWidth:0] bound;
@@ -65,11 +58,7 @@ module mcs_lane_decode
 
   typedef struct packed {
     slots_t slots;
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
-    logic [QualityWidth-1:0] quality;
-    logic [TimeWidth-1:0] step;
-    logic [SampleCountWidth-1:0] count;
+    sample_t sample;
     logic [TimeWidth-1:0] time_start;
     logic [TimeWidth:0] total_end;
     logic total_overflow;
@@ -78,11 +67,7 @@ module mcs_lane_decode
 
   typedef struct packed {
     slots_t slots;
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
-    logic [QualityWidth-1:0] quality;
-    logic [TimeWidth-1:0] step;
-    logic [SampleCountWidth-1:0] count;
+    sample_t sample;
     logic [TimeWidth-1:0] time_start;
   } ordered_t;
 
@@ -185,10 +170,10 @@ module mcs_lane_decode
     b_delta = slots.b_valid && slots.b_kind == SlotDelta;
     b_end = slots.b_valid && slots.b_kind == SlotEnd;
 
-    state.step = a_step ? fields_q.step : step_q;
-    state.quality = a_quality ? fields_q.quality : quality_q;
-    state.b_value = value_q + fields_q.b_delta;
-    state.c_value = value_q + fields_q.b_delta + fields_q.c_delta;
+    state.sample.step = a_step ? fields_q.step : step_q;
+    state.sample.quality = a_quality ? fields_q.quality : quality_q;
+    state.sample.b_value = value_q + fields_q.b_delta;
+    state.sample.c_value = value_q + fields_q.b_delta + fields_q.c_delta;
 
     // literal samples are counted against the header with the group count
     counted = a_literal ? fields_q.literal_count : fields_q.run_count;
@@ -218,11 +203,11 @@ module mcs_lane_decode
     state.slots = slots;
 
     if (b_run) begin
-      state.count = SampleCountWidth'(fields_q.run_count);
+      state.sample.count = SampleCountWidth'(fields_q.run_count);
     end else if (b_delta) begin
-      state.count = slots.c_valid ? SampleCountWidth'(2) : SampleCountWidth'(1);
+      state.sample.count = slots.c_valid ? SampleCountWidth'(2) : SampleCountWidth'(1);
     end else begin
-      state.count = '0;
+      state.sample.count = '0;
     end
   end
 
@@ -241,12 +226,12 @@ module mcs_lane_decode
         quality_q <= block_i.quality_low;
         samples_q <= '0;
       end else if (fields_valid_q) begin
-        step_q <= state.step;
-        quality_q <= state.quality;
+        step_q <= state.sample.step;
+        quality_q <= state.sample.quality;
         if (fields_q.slots.c_valid) begin
-          value_q <= state.c_value;
+          value_q <= state.sample.c_value;
         end else if (fields_q.slots.b_valid && fields_q.slots.b_kind inside {SlotRun, SlotDelta}) begin
-          value_q <= state.b_value;
+          value_q <= state.sample.b_value;
         end
         if ((fields_q.slots.a_valid && fields_q.slots.a_kind == KindLiteral) ||
             (fields_q.slots.b_valid && fields_q.slots.b_kind == SlotRun)) begin
@@ -277,11 +262,11 @@ module mcs_lane_decode
     slots = state_q.slots;
     low_key = limits_q.low_key;
     high_key = limits_q.high_key;
-    b_key = value_key(limits_q.value_int, state_q.b_value);
-    c_key = value_key(limits_q.value_int, state_q.c_value);
+    b_key = value_key(limits_q.value_int, state_q.sample.b_value);
+    c_key = value_key(limits_q.value_int, state_q.sample.c_value);
     samples = slots.b_valid && slots.b_kind inside {SlotRun, SlotDelta};
-    quality_fault = (state_q.quality < limits_q.quality_low) ||
-                    (state_q.quality > limits_q.quality_high);
+    quality_fault = (state_q.sample.quality < limits_q.quality_low) ||
+                    (state_q.sample.quality > limits_q.quality_high);
 
     if (slots.b_fault == StatusNone && samples) begin
       if (b_key < low_key || b_key > high_key) begin
@@ -299,15 +284,11 @@ module mcs_lane_decode
     end
 
     partial.slots = slots;
-    partial.b_value = state_q.b_value;
-    partial.c_value = state_q.c_value;
-    partial.quality = state_q.quality;
-    partial.step = state_q.step;
-    partial.count = state_q.count;
+    partial.sample = state_q.sample;
     for (int unsigned index = 0; index < Limbs; index++) begin
       for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
-        partial.partial[index][nibble] = 20'(state_q.count[4*nibble+:4]) *
-                                         20'(state_q.step[16*index+:16]);
+        partial.partial[index][nibble] = 20'(state_q.sample.count[4*nibble+:4]) *
+                                         20'(state_q.sample.step[16*index+:16]);
       end
     end
   end
@@ -329,11 +310,7 @@ module mcs_lane_decode
   // limb products
   always_comb begin
     limb.slots = partial_q.slots;
-    limb.b_value = partial_q.b_value;
-    limb.c_value = partial_q.c_value;
-    limb.quality = partial_q.quality;
-    limb.step = partial_q.step;
-    limb.count = partial_q.count;
+    limb.sample = partial_q.sample;
     for (int unsigned index = 0; index < Limbs; index++) begin
       limb.limb[index] = '0;
       for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
@@ -367,14 +344,10 @@ module mcs_lane_decode
     end
 
     product.slots = limb_q.slots;
-    product.b_value = limb_q.b_value;
-    product.c_value = limb_q.c_value;
-    product.quality = limb_q.quality;
-    product.step = limb_q.step;
-    product.count = limb_q.count;
+    product.sample = limb_q.sample;
     product.product = sum[TimeWidth-1:0];
     product.product_overflow = sum[WideWidth-1:TimeWidth] != '0;
-    product.bound = {1'b0, limits_q.next_base} + {1'b0, limb_q.step};
+    product.bound = {1'b0, limits_q.next_base} + {1'b0, limb_q.sample.step};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,11 +367,7 @@ module mcs_lane_decode
   // running timestamp, the one 64-bit sum carried from group to group
   always_comb begin
     timed.slots = product_q.slots;
-    timed.b_value = product_q.b_value;
-    timed.c_value = product_q.c_value;
-    timed.quality = product_q.quality;
-    timed.step = product_q.step;
-    timed.count = product_q.count;
+    timed.sample = product_q.sample;
     timed.time_start = time_q;
     timed.total_end = {1'b0, time_q} + {1'b0, product_q.product};
     timed.total_overflow = product_q.product_overflow;
@@ -437,7 +406,7 @@ module mcs_lane_decode
 
     // the first of two literal samples ends one step after its start, which is compared
     // without forming that sum: t + step passes 2^64 - 1 exactly when t > ~step
-    first_late = (timed_q.time_start > ~timed_q.step) ||
+    first_late = (timed_q.time_start > ~timed_q.sample.step) ||
                  (limits_q.next_valid && timed_q.time_start >= limits_q.next_base);
 
     ordered.slots = timed_q.slots;
@@ -448,11 +417,7 @@ module mcs_lane_decode
     if (timed_q.slots.c_valid && ordered.slots.c_fault == StatusNone && total_late) begin
       ordered.slots.c_fault = StatusTimeOrder;
     end
-    ordered.b_value = timed_q.b_value;
-    ordered.c_value = timed_q.c_value;
-    ordered.quality = timed_q.quality;
-    ordered.step = timed_q.step;
-    ordered.count = timed_q.count;
+    ordered.sample = timed_q.sample;
     ordered.time_start = timed_q.time_start;
   end
 
@@ -509,15 +474,15 @@ module mcs_lane_decode
                    !(ordered_q.slots.a_valid && ordered_q.slots.a_fault != StatusNone);
     elem_o = '0;
     elem_o.kind = (ordered_q.slots.b_kind == SlotRun) ? ElemRun : ElemSamples;
-    elem_o.count = ordered_q.count;
+    elem_o.count = ordered_q.sample.count;
     if (ordered_q.slots.b_kind == SlotDelta && !(ordered_q.slots.c_valid && ordered_q.slots.c_fault == StatusNone)) begin
       elem_o.count = SampleCountWidth'(1);
     end
-    elem_o.value0 = ordered_q.b_value;
-    elem_o.value1 = ordered_q.c_value;
+    elem_o.value0 = ordered_q.sample.b_value;
+    elem_o.value1 = ordered_q.sample.c_value;
     elem_o.time_start = ordered_q.time_start;
-    elem_o.step = ordered_q.step;
-    elem_o.quality = ordered_q.quality;
+    elem_o.step = ordered_q.sample.step;
+    elem_o.quality = ordered_q.sample.quality;
     elem_o.status = StatusNone;
   end
 
