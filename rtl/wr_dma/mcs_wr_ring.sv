@@ -29,10 +29,10 @@ module mcs_wr_ring
 );
 
   localparam int unsigned SpaceWidth = BigRingIndexWidth + 2;
-  localparam int unsigned SeqWidth = $clog2(Cfg.write_outstanding) + 2;
+  localparam int unsigned CountWidth = $clog2(Cfg.write_outstanding) + 2;
 
   typedef logic [BigRingPtrWidth-1:0] ptr_t;
-  typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   typedef struct packed {
     logic [AddrWidth-1:RecordShift] line;
@@ -41,9 +41,9 @@ module mcs_wr_ring
   } write_t;
 
   typedef struct packed {
-    logic valid;
-    seq_t seq;
-    ptr_t tail;
+    logic   valid;
+    count_t seq;
+    ptr_t   tail;
   } pending_t;
 
   ptr_t spec_tail_q;
@@ -69,8 +69,8 @@ module mcs_wr_ring
   write_t head_write;
   ptr_t tail_next;
 
-  seq_t issue_seq_q;
-  seq_t ack_seq_q;
+  count_t issue_seq_q;
+  count_t ack_seq_q;
   pending_t older_q;
   pending_t latest_q;
   pending_t older_d;
@@ -104,7 +104,6 @@ module mcs_wr_ring
 
   assign space_ok = space_two_q || (space_one_q && !pushed_q);
 
-  // accept, write or drop
   // the cycle after a rewind the space estimate is stale, so wait rather than drop
   assign res_ready_o = !rewound_q && (space_ok ? queue_ready : abort_i);
   assign accept = res_valid_i && res_ready_o;
