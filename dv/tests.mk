@@ -30,6 +30,7 @@ TOP_TESTS := \
   config_error \
   payload_read_error \
   directory_read_error \
+  header_changed \
   abort_policy \
   write_error_job \
   write_error_completion \

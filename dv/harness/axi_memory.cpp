@@ -100,7 +100,12 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
       const Burst& burst = bursts_[r_burst_];
       if (last_r_unfinished_ && burst.id != last_r_id_) cover("read_interleaved");
       uint64_t addr = burst.addr + uint64_t(burst.sent) * kBeatBytes;
-      load_beat(memory_, addr, r_data_);
+      bool again = beat_reads_.count(addr) && beat_reads_[addr] > 0;
+      if (options.reread_memory && again) {
+        options.reread_memory->read(addr, kBeatBytes, r_data_);
+      } else {
+        load_beat(memory_, addr, r_data_);
+      }
       r_id_ = burst.id;
       bool reread = options.reread_errors.count(addr) && beat_reads_[addr] > 0;
       r_response_ = (options.read_errors.count(addr) || reread) ? error_response(addr)

@@ -35,6 +35,8 @@ struct MemoryOptions {
   std::set<uint64_t> write_errors;
   // beats that read correctly the first time and fail on every later read
   std::set<uint64_t> reread_errors;
+  // beats read a second time come from this image, as when software edits memory mid-job
+  const mcs::Memory* reread_memory = nullptr;
 
   // the first burst starting inside [drop_low, drop_high) never returns
   bool drop_read = false;

@@ -70,10 +70,12 @@ void Bench::tick(unsigned cycles) {
     dut_->eval();
     context_->timeInc(1);
 
+    // skip the check before the first clock edge: a synchronized reset that starts low gives its
+    // flops no falling edge in simulation, so they keep their random start value until it
     bool reset_window = !rst_n_ || cycles_since_release_ < 2;
-    if (reset_window) check_reset_outputs();
+    if (reset_window && cycle_ > 0) check_reset_outputs();
     axi.sample(*dut_, cycle_);
-    lite.sample(*dut_, cycle_);
+    lite.sample(*dut_, cycle_, !reset_window);
 
     dut_->clk_i = 1;
     dut_->eval();

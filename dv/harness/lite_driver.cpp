@@ -79,7 +79,7 @@ void LiteDriver::drive(Vmcs_tb& dut, uint64_t cycle) {
   dut.lite_r_ready_i = r_ready_;
 }
 
-void LiteDriver::sample(const Vmcs_tb& dut, uint64_t cycle) {
+void LiteDriver::sample(const Vmcs_tb& dut, uint64_t cycle, bool check_responses) {
   aw_fire_ = aw_valid_ && dut.lite_aw_ready_o;
   w_fire_ = w_valid_ && dut.lite_w_ready_o;
   b_fire_ = b_ready_ && dut.lite_b_valid_o;
@@ -89,6 +89,7 @@ void LiteDriver::sample(const Vmcs_tb& dut, uint64_t cycle) {
   r_data_ = dut.lite_r_data_o;
   r_response_ = dut.lite_r_resp_o;
 
+  if (!check_responses) return;
   bool write_open = !writes_.empty() && writes_.front()->address_sent && writes_.front()->data_sent;
   checks_.check(!dut.lite_b_valid_o || write_open,
                 format("cycle %llu: register write response without a write",

@@ -41,7 +41,8 @@ class LiteDriver {
   bool idle() const { return writes_.empty() && reads_.empty(); }
 
   void drive(Vmcs_tb& dut, uint64_t cycle);
-  void sample(const Vmcs_tb& dut, uint64_t cycle);
+  // responses are checked only outside the reset window, which has its own check
+  void sample(const Vmcs_tb& dut, uint64_t cycle, bool check_responses);
   void update(uint64_t cycle);
   void reset();
 

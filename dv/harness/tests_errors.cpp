@@ -247,3 +247,48 @@ TB_TEST(dropped_read) {
   bench.checks.equal(bench.read(reg::kStatus), 0, "STATUS clear after reset");
   run_job(bench, fresh, job_for(archive, 0xe52));
 }
+
+TB_TEST(header_changed) {
+  Host host(bench);
+  start(bench, host);
+
+  mcs::ArchiveSpec spec;
+  spec.blocks = 12;
+  spec.mean_payload_bytes = 300;
+  spec.value_int = true;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  mcs::Job job = job_for(archive, 0xe60);
+  job.value_int = true;
+  add_term(job, mcs::kTermValue, 0x80000000, 0x7fffffff);
+
+  // the candidate pass sees three entries changed: a bad crc, a wrong tag, and a range the
+  // predicate now rules out
+  mcs::Memory changed = bench.memory;
+  uint64_t directory = archive.directory_addr;
+  changed.write_u8(directory + 2 * 64 + 0x09, changed.read_u8(directory + 2 * 64 + 0x09) ^ 1);
+  mcs::Archive edited = archive;
+  edited.headers[5].tag ^= 0x100;
+  reseal(edited, 5);
+  edited.headers[8].min_value = 0x40000000;
+  edited.headers[8].max_value = 0x40000001;
+  reseal(edited, 8);
+  for (uint32_t k : {5u, 8u}) {
+    uint8_t entry[mcs::kHeaderBytes];
+    mcs::write_header(entry, edited.headers[k]);
+    changed.write(directory + k * 64, mcs::kHeaderBytes, entry);
+  }
+  mcs::Job narrowed = job;
+  narrowed.job_id = 0xe61;
+  narrowed.terms[0].low = 0x80000000;
+  narrowed.terms[0].high = 0x3fffffff;
+
+  mcs::Faults faults;
+  faults.reread_memory = &changed;
+  bench.axi.options.reread_memory = &changed;
+  JobRun& run = run_job(bench, host, narrowed, faults);
+  bench.axi.options.reread_memory = nullptr;
+  for (uint32_t k : {2u, 5u, 8u}) {
+    bench.checks.equal(run.expected.status[k], mcs::kStatusHeaderChanged,
+                       format("model status of block %u (test construction)", k));
+  }
+}
