@@ -78,8 +78,9 @@ A flagged event leaves the gather stage together with a request to
 issue pointer differs from that of ``QL_HEAD`` and the indices are equal,
 which is the specification's occupancy equal to ``QL_SIZE`` for every head
 that software is allowed to write. When the log is full or ``QL_SIZE`` is 0
-the entry is dropped: the drop count increments and ``qlog_drop_event_o``
-pulses in the next cycle. Otherwise the entry goes into a two-entry queue
+the entry is dropped. ``qlog_drop_event_o`` pulses in the next cycle, and
+``qlog_drops_o`` includes the drop one cycle after the pulse. ``qlog_written_o``
+follows an entry with the same delay. Otherwise the entry goes into a two-entry queue
 and the issue pointer advances. The log never holds the status path back.
 
 An entry is written at ``QL_BASE + 16 * index`` as a 32-byte beat at the

@@ -74,7 +74,7 @@ cycle in which ``StIdle`` starts a fetch. The fetch address is taken from
 ignored like any other write while ``BUSY`` is set.
 
 ``job_start_o`` pulses and ``job_active_o`` rises in the same cycle, the
-third cycle after the last descriptor beat. ``job_active_o`` falls in the
+sixth cycle after the last descriptor beat. ``job_active_o`` falls in the
 cycle after ``query_done_i``, and ``finish_o`` pulses in that cycle. ``job_o``
 is loaded with the pulse and is not written again until the next valid
 descriptor.
@@ -86,13 +86,15 @@ The descriptor at ``SQ_BASE + 256 * SQ_HEAD[5:0]`` is read as one 8-beat
 command. A beat that returns an error is stored as zero. ``SQ_HEAD``
 advances in the cycle after the last beat, whether or not a beat failed.
 
-Validation takes three cycles. The first registers the single-field rules
-of the specification together with ``window_base + window_size`` and
-``directory + 64 * block_count`` as 65-bit sums. The second compares the
-sums, so that a window ending exactly at 2^64 passes. The third selects the
-code in this order: ``READ_ERROR`` when any beat failed,
-``DESCRIPTOR_ERROR`` when any rule failed, ``CONFIG_ERROR`` when ``RR_SIZE``
-is below 32,769, otherwise ``OK``.
+Validation takes four pipeline stages, so that no stage holds more than a
+32-bit add or compare. The first registers the single-field rules of the
+specification and the low halves of ``window_base + window_size`` and
+``directory + 64 * block_count``. The second completes both sums to 65 bits.
+The third compares the halves, and the fourth combines the results, so that
+a window ending exactly at 2^64 passes. The code is then selected in this
+order: ``READ_ERROR`` when any beat failed, ``DESCRIPTOR_ERROR`` when any
+rule failed, ``CONFIG_ERROR`` when ``RR_SIZE`` is below 32,769, otherwise
+``OK``.
 
 A term counts as used when a product below the product count has it in its
 use mask. Only used terms are checked for kind and quality bounds. The
@@ -152,9 +154,9 @@ it does so in cycle ``c + TIMEOUT``, and the bit reads as set from
 
 ``QL_DROPS`` is not a counter of its own. The error manager counts drops
 since reset, and a write to ``QL_DROPS`` captures that count as an offset
-that later reads subtract. A drop reported on ``qlog_drop_event_i`` in the
-cycle of the write is left out of the offset, so it still reads as 1
-afterwards.
+that later reads subtract. The count includes a drop one cycle after
+``qlog_drop_event_i`` reports it, so a drop reported in the cycle of the
+write is not in the offset and reads as 1 afterwards.
 
 Same-cycle outcomes
 -------------------

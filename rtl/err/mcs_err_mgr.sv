@@ -77,6 +77,7 @@ module mcs_err_mgr
   // addressed event
   logic event_valid_q;
   status_event_t event_q;
+  logic [BlockIndexWidth:0] index_sum;
   logic [AddrWidth-1:0] byte_addr_q;
   logic event_flagged_q;
   logic event_take;
@@ -206,11 +207,18 @@ module mcs_err_mgr
     end
   end
 
+  // the index is added to the low bits only, and its carry goes through an incrementer
+  assign index_sum = {1'b0, job_i.status_addr[BlockIndexWidth-1:0]} + {1'b0, select_q.index};
+
   always_ff @(posedge clk_i) begin
     if (event_take || !event_valid_q) begin
       event_q <= select_q;
       event_flagged_q <= select_flagged;
-      byte_addr_q <= job_i.status_addr + AddrWidth'(select_q.index);
+      byte_addr_q <= {
+        job_i.status_addr[AddrWidth-1:BlockIndexWidth]
+            + (AddrWidth - BlockIndexWidth)'(index_sum[BlockIndexWidth]),
+        index_sum[BlockIndexWidth-1:0]
+      };
     end
   end
 

@@ -26,6 +26,7 @@ module mcs_qlog
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned EntryBits = 8 * QlogEntryBytes;
   localparam int unsigned QueueDepth = 2;
+  localparam int unsigned SlotTop = EntryShift + BigRingIndexWidth;
 
   typedef struct packed {
     logic [AddrWidth-1:BeatShift] line;
@@ -45,7 +46,9 @@ module mcs_qlog
   logic take;
   logic drop;
   logic push;
+  logic [BigRingIndexWidth:0] slot_sum;
   logic [AddrWidth-1:0] entry_addr;
+  logic push_q;
   entry_t push_entry;
   entry_t pop_entry;
   logic queue_ready;
@@ -75,7 +78,13 @@ module mcs_qlog
   assign drop = take && (size_i == '0 || log_full);
   assign push = take && !drop;
 
-  assign entry_addr = base_i + AddrWidth'({issue_q[BigRingIndexWidth-1:0], EntryShift'(0)});
+  // the slot index is added to the low bits only, and the carry ripples through an incrementer
+  assign slot_sum = {1'b0, base_i[EntryShift+:BigRingIndexWidth]} + {1'b0, issue_q[BigRingIndexWidth-1:0]};
+  assign entry_addr = {
+    base_i[AddrWidth-1:SlotTop] + (AddrWidth - SlotTop)'(slot_sum[BigRingIndexWidth]),
+    slot_sum[BigRingIndexWidth-1:0],
+    base_i[EntryShift-1:0]
+  };
 
   always_comb begin
     push_entry = '0;
@@ -94,10 +103,13 @@ module mcs_qlog
       visible_q <= '0;
       drops_q <= '0;
       drop_event_q <= 1'b0;
+      push_q <= 1'b0;
       written_q <= '0;
     end else begin
+      // both counters follow their registered pulses to keep the decision off the adders
       drop_event_q <= drop;
-      if (drop) begin
+      push_q <= push;
+      if (drop_event_q) begin
         drops_q <= drops_q + 32'd1;
       end
       if (push) begin
@@ -108,7 +120,7 @@ module mcs_qlog
       end
       if (job_start_i) begin
         written_q <= '0;
-      end else if (push) begin
+      end else if (push_q) begin
         written_q <= written_q + 32'd1;
       end
     end
@@ -158,7 +170,7 @@ module mcs_qlog
   assign drops_o = drops_q;
   assign drop_event_o = drop_event_q;
   assign written_o = written_q;
-  assign idle_o = (queue_level == '0);
+  assign idle_o = (queue_level == '0) && !push_q;
 
   // log checks
   never_write_into_full_log :

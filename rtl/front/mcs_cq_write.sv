@@ -22,6 +22,7 @@ module mcs_cq_write
 
   localparam int unsigned EntryBeats = CompletionBytes / BeatBytes;
   localparam int unsigned EntryShift = $clog2(CompletionBytes);
+  localparam int unsigned SlotTop = EntryShift + RingIndexWidth;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
   logic sending_q;
@@ -31,6 +32,7 @@ module mcs_cq_write
   logic error_q;
   logic done_q;
   logic [AddrWidth-1:0] entry_addr_q;
+  logic [RingIndexWidth:0] slot_sum;
   logic [EntryBeats-1:0][DataWidth-1:0] entry_q;
   logic [8*CompletionBytes-1:0] entry;
   logic beat_fire;
@@ -55,10 +57,17 @@ module mcs_cq_write
     entry[8*'h30+:64] = stats_i.header_bytes;
   end
 
+  // the slot is added to the low bits only, and its carry goes through an incrementer
+  assign slot_sum = {1'b0, cq_base_i[EntryShift+:RingIndexWidth]} + {1'b0, cq_tail_i[RingIndexWidth-1:0]};
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       entry_q <= entry;
-      entry_addr_q <= cq_base_i + AddrWidth'({cq_tail_i[RingIndexWidth-1:0], EntryShift'(0)});
+      entry_addr_q <= {
+        cq_base_i[AddrWidth-1:SlotTop] + (AddrWidth - SlotTop)'(slot_sum[RingIndexWidth]),
+        slot_sum[RingIndexWidth-1:0],
+        cq_base_i[EntryShift-1:0]
+      };
     end
   end
 

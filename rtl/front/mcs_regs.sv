@@ -24,8 +24,7 @@ module mcs_regs
   input  logic      [        IrqBits-1:0] irq_status_i,
   input  logic      [BigRingPtrWidth-1:0] result_tail_i,
   input  logic      [BigRingPtrWidth-1:0] qlog_tail_i,
-  input  logic      [               31:0] qlog_drops_i,
-  input  logic                            qlog_drop_event_i
+  input  logic      [               31:0] qlog_drops_i
 );
 
   localparam int unsigned SqBaseLowBits = 8;
@@ -201,8 +200,8 @@ module mcs_regs
         RegQlBaseHi: if (!busy_i) ql_base_q[63:32] <= write_data_q;
         RegQlSize: if (!busy_i) ql_size_q <= write_data_q[BigRingIndexWidth-1:0];
         RegQlHead: ql_head_q <= write_data_q[BigRingPtrWidth-1:0];
-        // a drop reported in the cycle of the clear stays counted
-        RegQlDrops: drops_offset_q <= qlog_drops_i - 32'(qlog_drop_event_i);
+        // the drop count lags its event by a cycle, so a drop reported now stays counted
+        RegQlDrops: drops_offset_q <= qlog_drops_i;
         default: ;
       endcase
     end

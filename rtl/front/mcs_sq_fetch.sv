@@ -29,6 +29,9 @@ module mcs_sq_fetch
   localparam int unsigned FlagReservedLow = 3;
   localparam logic [7:0] KindLimit = 8'd2;
   localparam logic [7:0] KindQuality = 8'd2;
+  localparam int unsigned CheckStages = 4;
+  localparam int unsigned HalfWidth = AddrWidth / 2;
+  localparam int unsigned DirectorySpanWidth = 32 + $clog2(HeaderBytes);
 
   logic cmd_valid_q;
   logic [AddrWidth-1:0] cmd_addr_q;
@@ -68,14 +71,22 @@ module mcs_sq_fetch
   logic [MaxTerms-1:0] term_used;
 
   // validation pipeline
-  logic check1_q;
-  logic check2_q;
+  logic [CheckStages-1:0] check_q;
   logic done_q;
   logic field_error;
   logic field_error_q;
+  logic [DirectorySpanWidth-1:0] directory_span;
+  logic [HalfWidth:0] window_low_q;
+  logic [HalfWidth:0] directory_low_q;
   logic [AddrWidth:0] window_end_q;
   logic [AddrWidth:0] directory_end_q;
-  logic window_error;
+  logic window_overflow_q;
+  logic below_high_q;
+  logic below_equal_q;
+  logic below_low_q;
+  logic beyond_high_q;
+  logic beyond_equal_q;
+  logic beyond_low_q;
   logic descriptor_error_q;
   job_code_e code;
 
@@ -203,31 +214,52 @@ module mcs_sq_fetch
     end
   end
 
-  // window rules, two stages of 65-bit arithmetic
-  assign window_error = (window_end_q[AddrWidth] && window_end_q[AddrWidth-1:0] != '0)
-      || ({1'b0, directory_addr} < {1'b0, window_base})
-      || (directory_end_q > window_end_q);
+  // window rules, split into 32-bit halves over four stages
+  assign directory_span = {block_count, {$clog2(HeaderBytes) {1'b0}}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check1_q <= 1'b0;
-      check2_q <= 1'b0;
-      done_q   <= 1'b0;
+      check_q <= '0;
+      done_q  <= 1'b0;
     end else begin
-      check1_q <= rd_data_valid_i && rd_data_i.last;
-      check2_q <= check1_q;
-      done_q   <= check2_q;
+      check_q <= {check_q[CheckStages-2:0], rd_data_valid_i && rd_data_i.last};
+      done_q  <= check_q[CheckStages-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (check1_q) begin
+    if (check_q[0]) begin
       field_error_q <= field_error;
-      window_end_q <= {1'b0, window_base} + {1'b0, window_size};
-      directory_end_q <= {1'b0, directory_addr} + {27'b0, block_count, 6'b0};
+      window_low_q <= {1'b0, window_base[HalfWidth-1:0]} + {1'b0, window_size[HalfWidth-1:0]};
+      directory_low_q <= {1'b0, directory_addr[HalfWidth-1:0]}
+          + {1'b0, directory_span[HalfWidth-1:0]};
     end
-    if (check2_q) begin
-      descriptor_error_q <= field_error_q || window_error;
+    if (check_q[1]) begin
+      window_end_q <= {
+        {1'b0, window_base[AddrWidth-1:HalfWidth]} + {1'b0, window_size[AddrWidth-1:HalfWidth]}
+            + (HalfWidth + 1)'(window_low_q[HalfWidth]),
+        window_low_q[HalfWidth-1:0]
+      };
+      directory_end_q <= {
+        {1'b0, directory_addr[AddrWidth-1:HalfWidth]}
+            + (HalfWidth + 1)'(directory_span[DirectorySpanWidth-1:HalfWidth])
+            + (HalfWidth + 1)'(directory_low_q[HalfWidth]),
+        directory_low_q[HalfWidth-1:0]
+      };
+    end
+    if (check_q[2]) begin
+      window_overflow_q <= window_end_q[AddrWidth] && window_end_q[AddrWidth-1:0] != '0;
+      below_high_q <= directory_addr[AddrWidth-1:HalfWidth] < window_base[AddrWidth-1:HalfWidth];
+      below_equal_q <= directory_addr[AddrWidth-1:HalfWidth] == window_base[AddrWidth-1:HalfWidth];
+      below_low_q <= directory_addr[HalfWidth-1:0] < window_base[HalfWidth-1:0];
+      beyond_high_q <= directory_end_q[AddrWidth:HalfWidth] > window_end_q[AddrWidth:HalfWidth];
+      beyond_equal_q <= directory_end_q[AddrWidth:HalfWidth] == window_end_q[AddrWidth:HalfWidth];
+      beyond_low_q <= directory_end_q[HalfWidth-1:0] > window_end_q[HalfWidth-1:0];
+    end
+    if (check_q[3]) begin
+      descriptor_error_q <= field_error_q || window_overflow_q
+          || below_high_q || (below_equal_q && below_low_q)
+          || beyond_high_q || (beyond_equal_q && beyond_low_q);
     end
   end
 
@@ -242,7 +274,7 @@ module mcs_sq_fetch
     end
   end
 
-  assign data_done_o = check1_q;
+  assign data_done_o = check_q[0];
   assign done_o = done_q;
   assign code_o = code;
   assign job_id_o = job_id;
@@ -286,7 +318,7 @@ module mcs_sq_fetch
   // fetch protocol checks
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> !cmd_valid_q && !receiving_q && !check1_q && !check2_q);
+    start_i |-> !cmd_valid_q && !receiving_q && check_q == '0 && !done_q);
 
   data_only_when_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
