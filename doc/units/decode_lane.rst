@@ -206,7 +206,8 @@ its end element is sent, its last line is dropped and its verdict is taken.
 
 The parse issues a group only when the element queue has room for every
 group already in the pipeline plus this one, so the pipeline never stalls.
-Between two blocks the lane loses about 20 cycles.
+Between two blocks the parse stands still for about 15 cycles, mostly while
+the end marker passes down the check pipeline.
 
 Timeout and abort
 -----------------
@@ -262,6 +263,10 @@ verdict after the block's last beat.
    * - rate
      - six run-heavy blocks, no backpressure, bytes per cycle from the first
        block offered to the last end element
+
+The same rate run with 40 blocks of about 2 KiB gave 4.03 bytes per cycle
+for seed 1, which shows the cost of the gap between blocks. It is not part of
+the test.
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
