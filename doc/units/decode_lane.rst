@@ -261,12 +261,9 @@ verdict after the block's last beat.
      - two aborts and two resets in mid-traffic: no element and no busy
        afterwards, block port ready at once, clean blocks after job start
    * - rate
-     - six run-heavy blocks, no backpressure, bytes per cycle from the first
+     - six run-heavy blocks of about 12 KiB, no backpressure, bytes per
+       cycle from the first
        block offered to the last end element
-
-The same rate run with 40 blocks of about 2 KiB gave 4.03 bytes per cycle
-for seed 1, which shows the cost of the gap between blocks. It is not part of
-the test.
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
@@ -283,6 +280,10 @@ and the lane idle.
      - 4.106 to 4.132 bytes per cycle, target 4.0
    * - line coverage of the lane and the wrappers it uses, seed 1
      - 98 % (679 of 689 lines)
+
+The same rate run with 40 blocks of about 2 KiB gave 4.03 bytes per cycle
+for seed 1, which shows the cost of the gap between blocks. It is not part of
+the test.
 
 A slow-corner synthesis of the lane alone (ASAP7 RVT SS, 2,778 ps, the
 project constraints) was estimated to meet the clock with 6 ps to spare, at
