@@ -262,8 +262,7 @@ verdict after the block's last beat.
        afterwards, block port ready at once, clean blocks after job start
    * - rate
      - six run-heavy blocks of about 12 KiB, no backpressure, bytes per
-       cycle from the first
-       block offered to the last end element
+       cycle from the first block offered to the last end element
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
