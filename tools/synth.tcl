@@ -4,7 +4,7 @@ set defines [lrange $argv 1 end]
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 file mkdir $out
-set_thread_count [exec nproc]
+set_thread_count 8
 
 foreach lib [glob $platform/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
   read_liberty $lib
@@ -32,10 +32,10 @@ close $list
 
 set define_args {}
 foreach define $defines { lappend define_args -define $define }
+set_design_rules -same_polarity -keep_macros
 read_rtl -top mcs_top {*}$define_args {*}$files
 link_design mcs_top
 read_sdc syn/constraints.sdc
-set_design_rules -same_polarity -keep_macros
 synthesize -stages $out/stages
 write_verilog $out/mcs_top.v
 
