@@ -78,8 +78,14 @@ final beat. ``read_error`` is set on a beat that returned an error and on
 every later beat of the same burst. A payload outside the job window is not
 issued and drains with ``window_error`` on every beat.
 
+Beats of different lanes may alternate on the drain from one cycle to the
+next, and each lane's beats keep their order. A burst drains while it arrives,
+so a slot does not wait for its last beat.
+
 On ``abort`` the read DMA issues nothing more, drops queued payload commands
-and drops the data of reads still in flight. ``idle`` is high when no slot is
+and drops the data of reads still in flight. Commands of clients 1 and 2 are
+still accepted under ``abort`` and answered with error beats without a read,
+so a scanner with a command pending can finish. ``idle`` is high when no slot is
 outstanding and nothing is queued or draining. A slot outstanding for more
 than ``WATCHDOG`` cycles raises ``mem_timeout``.
 
