@@ -53,13 +53,14 @@ status queue holds 256 events.
 
 Each pair of beats forms one entry. The header checker feeds both beats to
 its CRC engine (bytes 0x2C to 0x33 masked) and, in parallel, unpacks the
-fields, checks magic, tag, value type and bounds, and forms two payload ends:
-the packed end (offset plus length rounded up to 32) and the rounded end
-(offset plus length, rounded up to 32). The window compare takes a stage of
-its own. The fields wait in a four-entry queue until the CRC result arrives,
-five cycles after the second beat, and the first failing check in
-specification order gives the entry status. An entry whose status is still
-none at this point is header-valid.
+fields, checks magic, tag, value type and bounds, and forms three sums: the
+packed end (offset plus length rounded up to 32), the rounded end (offset plus
+length, rounded up to 32) and the base time minus one, which is the span end
+of the block before. Each 64-bit sum is split into 32-bit halves over two
+stages, and the window compare follows. The fields wait in a four-entry queue
+until the CRC result arrives, five cycles after the second beat, and the first
+failing check in specification order gives the entry status. An entry whose
+status is still none at this point is header-valid.
 
 The neighbour stage compares each entry with registers that describe earlier
 entries:
@@ -95,8 +96,9 @@ cycle after its neighbour stage, without a next bound.
 Zone map
 ~~~~~~~~
 
-``mcs_zone_eval`` has three stages: span end and value keys, one range
-compare per term, then negation and the sum of products. It accepts one block
+``mcs_zone_eval`` has three stages: value keys and the span end (taken from
+the next header's base minus one), one range compare per term, then negation
+and the sum of products. It accepts one block
 per cycle. A term is false when its range is empty or disjoint from the
 block's range, and true when the block's range lies inside it. Under NaN
 policy 0 a binary32 value term whose block range reaches a NaN key is never

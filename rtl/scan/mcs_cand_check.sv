@@ -30,6 +30,7 @@ module mcs_cand_check
   logic entry_crc_ok;
   logic [CrcWidth-1:0] entry_state;
   logic [AddrWidth-1:0] entry_packed_end;
+  logic [TimeWidth-1:0] entry_base_end;
   entry_tag_t entry_tag;
 
   mcs_hdr_check #(
@@ -54,6 +55,7 @@ module mcs_cand_check
     // only the packed end of the entry just before is compared here
     .out_rounded_end_o(),
     // verilator lint_on PINCONNECTEMPTY
+    .out_base_end_o   (entry_base_end),
     .out_tag_o        (entry_tag)
   );
 
@@ -135,6 +137,7 @@ module mcs_cand_check
   logic [AddrWidth-1:0] release_neighbour_end_q;
   logic release_next_usable_q;
   logic [TimeWidth-1:0] release_next_base_q;
+  logic [TimeWidth-1:0] release_next_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,13 +159,24 @@ module mcs_cand_check
       release_neighbour_end_q <= pending_neighbour_end_q;
       release_next_usable_q <= pending_follow_q && !entry_read_error && entry_crc_ok;
       release_next_base_q <= entry_header.base_time;
+      release_next_end_q <= entry_base_end;
     end
   end
 
-  // neighbour compares and the payload address
+  // neighbour compares and the low half of the payload address
+  localparam int unsigned HalfWidth = AddrWidth / 2;
+
+  typedef struct packed {
+    block_t block;
+    logic address_carry;
+  } zone_tag_t;
+
   logic compare_valid_q;
   block_t compare_block_q;
+  logic compare_carry_q;
+  logic [TimeWidth-1:0] compare_next_end_q;
   logic compare_changed;
+  logic [HalfWidth:0] address_low;
 
   assign compare_changed = (release_status_q != StatusNone)
       || (release_neighbour_q && !(release_header_q.base_time > release_neighbour_base_q))
@@ -176,8 +190,14 @@ module mcs_cand_check
     end
   end
 
+  assign address_low = (HalfWidth + 1)'(job_i.window_base[HalfWidth-1:0])
+                     + (HalfWidth + 1)'(release_header_q.payload_offset[HalfWidth-1:0]);
+
+  // the payload address keeps the offset's high half until the zone map is done
   always_ff @(posedge clk_i) begin
     if (release_valid_q) begin
+      compare_carry_q <= address_low[HalfWidth];
+      compare_next_end_q <= release_next_end_q;
       compare_block_q <= '{
         index: release_index_q,
         status: release_read_error_q ? StatusHeaderReadError
@@ -189,7 +209,8 @@ module mcs_cand_check
         max_value: release_header_q.max_value,
         quality_low: release_header_q.quality_low,
         quality_high: release_header_q.quality_high,
-        payload_addr: job_i.window_base + release_header_q.payload_offset,
+        payload_addr: {release_header_q.payload_offset[AddrWidth-1:HalfWidth],
+                       address_low[HalfWidth-1:0]},
         payload_length: release_header_q.payload_length[PayloadLengthWidth-1:0],
         block_crc: release_header_q.block_crc,
         header_state: release_state_q,
@@ -205,11 +226,11 @@ module mcs_cand_check
   // still a candidate with the re-read follower
   logic zone_valid;
   logic zone_pruned;
-  block_t zone_block;
+  zone_tag_t zone_tag;
   block_t out_block;
 
   mcs_zone_eval #(
-    .tag_t(block_t)
+    .tag_t(zone_tag_t)
   ) u_zone (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -221,16 +242,18 @@ module mcs_cand_check
     .in_quality_high_i(compare_block_q.quality_high),
     .in_base_time_i   (compare_block_q.base_time),
     .in_next_valid_i  (compare_block_q.next_valid),
-    .in_next_base_i   (compare_block_q.next_base),
-    .in_tag_i         (compare_block_q),
+    .in_next_end_i    (compare_next_end_q),
+    .in_tag_i         ('{block: compare_block_q, address_carry: compare_carry_q}),
     .out_valid_o      (zone_valid),
     .out_pruned_o     (zone_pruned),
-    .out_tag_o        (zone_block)
+    .out_tag_o        (zone_tag)
   );
 
   always_comb begin
-    out_block = zone_block;
-    if (zone_block.status == StatusNone && zone_pruned) begin
+    out_block = zone_tag.block;
+    out_block.payload_addr[AddrWidth-1:HalfWidth] = job_i.window_base[AddrWidth-1:HalfWidth]
+        + zone_tag.block.payload_addr[AddrWidth-1:HalfWidth] + HalfWidth'(zone_tag.address_carry);
+    if (zone_tag.block.status == StatusNone && zone_pruned) begin
       out_block.status = StatusHeaderChanged;
     end
   end

@@ -347,7 +347,23 @@ module mcs_cand_walk
     end
   end
 
-  // command register, the address sum is taken from the builder registers
+  // command register, the address sum is taken from the builder registers and the directory
+  // halves, whose high half is kept incremented beside it
+  localparam int unsigned HalfWidth = AddrWidth / 2;
+
+  logic [HalfWidth-1:0] dir_low_q;
+  logic [HalfWidth-1:0] dir_high_q;
+  logic [HalfWidth-1:0] dir_high_next_q;
+  logic [HalfWidth:0] cmd_low_sum;
+
+  always_ff @(posedge clk_i) begin
+    dir_low_q <= job_i.directory_addr[HalfWidth-1:0];
+    dir_high_q <= job_i.directory_addr[AddrWidth-1:HalfWidth];
+    dir_high_next_q <= dir_high_q + 1'b1;
+  end
+
+  assign cmd_low_sum = (HalfWidth + 1)'(dir_low_q) + (HalfWidth + 1)'({build_q.start, 6'd0});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
@@ -363,8 +379,8 @@ module mcs_cand_walk
   always_ff @(posedge clk_i) begin
     if (build_close) begin
       cmd_run_q <= build_q;
-      cmd_addr_q <= job_i.directory_addr + {{(AddrWidth - BlockIndexWidth - 6) {1'b0}},
-                                            build_q.start, 6'd0};
+      cmd_addr_q <= {cmd_low_sum[HalfWidth] ? dir_high_next_q : dir_high_q,
+                     cmd_low_sum[HalfWidth-1:0]};
     end
   end
 

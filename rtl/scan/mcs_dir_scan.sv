@@ -38,6 +38,7 @@ module mcs_dir_scan
   localparam int unsigned EntriesPerBurst = BurstBytes / HeaderBytes;
   localparam int unsigned EntryCountWidth = $clog2(EntriesPerBurst + 1);
   localparam int unsigned BeatCountWidth = 10;
+  localparam int unsigned HalfWidth = AddrWidth / 2;
 
   typedef enum logic [2:0] {
     ScanIdle,
@@ -60,6 +61,8 @@ module mcs_dir_scan
   rd_cmd_t dir_cmd_q;
   logic [BlockCountWidth-1:0] remaining_q;
   logic [AddrWidth-1:0] next_addr_q;
+  logic next_carry_q;
+  logic [HalfWidth:0] next_low_sum;
   logic [CommandCountWidth-1:0] commands_q;
   logic [BeatCountWidth-1:0] beats_q;
   logic [StatusLevelWidth-1:0] reserved_q;
@@ -82,11 +85,16 @@ module mcs_dir_scan
   assign cmd_take = dir_cmd_valid_q && dir_cmd_ready_i && !abort_i;
   assign data_take = dir_data_valid_i;
 
+  // the high half of the address takes the carry a cycle later, loads are two cycles apart
+  assign next_low_sum = (HalfWidth + 1)'(next_addr_q[HalfWidth-1:0])
+                      + (HalfWidth + 1)'({cmd_entries, 6'd0});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dir_cmd_valid_q <= 1'b0;
       remaining_q <= '0;
       next_addr_q <= '0;
+      next_carry_q <= 1'b0;
       commands_q <= '0;
       beats_q <= '0;
       reserved_q <= '0;
@@ -94,6 +102,7 @@ module mcs_dir_scan
       dir_cmd_valid_q <= 1'b0;
       remaining_q <= job_i.block_count;
       next_addr_q <= job_i.directory_addr;
+      next_carry_q <= 1'b0;
       commands_q <= '0;
       beats_q <= '0;
       reserved_q <= '0;
@@ -103,9 +112,15 @@ module mcs_dir_scan
       end else if (cmd_load) begin
         dir_cmd_valid_q <= 1'b1;
         remaining_q <= remaining_q - BlockCountWidth'(cmd_entries);
-        next_addr_q <= next_addr_q + {{(AddrWidth - EntryCountWidth - 6) {1'b0}}, cmd_entries, 6'd0};
       end else if (cmd_take) begin
         dir_cmd_valid_q <= 1'b0;
+      end
+      if (cmd_load) begin
+        next_addr_q[HalfWidth-1:0] <= next_low_sum[HalfWidth-1:0];
+        next_carry_q <= next_low_sum[HalfWidth];
+      end else if (next_carry_q) begin
+        next_addr_q[AddrWidth-1:HalfWidth] <= next_addr_q[AddrWidth-1:HalfWidth] + 1'b1;
+        next_carry_q <= 1'b0;
       end
       commands_q <= commands_q + CommandCountWidth'(cmd_load)
                     - CommandCountWidth'(data_take && dir_data_i.last);
@@ -156,6 +171,7 @@ module mcs_dir_scan
   status_e entry_status;
   logic [AddrWidth-1:0] entry_packed_end;
   logic [AddrWidth-1:0] entry_rounded_end;
+  logic [TimeWidth-1:0] entry_base_end;
   logic [BlockIndexWidth-1:0] entry_index;
 
   mcs_hdr_check #(
@@ -180,6 +196,7 @@ module mcs_dir_scan
     // verilator lint_on PINCONNECTEMPTY
     .out_packed_end_o (entry_packed_end),
     .out_rounded_end_o(entry_rounded_end),
+    .out_base_end_o   (entry_base_end),
     .out_tag_o        (entry_index)
   );
 
@@ -211,6 +228,7 @@ module mcs_dir_scan
   logic neighbour_order_fail_q;
   logic neighbour_layout_fail_q;
   logic neighbour_above_previous_q;
+  logic [TimeWidth-1:0] neighbour_base_end_q;
   zone_fields_t neighbour_fields_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,6 +273,7 @@ module mcs_dir_scan
           : ((entry_header.payload_offset[4:0] != '0)
              || (entry_header.payload_offset < last_valid_end_q));
       neighbour_above_previous_q <= entry_header.base_time > previous_base_q;
+      neighbour_base_end_q <= entry_base_end;
       neighbour_fields_q <= '{
         min_value: entry_header.min_value,
         max_value: entry_header.max_value,
@@ -343,7 +362,7 @@ module mcs_dir_scan
     .in_quality_high_i(pending_fields_q.quality_high),
     .in_base_time_i   (pending_fields_q.base_time),
     .in_next_valid_i  (zone_next_valid),
-    .in_next_base_i   (neighbour_fields_q.base_time),
+    .in_next_end_i    (neighbour_base_end_q),
     .in_tag_i         ('{index: pending_index_q, status: pending_status_q, follow: zone_follow}),
     .out_valid_o      (zone_valid),
     .out_pruned_o     (zone_pruned),
@@ -361,6 +380,8 @@ module mcs_dir_scan
   logic [MapBitWidth-1:0] gather_bit;
   logic map_write;
   logic [MapAddrWidth-1:0] map_write_addr;
+  logic map_write_q;
+  logic [MapAddrWidth-1:0] map_write_addr_q;
   logic flush_write;
   logic dir_push;
 
@@ -390,6 +411,16 @@ module mcs_dir_scan
   always_ff @(posedge clk_i) begin
     cand_gather_q <= cand_word;
     follow_gather_q <= follow_word;
+    map_write_addr_q <= map_write_addr;
+  end
+
+  // the word is written a cycle later from the gather registers, which then hold it whole
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_write_q <= 1'b0;
+    end else begin
+      map_write_q <= map_write;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,10 +452,10 @@ module mcs_dir_scan
     .Depth(MapWords)
   ) u_cand_map (
     .clk_i  (clk_i),
-    .en_i   (map_write || walk_map_read),
-    .we_i   (map_write),
-    .addr_i (map_write ? map_write_addr : walk_map_addr),
-    .wdata_i(cand_word),
+    .en_i   (map_write_q || walk_map_read),
+    .we_i   (map_write_q),
+    .addr_i (map_write_q ? map_write_addr_q : walk_map_addr),
+    .wdata_i(cand_gather_q),
     .rdata_o(cand_map_rdata)
   );
 
@@ -433,10 +464,10 @@ module mcs_dir_scan
     .Depth(MapWords)
   ) u_follow_map (
     .clk_i  (clk_i),
-    .en_i   (map_write || walk_map_read),
-    .we_i   (map_write),
-    .addr_i (map_write ? map_write_addr : walk_map_addr),
-    .wdata_i(follow_word),
+    .en_i   (map_write_q || walk_map_read),
+    .we_i   (map_write_q),
+    .addr_i (map_write_q ? map_write_addr_q : walk_map_addr),
+    .wdata_i(follow_gather_q),
     .rdata_o(follow_map_rdata)
   );
 
@@ -580,7 +611,10 @@ module mcs_dir_scan
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_data_valid_i |-> beats_q != '0);
 
   map_port_shared_by_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(map_write && walk_map_read));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(map_write_q && walk_map_read));
+
+  address_carry_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> !next_carry_q);
 
   no_walk_event_in_directory_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dir_push && walk_status_valid));

@@ -22,6 +22,7 @@ module mcs_hdr_check
   output logic [CrcWidth-1:0]  out_state_o,
   output logic [AddrWidth-1:0] out_packed_end_o,
   output logic [AddrWidth-1:0] out_rounded_end_o,
+  output logic [TimeWidth-1:0] out_base_end_o,
   output tag_t                 out_tag_o
 );
 
@@ -104,7 +105,9 @@ module mcs_hdr_check
     end
   end
 
-  // field checks and payload end sums
+  // field checks and the low halves of the end sums
+  localparam int unsigned HalfWidth = AddrWidth / 2;
+
   logic check_valid_q;
   header_t check_header_q;
   logic check_read_error_q;
@@ -112,20 +115,13 @@ module mcs_hdr_check
   logic check_tag_ok_q;
   logic check_type_ok_q;
   logic check_bounds_ok_q;
-  logic [AddrWidth:0] check_packed_end_q;
-  logic [AddrWidth-1:0] check_rounded_end_q;
+  logic [HalfWidth+1:0] check_packed_low_q;
+  logic [HalfWidth+1:5] check_rounded_low_q;
+  logic [HalfWidth:0] check_base_low_q;
   tag_t check_tag_q;
-  logic [AddrWidth:0] packed_end;
-  logic [AddrWidth-1:0] rounded_end;
   logic bounds_ok;
   logic [7:0] expected_type;
 
-  // three-operand sums keep each end to one adder
-  assign packed_end = (AddrWidth + 1)'(field_header_q.payload_offset)
-                    + (AddrWidth + 1)'({field_header_q.payload_length[31:5], 5'd0})
-                    + (AddrWidth + 1)'({|field_header_q.payload_length[4:0], 5'd0});
-  assign rounded_end = (field_header_q.payload_offset + AddrWidth'(field_header_q.payload_length)
-                       + AddrWidth'(31)) & ~AddrWidth'(31);
   assign expected_type = job_i.value_int ? ValueTypeInt : ValueTypeFloat;
   assign bounds_ok = (field_header_q.sample_count != '0)
                   && (field_header_q.sample_count <= 32'd65535)
@@ -143,6 +139,7 @@ module mcs_hdr_check
     end
   end
 
+  // 64-bit sums are split over two stages, each half a 32-bit adder with its carry
   always_ff @(posedge clk_i) begin
     if (field_valid_q) begin
       check_header_q <= field_header_q;
@@ -151,9 +148,59 @@ module mcs_hdr_check
       check_tag_ok_q <= field_header_q.tag == job_i.tag;
       check_type_ok_q <= field_header_q.value_type == expected_type;
       check_bounds_ok_q <= bounds_ok;
-      check_packed_end_q <= packed_end;
-      check_rounded_end_q <= rounded_end;
+      check_packed_low_q <= (HalfWidth + 2)'(field_header_q.payload_offset[HalfWidth-1:0])
+                          + (HalfWidth + 2)'({field_header_q.payload_length[31:5], 5'd0})
+                          + (HalfWidth + 2)'({|field_header_q.payload_length[4:0], 5'd0});
+      check_rounded_low_q <= (HalfWidth - 3)'(((HalfWidth + 2)'(field_header_q.payload_offset[HalfWidth-1:0])
+                                               + (HalfWidth + 2)'(field_header_q.payload_length)
+                                               + (HalfWidth + 2)'(31)) >> 5);
+      check_base_low_q <= (HalfWidth + 1)'(field_header_q.base_time[HalfWidth-1:0])
+                        - (HalfWidth + 1)'(1);
       check_tag_q <= field_tag_q;
+    end
+  end
+
+  // high halves of the end sums
+  logic high_valid_q;
+  header_t high_header_q;
+  logic high_read_error_q;
+  logic high_magic_ok_q;
+  logic high_tag_ok_q;
+  logic high_type_ok_q;
+  logic high_bounds_ok_q;
+  logic [AddrWidth:0] high_packed_end_q;
+  logic [AddrWidth-1:0] high_rounded_end_q;
+  logic [TimeWidth-1:0] high_base_end_q;
+  tag_t high_tag_q;
+  logic [HalfWidth:0] offset_high;
+
+  assign offset_high = (HalfWidth + 1)'(check_header_q.payload_offset[AddrWidth-1:HalfWidth]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_valid_q <= 1'b0;
+    end else begin
+      high_valid_q <= check_valid_q && !restart_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid_q) begin
+      high_header_q <= check_header_q;
+      high_read_error_q <= check_read_error_q;
+      high_magic_ok_q <= check_magic_ok_q;
+      high_tag_ok_q <= check_tag_ok_q;
+      high_type_ok_q <= check_type_ok_q;
+      high_bounds_ok_q <= check_bounds_ok_q;
+      high_packed_end_q <= {offset_high + (HalfWidth + 1)'(check_packed_low_q[HalfWidth+1:HalfWidth]),
+                            check_packed_low_q[HalfWidth-1:0]};
+      high_rounded_end_q <= {check_header_q.payload_offset[AddrWidth-1:HalfWidth]
+                             + HalfWidth'(check_rounded_low_q[HalfWidth+1:HalfWidth]),
+                             check_rounded_low_q[HalfWidth-1:5], 5'd0};
+      high_base_end_q <= {check_header_q.base_time[TimeWidth-1:HalfWidth]
+                          - HalfWidth'(check_base_low_q[HalfWidth]),
+                          check_base_low_q[HalfWidth-1:0]};
+      high_tag_q <= check_tag_q;
     end
   end
 
@@ -168,6 +215,7 @@ module mcs_hdr_check
     logic window_ok;
     logic [AddrWidth-1:0] packed_end;
     logic [AddrWidth-1:0] rounded_end;
+    logic [TimeWidth-1:0] base_end;
     tag_t tag;
   } pending_t;
 
@@ -177,16 +225,17 @@ module mcs_hdr_check
   logic pending_ready;
 
   assign pending_push = '{
-    header: check_header_q,
-    read_error: check_read_error_q,
-    magic_ok: check_magic_ok_q,
-    tag_ok: check_tag_ok_q,
-    type_ok: check_type_ok_q,
-    bounds_ok: check_bounds_ok_q,
-    window_ok: check_packed_end_q <= (AddrWidth + 1)'(job_i.window_size),
-    packed_end: check_packed_end_q[AddrWidth-1:0],
-    rounded_end: check_rounded_end_q,
-    tag: check_tag_q
+    header: high_header_q,
+    read_error: high_read_error_q,
+    magic_ok: high_magic_ok_q,
+    tag_ok: high_tag_ok_q,
+    type_ok: high_type_ok_q,
+    bounds_ok: high_bounds_ok_q,
+    window_ok: high_packed_end_q <= (AddrWidth + 1)'(job_i.window_size),
+    packed_end: high_packed_end_q[AddrWidth-1:0],
+    rounded_end: high_rounded_end_q,
+    base_end: high_base_end_q,
+    tag: high_tag_q
   };
 
   mcs_fifo #(
@@ -196,7 +245,7 @@ module mcs_hdr_check
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (restart_i),
-    .push_valid_i(check_valid_q && !restart_i),
+    .push_valid_i(high_valid_q && !restart_i),
     .push_data_i (pending_push),
     .push_ready_o(pending_ready),
     .pop_valid_o (pending_valid),
@@ -216,6 +265,7 @@ module mcs_hdr_check
   logic [CrcWidth-1:0] out_state_q;
   logic [AddrWidth-1:0] out_packed_end_q;
   logic [AddrWidth-1:0] out_rounded_end_q;
+  logic [TimeWidth-1:0] out_base_end_q;
   tag_t out_tag_q;
   logic crc_ok;
   status_e status;
@@ -259,6 +309,7 @@ module mcs_hdr_check
       out_state_q <= crc_state;
       out_packed_end_q <= pending_head.packed_end;
       out_rounded_end_q <= pending_head.rounded_end;
+      out_base_end_q <= pending_head.base_end;
       out_tag_q <= pending_head.tag;
     end
   end
@@ -271,6 +322,7 @@ module mcs_hdr_check
   assign out_state_o = out_state_q;
   assign out_packed_end_o = out_packed_end_q;
   assign out_rounded_end_o = out_rounded_end_q;
+  assign out_base_end_o = out_base_end_q;
   assign out_tag_o = out_tag_q;
 
   // the crc of every header finds its fields waiting
@@ -278,9 +330,9 @@ module mcs_hdr_check
   assert property (@(posedge clk_i) disable iff (!rst_ni || restart_i)
     crc_valid |-> pending_valid);
 
-  // at most three headers wait for the crc
+  // at most two headers wait for the crc
   fields_never_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    check_valid_q |-> pending_ready);
+    high_valid_q |-> pending_ready);
 
 endmodule

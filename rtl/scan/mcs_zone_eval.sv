@@ -16,7 +16,7 @@ module mcs_zone_eval
   input  logic [QualityWidth-1:0] in_quality_high_i,
   input  logic [   TimeWidth-1:0] in_base_time_i,
   input  logic                    in_next_valid_i,
-  input  logic [   TimeWidth-1:0] in_next_base_i,
+  input  logic [   TimeWidth-1:0] in_next_end_i,
   input  tag_t                    in_tag_i,
   output logic                    out_valid_o,
   output logic                    out_pruned_o,
@@ -88,7 +88,7 @@ module mcs_zone_eval
       span_quality_low_q <= in_quality_low_i;
       span_quality_high_q <= in_quality_high_i;
       span_start_q <= in_base_time_i;
-      span_end_q <= in_next_valid_i ? (in_next_base_i - TimeWidth'(1)) : '1;
+      span_end_q <= in_next_valid_i ? in_next_end_i : '1;
       span_tag_q <= in_tag_i;
     end
   end
