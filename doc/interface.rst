@@ -497,8 +497,8 @@ status:
        lowest quality above highest, or minimum above maximum in the job's
        value order (the key order for binary32, NaNs included)
    * - ``WINDOW``
-     - payload offset plus payload length rounded up to 32 is above the window
-       size
+     - the payload's end, offset plus length rounded up to a multiple of 32,
+       is above the window size
    * - ``ORDER``
      - base timestamp not above that of the last earlier header-valid block
    * - ``LAYOUT``
@@ -547,7 +547,11 @@ The engine reads the entry of every candidate again, together with the entry
 of the following block when that block is header-valid. A candidate gets
 ``HEADER_READ_ERROR`` when either beat of its entry returns a read error, and
 ``HEADER_CHANGED`` when the re-read entry fails its header CRC or any
-directory-pass check, or is no longer a candidate. When the following entry
+directory-pass check, or is no longer a candidate. The ``ORDER`` and
+``LAYOUT`` checks of this pass compare only with entry ``k - 1`` when it was
+re-read in the same read, because the engine keeps no earlier headers. Host
+memory must not change while a job runs, so this code only reports a host
+that broke that rule. When the following entry
 returns a read error or fails its header CRC, the candidate has no next bound
 for decoding. The engine then fetches the payload, rounded up to 32 bytes.
 

@@ -83,7 +83,8 @@ next, and each lane's beats keep their order. A burst drains while it arrives,
 so a slot does not wait for its last beat.
 
 On ``abort`` the read DMA issues nothing more, drops queued payload commands
-and drops the data of reads still in flight. Commands of clients 1 and 2 are
+and drops the data of payload reads still in flight. Header reads in flight
+still deliver their beats, because the scanner waits for them. Commands of clients 1 and 2 are
 still accepted under ``abort`` and answered with error beats without a read,
 so a scanner with a command pending can finish. ``idle`` is high when no slot is
 outstanding and nothing is queued or draining. A slot outstanding for more

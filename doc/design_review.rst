@@ -1,0 +1,185 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by reviewers who had no part
+in it and worked only from the requirements and the plan. They worked concrete
+cases through it and reported only faults that they could show. The table
+keeps each failing case, its severity, the fix or the reason for none, and the
+test or run that covers it. Test names are those of ``doc/verification.rst``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Buckets above a single high-water mark read back data of an earlier
+       job, and buckets written by a flagged block reappear once a later block
+       raises the mark.
+     - critical
+     - Committed and speculative written-bit vectors of 1,024 bits, cleared at
+       job start. A bucket with both bits clear reads as zero.
+     - not built yet, buckets are written as zero in this version
+   * - DR-02
+     - A head block with thousands of intervals fills a small result ring
+       with speculative records that cannot become visible before commit, and
+       the engine hangs.
+     - critical
+     - The ring must hold 32,769 records, and a smaller ring completes the
+       job at once with ``CONFIG_ERROR``.
+     - ``ring_minimum``, ``descriptor_checks``, ``make model``
+   * - DR-03
+     - A host abort after the head block extended the open interval wrote
+       that extension and kept its partial aggregates.
+     - critical
+     - Abort performs the flagged-head rollback before it closes the open
+       interval.
+     - ``host_abort``, ``make model``
+   * - DR-04
+     - Under the abort policy a bad-magic block in the middle never reached
+       the commit path, so later blocks were decoded and reported.
+     - critical
+     - The directory pass records the lowest flagged index, and the candidate
+       walk stops there.
+     - ``abort_policy``
+   * - DR-05
+     - A read error or a rejected block ``k + 1`` gave block ``k`` an empty
+       time span, and the candidate pass read past the directory's end for
+       the last block.
+     - critical
+     - Header-valid bitmap, neighbours only from header-valid entries, no
+       next bound otherwise, and no following-header read for the last block.
+     - ``directory_read_error``, ``last_block_candidate``
+   * - DR-06
+     - The interval open after the last commit was never written, and it
+       leaked into the next job.
+     - critical
+     - The merge closes its interval at the end of every job, the completion
+       waits for its B response, and merge state clears at job start.
+     - ``match_through_end``
+   * - DR-07
+     - Starting a block's CRC with its header while the lane's CRC state still
+       served the previous block corrupted the previous block's CRC.
+     - critical
+     - The header CRC state is computed in the candidate pass, carried with
+       the block and loaded at its first payload beat.
+     - ``header_byte_flip``, ``payload_byte_flip``, ``unit-crc32c``
+   * - DR-08
+     - Result queues too small made non-head lanes stall, so with dense
+       matches the lanes ran one at a time.
+     - critical
+     - 128 records per lane, 64 blocks in flight, and a lane choice that
+       counts queue occupancy.
+     - ``throughput`` reports record density and stall cycles
+   * - DR-09
+     - Eight lanes at one 4-byte run per cycle equal the port peak, so step,
+       quality and literal-header segments alone break the target.
+     - critical
+     - A segment that emits no sample retires with the segment after it.
+     - ``unit-lane`` measures bytes per cycle, ``throughput``
+   * - DR-10
+     - Tag decode, chained varint lengths and a wide window shift in one
+       cycle come to about 3.2 ns.
+     - major
+     - Segment and varint lengths are predecoded for every byte position one
+       stage ahead, so the loop is pointer plus length at pointer.
+     - ``make synth`` reports the lane's worst path, not run yet
+   * - DR-11
+     - Reading headers ``k`` and ``k + 1`` per candidate read the directory
+       twice, and payloads under about 1.7 KiB need more than 16 slots.
+     - major
+     - Runs of consecutive candidate headers in one read of up to 1 KiB, and
+       a target budgeted for payloads averaging 4 KiB.
+     - ``throughput`` counts header bytes and peak slot occupancy
+   * - DR-12
+     - A large step near the end of a block wrapped the running timestamp
+       past 2^64 and slipped past the time checks.
+     - minor
+     - A timestamp or interval end past 2^64 - 1 is a ``TIME_ORDER`` fault.
+     - ``timestamp_overflow``
+   * - DR-13
+     - Flushing a lane frees no read slot, so an abort could wait forever on
+       a read that never returns.
+     - minor
+     - A slot outstanding past the watchdog limit sets ``MEM_TIMEOUT`` and
+       raises the interrupt.
+     - ``dropped_read``
+   * - DR-14
+     - An abort written as one job completed applied to the next one.
+     - minor
+     - The abort names the submission ring index of its job and is ignored
+       outside that job's query phase.
+     - ``abort_at_completion``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - One flipped bit turns a header maximum from 900 into 388 with magic,
+       tag, bounds, order and layout intact. The zone map prunes the block,
+       the payload is never read, and its matches vanish without an error.
+       A damaged base timestamp of block ``k + 1`` can likewise shorten the
+       span of a healthy block ``k``.
+     - critical
+     - A header CRC in the directory entry, checked in the directory pass
+       before pruning. A header that fails it is flagged ``HEADER_CRC`` and
+       never serves as a neighbour.
+     - ``header_crc_prune``
+   * - R2-2
+     - Block 1 of three packed 4 KiB payloads has a bad magic. Block 2 is
+       checked against block 0, expects offset 4,096, finds 8,192 and gets
+       ``LAYOUT``, so every isolated bad header costs a second block.
+     - major
+     - The exact packed offset is required only when block ``k - 1`` is
+       header-valid. Otherwise the offset must be aligned and not below the
+       end of the nearest earlier header-valid payload.
+     - ``bad_header_neighbour``
+   * - R2-3
+     - SLVERR on one beat of a 1 KiB directory read flagged that header and
+       every later header of the burst.
+     - major
+     - Header reads carry each beat's own response. Only payload bursts mark
+       the bad beat and every later beat.
+     - ``directory_read_error``, ``unit-rd_dma``
+   * - R2-4
+     - A host abort during the directory pass wrote ``ABORTED`` from a
+       candidate bitmap that still held a previous job's bits above the
+       scanned index, and left other blocks without a status.
+     - critical
+     - An abort during the directory pass writes ``ABORTED`` for every block
+       from the first unclassified index and for the candidates below it.
+     - ``abort_in_directory_pass``
+   * - R2-5
+     - A wrongly encoded base timestamp with a valid CRC lets time step back
+       across an ``ORDER``-flagged block. A later flagged block then keeps
+       samples in a bucket that a committed block marked, because only the
+       first bucket of the head block was saved.
+     - major
+     - Ordering across an ``ORDER`` flag is specified as block order. Buckets
+       are not built in this version. When they are, the head block's
+       partials are held in a bank of their own and merged on commit, and the
+       start-bucket walk moves both ways.
+     - not built yet
+   * - R2-6
+     - Two adjacent blocks separated by a day-long recording gap had their
+       intervals joined, so one interval spanned the outage.
+     - major
+     - Intervals join only when the open interval's end time is at or after
+       the next block's first timestamp.
+     - ``recording_gap``
