@@ -508,6 +508,15 @@ std::vector<Directed> directed_cases() {
     d.info.next_bound = t0 + 1;
     cases.push_back(d);
   }
+  {
+    // count 0x7f + 0x7f * 2^7 + 3 * 2^14 = 65,535, the largest allowed
+    Directed d{"largest count", {0x01, 0x00, 0xff, 0xff, 0x03, 0x0f}, plain_info(t0, 65535, 0, 0),
+               mcs::kStatusOk, 0, {}};
+    for (uint64_t i = 0; i < 65535; ++i) d.samples.push_back({t0 + i, 0, 0, 1});
+    cases.push_back(d);
+  }
+  cases.push_back({"count of 65,536", {0x01, 0x00, 0x80, 0x80, 0x04, 0x0f}, plain_info(t0, 65535, 0, 0),
+                   mcs::kStatusCountOverflow, 0, {}});
   cases.push_back({"end before the header count", {0x01, 0x00, 0x01, 0x0f}, plain_info(t0, 2, 0, 0),
                    mcs::kStatusSampleCount, 3, {{t0, 0, 0, 1}}});
   return cases;
@@ -752,14 +761,15 @@ int main(int argc, char** argv) {
     spec.mean_payload_bytes = 12000;
     spec.mean_run_bytes = 5.2;
     spec.literal_probability = 0.0;
-    spec.step_change_probability = 0.0;
-    spec.quality_change_probability = 0.05;
+    spec.step_change_probability = 0.02;
+    spec.quality_change_probability = 0.03;
     mcs::Archive archive = mcs::make_archive(spec, seed + 7);
     std::vector<BlockCase> blocks;
     uint64_t bytes = 0;
     uint64_t run_bytes = 0;
     uint64_t runs = 0;
     uint64_t others = 0;
+    uint64_t unpaired = 0;
     for (size_t k = 0; k < archive.headers.size(); ++k) {
       const mcs::Header& h = archive.headers[k];
       bool has_next = k + 1 < archive.headers.size();
@@ -770,12 +780,17 @@ int main(int argc, char** argv) {
       settle(block);
       bench.check(block.expect.status == mcs::kStatusOk, "rate payload decodes clean in the model");
       bytes += block.payload.size();
-      for (const mcs::Segment& segment : archive.segments[k]) {
-        if (segment.kind == mcs::Segment::Run) {
-          run_bytes += mcs::encode_segments({segment}).size();
+      const std::vector<mcs::Segment>& segments = archive.segments[k];
+      for (size_t i = 0; i < segments.size(); ++i) {
+        const mcs::Segment::Kind kind = segments[i].kind;
+        if (kind == mcs::Segment::Run) {
+          run_bytes += mcs::encode_segments({segments[i]}).size();
           ++runs;
-        } else if (segment.kind != mcs::Segment::End) {
+        } else if (kind != mcs::Segment::End) {
           ++others;
+          // a change followed by another change retires alone
+          const mcs::Segment::Kind next = segments[i + 1].kind;
+          if (next == mcs::Segment::Step || next == mcs::Segment::Quality) ++unpaired;
         }
       }
       blocks.push_back(block);
@@ -784,12 +799,58 @@ int main(int argc, char** argv) {
     double rate = static_cast<double>(bytes) / static_cast<double>(cycles);
     double mean_run = runs ? static_cast<double>(run_bytes) / static_cast<double>(runs) : 0.0;
     std::printf("lane: %llu payload bytes in %llu cycles, %.3f bytes per cycle "
-                "(%llu runs of %.2f bytes mean, %llu other segments, %zu blocks)\n",
+                "(%llu runs of %.2f bytes mean, %llu other segments, %llu of them alone, %zu blocks)\n",
                 static_cast<unsigned long long>(bytes), static_cast<unsigned long long>(cycles), rate,
                 static_cast<unsigned long long>(runs), mean_run, static_cast<unsigned long long>(others),
-                blocks.size());
+                static_cast<unsigned long long>(unpaired), blocks.size());
     bench.check(mean_run >= 4.0, "rate payload has a mean run of at least 4 bytes");
+    // step and quality changes retire with the run after them
+    bench.check(cycles <= runs + unpaired + 20 * blocks.size(), "one run per cycle");
     bench.check(rate >= 4.0, "sustained rate of at least 4 bytes per cycle");
+  }
+
+  // literal groups only: two values per cycle, a header rides with its first values
+  {
+    bench.job_start(true);
+    mcs::ArchiveSpec spec;
+    spec.blocks = 6;
+    spec.value_int = true;
+    spec.mean_payload_bytes = 8000;
+    spec.literal_probability = 1.0;
+    spec.max_literal_group = 63;
+    spec.step_change_probability = 0.0;
+    spec.quality_change_probability = 0.0;
+    mcs::Archive archive = mcs::make_archive(spec, seed + 11);
+    std::vector<BlockCase> blocks;
+    uint64_t samples = 0;
+    uint64_t groups = 0;
+    uint64_t ideal = 0;
+    for (size_t k = 0; k < archive.headers.size(); ++k) {
+      const mcs::Header& h = archive.headers[k];
+      bool has_next = k + 1 < archive.headers.size();
+      BlockCase block;
+      block.label = "literal rate " + std::to_string(k);
+      block.payload = archive.payloads[k];
+      block.info = info_for(h, true, has_next, has_next ? archive.headers[k + 1].base_time : 0);
+      settle(block);
+      samples += block.expect.samples.size();
+      for (const mcs::Segment& segment : archive.segments[k]) {
+        if (segment.kind == mcs::Segment::Literal) {
+          ++groups;
+          ideal += (segment.deltas.size() + 1) / 2;
+        }
+      }
+      blocks.push_back(block);
+    }
+    uint64_t cycles = bench.run(blocks, Traffic());
+    double rate = static_cast<double>(samples) / static_cast<double>(cycles);
+    double mean_group = groups ? static_cast<double>(samples) / static_cast<double>(groups) : 0.0;
+    std::printf("lane: %llu literal samples in %llu cycles, %.3f samples per cycle "
+                "(groups of %.1f values mean, %llu cycles at two values per cycle)\n",
+                static_cast<unsigned long long>(samples), static_cast<unsigned long long>(cycles), rate,
+                mean_group, static_cast<unsigned long long>(ideal));
+    // a group of n values takes ceil(n / 2) cycles, plus the gap between blocks
+    bench.check(cycles <= ideal + 20 * blocks.size(), "two literal values per cycle");
   }
 
   bench.report_statuses();
