@@ -244,8 +244,9 @@ verdict after the block's last beat.
    * - Test
      - Checks
    * - directed
-     - 18 payloads worked out by hand, one for each decoder status and the
-       largest step, compared with both the hand result and the model
+     - 20 payloads worked out by hand, one for each decoder status, the
+       largest step and the largest and first illegal run count, compared
+       with both the hand result and the model
    * - crc and window
      - ``CRC_MISMATCH`` at the payload length, ``PAYLOAD_WINDOW`` at 0
    * - random mixes
@@ -261,8 +262,14 @@ verdict after the block's last beat.
      - two aborts and two resets in mid-traffic: no element and no busy
        afterwards, block port ready at once, clean blocks after job start
    * - rate
-     - six run-heavy blocks of about 12 KiB, no backpressure, bytes per
-       cycle from the first block offered to the last end element
+     - six run-heavy blocks of about 12 KiB with 2 % step and 3 % quality
+       changes, no backpressure. Bytes per cycle from the first block offered
+       to the last end element must reach 4.0, and the cycles may exceed the
+       run count only by the changes that follow another change and 20 per
+       block
+   * - literal rate
+     - six blocks of literal groups of 1 to 63 values. The cycles may exceed
+       the sum of half of each group, rounded up, only by 20 per block
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
@@ -275,8 +282,10 @@ and the lane idle.
      - Value
    * - failed checks
      - 0
-   * - rate, mean run 4.04 to 4.07 bytes, 5 % quality changes
-     - 4.106 to 4.132 bytes per cycle, target 4.0
+   * - rate, mean run 4.04 to 4.08 bytes
+     - 4.131 to 4.180 bytes per cycle, target 4.0
+   * - literal rate, mean group 31 to 33 values
+     - 1.953 to 1.958 values per cycle, 93 to 95 cycles over the ideal
    * - line coverage of the lane and the wrappers it uses, seed 1
      - 98 % (679 of 689 lines)
 
