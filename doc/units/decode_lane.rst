@@ -289,7 +289,7 @@ and the lane idle.
    * - line coverage of the lane and the wrappers it uses, seed 1
      - 98 % (679 of 689 lines)
 
-The same rate run with 40 blocks of about 2 KiB gave 4.03 bytes per cycle
+The same rate run with 40 blocks of about 2 KiB gave 4.04 bytes per cycle
 for seed 1, which shows the cost of the gap between blocks. It is not part of
 the test.
 
