@@ -231,7 +231,7 @@ Measurements
 
 ``throughput`` builds a 2,000-block archive with payloads averaging 4 KiB and a
 mean run of 4 bytes, and runs one two-term predicate that every zone map admits,
-with a read latency of 200 cycles and no write backpressure. The figure is the
+with a fixed read latency of 200 cycles and no backpressure. The figure is the
 payload bytes read on the bus over the cycles from the doorbell handshake to
 the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
 density, the cycles with all 16 read slots busy and with none busy, and the

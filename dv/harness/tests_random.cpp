@@ -143,6 +143,7 @@ TB_TEST(throughput) {
   Host host(bench);
   start(bench, host, reg::kIrqCompletion);
   bench.set_watchdog(40000);
+  bench.axi.options.latency_jitter = 0;
 
   mcs::ArchiveSpec spec;
   spec.blocks = uint32_t(bench.plusarg("blocks", 2000));
