@@ -97,11 +97,14 @@ TB_TEST(random_jobs) {
 }
 
 TB_TEST(fuzz_corpus) {
-  Host host(bench);
+  uint32_t blocks = uint32_t(bench.plusarg("blocks", 1000));
+  // a log that holds every flag, since the model assumes nothing is read during the job
+  Layout layout;
+  layout.qlog_size = blocks;
+  Host host(bench, layout);
   start(bench, host);
   bench.set_watchdog(40000);
 
-  uint32_t blocks = uint32_t(bench.plusarg("blocks", 1000));
   mcs::ArchiveSpec spec;
   spec.blocks = blocks;
   spec.mean_payload_bytes = 256;
