@@ -159,7 +159,10 @@ the rest of the block's beats up to ``last``. ``timeout`` ends the current
 block at once with ``WATCHDOG``. ``abort`` discards everything, including
 beats still arriving. ``busy`` is high while the lane holds a block, and
 ``progress`` pulses in every cycle in which it consumes input or emits an
-element.
+element. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
+no block, beat or verdict in the cycle after ``job_start``, which the
+directory pass guarantees, and it takes and drops blocks offered under
+``abort``. The offset of a ``WATCHDOG`` status is the parse position.
 
 Predicate lane and divider
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
