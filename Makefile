@@ -62,4 +62,5 @@ model:
 synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
+	head -n 40 $(BUILD)/synth/estimate.rpt
 	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt

@@ -34,7 +34,7 @@ First review
      - critical
      - The ring must hold 32,769 records, and a smaller ring completes the
        job at once with ``CONFIG_ERROR``.
-     - ``ring_minimum``, ``descriptor_checks``, ``make model``
+     - ``result_ring_exact``, ``config_error``, ``make model``
    * - DR-03
      - A host abort after the head block extended the open interval wrote
        that extension and kept its partial aggregates.
@@ -56,21 +56,21 @@ First review
      - critical
      - Header-valid bitmap, neighbours only from header-valid entries, no
        next bound otherwise, and no following-header read for the last block.
-     - ``directory_read_error``, ``last_block_candidate``
+     - ``directory_read_error``, ``directory_codes``, ``last_block_window_end``
    * - DR-06
      - The interval open after the last commit was never written, and it
        leaked into the next job.
      - critical
      - The merge closes its interval at the end of every job, the completion
        waits for its B response, and merge state clears at job start.
-     - ``match_through_end``
+     - ``back_to_back_edge_match``
    * - DR-07
      - Starting a block's CRC with its header while the lane's CRC state still
        served the previous block corrupted the previous block's CRC.
      - critical
      - The header CRC state is computed in the candidate pass, carried with
        the block and loaded at its first payload beat.
-     - ``header_byte_flip``, ``payload_byte_flip``, ``unit-crc32c``
+     - ``flipped_bytes``, ``crc_mismatch``, ``unit-crc32c``, ``unit-integrity``
    * - DR-08
      - Result queues too small made non-head lanes stall, so with dense
        matches the lanes ran one at a time.
@@ -90,7 +90,7 @@ First review
      - major
      - Segment and varint lengths are predecoded for every byte position one
        stage ahead, so the loop is pointer plus length at pointer.
-     - ``make synth`` reports the lane's worst path, not run yet
+     - ``make synth`` reports the lane's worst path
    * - DR-11
      - Reading headers ``k`` and ``k + 1`` per candidate read the directory
        twice, and payloads under about 1.7 KiB need more than 16 slots.
@@ -140,7 +140,7 @@ Second review
      - A header CRC in the directory entry, checked in the directory pass
        before pruning. A header that fails it is flagged ``HEADER_CRC`` and
        never serves as a neighbour.
-     - ``header_crc_prune``
+     - ``directory_codes``
    * - R2-2
      - Block 1 of three packed 4 KiB payloads has a bad magic. Block 2 is
        checked against block 0, expects offset 4,096, finds 8,192 and gets
@@ -149,7 +149,7 @@ Second review
      - The exact packed offset is required only when block ``k - 1`` is
        header-valid. Otherwise the offset must be aligned and not below the
        end of the nearest earlier header-valid payload.
-     - ``bad_header_neighbour``
+     - ``directory_codes``, ``unit-dir_scan``
    * - R2-3
      - SLVERR on one beat of a 1 KiB directory read flagged that header and
        every later header of the burst.
@@ -164,7 +164,7 @@ Second review
      - critical
      - An abort during the directory pass writes ``ABORTED`` for every block
        from the first unclassified index and for the candidates below it.
-     - ``abort_in_directory_pass``
+     - ``host_abort_reads_in_flight``, ``unit-dir_scan``
    * - R2-5
      - A wrongly encoded base timestamp with a valid CRC lets time step back
        across an ``ORDER``-flagged block. A later flagged block then keeps
