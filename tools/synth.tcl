@@ -43,5 +43,6 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_checks -path_count 20 -format full > $out/timing_setup.rpt
 report_checks -path_delay min -path_count 5 > $out/timing_hold.rpt
+report_estimate -path_count 20 > $out/estimate.rpt
 report_wns > $out/wns.rpt
 report_tns > $out/tns.rpt
