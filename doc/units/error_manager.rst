@@ -38,7 +38,7 @@ Each source feeds a two-entry ``mcs_fifo``, so ``scan_status_ready_o`` and
 cycle is taken from the queue heads, alternating between the two sources
 when both have one. The event is registered, then its byte address
 ``status_addr + index`` is computed and registered with it. The per-job
-counts are updated at this step.
+counts follow one cycle later.
 
 The gather stage holds one 32-byte line with its strobes. An event whose
 byte falls in the held line sets that byte and its strobe. An event for
@@ -149,7 +149,8 @@ stalled and shows no progress. The count holds while the lane is stalled,
 and clears on progress, when the lane is not busy and on ``job_start_i``.
 When a counted cycle brings the count to ``WATCHDOG``, ``lane_timeout_o``
 pulses in the next cycle and the count restarts from zero. A ``WATCHDOG`` of
-0 disables the timeout.
+0 disables the timeout. The limit is registered, so a write to ``WATCHDOG``
+applies one cycle after it takes effect.
 
 Verification
 ------------

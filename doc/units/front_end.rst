@@ -29,9 +29,9 @@ The write channel has one holding register for AW and one for W. Each is
 accepted independently, in either order or together. The write takes effect
 in the cycle after both are held, and B is raised in the cycle after that.
 Neither channel accepts again until B has been taken. The read channel takes
-one address at a time. Read data is sampled from the registers in the cycle
-of the AR handshake and held until R is taken, so a read and a write that
-take effect in the same cycle return the old value.
+one address at a time and registers it. Read data is sampled from the
+registers in the next cycle and held until R is taken, so a write that takes
+effect in the sampling cycle is not seen by the read.
 
 Every ready output is low in reset and in the first cycle after reset is
 released. An access presented in that cycle is accepted in the next one.
@@ -180,7 +180,7 @@ Same-cycle outcomes
      - the abort is ignored
    * - ``ABORT`` write and ``job_start_o``
      - the abort is taken
-   * - register read and register write
+   * - read data sampling and a register write
      - the read returns the old value
 
 Verification

@@ -56,6 +56,7 @@ module mcs_err_mgr
   localparam int unsigned FlushIdleCycles = 4;
   localparam int unsigned IdleWidth = $clog2(FlushIdleCycles + 1);
   localparam int unsigned DoneIdleCycles = 2;
+  localparam int unsigned HalfWidth = AddrWidth / 2;
 
   // input queues
   logic scan_valid;
@@ -77,7 +78,8 @@ module mcs_err_mgr
   // addressed event
   logic event_valid_q;
   status_event_t event_q;
-  logic [BlockIndexWidth:0] index_sum;
+  logic [HalfWidth:0] address_low;
+  logic [AddrWidth-1:HalfWidth] status_high_next_q;
   logic [AddrWidth-1:0] byte_addr_q;
   logic event_flagged_q;
   logic event_take;
@@ -101,6 +103,8 @@ module mcs_err_mgr
   logic qlog_idle;
 
   // job outcome
+  logic count_valid_q;
+  status_e count_status_q;
   logic [BlockCountWidth-1:0] ok_q;
   logic [BlockCountWidth-1:0] pruned_q;
   logic [BlockCountWidth-1:0] flagged_q;
@@ -207,18 +211,36 @@ module mcs_err_mgr
     end
   end
 
-  // the index is added to the low bits only, and its carry goes through an incrementer
-  assign index_sum = {1'b0, job_i.status_addr[BlockIndexWidth-1:0]} + {1'b0, select_q.index};
+  // the index is added to the low half, and the high half is picked from a precomputed increment
+  assign address_low = {1'b0, job_i.status_addr[HalfWidth-1:0]} + {1'b0, HalfWidth'(select_q.index)};
+
+  always_ff @(posedge clk_i) begin
+    status_high_next_q <= job_i.status_addr[AddrWidth-1:HalfWidth] + 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (event_take || !event_valid_q) begin
       event_q <= select_q;
       event_flagged_q <= select_flagged;
       byte_addr_q <= {
-        job_i.status_addr[AddrWidth-1:BlockIndexWidth]
-            + (AddrWidth - BlockIndexWidth)'(index_sum[BlockIndexWidth]),
-        index_sum[BlockIndexWidth-1:0]
+        address_low[HalfWidth] ? status_high_next_q : job_i.status_addr[AddrWidth-1:HalfWidth],
+        address_low[HalfWidth-1:0]
       };
+    end
+  end
+
+  // counts follow a registered copy of the move, off the ready path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= 1'b0;
+    end else begin
+      count_valid_q <= select_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_move) begin
+      count_status_q <= select_q.status;
     end
   end
 
@@ -233,17 +255,17 @@ module mcs_err_mgr
       pruned_q <= '0;
       flagged_q <= '0;
       aborted_q <= '0;
-    end else if (select_move) begin
-      if (select_flagged) begin
+    end else if (count_valid_q) begin
+      if (count_status_q >= StatusDirReadError) begin
         flagged_q <= flagged_q + 1'b1;
       end
-      if (select_q.status == StatusOk) begin
+      if (count_status_q == StatusOk) begin
         ok_q <= ok_q + 1'b1;
       end
-      if (select_q.status == StatusPruned) begin
+      if (count_status_q == StatusPruned) begin
         pruned_q <= pruned_q + 1'b1;
       end
-      if (select_q.status == StatusAborted) begin
+      if (count_status_q == StatusAborted) begin
         aborted_q <= aborted_q + 1'b1;
       end
     end
@@ -360,7 +382,7 @@ module mcs_err_mgr
   assign query_code_o = write_error_q ? JobWriteError : cause_q;
 
   // query done once every unit has stayed idle and every status write is out
-  assign pipeline_empty = (scan_level == '0) && (commit_level == '0) && !select_valid_q
+  assign pipeline_empty = (scan_level == '0) && (commit_level == '0) && !select_valid_q && !count_valid_q
       && !event_valid_q && !line_valid_q && !out_valid_q && qlog_idle;
   assign all_idle = scan_done_i && dispatch_idle_i && reorder_idle_i && read_idle_i
       && pipeline_empty;
@@ -436,6 +458,11 @@ module mcs_err_mgr
   no_empty_status_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     status_valid_o |-> status_cmd_o.strb != '0);
+
+  status_address_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_valid_q |-> $stable(
+    job_i.status_addr
+  ));
 
   known_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ module mcs_qlog
   localparam int unsigned EntryBits = 8 * QlogEntryBytes;
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned SlotTop = EntryShift + BigRingIndexWidth;
+  localparam int unsigned HalfWidth = AddrWidth / 2;
 
   typedef struct packed {
     logic [AddrWidth-1:BeatShift] line;
@@ -46,7 +47,8 @@ module mcs_qlog
   logic take;
   logic drop;
   logic push;
-  logic [BigRingIndexWidth:0] slot_sum;
+  logic [HalfWidth:0] address_low;
+  logic [AddrWidth-1:HalfWidth] base_high_next_q;
   logic [AddrWidth-1:0] entry_addr;
   logic push_q;
   entry_t push_entry;
@@ -78,13 +80,17 @@ module mcs_qlog
   assign drop = take && (size_i == '0 || log_full);
   assign push = take && !drop;
 
-  // the slot index is added to the low bits only, and the carry ripples through an incrementer
-  assign slot_sum = {1'b0, base_i[EntryShift+:BigRingIndexWidth]} + {1'b0, issue_q[BigRingIndexWidth-1:0]};
+  // the slot is added to the low half, and the high half is picked from a precomputed increment
+  assign address_low = {1'b0, base_i[HalfWidth-1:0]}
+      + {1'b0, (HalfWidth - SlotTop)'(0), issue_q[BigRingIndexWidth-1:0], EntryShift'(0)};
   assign entry_addr = {
-    base_i[AddrWidth-1:SlotTop] + (AddrWidth - SlotTop)'(slot_sum[BigRingIndexWidth]),
-    slot_sum[BigRingIndexWidth-1:0],
-    base_i[EntryShift-1:0]
+    address_low[HalfWidth] ? base_high_next_q : base_i[AddrWidth-1:HalfWidth],
+    address_low[HalfWidth-1:0]
   };
+
+  always_ff @(posedge clk_i) begin
+    base_high_next_q <= base_i[AddrWidth-1:HalfWidth] + 1'b1;
+  end
 
   always_comb begin
     push_entry = '0;
@@ -173,6 +179,9 @@ module mcs_qlog
   assign idle_o = (queue_level == '0) && !push_q;
 
   // log checks
+  base_settled_at_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> $stable(base_i));
+
   never_write_into_full_log :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> size_i != '0 && !log_full);
 

@@ -12,8 +12,21 @@ module mcs_watchdog (
   logic [31:0] idle_q;
   logic timeout_q;
   logic expired;
+  logic enabled_q;
+  logic [31:0] last_count_q;
 
-  assign expired = (limit_i != '0) && (idle_q + 32'd1 >= limit_i);
+  // the limit is registered as its last count, so a WATCHDOG write applies a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= 1'b0;
+      last_count_q <= '0;
+    end else begin
+      enabled_q <= (limit_i != '0);
+      last_count_q <= limit_i - 32'd1;
+    end
+  end
+
+  assign expired = enabled_q && (idle_q >= last_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

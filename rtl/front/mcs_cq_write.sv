@@ -23,6 +23,7 @@ module mcs_cq_write
   localparam int unsigned EntryBeats = CompletionBytes / BeatBytes;
   localparam int unsigned EntryShift = $clog2(CompletionBytes);
   localparam int unsigned SlotTop = EntryShift + RingIndexWidth;
+  localparam int unsigned HalfWidth = AddrWidth / 2;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
 
   logic sending_q;
@@ -32,7 +33,8 @@ module mcs_cq_write
   logic error_q;
   logic done_q;
   logic [AddrWidth-1:0] entry_addr_q;
-  logic [RingIndexWidth:0] slot_sum;
+  logic [HalfWidth:0] address_low;
+  logic [AddrWidth-1:HalfWidth] base_high_next_q;
   logic [EntryBeats-1:0][DataWidth-1:0] entry_q;
   logic [8*CompletionBytes-1:0] entry;
   logic beat_fire;
@@ -57,16 +59,20 @@ module mcs_cq_write
     entry[8*'h30+:64] = stats_i.header_bytes;
   end
 
-  // the slot is added to the low bits only, and its carry goes through an incrementer
-  assign slot_sum = {1'b0, cq_base_i[EntryShift+:RingIndexWidth]} + {1'b0, cq_tail_i[RingIndexWidth-1:0]};
+  // the slot is added to the low half, and the high half is picked from a precomputed increment
+  assign address_low = {1'b0, cq_base_i[HalfWidth-1:0]}
+      + {1'b0, (HalfWidth - SlotTop)'(0), cq_tail_i[RingIndexWidth-1:0], EntryShift'(0)};
+
+  always_ff @(posedge clk_i) begin
+    base_high_next_q <= cq_base_i[AddrWidth-1:HalfWidth] + 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       entry_q <= entry;
       entry_addr_q <= {
-        cq_base_i[AddrWidth-1:SlotTop] + (AddrWidth - SlotTop)'(slot_sum[RingIndexWidth]),
-        slot_sum[RingIndexWidth-1:0],
-        cq_base_i[EntryShift-1:0]
+        address_low[HalfWidth] ? base_high_next_q : cq_base_i[AddrWidth-1:HalfWidth],
+        address_low[HalfWidth-1:0]
       };
     end
   end

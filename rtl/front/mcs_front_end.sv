@@ -57,7 +57,7 @@ module mcs_front_end
   logic fatal;
 
   logic fetch_start;
-  logic [AddrWidth-1:0] fetch_addr;
+  logic [AddrWidth-1:0] fetch_base;
   logic [RingIndexWidth-1:0] fetch_index;
   logic fetch_data_done;
   logic fetch_done;
@@ -117,7 +117,7 @@ module mcs_front_end
     .abort_index_i      (abort_index),
     .mem_timeout_i      (mem_timeout_i),
     .fetch_start_o      (fetch_start),
-    .fetch_addr_o       (fetch_addr),
+    .fetch_base_o       (fetch_base),
     .fetch_index_o      (fetch_index),
     .fetch_data_done_i  (fetch_data_done),
     .fetch_done_i       (fetch_done),
@@ -158,7 +158,7 @@ module mcs_front_end
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .start_i        (fetch_start),
-    .addr_i         (fetch_addr),
+    .base_i         (fetch_base),
     .index_i        (fetch_index),
     .result_size_i  (cfg.result_size),
     .rd_cmd_valid_o (rd_cmd_valid_o),

@@ -11,7 +11,7 @@ module mcs_job_ctrl
   input  logic       [RingIndexWidth-1:0] abort_index_i,
   input  logic                            mem_timeout_i,
   output logic                            fetch_start_o,
-  output logic       [     AddrWidth-1:0] fetch_addr_o,
+  output logic       [     AddrWidth-1:0] fetch_base_o,
   output logic       [RingIndexWidth-1:0] fetch_index_o,
   input  logic                            fetch_data_done_i,
   input  logic                            fetch_done_i,
@@ -47,8 +47,6 @@ module mcs_job_ctrl
   output logic                            fatal_o
 );
 
-  localparam int unsigned DescriptorShift = $clog2(DescriptorBytes);
-  localparam int unsigned SlotTop = DescriptorShift + RingIndexWidth;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -78,7 +76,6 @@ module mcs_job_ctrl
   logic [31:0] block_count_q;
   logic [RingIndexWidth-1:0] sq_index_q;
   logic [RingPtrWidth-1:0] cq_used;
-  logic [RingIndexWidth:0] slot_sum;
   logic cq_full;
   logic sq_pending;
   logic mem_timeout_set;
@@ -211,14 +208,7 @@ module mcs_job_ctrl
       && (abort_index_i == job_q.sq_index);
 
   // completion writer inputs
-  // the slot is added to the low bits only, and its carry goes through an incrementer
-  assign slot_sum = {1'b0, sq_base_i[DescriptorShift+:RingIndexWidth]}
-      + {1'b0, sq_head_q[RingIndexWidth-1:0]};
-  assign fetch_addr_o = {
-    sq_base_i[AddrWidth-1:SlotTop] + (AddrWidth - SlotTop)'(slot_sum[RingIndexWidth]),
-    slot_sum[RingIndexWidth-1:0],
-    sq_base_i[DescriptorShift-1:0]
-  };
+  assign fetch_base_o = sq_base_i;
   assign fetch_index_o = sq_head_q[RingIndexWidth-1:0];
   assign cq_tail_o = cq_tail_q;
   assign cq_job_id_o = job_id_q;

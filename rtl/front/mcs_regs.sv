@@ -45,7 +45,9 @@ module mcs_regs
   logic b_valid_q;
   logic write_en;
 
-  // read channel
+  // read channel, data muxed from the registered address
+  logic ar_full_q;
+  logic [LiteAddrWidth-1:0] read_addr_q;
   logic r_valid_q;
   logic [LiteDataWidth-1:0] r_data_q;
   logic [LiteDataWidth-1:0] read_data;
@@ -98,7 +100,7 @@ module mcs_regs
   assign s_axil_rsp_o.w_ready = accept_q && !w_full_q && !b_valid_q;
   assign s_axil_rsp_o.b_valid = b_valid_q;
   assign s_axil_rsp_o.b_resp = RespOkay;
-  assign s_axil_rsp_o.ar_ready = accept_q && !r_valid_q;
+  assign s_axil_rsp_o.ar_ready = accept_q && !ar_full_q && !r_valid_q;
   assign s_axil_rsp_o.r_valid = r_valid_q;
   assign s_axil_rsp_o.r_data = r_data_q;
   assign s_axil_rsp_o.r_resp = RespOkay;
@@ -111,6 +113,7 @@ module mcs_regs
       aw_full_q <= 1'b0;
       w_full_q  <= 1'b0;
       b_valid_q <= 1'b0;
+      ar_full_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
       if (s_axil_req_i.aw_valid && s_axil_rsp_o.aw_ready) begin
@@ -131,7 +134,8 @@ module mcs_regs
         b_valid_q <= 1'b0;
       end
 
-      if (ar_fire) begin
+      ar_full_q <= ar_fire;
+      if (ar_full_q) begin
         r_valid_q <= 1'b1;
       end else if (s_axil_req_i.r_ready) begin
         r_valid_q <= 1'b0;
@@ -147,6 +151,9 @@ module mcs_regs
       write_data_q <= s_axil_req_i.w_data;
     end
     if (ar_fire) begin
+      read_addr_q <= s_axil_req_i.ar_addr;
+    end
+    if (ar_full_q) begin
       r_data_q <= read_data;
     end
   end
@@ -232,7 +239,7 @@ module mcs_regs
 
   always_comb begin
     read_data = '0;
-    unique case (s_axil_req_i.ar_addr)
+    unique case (read_addr_q)
       RegId: read_data = IdValue;
       RegVersion: read_data = VersionValue;
       RegCtrl: read_data[0] = enable_q;
@@ -289,6 +296,9 @@ module mcs_regs
   b_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_valid_q && !s_axil_req_i.b_ready |=> b_valid_q);
+
+  one_read_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_full_q |-> !r_valid_q);
 
   r_data_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,7 +4,7 @@ module mcs_sq_fetch
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  logic                              start_i,
-  input  logic      [        AddrWidth-1:0] addr_i,
+  input  logic      [        AddrWidth-1:0] base_i,
   input  logic      [   RingIndexWidth-1:0] index_i,
   input  logic      [BigRingIndexWidth-1:0] result_size_i,
   output logic                              rd_cmd_valid_o,
@@ -31,8 +31,13 @@ module mcs_sq_fetch
   localparam logic [7:0] KindQuality = 8'd2;
   localparam int unsigned CheckStages = 4;
   localparam int unsigned HalfWidth = AddrWidth / 2;
+  localparam int unsigned DescriptorShift = $clog2(DescriptorBytes);
+  localparam int unsigned SlotTop = DescriptorShift + RingIndexWidth;
   localparam int unsigned DirectorySpanWidth = 32 + $clog2(HeaderBytes);
 
+  logic [1:0] address_stage_q;
+  logic [AddrWidth-1:0] base_q;
+  logic [HalfWidth:0] address_low_q;
   logic cmd_valid_q;
   logic [AddrWidth-1:0] cmd_addr_q;
   logic [RingIndexWidth-1:0] index_q;
@@ -69,11 +74,15 @@ module mcs_sq_fetch
   logic [MaxTerms-1:0] term_present;
   logic [MaxProducts-1:0] product_present;
   logic [MaxTerms-1:0] term_used;
+  logic [MaxTerms-1:0] term_present_q;
+  logic [MaxProducts-1:0] product_present_q;
 
   // validation pipeline
   logic [CheckStages-1:0] check_q;
   logic done_q;
-  logic field_error;
+  logic simple_error;
+  logic simple_error_q;
+  logic mask_error;
   logic field_error_q;
   logic [DirectorySpanWidth-1:0] directory_span;
   logic [HalfWidth:0] window_low_q;
@@ -90,21 +99,24 @@ module mcs_sq_fetch
   logic descriptor_error_q;
   job_code_e code;
 
-  // read command
+  // read command, its address summed in two 32-bit halves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      address_stage_q <= '0;
       cmd_valid_q <= 1'b0;
       receiving_q <= 1'b0;
       beat_q <= '0;
       read_error_q <= 1'b0;
     end else begin
+      address_stage_q <= {address_stage_q[0], start_i};
       if (start_i) begin
-        cmd_valid_q <= 1'b1;
         receiving_q <= 1'b1;
         beat_q <= '0;
         read_error_q <= 1'b0;
       end else begin
-        if (rd_cmd_ready_i) begin
+        if (address_stage_q[1]) begin
+          cmd_valid_q <= 1'b1;
+        end else if (rd_cmd_ready_i) begin
           cmd_valid_q <= 1'b0;
         end
         if (rd_data_valid_i) begin
@@ -120,8 +132,18 @@ module mcs_sq_fetch
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      cmd_addr_q <= addr_i;
+      base_q  <= base_i;
       index_q <= index_i;
+    end
+    if (address_stage_q[0]) begin
+      address_low_q <= {1'b0, base_q[HalfWidth-1:0]}
+          + {1'b0, (HalfWidth - SlotTop)'(0), index_q, DescriptorShift'(0)};
+    end
+    if (address_stage_q[1]) begin
+      cmd_addr_q <= {
+        base_q[AddrWidth-1:HalfWidth] + HalfWidth'(address_low_q[HalfWidth]),
+        address_low_q[HalfWidth-1:0]
+      };
     end
   end
 
@@ -167,50 +189,54 @@ module mcs_sq_fetch
     assign product_present[p] = (product_count > 8'(p));
   end
 
-  // a term is used when a product below the product count names it in its use mask
+  // single-field rules, registered in the first stage
+  always_comb begin
+    simple_error = 1'b0;
+    if (version != DescriptorVersion || flags[7:FlagReservedLow] != '0) begin
+      simple_error = 1'b1;
+    end
+    if (block_count == '0 || block_count > MaxBlockCount) begin
+      simple_error = 1'b1;
+    end
+    if (bucket_count > 16'(MaxBuckets) || (bucket_count != '0 && bucket_width == '0)) begin
+      simple_error = 1'b1;
+    end
+    if (term_count > 8'(MaxTerms) || product_count == '0 || product_count > 8'(MaxProducts)) begin
+      simple_error = 1'b1;
+    end
+    if (window_base[4:0] != '0 || window_size == '0) begin
+      simple_error = 1'b1;
+    end
+    if (directory_addr[5:0] != '0 || aggregate_addr[4:0] != '0) begin
+      simple_error = 1'b1;
+    end
+  end
+
+  // term and product rules from the registered count masks, in the second stage
   always_comb begin
     term_used = '0;
     for (int p = 0; p < MaxProducts; p++) begin
-      if (product_present[p]) begin
+      if (product_present_q[p]) begin
         term_used |= use_mask[p];
       end
     end
   end
 
-  // single-field rules
   always_comb begin
-    field_error = 1'b0;
-    if (version != DescriptorVersion || flags[7:FlagReservedLow] != '0) begin
-      field_error = 1'b1;
-    end
-    if (block_count == '0 || block_count > MaxBlockCount) begin
-      field_error = 1'b1;
-    end
-    if (bucket_count > 16'(MaxBuckets) || (bucket_count != '0 && bucket_width == '0)) begin
-      field_error = 1'b1;
-    end
-    if (term_count > 8'(MaxTerms) || product_count == '0 || product_count > 8'(MaxProducts)) begin
-      field_error = 1'b1;
-    end
+    mask_error = 1'b0;
     for (int t = 0; t < MaxTerms; t++) begin
       if (term_used[t] && term_kind[t] > KindLimit) begin
-        field_error = 1'b1;
+        mask_error = 1'b1;
       end
       if (term_used[t] && term_kind[t] == KindQuality
           && (term_low[t][63:8] != '0 || term_high[t][63:8] != '0)) begin
-        field_error = 1'b1;
+        mask_error = 1'b1;
       end
     end
     for (int p = 0; p < MaxProducts; p++) begin
-      if (product_present[p] && ((use_mask[p] | negate_mask[p]) & ~term_present) != '0) begin
-        field_error = 1'b1;
+      if (product_present_q[p] && ((use_mask[p] | negate_mask[p]) & ~term_present_q) != '0) begin
+        mask_error = 1'b1;
       end
-    end
-    if (window_base[4:0] != '0 || window_size == '0) begin
-      field_error = 1'b1;
-    end
-    if (directory_addr[5:0] != '0 || aggregate_addr[4:0] != '0) begin
-      field_error = 1'b1;
     end
   end
 
@@ -229,12 +255,15 @@ module mcs_sq_fetch
 
   always_ff @(posedge clk_i) begin
     if (check_q[0]) begin
-      field_error_q <= field_error;
+      simple_error_q <= simple_error;
+      term_present_q <= term_present;
+      product_present_q <= product_present;
       window_low_q <= {1'b0, window_base[HalfWidth-1:0]} + {1'b0, window_size[HalfWidth-1:0]};
       directory_low_q <= {1'b0, directory_addr[HalfWidth-1:0]}
           + {1'b0, directory_span[HalfWidth-1:0]};
     end
     if (check_q[1]) begin
+      field_error_q <= simple_error_q || mask_error;
       window_end_q <= {
         {1'b0, window_base[AddrWidth-1:HalfWidth]} + {1'b0, window_size[AddrWidth-1:HalfWidth]}
             + (HalfWidth + 1)'(window_low_q[HalfWidth]),
@@ -301,14 +330,14 @@ module mcs_sq_fetch
     job_o.term_count = term_count[3:0];
     job_o.product_count = product_count[3:0];
     for (int t = 0; t < MaxTerms; t++) begin
-      if (term_present[t]) begin
+      if (term_present_q[t]) begin
         job_o.terms[t].kind = term_kind_e'(term_kind[t][1:0]);
         job_o.terms[t].low  = term_low[t];
         job_o.terms[t].high = term_high[t];
       end
     end
     for (int p = 0; p < MaxProducts; p++) begin
-      if (product_present[p]) begin
+      if (product_present_q[p]) begin
         job_o.products[p].use_mask = use_mask[p];
         job_o.products[p].negate_mask = negate_mask[p];
       end
@@ -318,7 +347,7 @@ module mcs_sq_fetch
   // fetch protocol checks
   start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> !cmd_valid_q && !receiving_q && check_q == '0 && !done_q);
+    start_i |-> address_stage_q == '0 && !cmd_valid_q && !receiving_q && check_q == '0 && !done_q);
 
   data_only_when_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
