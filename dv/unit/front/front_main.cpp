@@ -227,6 +227,8 @@ class Bench {
     d[0x03] = 1;
     store_le(d + 0x04, rng_(), 4);
     uint64_t window_base = (rng_() & 0x0000FFFFFFFFFFE0ull);
+    // place some windows just below a 2^32 boundary so the address sums carry into the high half
+    if (chance(30)) window_base = ((rng_() & 0xFFFFull) << 32) | ((0xFFFFFFFFull - random(8192)) & ~31ull);
     uint64_t first_entry = (window_base + 63) & ~63ull;
     uint64_t slack = random(64) * 64;
     uint64_t window_size = (first_entry - window_base) + 64ull * blocks + slack + random(64);
@@ -242,7 +244,9 @@ class Bench {
     d[0x27] = products;
     store_le(d + 0x28, rng_(), 8);
     store_le(d + 0x30, buckets ? (rng_() | 1) : rng_() * random(2), 8);
-    store_le(d + 0x38, 0x100000000ull + (rng_() & 0xFFFFFFull), 8);
+    uint64_t status_addr = 0x100000000ull + (rng_() & 0xFFFFFFull);
+    if (chance(30)) status_addr = 0x1FFFFFFFFull - random(blocks + 64);
+    store_le(d + 0x38, status_addr, 8);
     store_le(d + 0x40, rng_() & ~31ull, 8);
     uint8_t term_mask = static_cast<uint8_t>(terms >= 8 ? 0xFF : (1u << terms) - 1);
     for (int p = 0; p < 8; ++p) {
@@ -1624,6 +1628,22 @@ void test_watchdog(Bench& bench) {
   bench.watchdog_limit = 0x00100000;
 }
 
+// ring bases just below a 2^32 boundary, so slot addresses carry into the high half
+void test_address_carries(Bench& bench) {
+  bench.reset();
+  bench.configure(0x00001234FFFFF800ull, 0x00002000FFFFFC00ull, 40000, 0x00003000FFFFFF80ull, 64);
+  bench.write(kRegCtrl, 1);
+  for (int n = 0; n < 70; ++n) {
+    JobPlan plan = job_with_events(bench, 4 + bench.random(12), 30);
+    bench.submit(plan);
+    if (bench.chance(30)) bench.wait_jobs_done();
+  }
+  bench.wait_jobs_done();
+  bench.idle(30);
+  bench.check_eq(bench.read(kRegQlTail), bench.ql_tail_model(), "QL_TAIL across the boundary");
+  bench.check_eq(bench.read(kRegSqBaseLo), 0xFFFFF800u, "SQ_BASE_LO near the boundary");
+}
+
 void test_reset_mid_job(Bench& bench) {
   base_setup(bench, 16);
   JobPlan plan = job_with_events(bench, 200, 20);
@@ -1681,6 +1701,7 @@ int main(int argc, char** argv) {
   run("writes while busy", [&] { test_busy_writes(bench); });
   run("completion ring", [&] { test_completion_ring(bench); });
   run("watchdog", [&] { test_watchdog(bench); });
+  run("address carries", [&] { test_address_carries(bench); });
   run("reset in mid-job", [&] { test_reset_mid_job(bench); });
   run("completion error", [&] { test_fatal(bench, true); });
   bench.reset();
