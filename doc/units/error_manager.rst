@@ -149,8 +149,10 @@ stalled and shows no progress. The count holds while the lane is stalled,
 and clears on progress, when the lane is not busy and on ``job_start_i``.
 When a counted cycle brings the count to ``WATCHDOG``, ``lane_timeout_o``
 pulses in the next cycle and the count restarts from zero. A ``WATCHDOG`` of
-0 disables the timeout. The limit is registered, so a write to ``WATCHDOG``
-applies one cycle after it takes effect.
+0 disables the timeout. The lane inputs, ``job_start_i`` and the limit are
+registered before they reach the counter, so the watchdog acts one cycle
+after the signals that drive it. This keeps a late lane signal off the
+32-bit increment.
 
 Verification
 ------------

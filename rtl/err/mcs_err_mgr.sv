@@ -79,6 +79,7 @@ module mcs_err_mgr
   logic event_valid_q;
   status_event_t event_q;
   logic [HalfWidth:0] address_low;
+  logic [AddrWidth-1:0] status_base_q;
   logic [AddrWidth-1:HalfWidth] status_high_next_q;
   logic [AddrWidth-1:0] byte_addr_q;
   logic event_flagged_q;
@@ -212,9 +213,10 @@ module mcs_err_mgr
   end
 
   // the index is added to the low half, and the high half is picked from a precomputed increment
-  assign address_low = {1'b0, job_i.status_addr[HalfWidth-1:0]} + {1'b0, HalfWidth'(select_q.index)};
+  assign address_low = {1'b0, status_base_q[HalfWidth-1:0]} + {1'b0, HalfWidth'(select_q.index)};
 
   always_ff @(posedge clk_i) begin
+    status_base_q <= job_i.status_addr;
     status_high_next_q <= job_i.status_addr[AddrWidth-1:HalfWidth] + 1'b1;
   end
 
@@ -223,7 +225,7 @@ module mcs_err_mgr
       event_q <= select_q;
       event_flagged_q <= select_flagged;
       byte_addr_q <= {
-        address_low[HalfWidth] ? status_high_next_q : job_i.status_addr[AddrWidth-1:HalfWidth],
+        address_low[HalfWidth] ? status_high_next_q : status_base_q[AddrWidth-1:HalfWidth],
         address_low[HalfWidth-1:0]
       };
     end

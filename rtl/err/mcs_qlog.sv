@@ -48,6 +48,7 @@ module mcs_qlog
   logic drop;
   logic push;
   logic [HalfWidth:0] address_low;
+  logic [AddrWidth-1:0] base_q;
   logic [AddrWidth-1:HalfWidth] base_high_next_q;
   logic [AddrWidth-1:0] entry_addr;
   logic push_q;
@@ -81,14 +82,15 @@ module mcs_qlog
   assign push = take && !drop;
 
   // the slot is added to the low half, and the high half is picked from a precomputed increment
-  assign address_low = {1'b0, base_i[HalfWidth-1:0]}
+  assign address_low = {1'b0, base_q[HalfWidth-1:0]}
       + {1'b0, (HalfWidth - SlotTop)'(0), issue_q[BigRingIndexWidth-1:0], EntryShift'(0)};
   assign entry_addr = {
-    address_low[HalfWidth] ? base_high_next_q : base_i[AddrWidth-1:HalfWidth],
+    address_low[HalfWidth] ? base_high_next_q : base_q[AddrWidth-1:HalfWidth],
     address_low[HalfWidth-1:0]
   };
 
   always_ff @(posedge clk_i) begin
+    base_q <= base_i;
     base_high_next_q <= base_i[AddrWidth-1:HalfWidth] + 1'b1;
   end
 

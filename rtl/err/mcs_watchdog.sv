@@ -14,15 +14,27 @@ module mcs_watchdog (
   logic expired;
   logic enabled_q;
   logic [31:0] last_count_q;
+  logic clear_q;
+  logic busy_q;
+  logic stall_q;
+  logic progress_q;
 
-  // the limit is registered as its last count, so a WATCHDOG write applies a cycle later
+  // every input is registered so that a late lane signal never starts the counter's carry chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enabled_q <= 1'b0;
       last_count_q <= '0;
+      clear_q <= 1'b0;
+      busy_q <= 1'b0;
+      stall_q <= 1'b0;
+      progress_q <= 1'b0;
     end else begin
       enabled_q <= (limit_i != '0);
       last_count_q <= limit_i - 32'd1;
+      clear_q <= clear_i;
+      busy_q <= busy_i;
+      stall_q <= stall_i;
+      progress_q <= progress_i;
     end
   end
 
@@ -34,9 +46,9 @@ module mcs_watchdog (
       timeout_q <= 1'b0;
     end else begin
       timeout_q <= 1'b0;
-      if (clear_i || !busy_i || progress_i) begin
+      if (clear_q || !busy_q || progress_q) begin
         idle_q <= '0;
-      end else if (!stall_i) begin
+      end else if (!stall_q) begin
         if (expired) begin
           idle_q <= '0;
           timeout_q <= 1'b1;

@@ -966,27 +966,29 @@ class Bench {
     stats_plan_ = JobPlan();
   }
 
+  // the watchdog registers its lane inputs, so the model runs one cycle behind the pins
   void sample_watchdog() {
     Vtb_front* t = top_;
     uint32_t limit = watchdog_limit;
     for (int lane = 0; lane < kLanes; ++lane) {
-      bool busy = (t->lane_busy_i >> lane) & 1;
-      bool progress = (t->lane_progress_i >> lane) & 1;
-      bool stall = (t->lane_stall_i >> lane) & 1;
       bool timeout = (t->lane_timeout_o >> lane) & 1;
       check_eq(timeout, watchdog_due_[lane], "lane watchdog timeout");
       lane_timeouts_ += timeout;
       watchdog_due_[lane] = false;
-      if (t->job_start_o || !busy || progress) {
+      if (lane_clear_seen_ || !lane_busy_seen_[lane] || lane_progress_seen_[lane]) {
         watchdog_count_[lane] = 0;
-      } else if (!stall) {
+      } else if (!lane_stall_seen_[lane]) {
         ++watchdog_count_[lane];
         if (limit != 0 && watchdog_count_[lane] >= limit) {
           watchdog_due_[lane] = true;
           watchdog_count_[lane] = 0;
         }
       }
+      lane_busy_seen_[lane] = (t->lane_busy_i >> lane) & 1;
+      lane_progress_seen_[lane] = (t->lane_progress_i >> lane) & 1;
+      lane_stall_seen_[lane] = (t->lane_stall_i >> lane) & 1;
     }
+    lane_clear_seen_ = t->job_start_o;
   }
 
  public:
@@ -1021,7 +1023,11 @@ class Bench {
       watchdog_count_[lane] = 0;
       watchdog_due_[lane] = false;
       lane_busy_[lane] = false;
+      lane_busy_seen_[lane] = false;
+      lane_progress_seen_[lane] = false;
+      lane_stall_seen_[lane] = false;
     }
+    lane_clear_seen_ = false;
     qlog_space_ = -1;
     stats_plan_ = JobPlan();
     abort_expect_cycle_ = ~0ull;
@@ -1114,6 +1120,10 @@ class Bench {
   std::vector<Completion> completions_;
 
   uint32_t watchdog_count_[kLanes] = {};
+  bool lane_busy_seen_[kLanes] = {};
+  bool lane_progress_seen_[kLanes] = {};
+  bool lane_stall_seen_[kLanes] = {};
+  bool lane_clear_seen_ = false;
   uint64_t lane_timeouts_ = 0;
   bool watchdog_due_[kLanes] = {};
   bool lane_busy_[kLanes] = {};
