@@ -248,6 +248,38 @@ model's, and every miss is printed. The default suite runs 1,000 blocks. The
 full corpus of 20,000 blocks is run with ``+blocks=20000`` outside the suite,
 because it takes several minutes.
 
+The figures measured on the design as committed with this plan are given
+below. The eight-lane and 20,000-block runs are made by hand and are not part
+of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Lanes
+     - Result
+     - Target
+   * - throughput
+     - 1
+     - 1.14 GB/s
+     - 10.0 GB/s
+   * - throughput
+     - 8
+     - 8.03 GB/s (22.3 bytes per cycle)
+     - 10.0 GB/s
+   * - pruning, payload bytes fetched
+     - 1
+     - 6.07% of the archive
+     - under 8%
+   * - structural detection, 1,000 blocks
+     - 1
+     - 448 of 448 faulty blocks
+     - 99%
+   * - structural detection, 20,000 blocks
+     - 1
+     - 8,954 of 8,954 faulty blocks
+     - 99%
+
 Cover points
 ------------
 
