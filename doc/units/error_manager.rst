@@ -67,7 +67,7 @@ waits for room in the quarantine queue.
    * - ``blocks_aborted_o``
      - ``ABORTED``
 
-The counts and ``qlog_written_o`` clear in the ``job_start_i`` cycle and hold
+The counts and ``qlog_written_o`` are cleared by ``job_start_i`` and hold
 their values after the job until the next one.
 
 Quarantine log
@@ -149,10 +149,10 @@ stalled and shows no progress. The count holds while the lane is stalled,
 and clears on progress, when the lane is not busy and on ``job_start_i``.
 When a counted cycle brings the count to ``WATCHDOG``, ``lane_timeout_o``
 pulses in the next cycle and the count restarts from zero. A ``WATCHDOG`` of
-0 disables the timeout. The lane inputs, ``job_start_i`` and the limit are
-registered before they reach the counter, so the watchdog acts one cycle
-after the signals that drive it. This keeps a late lane signal off the
-32-bit increment.
+0 disables the timeout. The lane inputs and ``job_start_i`` are registered
+before they reach the counter, so the watchdog acts one cycle after them,
+and a new ``WATCHDOG`` value applies two cycles after it is written. This
+keeps late signals off the 32-bit increment and compare.
 
 Verification
 ------------

@@ -217,7 +217,7 @@ module mcs_err_mgr
 
   always_ff @(posedge clk_i) begin
     status_base_q <= job_i.status_addr;
-    status_high_next_q <= job_i.status_addr[AddrWidth-1:HalfWidth] + 1'b1;
+    status_high_next_q <= status_base_q[AddrWidth-1:HalfWidth] + 1'b1;
   end
 
   always_ff @(posedge clk_i) begin

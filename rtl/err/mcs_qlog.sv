@@ -91,7 +91,7 @@ module mcs_qlog
 
   always_ff @(posedge clk_i) begin
     base_q <= base_i;
-    base_high_next_q <= base_i[AddrWidth-1:HalfWidth] + 1'b1;
+    base_high_next_q <= base_q[AddrWidth-1:HalfWidth] + 1'b1;
   end
 
   always_comb begin

@@ -13,6 +13,7 @@ module mcs_watchdog (
   logic timeout_q;
   logic expired;
   logic enabled_q;
+  logic [31:0] limit_q;
   logic [31:0] last_count_q;
   logic clear_q;
   logic busy_q;
@@ -22,6 +23,7 @@ module mcs_watchdog (
   // every input is registered so that a late lane signal never starts the counter's carry chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      limit_q <= '0;
       enabled_q <= 1'b0;
       last_count_q <= '0;
       clear_q <= 1'b0;
@@ -29,8 +31,9 @@ module mcs_watchdog (
       stall_q <= 1'b0;
       progress_q <= 1'b0;
     end else begin
-      enabled_q <= (limit_i != '0);
-      last_count_q <= limit_i - 32'd1;
+      limit_q <= limit_i;
+      enabled_q <= (limit_q != '0);
+      last_count_q <= limit_q - 32'd1;
       clear_q <= clear_i;
       busy_q <= busy_i;
       stall_q <= stall_i;
