@@ -1,5 +1,5 @@
 UNIT_TESTS += front
 front_TOP := tb_front
 front_FILES := dv/unit/front/front.f
-front_CPP := dv/unit/front/front_main.cpp dv/model/format.cpp dv/model/crc32c.cpp dv/model/memory.cpp
+front_CPP = dv/unit/front/front_main.cpp $(MODEL_SRCS)
 front_ARGS := +jobs=60
