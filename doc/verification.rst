@@ -41,7 +41,9 @@ harness never depend on ready, and a presented beat is held until it is taken.
 Memory model
 ~~~~~~~~~~~~
 
-Each read burst is given a due cycle of ``read_latency`` plus a random jitter.
+The memory is reset with the block: while ``rst_ni`` is low it drives no ready
+or valid and forgets every transfer in flight. Each read burst is given a due
+cycle of ``read_latency`` plus a random jitter.
 In every cycle one beat is chosen at random among all due bursts, so data
 returns out of order across IDs and interleaved beat by beat. Read data is
 taken from memory when the beat is sent. Writes are applied with their strobes
@@ -95,7 +97,7 @@ compares.
    * - Check
      - Failure
    * - reset quiet
-     - a ready, valid or ``irq_o`` output high during reset or in the two cycles after release
+     - a ready, valid or ``irq_o`` output high during reset, from the first clock edge on, or in the two cycles after release
    * - read requests
      - ``ARSIZE`` not 5, ``ARBURST`` not INCR, ``ARCACHE`` or ``ARPROT`` nonzero, address not 32-byte aligned, more than 32 beats, a 1 KiB crossing, ``ARID`` reused while outstanding, more than 16 reads outstanding
    * - write requests
@@ -114,6 +116,10 @@ compares.
      - any concurrent assertion of the design, which ends the test
    * - progress
      - no AXI handshake, register write or completion for 20,000 cycles (the limit is raised in long tests)
+
+The reset check starts at the first clock edge because, in simulation, a flop
+reset by the synchronized reset sees no falling edge when the synchronizer
+starts low, and keeps its random start value until that edge.
 
 Job tests set ``WATCHDOG`` to 8,192 cycles, well below the harness limit, so a
 stalled lane ends its block with ``WATCHDOG`` and the remaining blocks are
@@ -216,9 +222,9 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``irq_coalesce``
      - ``COUNT`` of 3, 1 and 0, and ``TIMEOUT`` measured from the completion entry's B response
    * - ``reset_mid_traffic``
-     - reset with reads and writes in flight, a register read and a doorbell waiting from the first cycle after release
+     - reset with reads and writes in flight, a register read and a doorbell waiting from the first cycle after release (seeds 1 to 3)
    * - ``random_jobs``
-     - six random jobs per seed with random archives, predicates, policies and fuzzed blocks, under random latency and backpressure on every channel (seeds 1 to 4)
+     - six random jobs per seed with random archives, predicates, policies and fuzzed blocks, under random latency and backpressure on every channel (seeds 1 to 8)
    * - ``fuzz_corpus``
      - structural detection on a fuzzed archive with CRCs recomputed
    * - ``throughput``

@@ -45,10 +45,16 @@ TOP_TESTS := \
   registers_busy \
   registers_w1c_race \
   reset_mid_traffic \
+  reset_mid_traffic:2 \
+  reset_mid_traffic:3 \
   random_jobs:1 \
   random_jobs:2 \
   random_jobs:3 \
   random_jobs:4 \
+  random_jobs:5 \
+  random_jobs:6 \
+  random_jobs:7 \
+  random_jobs:8 \
   fuzz_corpus \
   throughput \
   pruning_measure

@@ -84,13 +84,14 @@ AxiMemory::Address AxiMemory::read_aw(const Vmcs_tb& dut) const {
                  dut.axi_aw_burst_o, dut.axi_aw_cache_o, dut.axi_aw_prot_o};
 }
 
-void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
-  ar_ready_ = random_.chance(options.ar_ready);
-  aw_ready_ = random_.chance(options.aw_ready) && aw_queue_.size() < kQueueLimit;
-  w_ready_ = random_.chance(options.w_ready) && w_queue_.size() < kQueueLimit;
+void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle, bool in_reset) {
+  in_reset_ = in_reset;
+  ar_ready_ = !in_reset && random_.chance(options.ar_ready);
+  aw_ready_ = !in_reset && random_.chance(options.aw_ready) && aw_queue_.size() < kQueueLimit;
+  w_ready_ = !in_reset && random_.chance(options.w_ready) && w_queue_.size() < kQueueLimit;
 
   // any due burst may send the next beat, so ids interleave beat by beat
-  if (!r_valid_ && random_.chance(options.r_valid)) {
+  if (!in_reset && !r_valid_ && random_.chance(options.r_valid)) {
     std::vector<int> due;
     for (size_t i = 0; i < bursts_.size(); ++i) {
       if (!bursts_[i].dropped && bursts_[i].due <= cycle) due.push_back(int(i));
@@ -119,7 +120,7 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle) {
     }
   }
 
-  if (!b_valid_ && !b_queue_.empty() && b_queue_.front().due <= cycle &&
+  if (!in_reset && !b_valid_ && !b_queue_.empty() && b_queue_.front().due <= cycle &&
       random_.chance(options.b_valid)) {
     b_valid_ = true;
   }
@@ -147,6 +148,10 @@ void AxiMemory::sample(const Vmcs_tb& dut, uint64_t cycle) {
   w_fire_ = dut.axi_w_valid_o && w_ready_;
   r_fire_ = r_valid_ && dut.axi_r_ready_o;
   b_fire_ = b_valid_ && dut.axi_b_ready_o;
+  if (in_reset_) {
+    ar_waiting_ = aw_waiting_ = w_waiting_ = false;
+    return;
+  }
 
   // read address stability
   Address ar = read_ar(dut);

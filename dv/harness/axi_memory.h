@@ -56,7 +56,8 @@ class AxiMemory {
 
   MemoryOptions options;
 
-  void drive(Vmcs_tb& dut, uint64_t cycle);
+  // the memory is reset with the block, and drives nothing while in reset
+  void drive(Vmcs_tb& dut, uint64_t cycle, bool in_reset);
   void sample(const Vmcs_tb& dut, uint64_t cycle);
   void update(uint64_t cycle);
   void reset();
@@ -116,6 +117,7 @@ class AxiMemory {
   Random& random_;
 
   // driven values
+  bool in_reset_ = false;
   bool ar_ready_ = false;
   bool aw_ready_ = false;
   bool w_ready_ = false;

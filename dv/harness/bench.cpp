@@ -65,7 +65,7 @@ void Bench::tick(unsigned cycles) {
   for (unsigned n = 0; n < cycles; ++n) {
     dut_->clk_i = 0;
     dut_->rst_ni = rst_n_;
-    axi.drive(*dut_, cycle_);
+    axi.drive(*dut_, cycle_, !rst_n_);
     lite.drive(*dut_, cycle_);
     dut_->eval();
     context_->timeInc(1);
