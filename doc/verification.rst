@@ -217,6 +217,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - ``RR_SIZE`` of 32,769 with 65,531 records from two 65,536-byte payloads. The host reads nothing until the engine has written exactly 32,769 records and stopped, then consumes while the job runs
    * - ``qlog_full``
      - a four-entry quarantine log with eight flags, ``QL_DROPS``, ``QLOG_DROP`` and a disabled log
+   * - ``qlog_drops_race``
+     - a write to ``QL_DROPS`` swept from 10 cycles before to 6 cycles after a drop, from reset each time, with the drop marked by the ``QLOG_DROP`` interrupt
    * - ``completion_ring_full``
      - 66 jobs against an unread completion ring, the wait, and the phase after the wrap
    * - ``irq_coalesce``

@@ -40,6 +40,7 @@ TOP_TESTS := \
   abort_at_completion \
   result_ring_exact \
   qlog_full \
+  qlog_drops_race \
   completion_ring_full \
   irq_coalesce \
   registers_busy \

@@ -355,3 +355,59 @@ TB_TEST(reset_mid_traffic) {
   fresh.wait_done(run);
   fresh.check(run);
 }
+
+TB_TEST(qlog_drops_race) {
+  mcs::ArchiveSpec spec;
+  spec.blocks = 3;
+  spec.mean_payload_bytes = 128;
+  mcs::Archive archive = store_archive(bench, spec, bench.random.next());
+  bench.memory.write_u32(archive.directory_addr + 1 * 64, 0);
+  bench.axi.options.latency_jitter = 0;
+  bench.axi.options.write_latency_min = bench.axi.options.write_latency_max = 4;
+  bench.lite.random_timing = false;
+
+  // one drop per job with the log disabled, its cycle marked by the QLOG_DROP interrupt
+  uint64_t rise = 0;
+  bench.on_cycle = [&](uint64_t cycle) {
+    if (!rise && bench.irq()) rise = cycle;
+  };
+  auto run_once = [&](int64_t write_at, uint64_t& accepted) -> uint32_t {
+    Layout layout;
+    layout.qlog_size = 0;
+    Host host(bench, layout);
+    start(bench, host, reg::kIrqQlogDrop);
+    rise = 0;
+    JobRun& run = host.submit(job_for(archive, 0x1700), mcs::Faults(), false);
+    host.ring_doorbell();
+    uint64_t doorbell = bench.cycle();
+    accepted = 0;
+    if (write_at >= 0) {
+      bench.wait([&] { return bench.cycle() >= doorbell + uint64_t(write_at); }, 100000, "write time");
+      auto clear = bench.post(reg::kQlDrops, 0);
+      bench.wait([&] { return clear->done; }, 1000, "QL_DROPS write");
+      accepted = clear->accept_cycle - doorbell;
+    }
+    host.wait_done(run);
+    host.check(run);
+    rise -= doorbell;
+    return bench.read(reg::kQlDrops);
+  };
+
+  uint64_t accepted = 0;
+  bench.checks.equal(run_once(-1, accepted), 1, "one drop counted without a racing write");
+  uint64_t drop_rise = rise;
+  std::printf("QLOG_DROP rises %llu cycles after the doorbell\n", (unsigned long long)drop_rise);
+
+  uint32_t previous = 1;
+  for (int64_t offset = -10; offset <= 6; ++offset) {
+    uint32_t drops = run_once(int64_t(drop_rise) + offset, accepted);
+    int64_t lead = int64_t(accepted) - int64_t(rise);
+    std::printf("write taken %+lld cycles from the interrupt: QL_DROPS %u\n", (long long)lead, drops);
+    bench.checks.check(drops <= 1, "at most one drop counted");
+    bench.checks.check(drops <= previous, "QL_DROPS falls only once across the sweep");
+    if (lead <= -4) bench.checks.equal(drops, 1, format("write %+lld cycles before the drop", (long long)lead));
+    if (lead >= 1) bench.checks.equal(drops, 0, format("write %+lld cycles after the drop", (long long)lead));
+    previous = drops;
+  }
+  bench.on_cycle = nullptr;
+}
