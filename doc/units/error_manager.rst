@@ -165,3 +165,10 @@ consecutive log slots with the right content, that drops are counted, and
 that ``query_done`` comes only after every status write and quarantine
 entry has been accepted. A model of the counting rule above checks every
 lane timeout cycle by cycle.
+
+Timing
+------
+
+The unit was synthesized alone at the slow corner with
+``syn/constraints.sdc`` and meets 2,778 ps. The tightest path, from the
+selected event to the status byte address, has 2 ps of slack before layout.

@@ -193,3 +193,20 @@ and ``descriptor_valid``). Completion entries, status bytes and quarantine
 entries are checked against what the testbench sent, and the register map
 against the table of the interface specification. Run it with
 ``make unit-front``.
+
+The testbench passes on seeds 1 to 9. With seed 1, line coverage of both
+units is complete except for the default branch of the state machine, which
+cannot be reached. Of 22 single-line faults applied by hand to the two
+units, 20 were caught. The other two change no output: a ready term that
+another term already implies, and the count stage in the idle condition of
+``query_done``.
+
+Timing
+------
+
+The unit was synthesized alone at the slow corner with
+``syn/constraints.sdc``. One path misses 2,778 ps, by 98 ps, from
+``qlog_drops_i`` through the ``QL_DROPS`` subtraction to the read data
+register. It fails only because the constraints give every input 30 % of the
+period. In ``mcs_top`` that input comes straight from a register in the error
+manager, and with a 10 % input delay the unit meets the clock.
