@@ -1019,8 +1019,12 @@ completion ring is full the engine waits for software to advance ``CQ_HEAD``.
 Jobs run one at a time in submission order.
 
 A write error on any job write ends the job as an abort would, with code
-``WRITE_ERROR``. Otherwise a job whose abort policy acted completes with
-``POLICY_ABORTED``, even when a host abort arrived as well. A write error on a completion entry sets
-``CQ_WRITE_ERROR`` and halts the engine until reset. A read slot outstanding
+``WRITE_ERROR``. Otherwise a job in which a block was flagged under the
+abort policy completes with ``POLICY_ABORTED``, even when a host abort arrived
+as well. A write error on a completion entry sets
+``CQ_WRITE_ERROR`` and halts the engine until reset, and neither ``CQ_TAIL``,
+``JOBS_DONE`` nor ``COMPLETION`` advances for that entry. A job that ends
+with ``READ_ERROR`` reports zero in every field that the failed descriptor
+read should have given. A read slot outstanding
 for more than ``WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
 until reset, because AXI gives a master no way to cancel a read.

@@ -368,10 +368,11 @@ module mcs_err_mgr
       if (host_cause || policy_cause || write_cause) begin
         abort_q <= 1'b1;
       end
-      if (cause_q == JobOk && host_cause) begin
-        cause_q <= JobAborted;
-      end else if (cause_q == JobOk && (policy_cause || policy_flag)) begin
+      // a flag under the abort policy decides the code over a host abort
+      if (policy_cause || policy_flag) begin
         cause_q <= JobPolicyAborted;
+      end else if (cause_q == JobOk && host_cause) begin
+        cause_q <= JobAborted;
       end
       // late write errors, such as on the aggregate area, still decide the code
       if (write_error_i) begin
