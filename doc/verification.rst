@@ -130,14 +130,15 @@ Comparison with the model
 
 For each job the host compares the completion entry field by field (job ID,
 code, phase, submission index, block counts, records written and dropped,
-quarantine entries, payload bytes and the reserved zeros). It compares every
+quarantine entries and the reserved zeros). The payload and header byte counts
+must equal the bytes the memory model served for that job, inside its window
+and inside its directory, and the payload count must also equal the model's
+outside aborts. It compares every
 status byte and checks that each was written exactly once. The result ring is
 read between ``RR_HEAD`` and ``RR_TAIL`` while the job runs, and records are
 compared one by one. The 64-byte aggregate area and every bucket entry (zero in
 this version) are compared, and quarantine entries are compared in block order
-because the engine may write them in any order. Header bytes are only checked
-to be at least the directory size, because the specification does not say
-whether a following entry shared by two candidates counts twice.
+because the engine may write them in any order.
 
 When a job is cut short by a host abort or a write error, the first block with
 status ``ABORTED`` is taken as the abort point and the job is compared with

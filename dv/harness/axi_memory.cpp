@@ -224,6 +224,7 @@ void AxiMemory::accept_read(const Address& request, uint64_t cycle) {
   if ((request.addr + beats * kBeatBytes) % kBoundary == 0) cover("read_ends_at_1k");
   max_reads_outstanding_ = std::max<unsigned>(max_reads_outstanding_, bursts_.size());
   if (on_read) on_read(request.addr, beats, cycle);
+  if (on_read_meter) on_read_meter(request.addr, beats);
 }
 
 void AxiMemory::complete_write(const Address& request, const WriteBeat& data, uint64_t cycle) {
@@ -240,6 +241,7 @@ void AxiMemory::complete_write(const Address& request, const WriteBeat& data, ui
   store_beat(memory_, beat);
   ++write_beats_;
   if (on_write) on_write(beat, cycle);
+  if (on_write_meter) on_write_meter(beat.addr);
 
   unsigned response = options.write_errors.count(request.addr) ? error_response(request.addr)
                                                                 : kResponseOkay;

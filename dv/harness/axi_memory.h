@@ -77,6 +77,9 @@ class AxiMemory {
 
   // hooks for tests and the write checker
   std::function<void(uint64_t addr, unsigned beats, uint64_t cycle)> on_read;
+  // kept apart from on_read, which tests replace
+  std::function<void(uint64_t addr, unsigned beats)> on_read_meter;
+  std::function<void(uint64_t addr)> on_write_meter;
   std::function<void(const WriteBeat& beat, uint64_t cycle)> on_write;
   std::function<void(uint64_t addr, unsigned response, uint64_t cycle)> on_write_response;
 

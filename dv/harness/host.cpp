@@ -57,6 +57,30 @@ std::string describe(const Completion& c) {
 Host::Host(Bench& bench_in, const Layout& layout_in)
     : bench(bench_in), layout(layout_in), job_area_next_(layout_in.job_area) {
   runs.reserve(4096);
+  bench.axi.on_read_meter = [this](uint64_t addr, unsigned beats) {
+    if (entries_written_ >= runs.size()) return;
+    JobRun& run = runs[entries_written_];
+    const mcs::Job& job = run.job;
+    uint64_t bytes = uint64_t(beats) * mcs::kBeatBytes;
+    uint64_t directory_end = job.directory_addr + uint64_t(job.block_count) * mcs::kHeaderBytes;
+    if (addr >= job.directory_addr && addr < directory_end) {
+      run.bus_header_bytes += bytes;
+    } else if (addr >= job.window_base && addr - job.window_base < job.window_size) {
+      run.bus_payload_bytes += bytes;
+    }
+  };
+  bench.axi.on_write_meter = [this](uint64_t addr) {
+    uint64_t ring_bytes = uint64_t(kRingEntries) * mcs::kCompletionBytes;
+    if (addr >= layout.cq_base && addr - layout.cq_base < ring_bytes &&
+        (addr - layout.cq_base) % mcs::kCompletionBytes == 0) {
+      ++entries_written_;
+    }
+  };
+}
+
+Host::~Host() {
+  bench.axi.on_read_meter = nullptr;
+  bench.axi.on_write_meter = nullptr;
 }
 
 uint32_t Host::advance(uint32_t pointer, uint32_t count, uint32_t size) const {
@@ -348,6 +372,8 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
                  format("%s header bytes %llu below the directory size %llu", name.c_str(),
                         (unsigned long long)c.header_bytes,
                         (unsigned long long)expected.directory_bytes));
+    checks.equal(c.header_bytes, run.bus_header_bytes, name + " header bytes against the bus");
+    checks.equal(c.payload_bytes, run.bus_payload_bytes, name + " payload bytes against the bus");
   }
 
   // status array

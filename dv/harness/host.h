@@ -104,11 +104,17 @@ struct JobRun {
   std::vector<QlogRecord> qlog;
   uint64_t doorbell_cycle = 0;
   mcs::Expected expected;
+  // bytes read on the bus inside the directory and elsewhere in the window
+  uint64_t bus_header_bytes = 0;
+  uint64_t bus_payload_bytes = 0;
 };
 
 class Host {
  public:
   Host(Bench& bench, const Layout& layout = Layout());
+  ~Host();
+  Host(const Host&) = delete;
+  Host& operator=(const Host&) = delete;
 
   // writes the ring registers, enables the engine and interrupts
   void configure(uint32_t irq_enable = reg::kIrqCompletion | reg::kIrqFatal, bool enable = true);
@@ -157,6 +163,8 @@ class Host {
   uint32_t advance(uint32_t pointer, uint32_t count, uint32_t size) const;
 
   uint64_t job_area_next_;
+  // completion entries seen on the bus, which gives the running job since jobs run in order
+  size_t entries_written_ = 0;
   uint64_t last_poll_ = 0;
 };
 
