@@ -43,8 +43,7 @@ Memory model
 
 The memory is reset with the block: while ``rst_ni`` is low it drives no ready
 or valid and forgets every transfer in flight. Each read burst is given a due
-cycle of ``read_latency`` plus a random jitter.
-In every cycle one beat is chosen at random among all due bursts, so data
+cycle of ``read_latency`` plus a random jitter. In every cycle one beat is chosen at random among all due bursts, so data
 returns out of order across IDs and interleaved beat by beat. Read data is
 taken from memory when the beat is sent. Writes are applied with their strobes
 when both AW and W have arrived, and B responses return in AW order after a
@@ -131,14 +130,13 @@ Comparison with the model
 For each job the host compares the completion entry field by field (job ID,
 code, phase, submission index, block counts, records written and dropped,
 quarantine entries and the reserved zeros). The payload and header byte counts
-must equal the bytes the memory model served for that job, inside its window
-and inside its directory, and the payload count must also equal the model's
-outside aborts. It compares every
-status byte and checks that each was written exactly once. The result ring is
-read between ``RR_HEAD`` and ``RR_TAIL`` while the job runs, and records are
-compared one by one. The 64-byte aggregate area and every bucket entry (zero in
-this version) are compared, and quarantine entries are compared in block order
-because the engine may write them in any order.
+must equal the bytes the memory model served for that job inside its window
+and inside its directory, and outside aborts the payload count must also equal
+the model's. Every status byte is compared and must have been written exactly
+once. The result ring is read between ``RR_HEAD`` and ``RR_TAIL`` while the job
+runs, and records are compared one by one. The 64-byte aggregate area and every
+bucket entry (zero in this version) are compared. Quarantine entries are
+compared in block order because the engine may write them in any order.
 
 When a job is cut short by a host abort or a write error, the first block with
 status ``ABORTED`` is taken as the abort point and the job is compared with
