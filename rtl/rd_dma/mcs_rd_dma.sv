@@ -77,6 +77,8 @@ module mcs_rd_dma
   logic ar_space;
   logic [Sources-1:0] push_ready;
   logic [Sources-1:0] request;
+  logic header_request;
+  logic [Sources-1:0] arb_request;
   logic grant_valid;
   logic [Sources-1:0] grant;
   logic [SourceWidth-1:0] grant_index;
@@ -215,13 +217,18 @@ module mcs_rd_dma
     end
   end
 
+  // Header clients win over payload bursts. Candidates are only produced as header reads
+  // return, and a header read that waits behind payload bursts leaves lanes without blocks.
+  assign header_request = request[ReadClients-1:0] != '0;
+  assign arb_request = header_request ? Sources'(request[ReadClients-1:0]) : request;
+
   // one grant per cycle over header clients and lanes
   mcs_rd_arb #(
     .Requesters(Sources)
   ) u_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .request_i(request),
+    .request_i(arb_request),
     .advance_i(1'b1),
     .valid_o  (grant_valid),
     .grant_o  (grant),
