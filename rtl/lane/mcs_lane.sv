@@ -31,7 +31,8 @@ module mcs_lane
   // room for every group in the decode pipeline plus three
   localparam int unsigned ElemDepth = 13;
   localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
-  localparam int unsigned VerdictDepth = 3;
+  localparam int unsigned BlockDepth = 3;
+  localparam int unsigned VerdictDepth = BlockDepth + 1;
   localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
 
   typedef enum logic [1:0] {
@@ -52,7 +53,7 @@ module mcs_lane
   logic block_valid;
   block_t block;
   logic block_pop;
-  logic [1:0] block_level;
+  logic [$clog2(BlockDepth+1)-1:0] block_level;
 
   logic verdict_push_ready;
   logic verdict_valid;
@@ -121,10 +122,10 @@ module mcs_lane
     value_int_q <= job_i.value_int;
   end
 
-  // blocks, the one decoding at the head and the next one behind it
+  // blocks, the one decoding at the head and those behind it
   mcs_fifo #(
     .data_t(block_t),
-    .Depth (2)
+    .Depth (BlockDepth)
   ) u_block_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
