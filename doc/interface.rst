@@ -208,7 +208,8 @@ Registers
      - ``ABORT``
      - WO
      - 0
-     - bit 31 must be set, bits 5:0 submission ring index of the job to abort
+     - bit 31 must be set, bits 5:0 submission ring index of the job to abort,
+       reads as zero
    * - 0x074
      - ``JOBS_DONE``
      - RO
@@ -277,7 +278,9 @@ Otherwise the write is ignored. An abort written in the cycle in which the
 query phase ends is ignored, so it can never reach the next job.
 
 An abort takes effect between block commits, so the committed blocks always
-form a prefix of the job's candidates in block order. The engine then stops
+form a prefix of the job's candidates in block order. An abort that arrives
+after every block has its status, but before the query phase ends, still
+completes the job with ``ABORTED`` and no block ``ABORTED``. The engine then stops
 reading, waits until every read in flight has returned, writes ``ABORTED`` for
 every block that has no status yet, writes the aggregate area for the committed
 blocks, and completes the job with code ``ABORTED``. Result records that cannot
@@ -725,7 +728,8 @@ disturbed.
      - payload fetch
    * - 0x29
      - ``PAYLOAD_WINDOW``
-     - payload fetch, a read address outside the window
+     - payload fetch, a read address outside the window, which the ``WINDOW``
+       check makes unreachable while host memory stays unchanged
    * - 0x30
      - ``UNKNOWN_SEGMENT``
      - decoder
@@ -931,7 +935,9 @@ Quarantine log
      - zero
 
 When the log is full or disabled, the entry is dropped, ``QL_DROPS`` counts it
-and ``QLOG_DROP`` sets. The log never stalls the engine. ``QL_TAIL`` moves
+and ``QLOG_DROP`` sets. Entries are written in the order in which blocks get
+their status, which is free, so which entries survive a full log is free as
+well. The log never stalls the engine. ``QL_TAIL`` moves
 only over entries whose B responses have arrived.
 
 Completion entry
@@ -1025,6 +1031,11 @@ as well. A write error on a completion entry sets
 ``CQ_WRITE_ERROR`` and halts the engine until reset, and neither ``CQ_TAIL``,
 ``JOBS_DONE`` nor ``COMPLETION`` advances for that entry. A job that ends
 with ``READ_ERROR`` reports zero in every field that the failed descriptor
-read should have given. A read slot outstanding
+read should have given. A job that ends with ``DESCRIPTOR_ERROR`` or
+``CONFIG_ERROR`` reports the block count as the descriptor gives it and zero
+in every count. A result record whose write gets an error response is counted
+as written like any other, and the job's ``WRITE_ERROR`` tells software not to
+trust the job's results. A read slot outstanding
 for more than ``WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
-until reset, because AXI gives a master no way to cancel a read.
+until reset, because AXI gives a master no way to cancel a read. The running
+job then never completes.
