@@ -38,6 +38,7 @@ struct Traffic {
   int verdict_delay_max = 0;
   bool early_beats = false;
   int timeout_delay_max = 300;
+  unsigned held_blocks = 2;
 };
 
 struct Stop {
@@ -139,12 +140,13 @@ class Bench {
     uint64_t last_progress = cycle_;
     bool timeout_armed_for_head = false;
     uint64_t end_cycle = cycle_;
+    size_t most_held = 0;
 
     while (head < count || beat_block < count || !verdicts.empty()) {
       idle_inputs();
 
-      // block port, at most two blocks held by the lane
-      if (offered < count && offered - head < 2) {
+      // block port, as many blocks held by the lane as the dispatcher has credits
+      if (offered < count && offered - head < traffic.held_blocks) {
         const BlockCase& b = blocks[offered];
         top_->block_valid_i = 1;
         top_->block_index_i = static_cast<uint16_t>(offered);
@@ -211,6 +213,7 @@ class Bench {
       ++cycle_;
 
       if (block_taken) ++offered;
+      most_held = std::max(most_held, offered - head);
       if (line_freed) ++lines_;
       if (beat_sent) {
         --lines_;
@@ -253,6 +256,10 @@ class Bench {
     check(!top_->busy_o, "busy after every block ended");
     check(!top_->elem_valid_o, "element left after every block ended");
     check(lines_ == kFifoLines, "line credit not returned, " + std::to_string(lines_));
+    if (count >= traffic.held_blocks) {
+      check(most_held == traffic.held_blocks,
+            "lane held at most " + std::to_string(most_held) + " blocks");
+    }
     return used;
   }
 
@@ -717,6 +724,7 @@ int main(int argc, char** argv) {
       {"faults int", true, 0.5, {10, 70, 20, true, 300}, 0},
       {"faults float", false, 0.5, {30, 90, 3, false, 300}, 0},
       {"timeouts", true, 0.2, {15, 60, 10, true, 60}, 40},
+      {"three blocks held", true, 0.3, {10, 70, 10, true, 300, 3}, 10},
   };
   for (const auto& mix : mixes) {
     bench.job_start(mix.value_int);
