@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/tests.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model synth
+.PHONY: all lint elab test unit top clean model synth coverage cov-top
 
 all: lint elab test
 
@@ -64,3 +64,28 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
 	head -n 40 $(BUILD)/synth/estimate.rpt
 	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
+
+# coverage builds of the top-level harness and the unit testbenches
+COV_TOP_DIR = $(BUILD)/cov/top
+$(COV_TOP_DIR)/Vmcs_tb: $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
+	mkdir -p $(COV_TOP_DIR)
+	$(COV_VERILATE) $(COV_OPTS) -CFLAGS -DMCS_TB_LANES=$(TB_LANES) \
+	  +define+MCS_TB_LANES=$(TB_LANES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
+	  $(TOP_CPP) $(MODEL_SRCS) --Mdir $(COV_TOP_DIR) -o Vmcs_tb > $(COV_TOP_DIR)/build.log 2>&1 \
+	  || (tail -n 40 $(COV_TOP_DIR)/build.log; exit 1)
+
+cov-top: $(COV_TOP_DIR)/Vmcs_tb
+
+define unit_cov_rules
+$(BUILD)/cov/unit/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_FILES) 2>/dev/null) $$($(1)_CPP) $$($(1)_FILES)
+	mkdir -p $(BUILD)/cov/unit/$(1)
+	$$(COV_VERILATE) $$(COV_OPTS) --top-module $$($(1)_TOP) -f $$($(1)_FILES) $$($(1)_CPP) \
+	  --Mdir $(BUILD)/cov/unit/$(1) -o V$$($(1)_TOP) > $(BUILD)/cov/unit/$(1)/build.log 2>&1 \
+	  || (tail -n 40 $(BUILD)/cov/unit/$(1)/build.log; exit 1)
+
+cov-unit-$(1): $(BUILD)/cov/unit/$(1)/V$$($(1)_TOP)
+endef
+$(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
+
+coverage:
+	bash dv/run_coverage.sh $(BUILD)/cov

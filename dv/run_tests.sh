@@ -54,32 +54,40 @@ for unit in $(make_var UNIT_TESTS); do
   report "unit-$unit" $? "$logs/unit-$unit.log"
 done
 
-# top-level tests, built once and run in parallel
-top_tests=$(make_var TOP_TESTS)
+# top-level tests, built once per lane count and run in parallel
+run_top() {
+  # prefix, build folder, lane count, tests
+  local prefix=$1 build=$2 lanes=$3 tests=$4 entry log status
+  local bin="$build/top/Vmcs_tb"
+  if make --no-print-directory BUILD="$build" TB_LANES="$lanes" top \
+    > "$logs/${prefix}top-build.log" 2>&1; then
+    export bin run_opts logs per_test_limit prefix
+    printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c '
+      entry={}
+      name=${entry%%:*}
+      seed=1
+      [ "$entry" != "$name" ] && seed=${entry#*:}
+      log="$logs/${prefix}top-${entry//:/_}.log"
+      timeout "$per_test_limit" "$bin" $run_opts +test="$name" +seed="$seed" > "$log" 2>&1
+      echo $? > "$log.status"'
+    for entry in $tests; do
+      log="$logs/${prefix}top-${entry//:/_}.log"
+      status=$(cat "$log.status" 2>/dev/null || echo 1)
+      [ "$status" -eq 124 ] && echo "error: killed after ${per_test_limit}s" >> "$log"
+      report "$prefix$entry" "$status" "$log"
+    done
+  else
+    for entry in $tests; do
+      log="$logs/${prefix}top-${entry//:/_}.log"
+      echo "error: top-level build failed, see $logs/${prefix}top-build.log" > "$log"
+      report "$prefix$entry" 1 "$log"
+    done
+  fi
+}
+
 run_opts=$(make_var SIM_RUN_OPTS)
-bin="$out/top/Vmcs_tb"
-if make --no-print-directory BUILD="$out" top > "$logs/top-build.log" 2>&1; then
-  export bin run_opts logs per_test_limit
-  printf '%s\n' $top_tests | xargs -P "$jobs" -I{} bash -c '
-    entry={}
-    name=${entry%%:*}
-    seed=1
-    [ "$entry" != "$name" ] && seed=${entry#*:}
-    log="$logs/top-${entry//:/_}.log"
-    timeout "$per_test_limit" "$bin" $run_opts +test="$name" +seed="$seed" > "$log" 2>&1
-    echo $? > "$log.status"'
-  for entry in $top_tests; do
-    log="$logs/top-${entry//:/_}.log"
-    status=$(cat "$log.status" 2>/dev/null || echo 1)
-    [ "$status" -eq 124 ] && echo "error: killed after ${per_test_limit}s" >> "$log"
-    report "$entry" "$status" "$log"
-  done
-else
-  for entry in $top_tests; do
-    echo "error: top-level build failed, see $logs/top-build.log" > "$logs/top-${entry//:/_}.log"
-    report "$entry" 1 "$logs/top-${entry//:/_}.log"
-  done
-fi
+run_top "" "$out" 8 "$(make_var TOP_TESTS)"
+run_top "lanes1/" "$out/lanes1" 1 "$(make_var TOP_TESTS_ONE_LANE)"
 
 # functional cover points summed over the top-level runs
 if ls "$logs"/top-*.log > /dev/null 2>&1; then

@@ -2,12 +2,23 @@ ifndef MODEL_SRCS
 -include dv/model/model.mk
 endif
 
-TB_LANES ?= 1
+TB_LANES ?= 8
 TOP_RTL_F ?= $(SIM_F)
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vmcs_tb
 TOP_CPP := $(sort $(wildcard dv/harness/*.cpp))
 TOP_HDR := $(wildcard dv/harness/*.h) dv/model/mcs_model.h
+
+# the one-lane build runs a subset
+TOP_TESTS_ONE_LANE := \
+  basic_job \
+  structural_codes \
+  directory_codes \
+  interval_multi_block \
+  host_abort \
+  payload_read_error \
+  random_jobs:1 \
+  random_jobs:2
 
 # name, or name:seed for a test run on more than one seed
 TOP_TESTS := \

@@ -29,7 +29,18 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   rst_n_ = false;
 }
 
-Bench::~Bench() { dut_->final(); }
+Bench::~Bench() {
+  dut_->final();
+#if VM_COVERAGE
+  // the coverage build writes its counts where +coverage= names
+  std::string file = "coverage.dat";
+  const std::string prefix = "+coverage=";
+  for (const std::string& argument : arguments_) {
+    if (argument.compare(0, prefix.size(), prefix) == 0) file = argument.substr(prefix.size());
+  }
+  context_->coveragep()->write(file.c_str());
+#endif
+}
 
 uint64_t Bench::plusarg(const char* name, uint64_t fallback) const {
   std::string prefix = std::string("+") + name + "=";

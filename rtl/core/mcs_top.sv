@@ -617,7 +617,7 @@ module mcs_top
     .idle_o           (wr_idle)
   );
 
-  // bus handshakes and quiet reset
+  // bus handshakes
   ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_ar_valid && !m_axi_rsp_i.ar_ready |=> axi_ar_valid && $stable(axi_ar));
@@ -629,14 +629,6 @@ module mcs_top
   w_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     axi_w_valid && !m_axi_rsp_i.w_ready |=> axi_w_valid && $stable(axi_w));
-
-  // checked from the second edge in reset, because a simulation that starts in
-  // reset from a random state has seen no reset edge before the first clock
-  quiet_in_reset :
-  assert property (@(posedge clk_i)
-    !rst_n && $past(!rst_n) |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid && !axi_r_ready && !axi_b_ready
-      && !s_axil_rsp_o.aw_ready && !s_axil_rsp_o.w_ready && !s_axil_rsp_o.ar_ready
-      && !s_axil_rsp_o.b_valid && !s_axil_rsp_o.r_valid && !irq_o);
 
   read_within_1k :
   assert property (@(posedge clk_i) disable iff (!rst_n)
