@@ -1,0 +1,108 @@
+# unit-level synthesis, layout, equivalence and gate-level reset test
+PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane
+PNR_THREADS ?= 4
+PNR_CORNERS := WC BC
+
+PNR_SYNTH := gatesyn tools/synth_unit.tcl
+PNR_ROUTER := /usr/local/bin/laypnr
+PNR_EQUIVALENCE := eqcheck
+PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1
+
+PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_EQ_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz) $(PNR_LIB_DIR)/fakeregfile_128x64.lib $(PNR_LIB_DIR)/fakeram7_256x256.lib
+PNR_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v) $(wildcard rtl/models/*.sv)
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+PNR_EQ_LIB_LIST := $(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
+
+# $(1) unit top
+define pnr_unit_rules
+PNR_DIR_$(1) := $(CURDIR)/$(BUILD)/pnr/$(1)
+PNR_RESULTS_$(1) := $$(PNR_DIR_$(1))/flow/results/asap7/$(1)/base
+PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $$(PNR_DIR_$(1))/flow \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$(1) \
+  PNR_NETLIST=$$(PNR_DIR_$(1))/synth/$(1).v WORK_HOME=$$(PNR_DIR_$(1))/flow \
+  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_THREADS) \
+  -o $$(PNR_RESULTS_$(1))/1_2_yosys.v -o $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
+
+.PHONY: pnr-$(1) pnr-synth-$(1) pnr-layout-$(1) pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
+
+pnr-synth-$(1):
+	mkdir -p $$(PNR_DIR_$(1))
+	git log -1 --format='%h %s' > $$(PNR_DIR_$(1))/source.txt
+	git status --short rtl >> $$(PNR_DIR_$(1))/source.txt
+	$(PNR_SYNTH) $(1) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) > $$(PNR_DIR_$(1))/synth.log 2>&1 \
+	  || (tail -n 20 $$(PNR_DIR_$(1))/synth.log; exit 1)
+	grep -h "FLOW-040" $$(PNR_DIR_$(1))/synth.log
+
+# the flow starts from the netlist above, and -o keeps it from running its own synthesis
+pnr-layout-$(1): pnr-synth-$(1)
+	rm -rf $$(PNR_DIR_$(1))/flow
+	mkdir -p $$(PNR_RESULTS_$(1))
+	cp $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_RESULTS_$(1))/1_2_yosys.v
+	cp syn/constraints.sdc $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
+	$$(PNR_FLOW_$(1)) finish $$(PNR_RESULTS_$(1))/6_final.v > $$(PNR_DIR_$(1))/flow.log 2>&1 \
+	  || (tail -n 30 $$(PNR_DIR_$(1))/flow.log; exit 1)
+	tail -n 22 $$(PNR_DIR_$(1))/flow.log
+
+pnr-signoff-$(1): pnr-layout-$(1)
+	for corner in $(PNR_CORNERS); do \
+	  $$(PNR_FLOW_$(1)) CORNERS= CORNER=$$$$corner RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
+	    RUN_LOG_NAME_STEM=signoff_$$$$corner PNR_SIGNOFF_FILE=$$(PNR_DIR_$(1))/signoff_$$$$corner.txt run \
+	    > $$(PNR_DIR_$(1))/signoff_$$$$corner.log 2>&1 \
+	    || { tail -n 20 $$(PNR_DIR_$(1))/signoff_$$$$corner.log; exit 1; }; \
+	done
+	sed -n 's/.*DRT-0199\].*Number of violations = \([0-9]*\).*/all route_drc \1/p' \
+	  $$(PNR_DIR_$(1))/flow/logs/asap7/$(1)/base/5_2_route.log | tail -n 1 > $$(PNR_DIR_$(1))/signoff_drc.txt
+	cat $$(PNR_DIR_$(1))/signoff_*.txt > $$(PNR_DIR_$(1))/figures.txt
+	cat $$(PNR_DIR_$(1))/figures.txt
+
+# the checker refuses inputs in its own folder, so they sit one folder below
+pnr-eq-$(1): pnr-layout-$(1)
+	rm -rf $$(PNR_DIR_$(1))/eq
+	mkdir -p $$(PNR_DIR_$(1))/eq/in
+	cp $$(PNR_DIR_$(1))/synth/ref/$(1).ref.v $$(PNR_DIR_$(1))/synth/ref/$(1).ref.v.boxes $$(PNR_DIR_$(1))/eq/in/
+	cp $$(PNR_RESULTS_$(1))/6_final.v $$(PNR_DIR_$(1))/eq/in/$(1).route.v
+	cp -r $$(PNR_DIR_$(1))/synth/stages $$(PNR_DIR_$(1))/eq/in/stages
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/$(1).ref.v', 'in/$(1).ref.v.boxes']" \
+	  "  - ['in/$(1).route.v', 'in/$(1).ref.v.boxes']" \
+	  "verilog_design1_top: '$(1)'" \
+	  "verilog_design2_top: '$(1)'" \
+	  "liberty_files: [$(PNR_EQ_LIB_LIST)]" \
+	  "mode: replace" \
+	  "golden_x: dont_care" \
+	  "coarse_cells: true" \
+	  "clock: ['clk_i']" \
+	  "hints: ['in/stages']" \
+	  "threads: $(PNR_THREADS)" \
+	  "budget_wall_s: 1800" \
+	  "report_json: 'report.json'" \
+	  "log_file: 'eq.log'" > $$(PNR_DIR_$(1))/eq/job.yaml
+	cd $$(PNR_DIR_$(1))/eq && $(PNR_EQUIVALENCE) --config job.yaml > run.log 2>&1; \
+	  status=$$$$?; grep -h "Verdict" run.log; exit $$$$status
+
+pnr-gate-$(1): pnr-synth-$(1)
+	mkdir -p $$(PNR_DIR_$(1))/gate
+	$(PNR_GATE_SIM) rtl/core/mcs_pkg.sv dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
+	  $$(PNR_DIR_$(1))/synth/$(1).v dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv \
+	  --top $(subst mcs_,mcs_gate_,$(1))_tb > $$(PNR_DIR_$(1))/gate/sim.log 2>&1; \
+	  status=$$$$?; grep -h "checks\|unknown\|ERROR" $$(PNR_DIR_$(1))/gate/sim.log | head -n 30; \
+	  grep -q "^$(1): [0-9]* checks, 0 failed" $$(PNR_DIR_$(1))/gate/sim.log && [ $$$$status -eq 0 ]
+
+pnr-$(1): pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
+	awk '$$$$2 ~ /slack|tns/ && $$$$3 < 0 { bad = 1 } $$$$2 ~ /unrouted|drc/ && $$$$3 > 0 { bad = 1 } \
+	  $$$$2 == "setup_worst_slack" { corners++ } $$$$2 == "route_drc" { drc = 1 } \
+	  END { exit bad || corners != 2 || !drc }' $$(PNR_DIR_$(1))/figures.txt \
+	  || (echo "$(1): timing or routing fails, or a figure is missing"; exit 1)
+endef
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
+
+PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))
