@@ -1,0 +1,128 @@
+`timescale 1ns / 1ps
+
+module mcs_gate_err_mgr_tb;
+  import mcs_pkg::*;
+  import mcs_gate_pkg::*;
+
+  localparam int unsigned Lanes = DefaultCfg.lanes;
+
+  logic clk;
+  logic rst_n;
+  logic in_reset;
+
+  reg_cfg_t cfg;
+  job_t job;
+  status_event_t scan_status;
+  status_event_t commit_status;
+  logic [Lanes-1:0] lane_inputs;
+
+  logic finish_done;
+  logic scan_status_ready;
+  logic commit_status_ready;
+  logic abort;
+  logic [Lanes-1:0] lane_timeout;
+  logic query_done;
+  logic [$bits(job_code_e)-1:0] query_code;
+  logic status_valid;
+  wr_cmd_t status_cmd;
+  logic qlog_valid;
+  wr_cmd_t qlog_cmd;
+  logic [BigRingPtrWidth-1:0] qlog_tail;
+  logic [31:0] qlog_drops;
+  logic qlog_drop_event;
+  logic [BlockCountWidth-1:0] blocks_ok;
+  logic [BlockCountWidth-1:0] blocks_pruned;
+  logic [BlockCountWidth-1:0] blocks_flagged;
+  logic [BlockCountWidth-1:0] blocks_aborted;
+  logic [31:0] qlog_written;
+
+  assign cfg = '0;
+  assign job = '0;
+  assign scan_status = '0;
+  assign commit_status = '0;
+  assign lane_inputs = '0;
+
+  mcs_err_mgr u_dut (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .cfg_i                (cfg),
+    .job_i                (job),
+    .job_start_i          (1'b0),
+    .job_active_i         (1'b0),
+    .finish_i             (1'b0),
+    .finish_done_o        (finish_done),
+    .scan_status_valid_i  (1'b0),
+    .scan_status_i        (scan_status),
+    .scan_status_ready_o  (scan_status_ready),
+    .commit_status_valid_i(1'b0),
+    .commit_status_i      (commit_status),
+    .commit_status_ready_o(commit_status_ready),
+    .host_abort_i         (1'b0),
+    .policy_abort_i       (1'b0),
+    .write_error_i        (1'b0),
+    .mem_timeout_i        (1'b0),
+    .abort_o              (abort),
+    .scan_done_i          (1'b0),
+    .dispatch_idle_i      (1'b1),
+    .reorder_idle_i       (1'b1),
+    .read_idle_i          (1'b1),
+    .lane_busy_i          (lane_inputs),
+    .lane_progress_i      (lane_inputs),
+    .lane_stall_i         (lane_inputs),
+    .lane_timeout_o       (lane_timeout),
+    .query_done_o         (query_done),
+    .query_code_o         (query_code),
+    .status_valid_o       (status_valid),
+    .status_cmd_o         (status_cmd),
+    .status_ready_i       (1'b0),
+    .qlog_valid_o         (qlog_valid),
+    .qlog_cmd_o           (qlog_cmd),
+    .qlog_ready_i         (1'b0),
+    .qlog_ack_valid_i     (1'b0),
+    .qlog_tail_o          (qlog_tail),
+    .qlog_drops_o         (qlog_drops),
+    .qlog_drop_event_o    (qlog_drop_event),
+    .blocks_ok_o          (blocks_ok),
+    .blocks_pruned_o      (blocks_pruned),
+    .blocks_flagged_o     (blocks_flagged),
+    .blocks_aborted_o     (blocks_aborted),
+    .qlog_written_o       (qlog_written)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic check_outputs();
+    check_known("finish_done_o", $isunknown(finish_done), in_reset);
+    check_known("scan_status_ready_o", $isunknown(scan_status_ready), in_reset);
+    check_known("commit_status_ready_o", $isunknown(commit_status_ready), in_reset);
+    check_known("abort_o", $isunknown(abort), in_reset);
+    check_known("lane_timeout_o", $isunknown(lane_timeout), in_reset);
+    check_known("query_done_o", $isunknown(query_done), in_reset);
+    check_known("query_code_o", $isunknown(query_code), in_reset);
+    check_known("status_valid_o", $isunknown(status_valid), in_reset);
+    check_known("qlog_valid_o", $isunknown(qlog_valid), in_reset);
+    check_known("qlog_drop_event_o", $isunknown(qlog_drop_event), in_reset);
+  endtask
+
+  // the first edge in reset is not checked, because the flops only clear
+  // once the reset is seen
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (2) @(posedge clk);
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    repeat (RunCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    report("mcs_err_mgr");
+    $finish;
+  end
+
+endmodule
