@@ -1,0 +1,77 @@
+`timescale 1ns / 1ps
+
+module mcs_gate_lane_tb;
+  import mcs_pkg::*;
+  import mcs_gate_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic in_reset;
+
+  job_t job;
+  block_t block;
+  lane_beat_t beat;
+
+  logic block_ready;
+  logic line_free;
+  logic elem_valid;
+  elem_t elem;
+  logic busy;
+  logic progress;
+
+  assign job = '0;
+  assign block = '0;
+  assign beat = '0;
+
+  mcs_lane u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .job_i          (job),
+    .job_start_i    (1'b0),
+    .abort_i        (1'b0),
+    .timeout_i      (1'b0),
+    .block_valid_i  (1'b0),
+    .block_i        (block),
+    .block_ready_o  (block_ready),
+    .beat_valid_i   (1'b0),
+    .beat_i         (beat),
+    .line_free_o    (line_free),
+    .verdict_valid_i(1'b0),
+    .verdict_ok_i   (1'b0),
+    .elem_valid_o   (elem_valid),
+    .elem_o         (elem),
+    .elem_ready_i   (1'b0),
+    .busy_o         (busy),
+    .progress_o     (progress)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic check_outputs();
+    check_known("block_ready_o", $isunknown(block_ready), in_reset);
+    check_known("line_free_o", $isunknown(line_free), in_reset);
+    check_known("elem_valid_o", $isunknown(elem_valid), in_reset);
+    check_known("busy_o", $isunknown(busy), in_reset);
+    check_known("progress_o", $isunknown(progress), in_reset);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (2) @(posedge clk);
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    repeat (RunCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    report("mcs_lane");
+    $finish;
+  end
+
+endmodule

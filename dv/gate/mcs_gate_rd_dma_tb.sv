@@ -1,0 +1,101 @@
+`timescale 1ns / 1ps
+
+module mcs_gate_rd_dma_tb;
+  import mcs_pkg::*;
+  import mcs_gate_pkg::*;
+
+  localparam int unsigned Lanes = DefaultCfg.lanes;
+
+  logic clk;
+  logic rst_n;
+  logic in_reset;
+
+  reg_cfg_t cfg;
+  job_t job;
+  axi_r_t axi_r;
+  rd_cmd_t [ReadClients-1:0] commands;
+  payload_cmd_t [Lanes-1:0] payloads;
+
+  axi_ax_t axi_ar;
+  logic ar_valid;
+  logic r_ready;
+  logic [ReadClients-1:0] command_ready;
+  logic [ReadClients-1:0] data_valid;
+  rd_data_t [ReadClients-1:0] data;
+  logic [Lanes-1:0] payload_ready;
+  logic drain_valid;
+  drain_beat_t drain;
+  logic idle;
+  logic mem_timeout;
+  logic [63:0] payload_bytes;
+  logic [63:0] header_bytes;
+
+  assign cfg = '0;
+  assign job = '0;
+  assign axi_r = '0;
+  assign commands = '0;
+  assign payloads = '0;
+
+  mcs_rd_dma u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .job_i          (job),
+    .job_start_i    (1'b0),
+    .abort_i        (1'b0),
+    .ar_o           (axi_ar),
+    .ar_valid_o     (ar_valid),
+    .ar_ready_i     (1'b0),
+    .r_i            (axi_r),
+    .r_valid_i      (1'b0),
+    .r_ready_o      (r_ready),
+    .cmd_valid_i    ('0),
+    .cmd_i          (commands),
+    .cmd_ready_o    (command_ready),
+    .data_valid_o   (data_valid),
+    .data_o         (data),
+    .pay_valid_i    ('0),
+    .pay_i          (payloads),
+    .pay_ready_o    (payload_ready),
+    .line_free_i    ('0),
+    .drain_valid_o  (drain_valid),
+    .drain_o        (drain),
+    .idle_o         (idle),
+    .mem_timeout_o  (mem_timeout),
+    .payload_bytes_o(payload_bytes),
+    .header_bytes_o (header_bytes)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic check_outputs();
+    check_known("ar_valid_o", $isunknown(ar_valid), in_reset);
+    check_known("r_ready_o", $isunknown(r_ready), in_reset);
+    check_known("cmd_ready_o", $isunknown(command_ready), in_reset);
+    check_known("data_valid_o", $isunknown(data_valid), in_reset);
+    check_known("pay_ready_o", $isunknown(payload_ready), in_reset);
+    check_known("drain_valid_o", $isunknown(drain_valid), in_reset);
+    check_known("idle_o", $isunknown(idle), in_reset);
+    check_known("mem_timeout_o", $isunknown(mem_timeout), in_reset);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (2) @(posedge clk);
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    repeat (RunCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    report("mcs_rd_dma");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,103 @@
+`timescale 1ns / 1ps
+
+module mcs_gate_wr_dma_tb;
+  import mcs_pkg::*;
+  import mcs_gate_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic in_reset;
+
+  reg_cfg_t cfg;
+  job_t job;
+  axi_b_t axi_b;
+  result_record_t result;
+  wr_cmd_t [WriteClients-1:1] write_cmds;
+
+  axi_ax_t axi_aw;
+  logic aw_valid;
+  axi_w_t axi_w;
+  logic w_valid;
+  logic b_ready;
+  logic result_ready;
+  logic [WriteClients-1:1] write_ready;
+  logic [WriteClients-1:0] ack_valid;
+  logic [WriteClients-1:0] ack_error;
+  logic [BigRingPtrWidth-1:0] result_tail;
+  logic [31:0] records_written;
+  logic [31:0] records_dropped;
+  logic write_error;
+  logic idle;
+
+  assign cfg = '0;
+  assign job = '0;
+  assign axi_b = '0;
+  assign result = '0;
+  assign write_cmds = '0;
+
+  mcs_wr_dma u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .job_i            (job),
+    .job_start_i      (1'b0),
+    .abort_i          (1'b0),
+    .aw_o             (axi_aw),
+    .aw_valid_o       (aw_valid),
+    .aw_ready_i       (1'b0),
+    .w_o              (axi_w),
+    .w_valid_o        (w_valid),
+    .w_ready_i        (1'b0),
+    .b_i              (axi_b),
+    .b_valid_i        (1'b0),
+    .b_ready_o        (b_ready),
+    .res_valid_i      (1'b0),
+    .res_i            (result),
+    .res_ready_o      (result_ready),
+    .res_commit_i     (1'b0),
+    .res_rewind_i     (1'b0),
+    .wr_valid_i       ('0),
+    .wr_cmd_i         (write_cmds),
+    .wr_ready_o       (write_ready),
+    .ack_valid_o      (ack_valid),
+    .ack_error_o      (ack_error),
+    .result_tail_o    (result_tail),
+    .records_written_o(records_written),
+    .records_dropped_o(records_dropped),
+    .write_error_o    (write_error),
+    .idle_o           (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  task automatic check_outputs();
+    check_known("aw_valid_o", $isunknown(aw_valid), in_reset);
+    check_known("w_valid_o", $isunknown(w_valid), in_reset);
+    check_known("b_ready_o", $isunknown(b_ready), in_reset);
+    check_known("res_ready_o", $isunknown(result_ready), in_reset);
+    check_known("wr_ready_o", $isunknown(write_ready), in_reset);
+    check_known("ack_valid_o", $isunknown(ack_valid), in_reset);
+    check_known("write_error_o", $isunknown(write_error), in_reset);
+    check_known("idle_o", $isunknown(idle), in_reset);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    in_reset = 1'b1;
+    repeat (2) @(posedge clk);
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    rst_n = 1'b1;
+    in_reset = 1'b0;
+    repeat (RunCycles) begin
+      @(negedge clk);
+      check_outputs();
+    end
+    report("mcs_wr_dma");
+    $finish;
+  end
+
+endmodule
