@@ -7,7 +7,10 @@ module mcs_gate_err_mgr_tb;
   localparam int unsigned Lanes = DefaultCfg.lanes;
 
   logic clk;
+  // the units also sample the reset in their assertions
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic in_reset;
 
   reg_cfg_t cfg;
@@ -24,17 +27,21 @@ module mcs_gate_err_mgr_tb;
   logic query_done;
   logic [$bits(job_code_e)-1:0] query_code;
   logic status_valid;
-  wr_cmd_t status_cmd;
   logic qlog_valid;
+  logic qlog_drop_event;
+
+  // data outputs are not checked, so they may stay unknown
+  /* verilator lint_off UNUSEDSIGNAL */
+  wr_cmd_t status_cmd;
   wr_cmd_t qlog_cmd;
   logic [BigRingPtrWidth-1:0] qlog_tail;
   logic [31:0] qlog_drops;
-  logic qlog_drop_event;
   logic [BlockCountWidth-1:0] blocks_ok;
   logic [BlockCountWidth-1:0] blocks_pruned;
   logic [BlockCountWidth-1:0] blocks_flagged;
   logic [BlockCountWidth-1:0] blocks_aborted;
   logic [31:0] qlog_written;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = '0;
   assign job = '0;
@@ -43,50 +50,50 @@ module mcs_gate_err_mgr_tb;
   assign lane_inputs = '0;
 
   mcs_err_mgr u_dut (
-    .clk_i                (clk),
-    .rst_ni               (rst_n),
-    .cfg_i                (cfg),
-    .job_i                (job),
-    .job_start_i          (1'b0),
-    .job_active_i         (1'b0),
-    .finish_i             (1'b0),
-    .finish_done_o        (finish_done),
-    .scan_status_valid_i  (1'b0),
-    .scan_status_i        (scan_status),
-    .scan_status_ready_o  (scan_status_ready),
-    .commit_status_valid_i(1'b0),
-    .commit_status_i      (commit_status),
-    .commit_status_ready_o(commit_status_ready),
-    .host_abort_i         (1'b0),
-    .policy_abort_i       (1'b0),
-    .write_error_i        (1'b0),
-    .mem_timeout_i        (1'b0),
-    .abort_o              (abort),
-    .scan_done_i          (1'b0),
-    .dispatch_idle_i      (1'b1),
-    .reorder_idle_i       (1'b1),
-    .read_idle_i          (1'b1),
-    .lane_busy_i          (lane_inputs),
-    .lane_progress_i      (lane_inputs),
-    .lane_stall_i         (lane_inputs),
-    .lane_timeout_o       (lane_timeout),
-    .query_done_o         (query_done),
-    .query_code_o         (query_code),
-    .status_valid_o       (status_valid),
-    .status_cmd_o         (status_cmd),
-    .status_ready_i       (1'b0),
-    .qlog_valid_o         (qlog_valid),
-    .qlog_cmd_o           (qlog_cmd),
-    .qlog_ready_i         (1'b0),
-    .qlog_ack_valid_i     (1'b0),
-    .qlog_tail_o          (qlog_tail),
-    .qlog_drops_o         (qlog_drops),
-    .qlog_drop_event_o    (qlog_drop_event),
-    .blocks_ok_o          (blocks_ok),
-    .blocks_pruned_o      (blocks_pruned),
-    .blocks_flagged_o     (blocks_flagged),
-    .blocks_aborted_o     (blocks_aborted),
-    .qlog_written_o       (qlog_written)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .job_i                (job),
+      .job_start_i          (1'b0),
+      .job_active_i         (1'b0),
+      .finish_i             (1'b0),
+      .finish_done_o        (finish_done),
+      .scan_status_valid_i  (1'b0),
+      .scan_status_i        (scan_status),
+      .scan_status_ready_o  (scan_status_ready),
+      .commit_status_valid_i(1'b0),
+      .commit_status_i      (commit_status),
+      .commit_status_ready_o(commit_status_ready),
+      .host_abort_i         (1'b0),
+      .policy_abort_i       (1'b0),
+      .write_error_i        (1'b0),
+      .mem_timeout_i        (1'b0),
+      .abort_o              (abort),
+      .scan_done_i          (1'b0),
+      .dispatch_idle_i      (1'b1),
+      .reorder_idle_i       (1'b1),
+      .read_idle_i          (1'b1),
+      .lane_busy_i          (lane_inputs),
+      .lane_progress_i      (lane_inputs),
+      .lane_stall_i         (lane_inputs),
+      .lane_timeout_o       (lane_timeout),
+      .query_done_o         (query_done),
+      .query_code_o         (query_code),
+      .status_valid_o       (status_valid),
+      .status_cmd_o         (status_cmd),
+      .status_ready_i       (1'b0),
+      .qlog_valid_o         (qlog_valid),
+      .qlog_cmd_o           (qlog_cmd),
+      .qlog_ready_i         (1'b0),
+      .qlog_ack_valid_i     (1'b0),
+      .qlog_tail_o          (qlog_tail),
+      .qlog_drops_o         (qlog_drops),
+      .qlog_drop_event_o    (qlog_drop_event),
+      .blocks_ok_o          (blocks_ok),
+      .blocks_pruned_o      (blocks_pruned),
+      .blocks_flagged_o     (blocks_flagged),
+      .blocks_aborted_o     (blocks_aborted),
+      .qlog_written_o       (qlog_written)
   );
 
   initial clk = 1'b0;

@@ -7,7 +7,10 @@ module mcs_gate_integrity_tb;
   localparam int unsigned Lanes = DefaultCfg.lanes;
 
   logic clk;
+  // the units also sample the reset in their assertions
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic in_reset;
 
   drain_beat_t drain;
@@ -15,27 +18,31 @@ module mcs_gate_integrity_tb;
 
   logic [Lanes-1:0] block_ready;
   logic [Lanes-1:0] beat_valid;
-  lane_beat_t [Lanes-1:0] beats;
   logic [Lanes-1:0] verdict_valid;
-  logic [Lanes-1:0] verdict_ok;
 
-  assign drain = '0;
+  // data outputs are not checked, so they may stay unknown
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_beat_t [Lanes-1:0] beats;
+  logic [Lanes-1:0] verdict_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign drain  = '0;
   assign blocks = '0;
 
   mcs_integrity u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .job_start_i    (1'b0),
-    .abort_i        (1'b0),
-    .drain_valid_i  (1'b0),
-    .drain_i        (drain),
-    .block_valid_i  ('0),
-    .block_i        (blocks),
-    .block_ready_o  (block_ready),
-    .beat_valid_o   (beat_valid),
-    .beat_o         (beats),
-    .verdict_valid_o(verdict_valid),
-    .verdict_ok_o   (verdict_ok)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .job_start_i    (1'b0),
+      .abort_i        (1'b0),
+      .drain_valid_i  (1'b0),
+      .drain_i        (drain),
+      .block_valid_i  ('0),
+      .block_i        (blocks),
+      .block_ready_o  (block_ready),
+      .beat_valid_o   (beat_valid),
+      .beat_o         (beats),
+      .verdict_valid_o(verdict_valid),
+      .verdict_ok_o   (verdict_ok)
   );
 
   initial clk = 1'b0;

@@ -7,7 +7,10 @@ module mcs_gate_rd_dma_tb;
   localparam int unsigned Lanes = DefaultCfg.lanes;
 
   logic clk;
+  // the units also sample the reset in their assertions
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic in_reset;
 
   reg_cfg_t cfg;
@@ -16,19 +19,23 @@ module mcs_gate_rd_dma_tb;
   rd_cmd_t [ReadClients-1:0] commands;
   payload_cmd_t [Lanes-1:0] payloads;
 
-  axi_ax_t axi_ar;
   logic ar_valid;
   logic r_ready;
   logic [ReadClients-1:0] command_ready;
   logic [ReadClients-1:0] data_valid;
-  rd_data_t [ReadClients-1:0] data;
   logic [Lanes-1:0] payload_ready;
   logic drain_valid;
-  drain_beat_t drain;
   logic idle;
   logic mem_timeout;
+
+  // data outputs are not checked, so they may stay unknown
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_ax_t axi_ar;
+  rd_data_t [ReadClients-1:0] data;
+  drain_beat_t drain;
   logic [63:0] payload_bytes;
   logic [63:0] header_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = '0;
   assign job = '0;
@@ -37,33 +44,33 @@ module mcs_gate_rd_dma_tb;
   assign payloads = '0;
 
   mcs_rd_dma u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .cfg_i          (cfg),
-    .job_i          (job),
-    .job_start_i    (1'b0),
-    .abort_i        (1'b0),
-    .ar_o           (axi_ar),
-    .ar_valid_o     (ar_valid),
-    .ar_ready_i     (1'b0),
-    .r_i            (axi_r),
-    .r_valid_i      (1'b0),
-    .r_ready_o      (r_ready),
-    .cmd_valid_i    ('0),
-    .cmd_i          (commands),
-    .cmd_ready_o    (command_ready),
-    .data_valid_o   (data_valid),
-    .data_o         (data),
-    .pay_valid_i    ('0),
-    .pay_i          (payloads),
-    .pay_ready_o    (payload_ready),
-    .line_free_i    ('0),
-    .drain_valid_o  (drain_valid),
-    .drain_o        (drain),
-    .idle_o         (idle),
-    .mem_timeout_o  (mem_timeout),
-    .payload_bytes_o(payload_bytes),
-    .header_bytes_o (header_bytes)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .job_i          (job),
+      .job_start_i    (1'b0),
+      .abort_i        (1'b0),
+      .ar_o           (axi_ar),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (1'b0),
+      .r_i            (axi_r),
+      .r_valid_i      (1'b0),
+      .r_ready_o      (r_ready),
+      .cmd_valid_i    ('0),
+      .cmd_i          (commands),
+      .cmd_ready_o    (command_ready),
+      .data_valid_o   (data_valid),
+      .data_o         (data),
+      .pay_valid_i    ('0),
+      .pay_i          (payloads),
+      .pay_ready_o    (payload_ready),
+      .line_free_i    ('0),
+      .drain_valid_o  (drain_valid),
+      .drain_o        (drain),
+      .idle_o         (idle),
+      .mem_timeout_o  (mem_timeout),
+      .payload_bytes_o(payload_bytes),
+      .header_bytes_o (header_bytes)
   );
 
   initial clk = 1'b0;
