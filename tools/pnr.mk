@@ -1,9 +1,11 @@
 # unit-level synthesis, layout, equivalence and gate-level reset test
 PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane
 PNR_THREADS ?= 4
+# sources are taken from this commit, or from the working tree when it is empty
+PNR_REVISION ?= HEAD
 PNR_CORNERS := WC BC
 
-PNR_SYNTH := gatesyn tools/synth_unit.tcl
+PNR_SYNTH := gatesyn $(CURDIR)/tools/synth_unit.tcl
 PNR_ROUTER := /usr/local/bin/laypnr
 PNR_EQUIVALENCE := eqcheck
 PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1
@@ -14,7 +16,7 @@ PNR_EQ_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib
   SIMPLE_RVT_SS_nldm_211120.lib.gz) $(PNR_LIB_DIR)/fakeregfile_128x64.lib $(PNR_LIB_DIR)/fakeram7_256x256.lib
 PNR_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
-  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v) $(wildcard rtl/models/*.sv)
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
 empty :=
 space := $(empty) $(empty)
@@ -24,6 +26,7 @@ PNR_EQ_LIB_LIST := $(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_EQ_LIBS
 # $(1) unit top
 define pnr_unit_rules
 PNR_DIR_$(1) := $(CURDIR)/$(BUILD)/pnr/$(1)
+PNR_SOURCE_$(1) := $$(PNR_DIR_$(1))/source
 PNR_RESULTS_$(1) := $$(PNR_DIR_$(1))/flow/results/asap7/$(1)/base
 PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $$(PNR_DIR_$(1))/flow \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$(1) \
@@ -34,10 +37,16 @@ PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-dire
 .PHONY: pnr-$(1) pnr-synth-$(1) pnr-layout-$(1) pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
 
 pnr-synth-$(1):
-	mkdir -p $$(PNR_DIR_$(1))
-	git log -1 --format='%h %s' > $$(PNR_DIR_$(1))/source.txt
-	git status --short rtl >> $$(PNR_DIR_$(1))/source.txt
-	$(PNR_SYNTH) $(1) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) > $$(PNR_DIR_$(1))/synth.log 2>&1 \
+	rm -rf $$(PNR_SOURCE_$(1))
+	mkdir -p $$(PNR_SOURCE_$(1))
+	if [ -n "$(PNR_REVISION)" ]; then \
+	  git archive $(PNR_REVISION) rtl syn | tar -x -C $$(PNR_SOURCE_$(1)); \
+	  git log -1 --format='%h %s' $(PNR_REVISION) > $$(PNR_DIR_$(1))/source.txt; \
+	else \
+	  cp -r rtl syn $$(PNR_SOURCE_$(1))/; \
+	  { git log -1 --format='%h %s'; git status --short rtl syn; } > $$(PNR_DIR_$(1))/source.txt; \
+	fi
+	cd $$(PNR_SOURCE_$(1)) && $(PNR_SYNTH) $(1) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) > $$(PNR_DIR_$(1))/synth.log 2>&1 \
 	  || (tail -n 20 $$(PNR_DIR_$(1))/synth.log; exit 1)
 	grep -h "FLOW-040" $$(PNR_DIR_$(1))/synth.log
 
@@ -46,7 +55,7 @@ pnr-layout-$(1): pnr-synth-$(1)
 	rm -rf $$(PNR_DIR_$(1))/flow
 	mkdir -p $$(PNR_RESULTS_$(1))
 	cp $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_RESULTS_$(1))/1_2_yosys.v
-	cp syn/constraints.sdc $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
+	cp $$(PNR_SOURCE_$(1))/syn/constraints.sdc $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
 	$$(PNR_FLOW_$(1)) finish $$(PNR_RESULTS_$(1))/6_final.v > $$(PNR_DIR_$(1))/flow.log 2>&1 \
 	  || (tail -n 30 $$(PNR_DIR_$(1))/flow.log; exit 1)
 	tail -n 22 $$(PNR_DIR_$(1))/flow.log
@@ -91,7 +100,8 @@ pnr-eq-$(1): pnr-layout-$(1)
 
 pnr-gate-$(1): pnr-synth-$(1)
 	mkdir -p $$(PNR_DIR_$(1))/gate
-	$(PNR_GATE_SIM) rtl/core/mcs_pkg.sv dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
+	$(PNR_GATE_SIM) $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
+	  $$(wildcard $$(PNR_SOURCE_$(1))/rtl/models/*.sv) \
 	  $$(PNR_DIR_$(1))/synth/$(1).v dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv \
 	  --top $(subst mcs_,mcs_gate_,$(1))_tb > $$(PNR_DIR_$(1))/gate/sim.log 2>&1; \
 	  status=$$$$?; grep -h "checks\|unknown\|ERROR" $$(PNR_DIR_$(1))/gate/sim.log | head -n 30; \
