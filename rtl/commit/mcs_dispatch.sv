@@ -99,7 +99,7 @@ module mcs_dispatch
   assign direct = hold_valid_q && hold_final && order_push_ready;
   assign order_push = launch || direct;
 
-  assign cand_ready_o = !abort_i && (!hold_valid_q || order_push);
+  assign cand_ready_o = !abort_i && !job_start_i && (!hold_valid_q || order_push);
 
   always_comb begin
     order_entry = '0;

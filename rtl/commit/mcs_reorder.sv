@@ -271,6 +271,14 @@ module mcs_reorder
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     abort_i |-> rec_pop_o == '0 && sum_pop_o == '0);
 
+  stream_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ReorderStream && head_rec_valid && commit_free && !abort_i |-> rec_pop);
+
+  end_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ReorderEnd && head_sum_valid && commit_free && status_free && !abort_i |-> order_pop);
+
   commit_valid_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     commit_valid_o && !commit_ready_i |=> commit_valid_o);

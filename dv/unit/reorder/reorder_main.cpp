@@ -966,6 +966,9 @@ int main(int argc, char** argv) {
     bench.run_job(job);
   }
 
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   const auto& tally = bench.tally();
   std::printf(
       "jobs %llu, blocks %llu, records %llu, flagged %llu, joins %llu, rewinds %llu\n",
@@ -984,5 +987,5 @@ int main(int argc, char** argv) {
   std::printf("reorder: %llu checks, %llu failed\n",
               static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));
-  return bench.failed() == 0 ? 0 : 1;
+  return (bench.failed() == 0 && bench.checks() > 0) ? 0 : 1;
 }
