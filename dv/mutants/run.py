@@ -24,11 +24,16 @@ def copy_tree(root, destination):
 
 def apply(destination, row):
     path = os.path.join(destination, row["file"])
+    if not os.path.exists(path):
+        return False
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # the line is found by its text, nearest to where it was drawn
+    drawn = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return False
+    index = min(matches, key=lambda number: abs(number - drawn))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -42,22 +47,27 @@ def run_one(root, work, row, timeout):
     if not apply(destination, row):
         return row["id"], "line gone", ""
     build = os.path.join(destination, "build")
-    target = row["test"]
-    build_target = "build-" + target
+    targets = row["test"].split("+")
     log_path = os.path.join(work, row["id"] + ".log")
     with open(log_path, "w") as log:
-        built = subprocess.run(["make", "-s", build_target, "BUILD=" + build],
-                               cwd=destination, stdout=log, stderr=subprocess.STDOUT)
-        if built.returncode != 0:
-            return row["id"], "does not build", log_path
-        try:
-            result = subprocess.run(["make", "-s", target, "BUILD=" + build],
-                                    cwd=destination, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row["id"], "timed out", log_path
-    outcome = "killed" if result.returncode != 0 else "survived"
-    return row["id"], outcome, log_path
+        build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
+                                for target in targets})
+        for build_target in build_targets:
+            built = subprocess.run(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
+                                   cwd=destination, stdout=log, stderr=subprocess.STDOUT)
+            if built.returncode != 0:
+                return row["id"], "does not build", log_path
+        for target in targets:
+            try:
+                result = subprocess.run(["make", "-s", target, "BUILD=" + build],
+                                        cwd=destination, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return row["id"], "timed out", log_path
+            # a test that fails, on a check, an assertion or its cycle watchdog, kills
+            if result.returncode != 0:
+                return row["id"], "killed by " + target, log_path
+    return row["id"], "survived", log_path
 
 
 def main():
@@ -68,6 +78,7 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -85,6 +96,9 @@ def main():
         return 1
 
     rows = [row for row in load(args.table) if row["unit"] in enabled]
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     os.makedirs(args.work, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -98,13 +112,13 @@ def main():
     for row in rows:
         outcome = results[row["id"]]
         note = ""
-        if outcome != "killed":
+        if not outcome.startswith("killed"):
             if row["id"] in waived:
                 note = " (waived: " + waived[row["id"]] + ")"
             else:
                 failed += 1
-        print(f"{row['id']} {row['unit']:7} {outcome:15} {row['test']}{note}")
-    killed = sum(1 for outcome in results.values() if outcome == "killed")
+        print(f"{row['id']} {row['unit']:7} {outcome}{note}")
+    killed = sum(1 for outcome in results.values() if outcome.startswith("killed"))
     print(f"mutants: {killed} killed of {len(rows)}, {failed} unresolved")
     return 1 if failed else 0
 
