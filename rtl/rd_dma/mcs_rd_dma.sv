@@ -69,6 +69,9 @@ module mcs_rd_dma
   logic [Lanes-1:0] burst_grant;
   logic [Lanes-1:0] split_idle;
   credit_t [Lanes-1:0] credit_q;
+  logic [Lanes-1:0] starving_q;
+  logic [Lanes-1:0] lane_request;
+  logic [Lanes-1:0] starving_request;
 
   // issue
   logic [Slots-1:0] slot_busy;
@@ -200,6 +203,15 @@ module mcs_rd_dma
       end
     end
 
+    // a lane with less than one burst buffered or in flight, from the previous cycle's credit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        starving_q[l] <= 1'b0;
+      end else begin
+        starving_q[l] <= credit_q[l] >= credit_t'(Cfg.lane_fifo_lines - BurstBeats);
+      end
+    end
+
     credit_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_q[l] <= credit_t'(Cfg.lane_fifo_lines));
@@ -219,8 +231,20 @@ module mcs_rd_dma
 
   // Header clients win over payload bursts. Candidates are only produced as header reads
   // return, and a header read that waits behind payload bursts leaves lanes without blocks.
+  // Among payload bursts, lanes about to run dry go first.
   assign header_request = request[ReadClients-1:0] != '0;
-  assign arb_request = header_request ? Sources'(request[ReadClients-1:0]) : request;
+  assign lane_request = request[Sources-1:ReadClients];
+  assign starving_request = lane_request & starving_q;
+
+  always_comb begin
+    if (header_request) begin
+      arb_request = Sources'(request[ReadClients-1:0]);
+    end else if (starving_request != '0) begin
+      arb_request = {starving_request, ReadClients'(0)};
+    end else begin
+      arb_request = request;
+    end
+  end
 
   // one grant per cycle over header clients and lanes
   mcs_rd_arb #(
