@@ -1,0 +1,26 @@
+FORMAL_SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_SRC := $(FORMAL_DIR)/src
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv $(wildcard rtl/commit/*.sv) \
+  $(wildcard formal/*.sv)
+
+.PHONY: formal
+
+# The formal front end cannot read implications, so the concurrent assertions are
+# dropped from copies of the sources and the wrappers check the same properties.
+formal:
+	rm -rf $(FORMAL_DIR)
+	mkdir -p $(FORMAL_SRC)
+	for file in $(FORMAL_RTL); do \
+	  awk -f formal/strip_sva.awk $$file > $(FORMAL_SRC)/$$(basename $$file) || exit 1; \
+	done
+	status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  sed 's|@SRC@|$(abspath $(FORMAL_SRC))|' formal/$$job.sby > $(FORMAL_DIR)/$$job.sby; \
+	  (cd $(FORMAL_DIR) && $(FORMAL_SBY) -f $$job.sby > $$job.log 2>&1) || status=1; \
+	  grep -h "DONE" $(FORMAL_DIR)/$$job.log; \
+	  if grep "DONE" $(FORMAL_DIR)/$$job.log | grep -qv "DONE (PASS"; then status=1; fi; \
+	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job.log || status=1; \
+	done; \
+	exit $$status
