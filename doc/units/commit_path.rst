@@ -1,0 +1,307 @@
+Commit path
+===========
+
+The commit path hands candidates to the lanes and brings their results back
+in block order. ``mcs_dispatch`` gives every candidate a sequence number and
+a lane, and queues one dispatch-order entry per candidate. Each lane slice
+writes its interval records and block summaries into its own
+``mcs_result_queue``. ``mcs_reorder`` walks the dispatch-order queue and
+streams only the head block out of its lane queue as a commit stream, which
+``mcs_merge`` and ``mcs_agg`` take together. The merge joins intervals across
+blocks and writes them to the result ring, and the aggregator folds the block
+summaries into the aggregate area.
+
+Dispatcher
+----------
+
+A candidate is taken into a one-entry hold stage, where the block's first
+bucket is found, and leaves it either straight into the dispatch-order queue
+or, with a lane, into the offer stage. The offer stage presents the block on
+the lane, integrity and payload ports of that lane in the same cycle and
+clears each port's valid as its handshake completes. The next lane block
+cannot leave the hold stage until all three ports have taken the current one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Dispatch-order entry
+     - Lane
+   * - ``status`` other than ``StatusNone``
+     - pushed from the hold stage with lane 0
+     - none
+   * - ``StatusNone``
+     - pushed when the block enters the offer stage
+     - chosen as below, one credit taken
+   * - any, while ``abort_i`` is high
+     - pushed from the hold stage with lane 0
+     - none
+
+Sequence numbers count dispatch-order entries from zero at ``job_start_i``
+and wrap at 128. The dispatch-order queue is an ``mcs_fifo`` of
+``Cfg.blocks_in_flight`` entries. The reorder unit removes an entry only when
+it loads the block's status event, so the queue occupancy is the number of
+blocks between dispatch and commit and can never exceed 64.
+
+Lane choice
+~~~~~~~~~~~
+
+Each lane has two credits and a count of outstanding payload bytes, the sum
+of the payload lengths of the blocks it holds. A credit and that block's
+length are returned on ``credit_valid_i``, which always names the lane's
+oldest block because a lane commits its blocks in dispatch order. Every cycle
+the lanes with a credit are compared on outstanding bytes and then on
+``queue_level_i``, with the lower lane index winning a tie, and the winner is
+registered. A block leaves the hold stage on the registered choice, which is
+therefore computed from the state two cycles before its offer appears. The
+choice is marked invalid for one cycle after each launch, because the credit
+it used has changed. At most one lane block launches every two cycles.
+
+Buckets
+~~~~~~~
+
+The hold stage walks bucket edges with one 65-bit addition per cycle, so no
+division is spent on a block. The cursor starts at bucket 0 with the edge
+``origin + width`` at ``job_start_i`` and never moves back, which is correct
+because lane blocks arrive in increasing base time. The walk advances while
+the edge is at or below the block's ``base_time`` and a further bucket
+exists. The block then leaves with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``start_bucket``
+     - the bucket of ``base_time``, 0 when ``base_time`` lies before the
+       origin, and ``bucket_count - 1`` when it lies past the last bucket
+   * - ``bucket_edge``
+     - ``origin + (start_bucket + 1) * width``, saturated at 2^64 - 1
+   * - both
+     - zero when ``bucket_count`` is zero
+
+A lane can tell a sample before the origin from ``job.bucket_origin``, and a
+sample past the last bucket from a time at or above ``bucket_edge`` in the
+last bucket. The walk over a whole job takes at most ``bucket_count`` cycles
+in total, but one block that jumps many buckets holds the stage for as many
+cycles.
+
+Abort and idle
+~~~~~~~~~~~~~~
+
+Under ``abort_i`` no candidate is taken, a candidate already in the hold
+stage still gets its dispatch-order entry, and a pending offer is withdrawn,
+because the lane, the integrity checker and the read DMA discard their input
+under abort. ``idle_o`` is high when the hold and offer stages are empty.
+``cand_ready_o`` is also low in the ``job_start_i`` cycle.
+
+Result queue
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Depth
+     - Storage
+   * - records (``record_t``)
+     - ``Cfg.result_queue_depth``, 128
+     - ``mcs_fifo`` over ``mcs_ram_1r1w``
+   * - summaries (``summary_t``)
+     - 4
+     - ``mcs_fifo`` in flops
+
+``level_o`` is the record count and ``stall_o`` is high while the record
+queue is full. ``flush_i`` empties both queues in one cycle.
+
+Reorder
+-------
+
+``mcs_reorder`` has three states. In ``Fetch`` it looks at the head of the
+dispatch-order queue. An entry with a final status loads its status event
+(offset zero) and is removed at once, at one entry per cycle. Any other entry
+loads ``CommitStart`` and moves to ``Stream``, which pops one record per cycle
+from the entry's lane queue and loads it as ``CommitRecord``. The
+``RecordBlockEnd`` record is popped without being sent and moves the unit to
+``End``. There it waits for the lane's summary, and then in one cycle loads
+``CommitEnd`` with the summary, loads the status event with the summary's
+status and offset, pops the summary, removes the dispatch-order entry and
+returns the lane's credit in the next cycle. A block of ``n`` records takes
+``n + 3`` cycles when the commit stream and the status port are ready.
+
+The commit stream and the status events each leave through one output
+register, so neither valid depends on a ready. ``commit_ready_i`` reaches the
+lane queue pops combinationally.
+
+Policy abort
+~~~~~~~~~~~~
+
+A status of 0x10 or above, either a final status from the candidate pass or
+a summary status, pulses ``policy_abort_o`` when the job's error policy is
+abort. The unit then starts no further block until ``abort_i`` rises, so no
+block after the flagged one can commit in the cycles before the error manager
+answers. ``idle_o`` stays low while it waits, and the error manager must
+answer every ``policy_abort_o`` with ``abort_i``.
+
+Abort
+~~~~~
+
+Under ``abort_i`` the lane queues are flushed and never read. A block in
+``Stream`` or ``End`` ends with ``CommitEnd`` whose summary is zero with
+status ``ABORTED``, and its status event is ``ABORTED``. Every remaining
+dispatch-order entry then gets an ``ABORTED`` status event, one per cycle.
+The dispatcher may still push entries for candidates it had taken, and
+``idle_o`` includes an empty dispatch-order queue, so the error manager must
+see both units idle in the same cycle before it ends the query phase.
+
+``idle_o`` is high in ``Fetch`` with no dispatch-order entry, no loaded
+commit or status, and no pending policy abort.
+
+Merge
+-----
+
+``mcs_merge`` holds the open interval (start and end time, first and last
+block, a 32-bit sample count and the ``at_last`` flag of its last record) and
+a copy of it taken at every ``CommitStart``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Action
+   * - ``CommitStart``
+     - copy the open interval, note the block index, and close the open
+       interval when its last block is not the block just before this one
+   * - ``CommitRecord`` of kind ``RecordInterval``
+     - join the open interval when the rule below holds, otherwise close the
+       open interval and open the record as a new one
+   * - ``CommitRecord`` of another kind
+     - ignored
+   * - ``CommitEnd`` with status ``OK``
+     - pulse ``res_commit_o``
+   * - ``CommitEnd`` with any other status
+     - pulse ``res_rewind_o``, restore the open interval from the copy,
+       close it, pulse ``res_commit_o``
+
+A record joins when the open interval ends at the last sample of its block
+(``at_last``), its last block is the block before the current one, the record
+starts at the first sample of the current block (``at_first``), and the open
+end time is at or after the record's start time. The open interval only ever
+holds data of committed blocks when a block starts, so both blocks of a join
+are known to end ``OK`` once the current block commits. A flagged or aborted
+block undoes its joins through the copy.
+
+Closed intervals go through a two-entry output queue to the write DMA as
+``result_record_t`` with the job ID. A commit or rewind pulse is given only
+when that queue is empty, so it covers every record taken before it and never
+falls in a cycle in which a record is taken. While a pulse is pending the
+merge takes no commit, and after a rewind it writes the restored interval,
+waits for the write DMA to take it and then pulses ``res_commit_o``.
+
+``finish_i`` is held until the merge is between blocks. The open interval is
+then closed and written, ``res_commit_o`` follows once it is taken, and
+``finish_done_o`` stays high until ``job_start_i``, which clears all state.
+
+Aggregator
+----------
+
+``mcs_agg`` is always ready. A ``CommitEnd`` with status ``OK`` is registered
+and folded in the next cycle. A summary with a zero count changes nothing.
+Otherwise the count and time in range are added, the minimum and maximum are
+replaced only on a strictly lower or higher ``value_key``, the first sample is
+taken from the first such block and the last sample from every one. In
+integer jobs the block sum is added into an 81-bit accumulator, which cannot
+overflow over 65,536 blocks, and a block's own overflow flag is kept. The
+overflow bit of the area is that flag or an accumulator outside the signed
+64-bit range, so it reflects the exact job sum.
+
+On ``finish_i``, once no fold is pending, the unit writes full-strobe 32-byte
+beats on write client 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Address
+     - Contents
+   * - 0
+     - ``aggregate_addr``
+     - area bytes 0x00 to 0x1F
+   * - 1
+     - ``aggregate_addr + 32``
+     - area bytes 0x20 to 0x3F
+   * - 2 to ``bucket_count + 1``
+     - ``aggregate_addr + 32 * beat``
+     - zero, one bucket entry each
+
+``finish_done_o`` is then held high until ``job_start_i``.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/reorder`` (``make unit-reorder``) contains
+the dispatcher, eight real result queues, the reorder unit, the merge and the
+aggregator, connected as in ``mcs_top``. The C++ harness offers candidates in
+block order, plays the eight lanes and their integrity and payload ports with
+random readiness, and pushes each accepted block's records, block end and
+summary into its lane queue in random order across lanes and at random times.
+It also plays the error manager, which answers ``policy_abort_o`` with
+``abort_i`` one to three cycles later, and the write DMA, which keeps a
+speculative and a committed list of result records. Each run covers 60 jobs
+with random sizes, rates, bucket settings, host aborts and error policies.
+Every expected value comes from the harness's own model of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - sequence number, bucket and edge, address and length of every offer
+     - sequence position and a 128-bit division of ``base_time``
+   * - lane choice
+     - outstanding bytes and queue levels two cycles before the offer
+   * - commit stream order and content, records only for the head block
+     - the blocks' own records and summaries in block order
+   * - one status per taken candidate, in block order, with code and offset
+     - final status, summary status, or ``ABORTED`` once the abort is seen
+   * - no block after a flagged one under the abort policy, one policy pulse
+     - status stream
+   * - credits per lane in order, never above two blocks
+     - blocks accepted by each lane
+   * - committed result records, no record taken with a pulse
+     - join rule of the specification over the blocks that ended ``OK``
+   * - aggregate area beats and bucket beats
+     - fold over the summaries of the blocks that ended ``OK``
+
+The proofs in ``formal`` (``make formal``) run SymbiYosys on small wrappers
+with two lanes, a dispatch-order queue of four entries and result queues of
+four records. The wrappers number candidates and dispatch-order entries
+modulo 8, which is more than can be outstanding, and check their properties
+with immediate assertions. Data-only flops start at zero in the proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Properties
+     - Method
+   * - ``fv_dispatch``
+     - every candidate leaves as one dispatch-order entry in order with its
+       sequence number, the offer is on one lane of all three ports and
+       carries its sequence number, each port takes every offer once, at most
+       two blocks per lane
+     - unbounded (PDR)
+   * - ``fv_reorder``
+     - one status per entry in queue order, none lost when idle, commit
+       stream framed by start and end, lane queues not read under abort
+     - unbounded (PDR)
+   * - ``fv_reorder``
+     - credits only for blocks a lane holds, and a head block whose records
+       and summary are queued leaves the dispatch-order queue within seven
+       cycles in which the commit stream and the status port are ready
+     - bounded, 20 cycles from reset (BMC)
+
+The same properties run in simulation as concurrent assertions in the RTL.
+The proofs do not cover the merge or the aggregator, and the bucket walk runs
+with a bucket count of zero.
