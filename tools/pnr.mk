@@ -56,11 +56,17 @@ pnr-layout-$(1): pnr-synth-$(1)
 	mkdir -p $$(PNR_RESULTS_$(1))
 	cp $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_RESULTS_$(1))/1_2_yosys.v
 	cp $$(PNR_SOURCE_$(1))/syn/constraints.sdc $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
-	$$(PNR_FLOW_$(1)) finish $$(PNR_RESULTS_$(1))/6_final.v > $$(PNR_DIR_$(1))/flow.log 2>&1 \
+	$$(PNR_FLOW_$(1)) $$(PNR_RESULTS_$(1))/6_1_fill.odb > $$(PNR_DIR_$(1))/flow.log 2>&1 \
 	  || (tail -n 30 $$(PNR_DIR_$(1))/flow.log; exit 1)
-	tail -n 22 $$(PNR_DIR_$(1))/flow.log
+	$$(PNR_FLOW_$(1)) 6_1_fill.odb.v >> $$(PNR_DIR_$(1))/flow.log 2>&1 \
+	  || (tail -n 30 $$(PNR_DIR_$(1))/flow.log; exit 1)
 
+# the final report refuses to extract a layout with shorts, so this step also
+# fails on a route that left DRC violations
 pnr-signoff-$(1): pnr-layout-$(1)
+	$$(PNR_FLOW_$(1)) finish > $$(PNR_DIR_$(1))/finish.log 2>&1 \
+	  || (tail -n 30 $$(PNR_DIR_$(1))/finish.log; exit 1)
+	tail -n 22 $$(PNR_DIR_$(1))/finish.log
 	for corner in $(PNR_CORNERS); do \
 	  $$(PNR_FLOW_$(1)) CORNERS= CORNER=$$$$corner RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl \
 	    RUN_LOG_NAME_STEM=signoff_$$$$corner PNR_SIGNOFF_FILE=$$(PNR_DIR_$(1))/signoff_$$$$corner.txt run \
@@ -77,7 +83,7 @@ pnr-eq-$(1): pnr-layout-$(1)
 	rm -rf $$(PNR_DIR_$(1))/eq
 	mkdir -p $$(PNR_DIR_$(1))/eq/in
 	cp $$(PNR_DIR_$(1))/synth/ref/$(1).ref.v $$(PNR_DIR_$(1))/synth/ref/$(1).ref.v.boxes $$(PNR_DIR_$(1))/eq/in/
-	cp $$(PNR_RESULTS_$(1))/6_final.v $$(PNR_DIR_$(1))/eq/in/$(1).route.v
+	cp $$(PNR_RESULTS_$(1))/6_1_fill.odb.v $$(PNR_DIR_$(1))/eq/in/$(1).route.v
 	cp -r $$(PNR_DIR_$(1))/synth/stages $$(PNR_DIR_$(1))/eq/in/stages
 	printf '%s\n' \
 	  "input_paths:" \
