@@ -88,6 +88,7 @@ struct Job {
   uint64_t bucket_width = 0;
   uint64_t aggregate_addr = 0;
   int64_t host_abort_cycle = -1;  // relative to job start, -1 for none
+  int64_t reset_cycle = -1;       // reset in the middle of the job, -1 for none
   int cand_rate = 80;             // percent of cycles a candidate is offered
   int ready_rate = 70;            // percent for the lane, integrity and payload ports
   int res_rate = 80;
@@ -131,6 +132,7 @@ class Bench {
     uint64_t joins = 0;
     uint64_t full_queue_cycles = 0;
     uint64_t full_order_cycles = 0;
+    uint64_t resets = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -171,6 +173,7 @@ class Bench {
   void drive();
   void observe();
   void verify_job();
+  void reset_in_job();
   void bucket_reference(uint64_t base, uint16_t* bucket, uint64_t* edge) const;
   bool lane_is_best(int lane, size_t snapshot) const;
 
@@ -324,6 +327,9 @@ Job Bench::make_job(int number) {
 
   if (chance(25)) {
     job.host_abort_cycle = random(1, 200 + 30 * count);
+  }
+  if (chance(8)) {
+    job.reset_cycle = random(1, 100 + 20 * count);
   }
   return job;
 }
@@ -760,6 +766,10 @@ void Bench::run_job(Job& job) {
       check(false, "no progress in the query phase", status_cursor_);
       return;
     }
+    if (job.reset_cycle >= 0 && job_cycle_ == static_cast<uint64_t>(job.reset_cycle)) {
+      reset_in_job();
+      return;
+    }
   }
 
   // finish
@@ -784,6 +794,30 @@ void Bench::run_job(Job& job) {
   for (int i = 0; i < 4; ++i) tick();
   verify_job();
   job_ = nullptr;
+}
+
+// a reset abandons the job, every output goes quiet and both units come back idle
+void Bench::reset_in_job() {
+  job_ = nullptr;
+  ++tally_.resets;
+  top_->rst_ni = 0;
+  idle_inputs();
+  for (int i = 0; i < 3; ++i) {
+    top_->clk_i = 0;
+    top_->eval();
+    check(top_->lane_valid_o == 0 && top_->integ_valid_o == 0 && top_->pay_valid_o == 0,
+          "offer during reset");
+    check(!top_->commit_fire_o && !top_->status_valid_o && !top_->credit_valid_o &&
+              !top_->policy_abort_o,
+          "reorder output during reset");
+    check(!top_->res_valid_o && !top_->res_commit_o && !top_->res_rewind_o && !top_->wr_valid_o,
+          "merge or aggregator output during reset");
+    tick();
+  }
+  top_->rst_ni = 1;
+  tick();
+  check(top_->dispatch_idle_o && top_->reorder_idle_o && !top_->merge_done_o && !top_->agg_done_o,
+        "units not idle after reset");
 }
 
 void Bench::verify_job() {
@@ -984,6 +1018,7 @@ int main(int argc, char** argv) {
       static_cast<unsigned long long>(tally.aborted_ends),
       static_cast<unsigned long long>(tally.full_queue_cycles),
       static_cast<unsigned long long>(tally.full_order_cycles));
+  std::printf("resets in a job %llu\n", static_cast<unsigned long long>(tally.resets));
   std::printf("reorder: %llu checks, %llu failed\n",
               static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));
