@@ -10,7 +10,7 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/constraints.sdc
 
-# both corners, sign-off at the slow one
+# both corners, the slow one primary
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
