@@ -18,10 +18,10 @@ PNR_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asa
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
-empty :=
-space := $(empty) $(empty)
-comma := ,
-PNR_EQ_LIB_LIST := $(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
+pnr_empty :=
+pnr_space := $(pnr_empty) $(pnr_empty)
+pnr_comma := ,
+PNR_EQ_LIB_LIST := $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
 
 # $(1) unit top
 define pnr_unit_rules
