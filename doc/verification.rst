@@ -236,11 +236,14 @@ by ``+seed=N`` for its archives, traffic and initial state.
 Measurements
 ~~~~~~~~~~~~
 
-``throughput`` builds a 2,000-block archive with payloads averaging 4 KiB and a
-mean run of 4 bytes, and runs one two-term predicate that every zone map admits,
-with a fixed read latency of 200 cycles and no backpressure. The figure is the
-payload bytes read on the bus over the cycles from the doorbell handshake to
-the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
+``throughput`` builds a 2,000-block archive with payloads averaging 4 KiB. Its
+segments are runs with a mean encoded size of 4 bytes, with 5% step changes,
+5% quality changes and 2% literal groups of up to 16 samples. It runs one
+two-term predicate (a value term and a time term) that every zone map admits,
+with a fixed read latency of 200 cycles, beats of due bursts interleaved at
+random, and no backpressure. The figure is the directory,
+candidate-header and payload bytes read on the bus over the cycles from the
+doorbell handshake to the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
 density, the cycles with all 16 read slots busy and with none busy, and the
 peak slot occupancy. It fails below 10.0 GB/s.
 

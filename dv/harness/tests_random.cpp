@@ -152,6 +152,11 @@ TB_TEST(throughput) {
   spec.blocks = uint32_t(bench.plusarg("blocks", 2000));
   spec.mean_payload_bytes = 4096;
   spec.mean_run_bytes = 4.0;
+  // segment mix of the measurement: runs, 5% step and 5% quality changes, 2% literal groups
+  spec.literal_probability = 0.02;
+  spec.max_literal_group = 16;
+  spec.step_change_probability = 0.05;
+  spec.quality_change_probability = 0.05;
   spec.value_int = true;
   mcs::Archive archive = store_archive(bench, spec, bench.random.next());
   uint64_t archive_bytes = archive_payload_bytes(archive);
@@ -187,13 +192,16 @@ TB_TEST(throughput) {
   bench.axi.on_read = nullptr;
   host.check(run);
 
+  // directory, candidate-header and payload bytes fetched
   uint64_t cycles = irq_cycle - doorbell->accept_cycle;
-  double bytes_per_cycle = double(meter.bytes) / double(cycles);
+  uint64_t fetched = meter.bytes + meter.header_bytes;
+  double bytes_per_cycle = double(fetched) / double(cycles);
   double rate = bytes_per_cycle * kClockGhz;
-  std::printf("throughput: %llu payload bytes of %llu in %llu cycles, %.3f bytes per cycle, "
-              "%.2f GB/s at 360 MHz\n",
+  std::printf("throughput: %llu payload bytes of %llu and %llu header bytes in %llu cycles, "
+              "%.3f bytes per cycle, %.2f GB/s at 360 MHz\n",
               (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
-              (unsigned long long)cycles, bytes_per_cycle, rate);
+              (unsigned long long)meter.header_bytes, (unsigned long long)cycles,
+              bytes_per_cycle, rate);
   std::printf("records %u (%.2f per KiB), cycles with all 16 slots busy %llu, with no read "
               "outstanding %llu, peak slots %u, lanes %d\n",
               run.completion.records_written, 1024.0 * run.completion.records_written / meter.bytes,
