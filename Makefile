@@ -89,3 +89,9 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
 coverage:
 	bash dv/run_coverage.sh $(BUILD)/cov
+
+# place and route unit by unit, outside the per-landing checks
+include tools/pnr.mk
+
+.PHONY: pnr
+pnr: $(PNR_TARGETS)
