@@ -6,7 +6,7 @@ timeout 600
 abc pdr
 
 [script]
-read_slang --top fv_dispatch mcs_pkg.sv mcs_fifo.sv mcs_dispatch.sv fv_dispatch.sv
+read_slang --top fv_dispatch mcs_pkg.sv mcs_fifo.sv mcs_carry_select.sv mcs_dispatch.sv fv_dispatch.sv
 prep -top fv_dispatch
 flatten
 memory_map
@@ -18,5 +18,6 @@ opt_clean
 [files]
 @SRC@/mcs_pkg.sv
 @SRC@/mcs_fifo.sv
+@SRC@/mcs_carry_select.sv
 @SRC@/mcs_dispatch.sv
 @SRC@/fv_dispatch.sv

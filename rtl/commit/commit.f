@@ -1,3 +1,4 @@
+rtl/commit/mcs_carry_select.sv
 rtl/commit/mcs_dispatch.sv
 rtl/commit/mcs_result_queue.sv
 rtl/commit/mcs_reorder.sv

@@ -31,6 +31,7 @@ module mcs_agg
 
   typedef enum logic [2:0] {
     AggCollect,
+    AggStart,
     AggWriteLow,
     AggWriteHigh,
     AggWriteBuckets,
@@ -41,11 +42,11 @@ module mcs_agg
 
   // folded summary stage
   logic fold_valid_q;
+  summary_t captured;
   // status and offset were checked before the capture
   // verilator lint_off UNUSEDSIGNAL
   summary_t fold_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic fold_match;
   logic [ValueWidth-1:0] fold_min_key;
   logic [ValueWidth-1:0] fold_max_key;
   logic [ValueWidth-1:0] min_key;
@@ -64,10 +65,14 @@ module mcs_agg
   logic block_overflow_q;
   logic any_match_q;
   logic sum_overflow;
+  logic [CountWidth-1:0] count_next;
+  logic [TimeWidth-1:0] time_in_range_next;
+  logic [AccWidth-1:0] sum_next;
 
   // write-out
   logic finish_pending_q;
   logic [AddrWidth-1:0] addr_q;
+  logic [AddrWidth-1:0] addr_ahead_q;
   logic [BucketCountWidth-1:0] buckets_left_q;
   logic [DataWidth-1:0] low_beat;
   logic [DataWidth-1:0] high_beat;
@@ -82,18 +87,26 @@ module mcs_agg
       fold_valid_q <= 1'b0;
     end else begin
       fold_valid_q <= commit_valid_i && (commit_i.kind == CommitEnd) &&
-                      (commit_i.summary.status == StatusOk);
+                      (commit_i.summary.status == StatusOk) && (commit_i.summary.count != '0);
+    end
+  end
+
+  // binary32 jobs report a zero sum, so the block sum is dropped at capture
+  always_comb begin
+    captured = commit_i.summary;
+    if (!job_i.value_int) begin
+      captured.sum = '0;
+      captured.sum_overflow = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (commit_valid_i) begin
-      fold_q <= commit_i.summary;
+      fold_q <= captured;
     end
   end
 
   // fold one committed block
-  assign fold_match = (fold_q.count != '0);
   assign fold_min_key = value_key(job_i.value_int, fold_q.min_value);
   assign fold_max_key = value_key(job_i.value_int, fold_q.max_value);
   assign min_key = value_key(job_i.value_int, min_value_q);
@@ -124,9 +137,9 @@ module mcs_agg
       sum_q <= '0;
       block_overflow_q <= 1'b0;
       any_match_q <= 1'b0;
-    end else if (fold_valid_q && fold_match) begin
-      count_q <= count_q + CountWidth'(fold_q.count);
-      time_in_range_q <= time_in_range_q + fold_q.time_in_range;
+    end else if (fold_valid_q) begin
+      count_q <= count_next;
+      time_in_range_q <= time_in_range_next;
 
       // ties keep the earlier block because blocks commit in time order
       if (!any_match_q || fold_min_key < min_key) begin
@@ -140,16 +153,39 @@ module mcs_agg
         first_time_q  <= fold_q.first_time;
         first_value_q <= fold_q.first_value;
       end
-      last_time_q  <= fold_q.last_time;
+      last_time_q <= fold_q.last_time;
       last_value_q <= fold_q.last_value;
 
-      if (job_i.value_int) begin
-        sum_q <= sum_q + AccWidth'($signed(fold_q.sum));
-        block_overflow_q <= block_overflow_q || fold_q.sum_overflow;
-      end
+      sum_q <= sum_next;
+      block_overflow_q <= block_overflow_q || fold_q.sum_overflow;
       any_match_q <= 1'b1;
     end
   end
+
+  // accumulators
+  mcs_carry_select #(
+    .Width(CountWidth)
+  ) u_count_add (
+    .a_i  (count_q),
+    .b_i  (CountWidth'(fold_q.count)),
+    .sum_o(count_next)
+  );
+
+  mcs_carry_select #(
+    .Width(TimeWidth)
+  ) u_time_add (
+    .a_i  (time_in_range_q),
+    .b_i  (fold_q.time_in_range),
+    .sum_o(time_in_range_next)
+  );
+
+  mcs_carry_select #(
+    .Width(AccWidth)
+  ) u_sum_add (
+    .a_i  (sum_q),
+    .b_i  (AccWidth'($signed(fold_q.sum))),
+    .sum_o(sum_next)
+  );
 
   assign sum_overflow = block_overflow_q ||
                         (sum_q[AccWidth-1:SumWidth-1] != '0 && sum_q[AccWidth-1:SumWidth-1] != '1);
@@ -192,28 +228,36 @@ module mcs_agg
       state_q <= AggCollect;
       finish_pending_q <= 1'b0;
       addr_q <= '0;
+      addr_ahead_q <= '0;
       buckets_left_q <= '0;
     end else if (job_start_i) begin
       state_q <= AggCollect;
       finish_pending_q <= 1'b0;
       addr_q <= '0;
+      addr_ahead_q <= '0;
       buckets_left_q <= '0;
     end else begin
       if (finish_i) begin
         finish_pending_q <= 1'b1;
       end
 
+      // the next address is kept ready so a taken beat only selects it
       if (beat_taken) begin
-        addr_q <= addr_q + BeatStep;
+        addr_q <= addr_ahead_q;
+        addr_ahead_q <= addr_ahead_q + BeatStep;
       end
 
       unique case (state_q)
         AggCollect: begin
           if ((finish_pending_q || finish_i) && !fold_valid_q && !commit_valid_i) begin
-            state_q <= AggWriteLow;
+            state_q <= AggStart;
             addr_q <= job_i.aggregate_addr;
             buckets_left_q <= job_i.bucket_count;
           end
+        end
+        AggStart: begin
+          addr_ahead_q <= addr_q + BeatStep;
+          state_q <= AggWriteLow;
         end
         AggWriteLow: begin
           if (beat_taken) begin

@@ -47,6 +47,9 @@ module mcs_dispatch
   block_t hold_q;
   logic [BucketCountWidth-1:0] bucket_q;
   logic [EdgeWidth-1:0] edge_q;
+  logic [TimeWidth-1:0] width_q;
+  logic edge_primed_q;
+  logic [EdgeWidth-1:0] edge_next;
   logic walk_step;
   logic hold_final;
   logic launch;
@@ -66,6 +69,11 @@ module mcs_dispatch
   logic [KeyWidth-1:0] key[Lanes];
   lane_id_t choice_q;
   logic choice_valid_q;
+  logic added_valid_q;
+  lane_id_t added_lane_q;
+  logic [PayloadLengthWidth-1:0] added_length_q;
+  logic returned_valid_q;
+  lane_id_t returned_lane_q;
   lane_id_t winner_id;
 
   // offer stage
@@ -88,14 +96,14 @@ module mcs_dispatch
   assign hold_final = (hold_q.status != StatusNone) || abort_i;
 
   // bucket walk, one edge per cycle
-  assign walk_step = hold_valid_q && !hold_final && (job_i.bucket_count != '0) &&
+  assign walk_step = hold_valid_q && !hold_final && (job_i.bucket_count != '0) && edge_primed_q &&
                      (edge_q <= EdgeWidth'(hold_q.base_time)) &&
                      ((bucket_q + 1'b1) < job_i.bucket_count);
 
   assign offer_busy = pending_q.lane || pending_q.integ || pending_q.pay;
 
-  assign launch = hold_valid_q && !hold_final && !walk_step && choice_valid_q && !offer_busy &&
-                  order_push_ready;
+  assign launch = hold_valid_q && !hold_final && !walk_step && edge_primed_q && choice_valid_q &&
+                  !offer_busy && order_push_ready;
   assign direct = hold_valid_q && hold_final && order_push_ready;
   assign order_push = launch || direct;
 
@@ -114,11 +122,16 @@ module mcs_dispatch
       hold_valid_q <= 1'b0;
       bucket_q <= '0;
       edge_q <= '0;
+      width_q <= '0;
+      edge_primed_q <= 1'b0;
       seq_q <= '0;
     end else if (job_start_i) begin
+      // the first edge is added in the next cycle to keep the job fields off the adder
       hold_valid_q <= 1'b0;
       bucket_q <= '0;
-      edge_q <= EdgeWidth'(job_i.bucket_origin) + EdgeWidth'(job_i.bucket_width);
+      edge_q <= EdgeWidth'(job_i.bucket_origin);
+      width_q <= job_i.bucket_width;
+      edge_primed_q <= 1'b0;
       seq_q <= '0;
     end else begin
       if (cand_valid_i && cand_ready_o) begin
@@ -127,9 +140,12 @@ module mcs_dispatch
         hold_valid_q <= 1'b0;
       end
 
+      if (!edge_primed_q || walk_step) begin
+        edge_q <= edge_next;
+      end
+      edge_primed_q <= 1'b1;
       if (walk_step) begin
         bucket_q <= bucket_q + 1'b1;
-        edge_q   <= edge_q + EdgeWidth'(job_i.bucket_width);
       end
 
       if (order_push) begin
@@ -137,6 +153,14 @@ module mcs_dispatch
       end
     end
   end
+
+  mcs_carry_select #(
+    .Width(EdgeWidth)
+  ) u_edge_add (
+    .a_i  (edge_q),
+    .b_i  (EdgeWidth'(width_q)),
+    .sum_o(edge_next)
+  );
 
   always_ff @(posedge clk_i) begin
     if (cand_valid_i && cand_ready_o) begin
@@ -174,25 +198,51 @@ module mcs_dispatch
     if (!rst_ni) begin
       choice_q <= '0;
       choice_valid_q <= 1'b0;
+      added_valid_q <= 1'b0;
+      added_lane_q <= '0;
+      returned_valid_q <= 1'b0;
+      returned_lane_q <= '0;
     end else if (job_start_i) begin
       choice_q <= '0;
       choice_valid_q <= 1'b0;
+      added_valid_q <= 1'b0;
+      returned_valid_q <= 1'b0;
     end else begin
+      // credits are applied a cycle after they arrive to keep the input off the byte adders
+      returned_valid_q <= credit_valid_i;
+      returned_lane_q <= credit_lane_i;
       choice_q <= winner_id;
-      // the credits change under a launch, so the next choice is one cycle stale
-      choice_valid_q <= (|eligible) && !launch;
+      // a launch changes the credits at once and the byte count a cycle later, so the
+      // two choices computed meanwhile are stale
+      choice_valid_q <= (|eligible) && !launch && !added_valid_q;
+      added_valid_q <= launch;
+      added_lane_q <= choice_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      added_length_q <= hold_q.payload_length;
     end
   end
 
   // credits and outstanding payload bytes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_credit
     logic give;
+    logic add;
     logic take_back;
     logic [CreditWidth-1:0] outstanding;
+    logic [BytesWidth-1:0] with_add;
+    logic [BytesWidth-1:0] with_take;
 
     assign give = launch && (choice_q == lane_id_t'(lane));
-    assign take_back = credit_valid_i && (credit_lane_i == lane_id_t'(lane));
+    assign add = added_valid_q && (added_lane_q == lane_id_t'(lane));
+    assign take_back = returned_valid_q && (returned_lane_q == lane_id_t'(lane));
     assign outstanding = LaneCredits - credit_q[lane];
+
+    // both results are formed from registers so the late credit input only selects
+    assign with_add = bytes_q[lane] + (add ? BytesWidth'(added_length_q) : '0);
+    assign with_take = with_add - BytesWidth'(oldest_length_q[lane]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -203,9 +253,7 @@ module mcs_dispatch
         bytes_q[lane]  <= '0;
       end else begin
         credit_q[lane] <= credit_q[lane] - CreditWidth'(give) + CreditWidth'(take_back);
-        bytes_q[lane] <= bytes_q[lane] +
-                         (give ? BytesWidth'(hold_q.payload_length) : '0) -
-                         (take_back ? BytesWidth'(oldest_length_q[lane]) : '0);
+        bytes_q[lane]  <= take_back ? with_take : with_add;
       end
     end
 
@@ -319,7 +367,7 @@ module mcs_dispatch
 
   credit_return_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    credit_valid_i |-> credit_q[credit_lane_i] != LaneCredits);
+    returned_valid_q |-> credit_q[returned_lane_q] != LaneCredits);
 
   credit_lane_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -205,6 +205,7 @@ class Bench {
     uint8_t level[kLanes];
   };
   std::vector<Snapshot> history_;
+  std::vector<std::pair<int, uint32_t>> returned_;
   int policy_pulses_ = 0;
   std::vector<Interval> speculative_;
   std::vector<Interval> committed_;
@@ -548,6 +549,13 @@ void Bench::observe() {
   }
   history_.push_back(view);
 
+  // the dispatcher applies a credit one cycle after it arrives
+  for (const auto& returned : returned_) {
+    lane_outstanding_[returned.first] -= 1;
+    lane_bytes_[returned.first] -= returned.second;
+  }
+  returned_.clear();
+
   if (offer_ != nullptr && !abort_) {
     const uint8_t bit = static_cast<uint8_t>(1u << offer_->lane);
     if ((top_->lane_valid_o & bit) && (top_->lane_ready_i & bit)) offer_->lane_taken = true;
@@ -649,16 +657,15 @@ void Bench::observe() {
   // credits come back in commit order per lane
   if (top_->credit_valid_o) {
     const int lane = top_->credit_lane_o;
-    check(!lanes_[lane].empty() && lane_outstanding_[lane] > 0, "credit for an idle lane", lane);
+    check(!lanes_[lane].empty(), "credit for an idle lane", lane);
     if (!lanes_[lane].empty()) {
       Block* block = lanes_[lane].front();
       check(block->started, "credit before the block started", block->index);
       check(block->records_pushed > block->records.size() && block->summary_pushed,
             "credit before the lane finished", block->index);
       block->credited = true;
-      lane_bytes_[lane] -= block->length;
+      returned_.push_back({lane, block->length});
       lanes_[lane].pop_front();
-      lane_outstanding_[lane] -= 1;
     }
   }
 
@@ -747,6 +754,7 @@ void Bench::run_job(Job& job) {
     lane_bytes_[lane] = 0;
   }
   history_.clear();
+  returned_.clear();
   policy_pulses_ = 0;
   speculative_.clear();
   committed_.clear();
