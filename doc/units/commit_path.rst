@@ -49,21 +49,26 @@ Lane choice
 Each lane has two credits and a count of outstanding payload bytes, the sum
 of the payload lengths of the blocks it holds. A credit and that block's
 length are returned on ``credit_valid_i``, which always names the lane's
-oldest block because a lane commits its blocks in dispatch order. Every cycle
-the lanes with a credit are compared on outstanding bytes and then on
+oldest block because a lane commits its blocks in dispatch order. The return
+is registered and applied one cycle after it arrives. Every cycle the lanes
+with a credit are compared on outstanding bytes and then on
 ``queue_level_i``, with the lower lane index winning a tie, and the winner is
 registered. A block leaves the hold stage on the registered choice, which is
-therefore computed from the state two cycles before its offer appears. The
-choice is marked invalid for one cycle after each launch, because the credit
-it used has changed. At most one lane block launches every two cycles.
+therefore computed from the state two cycles before its offer appears. A
+launch takes its credit at once but adds its bytes a cycle later, so the
+choice is marked invalid for the two cycles after each launch. At most one
+lane block launches every three cycles.
 
 Buckets
 ~~~~~~~
 
 The hold stage walks bucket edges with one 65-bit addition per cycle, so no
-division is spent on a block. The cursor starts at bucket 0 with the edge
-``origin + width`` at ``job_start_i`` and never moves back, which is correct
-because lane blocks arrive in increasing base time. The walk advances while
+division is spent on a block. The cursor is loaded with bucket 0 and the
+origin at ``job_start_i``, adds the registered width once in the next cycle to
+reach the edge ``origin + width``, and never moves back, which is correct
+because lane blocks arrive in increasing base time. The adder
+(``mcs_carry_select``) adds 24-bit segments for both carry values in parallel
+and passes the carries through multiplexers only. The walk advances while
 the edge is at or below the block's ``base_time`` and a further bucket
 exists. The block then leaves with:
 
@@ -205,8 +210,10 @@ then closed and written, ``res_commit_o`` follows once it is taken, and
 Aggregator
 ----------
 
-``mcs_agg`` is always ready. A ``CommitEnd`` with status ``OK`` is registered
-and folded in the next cycle. A summary with a zero count changes nothing.
+``mcs_agg`` is always ready. A ``CommitEnd`` with status ``OK`` and a nonzero
+count is registered and folded in the next cycle, and a binary32 job's block
+sum is replaced by zero as it is registered. The wide sums use
+``mcs_carry_select``.
 Otherwise the count and time in range are added, the minimum and maximum are
 replaced only on a strictly lower or higher ``value_key``, the first sample is
 taken from the first such block and the last sample from every one. In
@@ -215,8 +222,10 @@ overflow over 65,536 blocks, and a block's own overflow flag is kept. The
 overflow bit of the area is that flag or an accumulator outside the signed
 64-bit range, so it reflects the exact job sum.
 
-On ``finish_i``, once no fold is pending, the unit writes full-strobe 32-byte
-beats on write client 3:
+On ``finish_i``, once no fold is pending, the unit loads the area address,
+forms the next beat address in a second cycle and from then on keeps the
+address of the following beat ready, so a taken beat only selects it. It
+writes full-strobe 32-byte beats on write client 3:
 
 .. list-table::
    :header-rows: 1
@@ -303,5 +312,31 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - bounded, 20 cycles from reset (BMC)
 
 The same properties run in simulation as concurrent assertions in the RTL.
+Under line coverage (``make cov-unit-reorder``) the testbench reaches every
+line of the five units except the default branches of the state machines and
+of the commit kind decode, which no legal encoding reaches.
 The proofs do not cover the merge or the aggregator, and the bucket walk runs
 with a bucket count of zero.
+
+Each unit was also synthesized on its own at the slow corner with the unit
+layout constraints (30 percent of the cycle for input and output delay). The
+slack is the synthesis estimate before any repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack (ps)
+   * - ``mcs_dispatch``
+     - 18,553
+     - 133
+   * - ``mcs_reorder``
+     - 3,897
+     - 599
+   * - ``mcs_merge``
+     - 3,656
+     - 292
+   * - ``mcs_agg``
+     - 4,353
+     - 140
