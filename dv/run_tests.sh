@@ -9,6 +9,8 @@ logs="$out/logs"
 results="$out/results.txt"
 : > "$results"
 jobs=$(nproc)
+# no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
+ulimit -f 1048576
 per_test_limit=${TEST_TIME_LIMIT:-400}
 
 known_reason() {
@@ -59,27 +61,28 @@ run_top() {
   # prefix, build folder, lane count, tests
   local prefix=$1 build=$2 lanes=$3 tests=$4 entry log status
   local bin="$build/top/Vmcs_tb"
+  local file=${prefix//\//-}
   if make --no-print-directory BUILD="$build" TB_LANES="$lanes" top \
-    > "$logs/${prefix}top-build.log" 2>&1; then
-    export bin run_opts logs per_test_limit prefix
+    > "$logs/${file}top-build.log" 2>&1; then
+    export bin run_opts logs per_test_limit file
     printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c '
       entry={}
       name=${entry%%:*}
       seed=1
       [ "$entry" != "$name" ] && seed=${entry#*:}
-      log="$logs/${prefix}top-${entry//:/_}.log"
+      log="$logs/${file}top-${entry//:/_}.log"
       timeout "$per_test_limit" "$bin" $run_opts +test="$name" +seed="$seed" > "$log" 2>&1
       echo $? > "$log.status"'
     for entry in $tests; do
-      log="$logs/${prefix}top-${entry//:/_}.log"
+      log="$logs/${file}top-${entry//:/_}.log"
       status=$(cat "$log.status" 2>/dev/null || echo 1)
       [ "$status" -eq 124 ] && echo "error: killed after ${per_test_limit}s" >> "$log"
       report "$prefix$entry" "$status" "$log"
     done
   else
     for entry in $tests; do
-      log="$logs/${prefix}top-${entry//:/_}.log"
-      echo "error: top-level build failed, see $logs/${prefix}top-build.log" > "$log"
+      log="$logs/${file}top-${entry//:/_}.log"
+      echo "error: top-level build failed, see $logs/${file}top-build.log" > "$log"
       report "$prefix$entry" 1 "$log"
     done
   fi

@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 
 def load(table):
@@ -41,6 +42,28 @@ def apply(destination, row):
     return True
 
 
+LOG_LIMIT = 20 << 20
+
+
+def run_capped(command, cwd, log, timeout=None):
+    # a mutant can make a test print without end, so only the start of its output is kept
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    written = 0
+    deadline = None if timeout is None else time.monotonic() + timeout
+    while True:
+        if deadline is not None and time.monotonic() > deadline:
+            process.kill()
+            process.wait()
+            raise subprocess.TimeoutExpired(command, timeout)
+        chunk = process.stdout.read1(1 << 16)
+        if not chunk:
+            break
+        if written < LOG_LIMIT:
+            log.write(chunk[:LOG_LIMIT - written])
+            written += len(chunk)
+    return process.wait()
+
+
 def run_one(root, work, row, timeout):
     destination = os.path.join(work, row["id"])
     copy_tree(root, destination)
@@ -49,23 +72,22 @@ def run_one(root, work, row, timeout):
     build = os.path.join(destination, "build")
     targets = row["test"].split("+")
     log_path = os.path.join(work, row["id"] + ".log")
-    with open(log_path, "w") as log:
+    with open(log_path, "wb") as log:
         build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
                                 for target in targets})
         for build_target in build_targets:
-            built = subprocess.run(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
-                                   cwd=destination, stdout=log, stderr=subprocess.STDOUT)
-            if built.returncode != 0:
+            built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
+                               destination, log)
+            if built != 0:
                 return row["id"], "does not build", log_path
         for target in targets:
             try:
-                result = subprocess.run(["make", "-s", target, "BUILD=" + build],
-                                        cwd=destination, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
+                result = run_capped(["make", "-s", target, "BUILD=" + build], destination, log,
+                                    timeout)
             except subprocess.TimeoutExpired:
                 return row["id"], "timed out", log_path
             # a test that fails, on a check, an assertion or its cycle watchdog, kills
-            if result.returncode != 0:
+            if result != 0:
                 return row["id"], "killed by " + target, log_path
     return row["id"], "survived", log_path
 
@@ -107,6 +129,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             name, outcome, log_path = future.result()
             results[name] = outcome
+            shutil.rmtree(os.path.join(args.work, name), ignore_errors=True)
 
     failed = 0
     for row in rows:
