@@ -165,9 +165,9 @@ module fv_dispatch
       assert (abort_seen_q || !idle ||
               (lane_taken_q == integ_taken_q && lane_taken_q == pay_taken_q));
 
-      // two credits per lane
+      // three credits per lane
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        assert (held_q[lane] <= CountWidth'(2));
+        assert (held_q[lane] <= CountWidth'(3));
       end
     end
   end

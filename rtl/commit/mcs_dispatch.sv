@@ -34,7 +34,9 @@ module mcs_dispatch
 );
 
   localparam int unsigned CreditWidth = 2;
-  localparam logic [CreditWidth-1:0] LaneCredits = 2'd2;
+  localparam logic [CreditWidth-1:0] LaneCredits = 2'd3;
+  localparam int unsigned LengthSlots = 4;
+  localparam int unsigned LengthIndexWidth = $clog2(LengthSlots);
   localparam int unsigned BytesWidth = PayloadLengthWidth + 1;
   localparam int unsigned KeyWidth = BytesWidth + QueueLevelWidth;
   localparam int unsigned EdgeWidth = TimeWidth + 1;
@@ -62,8 +64,9 @@ module mcs_dispatch
   // lane choice
   logic [CreditWidth-1:0] credit_q[Lanes];
   logic [BytesWidth-1:0] bytes_q[Lanes];
-  logic [PayloadLengthWidth-1:0] oldest_length_q[Lanes];
-  logic [PayloadLengthWidth-1:0] newest_length_q[Lanes];
+  logic [PayloadLengthWidth-1:0] length_q[Lanes][LengthSlots];
+  logic [LengthIndexWidth-1:0] length_write_q[Lanes];
+  logic [LengthIndexWidth-1:0] length_read_q[Lanes];
   logic [Lanes-1:0] eligible;
   logic [Lanes-1:0] winner;
   logic [KeyWidth-1:0] key[Lanes];
@@ -231,18 +234,16 @@ module mcs_dispatch
     logic give;
     logic add;
     logic take_back;
-    logic [CreditWidth-1:0] outstanding;
     logic [BytesWidth-1:0] with_add;
     logic [BytesWidth-1:0] with_take;
 
     assign give = launch && (choice_q == lane_id_t'(lane));
     assign add = added_valid_q && (added_lane_q == lane_id_t'(lane));
     assign take_back = returned_valid_q && (returned_lane_q == lane_id_t'(lane));
-    assign outstanding = LaneCredits - credit_q[lane];
 
     // both results are formed from registers so the late credit input only selects
     assign with_add = bytes_q[lane] + (add ? BytesWidth'(added_length_q) : '0);
-    assign with_take = with_add - BytesWidth'(oldest_length_q[lane]);
+    assign with_take = with_add - BytesWidth'(length_q[lane][length_read_q[lane]]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -257,16 +258,27 @@ module mcs_dispatch
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (take_back) begin
-        oldest_length_q[lane] <= newest_length_q[lane];
-      end
-      if (give) begin
-        if (outstanding - CreditWidth'(take_back) == '0) begin
-          oldest_length_q[lane] <= hold_q.payload_length;
-        end else begin
-          newest_length_q[lane] <= hold_q.payload_length;
+    // payload lengths of the blocks a lane holds, oldest at the read pointer
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        length_write_q[lane] <= '0;
+        length_read_q[lane]  <= '0;
+      end else if (job_start_i) begin
+        length_write_q[lane] <= '0;
+        length_read_q[lane]  <= '0;
+      end else begin
+        if (give) begin
+          length_write_q[lane] <= length_write_q[lane] + 1'b1;
         end
+        if (take_back) begin
+          length_read_q[lane] <= length_read_q[lane] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (give) begin
+        length_q[lane][length_write_q[lane]] <= hold_q.payload_length;
       end
     end
   end
@@ -345,8 +357,10 @@ module mcs_dispatch
 
   // assertions
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
+    // a lane is chosen only with a credit left
     credit_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[lane] <= LaneCredits);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch && choice_q == lane_id_t'(lane) |-> credit_q[lane] != '0);
 
     bytes_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

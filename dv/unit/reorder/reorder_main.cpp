@@ -13,7 +13,7 @@
 namespace {
 
 constexpr int kLanes = 8;
-constexpr int kLaneCredits = 2;
+constexpr int kLaneCredits = 3;
 constexpr int kSeqModulo = 128;
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint8_t kStatusNone = 0x00;
