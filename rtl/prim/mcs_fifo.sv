@@ -138,7 +138,8 @@ module mcs_fifo #(
     assign level_o = level_q;
   end
 
-  // handshake and occupancy checks
+  // handshake and occupancy checks, kept from synthesis front ends that take no implication
+`ifndef SYNTHESIS
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_i && !push_ready_o |-> !push);
@@ -149,5 +150,6 @@ module mcs_fifo #(
   pop_valid_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     pop_valid_o && !pop_ready_i |=> pop_valid_o);
+`endif
 
 endmodule
