@@ -122,13 +122,17 @@ Dispatcher
 ``mcs_dispatch`` takes candidates in block order and gives each the next
 sequence number modulo 128. A candidate with a final status gets only a
 dispatch-order entry. Any other candidate is given to a lane with a free
-credit (two per lane, returned by the reorder unit when the block commits),
+credit (three per lane, returned by the reorder unit when the block commits),
 choosing the fewest outstanding payload bytes and then the emptiest result
 queue. It is then offered on three ports at once, the lane's block port, the
 integrity checker's block port for that lane (same ``lane_block`` data) and
 the read DMA's payload port, and its dispatch-order entry is queued. The
-dispatch-order queue holds ``Cfg.blocks_in_flight`` entries. The starting
-bucket of each block is found by walking bucket edges with additions. Under
+dispatch-order queue holds ``Cfg.blocks_in_flight`` entries, and an entry
+leaves it only when the reorder unit has loaded its status, so the queue bounds
+the blocks in flight. The starting bucket of each block is found by walking
+bucket edges with additions. ``start_bucket`` is the bucket of ``base_time``,
+0 before the origin and at most ``bucket_count - 1``, and ``bucket_edge`` is
+the start of the next bucket, held at 2^64 - 1 when it would pass it. Under
 ``abort`` it accepts no more candidates, finishes the entries it has, and
 ``idle`` rises once nothing is pending.
 
@@ -145,7 +149,8 @@ the CRC matches). Verdicts arrive in block order per lane.
 Decode lane
 ~~~~~~~~~~~
 
-``mcs_lane`` accepts up to two blocks, one decoding and one filling. Its
+``mcs_lane`` accepts up to three blocks, one decoding and two filling, so a
+lane whose short block waits for earlier blocks to commit still has work. Its
 input FIFO of ``Cfg.lane_fifo_lines`` lines of 32 bytes sits behind
 ``mcs_ram_1r1w``. Each line the lane consumes gives one ``line_free`` pulse.
 It emits ``elem_t`` elements in time order: ``ElemRun`` carries ``count``
@@ -204,7 +209,10 @@ For any other entry it sends ``CommitStart``, then every record of that lane's
 queue up to the block end as ``CommitRecord``, then ``CommitEnd`` with the
 block's summary, then the status event, and returns the lane's credit. Only
 the head block streams. A flagged head under the abort policy raises
-``policy_abort``. Under ``abort`` it ends a block that is streaming with a
+``policy_abort``, and so does a flagged final-status entry. After
+``policy_abort`` the reorder unit commits nothing more and keeps ``idle`` low
+until ``abort`` rises, so the error manager must answer every pulse with
+``abort``. Under ``abort`` it ends a block that is streaming with a
 ``CommitEnd`` whose summary status is ``ABORTED``, then sends ``ABORTED`` for
 every remaining dispatch-order entry. ``idle`` is high when no entry is
 waiting or in progress.
@@ -243,7 +251,7 @@ block, and counts the outcomes for the completion entry. It decides aborts
 ``mcs_watchdog`` per lane that counts cycles in which the lane is busy, not
 stalled by its result queue and makes no progress, and pulses ``timeout``
 when the count reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
-done, the dispatcher and reorder unit are idle, the read DMA is idle and every
+done, the dispatcher and reorder unit are idle in the same cycle, the read DMA is idle and every
 status byte has been taken by the write DMA. ``query_code`` holds the job's
 completion code from then on.
 
