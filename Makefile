@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/tests.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model synth coverage cov-top
+.PHONY: all lint elab test unit top clean model synth coverage cov-top mutants
 
 all: lint elab test
 
@@ -89,6 +89,10 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
 coverage:
 	bash dv/run_coverage.sh $(BUILD)/cov
+
+# one-line faults of the mutant table, each on a copy of the tree
+mutants:
+	python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
 
 # place and route unit by unit, outside the per-landing checks
 include tools/pnr.mk
