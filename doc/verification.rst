@@ -258,37 +258,35 @@ model's, and every miss is printed. The default suite runs 1,000 blocks. The
 full corpus of 20,000 blocks is run with ``+blocks=20000`` outside the suite,
 because it takes several minutes.
 
-The figures measured on the design as committed with this plan are given
-below. The eight-lane and 20,000-block runs are made by hand and are not part
-of ``make test``.
+The figures below were measured with the make target named in each row.
 
 .. list-table::
    :header-rows: 1
 
    * - Measurement
-     - Lanes
+     - Make target
      - Result
      - Target
-   * - throughput
-     - 1
-     - 1.14 GB/s
-     - 10.0 GB/s
-   * - throughput
-     - 8
-     - 8.03 GB/s (22.3 bytes per cycle)
+   * - throughput, eight lanes
+     - ``make test`` (``throughput``)
+     - 10.04 to 10.23 GB/s (27.9 to 28.4 bytes per cycle) on seeds 1 and 2
      - 10.0 GB/s
    * - pruning, payload bytes fetched
-     - 1
+     - ``make test`` (``pruning_measure``)
      - 6.07% of the archive
      - under 8%
    * - structural detection, 1,000 blocks
-     - 1
+     - ``make test`` (``fuzz_corpus``)
      - 448 of 448 faulty blocks
      - 99%
    * - structural detection, 20,000 blocks
-     - 1
+     - ``make top-fuzz_corpus`` with ``+blocks=20000``, by hand
      - 8,954 of 8,954 faulty blocks
      - 99%
+   * - decode lane rate on runs
+     - ``make test`` (``unit-lane``)
+     - 4.13 bytes per cycle
+     - 4.0 bytes per cycle
 
 Cover points
 ------------
@@ -359,11 +357,81 @@ parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
      - builds the top-level harness into ``build/top``
    * - ``make top-NAME SEED=N``
      - builds and runs one top-level test
-   * - ``make top TB_LANES=8 BUILD=build/lanes8``
-     - builds the harness with eight lanes
+   * - ``make top TB_LANES=1 BUILD=build/lanes1``
+     - builds the harness with one lane
    * - ``make print-TOP_TESTS``
      - lists the top-level tests of the suite
 
 A test prints ``NAME: N checks, M failed`` as its last line and exits with
 zero only when every check passed and at least one check ran. A test that
 cannot build or run counts as failed.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level harness and every unit testbench with
+line and branch coverage, runs the top-level tests and one seed of each unit
+test, and sums the points of the RTL over all runs, every lane instance
+counting toward the same source point. It fails below 90% of lines or of
+branches. Points that cannot be reached may be excluded in
+``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
+The uncovered points are written to ``uncovered.txt`` in the output folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+     - Target
+   * - line coverage
+     - 692 of 713 points, 97.1%
+     - 90%
+   * - branch coverage
+     - 1,043 of 1,064 points, 98.0%
+     - 90%
+   * - cover points of the test plan
+     - 59 of 61
+     - all
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``formal/`` on reduced sizes (two
+lanes, queues of four entries, sequence numbers modulo 8). Each property is
+also a concurrent assertion in the RTL and runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+     - Kind
+   * - ``dispatch``
+     - every candidate leaves as exactly one dispatch-order entry, in order and
+       numbered, the offer goes to one lane on all three ports, and a lane
+       holds at most three blocks
+     - unbounded proof
+   * - ``reorder_prove``
+     - one status per dispatch-order entry in queue order, none lost when
+       idle, every streamed block framed by start and end, and no queue read
+       under abort
+     - unbounded proof
+   * - ``reorder_bmc``
+     - credits are returned only for blocks a lane holds, and a head block
+       whose records and summary are present commits within 7 ready cycles
+     - bounded, 20 cycles from reset
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines drawn with
+``shuf`` from a fixed seed across the eight units, half of them in control
+logic, each with the fault chosen from a fixed list of operators, its old and
+new text and the test that kills it. ``make mutants`` applies each fault to a
+copy of the tree and runs its test. A mutant is killed when the test fails on
+a check, an assertion or its cycle watchdog. A build error or a wall-clock
+time-out is not a kill. A row leaves the table only when its mutant does not
+build or its line is gone, and later draws only add rows. Units join through
+``dv/mutants/enabled.txt``. At most two survivors may be waived, each with its
+reason, in ``dv/mutants/waivers.txt``.
+
