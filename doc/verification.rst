@@ -333,10 +333,10 @@ reached listed in the log.
    * - ``completion_code_*``
      - each completion code seen in a compared completion entry
 
-The suite does not reach ``status_HEADER_CHANGED``, ``status_PAYLOAD_WINDOW``
-and ``status_WATCHDOG``. An entry changed between the two passes and a payload
-fetched outside the window need memory edited in the middle of a job, and a
-stalled lane needs a design fault.
+The suite does not reach ``status_PAYLOAD_WINDOW`` and ``status_WATCHDOG``.
+A payload fetched outside the window needs memory edited in the middle of a
+job after the ``WINDOW`` check passed, and a stalled lane needs a design fault.
+The lane watchdog is exercised in ``unit-lane`` and ``unit-front``.
 
 Running
 -------
