@@ -45,15 +45,25 @@ Tool versions and which tool runs each step are in `tools/README.rst`.
 
 The test command, which CI runs:
 
-    make lint elab test
+    make lint elab test coverage formal mutants
 
-`make model` runs the protocol model. Other targets are listed in the
-Makefile.
+`make test` runs the model self-test, the unit testbenches and the top-level
+tests on the product configuration of eight lanes, plus a subset on one lane.
+`make model` runs the protocol model, `make synth` synthesizes the whole
+design, and `make pnr` places and routes it unit by unit. These three run
+outside CI. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
-Results are filled in from the make target that measured them.
+| Measurement | Make target | Result | Target |
+|---|---|---|---|
+| Throughput, eight lanes | `make test` (`throughput`) | 10.04 to 10.23 GB/s | 10.0 GB/s |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 448 of 448 | 99% |
+| Decode lane rate on runs | `make test` (`unit-lane`) | 4.13 bytes per cycle | 4.0 |
+| Line and branch coverage | `make coverage` | 97.1% and 98.0% | 90% |
+| Formal proofs | `make formal` | 3 jobs pass, one bounded at 20 cycles | |
 
-## Known issues
-
-See `doc/known_issues.rst`.
+The throughput margin is thin, and time buckets are written as zero in this
+version. These and every other open item are listed in
+`doc/known_issues.rst`.
