@@ -31,7 +31,9 @@ def apply(destination, row):
         lines = handle.readlines()
     # the line is found by its text, nearest to where it was drawn
     drawn = int(row["line"]) - 1
-    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    # compared with white space folded, so that reformatting keeps the line
+    wanted = " ".join(row["old"].split())
+    matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == wanted]
     if not matches:
         return False
     index = min(matches, key=lambda number: abs(number - drawn))
