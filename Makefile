@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/tests.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model synth coverage cov-top mutants
+.PHONY: all lint elab test unit top clean model synth coverage cov-top mutants format
 
 all: lint elab test
 
@@ -99,3 +99,8 @@ include tools/pnr.mk
 
 .PHONY: pnr
 pnr: $(PNR_TARGETS)
+
+# house formatting of every SystemVerilog source
+FORMAT := verible-verilog-format --indentation_spaces=2 --wrap_spaces=2 --inplace
+format:
+	$(FORMAT) $(wildcard rtl/*/*.sv dv/tb/*.sv dv/unit/*/*.sv dv/gate/*.sv formal/*.sv)
