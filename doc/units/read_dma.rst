@@ -111,8 +111,11 @@ burst the entry is popped and its slot is freed in the same cycle, and the
 next entry of that destination can be read in the following cycle. A beat is
 counted only after its write, so the buffer never reads a word in the cycle it
 is written, which an assertion checks.
-The buffer answers one cycle after the read, and the beat is registered once
-more before it leaves, so data appears two cycles after its read. Header
+The read address is registered before it reaches the buffer and the error
+marks, because the marks are held in registers and their read multiplexer
+does not fit in the cycle of the grant. The buffer answers one cycle later,
+and the beat is registered once more before it leaves, so data appears three
+cycles after the grant. Header
 beats carry their own error mark. Payload beats carry ``read_error`` from the
 first marked beat of a burst to its last beat, kept per destination, with
 ``first`` on the first beat of the payload and ``last`` on its final beat.

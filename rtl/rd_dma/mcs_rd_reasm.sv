@@ -95,6 +95,16 @@ module mcs_rd_reasm
   logic [BufferAddrWidth-1:0] read_addr;
 
   // output stages
+  logic fetch_valid_q;
+  logic fetch_read_q;
+  logic [BufferAddrWidth-1:0] fetch_addr_q;
+  logic [SourceWidth-1:0] fetch_source_q;
+  logic [Sources-1:0] fetch_grant_q;
+  logic fetch_synthetic_q;
+  logic fetch_start_q;
+  logic fetch_first_q;
+  logic fetch_final_q;
+  logic fetch_last_q;
   logic stage_valid_q;
   logic [SourceWidth-1:0] stage_source_q;
   logic [Sources-1:0] stage_grant_q;
@@ -273,9 +283,32 @@ module mcs_rd_reasm
     end
   end
 
-  // buffer read
+  // buffer read, one cycle after the grant
   assign read_en   = select_valid && !select_synthetic;
   assign read_addr = {select_slot, select_cursor[BeatIndexWidth-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_valid_q <= 1'b0;
+      fetch_read_q  <= 1'b0;
+    end else begin
+      fetch_valid_q <= select_valid;
+      fetch_read_q  <= read_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_valid) begin
+      fetch_addr_q <= read_addr;
+      fetch_source_q <= select_index;
+      fetch_grant_q <= select_grant;
+      fetch_synthetic_q <= select_synthetic;
+      fetch_start_q <= (select_cursor == '0);
+      fetch_first_q <= select_first && (select_cursor == '0);
+      fetch_final_q <= select_final;
+      fetch_last_q <= select_last && select_final;
+    end
+  end
 
   mcs_ram_1r1w #(
     .Width(DataWidth),
@@ -285,8 +318,8 @@ module mcs_rd_reasm
     .we_i   (write_en),
     .waddr_i(write_addr),
     .wdata_i(r_q.data),
-    .re_i   (read_en),
-    .raddr_i(read_addr),
+    .re_i   (fetch_read_q),
+    .raddr_i(fetch_addr_q),
     .rdata_o(buffer_rdata)
   );
 
@@ -298,8 +331,8 @@ module mcs_rd_reasm
     .we_i   (write_en),
     .waddr_i(write_addr),
     .wdata_i(r_q.resp[1]),
-    .re_i   (read_en),
-    .raddr_i(read_addr),
+    .re_i   (fetch_read_q),
+    .raddr_i(fetch_addr_q),
     .rdata_o(error_rdata)
   );
 
@@ -307,19 +340,19 @@ module mcs_rd_reasm
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= select_valid;
+      stage_valid_q <= fetch_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (select_valid) begin
-      stage_source_q <= select_index;
-      stage_grant_q <= select_grant;
-      stage_synthetic_q <= select_synthetic;
-      stage_start_q <= (select_cursor == '0);
-      stage_first_q <= select_first && (select_cursor == '0);
-      stage_final_q <= select_final;
-      stage_last_q <= select_last && select_final;
+    if (fetch_valid_q) begin
+      stage_source_q <= fetch_source_q;
+      stage_grant_q <= fetch_grant_q;
+      stage_synthetic_q <= fetch_synthetic_q;
+      stage_start_q <= fetch_start_q;
+      stage_first_q <= fetch_first_q;
+      stage_final_q <= fetch_final_q;
+      stage_last_q <= fetch_last_q;
     end
   end
 
@@ -373,8 +406,8 @@ module mcs_rd_reasm
           last: out_last_q
       };
 
-  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !stage_valid_q
-      && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
+  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !fetch_valid_q
+      && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
 
   // checks
   beat_for_open_slot :
@@ -386,7 +419,7 @@ module mcs_rd_reasm
 
   no_read_of_written_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_en && read_en |-> write_addr != read_addr);
+    write_en && fetch_read_q |-> write_addr != fetch_addr_q);
 
   alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
