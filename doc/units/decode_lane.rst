@@ -164,14 +164,22 @@ Check pipeline
        16 products of four by sixteen bits
    * - limb
      - four 32-bit limb products
+   * - split
+     - the lower 48 bits of the product and the lower 32 bits of the next
+       bound plus step, with their carries
    * - product
-     - the 80-bit product, and the next bound plus step
+     - the upper bits of both sums
    * - time
      - running timestamp, the only 64-bit sum carried from group to group
    * - order
      - ``TIME_ORDER``
    * - resolve
      - first fault in element order, element to the element queue
+
+Limbs 0 and 2 do not overlap, nor do limbs 1 and 3, so the 80-bit product is
+the sum of two operands. It is added in two stages, and so is the next bound
+plus step, because one 64-bit carry chain after the limb registers does not
+meet the clock.
 
 A literal group counts all its samples against the header's sample count
 when the header is checked. The sample count runs over 22 bits, so counts up

@@ -21,6 +21,9 @@ module mcs_lane_decode
   localparam int unsigned SampleTotalWidth = LiteralCountWidth + 1;
   localparam int unsigned Limbs = TimeWidth / 16;
   localparam int unsigned Nibbles = SampleCountWidth / 4;
+  localparam int unsigned LowWidth = 48;
+  localparam int unsigned HighWidth = WideWidth - LowWidth;
+  localparam int unsigned HalfWidth = TimeWidth / 2;
 
   // what a group's samples carry from the state stage to the element
   typedef struct packed {
@@ -47,6 +50,17 @@ module mcs_lane_decode
     sample_t sample;
     logic [Limbs-1:0][31:0] limb;
   } limb_t;
+
+  typedef struct packed {
+    slots_t slots;
+    sample_t sample;
+    logic [LowWidth-1:0] low;
+    logic carry;
+    logic [HighWidth-1:0] even_high;
+    logic [HighWidth-1:0] odd_high;
+    logic [HalfWidth-1:0] bound_low;
+    logic bound_carry;
+  } split_t;
 
   typedef struct packed {
     slots_t slots;
@@ -105,6 +119,9 @@ module mcs_lane_decode
   logic limb_valid_q;
   limb_t limb_q;
   limb_t limb;
+  logic split_valid_q;
+  split_t split_q;
+  split_t split;
   logic product_valid_q;
   product_t product_q;
   product_t product;
@@ -334,32 +351,71 @@ module mcs_lane_decode
     end
   end
 
-  // product of count and step, and the bound that time order compares against
+  // product of count and step and the next bound plus step, lower bits first
   always_comb begin
-    logic [WideWidth-1:0] sum;
+    logic [WideWidth-1:0] even;
+    logic [WideWidth-1:0] odd;
 
-    sum = '0;
-    for (int unsigned index = 0; index < Limbs; index++) begin
-      sum = sum + (WideWidth'(limb_q.limb[index]) << (16 * index));
+    // even limbs do not overlap each other, nor do odd ones, so two operands are left
+    even = '0;
+    odd  = '0;
+    for (int unsigned index = 0; index < Limbs; index += 2) begin
+      even = even | (WideWidth'(limb_q.limb[index]) << (16 * index));
+    end
+    for (int unsigned index = 1; index < Limbs; index += 2) begin
+      odd = odd | (WideWidth'(limb_q.limb[index]) << (16 * index));
     end
 
-    product.slots = limb_q.slots;
-    product.sample = limb_q.sample;
-    product.product = sum[TimeWidth-1:0];
-    product.product_overflow = sum[WideWidth-1:TimeWidth] != '0;
-    product.bound = {1'b0, limits_q.next_base} + {1'b0, limb_q.sample.step};
+    split.slots = limb_q.slots;
+    split.sample = limb_q.sample;
+    {split.carry, split.low} = {1'b0, even[LowWidth-1:0]} + {1'b0, odd[LowWidth-1:0]};
+    split.even_high = even[WideWidth-1:LowWidth];
+    split.odd_high = odd[WideWidth-1:LowWidth];
+    {split.bound_carry, split.bound_low} = {1'b0, limits_q.next_base[HalfWidth-1:0]} +
+                                           {1'b0, limb_q.sample.step[HalfWidth-1:0]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_valid_q <= 1'b0;
+    end else begin
+      split_valid_q <= limb_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (limb_valid_q) begin
+      split_q <= split;
+    end
+  end
+
+  // upper bits of both sums
+  always_comb begin
+    logic [HighWidth-1:0] high;
+    logic [HalfWidth:0] bound_high;
+
+    high = split_q.even_high + split_q.odd_high + HighWidth'(split_q.carry);
+    bound_high = {1'b0, limits_q.next_base[TimeWidth-1:HalfWidth]} +
+                 {1'b0, split_q.sample.step[TimeWidth-1:HalfWidth]} +
+                 (HalfWidth + 1)'(split_q.bound_carry);
+
+    product.slots = split_q.slots;
+    product.sample = split_q.sample;
+    product.product = {high[TimeWidth-LowWidth-1:0], split_q.low};
+    product.product_overflow = high[HighWidth-1:TimeWidth-LowWidth] != '0;
+    product.bound = {bound_high, split_q.bound_low};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= limb_valid_q && !flush;
+      product_valid_q <= split_valid_q && !flush;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (limb_valid_q) begin
+    if (split_valid_q) begin
       product_q <= product;
     end
   end
@@ -511,7 +567,8 @@ module mcs_lane_decode
   assign outcome_offset_o = outcome_offset_q;
   assign in_flight_o = 4'(group_valid_i) + 4'(aligned_valid) + 4'(fields_valid_q) +
                        4'(state_valid_q) + 4'(partial_valid_q) + 4'(limb_valid_q) +
-                       4'(product_valid_q) + 4'(timed_valid_q) + 4'(ordered_valid_q);
+                       4'(split_valid_q) + 4'(product_valid_q) + 4'(timed_valid_q) +
+                       4'(ordered_valid_q);
 
   // nothing leaves after the outcome, and slots stay in order
   no_element_after_outcome :
