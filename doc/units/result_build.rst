@@ -81,7 +81,9 @@ The first stage forms the partial products of ``count * step`` and the signed
 product ``value * count`` of ``piece[0]``, and picks the lower and higher of
 the two pieces by key, keeping ``piece[0]`` on equal keys. The second and
 third stages sum the pair's count, product and time in range and find the
-pair's first and last sample. The last stage adds the pair into the block
+pair's first and last sample. A piece that does not match is zeroed when its
+span and step are registered, so the time in range of the pair is a plain
+64-bit sum. The last stage adds the pair into the block
 accumulators and replaces the minimum or maximum only on a strictly lower or
 higher key, so the earliest sample keeps a tie across words too.
 

@@ -205,8 +205,9 @@ module mcs_agg_lane
       e_status_q <= s_status_q;
       e_offset_q <= s_offset_q;
       e_match_q <= s_match_q;
-      e_span0_q <= span_sum(s_parts_q);
-      e_step1_q <= s_step1_q;
+      // unmatched pieces are zeroed here so that stage e is a plain add
+      e_span0_q <= s_match_q[0] ? span_sum(s_parts_q) : '0;
+      e_step1_q <= s_match_q[1] ? s_step1_q : '0;
       e_before0_q <= s_before0_q;
       e_value0_q <= s_value0_q;
       e_second_q <= s_second_q;
@@ -228,7 +229,7 @@ module mcs_agg_lane
       f_offset_q <= e_offset_q;
       f_any_q <= (e_match_q != '0);
       f_count_q <= e_count_q;
-      f_time_q <= (e_match_q[0] ? e_span0_q : '0) + (e_match_q[1] ? e_step1_q : '0);
+      f_time_q <= e_span0_q + e_step1_q;
       f_pair_sum_q <= e_pair_sum_q;
       f_first_q <= e_first_q;
       f_last_q <= e_match_q[1] ? e_second_q :

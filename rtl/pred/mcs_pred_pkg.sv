@@ -18,13 +18,19 @@ package mcs_pred_pkg;
     return parts;
   endfunction
 
+  // even parts do not overlap each other, nor do odd ones, so one add is left
   function automatic logic [TimeWidth-1:0] span_sum(input span_parts_t parts);
-    logic [TimeWidth-1:0] sum;
-    sum = '0;
-    for (int unsigned i = 0; i < SpanParts; i++) begin
-      sum += TimeWidth'(parts[i]) << (i * SpanPartWidth);
+    logic [TimeWidth-1:0] even;
+    logic [TimeWidth-1:0] odd;
+    even = '0;
+    odd  = '0;
+    for (int unsigned i = 0; i < SpanParts; i += 2) begin
+      even |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
     end
-    return sum;
+    for (int unsigned i = 1; i < SpanParts; i += 2) begin
+      odd |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
+    end
+    return even + odd;
   endfunction
 
 endpackage
