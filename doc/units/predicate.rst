@@ -220,7 +220,12 @@ expected records and summaries come from expanding every element into samples
 and applying the reference predicate of the C++ model. The testbench also
 checks that a job makes no more divisions than there are distinct edges
 inside its runs, none when no edge is inside, and that a job of 16,004
-elements without edges passes in 16,007 cycles.
+elements without edges and with ready outputs is taken whole at 0.99 elements
+per cycle or more (16,007 cycles are measured). While ``abort_i`` is high, no
+record or summary may be valid after the first cycle, which is the one cycle
+the output registers take to clear. A job that runs past a cycle limit set by
+its elements and edges fails, so a design that repeats outputs cannot keep
+the run going.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +240,7 @@ elements without edges passes in 16,007 cycles.
      - 0
    * - ``make unit-pred``
      - seed 1, 400 random jobs, 69 of them aborted
-     - 26,380
+     - 30,577
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each

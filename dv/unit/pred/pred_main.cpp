@@ -19,6 +19,12 @@ constexpr int kElemEnd = 2;
 constexpr int kRecordInterval = 0;
 constexpr int kRecordBlockEnd = 2;
 constexpr uint64_t kWatchdogCycles = 5000;
+constexpr uint64_t kJobCycleBase = 100000;
+constexpr uint64_t kJobCyclesPerElement = 64;
+constexpr uint64_t kJobCyclesPerDivision = 200;
+constexpr int kFailureLimit = 200;
+constexpr double kMinElementRate = 0.99;
+constexpr size_t kMinRateElements = 1000;
 constexpr uint32_t kMaxBlockSamples = 65535;
 constexpr uint64_t kAbortAfterGrant = ~0ull;
 
@@ -257,7 +263,9 @@ class Bench {
                    std::vector<std::vector<Sample>>& block_samples) {
     const int blocks = throughput ? 4 : 1 + static_cast<int>(rng_() % 5);
     // some jobs sit near the top of the time range so a bound of 2^64 - 1 is reached
-    uint64_t time = (rng_() % 4 == 0) ? ~0ull - (rng_() >> (rng_() % 64)) : rng_() >> (2 + rng_() % 40);
+    // and the rate job stays low enough to hold all its elements
+    uint64_t time = (!throughput && rng_() % 4 == 0) ? ~0ull - (rng_() >> (rng_() % 64))
+                                                     : rng_() >> (2 + rng_() % 40);
     for (int b = 0; b < blocks; ++b) {
       const uint64_t gap = rng_() % 5000;
       if (time > ~0ull - gap - 1) break;
@@ -499,6 +507,10 @@ class Bench {
     top_->sum_ready_i = rng_() & 1;
     drive_other();
     top_->eval();
+    if (abort_pending_) {
+      check(!top_->rec_valid_o, "record in job start cycle under abort", top_->rec_kind_o);
+      check(!top_->sum_valid_o, "summary in job start cycle under abort", top_->sum_count_o);
+    }
     observe_other(top_->other_req_ready_o);
     tick();
     check_other_response();
@@ -513,6 +525,10 @@ class Bench {
     bool presenting = false;
     bool aborting = false;
     int abort_cycles = 0;
+    int abort_age = 0;
+    const uint64_t job_begin = cycle_;
+    const uint64_t job_limit = kJobCycleBase + kJobCyclesPerElement * elements.size() +
+                               kJobCyclesPerDivision * division_bound;
     const int ready_percent = throughput ? 100 : 30 + static_cast<int>(rng_() % 71);
     while (true) {
       const bool elements_left = next < elements.size();
@@ -522,6 +538,7 @@ class Bench {
       const bool abort_now = abort_at == kAbortAfterGrant ? divisions > 0 : next >= abort_at;
       if (!aborting && abort_at > 0 && abort_now) {
         aborting = true;
+        abort_age = 0;
         abort_cycles = 1 + static_cast<int>(rng_() % 60);
         records.clear();
         summaries.clear();
@@ -536,6 +553,16 @@ class Bench {
       top_->sum_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
       drive_other();
       top_->eval();
+
+      // the output registers clear at the first edge under abort, so only that cycle may
+      // still present a record or a summary
+      if (aborting) {
+        if (abort_age > 0) {
+          check(!top_->rec_valid_o, "record under abort", top_->rec_kind_o);
+          check(!top_->sum_valid_o, "summary under abort", top_->sum_count_o);
+        }
+        ++abort_age;
+      }
 
       bool progress = false;
       observe_other(top_->other_req_ready_o);
@@ -576,6 +603,11 @@ class Bench {
         check(false, "watchdog: no progress", next);
         break;
       }
+      // a design that repeats outputs makes progress forever
+      if (cycle_ - job_begin > job_limit || failed_ > kFailureLimit) {
+        check(false, "job did not finish", next);
+        break;
+      }
     }
     if (aborting) {
       ++aborts_;
@@ -588,9 +620,13 @@ class Bench {
     if (division_bound == 0) check(divisions == 0, "division without an edge inside a run", divisions);
     if (throughput) {
       const uint64_t span = last_accept - first_accept + 1;
+      const double rate = static_cast<double>(next) / static_cast<double>(span);
+      check(elements.size() >= kMinRateElements, "throughput job too short to measure", elements.size());
+      check(next == elements.size(), "throughput job left elements unaccepted", next);
+      check(rate >= kMinElementRate, "element rate below 0.99 per cycle", span);
       check(span <= elements.size() + 16, "one element per cycle without edges", span);
-      std::printf("throughput job: %zu elements in %llu cycles\n", elements.size(),
-                  static_cast<unsigned long long>(span));
+      std::printf("throughput job: %zu of %zu elements in %llu cycles, %.4f per cycle\n", next,
+                  elements.size(), static_cast<unsigned long long>(span), rate);
     }
   }
 
@@ -639,7 +675,7 @@ int main(int argc, char** argv) {
   bench.set_verbose(context.commandArgsPlusMatch("verbose")[0] != 0);
   bench.reset();
   bench.random_job(true, 0);
-  for (int job = 0; job < jobs; ++job) {
+  for (int job = 0; job < jobs && bench.failed() <= kFailureLimit; ++job) {
     switch (plan() % 8) {
       case 0: bench.random_job(false, 1 + plan() % 40); break;
       case 1: bench.random_job(false, kAbortAfterGrant); break;
