@@ -21,6 +21,7 @@ module mcs_rd_split
 
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BurstShift = $clog2(BurstBytes);
+  localparam int unsigned AddrSplit = 32;
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
   localparam int unsigned PayloadBeatsWidth = PayloadLengthWidth - BeatShift + 1;
 
@@ -108,8 +109,11 @@ module mcs_rd_split
     end else if (split_valid_q && !split_checked_q) begin
       split_window_error_q <= !split_above_base_q || (split_end > window_end_i);
     end else if (burst_grant_i) begin
-      // every burst after the first starts on a 1 KiB boundary
-      split_addr_q  <= {split_addr_q[AddrWidth-1:BurstShift] + 1'b1, BurstShift'(0)};
+      // every burst after the first starts on a 1 KiB boundary; the carry into the upper
+      // half is the and of the lower half, so no carry chain spans the whole address
+      split_addr_q[AddrWidth-1:AddrSplit] <= split_addr_q[AddrWidth-1:AddrSplit]
+          + (AddrWidth - AddrSplit)'(&split_addr_q[AddrSplit-1:BurstShift]);
+      split_addr_q[AddrSplit-1:0] <= {split_addr_q[AddrSplit-1:BurstShift] + 1'b1, BurstShift'(0)};
       split_left_q  <= left_after;
       split_beats_q <= clip_beats(left_after, burst_beats_t'(BurstBeats));
       split_first_q <= 1'b0;
