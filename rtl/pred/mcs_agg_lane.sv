@@ -63,7 +63,8 @@ module mcs_agg_lane
   logic [ValueWidth-1:0] s_value1_q;
   logic [1:0][SampleCountWidth-1:0] s_count_q;
   logic [TimeWidth-1:0] s_step1_q;
-  logic [TimeWidth-1:0] s_before0_q;
+  logic [TimeWidth-1:0] s_time0_q;
+  logic [TimeWidth-1:0] s_step0_q;
   logic [ValueWidth-1:0] s_value0_q;
   sample_t s_second_q;
   sample_t s_first_q;
@@ -187,7 +188,9 @@ module mcs_agg_lane
       s_count_q[0] <= m_word_q.piece[0].count;
       s_count_q[1] <= m_word_q.piece[1].count;
       s_step1_q <= m_word_q.piece[1].step;
-      s_before0_q <= m_word_q.piece[0].time_start - m_word_q.piece[0].step;
+      // the difference is formed one stage later, away from the wide fanout of the word
+      s_time0_q <= m_word_q.piece[0].time_start;
+      s_step0_q <= m_word_q.piece[0].step;
       s_value0_q <= m_word_q.piece[0].value;
       s_second_q <= '{time_stamp: m_word_q.piece[1].time_start, value: m_word_q.piece[1].value};
       s_first_q <= m_match[0] ?
@@ -208,7 +211,7 @@ module mcs_agg_lane
       // unmatched pieces are zeroed here so that stage e is a plain add
       e_span0_q <= s_match_q[0] ? span_sum(s_parts_q) : '0;
       e_step1_q <= s_match_q[1] ? s_step1_q : '0;
-      e_before0_q <= s_before0_q;
+      e_before0_q <= s_time0_q - s_step0_q;
       e_value0_q <= s_value0_q;
       e_second_q <= s_second_q;
       e_count_q <= (s_match_q[0] ? CountWidth'(s_count_q[0]) : '0) +
