@@ -18,16 +18,16 @@ module fv_dispatch
   localparam int unsigned Lanes = 2;
   localparam int unsigned InFlight = 4;
   localparam mcs_cfg_t Cfg = '{
-      lanes: Lanes,
-      read_slots: 16,
-      ring_entries: 64,
-      lane_fifo_lines: 128,
-      result_queue_depth: 4,
-      blocks_in_flight: InFlight,
-      write_outstanding: 256,
-      terms: 8,
-      products: 8,
-      max_buckets: 1024
+    lanes: Lanes,
+    read_slots: 16,
+    ring_entries: 64,
+    lane_fifo_lines: 128,
+    result_queue_depth: 4,
+    blocks_in_flight: InFlight,
+    write_outstanding: 256,
+    terms: 8,
+    products: 8,
+    max_buckets: 1024
   };
   // candidates are numbered modulo 8, more than can be between the ports and the queue output
   localparam int unsigned CountWidth = 3;

@@ -19,16 +19,16 @@ module fv_reorder
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned InFlight = 4;
   localparam mcs_cfg_t Cfg = '{
-      lanes: Lanes,
-      read_slots: 16,
-      ring_entries: 64,
-      lane_fifo_lines: 128,
-      result_queue_depth: QueueDepth,
-      blocks_in_flight: InFlight,
-      write_outstanding: 256,
-      terms: 8,
-      products: 8,
-      max_buckets: 1024
+    lanes: Lanes,
+    read_slots: 16,
+    ring_entries: 64,
+    lane_fifo_lines: 128,
+    result_queue_depth: QueueDepth,
+    blocks_in_flight: InFlight,
+    write_outstanding: 256,
+    terms: 8,
+    products: 8,
+    max_buckets: 1024
   };
   // fetch and start, three records, the block end and the commit end
   localparam int unsigned CommitBound = QueueDepth + 2;

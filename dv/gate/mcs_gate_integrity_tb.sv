@@ -30,19 +30,19 @@ module mcs_gate_integrity_tb;
   assign blocks = '0;
 
   mcs_integrity u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .job_start_i    (1'b0),
-      .abort_i        (1'b0),
-      .drain_valid_i  (1'b0),
-      .drain_i        (drain),
-      .block_valid_i  ('0),
-      .block_i        (blocks),
-      .block_ready_o  (block_ready),
-      .beat_valid_o   (beat_valid),
-      .beat_o         (beats),
-      .verdict_valid_o(verdict_valid),
-      .verdict_ok_o   (verdict_ok)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .job_start_i    (1'b0),
+    .abort_i        (1'b0),
+    .drain_valid_i  (1'b0),
+    .drain_i        (drain),
+    .block_valid_i  ('0),
+    .block_i        (blocks),
+    .block_ready_o  (block_ready),
+    .beat_valid_o   (beat_valid),
+    .beat_o         (beats),
+    .verdict_valid_o(verdict_valid),
+    .verdict_ok_o   (verdict_ok)
   );
 
   initial clk = 1'b0;

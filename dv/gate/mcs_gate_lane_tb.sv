@@ -28,25 +28,25 @@ module mcs_gate_lane_tb;
   assign beat  = '0;
 
   mcs_lane u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .job_i          (job),
-      .job_start_i    (1'b0),
-      .abort_i        (1'b0),
-      .timeout_i      (1'b0),
-      .block_valid_i  (1'b0),
-      .block_i        (block),
-      .block_ready_o  (block_ready),
-      .beat_valid_i   (1'b0),
-      .beat_i         (beat),
-      .line_free_o    (line_free),
-      .verdict_valid_i(1'b0),
-      .verdict_ok_i   (1'b0),
-      .elem_valid_o   (elem_valid),
-      .elem_o         (elem),
-      .elem_ready_i   (1'b0),
-      .busy_o         (busy),
-      .progress_o     (progress)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .job_i          (job),
+    .job_start_i    (1'b0),
+    .abort_i        (1'b0),
+    .timeout_i      (1'b0),
+    .block_valid_i  (1'b0),
+    .block_i        (block),
+    .block_ready_o  (block_ready),
+    .beat_valid_i   (1'b0),
+    .beat_i         (beat),
+    .line_free_o    (line_free),
+    .verdict_valid_i(1'b0),
+    .verdict_ok_i   (1'b0),
+    .elem_valid_o   (elem_valid),
+    .elem_o         (elem),
+    .elem_ready_i   (1'b0),
+    .busy_o         (busy),
+    .progress_o     (progress)
   );
 
   initial clk = 1'b0;

@@ -5,66 +5,66 @@
 module mcs_tb
   import mcs_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
-    // axi4-lite slave
-    input  logic [  LiteAddrWidth-1:0] lite_aw_addr_i,
-    input  logic                       lite_aw_valid_i,
-    output logic                       lite_aw_ready_o,
-    input  logic [  LiteDataWidth-1:0] lite_w_data_i,
-    input  logic [LiteDataWidth/8-1:0] lite_w_strb_i,
-    input  logic                       lite_w_valid_i,
-    output logic                       lite_w_ready_o,
-    output logic [                1:0] lite_b_resp_o,
-    output logic                       lite_b_valid_o,
-    input  logic                       lite_b_ready_i,
-    input  logic [  LiteAddrWidth-1:0] lite_ar_addr_i,
-    input  logic                       lite_ar_valid_i,
-    output logic                       lite_ar_ready_o,
-    output logic [  LiteDataWidth-1:0] lite_r_data_o,
-    output logic [                1:0] lite_r_resp_o,
-    output logic                       lite_r_valid_o,
-    input  logic                       lite_r_ready_i,
+  // axi4-lite slave
+  input  logic [  LiteAddrWidth-1:0] lite_aw_addr_i,
+  input  logic                       lite_aw_valid_i,
+  output logic                       lite_aw_ready_o,
+  input  logic [  LiteDataWidth-1:0] lite_w_data_i,
+  input  logic [LiteDataWidth/8-1:0] lite_w_strb_i,
+  input  logic                       lite_w_valid_i,
+  output logic                       lite_w_ready_o,
+  output logic [                1:0] lite_b_resp_o,
+  output logic                       lite_b_valid_o,
+  input  logic                       lite_b_ready_i,
+  input  logic [  LiteAddrWidth-1:0] lite_ar_addr_i,
+  input  logic                       lite_ar_valid_i,
+  output logic                       lite_ar_ready_o,
+  output logic [  LiteDataWidth-1:0] lite_r_data_o,
+  output logic [                1:0] lite_r_resp_o,
+  output logic                       lite_r_valid_o,
+  input  logic                       lite_r_ready_i,
 
-    // axi4 master, write
-    output logic [AxiIdWidth-1:0] axi_aw_id_o,
-    output logic [ AddrWidth-1:0] axi_aw_addr_o,
-    output logic [           7:0] axi_aw_len_o,
-    output logic [           2:0] axi_aw_size_o,
-    output logic [           1:0] axi_aw_burst_o,
-    output logic [           3:0] axi_aw_cache_o,
-    output logic [           2:0] axi_aw_prot_o,
-    output logic                  axi_aw_valid_o,
-    input  logic                  axi_aw_ready_i,
-    output logic [ DataWidth-1:0] axi_w_data_o,
-    output logic [ BeatBytes-1:0] axi_w_strb_o,
-    output logic                  axi_w_last_o,
-    output logic                  axi_w_valid_o,
-    input  logic                  axi_w_ready_i,
-    input  logic [AxiIdWidth-1:0] axi_b_id_i,
-    input  logic [           1:0] axi_b_resp_i,
-    input  logic                  axi_b_valid_i,
-    output logic                  axi_b_ready_o,
+  // axi4 master, write
+  output logic [AxiIdWidth-1:0] axi_aw_id_o,
+  output logic [ AddrWidth-1:0] axi_aw_addr_o,
+  output logic [           7:0] axi_aw_len_o,
+  output logic [           2:0] axi_aw_size_o,
+  output logic [           1:0] axi_aw_burst_o,
+  output logic [           3:0] axi_aw_cache_o,
+  output logic [           2:0] axi_aw_prot_o,
+  output logic                  axi_aw_valid_o,
+  input  logic                  axi_aw_ready_i,
+  output logic [ DataWidth-1:0] axi_w_data_o,
+  output logic [ BeatBytes-1:0] axi_w_strb_o,
+  output logic                  axi_w_last_o,
+  output logic                  axi_w_valid_o,
+  input  logic                  axi_w_ready_i,
+  input  logic [AxiIdWidth-1:0] axi_b_id_i,
+  input  logic [           1:0] axi_b_resp_i,
+  input  logic                  axi_b_valid_i,
+  output logic                  axi_b_ready_o,
 
-    // axi4 master, read
-    output logic [AxiIdWidth-1:0] axi_ar_id_o,
-    output logic [ AddrWidth-1:0] axi_ar_addr_o,
-    output logic [           7:0] axi_ar_len_o,
-    output logic [           2:0] axi_ar_size_o,
-    output logic [           1:0] axi_ar_burst_o,
-    output logic [           3:0] axi_ar_cache_o,
-    output logic [           2:0] axi_ar_prot_o,
-    output logic                  axi_ar_valid_o,
-    input  logic                  axi_ar_ready_i,
-    input  logic [AxiIdWidth-1:0] axi_r_id_i,
-    input  logic [ DataWidth-1:0] axi_r_data_i,
-    input  logic [           1:0] axi_r_resp_i,
-    input  logic                  axi_r_last_i,
-    input  logic                  axi_r_valid_i,
-    output logic                  axi_r_ready_o,
+  // axi4 master, read
+  output logic [AxiIdWidth-1:0] axi_ar_id_o,
+  output logic [ AddrWidth-1:0] axi_ar_addr_o,
+  output logic [           7:0] axi_ar_len_o,
+  output logic [           2:0] axi_ar_size_o,
+  output logic [           1:0] axi_ar_burst_o,
+  output logic [           3:0] axi_ar_cache_o,
+  output logic [           2:0] axi_ar_prot_o,
+  output logic                  axi_ar_valid_o,
+  input  logic                  axi_ar_ready_i,
+  input  logic [AxiIdWidth-1:0] axi_r_id_i,
+  input  logic [ DataWidth-1:0] axi_r_data_i,
+  input  logic [           1:0] axi_r_resp_i,
+  input  logic                  axi_r_last_i,
+  input  logic                  axi_r_valid_i,
+  output logic                  axi_r_ready_o,
 
-    output logic irq_o
+  output logic irq_o
 );
 
   function automatic mcs_cfg_t tb_cfg();
@@ -145,19 +145,19 @@ module mcs_tb
   end
 
   mcs_top #(
-      .Cfg(TbCfg),
-      .axil_req_t(axil_req_t),
-      .axil_rsp_t(axil_rsp_t),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+    .Cfg(TbCfg),
+    .axil_req_t(axil_req_t),
+    .axil_rsp_t(axil_rsp_t),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
   ) u_top (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .s_axil_req_i(lite_req),
-      .s_axil_rsp_o(lite_rsp),
-      .m_axi_req_o(axi_req),
-      .m_axi_rsp_i(axi_rsp),
-      .irq_o(irq_o)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .s_axil_req_i(lite_req),
+    .s_axil_rsp_o(lite_rsp),
+    .m_axi_req_o(axi_req),
+    .m_axi_rsp_i(axi_rsp),
+    .irq_o(irq_o)
   );
 
 endmodule

@@ -291,7 +291,7 @@ module mcs_agg
 
   write_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_o |-> wr_cmd_o.addr[$clog2(
-      BeatBytes
+    BeatBytes
   )-1:0] == '0);
 
   no_commit_after_finish :

@@ -113,13 +113,13 @@ package mcs_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic   aw_ready;
+    logic   w_ready;
     axi_b_t b;
-    logic b_valid;
-    logic ar_ready;
+    logic   b_valid;
+    logic   ar_ready;
     axi_r_t r;
-    logic r_valid;
+    logic   r_valid;
   } axi_rsp_t;
 
   localparam logic [1:0] RespOkay = 2'b00;
@@ -345,7 +345,7 @@ package mcs_pkg;
 
   // header bytes with both crc fields taken as zero, the input of both crcs
   function automatic logic [8*HeaderBytes-1:0] crc_masked_header(
-      input logic [8*HeaderBytes-1:0] bytes);
+    input logic [8*HeaderBytes-1:0] bytes);
     logic [8*HeaderBytes-1:0] masked;
     masked = bytes;
     masked[44*8+:64] = '0;
@@ -476,7 +476,7 @@ package mcs_pkg;
   // result queue
   typedef enum logic [1:0] {
     RecordInterval = 2'd0,
-    RecordBucket = 2'd1,
+    RecordBucket   = 2'd1,
     RecordBlockEnd = 2'd2
   } record_kind_e;
 

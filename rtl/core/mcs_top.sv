@@ -177,16 +177,16 @@ module mcs_top
   end
 
   assign stats = '{
-    blocks_ok: err_blocks_ok,
-    blocks_pruned: err_blocks_pruned,
-    blocks_flagged: err_blocks_flagged,
-    blocks_aborted: err_blocks_aborted,
-    records_written: records_written,
-    records_dropped: records_dropped,
-    qlog_written: err_qlog_written,
-    payload_bytes: payload_bytes,
-    header_bytes: header_bytes
-  };
+      blocks_ok: err_blocks_ok,
+      blocks_pruned: err_blocks_pruned,
+      blocks_flagged: err_blocks_flagged,
+      blocks_aborted: err_blocks_aborted,
+      records_written: records_written,
+      records_dropped: records_dropped,
+      qlog_written: err_qlog_written,
+      payload_bytes: payload_bytes,
+      header_bytes: header_bytes
+    };
 
   // reset
   mcs_rst_sync u_rst_sync (
@@ -201,37 +201,37 @@ module mcs_top
     .axil_req_t(axil_req_t),
     .axil_rsp_t(axil_rsp_t)
   ) u_front_end (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_axil_req_i      (s_axil_req_i),
-    .s_axil_rsp_o      (s_axil_rsp_o),
-    .irq_o             (irq_o),
-    .cfg_o             (reg_cfg),
-    .rd_cmd_valid_o    (rd_cmd_valid[ReadClientDescriptor]),
-    .rd_cmd_o          (rd_cmd[ReadClientDescriptor]),
-    .rd_cmd_ready_i    (rd_cmd_ready[ReadClientDescriptor]),
-    .rd_data_valid_i   (rd_data_valid[ReadClientDescriptor]),
-    .rd_data_i         (rd_data[ReadClientDescriptor]),
-    .job_start_o       (job_start),
-    .job_o             (job),
-    .job_active_o      (job_active),
-    .host_abort_o      (host_abort),
-    .query_done_i      (query_done),
-    .query_code_i      (query_code),
-    .finish_o          (finish),
-    .finish_done_i     (merge_finish_done & agg_finish_done & err_finish_done),
-    .write_idle_i      (wr_idle),
-    .stats_i           (stats),
-    .cq_valid_o        (wr_valid[WriteClientCompletion]),
-    .cq_cmd_o          (wr_cmd[WriteClientCompletion]),
-    .cq_ready_i        (wr_ready[WriteClientCompletion]),
-    .cq_ack_valid_i    (wr_ack_valid[WriteClientCompletion]),
-    .cq_ack_error_i    (wr_ack_error[WriteClientCompletion]),
-    .result_tail_i     (result_tail),
-    .qlog_tail_i       (qlog_tail),
-    .qlog_drops_i      (qlog_drops),
-    .qlog_drop_event_i (qlog_drop_event),
-    .mem_timeout_i     (mem_timeout)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .s_axil_req_i     (s_axil_req_i),
+    .s_axil_rsp_o     (s_axil_rsp_o),
+    .irq_o            (irq_o),
+    .cfg_o            (reg_cfg),
+    .rd_cmd_valid_o   (rd_cmd_valid[ReadClientDescriptor]),
+    .rd_cmd_o         (rd_cmd[ReadClientDescriptor]),
+    .rd_cmd_ready_i   (rd_cmd_ready[ReadClientDescriptor]),
+    .rd_data_valid_i  (rd_data_valid[ReadClientDescriptor]),
+    .rd_data_i        (rd_data[ReadClientDescriptor]),
+    .job_start_o      (job_start),
+    .job_o            (job),
+    .job_active_o     (job_active),
+    .host_abort_o     (host_abort),
+    .query_done_i     (query_done),
+    .query_code_i     (query_code),
+    .finish_o         (finish),
+    .finish_done_i    (merge_finish_done & agg_finish_done & err_finish_done),
+    .write_idle_i     (wr_idle),
+    .stats_i          (stats),
+    .cq_valid_o       (wr_valid[WriteClientCompletion]),
+    .cq_cmd_o         (wr_cmd[WriteClientCompletion]),
+    .cq_ready_i       (wr_ready[WriteClientCompletion]),
+    .cq_ack_valid_i   (wr_ack_valid[WriteClientCompletion]),
+    .cq_ack_error_i   (wr_ack_error[WriteClientCompletion]),
+    .result_tail_i    (result_tail),
+    .qlog_tail_i      (qlog_tail),
+    .qlog_drops_i     (qlog_drops),
+    .qlog_drop_event_i(qlog_drop_event),
+    .mem_timeout_i    (mem_timeout)
   );
 
   // read dma
@@ -271,57 +271,57 @@ module mcs_top
   mcs_dir_scan #(
     .Cfg(Cfg)
   ) u_dir_scan (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .job_i              (job),
-    .job_start_i        (job_start),
-    .abort_i            (abort),
-    .dir_cmd_valid_o    (rd_cmd_valid[ReadClientDirectory]),
-    .dir_cmd_o          (rd_cmd[ReadClientDirectory]),
-    .dir_cmd_ready_i    (rd_cmd_ready[ReadClientDirectory]),
-    .dir_data_valid_i   (rd_data_valid[ReadClientDirectory]),
-    .dir_data_i         (rd_data[ReadClientDirectory]),
-    .cand_cmd_valid_o   (rd_cmd_valid[ReadClientCandidate]),
-    .cand_cmd_o         (rd_cmd[ReadClientCandidate]),
-    .cand_cmd_ready_i   (rd_cmd_ready[ReadClientCandidate]),
-    .cand_data_valid_i  (rd_data_valid[ReadClientCandidate]),
-    .cand_data_i        (rd_data[ReadClientCandidate]),
-    .cand_valid_o       (cand_valid),
-    .cand_o             (cand),
-    .cand_ready_i       (cand_ready),
-    .status_valid_o     (scan_status_valid),
-    .status_o           (scan_status),
-    .status_ready_i     (scan_status_ready),
-    .done_o             (scan_done)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .job_i            (job),
+    .job_start_i      (job_start),
+    .abort_i          (abort),
+    .dir_cmd_valid_o  (rd_cmd_valid[ReadClientDirectory]),
+    .dir_cmd_o        (rd_cmd[ReadClientDirectory]),
+    .dir_cmd_ready_i  (rd_cmd_ready[ReadClientDirectory]),
+    .dir_data_valid_i (rd_data_valid[ReadClientDirectory]),
+    .dir_data_i       (rd_data[ReadClientDirectory]),
+    .cand_cmd_valid_o (rd_cmd_valid[ReadClientCandidate]),
+    .cand_cmd_o       (rd_cmd[ReadClientCandidate]),
+    .cand_cmd_ready_i (rd_cmd_ready[ReadClientCandidate]),
+    .cand_data_valid_i(rd_data_valid[ReadClientCandidate]),
+    .cand_data_i      (rd_data[ReadClientCandidate]),
+    .cand_valid_o     (cand_valid),
+    .cand_o           (cand),
+    .cand_ready_i     (cand_ready),
+    .status_valid_o   (scan_status_valid),
+    .status_o         (scan_status),
+    .status_ready_i   (scan_status_ready),
+    .done_o           (scan_done)
   );
 
   // dispatcher
   mcs_dispatch #(
     .Cfg(Cfg)
   ) u_dispatch (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .job_i              (job),
-    .job_start_i        (job_start),
-    .abort_i            (abort),
-    .cand_valid_i       (cand_valid),
-    .cand_i             (cand),
-    .cand_ready_o       (cand_ready),
-    .lane_valid_o       (lane_block_valid),
-    .lane_block_o       (lane_block),
-    .lane_ready_i       (lane_block_ready),
-    .integ_valid_o      (integ_block_valid),
-    .integ_ready_i      (integ_block_ready),
-    .pay_valid_o        (pay_valid),
-    .pay_o              (pay_cmd),
-    .pay_ready_i        (pay_ready),
-    .order_valid_o      (order_valid),
-    .order_o            (order),
-    .order_ready_i      (order_ready),
-    .credit_valid_i     (credit_valid),
-    .credit_lane_i      (credit_lane),
-    .queue_level_i      (queue_level),
-    .idle_o             (dispatch_idle)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .job_i         (job),
+    .job_start_i   (job_start),
+    .abort_i       (abort),
+    .cand_valid_i  (cand_valid),
+    .cand_i        (cand),
+    .cand_ready_o  (cand_ready),
+    .lane_valid_o  (lane_block_valid),
+    .lane_block_o  (lane_block),
+    .lane_ready_i  (lane_block_ready),
+    .integ_valid_o (integ_block_valid),
+    .integ_ready_i (integ_block_ready),
+    .pay_valid_o   (pay_valid),
+    .pay_o         (pay_cmd),
+    .pay_ready_i   (pay_ready),
+    .order_valid_o (order_valid),
+    .order_o       (order),
+    .order_ready_i (order_ready),
+    .credit_valid_i(credit_valid),
+    .credit_lane_i (credit_lane),
+    .queue_level_i (queue_level),
+    .idle_o        (dispatch_idle)
   );
 
   // integrity checker
@@ -396,32 +396,32 @@ module mcs_top
     mcs_result_build #(
       .Cfg(Cfg)
     ) u_result_build (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .job_start_i  (job_start),
-      .abort_i      (abort),
-      .in_valid_i   (pred_valid[lane] & agg_lane_ready[lane]),
-      .in_i         (pred_out[lane]),
-      .in_ready_o   (build_ready[lane]),
-      .rec_valid_o  (record_push_valid[lane]),
-      .rec_o        (record_push[lane]),
-      .rec_ready_i  (record_push_ready[lane])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .job_start_i(job_start),
+      .abort_i    (abort),
+      .in_valid_i (pred_valid[lane] & agg_lane_ready[lane]),
+      .in_i       (pred_out[lane]),
+      .in_ready_o (build_ready[lane]),
+      .rec_valid_o(record_push_valid[lane]),
+      .rec_o      (record_push[lane]),
+      .rec_ready_i(record_push_ready[lane])
     );
 
     mcs_agg_lane #(
       .Cfg(Cfg)
     ) u_agg_lane (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .job_i        (job),
-      .job_start_i  (job_start),
-      .abort_i      (abort),
-      .in_valid_i   (pred_valid[lane] & build_ready[lane]),
-      .in_i         (pred_out[lane]),
-      .in_ready_o   (agg_lane_ready[lane]),
-      .sum_valid_o  (summary_push_valid[lane]),
-      .sum_o        (summary_push[lane]),
-      .sum_ready_i  (summary_push_ready[lane])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .job_i      (job),
+      .job_start_i(job_start),
+      .abort_i    (abort),
+      .in_valid_i (pred_valid[lane] & build_ready[lane]),
+      .in_i       (pred_out[lane]),
+      .in_ready_o (agg_lane_ready[lane]),
+      .sum_valid_o(summary_push_valid[lane]),
+      .sum_o      (summary_push[lane]),
+      .sum_ready_i(summary_push_ready[lane])
     );
 
     mcs_result_queue #(
@@ -451,45 +451,45 @@ module mcs_top
   mcs_div64 #(
     .Requesters(Lanes)
   ) u_div64 (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .req_valid_i  (div_req_valid),
-    .dividend_i   (div_dividend),
-    .divisor_i    (div_divisor),
-    .req_ready_o  (div_req_ready),
-    .rsp_valid_o  (div_rsp_valid),
-    .quotient_o   (div_quotient),
-    .remainder_o  (div_remainder)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .req_valid_i(div_req_valid),
+    .dividend_i (div_dividend),
+    .divisor_i  (div_divisor),
+    .req_ready_o(div_req_ready),
+    .rsp_valid_o(div_rsp_valid),
+    .quotient_o (div_quotient),
+    .remainder_o(div_remainder)
   );
 
   // reorder and merge
   mcs_reorder #(
     .Cfg(Cfg)
   ) u_reorder (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .job_i           (job),
-    .job_start_i     (job_start),
-    .abort_i         (abort),
-    .order_valid_i   (order_valid),
-    .order_i         (order),
-    .order_ready_o   (order_ready),
-    .rec_valid_i     (queue_record_valid),
-    .rec_i           (queue_record),
-    .rec_pop_o       (queue_record_pop),
-    .sum_valid_i     (queue_summary_valid),
-    .sum_i           (queue_summary),
-    .sum_pop_o       (queue_summary_pop),
-    .commit_valid_o  (commit_valid),
-    .commit_o        (commit),
-    .commit_ready_i  (commit_ready),
-    .status_valid_o  (reorder_status_valid),
-    .status_o        (reorder_status),
-    .status_ready_i  (reorder_status_ready),
-    .credit_valid_o  (credit_valid),
-    .credit_lane_o   (credit_lane),
-    .policy_abort_o  (policy_abort),
-    .idle_o          (reorder_idle)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .job_i         (job),
+    .job_start_i   (job_start),
+    .abort_i       (abort),
+    .order_valid_i (order_valid),
+    .order_i       (order),
+    .order_ready_o (order_ready),
+    .rec_valid_i   (queue_record_valid),
+    .rec_i         (queue_record),
+    .rec_pop_o     (queue_record_pop),
+    .sum_valid_i   (queue_summary_valid),
+    .sum_i         (queue_summary),
+    .sum_pop_o     (queue_summary_pop),
+    .commit_valid_o(commit_valid),
+    .commit_o      (commit),
+    .commit_ready_i(commit_ready),
+    .status_valid_o(reorder_status_valid),
+    .status_o      (reorder_status),
+    .status_ready_i(reorder_status_ready),
+    .credit_valid_o(credit_valid),
+    .credit_lane_o (credit_lane),
+    .policy_abort_o(policy_abort),
+    .idle_o        (reorder_idle)
   );
 
   assign commit_ready = merge_ready & agg_ready;
@@ -620,15 +620,21 @@ module mcs_top
   // bus handshakes
   ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_ar_valid && !m_axi_rsp_i.ar_ready |=> axi_ar_valid && $stable(axi_ar));
+    axi_ar_valid && !m_axi_rsp_i.ar_ready |=> axi_ar_valid && $stable(
+    axi_ar
+  ));
 
   aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_aw_valid && !m_axi_rsp_i.aw_ready |=> axi_aw_valid && $stable(axi_aw));
+    axi_aw_valid && !m_axi_rsp_i.aw_ready |=> axi_aw_valid && $stable(
+    axi_aw
+  ));
 
   w_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    axi_w_valid && !m_axi_rsp_i.w_ready |=> axi_w_valid && $stable(axi_w));
+    axi_w_valid && !m_axi_rsp_i.w_ready |=> axi_w_valid && $stable(
+    axi_w
+  ));
 
   read_within_1k :
   assert property (@(posedge clk_i) disable iff (!rst_n)

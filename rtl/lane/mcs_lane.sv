@@ -268,7 +268,7 @@ module mcs_lane
           if (late_timeout) begin
             end_status_q <= StatusWatchdog;
             end_offset_q <= consumed;
-            timed_out_q <= 1'b1;
+            timed_out_q  <= 1'b1;
           end
           if (end_push) begin
             end_sent_q <= 1'b1;
@@ -342,7 +342,9 @@ module mcs_lane
   // handshakes and queue invariants
   elem_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    elem_valid_o && !elem_ready_i && !flush |=> flush || (elem_valid_o && $stable(elem_o)));
+    elem_valid_o && !elem_ready_i && !flush |=> flush || (elem_valid_o && $stable(
+    elem_o
+  )));
 
   elem_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);
@@ -356,14 +358,15 @@ module mcs_lane
 
   block_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_valid_i && !block_ready_o |=> block_valid_i && $stable(block_i));
+    block_valid_i && !block_ready_o |=> block_valid_i && $stable(
+    block_i
+  ));
 
   verdicts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     verdict_level <= VerdictLevelWidth'(block_level) + VerdictLevelWidth'(1));
 
   decode_needs_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q != PhaseIdle |-> block_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != PhaseIdle |-> block_valid);
 
 endmodule

@@ -2,20 +2,20 @@ module mcs_lane_decode
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   start_i,
-  input  logic                   halt_i,
-  input  block_t                 block_i,
-  input  logic                   value_int_i,
-  input  logic                   group_valid_i,
-  input  group_t                 group_i,
-  output logic                   elem_valid_o,
-  output elem_t                  elem_o,
-  output logic                   outcome_valid_o,
-  output status_e                outcome_status_o,
-  output logic [OffsetWidth-1:0] outcome_offset_o,
-  output logic [3:0]             in_flight_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      start_i,
+  input  logic                      halt_i,
+  input  block_t                    block_i,
+  input  logic                      value_int_i,
+  input  logic                      group_valid_i,
+  input  group_t                    group_i,
+  output logic                      elem_valid_o,
+  output elem_t                     elem_o,
+  output logic                      outcome_valid_o,
+  output status_e                   outcome_status_o,
+  output logic    [OffsetWidth-1:0] outcome_offset_o,
+  output logic    [            3:0] in_flight_o
 );
 
   localparam int unsigned SampleTotalWidth = LiteralCountWidth + 1;
@@ -300,7 +300,7 @@ module mcs_lane_decode
       end
     end
 
-    partial.slots = slots;
+    partial.slots  = slots;
     partial.sample = state_q.sample;
     for (int unsigned index = 0; index < Limbs; index++) begin
       for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
@@ -326,7 +326,7 @@ module mcs_lane_decode
 
   // limb products
   always_comb begin
-    limb.slots = partial_q.slots;
+    limb.slots  = partial_q.slots;
     limb.sample = partial_q.sample;
     for (int unsigned index = 0; index < Limbs; index++) begin
       limb.limb[index] = '0;
@@ -392,7 +392,7 @@ module mcs_lane_decode
   // upper bits of both sums
   always_comb begin
     logic [HighWidth-1:0] high;
-    logic [HalfWidth:0] bound_high;
+    logic [  HalfWidth:0] bound_high;
 
     high = split_q.even_high + split_q.odd_high + HighWidth'(split_q.carry);
     bound_high = {1'b0, limits_q.next_base[TimeWidth-1:HalfWidth]} +
@@ -580,7 +580,6 @@ module mcs_lane_decode
                                                  ordered_q.slots.b_kind == SlotDelta);
 
   groups_stop_at_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_q && !start_i |=> outcome_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_q && !start_i |=> outcome_q);
 
 endmodule

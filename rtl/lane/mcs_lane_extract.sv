@@ -54,10 +54,10 @@ module mcs_lane_extract
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aligned_valid_q <= 1'b0;
-      fields_valid_o <= 1'b0;
+      fields_valid_o  <= 1'b0;
     end else begin
       aligned_valid_q <= group_valid_i && !flush_i;
-      fields_valid_o <= aligned_valid_q && !flush_i;
+      fields_valid_o  <= aligned_valid_q && !flush_i;
     end
   end
 
@@ -88,8 +88,10 @@ module mcs_lane_extract
     fields.quality = aligned_q.a_bytes[0];
     fields.literal_count = LiteralCountWidth'(varint_value(aligned_q.a_bytes, CountMaxBytes));
     fields.run_count = LiteralCountWidth'(varint_value(count_bytes, CountMaxBytes));
-    fields.b_delta = unzigzag(ValueWidth'(varint_value(
-        (aligned_q.slots.b_kind == SlotRun) ? delta_bytes : b_bytes, DeltaMaxBytes)));
+    fields.b_delta = unzigzag(
+      ValueWidth'(varint_value(
+        (aligned_q.slots.b_kind == SlotRun) ? delta_bytes : b_bytes, DeltaMaxBytes))
+    );
     fields.c_delta = unzigzag(ValueWidth'(varint_value(c_bytes, DeltaMaxBytes)));
   end
 

@@ -2,23 +2,23 @@ module mcs_lane_parse
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          start_i,
-  input  logic [OffsetWidth-1:0]        length_i,
-  input  logic                          halt_i,
-  input  logic                          credit_i,
-  input  logic [1:0]                    window_valid_i,
-  input  logic                          window_head_last_i,
-  input  logic [1:0]                    window_read_error_i,
-  input  logic [1:0]                    window_window_error_i,
-  input  logic [WindowBytes-1:0][7:0]   window_data_i,
-  input  position_t [WindowBytes-1:0]   window_position_i,
-  output logic                          pop_o,
-  output logic                          group_valid_o,
-  output group_t                        group_o,
-  output logic [OffsetWidth-1:0]        consumed_o,
-  output logic                          issue_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic                             start_i,
+  input  logic      [OffsetWidth-1:0]      length_i,
+  input  logic                             halt_i,
+  input  logic                             credit_i,
+  input  logic      [            1:0]      window_valid_i,
+  input  logic                             window_head_last_i,
+  input  logic      [            1:0]      window_read_error_i,
+  input  logic      [            1:0]      window_window_error_i,
+  input  logic      [WindowBytes-1:0][7:0] window_data_i,
+  input  position_t [WindowBytes-1:0]      window_position_i,
+  output logic                             pop_o,
+  output logic                             group_valid_o,
+  output group_t                           group_o,
+  output logic      [OffsetWidth-1:0]      consumed_o,
+  output logic                             issue_o
 );
 
   localparam int unsigned LocalWidth = WindowIndexWidth + 1;
@@ -60,12 +60,9 @@ module mcs_lane_parse
   group_t group;
 
   // status of an element that ends before byte stop, in the order bytes are examined
-  function automatic status_e slot_fault(input logic [LocalWidth-1:0] stop,
-                                         input logic [LocalWidth-1:0] bad_at,
-                                         input logic bad_window,
-                                         input logic [LocalWidth-1:0] length_at,
-                                         input logic varint_bad,
-                                         input logic unknown);
+  function automatic status_e slot_fault(
+    input logic [LocalWidth-1:0] stop, input logic [LocalWidth-1:0] bad_at, input logic bad_window,
+    input logic [LocalWidth-1:0] length_at, input logic varint_bad, input logic unknown);
     if (stop > bad_at) begin
       return bad_window ? StatusPayloadWindow : StatusPayloadReadError;
     end else if (stop > length_at) begin
@@ -237,7 +234,7 @@ module mcs_lane_parse
           pointer_q <= WindowIndexWidth'(pop_o ? next_pointer - LineLocal : next_pointer);
           literal_left_q <= literal_next;
           if (pop_o) begin
-            line_base_q <= line_base_q + OffsetWidth'(LineBytes);
+            line_base_q   <= line_base_q + OffsetWidth'(LineBytes);
             length_left_q <= length_left_q - OffsetWidth'(LineBytes);
           end
         end

@@ -117,7 +117,7 @@ package mcs_lane_pkg;
     extent_t extent;
     logic done;
     extent = '{length: 4'(max_bytes), bad: 1'b0};
-    done = 1'b0;
+    done   = 1'b0;
     for (int unsigned k = 0; k < StepMaxBytes; k++) begin
       if (!done && k < max_bytes) begin
         if (k == max_bytes - 1) begin
@@ -139,11 +139,11 @@ package mcs_lane_pkg;
     logic [63:0] value;
     logic more;
     value = '0;
-    more = 1'b1;
+    more  = 1'b1;
     for (int unsigned k = 0; k < StepMaxBytes; k++) begin
       if (more && k < max_bytes) begin
         value = value | (64'(bytes[k][6:0]) << (7 * k));
-        more = bytes[k][7];
+        more  = bytes[k][7];
       end
     end
     return value;

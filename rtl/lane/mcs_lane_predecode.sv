@@ -2,7 +2,7 @@ module mcs_lane_predecode
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
-  input  logic [SpanBytes-1:0][7:0] span_i,
+  input logic [SpanBytes-1:0][7:0] span_i,
   output position_t [LineBytes-1:0] position_o
 );
 
@@ -62,15 +62,15 @@ module mcs_lane_predecode
           position_o[i].tag_bad = step_extent[i+1].bad;
         end
         TagQuality: begin
-          position_o[i].tag_kind = KindQuality;
+          position_o[i].tag_kind   = KindQuality;
           position_o[i].tag_length = 4'd2;
         end
         TagEnd: begin
-          position_o[i].tag_kind = KindEnd;
+          position_o[i].tag_kind   = KindEnd;
           position_o[i].tag_length = 4'd1;
         end
         default: begin
-          position_o[i].tag_kind = KindUnknown;
+          position_o[i].tag_kind   = KindUnknown;
           position_o[i].tag_length = 4'd1;
         end
       endcase

@@ -4,20 +4,20 @@ module mcs_lane_window
 #(
   parameter int unsigned FifoLines = 128
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          flush_i,
-  input  logic                          beat_valid_i,
-  input  lane_beat_t                    beat_i,
-  output logic                          line_free_o,
-  input  logic                          pop_i,
-  output logic [1:0]                    valid_o,
-  output logic                          last_o,
-  output logic [1:0]                    read_error_o,
-  output logic [1:0]                    window_error_o,
-  output logic [WindowBytes-1:0][7:0]   data_o,
-  output position_t [WindowBytes-1:0]   position_o,
-  output logic                          progress_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              flush_i,
+  input  logic                              beat_valid_i,
+  input  lane_beat_t                        beat_i,
+  output logic                              line_free_o,
+  input  logic                              pop_i,
+  output logic       [            1:0]      valid_o,
+  output logic                              last_o,
+  output logic       [            1:0]      read_error_o,
+  output logic       [            1:0]      window_error_o,
+  output logic       [WindowBytes-1:0][7:0] data_o,
+  output position_t  [WindowBytes-1:0]      position_o,
+  output logic                              progress_o
 );
 
   localparam int unsigned LevelWidth = $clog2(FifoLines + 1);
@@ -58,11 +58,11 @@ module mcs_lane_window
 
   // input fifo
   assign push_line = '{
-    data: beat_i.data,
-    last: beat_i.last,
-    read_error: beat_i.read_error,
-    window_error: beat_i.window_error
-  };
+      data: beat_i.data,
+      last: beat_i.last,
+      read_error: beat_i.read_error,
+      window_error: beat_i.window_error
+    };
   assign input_push = beat_valid_i && !flush_i;
 
   mcs_fifo #(
@@ -83,8 +83,9 @@ module mcs_lane_window
 
   // a line is predecoded once the first bytes of its successor are known
   assign predecode_valid = pending_valid_q && (pending_q.last || input_valid);
-  assign span = {pending_q.last ? (LookaheadBytes * 8)'(0)
-                                : input_line.data[LookaheadBytes-1:0], pending_q.data};
+  assign span = {
+    pending_q.last ? (LookaheadBytes * 8)'(0) : input_line.data[LookaheadBytes-1:0], pending_q.data
+  };
   // the pending line loads on its own enable, to keep its fanout off the fifo pop
   assign pending_open = !pending_valid_q || (predecode_valid && line_ready);
   assign input_pop = input_valid && pending_open;
@@ -209,7 +210,6 @@ module mcs_lane_window
   assert property (@(posedge clk_i) disable iff (!rst_ni) line_level <= 2'd2);
 
   level_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    input_level <= LevelWidth'(FifoLines));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) input_level <= LevelWidth'(FifoLines));
 
 endmodule

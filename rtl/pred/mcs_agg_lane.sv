@@ -29,7 +29,7 @@ module mcs_agg_lane
   localparam int unsigned SumWidth = 64;
 
   typedef struct packed {
-    logic [TimeWidth-1:0] time_stamp;
+    logic [TimeWidth-1:0]  time_stamp;
     logic [ValueWidth-1:0] value;
   } sample_t;
 
@@ -162,12 +162,11 @@ module mcs_agg_lane
   // stage m
   for (genvar i = 0; i < 2; i++) begin : g_piece
     assign m_match[i] = m_word_q.piece[i].valid && m_word_q.piece[i].match;
-    assign m_key[i] = value_key(job_i.value_int, m_word_q.piece[i].value);
+    assign m_key[i]   = value_key(job_i.value_int, m_word_q.piece[i].value);
   end
 
   assign m_parts = span_parts(m_word_q.piece[0].count, m_word_q.piece[0].step);
-  assign m_product0 = $signed(m_word_q.piece[0].value) *
-      $signed({1'b0, m_word_q.piece[0].count});
+  assign m_product0 = $signed(m_word_q.piece[0].value) * $signed({1'b0, m_word_q.piece[0].count});
 
   // on equal keys the earlier sample, piece 0, is kept
   assign m_min_second = m_match[1] && (!m_match[0] || (m_key[1] < m_key[0]));
@@ -194,8 +193,9 @@ module mcs_agg_lane
       s_value0_q <= m_word_q.piece[0].value;
       s_second_q <= '{time_stamp: m_word_q.piece[1].time_start, value: m_word_q.piece[1].value};
       s_first_q <= m_match[0] ?
-          '{time_stamp: m_word_q.piece[0].time_start, value: m_word_q.piece[0].value} :
-          '{time_stamp: m_word_q.piece[1].time_start, value: m_word_q.piece[1].value};
+      '{time_stamp: m_word_q.piece[0].time_start, value: m_word_q.piece[0].value}
+      :
+      '{time_stamp: m_word_q.piece[1].time_start, value: m_word_q.piece[1].value};
       s_min_q <= m_min_second ? m_word_q.piece[1].value : m_word_q.piece[0].value;
       s_max_q <= m_max_second ? m_word_q.piece[1].value : m_word_q.piece[0].value;
     end
@@ -217,7 +217,9 @@ module mcs_agg_lane
       e_count_q <= (s_match_q[0] ? CountWidth'(s_count_q[0]) : '0) +
           (s_match_q[1] ? CountWidth'(s_count_q[1]) : '0);
       e_pair_sum_q <= (s_match_q[0] ? PairSumWidth'(s_product0_q) : '0) +
-          (s_match_q[1] ? PairSumWidth'($signed(s_value1_q)) : '0);
+          (s_match_q[1] ? PairSumWidth'($signed(
+        s_value1_q
+      )) : '0);
       e_first_q <= s_first_q;
       e_min_q <= s_min_q;
       e_max_q <= s_max_q;
@@ -235,8 +237,10 @@ module mcs_agg_lane
       f_time_q <= e_span0_q + e_step1_q;
       f_pair_sum_q <= e_pair_sum_q;
       f_first_q <= e_first_q;
-      f_last_q <= e_match_q[1] ? e_second_q :
-          '{time_stamp: e_before0_q + e_span0_q, value: e_value0_q};
+      f_last_q <= e_match_q[1] ? e_second_q : '{
+        time_stamp: e_before0_q + e_span0_q,
+        value: e_value0_q
+      };
       f_min_q <= e_min_q;
       f_max_q <= e_max_q;
     end
@@ -247,10 +251,16 @@ module mcs_agg_lane
   assign sum_next = sum_q + sum_addend;
   assign sum_overflows = (sum_q[SumWidth-1] == sum_addend[SumWidth-1]) &&
       (sum_next[SumWidth-1] != sum_q[SumWidth-1]);
-  assign min_update = f_any_q && (!matched_q ||
-      (value_key(job_i.value_int, f_min_q) < value_key(job_i.value_int, min_q)));
-  assign max_update = f_any_q && (!matched_q ||
-      (value_key(job_i.value_int, f_max_q) > value_key(job_i.value_int, max_q)));
+  assign min_update = f_any_q && (!matched_q || (value_key(
+    job_i.value_int, f_min_q
+  ) < value_key(
+    job_i.value_int, min_q
+  )));
+  assign max_update = f_any_q && (!matched_q || (value_key(
+    job_i.value_int, f_max_q
+  ) > value_key(
+    job_i.value_int, max_q
+  )));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,7 +339,9 @@ module mcs_agg_lane
 
   summary_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    sum_valid_o && !sum_ready_i |=> sum_valid_o && $stable(sum_o));
+    sum_valid_o && !sum_ready_i |=> sum_valid_o && $stable(
+    sum_o
+  ));
 
   second_piece_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

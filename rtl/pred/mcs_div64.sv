@@ -1,7 +1,7 @@
 module mcs_div64
   import mcs_pkg::*;
 #(
-  parameter int unsigned Requesters = 8,
+  parameter  int unsigned Requesters = 8,
   localparam int unsigned OwnerWidth = (Requesters > 1) ? $clog2(Requesters) : 1
 ) (
   input  logic                                 clk_i,
@@ -11,8 +11,8 @@ module mcs_div64
   input  logic [Requesters-1:0][TimeWidth-1:0] divisor_i,
   output logic [Requesters-1:0]                req_ready_o,
   output logic [Requesters-1:0]                rsp_valid_o,
-  output logic [TimeWidth-1:0]                 quotient_o,
-  output logic [TimeWidth-1:0]                 remainder_o
+  output logic [ TimeWidth-1:0]                quotient_o,
+  output logic [ TimeWidth-1:0]                remainder_o
 );
 
   localparam int unsigned Steps = TimeWidth;
@@ -104,17 +104,17 @@ module mcs_div64
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      divisor_q <= divisor_i[grant_index];
+      divisor_q   <= divisor_i[grant_index];
       remainder_q <= '0;
-      quotient_q <= dividend_i[grant_index];
+      quotient_q  <= dividend_i[grant_index];
     end else if (state_q == DivBusy) begin
       remainder_q <= next_remainder;
-      quotient_q <= {quotient_q[TimeWidth-2:0], digit};
+      quotient_q  <= {quotient_q[TimeWidth-2:0], digit};
     end
   end
 
   assign rsp_valid_o = rsp_valid_q;
-  assign quotient_o = quotient_q;
+  assign quotient_o  = quotient_q;
   assign remainder_o = remainder_q;
 
   grant_onehot :
@@ -135,7 +135,8 @@ module mcs_div64
     (rsp_valid_o != '0) |-> rsp_valid_o[owner_q]);
 
   busy_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(state_q == DivBusy) |-> ##Steps (state_q == DivIdle));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+    state_q == DivBusy
+  ) |-> ##Steps(state_q == DivIdle));
 
 endmodule

@@ -4,23 +4,23 @@ module mcs_pred_lane
 #(
   parameter mcs_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  job_t                 job_i,
-  input  logic                 job_start_i,
-  input  logic                 abort_i,
-  input  logic                 elem_valid_i,
-  input  elem_t                elem_i,
-  output logic                 elem_ready_o,
-  output logic                 div_req_valid_o,
-  output logic [TimeWidth-1:0] div_dividend_o,
-  output logic [TimeWidth-1:0] div_divisor_o,
-  input  logic                 div_req_ready_i,
-  input  logic                 div_rsp_valid_i,
-  input  logic [TimeWidth-1:0] div_quotient_i,
-  output logic                 out_valid_o,
-  output pred_out_t            out_o,
-  input  logic                 out_ready_i
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  job_t                      job_i,
+  input  logic                      job_start_i,
+  input  logic                      abort_i,
+  input  logic                      elem_valid_i,
+  input  elem_t                     elem_i,
+  output logic                      elem_ready_o,
+  output logic                      div_req_valid_o,
+  output logic      [TimeWidth-1:0] div_dividend_o,
+  output logic      [TimeWidth-1:0] div_divisor_o,
+  input  logic                      div_req_ready_i,
+  input  logic                      div_rsp_valid_i,
+  input  logic      [TimeWidth-1:0] div_quotient_i,
+  output logic                      out_valid_o,
+  output pred_out_t                 out_o,
+  input  logic                      out_ready_i
 );
 
   localparam int unsigned Terms = Cfg.terms;
@@ -139,8 +139,7 @@ module mcs_pred_lane
   pred_out_t out_q;
   pred_out_t out_next;
 
-  function automatic logic evaluate(input logic [Terms-1:0] hit,
-                                    input logic [Products-1:0] used,
+  function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
                                     input logic [Products-1:0][Terms-1:0] use_mask,
                                     input logic [Products-1:0][Terms-1:0] negate_mask);
     logic result;
@@ -153,9 +152,8 @@ module mcs_pred_lane
     return result;
   endfunction
 
-  function automatic logic [Terms-1:0] time_hits(input logic [Edges-1:0] after,
-                                                 input logic [Terms-1:0] is_time,
-                                                 input logic [Terms-1:0] is_max);
+  function automatic logic [Terms-1:0] time_hits(
+    input logic [Edges-1:0] after, input logic [Terms-1:0] is_time, input logic [Terms-1:0] is_max);
     logic [Terms-1:0] hits;
     for (int unsigned t = 0; t < Terms; t++) begin
       hits[t] = is_time[t] && !after[2*t] && (is_max[t] || after[2*t+1]);
@@ -270,9 +268,9 @@ module mcs_pred_lane
   // stage b
   for (genvar k = 0; k < Edges; k++) begin : g_edge
     assign b_after_start[k] = term_edge[k] > b_elem_q.time_start;
-    assign b_after_next[k] = term_edge[k] > b_next_time_q;
+    assign b_after_next[k]  = term_edge[k] > b_next_time_q;
     assign d_before_last[k] = term_edge[k] <= d_last_time_q;
-    assign piece_after[k] = term_edge[k] > piece_time_q;
+    assign piece_after[k]   = term_edge[k] > piece_time_q;
   end
 
   assign b_time_hit[0] = time_hits(b_after_start, time_term, high_is_max);
@@ -329,13 +327,13 @@ module mcs_pred_lane
   assign quotient_fits = div_quotient_i < TimeWidth'(piece_left_q - 1'b1);
 
   always_comb begin
-    d_done = 1'b0;
+    d_done   = 1'b0;
     out_load = 1'b0;
     unique case (piece_state_q)
       PieceIdle: begin
         if (d_valid_q && !d_split) begin
           out_load = out_free;
-          d_done = out_free;
+          d_done   = out_free;
         end
       end
       PieceEmit: begin
@@ -343,7 +341,7 @@ module mcs_pred_lane
       end
       PieceLast: begin
         out_load = out_free;
-        d_done = out_free;
+        d_done   = out_free;
       end
       default: begin
       end
@@ -423,8 +421,8 @@ module mcs_pred_lane
         piece_left_q <= d_elem_q.count;
       end
       PieceScan: begin
-        next_edge_q <= scan_edge;
-        next_found_q <= (scan_after != '0);
+        next_edge_q   <= scan_edge;
+        next_found_q  <= (scan_after != '0);
         piece_match_q <= evaluate(piece_hit, product_used, product_use, product_negate);
       end
       PieceCheck: begin
@@ -451,8 +449,8 @@ module mcs_pred_lane
   end
 
   assign div_req_valid_o = (piece_state_q == PieceDivide) && !discard_q;
-  assign div_dividend_o = dividend_q;
-  assign div_divisor_o = d_elem_q.step;
+  assign div_dividend_o  = dividend_q;
+  assign div_divisor_o   = d_elem_q.step;
 
   // output word
   always_comb begin
@@ -520,12 +518,17 @@ module mcs_pred_lane
 
   out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+    out_o
+  ));
 
   div_request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    div_req_valid_o && !div_req_ready_i |=> div_req_valid_o && $stable(div_dividend_o) &&
-        $stable(div_divisor_o));
+    div_req_valid_o && !div_req_ready_i |=> div_req_valid_o && $stable(
+    div_dividend_o
+  ) && $stable(
+    div_divisor_o
+  ));
 
   div_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

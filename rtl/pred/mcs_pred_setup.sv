@@ -15,21 +15,21 @@ module mcs_pred_setup
   output logic                                  ready_o,
   output logic                                  value_int_o,
   output logic                                  nan_fails_o,
-  output logic [Terms-1:0]                      value_term_o,
-  output logic [Terms-1:0]                      time_term_o,
-  output logic [Terms-1:0]                      quality_term_o,
-  output logic [Terms-1:0][ValueWidth-1:0]      value_low_o,
-  output logic [Terms-1:0][ValueWidth-1:0]      value_high_o,
-  output logic [Terms-1:0][QualityWidth-1:0]    quality_low_o,
-  output logic [Terms-1:0][QualityWidth-1:0]    quality_high_o,
-  output logic [Terms-1:0]                      high_is_max_o,
-  output logic [Edges-1:0][TimeWidth-1:0]       edge_o,
-  output logic [Edges-1:0]                      edge_valid_o,
-  output logic [Edges-1:0][TimeWidth-1:0]       sorted_edge_o,
-  output logic [Edges-1:0]                      sorted_valid_o,
+  output logic [   Terms-1:0]                   value_term_o,
+  output logic [   Terms-1:0]                   time_term_o,
+  output logic [   Terms-1:0]                   quality_term_o,
+  output logic [   Terms-1:0][  ValueWidth-1:0] value_low_o,
+  output logic [   Terms-1:0][  ValueWidth-1:0] value_high_o,
+  output logic [   Terms-1:0][QualityWidth-1:0] quality_low_o,
+  output logic [   Terms-1:0][QualityWidth-1:0] quality_high_o,
+  output logic [   Terms-1:0]                   high_is_max_o,
+  output logic [   Edges-1:0][   TimeWidth-1:0] edge_o,
+  output logic [   Edges-1:0]                   edge_valid_o,
+  output logic [   Edges-1:0][   TimeWidth-1:0] sorted_edge_o,
+  output logic [   Edges-1:0]                   sorted_valid_o,
   output logic [Products-1:0]                   product_used_o,
-  output logic [Products-1:0][Terms-1:0]        product_use_o,
-  output logic [Products-1:0][Terms-1:0]        product_negate_o
+  output logic [Products-1:0][       Terms-1:0] product_use_o,
+  output logic [Products-1:0][       Terms-1:0] product_negate_o
 );
 
   localparam int unsigned PassWidth = $clog2(Edges + 1);
@@ -136,9 +136,10 @@ module mcs_pred_setup
       passes_left_q <= passes_left_q - 1'b1;
       odd_pass_q <= !odd_pass_q;
       for (int unsigned k = 0; k + 1 < Edges; k++) begin
-        if (k[0] == odd_pass_q && swap(sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1],
-                                       sort_edge_q[k+1])) begin
-          sort_valid_q[k] <= sort_valid_q[k+1];
+        if (k[0] == odd_pass_q && swap(
+            sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1], sort_edge_q[k+1]
+          )) begin
+          sort_valid_q[k]   <= sort_valid_q[k+1];
           sort_valid_q[k+1] <= sort_valid_q[k];
         end
       end
@@ -150,9 +151,10 @@ module mcs_pred_setup
       sort_edge_q <= job_edge;
     end else if (passes_left_q != '0) begin
       for (int unsigned k = 0; k + 1 < Edges; k++) begin
-        if (k[0] == odd_pass_q && swap(sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1],
-                                       sort_edge_q[k+1])) begin
-          sort_edge_q[k] <= sort_edge_q[k+1];
+        if (k[0] == odd_pass_q && swap(
+            sort_valid_q[k], sort_edge_q[k], sort_valid_q[k+1], sort_edge_q[k+1]
+          )) begin
+          sort_edge_q[k]   <= sort_edge_q[k+1];
           sort_edge_q[k+1] <= sort_edge_q[k];
         end
       end
@@ -174,8 +176,9 @@ module mcs_pred_setup
   end
 
 `ifndef SYNTHESIS
-  initial assert (Terms <= MaxTerms && Products <= MaxProducts)
-  else $fatal(1, "predicate larger than a job descriptor holds");
+  initial
+    assert (Terms <= MaxTerms && Products <= MaxProducts)
+    else $fatal(1, "predicate larger than a job descriptor holds");
 `endif
 
 endmodule

@@ -131,12 +131,12 @@ module mcs_result_build
       m_word_q <= in_i;
     end
     if (s_ready) begin
-      s_word_q <= m_word_q;
+      s_word_q  <= m_word_q;
       s_parts_q <= m_parts;
       s_stop1_q <= m_word_q.piece[1].time_start + m_word_q.piece[1].step;
     end
     if (e_ready) begin
-      e_word_q <= s_word_q;
+      e_word_q  <= s_word_q;
       e_span0_q <= span_sum(s_parts_q);
       e_stop1_q <= s_stop1_q;
     end
@@ -174,7 +174,7 @@ module mcs_result_build
             walk_at_first = !walk_started;
           end
           walk_count = walk_count + IntervalCountWidth'(f_piece_q[i].count);
-          walk_stop = f_piece_q[i].stop;
+          walk_stop  = f_piece_q[i].stop;
         end else if (walk_open) begin
           walk_closed = 1'b1;
           walk_closes = walk_closes + 1'b1;
@@ -193,12 +193,12 @@ module mcs_result_build
 
   // a block end closes the open interval first, then sends its own record
   always_comb begin
-    f_done = 1'b0;
+    f_done   = 1'b0;
     rec_load = 1'b0;
     rec_next = '0;
     if (f_valid_q) begin
       if (!f_block_end_q) begin
-        f_done = !walk_closed || rec_free;
+        f_done   = !walk_closed || rec_free;
         rec_load = walk_closed && rec_free;
         rec_next = walk_record;
       end else if (open_q) begin
@@ -248,7 +248,7 @@ module mcs_result_build
   always_ff @(posedge clk_i) begin
     if (f_valid_q && !f_block_end_q && f_done) begin
       open_start_q <= walk_start;
-      open_stop_q <= walk_stop;
+      open_stop_q  <= walk_stop;
     end
   end
 
@@ -273,11 +273,12 @@ module mcs_result_build
 
   rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
+    rec_o
+  ));
 
   one_close_per_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    f_valid_q |-> walk_closes <= 2'd1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> walk_closes <= 2'd1);
 
   second_piece_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

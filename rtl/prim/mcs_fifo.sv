@@ -3,16 +3,16 @@ module mcs_fifo #(
   parameter int unsigned Depth = 4,
   localparam int unsigned LevelWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  flush_i,
-  input  logic                  push_valid_i,
-  input  data_t                 push_data_i,
-  output logic                  push_ready_o,
-  output logic                  pop_valid_o,
-  output data_t                 pop_data_o,
-  input  logic                  pop_ready_i,
-  output logic [LevelWidth-1:0] level_o
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   flush_i,
+  input  logic                   push_valid_i,
+  input  data_t                  push_data_i,
+  output logic                   push_ready_o,
+  output logic                   pop_valid_o,
+  output data_t                  pop_data_o,
+  input  logic                   pop_ready_i,
+  output logic  [LevelWidth-1:0] level_o
 );
 
   localparam int unsigned DataWidth = $bits(data_t);
@@ -23,7 +23,7 @@ module mcs_fifo #(
   logic pop;
 
   assign push = push_valid_i && push_ready_o;
-  assign pop = pop_valid_o && pop_ready_i;
+  assign pop  = pop_valid_o && pop_ready_i;
 
   if (!UseRam) begin : g_flops
     // padded to a power of two so that no index can point past the array
@@ -115,7 +115,7 @@ module mcs_fifo #(
 
     always_ff @(posedge clk_i) begin
       if (read_pending_q && !flush_i) begin
-        out_q[out_head_q ^ pop ^ out_after_pop[0]] <= data_t'(ram_rdata);
+        out_q[out_head_q^pop^out_after_pop[0]] <= data_t'(ram_rdata);
       end
     end
 
@@ -141,8 +141,7 @@ module mcs_fifo #(
   // handshake and occupancy checks, kept from synthesis front ends that take no implication
 `ifndef SYNTHESIS
   no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_valid_i && !push_ready_o |-> !push);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i && !push_ready_o |-> !push);
 
   level_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) level_o <= LevelWidth'(Depth));

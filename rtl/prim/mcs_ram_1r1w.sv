@@ -6,10 +6,10 @@ module mcs_ram_1r1w #(
   input  logic                 clk_i,
   input  logic                 we_i,
   input  logic [AddrWidth-1:0] waddr_i,
-  input  logic [Width-1:0]     wdata_i,
+  input  logic [    Width-1:0] wdata_i,
   input  logic                 re_i,
   input  logic [AddrWidth-1:0] raddr_i,
-  output logic [Width-1:0]     rdata_o
+  output logic [    Width-1:0] rdata_o
 );
 
   localparam int unsigned MacroWords = 128;
@@ -31,10 +31,10 @@ module mcs_ram_1r1w #(
 
     if (Rows > 1) begin : g_rows
       assign write_row = RowWidth'(waddr_i[AddrWidth-1:7]);
-      assign read_row = RowWidth'(raddr_i[AddrWidth-1:7]);
+      assign read_row  = RowWidth'(raddr_i[AddrWidth-1:7]);
     end else begin : g_one_row
       assign write_row = '0;
-      assign read_row = '0;
+      assign read_row  = '0;
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -93,8 +93,9 @@ module mcs_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  initial assert (!UseMacro || AddrWidth >= 7)
-  else $fatal(1, "macro-backed ram needs at least 128 words");
+  initial
+    assert (!UseMacro || AddrWidth >= 7)
+    else $fatal(1, "macro-backed ram needs at least 128 words");
 `endif
 
 endmodule

@@ -7,8 +7,8 @@ module mcs_ram_1rw #(
   input  logic                 en_i,
   input  logic                 we_i,
   input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+  input  logic [    Width-1:0] wdata_i,
+  output logic [    Width-1:0] rdata_o
 );
 
   localparam int unsigned MacroWords = 256;
@@ -83,8 +83,9 @@ module mcs_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
-  initial assert (!UseMacro || AddrWidth >= 8)
-  else $fatal(1, "macro-backed ram needs at least 256 words");
+  initial
+    assert (!UseMacro || AddrWidth >= 8)
+    else $fatal(1, "macro-backed ram needs at least 256 words");
 `endif
 
 endmodule

@@ -20,8 +20,9 @@ module mcs_rst_sync #(
   assign rst_no = sync_q[Stages-1];
 
 `ifndef SYNTHESIS
-  initial assert (Stages >= 2)
-  else $fatal(1, "reset synchronizer needs two stages");
+  initial
+    assert (Stages >= 2)
+    else $fatal(1, "reset synchronizer needs two stages");
 `endif
 
 endmodule

@@ -290,14 +290,14 @@ module mcs_rd_dma
   assign issue = grant_valid && !grant_synthetic;
 
   assign issue_ar = '{
-          id: AxiIdWidth'(free_slot),
-          addr: grant_addr,
-          len: 8'(grant_beats - 1'b1),
-          size: Size32Bytes,
-          burst: BurstIncr,
-          cache: '0,
-          prot: '0
-      };
+      id: AxiIdWidth'(free_slot),
+      addr: grant_addr,
+      len: 8'(grant_beats - 1'b1),
+      size: Size32Bytes,
+      burst: BurstIncr,
+      cache: '0,
+      prot: '0
+    };
 
   // two-entry ar queue keeps ar_ready off the grant path
   mcs_fifo #(
@@ -400,7 +400,7 @@ module mcs_rd_dma
   ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o && !ar_ready_i |=> ar_valid_o && (ar_o == $past(
-      ar_o
+    ar_o
   )));
 
   issue_has_slot :

@@ -200,12 +200,12 @@ module mcs_rd_reasm
 
   // destination queues, one per header client and per lane
   assign push_entry = '{
-          synthetic: push_synthetic_i,
-          slot: push_slot_i,
-          beats: push_beats_i,
-          first: push_first_i,
-          last: push_last_i
-      };
+      synthetic: push_synthetic_i,
+      slot: push_slot_i,
+      beats: push_beats_i,
+      first: push_first_i,
+      last: push_last_i
+    };
 
   for (genvar i = 0; i < Sources; i++) begin : g_queue
     localparam int unsigned Depth = (i < ReadClients) ? ClientQueueDepth : LaneQueueDepth;
@@ -398,13 +398,13 @@ module mcs_rd_reasm
   assign data_valid_o = out_valid_q;
   assign drain_valid_o = drain_valid_q;
   assign drain_o = '{
-          lane: out_lane_q,
-          data: out_data_q,
-          read_error: out_read_error_q,
-          window_error: out_window_error_q,
-          first: out_first_q,
-          last: out_last_q
-      };
+      lane: out_lane_q,
+      data: out_data_q,
+      read_error: out_read_error_q,
+      window_error: out_window_error_q,
+      first: out_first_q,
+      last: out_last_q
+    };
 
   assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !fetch_valid_q
       && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;

@@ -114,7 +114,7 @@ module mcs_rd_split
       split_addr_q[AddrWidth-1:AddrSplit] <= split_addr_q[AddrWidth-1:AddrSplit]
           + (AddrWidth - AddrSplit)'(&split_addr_q[AddrSplit-1:BurstShift]);
       split_addr_q[AddrSplit-1:0] <= {split_addr_q[AddrSplit-1:BurstShift] + 1'b1, BurstShift'(0)};
-      split_left_q  <= left_after;
+      split_left_q <= left_after;
       split_beats_q <= clip_beats(left_after, burst_beats_t'(BurstBeats));
       split_first_q <= 1'b0;
     end

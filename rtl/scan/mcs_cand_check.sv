@@ -1,19 +1,19 @@
 module mcs_cand_check
   import mcs_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  job_t                       job_i,
-  input  logic                       job_start_i,
-  input  logic                       abort_i,
-  input  logic                       beat_valid_i,
-  input  logic [      DataWidth-1:0] beat_data_i,
-  input  logic                       beat_error_i,
-  input  logic [BlockIndexWidth-1:0] beat_index_i,
-  input  logic                       beat_is_cand_i,
-  input  logic                       beat_follow_i,
-  output logic                       out_valid_o,
-  output block_t                     out_block_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  job_t                         job_i,
+  input  logic                         job_start_i,
+  input  logic                         abort_i,
+  input  logic                         beat_valid_i,
+  input  logic   [      DataWidth-1:0] beat_data_i,
+  input  logic                         beat_error_i,
+  input  logic   [BlockIndexWidth-1:0] beat_index_i,
+  input  logic                         beat_is_cand_i,
+  input  logic                         beat_follow_i,
+  output logic                         out_valid_o,
+  output block_t                       out_block_o
 );
 
   typedef struct packed {
@@ -85,10 +85,10 @@ module mcs_cand_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       previous_valid_q <= 1'b0;
-      pending_valid_q <= 1'b0;
+      pending_valid_q  <= 1'b0;
     end else if (job_start_i || abort_i) begin
       previous_valid_q <= 1'b0;
-      pending_valid_q <= 1'b0;
+      pending_valid_q  <= 1'b0;
     end else begin
       if (entry_valid) begin
         previous_valid_q <= 1'b1;
@@ -105,8 +105,8 @@ module mcs_cand_check
     if (entry_valid) begin
       previous_index_q <= entry_tag.index;
       previous_clean_q <= entry_status == StatusNone;
-      previous_base_q <= entry_header.base_time;
-      previous_end_q <= entry_packed_end;
+      previous_base_q  <= entry_header.base_time;
+      previous_end_q   <= entry_packed_end;
     end
     if (capture) begin
       pending_follow_q <= entry_tag.follow;
@@ -168,7 +168,7 @@ module mcs_cand_check
 
   typedef struct packed {
     block_t block;
-    logic address_carry;
+    logic   address_carry;
   } zone_tag_t;
 
   logic compare_valid_q;
@@ -200,8 +200,13 @@ module mcs_cand_check
       compare_next_end_q <= release_next_end_q;
       compare_block_q <= '{
         index: release_index_q,
-        status: release_read_error_q ? StatusHeaderReadError
-                                     : (compare_changed ? StatusHeaderChanged : StatusNone),
+        status:
+        release_read_error_q
+        ?
+        StatusHeaderReadError
+        : (
+        compare_changed ? StatusHeaderChanged : StatusNone
+        ),
         seq: '0,
         base_time: release_header_q.base_time,
         sample_count: release_header_q.sample_count[SampleCountWidth-1:0],
@@ -209,13 +214,13 @@ module mcs_cand_check
         max_value: release_header_q.max_value,
         quality_low: release_header_q.quality_low,
         quality_high: release_header_q.quality_high,
-        payload_addr: {release_header_q.payload_offset[AddrWidth-1:HalfWidth],
-                       address_low[HalfWidth-1:0]},
+        payload_addr: {
+          release_header_q.payload_offset[AddrWidth-1:HalfWidth], address_low[HalfWidth-1:0]
+        },
         payload_length: release_header_q.payload_length[PayloadLengthWidth-1:0],
         block_crc: release_header_q.block_crc,
         header_state: release_state_q,
-        next_valid: release_next_usable_q
-                    && (release_next_base_q > release_header_q.base_time),
+        next_valid: release_next_usable_q && (release_next_base_q > release_header_q.base_time),
         next_base: release_next_base_q,
         start_bucket: '0,
         bucket_edge: '0

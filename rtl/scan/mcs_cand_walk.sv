@@ -6,30 +6,30 @@ module mcs_cand_walk
   localparam int unsigned MapBitWidth = $clog2(MapWidth),
   localparam int unsigned MapAddrWidth = BlockIndexWidth - MapBitWidth
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  job_t                       job_i,
-  input  logic                       job_start_i,
-  input  logic                       abort_i,
-  input  logic                       start_i,
-  input  logic [BlockCountWidth-1:0] process_limit_i,
-  input  logic [BlockCountWidth-1:0] aborted_from_i,
-  output logic                       map_read_o,
-  output logic [   MapAddrWidth-1:0] map_addr_o,
-  input  logic [       MapWidth-1:0] cand_word_i,
-  input  logic [       MapWidth-1:0] follow_word_i,
-  output logic                       cmd_valid_o,
-  output rd_cmd_t                    cmd_o,
-  input  logic                       cmd_ready_i,
-  input  logic                       data_valid_i,
-  input  rd_data_t                   data_i,
-  output logic                       cand_valid_o,
-  output block_t                     cand_o,
-  input  logic                       cand_ready_i,
-  output logic                       status_valid_o,
-  output status_event_t              status_o,
-  input  logic                       status_ready_i,
-  output logic                       done_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  job_t                                job_i,
+  input  logic                                job_start_i,
+  input  logic                                abort_i,
+  input  logic                                start_i,
+  input  logic          [BlockCountWidth-1:0] process_limit_i,
+  input  logic          [BlockCountWidth-1:0] aborted_from_i,
+  output logic                                map_read_o,
+  output logic          [   MapAddrWidth-1:0] map_addr_o,
+  input  logic          [       MapWidth-1:0] cand_word_i,
+  input  logic          [       MapWidth-1:0] follow_word_i,
+  output logic                                cmd_valid_o,
+  output rd_cmd_t                             cmd_o,
+  input  logic                                cmd_ready_i,
+  input  logic                                data_valid_i,
+  input  rd_data_t                            data_i,
+  output logic                                cand_valid_o,
+  output block_t                              cand_o,
+  input  logic                                cand_ready_i,
+  output logic                                status_valid_o,
+  output status_event_t                       status_o,
+  input  logic                                status_ready_i,
+  output logic                                done_o
 );
 
   localparam int unsigned WordIndexWidth = MapAddrWidth + 1;
@@ -163,13 +163,13 @@ module mcs_cand_walk
                          && ((32'(out_level) + 32'(reserved_q) + 32'(build_cands)) <= OutDepth);
 
   always_comb begin
-    entry_take = 1'b0;
+    entry_take  = 1'b0;
     build_close = 1'b0;
     if (state_q == WalkScan && remaining_q != '0 && !abort_i) begin
       if (!build_valid_q || entry_appends) begin
         entry_take = 1'b1;
       end else if (close_allowed) begin
-        entry_take = 1'b1;
+        entry_take  = 1'b1;
         build_close = 1'b1;
       end
     end else if (state_q == WalkClose && build_valid_q && !abort_i && close_allowed) begin
@@ -178,14 +178,14 @@ module mcs_cand_walk
   end
 
   // bits of the word just read, cut at the walk limit
-  assign word_cand = cand_word_i & range_mask(word_q, '0, limit_q);
+  assign word_cand  = cand_word_i & range_mask(word_q, '0, limit_q);
   assign word_reads = word_cand | {word_cand[MapWidth-2:0] & follow_word_i[MapWidth-2:0], carry_q};
 
   // abort walk
   logic [MapBitWidth-1:0] abort_bit;
   logic status_take;
 
-  assign abort_bit = lowest_set(remaining_q);
+  assign abort_bit   = lowest_set(remaining_q);
   assign status_take = status_valid_o && status_ready_i;
 
   // candidate pipeline state used by the walk control
@@ -249,7 +249,7 @@ module mcs_cand_walk
             state_q <= WalkDrain;
           end else if (remaining_q == '0) begin
             if (word_q < last_word_q || carry_q) begin
-              word_q <= word_q + 1'b1;
+              word_q  <= word_q + 1'b1;
               state_q <= WalkRead;
             end else begin
               state_q <= WalkClose;
@@ -298,7 +298,7 @@ module mcs_cand_walk
         AbortEmit: begin
           if (remaining_q == '0) begin
             if (word_q < last_word_q) begin
-              word_q <= word_q + 1'b1;
+              word_q  <= word_q + 1'b1;
               state_q <= AbortRead;
             end else begin
               state_q <= AbortTail;
@@ -354,7 +354,7 @@ module mcs_cand_walk
   logic [HalfWidth-1:0] dir_low_q;
   logic [HalfWidth-1:0] dir_high_q;
   logic [HalfWidth-1:0] dir_high_next_q;
-  logic [HalfWidth:0] cmd_low_sum;
+  logic [  HalfWidth:0] cmd_low_sum;
 
   always_ff @(posedge clk_i) begin
     dir_low_q <= job_i.directory_addr[HalfWidth-1:0];
@@ -379,8 +379,9 @@ module mcs_cand_walk
   always_ff @(posedge clk_i) begin
     if (build_close) begin
       cmd_run_q <= build_q;
-      cmd_addr_q <= {cmd_low_sum[HalfWidth] ? dir_high_next_q : dir_high_q,
-                     cmd_low_sum[HalfWidth-1:0]};
+      cmd_addr_q <= {
+        cmd_low_sum[HalfWidth] ? dir_high_next_q : dir_high_q, cmd_low_sum[HalfWidth-1:0]
+      };
     end
   end
 
@@ -420,10 +421,10 @@ module mcs_cand_walk
   assign data_take = data_valid_i && run_valid;
   assign run_pop = data_take && second_beat_q && (run_entry_q == run_head.entries - 1'b1);
   assign beat_tag = '{
-    index: run_head.start + BlockIndexWidth'(run_entry_q),
-    is_cand: run_head.cand_mask[run_entry_q],
-    follow: run_head.follow_mask[run_entry_q]
-  };
+      index: run_head.start + BlockIndexWidth'(run_entry_q),
+      is_cand: run_head.cand_mask[run_entry_q],
+      follow: run_head.follow_mask[run_entry_q]
+    };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,7 +451,7 @@ module mcs_cand_walk
   end
 
   // re-check of every entry read
-  logic check_valid;
+  logic   check_valid;
   block_t out_block;
 
   mcs_cand_check u_check (
@@ -518,26 +519,40 @@ module mcs_cand_walk
   assign status_valid_o = ((state_q == AbortEmit) && (remaining_q != '0))
                           || ((state_q == AbortTail) && (tail_index_q < job_i.block_count));
   assign status_o = '{
-    index: (state_q == AbortTail) ? tail_index_q[BlockIndexWidth-1:0]
-                                  : BlockIndexWidth'({word_q, abort_bit}),
-    status: StatusAborted,
-    offset: '0
-  };
+      index:
+      (
+      state_q == AbortTail
+      ) ?
+      tail_index_q[BlockIndexWidth-1:0]
+      :
+      BlockIndexWidth
+      '(
+      {word_q, abort_bit}
+      ),
+      status: StatusAborted,
+      offset: '0
+    };
 
   assign done_o = (state_q == WalkDone) && (beats_q == '0);
 
   // flow rules
   cmd_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
-    cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o));
+    cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(
+    cmd_o
+  ));
 
   cand_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
-    cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(cand_o));
+    cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(
+    cand_o
+  ));
 
   status_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
-    status_valid_o && !status_ready_i |=> status_valid_o && $stable(status_o));
+    status_valid_o && !status_ready_i |=> status_valid_o && $stable(
+    status_o
+  ));
 
   out_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -551,8 +566,7 @@ module mcs_cand_walk
     out_take |-> BlockCountWidth'(cand_o.index) >= first_unpassed_q);
 
   last_ends_a_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_take && data_i.last |-> run_pop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_take && data_i.last |-> run_pop);
 
   runs_fit_a_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

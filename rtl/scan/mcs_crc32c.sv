@@ -178,9 +178,9 @@ module mcs_crc32c
   always_ff @(posedge clk_i) begin
     if (term_valid_q && term_control_q.last) begin
       finish_bytes_q <= term_control_q.bytes;
-      finish_tag_q <= term_control_q.tag;
-      finish_base_q <= loop_base;
-      finish_term_q <= term_q;
+      finish_tag_q   <= term_control_q.tag;
+      finish_base_q  <= loop_base;
+      finish_term_q  <= term_q;
     end
   end
 
@@ -193,12 +193,9 @@ module mcs_crc32c
   logic [CrcWidth-1:0] coarse_step[4];
 
   assign coarse_step[0] = finish_base_q;
-  assign coarse_step[1] = finish_bytes_q[5] ? apply_state(Skip32, coarse_step[0])
-                                                    : coarse_step[0];
-  assign coarse_step[2] = finish_bytes_q[4] ? apply_state(Skip16, coarse_step[1])
-                                                    : coarse_step[1];
-  assign coarse_step[3] = finish_bytes_q[3] ? apply_state(Skip8, coarse_step[2])
-                                                    : coarse_step[2];
+  assign coarse_step[1] = finish_bytes_q[5] ? apply_state(Skip32, coarse_step[0]) : coarse_step[0];
+  assign coarse_step[2] = finish_bytes_q[4] ? apply_state(Skip16, coarse_step[1]) : coarse_step[1];
+  assign coarse_step[3] = finish_bytes_q[3] ? apply_state(Skip8, coarse_step[2]) : coarse_step[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,9 +208,9 @@ module mcs_crc32c
   always_ff @(posedge clk_i) begin
     if (finish_valid_q) begin
       coarse_bytes_q <= finish_bytes_q[2:0];
-      coarse_tag_q <= finish_tag_q;
+      coarse_tag_q   <= finish_tag_q;
       coarse_state_q <= coarse_step[3];
-      coarse_term_q <= finish_term_q;
+      coarse_term_q  <= finish_term_q;
     end
   end
 
@@ -224,12 +221,9 @@ module mcs_crc32c
   tag_t out_tag_q;
 
   assign fine_step[0] = coarse_state_q;
-  assign fine_step[1] = coarse_bytes_q[2] ? apply_state(Skip4, fine_step[0])
-                                                  : fine_step[0];
-  assign fine_step[2] = coarse_bytes_q[1] ? apply_state(Skip2, fine_step[1])
-                                                  : fine_step[1];
-  assign fine_step[3] = coarse_bytes_q[0] ? apply_state(Skip1, fine_step[2])
-                                                  : fine_step[2];
+  assign fine_step[1] = coarse_bytes_q[2] ? apply_state(Skip4, fine_step[0]) : fine_step[0];
+  assign fine_step[2] = coarse_bytes_q[1] ? apply_state(Skip2, fine_step[1]) : fine_step[1];
+  assign fine_step[3] = coarse_bytes_q[0] ? apply_state(Skip1, fine_step[2]) : fine_step[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,13 +236,13 @@ module mcs_crc32c
   always_ff @(posedge clk_i) begin
     if (coarse_valid_q) begin
       out_state_q <= fine_step[3] ^ coarse_term_q;
-      out_tag_q <= coarse_tag_q;
+      out_tag_q   <= coarse_tag_q;
     end
   end
 
   assign out_valid_o = out_valid_q;
   assign out_state_o = out_state_q;
-  assign out_tag_o = out_tag_q;
+  assign out_tag_o   = out_tag_q;
 
   // input rules
   bytes_in_range :

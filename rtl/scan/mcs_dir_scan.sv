@@ -315,24 +315,24 @@ module mcs_dir_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_valid_q <= 1'b0;
-      pending_last_q <= 1'b0;
+      pending_last_q  <= 1'b0;
     end else if (job_start_i || abort_i) begin
       pending_valid_q <= 1'b0;
-      pending_last_q <= 1'b0;
+      pending_last_q  <= 1'b0;
     end else begin
       if (neighbour_valid_q) begin
         pending_valid_q <= 1'b1;
-        pending_last_q <= BlockCountWidth'(neighbour_index_q) == job_i.block_count - 1'b1;
+        pending_last_q  <= BlockCountWidth'(neighbour_index_q) == job_i.block_count - 1'b1;
       end else if (zone_in_valid) begin
         pending_valid_q <= 1'b0;
-        pending_last_q <= 1'b0;
+        pending_last_q  <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (neighbour_valid_q) begin
-      pending_index_q <= neighbour_index_q;
+      pending_index_q  <= neighbour_index_q;
       pending_status_q <= neighbour_final;
       pending_fields_q <= neighbour_fields_q;
     end
@@ -393,10 +393,10 @@ module mcs_dir_scan
   assign dir_push = classify && !candidate;
 
   always_comb begin
-    cand_word = cand_gather_q;
+    cand_word   = cand_gather_q;
     follow_word = follow_gather_q;
     if (classify) begin
-      cand_word[gather_bit] = candidate;
+      cand_word[gather_bit]   = candidate;
       follow_word[gather_bit] = zone_tag.follow;
     end
   end
@@ -425,17 +425,17 @@ module mcs_dir_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      classified_q <= '0;
-      flag_seen_q <= 1'b0;
+      classified_q  <= '0;
+      flag_seen_q   <= 1'b0;
       lowest_flag_q <= '0;
     end else if (job_start_i) begin
-      classified_q <= '0;
-      flag_seen_q <= 1'b0;
+      classified_q  <= '0;
+      flag_seen_q   <= 1'b0;
       lowest_flag_q <= '0;
     end else if (classify) begin
       classified_q <= classified_q + 1'b1;
       if (!candidate && (final_status != StatusPruned) && !flag_seen_q) begin
-        flag_seen_q <= 1'b1;
+        flag_seen_q   <= 1'b1;
         lowest_flag_q <= BlockCountWidth'(zone_tag.index);
       end
     end
@@ -520,8 +520,9 @@ module mcs_dir_scan
   status_event_t status_push;
 
   assign status_push_valid = dir_push || walk_status_valid;
-  assign status_push = dir_push ? '{index: zone_tag.index, status: final_status, offset: '0}
-                                : walk_status;
+  assign status_push = dir_push ?
+    '{index: zone_tag.index, status: final_status, offset: '0}
+    : walk_status;
   assign walk_status_ready = status_push_ready && !dir_push;
 
   mcs_fifo #(
@@ -590,11 +591,15 @@ module mcs_dir_scan
   // stream and bookkeeping rules
   dir_cmd_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
-    dir_cmd_valid_o && !dir_cmd_ready_i |=> dir_cmd_valid_o && $stable(dir_cmd_o));
+    dir_cmd_valid_o && !dir_cmd_ready_i |=> dir_cmd_valid_o && $stable(
+    dir_cmd_o
+  ));
 
   status_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
-    status_valid_o && !status_ready_i |=> status_valid_o && $stable(status_o));
+    status_valid_o && !status_ready_i |=> status_valid_o && $stable(
+    status_o
+  ));
 
   dir_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_push |-> status_push_ready);

@@ -3,27 +3,27 @@ module mcs_hdr_check
 #(
   parameter type tag_t = logic
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
   // verilator lint_off UNUSEDSIGNAL
   // only the tag, value type and window size of the job are read
-  input  job_t                 job_i,
+  input  job_t                    job_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                 restart_i,
-  input  logic                 beat_valid_i,
-  input  logic [DataWidth-1:0] beat_data_i,
-  input  logic                 beat_error_i,
-  input  tag_t                 beat_tag_i,
-  output logic                 out_valid_o,
-  output header_t              out_header_o,
-  output status_e              out_status_o,
-  output logic                 out_read_error_o,
-  output logic                 out_crc_ok_o,
-  output logic [CrcWidth-1:0]  out_state_o,
-  output logic [AddrWidth-1:0] out_packed_end_o,
-  output logic [AddrWidth-1:0] out_rounded_end_o,
-  output logic [TimeWidth-1:0] out_base_end_o,
-  output tag_t                 out_tag_o
+  input  logic                    restart_i,
+  input  logic                    beat_valid_i,
+  input  logic    [DataWidth-1:0] beat_data_i,
+  input  logic                    beat_error_i,
+  input  tag_t                    beat_tag_i,
+  output logic                    out_valid_o,
+  output header_t                 out_header_o,
+  output status_e                 out_status_o,
+  output logic                    out_read_error_o,
+  output logic                    out_crc_ok_o,
+  output logic    [ CrcWidth-1:0] out_state_o,
+  output logic    [AddrWidth-1:0] out_packed_end_o,
+  output logic    [AddrWidth-1:0] out_rounded_end_o,
+  output logic    [TimeWidth-1:0] out_base_end_o,
+  output tag_t                    out_tag_o
 );
 
   localparam logic [CrcWidth-1:0] CrcSeed = '1;
@@ -51,7 +51,7 @@ module mcs_hdr_check
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i && !second_beat_q) begin
-      first_data_q <= beat_data_i;
+      first_data_q  <= beat_data_i;
       first_error_q <= beat_error_i;
     end
   end
@@ -128,8 +128,11 @@ module mcs_hdr_check
                   && (field_header_q.payload_length != '0)
                   && (field_header_q.payload_length <= 32'd65536)
                   && (field_header_q.quality_low <= field_header_q.quality_high)
-                  && (value_key(job_i.value_int, field_header_q.min_value)
-                      <= value_key(job_i.value_int, field_header_q.max_value));
+                  && (value_key(
+    job_i.value_int, field_header_q.min_value
+  ) <= value_key(
+    job_i.value_int, field_header_q.max_value
+  ));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,14 +195,20 @@ module mcs_hdr_check
       high_tag_ok_q <= check_tag_ok_q;
       high_type_ok_q <= check_type_ok_q;
       high_bounds_ok_q <= check_bounds_ok_q;
-      high_packed_end_q <= {offset_high + (HalfWidth + 1)'(check_packed_low_q[HalfWidth+1:HalfWidth]),
-                            check_packed_low_q[HalfWidth-1:0]};
-      high_rounded_end_q <= {check_header_q.payload_offset[AddrWidth-1:HalfWidth]
+      high_packed_end_q <= {
+        offset_high + (HalfWidth + 1)'(check_packed_low_q[HalfWidth+1:HalfWidth]),
+        check_packed_low_q[HalfWidth-1:0]
+      };
+      high_rounded_end_q <= {
+        check_header_q.payload_offset[AddrWidth-1:HalfWidth]
                              + HalfWidth'(check_rounded_low_q[HalfWidth+1:HalfWidth]),
-                             check_rounded_low_q[HalfWidth-1:5], 5'd0};
-      high_base_end_q <= {check_header_q.base_time[TimeWidth-1:HalfWidth]
-                          - HalfWidth'(check_base_low_q[HalfWidth]),
-                          check_base_low_q[HalfWidth-1:0]};
+        check_rounded_low_q[HalfWidth-1:5],
+        5'd0
+      };
+      high_base_end_q <= {
+        check_header_q.base_time[TimeWidth-1:HalfWidth] - HalfWidth'(check_base_low_q[HalfWidth]),
+        check_base_low_q[HalfWidth-1:0]
+      };
       high_tag_q <= check_tag_q;
     end
   end
@@ -225,18 +234,18 @@ module mcs_hdr_check
   logic pending_ready;
 
   assign pending_push = '{
-    header: high_header_q,
-    read_error: high_read_error_q,
-    magic_ok: high_magic_ok_q,
-    tag_ok: high_tag_ok_q,
-    type_ok: high_type_ok_q,
-    bounds_ok: high_bounds_ok_q,
-    window_ok: high_packed_end_q <= (AddrWidth + 1)'(job_i.window_size),
-    packed_end: high_packed_end_q[AddrWidth-1:0],
-    rounded_end: high_rounded_end_q,
-    base_end: high_base_end_q,
-    tag: high_tag_q
-  };
+      header: high_header_q,
+      read_error: high_read_error_q,
+      magic_ok: high_magic_ok_q,
+      tag_ok: high_tag_ok_q,
+      type_ok: high_type_ok_q,
+      bounds_ok: high_bounds_ok_q,
+      window_ok: high_packed_end_q <= (AddrWidth + 1)'(job_i.window_size),
+      packed_end: high_packed_end_q[AddrWidth-1:0],
+      rounded_end: high_rounded_end_q,
+      base_end: high_base_end_q,
+      tag: high_tag_q
+    };
 
   mcs_fifo #(
     .data_t(pending_t),
@@ -327,12 +336,10 @@ module mcs_hdr_check
 
   // the crc of every header finds its fields waiting
   crc_meets_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || restart_i)
-    crc_valid |-> pending_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || restart_i) crc_valid |-> pending_valid);
 
   // at most two headers wait for the crc
   fields_never_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    high_valid_q |-> pending_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) high_valid_q |-> pending_ready);
 
 endmodule

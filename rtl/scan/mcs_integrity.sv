@@ -4,19 +4,19 @@ module mcs_integrity
   parameter mcs_cfg_t Cfg = DefaultCfg,
   localparam int unsigned Lanes = Cfg.lanes
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   job_start_i,
-  input  logic                   abort_i,
-  input  logic                   drain_valid_i,
-  input  drain_beat_t            drain_i,
-  input  logic       [Lanes-1:0] block_valid_i,
-  input  block_t     [Lanes-1:0] block_i,
-  output logic       [Lanes-1:0] block_ready_o,
-  output logic       [Lanes-1:0] beat_valid_o,
-  output lane_beat_t [Lanes-1:0] beat_o,
-  output logic       [Lanes-1:0] verdict_valid_o,
-  output logic       [Lanes-1:0] verdict_ok_o
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    job_start_i,
+  input  logic                    abort_i,
+  input  logic                    drain_valid_i,
+  input  drain_beat_t             drain_i,
+  input  logic        [Lanes-1:0] block_valid_i,
+  input  block_t      [Lanes-1:0] block_i,
+  output logic        [Lanes-1:0] block_ready_o,
+  output logic        [Lanes-1:0] beat_valid_o,
+  output lane_beat_t  [Lanes-1:0] beat_o,
+  output logic        [Lanes-1:0] verdict_valid_o,
+  output logic        [Lanes-1:0] verdict_ok_o
 );
 
   localparam int unsigned TailWidth = $clog2(BeatBytes);
@@ -24,8 +24,8 @@ module mcs_integrity
 
   typedef struct packed {
     logic [TailWidth-1:0] tail_bytes;
-    logic [CrcWidth-1:0] header_state;
-    logic [CrcWidth-1:0] block_crc;
+    logic [CrcWidth-1:0]  header_state;
+    logic [CrcWidth-1:0]  block_crc;
   } block_info_t;
 
   typedef struct packed {
@@ -51,10 +51,10 @@ module mcs_integrity
     block_info_t push_info;
 
     assign push_info = '{
-      tail_bytes: block_i[lane].payload_length[TailWidth-1:0],
-      header_state: block_i[lane].header_state,
-      block_crc: block_i[lane].block_crc
-    };
+        tail_bytes: block_i[lane].payload_length[TailWidth-1:0],
+        header_state: block_i[lane].header_state,
+        block_crc: block_i[lane].block_crc
+      };
     assign info_pop[lane] = drain_take && drain_i.last && (drain_lane == LaneIdWidth'(lane));
 
     mcs_fifo #(
@@ -146,15 +146,13 @@ module mcs_integrity
 
   // verdicts
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_verdict
-    assign verdict_valid_o[lane] = crc_valid && !abort_i
-                                   && (crc_tag.lane == LaneIdWidth'(lane));
+    assign verdict_valid_o[lane] = crc_valid && !abort_i && (crc_tag.lane == LaneIdWidth'(lane));
     assign verdict_ok_o[lane] = (~crc_state == crc_tag.block_crc);
   end
 
   // drain beats need the block info of their lane
   beat_has_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drain_take |-> info_valid[drain_lane]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_take |-> info_valid[drain_lane]);
 
   lane_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,10 +40,10 @@ module mcs_zone_eval
   for (genvar t = 0; t < MaxTerms; t++) begin : g_bound
     always_comb begin
       if (job_i.terms[t].kind == TermValue) begin
-        term_low[t] = TimeWidth'(value_key(job_i.value_int, job_i.terms[t].low[ValueWidth-1:0]));
+        term_low[t]  = TimeWidth'(value_key(job_i.value_int, job_i.terms[t].low[ValueWidth-1:0]));
         term_high[t] = TimeWidth'(value_key(job_i.value_int, job_i.terms[t].high[ValueWidth-1:0]));
       end else begin
-        term_low[t] = job_i.terms[t].low;
+        term_low[t]  = job_i.terms[t].low;
         term_high[t] = job_i.terms[t].high;
       end
     end
@@ -102,8 +102,11 @@ module mcs_zone_eval
   logic [MaxTerms-1:0] term_false;
   logic [MaxTerms-1:0] term_true;
 
-  assign reaches_nan = nan_fails_q && ((span_min_key_q < float_key(NegativeInfinity))
-                                       || (span_max_key_q > float_key(PositiveInfinity)));
+  assign reaches_nan = nan_fails_q && ((span_min_key_q < float_key(
+    NegativeInfinity
+  )) || (span_max_key_q > float_key(
+    PositiveInfinity
+  )));
 
   for (genvar t = 0; t < MaxTerms; t++) begin : g_compare
     logic [TimeWidth-1:0] block_low;
@@ -113,15 +116,15 @@ module mcs_zone_eval
     always_comb begin
       unique case (term_kind_q[t])
         TermValue: begin
-          block_low = TimeWidth'(span_min_key_q);
+          block_low  = TimeWidth'(span_min_key_q);
           block_high = TimeWidth'(span_max_key_q);
         end
         TermTime: begin
-          block_low = span_start_q;
+          block_low  = span_start_q;
           block_high = span_end_q;
         end
         default: begin
-          block_low = TimeWidth'(span_quality_low_q);
+          block_low  = TimeWidth'(span_quality_low_q);
           block_high = TimeWidth'(span_quality_high_q);
         end
       endcase
@@ -146,8 +149,8 @@ module mcs_zone_eval
 
   always_ff @(posedge clk_i) begin
     if (span_valid_q) begin
-      term_false_q <= term_false & term_present_q;
-      term_true_q <= term_true & term_present_q;
+      term_false_q  <= term_false & term_present_q;
+      term_true_q   <= term_true & term_present_q;
       compare_tag_q <= span_tag_q;
     end
   end

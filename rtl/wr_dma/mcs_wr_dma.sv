@@ -131,12 +131,12 @@ module mcs_wr_dma
       end_q[WriteClientStatus] <= {1'b0, job_i.status_addr} + bound_t'(job_i.block_count);
       start_q[WriteClientQlog] <= {1'b0, cfg_i.qlog_base};
       end_q[WriteClientQlog] <= {1'b0, cfg_i.qlog_base} + (bound_t'(cfg_i.qlog_size) << $clog2(
-          QlogEntryBytes
+        QlogEntryBytes
       ));
       start_q[WriteClientAggregate] <= {1'b0, job_i.aggregate_addr};
       end_q[WriteClientAggregate] <= {1'b0, job_i.aggregate_addr} + bound_t'(AggregateBytes)
           + (bound_t'(job_i.bucket_count) << $clog2(
-          BucketBytes
+        BucketBytes
       ));
       start_q[WriteClientCompletion] <= {1'b0, cfg_i.cq_base};
       end_q[WriteClientCompletion] <= {1'b0, cfg_i.cq_base} + CqRingBytes;
@@ -266,14 +266,14 @@ module mcs_wr_dma
   assign issue = grant_valid && grant_inside;
 
   assign issue_aw = '{
-          id: '0,
-          addr: {grant_line, BeatShift'(0)},
-          len: '0,
-          size: Size32Bytes,
-          burst: BurstIncr,
-          cache: '0,
-          prot: '0
-      };
+      id: '0,
+      addr: {grant_line, BeatShift'(0)},
+      len: '0,
+      size: Size32Bytes,
+      burst: BurstIncr,
+      cache: '0,
+      prot: '0
+    };
 
   assign issue_w = '{data: grant_data, strb: grant_strb, last: 1'b1};
 

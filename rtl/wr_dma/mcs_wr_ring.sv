@@ -111,10 +111,10 @@ module mcs_wr_ring
   assign drop = accept && !space_ok;
 
   assign push_write = '{
-          line: result_line_i + (AddrWidth - RecordShift)'(spec_tail_q[BigRingIndexWidth-1:0]),
-          data: res_i,
-          in_ring: spec_tail_q[BigRingIndexWidth-1:0] < result_size_i
-      };
+      line: result_line_i + (AddrWidth - RecordShift)'(spec_tail_q[BigRingIndexWidth-1:0]),
+      data: res_i,
+      in_ring: spec_tail_q[BigRingIndexWidth-1:0] < result_size_i
+    };
 
   mcs_fifo #(
     .data_t(write_t),

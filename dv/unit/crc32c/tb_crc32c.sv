@@ -4,16 +4,16 @@ module tb_crc32c
   input  logic                 clk_i,
   input  logic                 rst_ni,
   input  logic                 in_valid_i,
-  input  logic [1:0]           in_context_i,
+  input  logic [          1:0] in_context_i,
   input  logic                 in_first_i,
   input  logic                 in_last_i,
-  input  logic [CrcWidth-1:0]  in_seed_i,
+  input  logic [ CrcWidth-1:0] in_seed_i,
   input  logic [DataWidth-1:0] in_data_i,
-  input  logic [5:0]           in_bytes_i,
-  input  logic [15:0]          in_tag_i,
+  input  logic [          5:0] in_bytes_i,
+  input  logic [         15:0] in_tag_i,
   output logic                 out_valid_o,
-  output logic [CrcWidth-1:0]  out_state_o,
-  output logic [15:0]          out_tag_o
+  output logic [ CrcWidth-1:0] out_state_o,
+  output logic [         15:0] out_tag_o
 );
 
   mcs_crc32c #(

@@ -10,8 +10,8 @@ module tb_div64
   input  logic [Requesters-1:0][TimeWidth-1:0] divisor_i,
   output logic [Requesters-1:0]                req_ready_o,
   output logic [Requesters-1:0]                rsp_valid_o,
-  output logic [TimeWidth-1:0]                 quotient_o,
-  output logic [TimeWidth-1:0]                 remainder_o
+  output logic [ TimeWidth-1:0]                quotient_o,
+  output logic [ TimeWidth-1:0]                remainder_o
 );
 
   mcs_div64 #(
