@@ -179,7 +179,7 @@ def main():
                     chosen.append(by_unit[unit].pop(0))
                     quota -= 1
 
-    next_id = len(existing) + 1
+    next_id = max([int(row[0][1:]) for row in existing], default=0) + 1
     rows = []
     for unit, file_path, number, kind, text in chosen:
         old, new, mutated = mutate(text)
