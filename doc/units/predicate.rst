@@ -104,8 +104,10 @@ A run with an edge inside stays in stage D while the walk cuts it. The walk
 keeps the start time and remaining count of the current piece and repeats
 these steps:
 
-1. The first sorted edge above the piece start is found, and the piece's match
-   is evaluated at the piece start.
+1. The first sorted edge above the piece start is found, and every term edge
+   is compared with the piece start. The compares are registered, and the
+   piece's match is evaluated from them in the next cycle, because the 64-bit
+   compares and the product terms do not fit in one cycle together.
 2. When that edge is at or below ``t_last``, the lane requests
    ``(e - start - 1) / step`` from the divider. Otherwise the rest of the run
    is sent as the last piece.

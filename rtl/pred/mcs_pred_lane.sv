@@ -132,6 +132,7 @@ module mcs_pred_lane
   logic [Edges-1:0] scan_first;
   logic [TimeWidth-1:0] scan_edge;
   logic [Edges-1:0] piece_after;
+  logic [Edges-1:0] piece_after_q;
   logic [Terms-1:0] piece_hit;
   logic quotient_fits;
 
@@ -323,7 +324,7 @@ module mcs_pred_lane
     end
   end
 
-  assign piece_hit = d_fixed_hit_q | time_hits(piece_after, time_term, high_is_max);
+  assign piece_hit = d_fixed_hit_q | time_hits(piece_after_q, time_term, high_is_max);
   assign quotient_fits = div_quotient_i < TimeWidth'(piece_left_q - 1'b1);
 
   always_comb begin
@@ -423,10 +424,13 @@ module mcs_pred_lane
       PieceScan: begin
         next_edge_q   <= scan_edge;
         next_found_q  <= (scan_after != '0);
-        piece_match_q <= evaluate(piece_hit, product_used, product_use, product_negate);
+        piece_after_q <= piece_after;
       end
+
+      // the edge compare and the product terms take a cycle each
       PieceCheck: begin
-        dividend_q <= next_edge_q + ~piece_time_q;
+        dividend_q    <= next_edge_q + ~piece_time_q;
+        piece_match_q <= evaluate(piece_hit, product_used, product_use, product_negate);
       end
       PieceWait: begin
         piece_count_q <= div_quotient_i[SampleCountWidth-1:0] + 1'b1;
