@@ -63,9 +63,11 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
     const mcs::Job& job = run.job;
     uint64_t bytes = uint64_t(beats) * mcs::kBeatBytes;
     uint64_t directory_end = job.directory_addr + uint64_t(job.block_count) * mcs::kHeaderBytes;
+    uint64_t ring_bytes = uint64_t(kRingEntries) * mcs::kDescriptorBytes;
+    bool descriptor = addr >= layout.sq_base && addr - layout.sq_base < ring_bytes;
     if (addr >= job.directory_addr && addr < directory_end) {
       run.bus_header_bytes += bytes;
-    } else if (addr >= job.window_base && addr - job.window_base < job.window_size) {
+    } else if (!descriptor && addr >= job.window_base && addr - job.window_base < job.window_size) {
       run.bus_payload_bytes += bytes;
     }
   };

@@ -374,6 +374,8 @@ TB_TEST(descriptor_errors) {
        [](mcs::Job& j) { j.terms[0].kind = mcs::kTermQuality; j.terms[0].low = 0; j.terms[0].high = 255; },
        true},
       {"window exactly the directory", [](mcs::Job& j) { j.window_size = 64 * j.block_count; }, true},
+      {"window size above 4 GiB", [](mcs::Job& j) { j.window_size += uint64_t(1) << 32; }, true},
+      {"window size above 2^63", [](mcs::Job& j) { j.window_size += uint64_t(1) << 63; }, true},
   };
   uint16_t job_id = 0xc00;
   for (const Case& test : cases) {

@@ -481,4 +481,9 @@ module mcs_err_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     query_over_q && !job_start_i |-> !scan_status_valid_i && !commit_status_valid_i);
 
+  // a scan event that waited through a commit pick is taken before the next commit
+  scan_not_starved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    commit_pop && scan_valid |=> !commit_pop until scan_pop);
+
 endmodule
