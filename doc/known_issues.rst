@@ -48,10 +48,11 @@ Targets and sign-off
        and divider have not been placed and routed. Paths between units are
        not timed, and no top-level test runs on a synthesized netlist.
    * - Whole-design timing
-     - ``make synth`` reports the layout estimate of the whole design. Its
-       worst paths are listed in ``doc/physical.rst``. The tool's pre-layout
-       path report shows large negative slack on unbuffered high-fanout nets,
-       which layout repairs, so the estimate is the figure used.
+     - ``make synth`` meets 2,778 ps in its layout estimate with a worst
+       slack of only +0.9 ps, so the margin is thin. The tool's plain path
+       report, without buffering of high-fanout nets, shows several
+       nanoseconds of negative slack on the read reassembly's slot table,
+       which only layout of the whole design can confirm as repaired.
 
 Verification
 ------------

@@ -310,3 +310,28 @@ The following checks were not run, or not run in full.
   state that the RTL can also reach, and treats unknown values in the RTL as
   free. Reset values are therefore covered by the gate-level test alone.
 * No DRC or LVS other than the router's own checks was run on the GDS.
+
+Whole-design synthesis
+----------------------
+
+``make synth`` synthesizes the whole design at the slow corner with the
+project constraints. Its layout estimate buffers high-fanout nets as layout
+will, and is the figure used. The plain path report of the same run leaves
+those nets unbuffered and shows large negative slack, chiefly on the read
+reassembly's slot table, which layout must buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - cells
+     - 920,760
+   * - area
+     - 157,828 um2
+   * - worst setup slack of the layout estimate
+     - +0.9 ps (predicate lane, ``c_elem_q`` to ``d_last_time_q``, a 64-bit add)
+   * - next paths
+     - +6.0 ps (aggregate lane), +9.5 ps and +9.6 ps (predicate lane)
+
+The margin is below 10 ps, so a change elsewhere can bring paths back.
