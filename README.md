@@ -63,6 +63,9 @@ outside CI. The tools behind each target are listed in `tools/README.rst`.
 | Decode lane rate on runs | `make test` (`unit-lane`) | 4.13 bytes per cycle | 4.0 |
 | Line and branch coverage | `make coverage` | 97.1% and 98.0% | 90% |
 | Formal proofs | `make formal` | 3 jobs pass, one bounded at 20 cycles | |
+| Mutants killed | `make mutants` | 29 of 30, one equivalent and waived | 30 |
+| Whole-design setup slack at 360 MHz | `make synth` (layout estimate) | +0.9 ps, 920,760 cells | 0 ps |
+| Units placed and routed clean | `make pnr` | 4 of 6 laid out | all |
 
 The throughput margin is thin, and time buckets are written as zero in this
 version. These and every other open item are listed in
