@@ -90,6 +90,11 @@ Verification
      - ``make test`` runs 1,000 fuzzed blocks. The 20,000-block corpus of the
        requirement is run by hand with ``+blocks=20000`` because it takes
        about four minutes.
+   * - Abort with a full result ring
+     - No top-level test aborts a job while the result ring is full, so the
+       dropped-record path of the write DMA and the dropped count of the
+       completion entry are checked only by the protocol model and the write
+       DMA's own testbench.
    * - Candidate supply
      - The candidate walk holds eight candidates, which leaves lanes without a
        block for about 1% of cycles in the throughput test.

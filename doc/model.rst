@@ -58,6 +58,15 @@ record that the host had not consumed.
 During an abort the restored interval is dropped and counted when the ring is
 full, and the abort still completes.
 
+Each counterexample is a test. The top-level harness checks, whenever software
+reads records up to ``RR_TAIL``, that no record is visible before its B
+response, which covers the first finding in every test with a flagged block
+(``crc_mismatch``, ``structural_codes``, ``random_jobs``) and with a host abort
+(``host_abort``). ``result_ring_exact`` runs a block of the worst case on a
+ring of exactly 32,769 records with software consuming, which covers the
+second. The third, an abort that meets a full result ring, has no top-level
+test yet.
+
 Limits
 ------
 
