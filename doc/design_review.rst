@@ -5,7 +5,7 @@ The plan was reviewed twice before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They worked concrete
 cases through it and reported only faults that they could show. The table
 keeps each failing case, its severity, the fix or the reason for none, and the
-test or run that covers it. Test names are those of ``doc/verification.rst``.
+test or run that covers it. Test names are those of the verification plan.
 
 First review
 ------------

@@ -36,10 +36,10 @@ reported and skipped and never stalls the engine.
 - Aggregates (count, minimum, maximum, first, last, time in range, integer
   sum). Time buckets are specified, and this version writes them as zero.
 
-The interface is specified in `doc/interface.rst`, the units in
-`doc/microarchitecture.rst` and `doc/units/`, the tests in
-`doc/verification.rst`, and the design review in `doc/design_review.rst`.
-Tool versions and which tool runs each step are in `tools/README.rst`.
+The documents are in `doc/`: the interface specification, the
+microarchitecture with a chapter per unit, the verification plan, the design
+review, the commit protocol model, physical design and the known issues.
+Tool versions and which tool runs each step are described in `tools/`.
 
 ## Building and testing
 
@@ -51,7 +51,7 @@ The test command, which CI runs:
 tests on the product configuration of eight lanes, plus a subset on one lane.
 `make model` runs the protocol model, `make synth` synthesizes the whole
 design, and `make pnr` places and routes it unit by unit. These three run
-outside CI. The tools behind each target are listed in `tools/README.rst`.
+outside CI. The tools behind each target are listed in `tools/`.
 
 ## Measured results
 
@@ -68,5 +68,5 @@ outside CI. The tools behind each target are listed in `tools/README.rst`.
 | Units placed and routed clean | `make pnr` | 4 of 6 laid out | all |
 
 The throughput margin is thin, and time buckets are written as zero in this
-version. These and every other open item are listed in
-`doc/known_issues.rst`.
+version. These and every other open item are listed in the
+known issues document.
