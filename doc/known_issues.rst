@@ -98,3 +98,8 @@ Verification
    * - Candidate supply
      - The candidate walk holds eight candidates, which leaves lanes without a
        block for about 1% of cycles in the throughput test.
+   * - Repeated code
+     - The interval builder and the aggregate lane repeat their first pipeline
+       stages, the read and write DMA testbenches share their AXI model code,
+       and the gate-level testbenches repeat their reset sequence. Each is a
+       candidate for a shared module or include.
