@@ -128,7 +128,8 @@ Registers
      - ``WATCHDOG``
      - RW
      - 0x00100000
-     - cycles without progress before a lane or read slot times out, 0 disables
+     - decode limit in cycles, see the decode watchdog below, 0 disables both
+       the decode watchdog and the read timeout
    * - 0x020, 0x024
      - ``SQ_BASE_LO``, ``SQ_BASE_HI``
      - RW
@@ -282,10 +283,29 @@ form a prefix of the job's candidates in block order. An abort that arrives
 after every block has its status, but before the query phase ends, still
 completes the job with ``ABORTED`` and no block ``ABORTED``. The engine then stops
 reading, waits until every read in flight has returned, writes ``ABORTED`` for
-every block that has no status yet, writes the aggregate area for the committed
-blocks, and completes the job with code ``ABORTED``. Result records that cannot
+every block that has no status yet, writes the aggregate area and the bucket
+array for the committed blocks, and completes the job with code ``ABORTED``.
+A policy abort and a write error end the job the same way, so the aggregates
+and buckets never include a block that did not end ``OK``. Result records that cannot
 be written during an abort because the result ring is full are dropped and
 counted in the completion entry.
+
+Decode watchdog
+~~~~~~~~~~~~~~~
+
+Each lane decodes one block at a time. A block's decode time counts from the
+cycle in which it becomes its lane's decoding block and leaves out the cycles
+in which the lane's output is held by a full result queue. When it reaches
+``WATCHDOG``, the block ends with ``WATCHDOG`` at once. It gets its status
+byte and a quarantine entry whose offset is the decode position, contributes
+no match, and the lane goes on with its next block. Beats of the block that
+arrive later are discarded, and each read slot that the block holds is freed
+when its last beat arrives. Under the abort policy the job then ends with
+``POLICY_ABORTED`` as for any other flag. A read that is still outstanding
+after ``4 * WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
+instead, so a late payload below that limit is contained by the decode
+watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
+already decoding.
 
 Job descriptor
 --------------
@@ -726,10 +746,6 @@ disturbed.
    * - 0x28
      - ``PAYLOAD_READ_ERROR``
      - payload fetch
-   * - 0x29
-     - ``PAYLOAD_WINDOW``
-     - payload fetch, a read address outside the window, which the ``WINDOW``
-       check makes unreachable while host memory stays unchanged
    * - 0x30
      - ``UNKNOWN_SEGMENT``
      - decoder
@@ -768,7 +784,7 @@ disturbed.
      - integrity checker
    * - 0x48
      - ``WATCHDOG``
-     - error manager, a lane made no progress for ``WATCHDOG`` cycles
+     - error manager, the block stayed in its lane past the decode limit
 
 Every status from 0x10 up flags the block. A flagged block contributes no
 interval and no aggregate. Each flagged block also gets a quarantine log entry.
@@ -899,11 +915,42 @@ zero. The sum overflow bit is set when the exact sum leaves the signed 64-bit
 range. With the specification's limits of 65,536 blocks and 65,535 samples per
 block the bit cannot be set.
 
-Bucket ``b`` covers timestamps from ``origin + b * width`` to
-``origin + (b + 1) * width - 1``, and a sample belongs to the bucket of its
-timestamp. A bucket entry holds the matching sample count (8 bytes), time in
-range (8 bytes), minimum (4 bytes) and maximum (4 bytes) of its samples,
-followed by 8 zero bytes. This version writes every bucket entry as zero.
+Bucket ``b`` covers the timestamps from ``origin + b * width`` to
+``origin + (b + 1) * width - 1``. Both bounds are exact integers, so a bucket
+whose end would pass 2^64 - 1 ends at 2^64 - 1 and the buckets after it are
+empty. A matching sample belongs to the bucket of its own timestamp, and its
+step counts in that bucket even when the next sample lies in a later one. A
+matching sample before the origin, or at or after
+``origin + bucket_count * width``, counts in the aggregates above and in no
+bucket.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - matching sample count of the bucket
+   * - 0x08
+     - 8
+     - time in range, the sum of the steps of the bucket's matching samples
+   * - 0x10
+     - 4
+     - minimum value in the job's value order
+   * - 0x14
+     - 4
+     - maximum value in the job's value order
+   * - 0x18
+     - 8
+     - zero
+
+Like the aggregates above, a bucket covers only blocks that ended ``OK``. The
+minimum and maximum follow the same value order and tie rule. A bucket without
+a matching sample of such a block is written as zero in every field, whatever
+an earlier job or a flagged block left behind. Bucket entries are written for
+buckets 0 to ``bucket_count - 1`` only.
 
 Quarantine log
 ~~~~~~~~~~~~~~
@@ -1035,7 +1082,7 @@ read should have given. A job that ends with ``DESCRIPTOR_ERROR`` or
 ``CONFIG_ERROR`` reports the block count as the descriptor gives it and zero
 in every count. A result record whose write gets an error response is counted
 as written like any other, and the job's ``WRITE_ERROR`` tells software not to
-trust the job's results. A read slot outstanding
-for more than ``WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
+trust the job's results. A read outstanding
+for more than ``4 * WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
 until reset, because AXI gives a master no way to cancel a read. The running
 job then never completes.

@@ -76,11 +76,14 @@ slots drain in issue order per lane, one beat per cycle in total, on the
 ``drain`` stream with ``first`` on the payload's first beat and ``last`` on its
 final beat. ``read_error`` is set on a beat that returned an error and on
 every later beat of the same burst. A payload outside the job window is not
-issued and drains with ``window_error`` on every beat.
+issued. The scanner's ``WINDOW`` check keeps every payload inside the job
+window, so no payload command can fail that check, and an assertion says so.
 
 Beats of different lanes may alternate on the drain from one cycle to the
 next, and each lane's beats keep their order. A burst drains while it arrives,
-so a slot does not wait for its last beat.
+so a slot does not wait for its last beat. A lane whose block timed out sends
+a payload skip, and the read DMA then completes that payload with filler
+beats (see `Decode watchdog`_).
 
 On ``abort`` the read DMA issues nothing more, drops queued payload commands
 and drops the data of payload reads still in flight. Header reads in flight
@@ -88,7 +91,7 @@ still deliver their beats, because the scanner waits for them. Commands of clien
 still accepted under ``abort`` and answered with error beats without a read,
 so a scanner with a command pending can finish. ``idle`` is high when no slot is
 outstanding and nothing is queued or draining. A slot outstanding for more
-than ``WATCHDOG`` cycles raises ``mem_timeout``.
+than ``4 * WATCHDOG`` cycles raises ``mem_timeout``.
 
 Directory scanner
 ~~~~~~~~~~~~~~~~~
@@ -129,12 +132,10 @@ integrity checker's block port for that lane (same ``lane_block`` data) and
 the read DMA's payload port, and its dispatch-order entry is queued. The
 dispatch-order queue holds ``Cfg.blocks_in_flight`` entries, and an entry
 leaves it only when the reorder unit has loaded its status, so the queue bounds
-the blocks in flight. The starting bucket of each block is found by walking
-bucket edges with additions. ``start_bucket`` is the bucket of ``base_time``,
-0 before the origin and at most ``bucket_count - 1``, and ``bucket_edge`` is
-the start of the next bucket, held at 2^64 - 1 when it would pass it. Under
-``abort`` it accepts no more candidates, finishes the entries it has, and
-``idle`` rises once nothing is pending.
+the blocks in flight. Each block leaves with the bucket position of its
+``base_time`` (see `Time buckets`_). Under ``abort`` it accepts no more
+candidates, finishes the entries it has, and ``idle`` rises once nothing is
+pending.
 
 Integrity checker
 ~~~~~~~~~~~~~~~~~
@@ -161,10 +162,11 @@ carries its status (``OK`` or the flag code) and offset. Sample elements of a
 flagged block may precede its end element, and are discarded downstream.
 The end element waits for the block's verdict. After a fault the lane discards
 the rest of the block's beats up to ``last``. ``timeout`` ends the current
-block at once with ``WATCHDOG``. ``abort`` discards everything, including
-beats still arriving. ``busy`` is high while the lane holds a block, and
-``progress`` pulses in every cycle in which it consumes input or emits an
-element. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
+block at once with ``WATCHDOG`` and sends a payload skip. ``abort`` discards
+everything, including beats still arriving. ``busy`` is high while the lane
+holds a block, and ``block_start`` pulses in the cycle in which a block
+becomes the decoding block. Every element carries its block's
+``bucket_pos`` and ``bucket_edge``. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
 no block, beat or verdict in the cycle after ``job_start``, which the
 directory pass guarantees, and it takes and drops blocks offered under
 ``abort``. The offset of a ``WATCHDOG`` status is the parse position.
@@ -180,7 +182,9 @@ inside becomes several pieces. The edge index
 ``ceil((edge - time_start) / step)`` comes from the shared ``mcs_div64``,
 which serves the lanes round-robin. The edges of a term ``[low, high]`` are
 ``low`` and ``high + 1``. Term bounds are converted to keys once per job with
-``mcs_float_key``.
+``mcs_float_key``. The lane also keeps the bucket cursor, cuts matching
+pieces at bucket edges and tags every piece with its bucket position (see
+`Time buckets`_).
 
 Interval builder and aggregate lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -190,7 +194,10 @@ matching pieces into ``RecordInterval`` records with ``at_first`` (the interval
 starts at the block's first sample) and ``at_last`` (it ends at the block's
 last sample), and pushes a ``RecordBlockEnd`` after the block's last interval.
 ``mcs_agg_lane`` accumulates the block's ``summary_t`` over matching pieces and
-pushes it at ``block_end`` with the status and offset.
+pushes it at ``block_end`` with the status and offset. It also sums one
+bucket partial per bucket that the block's matching pieces touch and pushes
+each as a ``RecordBucket`` record into the record FIFO, ahead of the block's
+``RecordBlockEnd``. Both units share their first pipeline stages.
 
 Result queue
 ~~~~~~~~~~~~
@@ -237,8 +244,10 @@ Aggregator
 ~~~~~~~~~~
 
 ``mcs_agg`` folds the summary of every ``CommitEnd`` with status ``OK`` into
-the job's aggregates. On ``finish`` it writes the 64-byte aggregate area and
-the bucket array on write client 3, then raises ``finish_done``.
+the job's aggregates, and merges the bucket partials of every such block into
+the bucket table (see `Time buckets`_). On ``finish`` it writes the 64-byte
+aggregate area and ``bucket_count`` bucket entries on write client 3, then
+raises ``finish_done``.
 
 Error manager
 ~~~~~~~~~~~~~
@@ -248,9 +257,9 @@ writes each as one status byte (gathering bytes of one 32-byte line into one
 strobed write), writes a quarantine entry (``mcs_qlog``) for every flagged
 block, and counts the outcomes for the completion entry. It decides aborts
 (host abort, policy abort, write error) and raises ``abort``. It runs one
-``mcs_watchdog`` per lane that counts cycles in which the lane is busy, not
-stalled by its result queue and makes no progress, and pulses ``timeout``
-when the count reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
+``mcs_watchdog`` per lane, which measures the decode time of the lane's
+decoding block (see `Decode watchdog`_) and pulses ``timeout`` when it
+reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
 done, the dispatcher and reorder unit are idle in the same cycle, the read DMA is idle and every
 status byte has been taken by the write DMA. ``query_code`` holds the job's
 completion code from then on.
@@ -277,3 +286,189 @@ acknowledged with an error. Each B response is returned to its client as one
 ``ack_valid`` pulse with ``ack_error``. A B error on clients 0 to 3 sets
 ``write_error`` until the next ``job_start``. ``idle`` is high when nothing is
 queued or outstanding.
+
+Time buckets
+------------
+
+Buckets are built in four places. The dispatcher finds the bucket position of
+each block's ``base_time``. The predicate lane carries that position through
+the block, cuts matching runs at bucket edges and tags every piece. The
+aggregate lane sums one partial per bucket and block and queues it with the
+block's records. The aggregator holds the partials of the head block apart
+from the committed table and merges them only when the block commits ``OK``.
+
+Positions
+~~~~~~~~~
+
+A bucket position is an 11-bit number. Position 0 lies before the origin,
+position ``b + 1`` is bucket ``b``, and position ``bucket_count + 1`` lies at
+or after the end of the last bucket. Each position has a low and a high
+bound, and ``bucket_edge`` is the high bound, the first timestamp of the
+next position. Bounds are 65 bits wide and are held at 2^64 once they reach
+it, so the last reachable bucket's high bound may be 2^64 and no timestamp
+ever passes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Low bound
+     - High bound
+   * - 0
+     - 0
+     - ``origin``
+   * - ``b + 1``
+     - ``origin + b * width``
+     - ``origin + (b + 1) * width``, at most 2^64
+   * - ``bucket_count + 1``
+     - ``origin + bucket_count * width``
+     - 2^64
+
+With a bucket count of zero every block gets position 1 and a high bound of
+2^64, so no sample is ever in a bucket.
+
+Dispatcher walk
+~~~~~~~~~~~~~~~
+
+The dispatcher's hold stage keeps a cursor of position, low and high bound,
+loaded at ``job_start`` with position 0, low 0 and high ``origin``. While the
+held block's ``base_time`` is at or above the high bound and the position is
+below ``bucket_count + 1``, the cursor steps forward: the low bound takes the
+high bound and the high bound adds ``width`` (saturating). While
+``base_time`` is below the low bound and the position is above 0, it steps
+back: the high bound takes the low bound and the low bound subtracts
+``width``, or becomes 0 when the new position is 0. One step is taken per
+cycle, so a block costs as many cycles as positions it moves, and the walk
+never divides. A backward step never starts from a held bound, because the
+cursor only reaches a position whose low bound is 2^64 when a timestamp is at
+or above 2^64, which does not exist. Blocks normally come in increasing time,
+so the walk over a job costs about ``bucket_count`` cycles in total. A block
+whose time goes back, as after an ``ORDER``-flagged block, makes the cursor
+walk back. The block leaves with ``bucket_pos`` and ``bucket_edge`` (the
+high bound), and the lane copies both into every element of the block.
+
+Cuts in the predicate lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The predicate lane loads its cursor (position and high bound) from the first
+element of each block and only moves it forward inside the block, because an
+``OK`` block's samples increase in time. A forward step adds ``width`` to the
+high bound (saturating at 2^64), or sets it to 2^64 when the new position is
+``bucket_count + 1``. Before a piece leaves, the cursor steps forward, one
+edge per cycle, while the piece's first sample is at or above the high bound.
+A matching piece whose last sample is at or above the high bound is cut there
+like a run at a time-term edge. The cut takes the shared divider's
+``ceil((edge - start) / step)``, the first piece leaves with the cursor's
+position, and the walk goes on with the rest. A piece that does not match is
+never cut at a bucket edge, and its position is not used. A literal pair whose
+second sample lies at or above the high bound leaves as two words, so each
+word's pieces share one position.
+
+The cost per edge is therefore one cycle for an edge that falls between
+samples, and one division for an edge that falls strictly inside a matching
+run. An element that crosses no edge keeps the lane at its full rate. A
+flagged block's positions may be wrong once its time goes back, but its
+partials never reach the table.
+
+Partials
+~~~~~~~~
+
+The aggregate lane keeps one open partial: position, matching sample count,
+time in range, and the minimum and maximum with their keys. A matching piece
+at a position from 1 to ``bucket_count`` folds into the open partial when the
+positions are equal. Otherwise the open partial, if it holds a sample, is
+pushed as a ``RecordBucket`` record for bucket ``position - 1`` and the piece
+opens a new one. A piece at position 0 or ``bucket_count + 1`` folds into the
+block summary only. At ``block_end`` the open partial is pushed, then the
+block's ``RecordBlockEnd`` follows it. Records and partials of a lane share the
+record FIFO, so the reorder unit streams a head block's partials with its
+intervals. A small arbiter in front of the FIFO keeps every partial of block
+``k`` after the ``RecordBlockEnd`` of block ``k - 1`` and before that of block
+``k``. Partials of one block have strictly increasing bucket numbers, and a
+block pushes at most ``bucket_count`` of them.
+
+A ``RecordBucket`` record keeps its bucket in ``bucket``, the count in
+``count``, time in range in ``start_time`` and the maximum and minimum values
+in the upper and lower halves of ``end_time`` (``bucket_record`` and
+``record_partial`` in ``mcs_pkg``). The merge ignores it.
+
+Aggregator
+~~~~~~~~~~
+
+The aggregator keeps two stores behind ``mcs_ram_1r1w``. The partial buffer
+is a ring of 1,024 partials with a write pointer, a commit mark and a read
+pointer. The bucket table holds one entry per bucket (count, time in range,
+minimum and maximum), and a vector of 1,024 committed written bits, one flop
+each, says which entries hold data of the current job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit stream beat
+     - Partial buffer
+   * - ``CommitRecord`` of kind ``RecordBucket``
+     - written at the write pointer, which advances; ``commit_ready`` is low
+       while the ring is full
+   * - ``CommitEnd`` with ``OK``
+     - the mark takes the write pointer
+   * - ``CommitEnd`` with any other status
+     - the write pointer returns to the mark, which drops the block's partials
+   * - ``job_start``
+     - all three pointers return to 0 and every written bit clears
+
+Partials between the read pointer and the mark belong to committed blocks.
+They leave the ring one per cycle into a three-stage read-modify-write
+pipeline: read the table entry and the written bit, fold the partial into the
+old entry (taken as empty when its bit is clear), then write the entry and
+set the bit. A partial whose bucket matches the fold or write stage takes that
+stage's result instead of the RAM's, so back-to-back updates of one bucket
+are exact. Committed blocks fold in block order, so a new minimum or maximum
+replaces the old one only when its key is strictly lower or higher, which
+keeps the earliest sample on a tie.
+
+The drain never waits for anything but the pipeline, so a head block that
+fills the whole ring with speculative partials waits only until the committed
+partials ahead of it have drained. The committed partials and the mark
+replace the speculative written-bit vector of the plan: a partial of a
+flagged block is dropped before it can reach the table, so a bucket that a
+committed block marked never holds samples of a flagged block. On ``finish``
+the aggregator waits until the ring is empty, writes the aggregate area, then
+reads buckets 0 to ``bucket_count - 1`` in order and writes each as one beat,
+zero when its written bit is clear. The completion entry follows only once
+every one of these writes has its B response.
+
+An abort ends a streaming head block with a ``CommitEnd`` of status
+``ABORTED``, which drops its partials like a flag, so after a host abort, a
+policy abort or a write error the table holds exactly the committed blocks.
+
+Decode watchdog
+---------------
+
+The error manager's ``mcs_watchdog`` for each lane counts the cycles in which
+the lane is busy and its elements are not held by a full result queue, and
+clears the count at the lane's ``block_start`` pulse, when the lane is idle
+and at ``job_start``. When the count reaches ``WATCHDOG`` it pulses the lane's
+``timeout`` and restarts from zero.
+
+On ``timeout`` the lane sends its decoding block's end element with
+``WATCHDOG`` and the decode position, and pulses ``payload_skip`` with the
+block's payload position. The lane numbers the blocks it accepts modulo 8,
+and the read DMA numbers each lane's payload commands the same way, because
+the dispatcher offers a block to the lane and its payload command to the read
+DMA together. The lane then discards the block's beats through ``last``, as
+after any other fault, and drops the block's verdict when it comes.
+
+The read DMA ignores a skip whose payload has already drained its last beat.
+Otherwise it marks the payload skipped. Its beats still drain in the lane's
+order, but every beat not yet drained leaves as a filler beat (``filler``
+set, data zero) without waiting for memory, and the last filler carries
+``last``. Bursts of the payload that were not issued are never issued and
+keep their FIFO credit for their fillers. Slots already issued stay busy
+until their own last beat arrives, and their beats are dropped on arrival.
+The integrity checker passes fillers like other beats, and its verdict for a
+skipped block is dropped by the lane.
+
+A lane therefore moves on as soon as the fillers of its skipped block have
+passed, whether or not memory ever answers. A read that never returns still
+holds its slot, and a slot outstanding for more than ``4 * WATCHDOG`` cycles
+raises ``mem_timeout``, which is fatal.

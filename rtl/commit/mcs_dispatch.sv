@@ -316,11 +316,11 @@ module mcs_dispatch
       offer_q <= hold_q;
       offer_q.seq <= seq_q;
       if (job_i.bucket_count != '0) begin
-        offer_q.start_bucket <= bucket_q[BucketIndexWidth-1:0];
-        offer_q.bucket_edge  <= edge_q[TimeWidth] ? '1 : edge_q[TimeWidth-1:0];
+        offer_q.bucket_pos  <= bucket_q + 1'b1;
+        offer_q.bucket_edge <= edge_q;
       end else begin
-        offer_q.start_bucket <= '0;
-        offer_q.bucket_edge  <= '0;
+        offer_q.bucket_pos  <= BucketCountWidth'(1);
+        offer_q.bucket_edge <= {1'b1, {TimeWidth{1'b0}}};
       end
     end
   end

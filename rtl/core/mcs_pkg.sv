@@ -51,6 +51,8 @@ package mcs_pkg;
   localparam int unsigned MaxBuckets = 1024;
   localparam int unsigned BucketIndexWidth = 10;
   localparam int unsigned BucketCountWidth = 11;
+  localparam int unsigned BucketEdgeWidth = 65;
+  localparam int unsigned PayloadPosWidth = 3;
   localparam int unsigned RingEntries = 64;
   localparam int unsigned RingIndexWidth = 6;
   localparam int unsigned RingPtrWidth = 7;
@@ -211,7 +213,6 @@ package mcs_pkg;
     StatusHeaderReadError = 8'h20,
     StatusHeaderChanged = 8'h21,
     StatusPayloadReadError = 8'h28,
-    StatusPayloadWindow = 8'h29,
     StatusUnknownSegment = 8'h30,
     StatusTruncated = 8'h31,
     StatusBadVarint = 8'h32,
@@ -391,11 +392,12 @@ package mcs_pkg;
     logic [PayloadLengthWidth-1:0] length;
   } payload_cmd_t;
 
+  // a filler beat stands in for a beat of a skipped payload and carries no data
   typedef struct packed {
     logic [LaneIdWidth-1:0] lane;
     logic [DataWidth-1:0] data;
     logic read_error;
-    logic window_error;
+    logic filler;
     logic first;
     logic last;
   } drain_beat_t;
@@ -404,10 +406,15 @@ package mcs_pkg;
     logic [DataWidth-1:0] data;
     logic [5:0] bytes;
     logic read_error;
-    logic window_error;
+    logic filler;
     logic first;
     logic last;
   } lane_beat_t;
+
+  // payload skip from a lane whose block timed out
+  typedef struct packed {
+    logic [PayloadPosWidth-1:0] pos;
+  } payload_skip_t;
 
   // candidate and dispatched block
   typedef struct packed {
@@ -426,8 +433,8 @@ package mcs_pkg;
     logic [CrcWidth-1:0] header_state;
     logic next_valid;
     logic [TimeWidth-1:0] next_base;
-    logic [BucketIndexWidth-1:0] start_bucket;
-    logic [TimeWidth-1:0] bucket_edge;
+    logic [BucketCountWidth-1:0] bucket_pos;
+    logic [BucketEdgeWidth-1:0] bucket_edge;
   } block_t;
 
   typedef struct packed {
@@ -454,6 +461,8 @@ package mcs_pkg;
     logic [QualityWidth-1:0] quality;
     status_e status;
     logic [PayloadLengthWidth-1:0] offset;
+    logic [BucketCountWidth-1:0] bucket_pos;
+    logic [BucketEdgeWidth-1:0] bucket_edge;
   } elem_t;
 
   // predicate output, one run piece or up to two samples
@@ -464,6 +473,7 @@ package mcs_pkg;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
     logic [ValueWidth-1:0] value;
+    logic [BucketCountWidth-1:0] bucket_pos;
   } piece_t;
 
   typedef struct packed {
@@ -487,7 +497,42 @@ package mcs_pkg;
     logic [SampleCountWidth:0] count;
     logic at_first;
     logic at_last;
+    logic [BucketIndexWidth-1:0] bucket;
   } record_t;
+
+  // one block's share of one bucket
+  typedef struct packed {
+    logic [BucketIndexWidth-1:0] bucket;
+    logic [SampleCountWidth:0] count;
+    logic [TimeWidth-1:0] time_in_range;
+    logic [ValueWidth-1:0] min_value;
+    logic [ValueWidth-1:0] max_value;
+  } bucket_partial_t;
+
+  // a bucket record keeps time in range in start_time and the extremes in end_time
+  function automatic record_t bucket_record(input bucket_partial_t partial);
+    record_t record;
+    record = '0;
+    record.kind = RecordBucket;
+    record.bucket = partial.bucket;
+    record.count = partial.count;
+    record.start_time = partial.time_in_range;
+    record.end_time = {partial.max_value, partial.min_value};
+    return record;
+  endfunction
+
+  // the kind and interval flags are not part of a partial
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bucket_partial_t record_partial(input record_t record);
+    bucket_partial_t partial;
+    partial.bucket = record.bucket;
+    partial.count = record.count;
+    partial.time_in_range = record.start_time;
+    partial.max_value = record.end_time[TimeWidth-1:ValueWidth];
+    partial.min_value = record.end_time[ValueWidth-1:0];
+    return partial;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   typedef struct packed {
     status_e status;

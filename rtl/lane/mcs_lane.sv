@@ -336,7 +336,7 @@ module mcs_lane
                       (elem_valid_o && elem_ready_i);
 
   assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
-                           block.block_crc, block.header_state, block.start_bucket,
+                           block.block_crc, block.header_state, block.bucket_pos,
                            block.bucket_edge};
 
   // handshakes and queue invariants

@@ -516,7 +516,7 @@ module mcs_lane_decode
     end else begin
       found = 1'b0;
     end
-    if (status inside {StatusPayloadReadError, StatusPayloadWindow}) begin
+    if (status == StatusPayloadReadError) begin
       offset = ordered_q.slots.bad_offset;
     end else if (status == StatusTrailingBytes) begin
       offset = ordered_q.slots.b_offset + OffsetWidth'(1);
@@ -559,7 +559,7 @@ module mcs_lane_decode
   end
 
   assign unused_fields = ^{block_i.index, block_i.status, block_i.seq, block_i.payload_addr,
-                           block_i.block_crc, block_i.header_state, block_i.start_bucket,
+                           block_i.block_crc, block_i.header_state, block_i.bucket_pos,
                            block_i.bucket_edge, block_i.payload_length, ordered_q.slots.a_kind};
 
   assign outcome_valid_o = outcome_q;

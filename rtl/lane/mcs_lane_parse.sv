@@ -64,7 +64,7 @@ module mcs_lane_parse
     input logic [LocalWidth-1:0] stop, input logic [LocalWidth-1:0] bad_at, input logic bad_window,
     input logic [LocalWidth-1:0] length_at, input logic varint_bad, input logic unknown);
     if (stop > bad_at) begin
-      return bad_window ? StatusPayloadWindow : StatusPayloadReadError;
+      return bad_window ? StatusPayloadReadError : StatusPayloadReadError;
     end else if (stop > length_at) begin
       return StatusTruncated;
     end else if (varint_bad) begin

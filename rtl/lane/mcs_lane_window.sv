@@ -61,7 +61,7 @@ module mcs_lane_window
       data: beat_i.data,
       last: beat_i.last,
       read_error: beat_i.read_error,
-      window_error: beat_i.window_error
+      window_error: beat_i.filler
     };
   assign input_push = beat_valid_i && !flush_i;
 

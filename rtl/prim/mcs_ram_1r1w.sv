@@ -14,6 +14,7 @@ module mcs_ram_1r1w #(
 
   localparam int unsigned MacroWords = 128;
   localparam int unsigned MacroBits = 64;
+  localparam int unsigned MacroAddrWidth = 7;
   localparam bit UseMacro = (Width * Depth > 4096);
 
   if (UseMacro) begin : g_macro
@@ -26,8 +27,19 @@ module mcs_ram_1r1w #(
 
     logic [RowWidth-1:0] write_row;
     logic [RowWidth-1:0] read_row;
+    logic [MacroAddrWidth-1:0] macro_waddr;
+    logic [MacroAddrWidth-1:0] macro_raddr;
 
     assign wdata_padded = {{(Cols * MacroBits - Width) {1'b0}}, wdata_i};
+
+    // a shallow array uses the low words of one macro row
+    if (AddrWidth >= MacroAddrWidth) begin : g_macro_addr
+      assign macro_waddr = waddr_i[MacroAddrWidth-1:0];
+      assign macro_raddr = raddr_i[MacroAddrWidth-1:0];
+    end else begin : g_short_addr
+      assign macro_waddr = MacroAddrWidth'(waddr_i);
+      assign macro_raddr = MacroAddrWidth'(raddr_i);
+    end
 
     if (Rows > 1) begin : g_rows
       assign write_row = RowWidth'(waddr_i[AddrWidth-1:7]);
@@ -48,11 +60,11 @@ module mcs_ram_1r1w #(
         fakeregfile_128x64 u_macro (
           .rclk     (clk_i),
           .ren_in   (row_re),
-          .raddr_in (raddr_i[6:0]),
+          .raddr_in (macro_raddr),
           .rdata_out(rdata_rows[row][col*MacroBits+:MacroBits]),
           .wclk     (clk_i),
           .wen_in   (row_we),
-          .waddr_in (waddr_i[6:0]),
+          .waddr_in (macro_waddr),
           .wdata_in (wdata_padded[col*MacroBits+:MacroBits]),
           .wmask_in ({MacroBits{1'b1}})
         );
@@ -91,11 +103,5 @@ module mcs_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end
-
-`ifndef SYNTHESIS
-  initial
-    assert (!UseMacro || AddrWidth >= 7)
-    else $fatal(1, "macro-backed ram needs at least 128 words");
-`endif
 
 endmodule

@@ -401,7 +401,7 @@ module mcs_rd_reasm
       lane: out_lane_q,
       data: out_data_q,
       read_error: out_read_error_q,
-      window_error: out_window_error_q,
+      filler: out_window_error_q,
       first: out_first_q,
       last: out_last_q
     };

@@ -222,7 +222,7 @@ module mcs_cand_check
         header_state: release_state_q,
         next_valid: release_next_usable_q && (release_next_base_q > release_header_q.base_time),
         next_base: release_next_base_q,
-        start_bucket: '0,
+        bucket_pos: '0,
         bucket_edge: '0
       };
     end

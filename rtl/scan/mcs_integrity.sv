@@ -108,7 +108,7 @@ module mcs_integrity
         data: drain_i.data,
         bytes: 6'(beat_bytes),
         read_error: drain_i.read_error,
-        window_error: drain_i.window_error,
+        filler: drain_i.filler,
         first: drain_i.first,
         last: drain_i.last
       };
