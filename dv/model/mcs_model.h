@@ -264,6 +264,8 @@ struct Faults {
   std::set<uint64_t> reread_bad_beats;
   // memory seen from the candidate pass on, when it differs from the directory pass
   const Memory* reread_memory = nullptr;
+  // candidates whose payload is held past the decode watchdog, with the parse position reported
+  std::map<uint32_t, uint32_t> watchdog_blocks;
 };
 
 struct Interval {

@@ -134,6 +134,12 @@ Candidate process_candidate(const Memory& mem, const Job& job, const Faults& fau
     return result;
   }
   result.fetch_bytes = fetch;
+  auto held = faults.watchdog_blocks.find(index);
+  if (held != faults.watchdog_blocks.end()) {
+    result.status = kStatusWatchdog;
+    result.offset = held->second;
+    return result;
+  }
   uint64_t addr = job.window_base + h.payload_offset;
   // the k - 1 layout rule passes an offset that is not a multiple of 32 when block k - 1 has one
   if (addr % 32 != 0) expected.unspecified_blocks.push_back(index);
