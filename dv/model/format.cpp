@@ -215,4 +215,16 @@ void write_aggregates(uint8_t out[64], const Aggregates& a) {
   store_u32(out + 0x38, (a.sum_overflow ? 1u : 0u) | (a.any_match ? 2u : 0u));
 }
 
+std::vector<uint8_t> bucket_bytes(const std::vector<Bucket>& buckets) {
+  std::vector<uint8_t> out(buckets.size() * kBucketBytes, 0);
+  for (size_t b = 0; b < buckets.size(); ++b) {
+    uint8_t* entry = out.data() + b * kBucketBytes;
+    store_u64(entry + 0x00, buckets[b].count);
+    store_u64(entry + 0x08, buckets[b].time_in_range);
+    store_u32(entry + 0x10, buckets[b].min_value);
+    store_u32(entry + 0x14, buckets[b].max_value);
+  }
+  return out;
+}
+
 }  // namespace mcs

@@ -285,6 +285,20 @@ struct Aggregates {
 
 void write_aggregates(uint8_t out[64], const Aggregates& aggregates);
 
+// one entry of the bucket array; an entry without a sample is all zero
+struct Bucket {
+  uint64_t count = 0, time_in_range = 0;
+  uint32_t min_value = 0, max_value = 0;
+};
+
+constexpr uint32_t kNoBucket = 0xFFFFFFFFu;
+// bucket holding a timestamp, or kNoBucket before the origin and past the last bucket
+uint32_t bucket_index(const Job& job, uint64_t time);
+// first and last timestamp of bucket b, the last clipped at 2^64 - 1; false when the bucket is empty
+bool bucket_bounds(const Job& job, uint32_t bucket, uint64_t& first, uint64_t& last);
+// bucket array as the engine writes it after the 64-byte aggregate fields
+std::vector<uint8_t> bucket_bytes(const std::vector<Bucket>& buckets);
+
 struct QlogEntry {
   uint8_t status;
   uint32_t block_index, offset;
@@ -297,6 +311,7 @@ struct Expected {
   std::vector<Interval> intervals;
   Aggregates aggregates;
   bool aggregates_written = false;
+  std::vector<Bucket> buckets;  // bucket count entries once the aggregate area is written
   std::vector<QlogEntry> qlog;  // in block order, though the engine may write them in any order
   uint32_t qlog_written = 0, qlog_dropped = 0;  // assuming software consumes nothing during the job
   uint32_t blocks_ok = 0, blocks_pruned = 0, blocks_flagged = 0, blocks_aborted = 0;

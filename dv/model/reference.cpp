@@ -193,7 +193,19 @@ void add_sample(Aggregates& a, const Job& job, const DecodedSample& sample, __in
   if (job.value_int) sum += static_cast<int32_t>(sample.value);
 }
 
-// intervals and aggregates, sample by sample over the blocks that ended OK, in block order
+void add_bucket_sample(Bucket& bucket, const Job& job, const DecodedSample& sample) {
+  uint32_t key = value_key(job.value_int, sample.value);
+  if (bucket.count == 0) {
+    bucket.min_value = bucket.max_value = sample.value;
+  } else {
+    if (key < value_key(job.value_int, bucket.min_value)) bucket.min_value = sample.value;
+    if (key > value_key(job.value_int, bucket.max_value)) bucket.max_value = sample.value;
+  }
+  bucket.count += 1;
+  bucket.time_in_range += sample.step;
+}
+
+// intervals, aggregates and buckets, sample by sample over the blocks that ended OK, in block order
 class Results {
  public:
   explicit Results(const Job& job) : job_(job) {}
@@ -211,6 +223,8 @@ class Results {
       bool match = sample_matches(job_, sample.value, sample.time, sample.quality);
       if (match) {
         add_sample(expected.aggregates, job_, sample, sum_);
+        uint32_t bucket = bucket_index(job_, sample.time);
+        if (bucket != kNoBucket) add_bucket_sample(expected.buckets[bucket], job_, sample);
         uint64_t end = sample.time + sample.step;
         if (in_match) {
           open_.end_time = end;
@@ -269,6 +283,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
   }
 
   const uint32_t count = job.block_count;
+  expected.buckets.assign(job.bucket_count, Bucket());
   expected.status.assign(count, kStatusNone);
   expected.offset.assign(count, 0);
   expected.directory_bytes = 64ull * count;
@@ -391,6 +406,29 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
 }
 
 }  // namespace
+
+bool bucket_bounds(const Job& job, uint32_t bucket, uint64_t& first, uint64_t& last) {
+  u128 low = static_cast<u128>(job.bucket_origin) + static_cast<u128>(bucket) * job.bucket_width;
+  u128 high = low + job.bucket_width - 1;
+  if (job.bucket_width == 0 || low > kTimeMax) return false;
+  first = static_cast<uint64_t>(low);
+  last = high > kTimeMax ? kTimeMax : static_cast<uint64_t>(high);
+  return true;
+}
+
+uint32_t bucket_index(const Job& job, uint64_t time) {
+  if (job.bucket_count == 0 || job.bucket_width == 0 || time < job.bucket_origin) return kNoBucket;
+  uint64_t bucket = (time - job.bucket_origin) / job.bucket_width;
+  if (bucket >= job.bucket_count) return kNoBucket;
+
+  // the quotient must agree with the exact bounds of the specification
+  uint64_t first = 0;
+  uint64_t last = 0;
+  if (!bucket_bounds(job, static_cast<uint32_t>(bucket), first, last) || time < first || time > last) {
+    model_fatal("bucket quotient outside its exact bounds");
+  }
+  return static_cast<uint32_t>(bucket);
+}
 
 Expected run_reference(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults) {
   return run(mem, job, regs, faults, kNoBlock);

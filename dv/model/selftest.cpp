@@ -781,6 +781,187 @@ void test_zone_soundness() {
   std::printf("zone maps: %u pruned, %u certain\n", pruned, certain);
 }
 
+// time buckets, every expected entry worked out by hand
+void check_bucket(const Expected& got, uint32_t b, uint64_t count, uint64_t time, uint32_t min_value,
+                  uint32_t max_value, const std::string& what) {
+  std::string name = what + " bucket " + std::to_string(b);
+  if (b >= got.buckets.size()) {
+    check(false, name + " missing");
+    return;
+  }
+  const Bucket& bucket = got.buckets[b];
+  check_equal<uint64_t>(bucket.count, count, name + " count");
+  check_equal<uint64_t>(bucket.time_in_range, time, name + " time in range");
+  check_equal<uint32_t>(bucket.min_value, min_value, name + " minimum");
+  check_equal<uint32_t>(bucket.max_value, max_value, name + " maximum");
+}
+
+void check_empty_buckets(const Expected& got, uint32_t from, uint32_t to, const std::string& what) {
+  for (uint32_t b = from; b < to; ++b) check_bucket(got, b, 0, 0, 0, 0, what);
+}
+
+std::vector<int32_t> deltas_of(const std::vector<uint32_t>& values) {
+  std::vector<int32_t> deltas;
+  uint32_t current = 0;
+  for (uint32_t value : values) {
+    deltas.push_back(static_cast<int32_t>(value - current));
+    current = value;
+  }
+  return deltas;
+}
+
+void test_buckets() {
+  // step 7 against width 10 from origin 1005: samples at 1000 to 1063
+  Archive edge = hand_archive(true, {{1000, {step_segment(7), literal_segment(deltas_of({3, 1, 4, 1, 5, 9, 2, 6, 5, 3})),
+                                             end_segment()}}});
+  Job job = match_all_job(edge);
+  job.bucket_count = 4;
+  job.bucket_origin = 1005;
+  job.bucket_width = 10;
+  Expected straddle = run_archive(edge, job);
+  check_equal<size_t>(straddle.buckets.size(), 4, "edge bucket entries");
+  check_bucket(straddle, 0, 2, 14, 1, 4, "edge");
+  check_bucket(straddle, 1, 1, 7, 1, 1, "edge");
+  check_bucket(straddle, 2, 1, 7, 5, 5, "edge");
+  check_bucket(straddle, 3, 2, 14, 2, 9, "edge");
+  check_equal<uint64_t>(straddle.aggregates.count, 10, "samples outside the buckets still aggregate");
+  std::vector<uint8_t> bytes = bucket_bytes(straddle.buckets);
+  check_equal<size_t>(bytes.size(), 128, "bucket array size");
+  if (bytes.size() == 128) {
+    check_equal<uint64_t>(load_u64(bytes.data() + 96), 2, "bucket 3 count bytes");
+    check_equal<uint64_t>(load_u64(bytes.data() + 104), 14, "bucket 3 time bytes");
+    check_equal<uint32_t>(load_u32(bytes.data() + 112), 2, "bucket 3 minimum bytes");
+    check_equal<uint32_t>(load_u32(bytes.data() + 116), 9, "bucket 3 maximum bytes");
+    check_equal<uint64_t>(load_u64(bytes.data() + 120), 0, "bucket 3 zero bytes");
+  }
+  uint64_t first = 0;
+  uint64_t last = 0;
+  check(bucket_bounds(job, 3, first, last) && first == 1035 && last == 1044, "bucket 3 bounds");
+  check_equal(bucket_index(job, 1004), kNoBucket, "before the origin");
+  check_equal(bucket_index(job, 1045), kNoBucket, "past the last bucket");
+  check_equal(bucket_index(job, 1044), 3u, "last timestamp of the last bucket");
+
+  job.term_count = 1;
+  job.terms[0] = time_term(1014, 1035);
+  job.products[0].use_mask = 1;
+  Expected timed = run_archive(edge, job);
+  check_bucket(timed, 0, 1, 7, 4, 4, "timed");
+  check_bucket(timed, 1, 1, 7, 1, 1, "timed");
+  check_bucket(timed, 2, 1, 7, 5, 5, "timed");
+  check_bucket(timed, 3, 1, 7, 9, 9, "timed");
+
+  Job none = match_all_job(edge);
+  Expected no_buckets = run_archive(edge, none);
+  check(no_buckets.buckets.empty() && bucket_bytes(no_buckets.buckets).empty(), "bucket count 0");
+  none.bucket_count = 3;
+  check(run_archive(edge, none).buckets.empty(), "no buckets for an invalid descriptor");
+
+  // edges that pass 2^64 - 1: samples at 2^64 - 50 (step 48) and 2^64 - 2 (step 1)
+  const uint64_t top = ~0ull;
+  Archive high = hand_archive(true, {{top - 49, {step_segment(48), run_segment(1, 1), step_segment(1),
+                                                 run_segment(1, 1), end_segment()}}});
+  Job saturate = match_all_job(high);
+  saturate.bucket_count = 4;
+  saturate.bucket_origin = top - 99;
+  saturate.bucket_width = 60;
+  Expected clipped = run_archive(high, saturate);
+  check_statuses(clipped, {kStatusOk}, "saturated");
+  check_bucket(clipped, 0, 1, 48, 1, 1, "saturated");
+  check_bucket(clipped, 1, 1, 1, 2, 2, "saturated");
+  check_empty_buckets(clipped, 2, 4, "saturated");
+  check(bucket_bounds(saturate, 1, first, last) && first == top - 39 && last == top, "clipped bucket bounds");
+  check(!bucket_bounds(saturate, 2, first, last), "bucket past 2^64 - 1 is empty");
+
+  saturate.bucket_count = 1024;
+  saturate.bucket_origin = 5;
+  saturate.bucket_width = top;
+  Expected widest = run_archive(high, saturate);
+  check_bucket(widest, 0, 2, 49, 1, 2, "width 2^64 - 1");
+  check_empty_buckets(widest, 1, 1024, "width 2^64 - 1");
+
+  saturate.bucket_origin = top - 48;
+  saturate.bucket_width = 1;
+  Expected narrow = run_archive(high, saturate);
+  check_bucket(narrow, 47, 1, 1, 2, 2, "width 1");
+  check_empty_buckets(narrow, 0, 47, "width 1");
+  check_equal<uint64_t>(narrow.aggregates.count, 2, "width 1 aggregates");
+
+  // binary32 ties, NaNs and infinities, one value per ns from 0
+  const uint32_t nan = 0x7FC00000u;
+  Archive floats = hand_archive(false, {{0, {literal_segment(deltas_of({0x80000000u, 0x00000000u, nan, 0xFF800000u,
+                                                                        0x7F800000u, 0x00000000u, 0x80000000u})),
+                                             end_segment()}}});
+  Job fjob = match_all_job(floats);
+  fjob.bucket_count = 4;
+  fjob.bucket_width = 2;
+  Expected all = run_archive(floats, fjob);
+  check_bucket(all, 0, 2, 2, 0x80000000u, 0x80000000u, "float ties");
+  check_bucket(all, 1, 2, 2, 0xFF800000u, nan, "float nan without value term");
+  check_bucket(all, 2, 2, 2, 0x00000000u, 0x7F800000u, "float infinity");
+  check_bucket(all, 3, 1, 1, 0x80000000u, 0x80000000u, "float negative zero");
+  fjob.term_count = 1;
+  fjob.products[0].use_mask = 1;
+  fjob.terms[0] = value_term(0xFF800000u, 0x7FFFFFFFu);
+  check_bucket(run_archive(floats, fjob), 1, 1, 1, 0xFF800000u, 0xFF800000u, "float nan policy 0");
+  fjob.nan_ordered = true;
+  check_bucket(run_archive(floats, fjob), 1, 2, 2, 0xFF800000u, nan, "float nan policy 1");
+
+  // three blocks of ten samples at 0, 10 and 20, buckets of five
+  std::vector<HandBlock> blocks = {{0, {run_segment(1, 10), end_segment()}},
+                                   {10, {run_segment(2, 10), end_segment()}},
+                                   {20, {run_segment(3, 10), end_segment()}}};
+  Archive three = hand_archive(true, blocks);
+  Job tjob = match_all_job(three);
+  tjob.bucket_count = 6;
+  tjob.bucket_width = 5;
+  Expected clean = run_archive(three, tjob);
+  for (uint32_t b = 0; b < 6; ++b) check_bucket(clean, b, 5, 5, 1 + b / 2, 1 + b / 2, "three blocks");
+
+  Archive flagged = three;
+  flagged.headers[1].block_crc ^= 1;
+  Expected skipped = run_archive(flagged, tjob);
+  check_statuses(skipped, {kStatusOk, kStatusCrcMismatch, kStatusOk}, "flagged middle");
+  check_bucket(skipped, 1, 5, 5, 1, 1, "flagged middle");
+  check_empty_buckets(skipped, 2, 4, "flagged middle");
+  check_bucket(skipped, 4, 5, 5, 3, 3, "flagged middle");
+
+  Job strict = tjob;
+  strict.abort_on_error = true;
+  Expected policy = run_archive(flagged, strict);
+  check_equal<unsigned>(policy.completion_code, kJobPolicyAborted, "bucket policy abort code");
+  check_bucket(policy, 1, 5, 5, 1, 1, "policy abort");
+  check_empty_buckets(policy, 2, 6, "policy abort");
+
+  Memory mem;
+  three.store(mem);
+  Expected host = run_reference_aborted(mem, tjob, default_regs(), Faults(), 1);
+  check_bucket(host, 0, 5, 5, 1, 1, "host abort");
+  check_empty_buckets(host, 2, 6, "host abort");
+
+  // time steps back across an ORDER block, then a CRC-flagged block streams into block 0's bucket
+  std::vector<HandBlock> back = {{10000, {step_segment(100), run_segment(7, 10), end_segment()}},
+                                 {100, {run_segment(8, 1), end_segment()}},
+                                 {200, {step_segment(100), run_segment(3, 5), end_segment()}},
+                                 {5000, {step_segment(500), literal_segment(deltas_of({1, 2, 3, 4, 5, 6, 7, 8, 9,
+                                                                                       10, 11, 12})),
+                                         end_segment()}}};
+  Archive review = hand_archive(true, back);
+  review.headers[3].block_crc ^= 1;
+  Job rjob = match_all_job(review);
+  rjob.bucket_count = 16;
+  rjob.bucket_width = 1000;
+  Expected stepped = run_archive(review, rjob);
+  check_statuses(stepped, {kStatusOk, kStatusOrder, kStatusOk, kStatusCrcMismatch}, "step back");
+  check_bucket(stepped, 0, 5, 500, 3, 3, "step back");
+  check_bucket(stepped, 10, 10, 1000, 7, 7, "step back");
+  check_empty_buckets(stepped, 1, 10, "step back");
+  check_empty_buckets(stepped, 11, 16, "step back");
+  review.headers[3].block_crc ^= 1;
+  Expected healthy = run_archive(review, rjob);
+  check_bucket(healthy, 5, 2, 1000, 1, 2, "step back with a healthy last block");
+  check_bucket(healthy, 10, 12, 2000, 7, 12, "step back with a healthy last block");
+}
+
 }  // namespace
 
 int main() {
@@ -790,6 +971,7 @@ int main() {
   test_intervals();
   test_float();
   test_directory();
+  test_buckets();
   test_descriptor();
   test_zone_soundness();
   test_round_trip();
