@@ -21,11 +21,16 @@ constexpr uint8_t kStatusOk = 0x01;
 constexpr uint8_t kStatusAborted = 0x03;
 constexpr uint8_t kFlagThreshold = 0x10;
 constexpr uint8_t kRecordInterval = 0;
+constexpr uint8_t kRecordBucket = 1;
 constexpr uint8_t kRecordBlockEnd = 2;
 constexpr uint8_t kCommitStart = 0;
 constexpr uint8_t kCommitRecord = 1;
 constexpr uint8_t kCommitEnd = 2;
 constexpr uint64_t kBeatBytes = 32;
+constexpr int kAreaBeats = 2;
+
+using wide = unsigned __int128;
+constexpr wide kTimeTop = static_cast<wide>(1) << 64;
 
 struct Record {
   uint8_t kind = kRecordInterval;
@@ -34,6 +39,16 @@ struct Record {
   uint32_t count = 0;
   bool at_first = false;
   bool at_last = false;
+  uint16_t bucket = 0;
+};
+
+// a bucket record keeps time in range in start and the maximum and minimum in end
+struct BucketEntry {
+  bool written = false;
+  uint64_t count = 0;
+  uint64_t time_in_range = 0;
+  uint32_t min_value = 0;
+  uint32_t max_value = 0;
 };
 
 struct Summary {
@@ -59,7 +74,7 @@ struct Block {
   uint64_t base = 0;
   uint64_t addr = 0;
   uint32_t length = 0;
-  std::vector<Record> records;  // intervals, the block end is implied
+  std::vector<Record> records;  // intervals and bucket partials, the block end is implied
   Summary summary;
 
   // progress seen at the ports
@@ -133,6 +148,16 @@ class Bench {
     uint64_t full_queue_cycles = 0;
     uint64_t full_order_cycles = 0;
     uint64_t resets = 0;
+    uint64_t before_origin = 0;
+    uint64_t past_end = 0;
+    uint64_t held_edges = 0;
+    uint64_t back_walks = 0;
+    uint64_t back_steps = 0;
+    uint64_t partials = 0;
+    uint64_t bucket_beats = 0;
+    uint64_t written_buckets = 0;
+    uint64_t bucket_jobs[3] = {};  // counts of 1, 1,024 and others
+    uint64_t fine_width_jobs = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -174,7 +199,8 @@ class Bench {
   void observe();
   void verify_job();
   void reset_in_job();
-  void bucket_reference(uint64_t base, uint16_t* bucket, uint64_t* edge) const;
+  void bucket_reference(uint64_t base, uint16_t* position, wide* edge) const;
+  void tally_bucket(uint16_t position, wide edge);
   bool lane_is_best(int lane, size_t snapshot) const;
 
   Vtb_reorder* top_;
@@ -214,6 +240,7 @@ class Bench {
   Tally tally_;
   bool narrow_values_ = false;
   int narrow_side_ = 0;
+  int last_position_ = -1;
 };
 
 // values that tie or sit at the edges of both orders
@@ -240,27 +267,36 @@ Job Bench::make_job(int number) {
 
   const int count = chance(10) ? random(150, 400) : random(1, 80);
   const bool high_time = chance(15);
+  // fine jobs have short blocks, so narrow buckets hold several of them
+  const bool fine = !high_time && chance(15);
+  // wandering jobs jump back in time, as after a block flagged for order
+  const bool wander = chance(25);
   const int flag_rate = chance(30) ? 0 : random(2, 20);
   const int final_rate = chance(30) ? 0 : (chance(15) ? random(60, 90) : random(2, 20));
   const bool dense = chance(15);
-  const bool aligned = !high_time && chance(30);
+  const bool aligned = !high_time && !fine && chance(30);
   narrow_values_ = chance(25);
   narrow_side_ = random(0, 1);
   const uint64_t aligned_width = static_cast<uint64_t>(random(64, 1 << 16));
   uint64_t time = high_time ? (~0ull - (1ull << 44)) : (random64() >> 20);
+  const uint64_t first = time;
+  uint64_t reach = time;
   uint16_t index = static_cast<uint16_t>(random(0, 50));
 
   for (int i = 0; i < count; ++i) {
     Block block;
     block.index = index;
     index = static_cast<uint16_t>(index + (chance(70) ? 1 : random(2, 4)));
+    if (wander && i > 0 && chance(30)) time = first + random64() % (time - first + 1);
     block.base = time;
     uint64_t span =
         high_time ? (1ull << random(20, 33)) : static_cast<uint64_t>(random(64, 1 << 22));
     if (aligned)
       span = aligned_width * static_cast<uint64_t>(random(0, 3)) + (chance(50) ? 0 : random(1, 3));
     if (aligned && span == 0) span = aligned_width;
+    if (fine) span = static_cast<uint64_t>(random(1, 8));
     time += span;
+    reach = std::max(reach, time);
     block.addr = (random64() & 0x0000ffffffffffe0ull);
     block.length = static_cast<uint32_t>(random(1, 65536));
     if (chance(final_rate)) {
@@ -274,9 +310,9 @@ Job Bench::make_job(int number) {
     Summary& summary = block.summary;
     for (int k = 0; k < intervals; ++k) {
       Record record;
-      const int reach = static_cast<int>(std::min<uint64_t>(slot, chance(50) ? 8 : 1000));
+      const int reach_in = static_cast<int>(std::min<uint64_t>(slot, chance(50) ? 8 : 1000));
       record.start =
-          cursor + ((k == 0 && chance(50)) ? 0 : static_cast<uint64_t>(random(1, reach)));
+          cursor + ((k == 0 && chance(50)) ? 0 : static_cast<uint64_t>(random(1, reach_in)));
       record.end = record.start + static_cast<uint64_t>(
                                       random(1, static_cast<int>(std::min<uint64_t>(slot, 1000))));
       record.count = static_cast<uint32_t>(random(1, 65535 / intervals));
@@ -309,12 +345,16 @@ Job Bench::make_job(int number) {
     job.blocks.push_back(block);
   }
 
-  if (chance(40)) {
+  const int bucket_shape = random(0, 99);
+  if (bucket_shape < 35) {
     job.bucket_count = 0;
+    // the width is not checked without buckets
+    job.bucket_origin = random64();
+    job.bucket_width = chance(50) ? 0 : random64();
   } else {
-    job.bucket_count = static_cast<uint16_t>(chance(10) ? 1024 : random(1, 60));
-    const uint64_t first = job.blocks.front().base;
-    const uint64_t total = time - first;
+    job.bucket_count =
+        static_cast<uint16_t>(bucket_shape < 45 ? 1 : (bucket_shape < 57 ? 1024 : random(2, 60)));
+    const uint64_t total = reach - first;
     job.bucket_origin =
         chance(30) ? first + total / 4 : (first > 5000 ? first - random(0, 5000) : first);
     job.bucket_width = std::max<uint64_t>(
@@ -323,6 +363,51 @@ Job Bench::make_job(int number) {
     if (aligned) {
       job.bucket_origin = first - aligned_width * static_cast<uint64_t>(random(0, 2));
       job.bucket_width = aligned_width;
+    }
+    if (fine || chance(5)) {
+      job.bucket_width = static_cast<uint64_t>(chance(60) ? 1 : random(2, 5));
+      job.bucket_origin = first > 40 ? first - random(0, 40) : first;
+    }
+    // the bucket of a block near the top ends past 2^64, so its edge is held at 2^64
+    if (high_time && chance(50)) {
+      const Block& target = job.blocks[random(0, count - 1)];
+      const wide gap = kTimeTop - target.base;
+      const wide width = gap + 1 + static_cast<wide>(random64() % static_cast<uint64_t>(3 * gap));
+      const wide below = static_cast<wide>(random(0, job.bucket_count - 1)) * width +
+                         static_cast<wide>(random64()) % (width - gap);
+      job.bucket_width = static_cast<uint64_t>(width);
+      job.bucket_origin = below > target.base ? 0 : static_cast<uint64_t>(target.base - below);
+    }
+  }
+
+  // bucket partials, strictly increasing within a block, spread among the intervals
+  if (job.bucket_count != 0) {
+    const int partial_rate = random(20, 90);
+    for (Block& block : job.blocks) {
+      if (!chance(partial_rate)) continue;
+      const int most = (job.bucket_count == 1024 && chance(3)) ? 1024 : 8;
+      int wanted = random(1, std::min<int>(most, job.bucket_count));
+      std::vector<Record> partials;
+      for (int bucket = 0; bucket < job.bucket_count && wanted > 0; ++bucket) {
+        if (random(0, job.bucket_count - bucket - 1) >= wanted) continue;
+        --wanted;
+        Record record;
+        record.kind = kRecordBucket;
+        record.bucket = static_cast<uint16_t>(bucket);
+        record.count = static_cast<uint32_t>(chance(10) ? 65535 : random(1, 65535));
+        record.start = random64() >> random(0, 40);
+        record.end = (static_cast<uint64_t>(pick_value()) << 32) | pick_value();
+        partials.push_back(record);
+      }
+      std::vector<Record> merged;
+      size_t interval = 0;
+      size_t partial = 0;
+      while (interval < block.records.size() || partial < partials.size()) {
+        const bool take_partial = partial < partials.size() &&
+                                  (interval == block.records.size() || chance(50));
+        merged.push_back(take_partial ? partials[partial++] : block.records[interval++]);
+      }
+      block.records.swap(merged);
     }
   }
 
@@ -350,21 +435,41 @@ void Bench::idle_inputs() {
   top_->wr_ready_i = 0;
 }
 
-void Bench::bucket_reference(uint64_t base, uint16_t* bucket, uint64_t* edge) const {
-  if (job_->bucket_count == 0) {
-    *bucket = 0;
-    *edge = 0;
-    return;
-  }
-  using wide = unsigned __int128;
+// position 0 lies before the origin, b + 1 is bucket b, count + 1 lies past the last bucket
+void Bench::bucket_reference(uint64_t base, uint16_t* position, wide* edge) const {
   const wide origin = job_->bucket_origin;
   const wide width = job_->bucket_width;
-  wide index = 0;
-  if (static_cast<wide>(base) >= origin) index = (static_cast<wide>(base) - origin) / width;
-  if (index > static_cast<wide>(job_->bucket_count - 1)) index = job_->bucket_count - 1;
-  const wide upper = origin + (index + 1) * width;
-  *bucket = static_cast<uint16_t>(index);
-  *edge = upper > static_cast<wide>(~0ull) ? ~0ull : static_cast<uint64_t>(upper);
+  const wide count = job_->bucket_count;
+  if (count == 0) {
+    *position = 1;
+    *edge = kTimeTop;
+    return;
+  }
+  if (base < origin) {
+    *position = 0;
+    *edge = origin;
+    return;
+  }
+  const wide bucket = (static_cast<wide>(base) - origin) / width;
+  if (bucket >= count) {
+    *position = static_cast<uint16_t>(count + 1);
+    *edge = kTimeTop;
+    return;
+  }
+  *position = static_cast<uint16_t>(bucket + 1);
+  *edge = std::min<wide>(origin + (bucket + 1) * width, kTimeTop);
+}
+
+void Bench::tally_bucket(uint16_t position, wide edge) {
+  if (job_->bucket_count == 0) return;
+  if (position == 0) ++tally_.before_origin;
+  if (position == job_->bucket_count + 1) ++tally_.past_end;
+  if (position != 0 && position <= job_->bucket_count && edge == kTimeTop) ++tally_.held_edges;
+  if (last_position_ >= 0 && position < last_position_) {
+    ++tally_.back_walks;
+    tally_.back_steps += static_cast<uint64_t>(last_position_ - position);
+  }
+  last_position_ = position;
 }
 
 bool Bench::lane_is_best(int lane, size_t snapshot) const {
@@ -455,6 +560,7 @@ void Bench::drive() {
         top_->rec_count_i = record.count;
         top_->rec_at_first_i = record.at_first;
         top_->rec_at_last_i = record.at_last;
+        top_->rec_bucket_i = record.bucket;
         break;
       }
     }
@@ -525,11 +631,16 @@ void Bench::observe() {
       check(top_->offer_seq_o == static_cast<uint32_t>(block->position % kSeqModulo),
             "offered sequence number", top_->offer_seq_o);
       check(top_->offer_base_time_o == block->base, "offered base time", top_->offer_base_time_o);
-      uint16_t bucket = 0;
-      uint64_t edge = 0;
-      bucket_reference(block->base, &bucket, &edge);
-      check(top_->offer_start_bucket_o == bucket, "start bucket", top_->offer_start_bucket_o);
-      check(top_->offer_bucket_edge_o == edge, "bucket edge", top_->offer_bucket_edge_o);
+      uint16_t position = 0;
+      wide edge = 0;
+      bucket_reference(block->base, &position, &edge);
+      const wide got_edge = (static_cast<wide>(top_->offer_bucket_edge_o[2] & 1u) << 64) |
+                            (static_cast<wide>(top_->offer_bucket_edge_o[1]) << 32) |
+                            top_->offer_bucket_edge_o[0];
+      check(top_->offer_bucket_pos_o == position, "bucket position", top_->offer_bucket_pos_o);
+      check(got_edge == edge, "bucket edge", static_cast<uint64_t>(got_edge));
+      check((top_->offer_bucket_edge_o[2] >> 1) == 0, "bucket edge above 65 bits");
+      tally_bucket(position, edge);
       check(top_->pay_addr_o == block->addr, "payload address", top_->pay_addr_o);
       check(top_->pay_length_o == (block->length & 0x1ffff), "payload length", top_->pay_length_o);
       check(lane_outstanding_[lane] < kLaneCredits, "lane chosen without credit", lane);
@@ -612,7 +723,8 @@ void Bench::observe() {
                       top_->commit_rec_end_o == record.end &&
                       top_->commit_rec_count_o == record.count &&
                       top_->commit_rec_at_first_o == record.at_first &&
-                      top_->commit_rec_at_last_o == record.at_last,
+                      top_->commit_rec_at_last_o == record.at_last &&
+                      top_->commit_rec_bucket_o == record.bucket,
                   "committed record differs", at);
           }
           ++block->records_committed;
@@ -760,6 +872,7 @@ void Bench::run_job(Job& job) {
   committed_.clear();
   beats_.clear();
   finishing_ = false;
+  last_position_ = -1;
 
   // query phase
   while (true) {
@@ -889,9 +1002,12 @@ void Bench::verify_job() {
   std::vector<Interval> expected;
   for (Block* block : taken_) {
     if (block->status_code != kStatusOk) continue;
-    for (size_t k = 0; k < block->records.size(); ++k) {
-      const Record& record = block->records[k];
-      if (k == 0 && !expected.empty()) {
+    bool first_interval = true;
+    for (const Record& record : block->records) {
+      if (record.kind != kRecordInterval) continue;
+      const bool joinable = first_interval;
+      first_interval = false;
+      if (joinable && !expected.empty()) {
         Interval& last = expected.back();
         if (last.last_block + 1 == block->index && last.at_last && record.at_first &&
             last.end >= record.start) {
@@ -970,20 +1086,66 @@ void Bench::verify_job() {
   put(0x30, static_cast<uint64_t>(sum), 8);
   put(0x38, (overflow ? 1u : 0u) | (any ? 2u : 0u), 4);
 
-  check(beats_.size() == 2u + job.bucket_count, "aggregate beat count", beats_.size());
+  // bucket table over the partials of the blocks that ended OK, in block order
+  std::vector<BucketEntry> table(job.bucket_count);
+  for (Block* block : taken_) {
+    if (block->status_code != kStatusOk) continue;
+    for (const Record& record : block->records) {
+      if (record.kind != kRecordBucket) continue;
+      ++tally_.partials;
+      BucketEntry& entry = table[record.bucket];
+      const uint32_t min_value = static_cast<uint32_t>(record.end);
+      const uint32_t max_value = static_cast<uint32_t>(record.end >> 32);
+      if (!entry.written ||
+          value_key(job.value_int, min_value) < value_key(job.value_int, entry.min_value)) {
+        entry.min_value = min_value;
+      }
+      if (!entry.written ||
+          value_key(job.value_int, max_value) > value_key(job.value_int, entry.max_value)) {
+        entry.max_value = max_value;
+      }
+      entry.count += record.count;
+      entry.time_in_range += record.start;
+      entry.written = true;
+    }
+  }
+  std::vector<uint8_t> buckets(kBeatBytes * job.bucket_count, 0);
+  for (size_t bucket = 0; bucket < table.size(); ++bucket) {
+    const BucketEntry& entry = table[bucket];
+    if (!entry.written) continue;
+    ++tally_.written_buckets;
+    for (int b = 0; b < 8; ++b) {
+      buckets[kBeatBytes * bucket + b] = static_cast<uint8_t>(entry.count >> (8 * b));
+      buckets[kBeatBytes * bucket + 8 + b] = static_cast<uint8_t>(entry.time_in_range >> (8 * b));
+    }
+    for (int b = 0; b < 4; ++b) {
+      buckets[kBeatBytes * bucket + 16 + b] = static_cast<uint8_t>(entry.min_value >> (8 * b));
+      buckets[kBeatBytes * bucket + 20 + b] = static_cast<uint8_t>(entry.max_value >> (8 * b));
+    }
+  }
+  tally_.bucket_beats += job.bucket_count;
+  if (job.bucket_count == 1)
+    ++tally_.bucket_jobs[0];
+  else if (job.bucket_count == 1024)
+    ++tally_.bucket_jobs[1];
+  else if (job.bucket_count != 0)
+    ++tally_.bucket_jobs[2];
+  if (job.bucket_count != 0 && job.bucket_width == 1) ++tally_.fine_width_jobs;
+
+  check(beats_.size() == kAreaBeats + job.bucket_count, "aggregate beat count", beats_.size());
   for (size_t beat = 0; beat < beats_.size(); ++beat) {
     check(beats_[beat].first == job.aggregate_addr + kBeatBytes * beat, "aggregate address",
           beats_[beat].first);
+    const uint8_t* want_bytes = beat < kAreaBeats
+                                    ? &area[kBeatBytes * beat]
+                                    : &buckets[kBeatBytes * (beat - kAreaBeats)];
     bool same = true;
     for (int word = 0; word < 8; ++word) {
       uint32_t want = 0;
-      if (beat < 2) {
-        for (int b = 0; b < 4; ++b)
-          want |= static_cast<uint32_t>(area[beat * 32 + word * 4 + b]) << (8 * b);
-      }
+      for (int b = 0; b < 4; ++b) want |= static_cast<uint32_t>(want_bytes[word * 4 + b]) << (8 * b);
       same = same && beats_[beat].second[word] == want;
     }
-    check(same, "aggregate data", beat);
+    check(same, beat < kAreaBeats ? "aggregate data" : "bucket data", beat);
   }
 }
 
@@ -1027,6 +1189,23 @@ int main(int argc, char** argv) {
       static_cast<unsigned long long>(tally.full_queue_cycles),
       static_cast<unsigned long long>(tally.full_order_cycles));
   std::printf("resets in a job %llu\n", static_cast<unsigned long long>(tally.resets));
+  std::printf(
+      "bucket jobs: count 1 %llu, count 1024 %llu, other %llu, width 1 %llu; offers before the "
+      "origin %llu, past the end %llu, edge held at 2^64 %llu, backward walks %llu (%llu "
+      "positions)\n",
+      static_cast<unsigned long long>(tally.bucket_jobs[0]),
+      static_cast<unsigned long long>(tally.bucket_jobs[1]),
+      static_cast<unsigned long long>(tally.bucket_jobs[2]),
+      static_cast<unsigned long long>(tally.fine_width_jobs),
+      static_cast<unsigned long long>(tally.before_origin),
+      static_cast<unsigned long long>(tally.past_end),
+      static_cast<unsigned long long>(tally.held_edges),
+      static_cast<unsigned long long>(tally.back_walks),
+      static_cast<unsigned long long>(tally.back_steps));
+  std::printf("committed partials %llu, bucket beats %llu, written buckets %llu\n",
+              static_cast<unsigned long long>(tally.partials),
+              static_cast<unsigned long long>(tally.bucket_beats),
+              static_cast<unsigned long long>(tally.written_buckets));
   std::printf("reorder: %llu checks, %llu failed\n",
               static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));

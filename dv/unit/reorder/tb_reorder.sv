@@ -34,8 +34,8 @@ module tb_reorder
   output logic [   BlockIndexWidth-1:0]      offer_index_o,
   output logic [          SeqWidth-1:0]      offer_seq_o,
   output logic [         TimeWidth-1:0]      offer_base_time_o,
-  output logic [  BucketIndexWidth-1:0]      offer_start_bucket_o,
-  output logic [         TimeWidth-1:0]      offer_bucket_edge_o,
+  output logic [  BucketCountWidth-1:0]      offer_bucket_pos_o,
+  output logic [   BucketEdgeWidth-1:0]      offer_bucket_edge_o,
   output logic [         AddrWidth-1:0]      pay_addr_o,
   output logic [PayloadLengthWidth-1:0]      pay_length_o,
   // stand-in lane pushes into the result queues
@@ -47,6 +47,7 @@ module tb_reorder
   input  logic [    SampleCountWidth:0]      rec_count_i,
   input  logic                               rec_at_first_i,
   input  logic                               rec_at_last_i,
+  input  logic [  BucketIndexWidth-1:0]      rec_bucket_i,
   output logic [             Lanes-1:0]      rec_push_ready_o,
   input  logic                               sum_push_valid_i,
   input  logic [       LaneIdWidth-1:0]      sum_push_lane_i,
@@ -75,6 +76,7 @@ module tb_reorder
   output logic [    SampleCountWidth:0]      commit_rec_count_o,
   output logic                               commit_rec_at_first_o,
   output logic                               commit_rec_at_last_o,
+  output logic [  BucketIndexWidth-1:0]      commit_rec_bucket_o,
   output logic [                   7:0]      commit_sum_status_o,
   output logic [    SampleCountWidth:0]      commit_sum_count_o,
   // status events and credits
@@ -189,7 +191,7 @@ module tb_reorder
     offer_index_o = '0;
     offer_seq_o = '0;
     offer_base_time_o = '0;
-    offer_start_bucket_o = '0;
+    offer_bucket_pos_o = '0;
     offer_bucket_edge_o = '0;
     pay_addr_o = '0;
     pay_length_o = '0;
@@ -198,7 +200,7 @@ module tb_reorder
         offer_index_o = lane_block[lane].index;
         offer_seq_o = lane_block[lane].seq;
         offer_base_time_o = lane_block[lane].base_time;
-        offer_start_bucket_o = lane_block[lane].start_bucket;
+        offer_bucket_pos_o = lane_block[lane].bucket_pos;
         offer_bucket_edge_o = lane_block[lane].bucket_edge;
       end
       if (pay_valid_o[lane]) begin
@@ -217,6 +219,7 @@ module tb_reorder
     record_push.count = rec_count_i;
     record_push.at_first = rec_at_first_i;
     record_push.at_last = rec_at_last_i;
+    record_push.bucket = rec_bucket_i;
 
     summary_push = '0;
     summary_push.status = status_e'(sum_status_i);
@@ -337,6 +340,7 @@ module tb_reorder
   assign commit_rec_count_o = commit.record.count;
   assign commit_rec_at_first_o = commit.record.at_first;
   assign commit_rec_at_last_o = commit.record.at_last;
+  assign commit_rec_bucket_o = commit.record.bucket;
   assign commit_sum_status_o = commit.summary.status;
   assign commit_sum_count_o = commit.summary.count;
 
