@@ -6,6 +6,9 @@ in it and worked only from the requirements and the plan. They worked concrete
 cases through it and reported only faults that they could show. The table
 keeps each failing case, its severity, the fix or the reason for none, and the
 test or run that covers it. Test names are those of the verification plan.
+The time bucket design and the decode watchdog, which changed the
+architecture after the first release, were reviewed the same way from the
+requirements and the design documents before their RTL was written.
 
 First review
 ------------
@@ -183,3 +186,141 @@ Second review
      - Intervals join only when the open interval's end time is at or after
        the next block's first timestamp.
      - ``recording_gap``
+
+Review of time buckets and the decode watchdog
+----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B-1
+     - A block that starts past the last bucket got a finite edge from the
+       dispatcher, and the lane's cursor walked on until its 11-bit position
+       wrapped, so samples past the last bucket were counted again in
+       buckets 0 to 1,023 and the block pushed more partials than the ring
+       holds.
+     - critical
+     - A step into position ``bucket_count + 1`` sets the high bound to
+       2^64, the cursor never passes that position, and a bucket count of
+       zero skips the walk. Assertions check both rules.
+     - TBD
+   * - B-2
+     - A head block that pushes 1,024 partials fills the ring with its own
+       uncommitted partials, ``commit_ready`` stays low, its ``CommitEnd`` is
+       never taken and the job hangs, even under a host abort.
+     - critical
+     - ``commit_ready`` is low only when the ring is full and the offered
+       beat is a bucket record.
+     - TBD
+   * - B-3
+     - A matching run that crosses 1,023 edges needed 1,023 divisions, about
+       73,000 cycles with the divider free.
+     - minor
+     - After the first cut the lane divides the width by the step once and
+       finds every further cut by addition, so a run costs at most two
+       divisions for buckets.
+     - TBD
+   * - B-4
+     - The write-out on finish waited for the ring but not for the
+       read-modify-write pipeline, so the last partial of bucket 0 could be
+       missed by an early read.
+     - minor
+     - The write-out waits until the ring and all three pipeline stages are
+       empty.
+     - TBD
+   * - B-5
+     - Three partials of one bucket in a row, with both bypass stages
+       matching, lose the middle one when the older stage wins.
+     - minor
+     - The younger (fold) stage wins.
+     - TBD
+   * - B-6
+     - An archive whose blocks jump back and forth across the bucket range
+       after ``ORDER`` flags costs about 1,000 walk cycles per candidate.
+     - minor
+     - Accepted and stated, because only a damaged archive does it.
+     - none, stated in the microarchitecture document
+   * - B-7
+     - An aggregate area near the top of the address space with 1,024
+       buckets runs past 2^64, and the outcome was not specified.
+     - minor
+     - Such a descriptor completes with ``DESCRIPTOR_ERROR``.
+     - TBD
+   * - B-8
+     - The sum of steps of 65,536 blocks can pass 2^64, and the outcome was
+       not specified.
+     - minor
+     - Time in range is specified modulo 2^64, for the aggregates and the
+       buckets.
+     - none, arithmetic rule
+   * - B-9
+     - The commit path chapter still described the forward-only walk with a
+       bucket index and an edge held at 2^64 - 1.
+     - minor
+     - The chapter describes the two-way walk and positions.
+     - ``unit-reorder``
+   * - W-1
+     - A timeout pulse raised one or two cycles late ended the next, healthy
+       block of the lane.
+     - major
+     - The pulse carries the block number it counted for, the lane ignores
+       any other, and the counter stops after a timeout.
+     - TBD
+   * - W-2
+     - The count included decode work, divider waits and drain sharing, so
+       healthy blocks of 10,000 to 70,000 cycles of work ended ``WATCHDOG``.
+     - major
+     - Only cycles in which the starved lane waits for a beat of an issued
+       read are counted.
+     - TBD
+   * - W-3
+     - Four held payloads occupy all 16 slots, and blocks of other lanes
+       whose reads could not be issued timed out.
+     - major
+     - The same counting rule. A read without a slot is not counted.
+     - TBD
+   * - W-4
+     - The integrity checker queued two blocks per lane against three lane
+       credits, so a block held by memory stopped the dispatcher for every
+       lane until its timeout.
+     - major
+     - Three queue entries per lane in the integrity checker.
+     - TBD
+   * - W-5
+     - A block with a fault found early and a tail held by memory could end
+       ``WATCHDOG`` and lose its fault code.
+     - minor
+     - A fault already found keeps its code and offset at a timeout.
+     - TBD
+   * - W-6
+     - A skip in the cycle after the last beat was granted, but before it
+       left the drain, could add a second ``last``.
+     - minor
+     - A skip is ignored once the payload's last beat has been granted, and
+       an assertion allows one ``last`` per payload.
+     - TBD
+   * - W-7
+     - A ``WATCHDOG`` value lowered below the running count never matched
+       an equality compare.
+     - minor
+     - The count is compared at or above the limit.
+     - TBD
+   * - W-8
+     - The offset of ``WATCHDOG`` depended on memory timing and could not be
+       checked.
+     - minor
+     - Specified as the decode position, at most the offset of the first
+       byte that had not arrived.
+     - TBD
+   * - W-9
+     - Unit chapters described the old counter, and the read timeout counted
+       from the grant, before the AR handshake.
+     - minor
+     - Chapters updated, and the read timeout counts from the AR handshake.
+     - TBD

@@ -293,17 +293,24 @@ counted in the completion entry.
 Decode watchdog
 ~~~~~~~~~~~~~~~
 
-Each lane decodes one block at a time. A block's decode time counts from the
-cycle in which it becomes its lane's decoding block and leaves out the cycles
-in which the lane's output is held by a full result queue. When it reaches
-``WATCHDOG``, the block ends with ``WATCHDOG`` at once. It gets its status
-byte and a quarantine entry whose offset is the decode position, contributes
-no match, and the lane goes on with its next block. Beats of the block that
+Each lane decodes one block at a time. A block's wait time counts the cycles,
+from the one in which it becomes its lane's decoding block, in which the lane
+has no input to decode and the next beat of the block's payload belongs to a
+read that has been issued on AR but has not returned that beat. Decode work,
+a full result queue, a read not yet issued for want of a slot, and beats that
+have returned but wait for the read DMA's output are not counted, so a
+healthy block's wait time is bounded by the memory latency. When the wait
+time is at or above ``WATCHDOG``, the block ends with ``WATCHDOG`` at once,
+unless a fault has already been found in it, in which case it keeps that
+fault's code and offset. It gets its status byte and a quarantine entry,
+contributes no match, and the lane goes on with its next block. The offset of
+``WATCHDOG`` is the decode position, which is at most the offset of the first
+payload byte that had not arrived. Beats of the block that
 arrive later are discarded, and each read slot that the block holds is freed
 when its last beat arrives. Under the abort policy the job then ends with
 ``POLICY_ABORTED`` as for any other flag. A read that is still outstanding
-after ``4 * WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
-instead, so a late payload below that limit is contained by the decode
+``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts
+the engine instead, so a late payload below that limit is contained by the decode
 watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
 already decoding.
 
@@ -391,7 +398,8 @@ A descriptor is invalid, and the job completes at once with
   size is above 2^64;
 - the directory address is not 64-byte aligned, or the directory
   (``64 * block count`` bytes) is not inside the window;
-- the aggregate area address is not 32-byte aligned.
+- the aggregate area address is not 32-byte aligned, or the area
+  (``64 + 32 * bucket count`` bytes) passes 2^64.
 
 A job whose descriptor passes, but that starts while ``RR_SIZE`` is below
 32,769, completes at once with ``CONFIG_ERROR`` and writes no block status.
@@ -876,7 +884,7 @@ the aggregate area over the matching samples of every block that ended
      - matching sample count
    * - 0x08
      - 8
-     - time in range, the sum of the steps of the matching samples
+     - time in range, the sum of the steps of the matching samples modulo 2^64
    * - 0x10
      - 4
      - minimum value in the job's value order
@@ -936,6 +944,7 @@ bucket.
    * - 0x08
      - 8
      - time in range, the sum of the steps of the bucket's matching samples
+       modulo 2^64
    * - 0x10
      - 4
      - minimum value in the job's value order
@@ -1083,6 +1092,6 @@ read should have given. A job that ends with ``DESCRIPTOR_ERROR`` or
 in every count. A result record whose write gets an error response is counted
 as written like any other, and the job's ``WRITE_ERROR`` tells software not to
 trust the job's results. A read outstanding
-for more than ``4 * WATCHDOG`` cycles sets ``MEM_TIMEOUT`` and halts the engine
+for more than ``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts the engine
 until reset, because AXI gives a master no way to cancel a read. The running
 job then never completes.

@@ -83,7 +83,8 @@ Beats of different lanes may alternate on the drain from one cycle to the
 next, and each lane's beats keep their order. A burst drains while it arrives,
 so a slot does not wait for its last beat. A lane whose block timed out sends
 a payload skip, and the read DMA then completes that payload with filler
-beats (see `Decode watchdog`_).
+beats. ``mem_wait`` tells the watchdog, per lane, that the lane's oldest
+undrained beat waits for memory on an issued read (see `Decode watchdog`_).
 
 On ``abort`` the read DMA issues nothing more, drops queued payload commands
 and drops the data of payload reads still in flight. Header reads in flight
@@ -164,8 +165,9 @@ The end element waits for the block's verdict. After a fault the lane discards
 the rest of the block's beats up to ``last``. ``timeout`` ends the current
 block at once with ``WATCHDOG`` and sends a payload skip. ``abort`` discards
 everything, including beats still arriving. ``busy`` is high while the lane
-holds a block, and ``block_start`` pulses in the cycle in which a block
-becomes the decoding block. Every element carries its block's
+holds a block, ``block_start`` pulses in the cycle in which a block
+becomes the decoding block, and ``starved`` is high while the decoding block
+needs a beat that the input FIFO does not hold. Every element carries its block's
 ``bucket_pos`` and ``bucket_edge``. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
 no block, beat or verdict in the cycle after ``job_start``, which the
 directory pass guarantees, and it takes and drops blocks offered under
@@ -257,8 +259,8 @@ writes each as one status byte (gathering bytes of one 32-byte line into one
 strobed write), writes a quarantine entry (``mcs_qlog``) for every flagged
 block, and counts the outcomes for the completion entry. It decides aborts
 (host abort, policy abort, write error) and raises ``abort``. It runs one
-``mcs_watchdog`` per lane, which measures the decode time of the lane's
-decoding block (see `Decode watchdog`_) and pulses ``timeout`` when it
+``mcs_watchdog`` per lane, which measures how long the lane's decoding
+block waits for memory (see `Decode watchdog`_) and pulses ``timeout`` when it
 reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
 done, the dispatcher and reorder unit are idle in the same cycle, the read DMA is idle and every
 status byte has been taken by the write DMA. ``query_code`` holds the job's
@@ -334,7 +336,10 @@ The dispatcher's hold stage keeps a cursor of position, low and high bound,
 loaded at ``job_start`` with position 0, low 0 and high ``origin``. While the
 held block's ``base_time`` is at or above the high bound and the position is
 below ``bucket_count + 1``, the cursor steps forward: the low bound takes the
-high bound and the high bound adds ``width`` (saturating). While
+high bound, and the high bound adds ``width`` (saturating at 2^64), or becomes
+2^64 when the new position is ``bucket_count + 1``. With a bucket count of
+zero the cursor does not walk, and every block leaves with position 1 and
+2^64. While
 ``base_time`` is below the low bound and the position is above 0, it steps
 back: the high bound takes the low bound and the low bound subtracts
 ``width``, or becomes 0 when the new position is 0. One step is taken per
@@ -344,7 +349,10 @@ cursor only reaches a position whose low bound is 2^64 when a timestamp is at
 or above 2^64, which does not exist. Blocks normally come in increasing time,
 so the walk over a job costs about ``bucket_count`` cycles in total. A block
 whose time goes back, as after an ``ORDER``-flagged block, makes the cursor
-walk back. The block leaves with ``bucket_pos`` and ``bucket_edge`` (the
+walk back. An archive whose blocks jump back and forth across the whole
+bucket range costs up to ``bucket_count`` cycles per candidate in the hold
+stage, which starves the lanes. This is accepted, because only a damaged
+archive does it. The block leaves with ``bucket_pos`` and ``bucket_edge`` (the
 high bound), and the lane copies both into every element of the block.
 
 Cuts in the predicate lane
@@ -352,23 +360,31 @@ Cuts in the predicate lane
 
 The predicate lane loads its cursor (position and high bound) from the first
 element of each block and only moves it forward inside the block, because an
-``OK`` block's samples increase in time. A forward step adds ``width`` to the
-high bound (saturating at 2^64), or sets it to 2^64 when the new position is
-``bucket_count + 1``. Before a piece leaves, the cursor steps forward, one
-edge per cycle, while the piece's first sample is at or above the high bound.
-A matching piece whose last sample is at or above the high bound is cut there
-like a run at a time-term edge. The cut takes the shared divider's
-``ceil((edge - start) / step)``, the first piece leaves with the cursor's
-position, and the walk goes on with the rest. A piece that does not match is
-never cut at a bucket edge, and its position is not used. A literal pair whose
-second sample lies at or above the high bound leaves as two words, so each
-word's pieces share one position.
+``OK`` block's samples increase in time. The cursor never moves past position
+``bucket_count + 1``, whose high bound is always 2^64. A forward step adds
+``width`` to the high bound (saturating at 2^64), or sets it to 2^64 when the
+new position is ``bucket_count + 1``. Before a piece leaves, the cursor steps
+forward, one edge per cycle, while the piece's first sample is at or above the
+high bound. A matching piece whose last sample is at or above the high bound
+is cut there like a run at a time-term edge. The first cut of a piece takes
+the shared divider's ``ceil((edge - start) / step)``. When the rest of the
+piece still reaches the next edge, the lane asks the divider once more for
+``width / step`` (quotient ``q``, remainder ``r``) and from then on finds
+each further cut by addition: with ``o`` the distance from the last edge to
+the first sample at or after it (``0 <= o < step``), the next piece holds
+``q + 1`` samples and ``o`` becomes ``o + step - r`` when ``r > o``, and
+otherwise ``q`` samples with ``o`` becoming ``o - r``. A piece leaves with the
+cursor's position and the walk goes on with the rest. A piece that does not
+match is never cut at a bucket edge, and its position is not used. A literal
+pair whose second sample lies at or above the high bound leaves as two words,
+so each word's pieces share one position.
 
-The cost per edge is therefore one cycle for an edge that falls between
-samples, and one division for an edge that falls strictly inside a matching
-run. An element that crosses no edge keeps the lane at its full rate. A
-flagged block's positions may be wrong once its time goes back, but its
-partials never reach the table.
+The cost per edge is one cycle for an edge that falls between samples, and
+for edges inside a matching run at most two divisions per run and then one
+cycle per edge. An element that crosses no edge keeps the lane at its full
+rate. A flagged block's positions may be wrong once its time goes back, but
+its partials never reach the table. Assertions check that the position never
+exceeds ``bucket_count + 1`` and that the high bound is 2^64 there.
 
 Partials
 ~~~~~~~~
@@ -408,7 +424,7 @@ each, says which entries hold data of the current job.
      - Partial buffer
    * - ``CommitRecord`` of kind ``RecordBucket``
      - written at the write pointer, which advances; ``commit_ready`` is low
-       while the ring is full
+       while the ring is full and the offered beat is such a record
    * - ``CommitEnd`` with ``OK``
      - the mark takes the write pointer
    * - ``CommitEnd`` with any other status
@@ -421,18 +437,21 @@ They leave the ring one per cycle into a three-stage read-modify-write
 pipeline: read the table entry and the written bit, fold the partial into the
 old entry (taken as empty when its bit is clear), then write the entry and
 set the bit. A partial whose bucket matches the fold or write stage takes that
-stage's result instead of the RAM's, so back-to-back updates of one bucket
-are exact. Committed blocks fold in block order, so a new minimum or maximum
+stage's result instead of the RAM's, and when both match, the fold stage's
+(the younger) wins, so back-to-back updates of one bucket are exact. Committed blocks fold in block order, so a new minimum or maximum
 replaces the old one only when its key is strictly lower or higher, which
 keeps the earliest sample on a tie.
 
 The drain never waits for anything but the pipeline, so a head block that
 fills the whole ring with speculative partials waits only until the committed
-partials ahead of it have drained. The committed partials and the mark
+partials ahead of it have drained. A block pushes at most ``bucket_count``
+partials, no more than the ring holds, and ``commit_ready`` stays high for
+its other beats, so its ``CommitEnd`` is always taken and moves the mark. The committed partials and the mark
 replace the speculative written-bit vector of the plan: a partial of a
 flagged block is dropped before it can reach the table, so a bucket that a
 committed block marked never holds samples of a flagged block. On ``finish``
-the aggregator waits until the ring is empty, writes the aggregate area, then
+the aggregator waits until the ring and the three pipeline stages are empty,
+writes the aggregate area, then
 reads buckets 0 to ``bucket_count - 1`` in order and writes each as one beat,
 zero when its written bit is clear. The completion entry follows only once
 every one of these writes has its B response.
@@ -444,31 +463,65 @@ policy abort or a write error the table holds exactly the committed blocks.
 Decode watchdog
 ---------------
 
-The error manager's ``mcs_watchdog`` for each lane counts the cycles in which
-the lane is busy and its elements are not held by a full result queue, and
-clears the count at the lane's ``block_start`` pulse, when the lane is idle
-and at ``job_start``. When the count reaches ``WATCHDOG`` it pulses the lane's
-``timeout`` and restarts from zero.
+The watchdog measures how long a decoding block waits for memory, not how long
+it takes to decode. Three signals per lane feed the error manager's
+``mcs_watchdog``:
 
-On ``timeout`` the lane sends its decoding block's end element with
-``WATCHDOG`` and the decode position, and pulses ``payload_skip`` with the
-block's payload position. The lane numbers the blocks it accepts modulo 8,
-and the read DMA numbers each lane's payload commands the same way, because
-the dispatcher offers a block to the lane and its payload command to the read
-DMA together. The lane then discards the block's beats through ``last``, as
-after any other fault, and drops the block's verdict when it comes.
+.. list-table::
+   :header-rows: 1
 
-The read DMA ignores a skip whose payload has already drained its last beat.
-Otherwise it marks the payload skipped. Its beats still drain in the lane's
-order, but every beat not yet drained leaves as a filler beat (``filler``
-set, data zero) without waiting for memory, and the last filler carries
-``last``. Bursts of the payload that were not issued are never issued and
-keep their FIFO credit for their fillers. Slots already issued stay busy
-until their own last beat arrives, and their beats are dropped on arrival.
-The integrity checker passes fillers like other beats, and its verdict for a
-skipped block is dropped by the lane.
+   * - Signal
+     - Source
+     - Meaning
+   * - ``block_start``
+     - lane
+     - pulses with the lane's block number (modulo 8) in the cycle in which a
+       block becomes the decoding block
+   * - ``starved``
+     - lane
+     - the decoding block needs its next beat and the lane's input FIFO holds
+       none
+   * - ``mem_wait``
+     - read DMA
+     - the lane's oldest beat not yet drained belongs to a slot whose AR
+       handshake is done and whose beat has not returned
+
+The counter counts the cycles in which ``busy``, ``starved`` and ``mem_wait``
+are all high. It clears at ``block_start`` and at ``job_start``, and stops
+after a timeout until the next ``block_start``. When the count is at or above
+``WATCHDOG`` it pulses the lane's ``timeout`` with the block number it
+counted for. While the lane is starved its FIFO is empty, so the oldest
+undrained beat of the lane is the decoding block's own, and ``mem_wait``
+refers to that block. A block whose read has no slot yet, or whose beats have
+returned and wait for the drain, is not counted, so four held payloads that
+occupy every slot make other lanes wait but never time them out.
+
+On a ``timeout`` whose block number matches its decoding block, the lane ends
+that block at once. Its end element carries ``WATCHDOG`` and the decode
+position, or the fault already found in the block. The lane pulses
+``skip_valid`` with the block's payload position, discards the block's beats
+through ``last`` as after any other fault, and drops the block's verdict when
+it comes. A ``timeout`` for any other block number is ignored. The lane
+numbers the blocks it accepts modulo 8, and the read DMA numbers each lane's
+payload commands the same way, because the dispatcher offers a block to the
+lane and its payload command to the read DMA together.
+
+The read DMA ignores a skip whose payload's last beat has been granted by its
+drain arbiter in or before the skip's cycle. Otherwise it marks the payload
+skipped. Its beats still drain in the lane's order, but every beat not yet
+granted leaves as a filler beat (``filler`` set, data zero) without waiting
+for memory, and the last filler carries ``last``. Bursts of the payload that
+were not issued are never issued, and the lane FIFO credit taken for them is
+used by their fillers as it would have been by their beats. Slots already
+issued stay busy until their own last beat arrives, and their beats are
+dropped on arrival. The integrity checker passes fillers like other beats,
+and its verdict for a skipped block is dropped by the lane. Assertions check
+that a payload drains exactly one beat with ``last``.
 
 A lane therefore moves on as soon as the fillers of its skipped block have
-passed, whether or not memory ever answers. A read that never returns still
-holds its slot, and a slot outstanding for more than ``4 * WATCHDOG`` cycles
-raises ``mem_timeout``, which is fatal.
+passed, whether or not memory ever answers. The integrity checker keeps a
+block queue of three entries per lane, one per lane credit, so a block held by
+memory never keeps the dispatcher from offering blocks to other lanes. A read
+that never returns still holds its slot, and a slot outstanding for more than
+``4 * WATCHDOG`` cycles after its AR handshake raises ``mem_timeout``, which is
+fatal.
