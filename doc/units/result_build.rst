@@ -2,26 +2,58 @@ Interval builder and aggregate lane
 ===================================
 
 ``mcs_result_build`` and ``mcs_agg_lane`` sit side by side behind the
-predicate lane of each lane slice and take every ``pred_out_t`` word
-together. The builder turns the matching pieces of a block into interval
-records, and the aggregate lane folds them into one block summary. Both push
-into the slice's result queue. The top level offers a word to each unit only
-while the other is ready, and neither ``in_ready_o`` depends on its own
-``in_valid_i``, so the fork cannot lock up.
+predicate lane of each lane slice. The builder turns the matching pieces of a
+block into interval records, and the aggregate lane folds them into one block
+summary. Both push into the slice's result queue.
 
-Both units are four-stage elastic pipelines with a registered output. A word
-is taken whenever the first stage is free, and a full result queue stalls the
-last stage and, through it, the whole pipeline and the predicate lane.
+Both need the time extent of each piece, so one ``mcs_piece_span`` per slice
+computes it once and hands every word to the two units together as a
+``span_word_t``. The top level offers a word to each unit only while the other
+is ready, and neither ``in_ready_o`` depends on its own ``in_valid_i``, so the
+fork cannot lock up. A full result queue stalls the last stage of a unit and,
+through the fork, the span stage and the predicate lane.
+
+Piece span
+----------
+
+``mcs_piece_span`` is a three-stage elastic pipeline whose last stage is the
+output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - M
+     - four 16x16 partial products of ``count * step`` for ``piece[0]``, and
+       ``time_start + step`` for ``piece[1]``
+   * - S
+     - sum of the partial products, and ``time_start - step`` for ``piece[0]``
+   * - E
+     - output register
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``span_word_t`` field
+     - Contents
+   * - ``word``
+     - the predicate word
+   * - ``span0``
+     - ``count * step`` of ``piece[0]``
+   * - ``before0``
+     - ``time_start - step`` of ``piece[0]``
+   * - ``stop1``
+     - ``time_start + step`` of ``piece[1]``, which always holds one sample
 
 Interval builder
 ----------------
 
-The first three stages compute the end of each piece, that is the time after
-its last sample. For ``piece[0]`` this is ``time_start + count * step``,
-formed from four 16x16 partial products, their sum and a final add. For
-``piece[1]``, which always holds one sample, it is ``time_start + step``.
+The builder has one stage and a registered output. The stage registers the
+end of each piece, the time after its last sample, which is
+``time_start + span0`` for ``piece[0]`` and ``stop1`` for ``piece[1]``.
 
-The last stage keeps the open interval of the current block (start time, end
+The stage keeps the open interval of the current block (start time, end
 time, sample count, ``at_first``) and a flag that the block has had a sample.
 It walks the two pieces in order. A matching piece opens an interval when
 none is open, with ``at_first`` set when no earlier sample of the block was
@@ -77,28 +109,27 @@ one ``summary_t`` at ``block_end``.
 Every field but ``status`` and ``offset`` is zero when no sample of the block
 matched.
 
-The first stage forms the partial products of ``count * step`` and the signed
-product ``value * count`` of ``piece[0]``, and picks the lower and higher of
-the two pieces by key, keeping ``piece[0]`` on equal keys. The second and
-third stages sum the pair's count, product and time in range and find the
-pair's first and last sample. A piece that does not match is zeroed when its
-span and step are registered, so the time in range of the pair is a plain
-64-bit sum. The last stage adds the pair into the block
-accumulators and replaces the minimum or maximum only on a strictly lower or
-higher key, so the earliest sample keeps a tie across words too.
+The aggregate lane has three stages. The first forms the signed product
+``value * count`` of ``piece[0]``, picks the lower and higher of the two
+pieces by key, keeping ``piece[0]`` on equal keys, finds the pair's first and
+last sample (``before0 + span0`` for ``piece[0]``) and zeroes the span and step
+of a piece that does not match. The second sums the pair's count, product and
+time in range, the last a plain 64-bit add. The third adds the pair into the
+block accumulators and replaces the minimum or maximum only on a strictly
+lower or higher key, so the earliest sample keeps a tie across words too.
 
 Abort and job start
 -------------------
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
-block accumulators and the output register of both units. Words offered while
+block accumulators and the output registers of all three units. Words offered while
 ``abort_i`` is high are taken and dropped.
 
 Assumptions
 -----------
 
-Both units rely on the predicate lane for two properties, which they check
-with assertions. A valid ``piece[1]`` holds exactly one sample, and a word
+The units rely on the predicate lane for two properties, which the span
+stage checks with assertions. A valid ``piece[1]`` holds exactly one sample, and a word
 with ``block_end`` carries no valid piece. A block holds at most 65,535
 samples, so counts fit 17 bits and a block sum cannot overflow.
 

@@ -391,7 +391,21 @@ module mcs_top
       .out_ready_i    (pred_ready[lane])
     );
 
-    assign pred_ready[lane] = build_ready[lane] & agg_lane_ready[lane];
+    logic span_valid;
+    mcs_pred_pkg::span_word_t span_word;
+
+    mcs_piece_span u_piece_span (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .job_start_i(job_start),
+      .abort_i    (abort),
+      .in_valid_i (pred_valid[lane]),
+      .in_i       (pred_out[lane]),
+      .in_ready_o (pred_ready[lane]),
+      .out_valid_o(span_valid),
+      .out_o      (span_word),
+      .out_ready_i(build_ready[lane] & agg_lane_ready[lane])
+    );
 
     mcs_result_build #(
       .Cfg(Cfg)
@@ -400,8 +414,8 @@ module mcs_top
       .rst_ni     (rst_n),
       .job_start_i(job_start),
       .abort_i    (abort),
-      .in_valid_i (pred_valid[lane] & agg_lane_ready[lane]),
-      .in_i       (pred_out[lane]),
+      .in_valid_i (span_valid & agg_lane_ready[lane]),
+      .in_i       (span_word),
       .in_ready_o (build_ready[lane]),
       .rec_valid_o(record_push_valid[lane]),
       .rec_o      (record_push[lane]),
@@ -416,8 +430,8 @@ module mcs_top
       .job_i      (job),
       .job_start_i(job_start),
       .abort_i    (abort),
-      .in_valid_i (pred_valid[lane] & build_ready[lane]),
-      .in_i       (pred_out[lane]),
+      .in_valid_i (span_valid & build_ready[lane]),
+      .in_i       (span_word),
       .in_ready_o (agg_lane_ready[lane]),
       .sum_valid_o(summary_push_valid[lane]),
       .sum_o      (summary_push[lane]),

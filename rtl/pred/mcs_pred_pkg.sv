@@ -33,4 +33,12 @@ package mcs_pred_pkg;
     return even + odd;
   endfunction
 
+  // predicate word with the time extent of its pieces
+  typedef struct packed {
+    pred_out_t word;
+    logic [TimeWidth-1:0] span0;
+    logic [TimeWidth-1:0] before0;
+    logic [TimeWidth-1:0] stop1;
+  } span_word_t;
+
 endpackage

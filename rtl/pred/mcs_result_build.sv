@@ -7,16 +7,19 @@ module mcs_result_build
   parameter mcs_cfg_t Cfg = DefaultCfg
   /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  logic      job_start_i,
-  input  logic      abort_i,
-  input  logic      in_valid_i,
-  input  pred_out_t in_i,
-  output logic      in_ready_o,
-  output logic      rec_valid_o,
-  output record_t   rec_o,
-  input  logic      rec_ready_i
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  logic       job_start_i,
+  input  logic       abort_i,
+  input  logic       in_valid_i,
+  // status and offset reach the queue through the summary, and the other spans serve the aggregate lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  span_word_t in_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic       in_ready_o,
+  output logic       rec_valid_o,
+  output record_t    rec_o,
+  input  logic       rec_ready_i
 );
 
   localparam int unsigned Pieces = 2;
@@ -32,33 +35,10 @@ module mcs_result_build
 
   logic flush;
   logic take;
-  logic m_ready;
-  logic s_ready;
-  logic e_ready;
   logic f_ready;
   logic f_done;
   logic rec_free;
   logic rec_load;
-
-  // stage m: partial products of the first piece
-  logic m_valid_q;
-  pred_out_t m_word_q;
-  span_parts_t m_parts;
-
-  // stage s: span of the first piece, end of the second
-  logic s_valid_q;
-  pred_out_t s_word_q;
-  span_parts_t s_parts_q;
-  logic [TimeWidth-1:0] s_stop1_q;
-
-  // stage e: end of the first piece
-  logic e_valid_q;
-  // status and offset reach the queue through the summary, not the records
-  /* verilator lint_off UNUSEDSIGNAL */
-  pred_out_t e_word_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [TimeWidth-1:0] e_span0_q;
-  logic [TimeWidth-1:0] e_stop1_q;
 
   // stage f: interval state
   logic f_valid_q;
@@ -90,66 +70,31 @@ module mcs_result_build
   assign flush = abort_i || job_start_i;
   assign rec_free = !rec_valid_q || rec_ready_i;
   assign f_ready = !f_valid_q || f_done;
-  assign e_ready = !e_valid_q || f_ready;
-  assign s_ready = !s_valid_q || e_ready;
-  assign m_ready = !m_valid_q || s_ready;
-  assign in_ready_o = m_ready;
+  assign in_ready_o = f_ready;
   assign take = in_valid_i && in_ready_o && !flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_valid_q <= 1'b0;
-      s_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
       f_valid_q <= 1'b0;
     end else if (flush) begin
-      m_valid_q <= 1'b0;
-      s_valid_q <= 1'b0;
-      e_valid_q <= 1'b0;
       f_valid_q <= 1'b0;
-    end else begin
-      if (m_ready) begin
-        m_valid_q <= take;
-      end
-      if (s_ready) begin
-        s_valid_q <= m_valid_q;
-      end
-      if (e_ready) begin
-        e_valid_q <= s_valid_q;
-      end
-      if (f_ready) begin
-        f_valid_q <= e_valid_q;
-      end
+    end else if (f_ready) begin
+      f_valid_q <= take;
     end
   end
 
   // piece end times
-  assign m_parts = span_parts(m_word_q.piece[0].count, m_word_q.piece[0].step);
-
   always_ff @(posedge clk_i) begin
-    if (m_ready) begin
-      m_word_q <= in_i;
-    end
-    if (s_ready) begin
-      s_word_q  <= m_word_q;
-      s_parts_q <= m_parts;
-      s_stop1_q <= m_word_q.piece[1].time_start + m_word_q.piece[1].step;
-    end
-    if (e_ready) begin
-      e_word_q  <= s_word_q;
-      e_span0_q <= span_sum(s_parts_q);
-      e_stop1_q <= s_stop1_q;
-    end
     if (f_ready) begin
-      f_block_end_q <= e_word_q.block_end;
+      f_block_end_q <= in_i.word.block_end;
       for (int unsigned i = 0; i < Pieces; i++) begin
-        f_piece_q[i].valid <= e_word_q.piece[i].valid;
-        f_piece_q[i].match <= e_word_q.piece[i].match;
-        f_piece_q[i].start <= e_word_q.piece[i].time_start;
-        f_piece_q[i].count <= e_word_q.piece[i].count;
+        f_piece_q[i].valid <= in_i.word.piece[i].valid;
+        f_piece_q[i].match <= in_i.word.piece[i].match;
+        f_piece_q[i].start <= in_i.word.piece[i].time_start;
+        f_piece_q[i].count <= in_i.word.piece[i].count;
       end
-      f_piece_q[0].stop <= e_word_q.piece[0].time_start + e_span0_q;
-      f_piece_q[1].stop <= e_stop1_q;
+      f_piece_q[0].stop <= in_i.word.piece[0].time_start + in_i.span0;
+      f_piece_q[1].stop <= in_i.stop1;
     end
   end
 
@@ -279,14 +224,6 @@ module mcs_result_build
 
   one_close_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> walk_closes <= 2'd1);
-
-  second_piece_single :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && in_i.piece[1].valid |-> in_i.piece[1].count == SampleCountWidth'(1));
-
-  end_word_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && in_i.block_end |-> !in_i.piece[0].valid && !in_i.piece[1].valid);
 
   interval_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

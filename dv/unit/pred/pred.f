@@ -4,6 +4,7 @@ rtl/pred/mcs_float_key.sv
 rtl/pred/mcs_div64.sv
 rtl/pred/mcs_pred_setup.sv
 rtl/pred/mcs_pred_lane.sv
+rtl/pred/mcs_piece_span.sv
 rtl/pred/mcs_result_build.sv
 rtl/pred/mcs_agg_lane.sv
 dv/unit/pred/tb_pred.sv

@@ -66,6 +66,9 @@ module tb_pred
   logic [1:0] div_rsp_valid;
   logic pred_valid;
   pred_out_t pred_out;
+  logic pred_ready;
+  logic span_valid;
+  mcs_pred_pkg::span_word_t span_word;
   logic build_ready;
   logic agg_ready;
   record_t record;
@@ -117,7 +120,7 @@ module tb_pred
     .div_quotient_i (div_quotient_o),
     .out_valid_o    (pred_valid),
     .out_o          (pred_out),
-    .out_ready_i    (build_ready & agg_ready)
+    .out_ready_i    (pred_ready)
   );
 
   assign div_req_valid[1] = other_req_valid_i;
@@ -141,13 +144,26 @@ module tb_pred
     .remainder_o(div_remainder_o)
   );
 
+  mcs_piece_span u_piece_span (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_i),
+    .in_valid_i (pred_valid),
+    .in_i       (pred_out),
+    .in_ready_o (pred_ready),
+    .out_valid_o(span_valid),
+    .out_o      (span_word),
+    .out_ready_i(build_ready & agg_ready)
+  );
+
   mcs_result_build u_result_build (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .job_start_i(job_start_i),
     .abort_i    (abort_i),
-    .in_valid_i (pred_valid & agg_ready),
-    .in_i       (pred_out),
+    .in_valid_i (span_valid & agg_ready),
+    .in_i       (span_word),
     .in_ready_o (build_ready),
     .rec_valid_o(rec_valid_o),
     .rec_o      (record),
@@ -160,8 +176,8 @@ module tb_pred
     .job_i      (job),
     .job_start_i(job_start_i),
     .abort_i    (abort_i),
-    .in_valid_i (pred_valid & build_ready),
-    .in_i       (pred_out),
+    .in_valid_i (span_valid & build_ready),
+    .in_i       (span_word),
     .in_ready_o (agg_ready),
     .sum_valid_o(sum_valid_o),
     .sum_o      (summary),
