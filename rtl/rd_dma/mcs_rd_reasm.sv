@@ -75,12 +75,19 @@ module mcs_rd_reasm
   entry_t [Sources-1:0] queue_head;
   logic [Sources-1:0] queue_pop;
   logic [Sources-1:0] queue_empty;
-  logic [Sources-1:0] beat_ready;
   entry_t push_entry;
 
-  // reader
+  // destination heads
+  logic [Sources-1:0] head_valid_q;
+  entry_t [Sources-1:0] head_q;
   beats_t [Sources-1:0] cursor_q;
-  logic [Sources-1:0] cursor_final;
+  logic [Sources-1:0] final_q;
+  logic [Sources-1:0] ready_q;
+  logic [Sources-1:0] ready_stay;
+  logic [Sources-1:0] ready_step;
+  logic [Sources-1:0] ready_load;
+
+  // reader
   logic select_valid;
   logic [Sources-1:0] select_grant;
   logic [SourceWidth-1:0] select_index;
@@ -89,8 +96,11 @@ module mcs_rd_reasm
   logic select_first;
   logic select_last;
   beats_t select_cursor;
+  beats_t select_beats;
   logic select_final;
   logic free_en;
+  logic free_q;
+  logic [SlotWidth-1:0] free_slot_q;
   logic read_en;
   logic [BufferAddrWidth-1:0] read_addr;
 
@@ -152,8 +162,28 @@ module mcs_rd_reasm
   assign write_final = (slot_count_q[r_slot] + 1'b1) == slot_beats_q[r_slot];
   assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
 
-  // slot table
+  // beat index of a slot written by the next cycle, counting this cycle's write
+  function automatic logic beat_written(input logic [SlotWidth-1:0] slot, input beats_t index);
+    return (slot_count_q[slot] > index)
+        || (write_en && (r_slot == slot) && (slot_count_q[slot] == index));
+  endfunction
+
+  // slot table, freed one cycle after the final read
   assign free_en = select_valid && select_final && !select_synthetic;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= 1'b0;
+    end else begin
+      free_q <= free_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (free_en) begin
+      free_slot_q <= select_slot;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,7 +210,7 @@ module mcs_rd_reasm
               slot_done_q[s] <= 1'b1;
             end
           end
-          if (free_en && (select_slot == SlotWidth'(s))) begin
+          if (free_q && (free_slot_q == SlotWidth'(s))) begin
             slot_busy_q[s] <= 1'b0;
             slot_done_q[s] <= 1'b0;
           end
@@ -231,10 +261,47 @@ module mcs_rd_reasm
 
     assign queue_empty[i] = (level == '0);
 
-    // a beat can leave once it has been written, so a burst drains while it arrives
-    assign beat_ready[i] = queue_valid[i]
-        && (queue_head[i].synthetic || (slot_count_q[queue_head[i].slot] > cursor_q[i]));
-    assign cursor_final[i] = (cursor_q[i] == (queue_head[i].beats - 1'b1));
+    // The head entry sits in a register with its cursor, and its ready bit is computed a
+    // cycle ahead from the slot counts, so the reader's arbiter starts from flops.
+    assign queue_pop[i]   = queue_valid[i] && (!head_valid_q[i] || (select_grant[i] && final_q[i]));
+    assign ready_stay[i]  = head_q[i].synthetic || beat_written(head_q[i].slot, cursor_q[i]);
+    assign ready_step[i]  = head_q[i].synthetic || beat_written(head_q[i].slot, cursor_q[i] + 1'b1);
+    assign ready_load[i]  = queue_head[i].synthetic || beat_written(queue_head[i].slot, '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      cursor_q <= '0;
+      final_q <= '0;
+      ready_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Sources; i++) begin
+        if (queue_pop[i]) begin
+          head_valid_q[i] <= 1'b1;
+          cursor_q[i] <= '0;
+          final_q[i] <= (queue_head[i].beats == beats_t'(1));
+          ready_q[i] <= ready_load[i];
+        end else if (select_grant[i] && final_q[i]) begin
+          head_valid_q[i] <= 1'b0;
+          ready_q[i] <= 1'b0;
+        end else if (select_grant[i]) begin
+          cursor_q[i] <= cursor_q[i] + 1'b1;
+          final_q[i]  <= ((cursor_q[i] + beats_t'(2)) == head_q[i].beats);
+          ready_q[i]  <= ready_step[i];
+        end else begin
+          ready_q[i] <= head_valid_q[i] && ready_stay[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Sources; i++) begin
+      if (queue_pop[i]) begin
+        head_q[i] <= queue_head[i];
+      end
+    end
   end
 
   // one beat per cycle from any destination whose next beat is in the buffer
@@ -243,7 +310,7 @@ module mcs_rd_reasm
   ) u_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .request_i(beat_ready),
+    .request_i(ready_q),
     .advance_i(1'b1),
     .valid_o  (select_valid),
     .grant_o  (select_grant),
@@ -256,29 +323,17 @@ module mcs_rd_reasm
     select_first = 1'b0;
     select_last = 1'b0;
     select_cursor = '0;
+    select_beats = '0;
     select_final = 1'b0;
     for (int unsigned i = 0; i < Sources; i++) begin
       if (select_grant[i]) begin
-        select_synthetic = queue_head[i].synthetic;
-        select_slot = queue_head[i].slot;
-        select_first = queue_head[i].first;
-        select_last = queue_head[i].last;
+        select_synthetic = head_q[i].synthetic;
+        select_slot = head_q[i].slot;
+        select_first = head_q[i].first;
+        select_last = head_q[i].last;
         select_cursor = cursor_q[i];
-        select_final = cursor_final[i];
-      end
-    end
-  end
-
-  assign queue_pop = select_grant & cursor_final;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cursor_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < Sources; i++) begin
-        if (select_grant[i]) begin
-          cursor_q[i] <= cursor_final[i] ? '0 : cursor_q[i] + 1'b1;
-        end
+        select_beats = head_q[i].beats;
+        select_final = final_q[i];
       end
     end
   end
@@ -406,7 +461,7 @@ module mcs_rd_reasm
       last: out_last_q
     };
 
-  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && !fetch_valid_q
+  assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && (head_valid_q == '0) && !fetch_valid_q
       && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
 
   // checks
@@ -431,6 +486,17 @@ module mcs_rd_reasm
 
   free_done_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_en |-> slot_done_q[select_slot]);
+
+  free_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_q |-> slot_busy_q[free_slot_q] && slot_done_q[free_slot_q]);
+
+  ready_with_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~head_valid_q) == '0);
+
+  final_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    select_valid |-> select_final == (select_cursor == (select_beats - 1'b1)));
 
   read_written_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -469,7 +469,7 @@ class Bench {
         drain_expected_[lane].pop_front();
         check(top_->drain_first_o == want.first, "drain first flag", want.addr);
         check(top_->drain_last_o == want.last, "drain last flag", want.addr);
-        check(top_->drain_window_error_o == want.window_error, "drain window error", want.addr);
+        check(top_->drain_filler_o == want.window_error, "drain filler flag", want.addr);
         check(top_->drain_read_error_o == want.read_error, "drain read error", want.addr);
         if (!want.read_error && !want.window_error) {
           check(drain_data_matches(want.addr), "drain data", want.addr);

@@ -42,7 +42,7 @@ module tb_rd_dma
   output logic [LaneIdWidth-1:0]                drain_lane_o,
   output logic [  DataWidth-1:0]                drain_data_o,
   output logic                                  drain_read_error_o,
-  output logic                                  drain_window_error_o,
+  output logic                                  drain_filler_o,
   output logic                                  drain_first_o,
   output logic                                  drain_last_o,
   output logic                                  idle_o,
@@ -124,7 +124,7 @@ module tb_rd_dma
   assign drain_lane_o = drain.lane;
   assign drain_data_o = drain.data;
   assign drain_read_error_o = drain.read_error;
-  assign drain_window_error_o = drain.window_error;
+  assign drain_filler_o = drain.filler;
   assign drain_first_o = drain.first;
   assign drain_last_o = drain.last;
 
