@@ -198,6 +198,9 @@ bool descriptor_valid(const Job& job) {
   unsigned __int128 window_end = static_cast<unsigned __int128>(job.window_base) + job.window_size;
   if (job.directory_addr < job.window_base || directory_end > window_end) return false;
   if (job.aggregate_addr % 32 != 0) return false;
+  unsigned __int128 aggregate_end =
+      static_cast<unsigned __int128>(job.aggregate_addr) + 64 + 32ull * job.bucket_count;
+  if (aggregate_end > (static_cast<unsigned __int128>(1) << 64)) return false;
   return true;
 }
 

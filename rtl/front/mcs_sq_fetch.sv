@@ -64,6 +64,7 @@ module mcs_sq_fetch
   logic [7:0] product_count;
   logic [63:0] bucket_origin;
   logic [63:0] bucket_width;
+  logic [AddrWidth:0] aggregate_end;
   logic [63:0] status_addr;
   logic [63:0] aggregate_addr;
   logic [MaxTerms-1:0][7:0] term_kind;
@@ -189,6 +190,10 @@ module mcs_sq_fetch
     assign product_present[p] = (product_count > 8'(p));
   end
 
+  // the aggregate area and its buckets must end at or below 2^64
+  assign aggregate_end = {1'b0, aggregate_addr} + (AddrWidth + 1)'(AggregateBytes)
+                       + ((AddrWidth + 1)'(bucket_count) << $clog2(BucketBytes));
+
   // single-field rules, registered in the first stage
   always_comb begin
     simple_error = 1'b0;
@@ -208,6 +213,9 @@ module mcs_sq_fetch
       simple_error = 1'b1;
     end
     if (directory_addr[5:0] != '0 || aggregate_addr[4:0] != '0) begin
+      simple_error = 1'b1;
+    end
+    if (aggregate_end > {1'b1, {AddrWidth{1'b0}}}) begin
       simple_error = 1'b1;
     end
   end
