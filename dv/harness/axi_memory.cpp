@@ -48,6 +48,7 @@ void AxiMemory::reset() {
   b_queue_.clear();
   pending_writes_.clear();
   writes_outstanding_ = 0;
+  clear_hold_marks();
 }
 
 bool AxiMemory::write_pending(uint64_t addr, unsigned bytes) const {
@@ -94,7 +95,10 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle, bool in_reset) {
   if (!in_reset && !r_valid_ && random_.chance(options.r_valid)) {
     std::vector<int> due;
     for (size_t i = 0; i < bursts_.size(); ++i) {
-      if (!bursts_[i].dropped && bursts_[i].due <= cycle) due.push_back(int(i));
+      const Burst& burst = bursts_[i];
+      uint64_t next = burst.addr + uint64_t(burst.sent) * kBeatBytes;
+      bool held = next >= options.hold_low && next < options.hold_high && cycle < burst.held_until;
+      if (!burst.dropped && burst.due <= cycle && !held) due.push_back(int(i));
     }
     if (!due.empty()) {
       r_burst_ = due[random_.below(due.size())];
@@ -211,7 +215,12 @@ void AxiMemory::accept_read(const Address& request, uint64_t cycle) {
   checks_.check(bursts_.size() < kMaxReads, where + ": more than 16 reads outstanding");
 
   Burst burst{request.id, request.addr, beats, 0,
-              cycle + options.read_latency + random_.below(options.latency_jitter + 1), false};
+              cycle + options.read_latency + random_.below(options.latency_jitter + 1), false, 0};
+  uint64_t end = request.addr + uint64_t(beats) * kBeatBytes;
+  if (options.hold_cycles && request.addr < options.hold_high && end > options.hold_low) {
+    burst.held_until = cycle + options.hold_cycles;
+    if (!first_hold_accept_) first_hold_accept_ = cycle;
+  }
   if (options.drop_read && !dropped_ && request.addr >= options.drop_low &&
       request.addr < options.drop_high) {
     burst.dropped = true;
@@ -277,6 +286,7 @@ void AxiMemory::update(uint64_t cycle) {
     last_r_id_ = burst.id;
     last_r_unfinished_ = burst.sent + 1 < burst.beats;
     if (burst.sent + 1 == burst.beats && r_burst_ > 0) cover("read_out_of_order");
+    if (burst.held_until && !held_beats_sent_++) first_held_beat_ = cycle;
     ++beat_reads_[burst.addr + uint64_t(burst.sent) * kBeatBytes];
     ++burst.sent;
     ++read_beats_;

@@ -42,6 +42,12 @@ struct MemoryOptions {
   bool drop_read = false;
   uint64_t drop_low = 0;
   uint64_t drop_high = 0;
+
+  // beats inside [hold_low, hold_high) leave no earlier than hold_cycles after their burst's
+  // address was taken, and the beats behind them in the burst wait with them
+  uint64_t hold_low = 0;
+  uint64_t hold_high = 0;
+  uint64_t hold_cycles = 0;
 };
 
 struct WriteBeat {
@@ -70,6 +76,12 @@ class AxiMemory {
   // beat addresses of writes issued and not yet answered
   std::vector<uint64_t> pending_write_addresses() const;
   bool read_dropped() const { return dropped_; }
+  // cycle the first held burst was taken, zero before
+  uint64_t first_hold_accept() const { return first_hold_accept_; }
+  // beats of held bursts sent so far, and the cycle of the first
+  uint64_t held_beats_sent() const { return held_beats_sent_; }
+  uint64_t first_held_beat() const { return first_held_beat_; }
+  void clear_hold_marks() { first_hold_accept_ = held_beats_sent_ = first_held_beat_ = 0; }
 
   uint64_t last_activity() const { return last_activity_; }
   uint64_t read_beats() const { return read_beats_; }
@@ -91,6 +103,7 @@ class AxiMemory {
     unsigned sent;
     uint64_t due;
     bool dropped;
+    uint64_t held_until;
   };
   struct Address {
     uint64_t addr;
@@ -163,6 +176,9 @@ class AxiMemory {
   unsigned writes_outstanding_ = 0;
   unsigned max_reads_outstanding_ = 0;
   bool dropped_ = false;
+  uint64_t first_hold_accept_ = 0;
+  uint64_t held_beats_sent_ = 0;
+  uint64_t first_held_beat_ = 0;
   uint64_t last_activity_ = 0;
   uint64_t read_beats_ = 0;
   uint64_t write_beats_ = 0;

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "host.h"
 #include "registry.h"
 #include "scenario.h"
@@ -18,6 +20,95 @@ void add_fault(Bench& bench, mcs::Faults& faults, uint64_t beat) {
 void add_reread_fault(Bench& bench, mcs::Faults& faults, uint64_t beat) {
   faults.reread_bad_beats.insert(beat);
   bench.axi.options.reread_errors.insert(beat);
+}
+
+// decode limit of the watchdog tests, and a hold between it and the read timeout
+constexpr uint32_t kDecodeLimit = 3000;
+constexpr uint64_t kHoldPastLimit = 7500;
+
+uint64_t padded_length(const mcs::Archive& archive, uint32_t block) {
+  return (archive.headers[block].payload_length + 31) & ~uint64_t(31);
+}
+
+void hold_payload(Bench& bench, const mcs::Archive& archive, uint32_t block, uint64_t cycles) {
+  MemoryOptions& options = bench.axi.options;
+  options.hold_low = payload_addr(archive, block);
+  options.hold_high = options.hold_low + padded_length(archive, block);
+  options.hold_cycles = cycles;
+  bench.axi.clear_hold_marks();
+}
+
+void release_hold(Bench& bench) {
+  MemoryOptions& options = bench.axi.options;
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
+}
+
+mcs::Archive watchdog_archive(Bench& bench, uint64_t base, uint32_t blocks = 24) {
+  mcs::ArchiveSpec spec;
+  spec.blocks = blocks;
+  spec.mean_payload_bytes = 1024;
+  spec.window_base = spec.directory_addr = base;
+  return store_archive(bench, spec, bench.random.next());
+}
+
+// candidates of a job in block order, from the model
+std::vector<uint32_t> candidates(Bench& bench, const Host& host, const mcs::Job& job) {
+  mcs::RegConfig regs;
+  regs.result_size = host.layout.result_size;
+  mcs::Expected dry = mcs::run_reference(bench.memory, job, regs, mcs::Faults());
+  std::vector<uint32_t> found;
+  for (uint32_t block = 0; block < job.block_count; ++block) {
+    if (dry.status[block] == mcs::kStatusOk) found.push_back(block);
+  }
+  return found;
+}
+
+// one job with a block's payload held past the decode limit, compared with the model
+JobRun& run_held(Bench& bench, Host& host, mcs::Job job, const mcs::Archive& archive,
+                 uint32_t block) {
+  Checks& checks = bench.checks;
+  mcs::Faults faults;
+  // no beat of the block arrives before the timeout, so the parse position is the payload start
+  faults.watchdog_blocks[block] = 0;
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  uint64_t status_byte = job.status_addr + block;
+  hold_payload(bench, archive, block, kHoldPastLimit);
+
+  uint64_t status_written = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    observe(beat, cycle);
+    if (beat.addr == (status_byte & ~uint64_t(31)) && (beat.strobe >> (status_byte & 31) & 1)) {
+      status_written = cycle;
+    }
+  };
+  JobRun& run = host.submit(job, faults);
+  host.wait_done(run);
+  bench.axi.on_write = observe;
+  std::printf("%s\n", describe(run.completion).c_str());
+  std::printf("block %u: read taken at %llu, held beats from %llu, status byte at %llu\n", block,
+              (unsigned long long)bench.axi.first_hold_accept(),
+              (unsigned long long)bench.axi.first_held_beat(),
+              (unsigned long long)status_written);
+
+  // bursts of the held payload that were not issued before the timeout are never issued
+  mcs::Expected expected = run.expected;
+  expected.payload_bytes_max = std::max(expected.payload_bytes_max, expected.payload_bytes);
+  expected.payload_bytes -= padded_length(archive, block);
+  checks.equal(expected.status[block], mcs::kStatusWatchdog, "model status of the held block");
+  host.check(run, expected);
+
+  checks.check(bench.axi.first_hold_accept() != 0, "the held payload was read");
+  checks.check(status_written != 0 && (bench.axi.held_beats_sent() == 0 ||
+                                       status_written < bench.axi.first_held_beat()),
+               format("block %u status byte written before its held beats arrived", block));
+  checks.equal(bench.axi.reads_outstanding(), 0, "reads outstanding at completion");
+  uint32_t status = bench.read(reg::kStatus);
+  checks.equal(status & (reg::kStatusMemTimeout | reg::kStatusHalted), 0,
+               "STATUS.MEM_TIMEOUT and HALTED clear after a held payload below the read timeout");
+  checks.equal(bench.read(reg::kIrqStatus) & reg::kIrqFatal, 0, "IRQ_STATUS.FATAL clear");
+  release_hold(bench);
+  return run;
 }
 
 }  // namespace
@@ -227,7 +318,8 @@ TB_TEST(dropped_read) {
   bench.wait([&] { return bench.irq(); }, 20000, "fatal interrupt after the dropped read");
   std::printf("interrupt %llu cycles after the dropped read\n",
               (unsigned long long)(bench.cycle() - dropped_at));
-  bench.checks.check(bench.cycle() - dropped_at >= 3000, "no timeout before WATCHDOG cycles");
+  bench.checks.check(bench.cycle() - dropped_at >= 4 * 3000,
+                     "no read timeout before 4 * WATCHDOG cycles");
   bench.tick(4);
   uint32_t status = bench.read(reg::kStatus);
   bench.checks.check(status & reg::kStatusMemTimeout, "STATUS.MEM_TIMEOUT set");
@@ -291,4 +383,110 @@ TB_TEST(header_changed) {
     bench.checks.equal(run.expected.status[k], mcs::kStatusHeaderChanged,
                        format("model status of block %u (test construction)", k));
   }
+}
+
+TB_TEST(watchdog_held_block) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  mcs::Archive archive = watchdog_archive(bench, 0x100000);
+
+  // a candidate in the middle of the job
+  mcs::Job job = job_for(archive, 0xe70);
+  middle_value_term(job, archive);
+  std::vector<uint32_t> found = candidates(bench, host, job);
+  bench.checks.check(found.size() >= 3, "three candidates or more (test construction)");
+  uint32_t block = found[found.size() / 2];
+  run_held(bench, host, job, archive, block);
+
+  // the next job runs clean
+  mcs::Job after = job_for(archive, 0xe71);
+  middle_value_term(after, archive);
+  run_job(bench, host, after);
+}
+
+TB_TEST(watchdog_abort_policy) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  mcs::Archive archive = watchdog_archive(bench, 0x100000);
+
+  mcs::Job job = job_for(archive, 0xe80);
+  middle_value_term(job, archive);
+  job.abort_on_error = true;
+  std::vector<uint32_t> found = candidates(bench, host, job);
+  bench.checks.check(found.size() >= 3, "three candidates or more (test construction)");
+  JobRun& run = run_held(bench, host, job, archive, found[found.size() / 2]);
+  bench.checks.equal(run.expected.completion_code, mcs::kJobPolicyAborted, "model code");
+
+  mcs::Job after = job_for(archive, 0xe81);
+  middle_value_term(after, archive);
+  after.abort_on_error = true;
+  run_job(bench, host, after);
+}
+
+TB_TEST(watchdog_first_candidate) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  mcs::Archive archive = watchdog_archive(bench, 0x100000);
+
+  // the held block heads the commit order, so every other block waits behind it
+  mcs::Job job = job_for(archive, 0xe90);
+  middle_value_term(job, archive);
+  std::vector<uint32_t> found = candidates(bench, host, job);
+  bench.checks.check(found.size() >= 2, "two candidates or more (test construction)");
+  run_held(bench, host, job, archive, found.front());
+
+  // the same under the abort policy, which leaves nothing to commit
+  mcs::Job policy = job_for(archive, 0xe91);
+  middle_value_term(policy, archive);
+  policy.abort_on_error = true;
+  JobRun& run = run_held(bench, host, policy, archive, found.front());
+  bench.checks.equal(run.expected.blocks_ok, 0, "model commits no block");
+
+  mcs::Job after = job_for(archive, 0xe92);
+  middle_value_term(after, archive);
+  run_job(bench, host, after);
+}
+
+TB_TEST(watchdog_read_timeout) {
+  const uint32_t limit = 2000;
+  const uint64_t hold = 4 * limit + 6000;
+  Host host(bench);
+  host.layout.watchdog = limit;
+  start(bench, host, reg::kIrqFatal);
+  mcs::Archive archive = watchdog_archive(bench, 0x100000, 8);
+
+  mcs::Job job = job_for(archive, 0xea0);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  const uint32_t block = 3;
+  hold_payload(bench, archive, block, hold);
+  bench.writes.completion_after_reads = false;
+  host.submit(job);
+  bench.wait([&] { return bench.axi.first_hold_accept() != 0; }, 100000, "the held payload read");
+  uint64_t taken = bench.axi.first_hold_accept();
+  bench.wait([&] { return bench.irq(); }, hold, "fatal interrupt while the payload is held");
+  uint64_t delay = bench.cycle() - taken;
+  std::printf("fatal interrupt %llu cycles after the held read was taken, WATCHDOG %u\n",
+              (unsigned long long)delay, limit);
+  bench.checks.check(delay >= 4 * limit, format("read timeout after %llu cycles, before 4 * "
+                                                "WATCHDOG", (unsigned long long)delay));
+  bench.checks.equal(bench.axi.held_beats_sent(), 0, "no held beat sent before the timeout");
+  bench.tick(4);
+  uint32_t status = bench.read(reg::kStatus);
+  bench.checks.check(status & reg::kStatusMemTimeout, "STATUS.MEM_TIMEOUT set");
+  bench.checks.check(status & reg::kStatusHalted, "STATUS.HALTED set");
+  bench.checks.check(bench.read(reg::kIrqStatus) & reg::kIrqFatal, "IRQ_STATUS.FATAL set");
+  // the decode watchdog ended the block long before the read timed out
+  bench.checks.equal(bench.memory.read_u8(job.status_addr + block), mcs::kStatusWatchdog,
+                     "held block status");
+
+  // reset with the memory side clears it
+  release_hold(bench);
+  bench.writes.completion_after_reads = true;
+  Host fresh(bench);
+  start(bench, fresh);
+  bench.checks.equal(bench.read(reg::kStatus), 0, "STATUS clear after reset");
+  run_job(bench, fresh, job_for(archive, 0xea1));
 }
