@@ -158,3 +158,134 @@ TB_TEST(abort_at_completion) {
   std::printf("sweep: %u aborted, %u ignored\n", aborted, ignored);
   bench.checks.check(aborted > 0 && ignored > 0, "the sweep crosses the end of the query phase");
 }
+
+TB_TEST(abort_result_ring_full) {
+  Host host(bench);
+  host.layout.result_size = mcs::kMinResultRecords;
+  start(bench, host);
+
+  // alternating 1, 0 values give one record per two samples; the gap keeps the blocks apart
+  auto alternating = [](uint32_t samples) {
+    std::vector<int32_t> deltas(samples);
+    for (uint32_t i = 0; i < samples; ++i) deltas[i] = i % 2 ? -1 : 1;
+    return std::vector<mcs::Segment>{mcs::literal_segment(deltas), mcs::end_segment()};
+  };
+  std::vector<BlockPlan> plans(2);
+  plans[0].segments = alternating(2001);
+  plans[0].base_time = 70000000;
+  plans[1].segments = alternating(65531);
+  plans[1].base_time = block_end(plans[0]) + 1000;
+  mcs::Archive archive = build_archive(plans, true);
+  store_raw(bench, archive);
+
+  mcs::Job job = job_for(archive, 0xf30);
+  job.value_int = true;
+  add_term(job, mcs::kTermValue, 1, 1);
+  bench.axi.options.write_latency_min = 100;
+  bench.axi.options.write_latency_max = 300;
+  host.poll_interval = 200;
+  bench.set_watchdog(50000);
+  host.consume_results = false;
+  JobRun& run = host.submit(job);
+  const uint32_t size = host.layout.result_size;
+  const std::vector<mcs::Interval>& intervals = run.expected.intervals;
+  bench.checks.check(intervals.size() > size,
+                     "more records than the ring holds (test construction)");
+
+  // record writes by slot, and how many land after the abort
+  uint64_t ring_low = host.layout.result_base;
+  uint64_t ring_high = ring_low + uint64_t(size) * mcs::kResultRecordBytes;
+  std::vector<uint8_t> slot_written(size, 0);
+  uint64_t writes_before = 0;
+  uint64_t writes_after = 0;
+  bool aborted = false;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    observe(beat, cycle);
+    if (beat.addr < ring_low || beat.addr >= ring_high) return;
+    if (aborted) {
+      ++writes_after;
+    } else {
+      ++writes_before;
+      slot_written[(beat.addr - ring_low) / mcs::kResultRecordBytes] = 1;
+    }
+  };
+
+  // the head block streams until the ring holds RR_SIZE records ahead of RR_HEAD
+  uint64_t previous = ~uint64_t(0);
+  while (writes_before != previous || bench.axi.writes_outstanding() != 0) {
+    previous = writes_before;
+    bench.touch();
+    bench.tick(3000);
+  }
+  uint32_t tail_before = bench.read(reg::kRrTail);
+  std::printf("writes stopped after %llu records at cycle %llu, RR_TAIL 0x%07x\n",
+              (unsigned long long)writes_before, (unsigned long long)bench.cycle(), tail_before);
+  bench.checks.check(!run.done, "the job waits for ring space");
+  bench.checks.equal(writes_before, size, "records written until the ring is full");
+
+  // every slot holds the record of its place in the full run, committed or not
+  uint32_t start_slot = run.regs.result_tail_index;
+  unsigned mismatches = 0;
+  for (uint32_t n = 0; n < size && n < intervals.size(); ++n) {
+    uint32_t slot = (start_slot + n) % size;
+    uint8_t bytes[mcs::kResultRecordBytes];
+    bench.memory.read(ring_low + uint64_t(slot) * mcs::kResultRecordBytes, sizeof bytes, bytes);
+    const mcs::Interval& want = intervals[n];
+    bool same = slot_written[slot] && mcs::load_u64(bytes) == want.start_time &&
+                mcs::load_u64(bytes + 8) == want.end_time &&
+                mcs::load_u32(bytes + 16) == want.first_block &&
+                mcs::load_u32(bytes + 20) == want.last_block &&
+                mcs::load_u32(bytes + 24) == want.count &&
+                mcs::load_u16(bytes + 28) == job.job_id && mcs::load_u16(bytes + 30) == 0;
+    if (!same && ++mismatches <= 10) {
+      bench.checks.fail(format("ring slot %u before the abort: written %u, [%llu, %llu) blocks "
+                               "%u-%u count %u, expected [%llu, %llu) blocks %u-%u count %u",
+                               slot, slot_written[slot],
+                               (unsigned long long)mcs::load_u64(bytes),
+                               (unsigned long long)mcs::load_u64(bytes + 8),
+                               mcs::load_u32(bytes + 16), mcs::load_u32(bytes + 20),
+                               mcs::load_u32(bytes + 24), (unsigned long long)want.start_time,
+                               (unsigned long long)want.end_time, want.first_block,
+                               want.last_block, want.count));
+    }
+  }
+  bench.checks.equal(mismatches, 0, "ring slots that differ from the full run");
+
+  aborted = true;
+  bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+  host.wait_done(run, 2000000);
+  bench.axi.on_write = observe;
+  host.consume_results = true;
+  host.service();
+  std::printf("%s\n", describe(run.completion).c_str());
+  std::printf("record writes after the abort %llu, dropped %u\n", (unsigned long long)writes_after,
+              run.completion.records_dropped);
+
+  // the first block stays committed, the streaming head block is aborted
+  bench.checks.equal(first_aborted(bench, run), 1, "first ABORTED block");
+  check_cut_short(bench, host, run, mcs::kJobAborted);
+
+  // the record held for ring space is dropped or written, and nothing beyond the head
+  // block's own records
+  uint32_t committed = run.completion.records_written;
+  uint64_t head_block_records = intervals.size() - committed;
+  uint64_t speculative = writes_before + writes_after - committed;
+  bench.checks.check(run.completion.records_dropped + writes_after >= 1,
+                     "the record waiting for ring space is dropped or written after the abort");
+  bench.checks.check(speculative + run.completion.records_dropped <= head_block_records + 1,
+                     format("%llu speculative writes and %u dropped exceed the head block's %llu "
+                            "records",
+                            (unsigned long long)speculative, run.completion.records_dropped,
+                            (unsigned long long)head_block_records));
+  bench.checks.equal(bench.read(reg::kRrTail) & 0xffffff, (start_slot + committed) % size,
+                     "RR_TAIL covers the committed records only");
+
+  // a job over the first block alone runs clean in the same ring
+  mcs::Job after = job_for(archive, 0xf31);
+  after.value_int = true;
+  add_term(after, mcs::kTermValue, 1, 1);
+  add_term(after, mcs::kTermTime, plans[0].base_time, block_end(plans[0]) - 1);
+  host.result_tail_predicted = bench.read(reg::kRrTail);
+  run_job(bench, host, after);
+}
