@@ -46,7 +46,7 @@ blocks between dispatch and commit and can never exceed 64.
 Lane choice
 ~~~~~~~~~~~
 
-Each lane has two credits and a count of outstanding payload bytes, the sum
+Each lane has three credits and a count of outstanding payload bytes, the sum
 of the payload lengths of the blocks it holds. A credit and that block's
 length are returned on ``credit_valid_i``, which always names the lane's
 oldest block because a lane commits its blocks in dispatch order. The return
@@ -62,34 +62,72 @@ lane block launches every three cycles.
 Buckets
 ~~~~~~~
 
-The hold stage walks bucket edges with one 65-bit addition per cycle, so no
-division is spent on a block. The cursor is loaded with bucket 0 and the
-origin at ``job_start_i``, adds the registered width once in the next cycle to
-reach the edge ``origin + width``, and never moves back, which is correct
-because lane blocks arrive in increasing base time. The adder
-(``mcs_carry_select``) adds 24-bit segments for both carry values in parallel
-and passes the carries through multiplexers only. The walk advances while
-the edge is at or below the block's ``base_time`` and a further bucket
-exists. The block then leaves with:
+The hold stage keeps the bucket cursor: a position (11 bits), a low bound and
+a high bound (65 bits each). ``job_start_i`` loads position 0, low bound 0 and
+high bound ``origin``, and registers the width and the bucket count. While
+the held block is a lane block (``status`` is ``StatusNone``), the cursor
+takes one step per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Condition
+     - New position
+     - New low bound
+     - New high bound
+   * - forward
+     - ``base_time`` at or above the high bound, position at most
+       ``bucket_count``
+     - position + 1
+     - high bound
+     - 2^64 when the new position is ``bucket_count + 1``, otherwise high
+       bound + width, held at 2^64
+   * - back
+     - ``base_time`` below the low bound, position above 0
+     - position - 1
+     - 0 when the new position is 0, otherwise low bound - width
+     - low bound
+
+Both next values are formed every cycle from registers only. The forward
+sum and the backward difference each take one ``mcs_carry_select`` adder of
+65 bits, which adds 24-bit segments for both carry values in parallel and
+passes the carries through multiplexers. The difference adds the negated
+width, which is registered in the cycle after ``job_start_i``. A low bound is
+always below 2^64, because the cursor only steps forward while ``base_time``
+is at or above the high bound, so the difference is exact whenever it is used.
+
+The step conditions are not used by the launch directly. A register
+(``settled``) is set in the cycle after one in which the held lane block
+needs no step, and is cleared when a candidate is taken or the cursor moves.
+A lane block launches only when it is settled, and leaves with:
 
 .. list-table::
    :header-rows: 1
 
    * - Field
-     - Value
-   * - ``start_bucket``
-     - the bucket of ``base_time``, 0 when ``base_time`` lies before the
-       origin, and ``bucket_count - 1`` when it lies past the last bucket
+     - ``bucket_count`` above 0
+     - ``bucket_count`` of 0
+   * - ``bucket_pos``
+     - the cursor position
+     - 1
    * - ``bucket_edge``
-     - ``origin + (start_bucket + 1) * width``, saturated at 2^64 - 1
-   * - both
-     - zero when ``bucket_count`` is zero
+     - the cursor's high bound
+     - 2^64
 
-A lane can tell a sample before the origin from ``job.bucket_origin``, and a
-sample past the last bucket from a time at or above ``bucket_edge`` in the
-last bucket. The walk over a whole job takes at most ``bucket_count`` cycles
-in total, but one block that jumps many buckets holds the stage for as many
-cycles.
+With a bucket count of zero the cursor never moves. A block with a final
+status does not move the cursor either.
+
+A lane block that moves ``k`` positions can launch in its cycle ``k + 2`` in
+the hold stage at the earliest. The lane choice
+is invalid for the two cycles after a launch, and a candidate can enter the
+hold stage in the launch cycle of the block before it, so a block that moves
+zero or one position costs no cycle in a steady stream, and a block that
+moves ``k`` positions costs ``k - 1`` cycles over the three-cycle launch
+interval. The walk over a job whose blocks increase in time takes about
+``bucket_count`` cycles in total. A block whose time goes back makes the
+cursor walk back at the same cost, so an archive whose blocks jump across the
+whole bucket range costs up to 1,025 cycles per block.
 
 Abort and idle
 ~~~~~~~~~~~~~~
@@ -210,22 +248,143 @@ then closed and written, ``res_commit_o`` follows once it is taken, and
 Aggregator
 ----------
 
-``mcs_agg`` is always ready. A ``CommitEnd`` with status ``OK`` and a nonzero
-count is registered and folded in the next cycle, and a binary32 job's block
-sum is replaced by zero as it is registered. The wide sums use
-``mcs_carry_select``.
-Otherwise the count and time in range are added, the minimum and maximum are
-replaced only on a strictly lower or higher ``value_key``, the first sample is
-taken from the first such block and the last sample from every one. In
-integer jobs the block sum is added into an 81-bit accumulator, which cannot
-overflow over 65,536 blocks, and a block's own overflow flag is kept. The
-overflow bit of the area is that flag or an accumulator outside the signed
-64-bit range, so it reflects the exact job sum.
+``mcs_agg`` folds the summary of every ``CommitEnd`` with status ``OK`` into
+the job's aggregates, merges the bucket partials of those blocks into the
+bucket table, and writes the aggregate area and the bucket array on
+``finish_i``. The partial ring is ``mcs_bucket_ring`` and the bucket table
+with its read-modify-write pipeline is ``mcs_bucket_table``.
 
-On ``finish_i``, once no fold is pending, the unit loads the area address,
-forms the next beat address in a second cycle and from then on keeps the
-address of the following beat ready, so a taken beat only selects it. It
-writes full-strobe 32-byte beats on write client 3:
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``job_i``
+     - in
+     - ``value_int``, ``bucket_count`` and ``aggregate_addr``, stable from
+       ``job_start_i``
+   * - ``job_start_i``
+     - in
+     - clears every pointer, stage, written bit and aggregate
+   * - ``commit_valid_i``, ``commit_i``, ``commit_ready_o``
+     - in, in, out
+     - commit stream, a beat is taken when valid and ready are both high
+   * - ``finish_i``
+     - in
+     - one-cycle pulse after the query phase
+   * - ``finish_done_o``
+     - out
+     - high from the last write-out beat taken until ``job_start_i``
+   * - ``wr_valid_o``, ``wr_cmd_o``, ``wr_ready_i``
+     - out, out, in
+     - write client 3, full-strobe 32-byte beats
+
+``commit_ready_o`` is low only while the partial ring holds 1,024 partials
+and the offered beat is a ``CommitRecord`` of kind ``RecordBucket``. It
+depends on ``commit_i`` but not on ``commit_valid_i``. Every other beat is
+taken at once, so a block's ``CommitEnd`` is always taken even when its own
+partials fill the ring.
+
+Aggregates
+~~~~~~~~~~
+
+A ``CommitEnd`` with status ``OK`` and a nonzero count is registered and
+folded in the next cycle, and a binary32 job's block sum is replaced by zero
+as it is registered. The count and time in range are added (time in range
+modulo 2^64), the minimum and maximum are replaced only on a strictly lower
+or higher ``value_key``, the first sample is taken from the first such block
+and the last sample from every one. In integer jobs the block sum is added
+into an 81-bit accumulator, which cannot overflow over 65,536 blocks, and a
+block's own overflow flag is kept. The overflow bit of the area is that flag
+or an accumulator outside the signed 64-bit range, so it reflects the exact
+job sum. The wide sums use ``mcs_carry_select``.
+
+Partial ring
+~~~~~~~~~~~~
+
+The ring holds 1,024 ``bucket_partial_t`` entries in ``mcs_ram_1r1w``. Its
+write pointer, commit mark and read pointer are 11 bits wide, one bit more
+than the index, so a full ring differs from an empty one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Ring
+   * - ``CommitRecord`` of kind ``RecordBucket`` taken
+     - ``record_partial`` of the record is written at the write pointer,
+       which advances
+   * - ``CommitEnd`` with status ``OK`` taken
+     - the mark takes the write pointer
+   * - ``CommitEnd`` with any other status taken
+     - the write pointer takes the mark, which drops the partials of the
+       block
+   * - read pointer differs from the mark
+     - the entry at the read pointer is read and the read pointer advances,
+       one entry per cycle
+   * - ``job_start_i``
+     - all three pointers and the read stages return to 0
+
+The occupancy (write pointer minus read pointer) never exceeds 1,024, and the
+read pointer never passes the mark, so only partials of blocks that committed
+``OK`` leave the ring. A partial leaves the ring into a register two cycles
+after its read: the RAM answers in the next cycle, and its data is registered
+before it enters the table pipeline. The drain never stalls.
+
+Bucket table pipeline
+~~~~~~~~~~~~~~~~~~~~~
+
+The table holds one entry per bucket in ``mcs_ram_1r1w``: a 33-bit count,
+time in range (64 bits), minimum and maximum (32 bits each). A vector of
+1,024 written bits, one flop each, marks the entries that hold data of the
+current job. The pipeline takes one partial per cycle and has three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - read
+     - the partial from the ring register reads its table entry and its
+       written bit, and its bucket is compared with the buckets in the fold
+       and write stages
+   * - fold
+     - the old entry is the fold stage's previous result when the read stage
+       matched the fold stage, otherwise the entry written in the previous
+       cycle when it matched the write stage, otherwise the RAM's data when
+       the written bit was set, and otherwise empty; the partial is folded
+       into it
+   * - write
+     - the entry is written to the table and its written bit is set
+
+When the old entry is empty the new entry is the partial itself. Otherwise
+the counts and the times in range are added (time in range modulo 2^64), and
+the partial's minimum or maximum replaces the old one only when its
+``value_key`` is strictly lower or higher, so the earliest committed sample
+keeps a tie. When both stages match, the fold stage wins because it holds
+the younger result. The forwarding makes updates of one bucket in
+consecutive cycles exact.
+
+A partial is therefore in the table and its written bit is set at the end of
+the fifth cycle after the ``CommitEnd`` that commits it, when nothing is
+ahead of it in the ring: the mark moves, the ring is read, the partial is
+registered, then read, fold and write take one cycle each. A read that
+follows a write of the same bucket by one or two cycles is served by the
+forwarding, and any later read sees the RAM and the written bit.
+
+Write-out
+~~~~~~~~~
+
+``finish_i`` is held until no fold of a summary is pending, no commit is
+offered, the ring is empty up to the mark, no read of the ring is in flight
+and all three pipeline stages are empty. The unit then loads the area
+address, forms the next beat address in a second cycle and from then on
+keeps the address of the following beat ready, so a taken beat only selects
+it. From the same cycle the table is read in bucket order, one bucket per
+cycle, into a four-entry output queue, and a read is issued only while the
+queued and outstanding entries number fewer than four. An entry whose
+written bit is clear enters the queue as zero. The beats are:
 
 .. list-table::
    :header-rows: 1
@@ -239,11 +398,29 @@ writes full-strobe 32-byte beats on write client 3:
    * - 1
      - ``aggregate_addr + 32``
      - area bytes 0x20 to 0x3F
-   * - 2 to ``bucket_count + 1``
-     - ``aggregate_addr + 32 * beat``
-     - zero, one bucket entry each
+   * - ``2 + b`` for ``b`` from 0 to ``bucket_count - 1``
+     - ``aggregate_addr + 64 + 32 * b``
+     - bucket ``b``: count (8 bytes), time in range (8 bytes), minimum
+       (4 bytes), maximum (4 bytes), zero (8 bytes)
 
-``finish_done_o`` is then held high until ``job_start_i``.
+Bucket beats are offered one per cycle while the queue holds an entry.
+``finish_done_o`` rises in the cycle after the last beat is taken and stays
+high until ``job_start_i``. The aggregator does not wait for the B
+responses, because the front end waits for the write DMA to be idle before
+it writes the completion entry.
+
+Job start and abort
+~~~~~~~~~~~~~~~~~~~
+
+``job_start_i`` returns the ring pointers, the pipeline stages, the output
+queue, the write-out state and the aggregates to their reset values and
+clears all 1,024 written bits in one cycle. The RAM contents are left as
+they are, because an entry is read only when its written bit is set. The
+aggregator has no abort input. Under an abort the reorder unit ends a
+streaming block with a ``CommitEnd`` of status ``ABORTED``, which rewinds
+the ring like a flag, so the table and the aggregates hold exactly the
+blocks that committed ``OK``. Partials committed before the abort still
+drain and are written out.
 
 Verification
 ------------
@@ -266,8 +443,11 @@ specification.
 
    * - Check
      - Reference
-   * - sequence number, bucket and edge, address and length of every offer
-     - sequence position and a 128-bit division of ``base_time``
+   * - sequence number, bucket position and edge, address and length of
+       every offer
+     - sequence position, and the position and edge of ``base_time`` from
+       128-bit division, in jobs with bucket counts of 0, 1, 2 to 60 and
+       1,024, widths down to 1, times that go back, and edges held at 2^64
    * - lane choice
      - outstanding bytes and queue levels two cycles before the offer
    * - commit stream order and content, records only for the head block
@@ -281,7 +461,8 @@ specification.
    * - committed result records, no record taken with a pulse
      - join rule of the specification over the blocks that ended ``OK``
    * - aggregate area beats and bucket beats
-     - fold over the summaries of the blocks that ended ``OK``
+     - fold over the summaries and the bucket partials of the blocks that
+       ended ``OK``, in block order
 
 The proofs in ``formal`` (``make formal``) run SymbiYosys on small wrappers
 with two lanes, a dispatch-order queue of four entries and result queues of
