@@ -68,7 +68,7 @@ module mcs_lane
   logic [1:0] window_valid;
   logic window_last;
   logic [1:0] window_read_error;
-  logic [1:0] window_window_error;
+  logic [1:0] window_filler;
   logic [WindowBytes-1:0][7:0] window_data;
   position_t [WindowBytes-1:0] window_position;
 
@@ -173,7 +173,7 @@ module mcs_lane
     .valid_o       (window_valid),
     .last_o        (window_last),
     .read_error_o  (window_read_error),
-    .window_error_o(window_window_error),
+    .filler_o      (window_filler),
     .data_o        (window_data),
     .position_o    (window_position),
     .progress_o    (window_progress)
@@ -194,7 +194,6 @@ module mcs_lane
     .window_valid_i       (window_valid),
     .window_head_last_i   (window_last),
     .window_read_error_i  (window_read_error),
-    .window_window_error_i(window_window_error),
     .window_data_i        (window_data),
     .window_position_i    (window_position),
     .pop_o                (parse_pop),
@@ -368,5 +367,10 @@ module mcs_lane
 
   decode_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != PhaseIdle |-> block_valid);
+
+  // fillers only follow a skip, and the lane has ended that block before it sends the skip
+  no_filler_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    parse_issue |-> !window_filler[0] && (window_last || !window_filler[1]));
 
 endmodule

@@ -11,7 +11,6 @@ module mcs_lane_parse
   input  logic      [            1:0]      window_valid_i,
   input  logic                             window_head_last_i,
   input  logic      [            1:0]      window_read_error_i,
-  input  logic      [            1:0]      window_window_error_i,
   input  logic      [WindowBytes-1:0][7:0] window_data_i,
   input  position_t [WindowBytes-1:0]      window_position_i,
   output logic                             pop_o,
@@ -37,7 +36,6 @@ module mcs_lane_parse
   logic [SliceBytes-1:0][7:0] slice;
   logic [LocalWidth-1:0] length_limit;
   logic [LocalWidth-1:0] bad_limit;
-  logic bad_is_window;
 
   position_t first;
   position_t second;
@@ -61,10 +59,10 @@ module mcs_lane_parse
 
   // status of an element that ends before byte stop, in the order bytes are examined
   function automatic status_e slot_fault(
-    input logic [LocalWidth-1:0] stop, input logic [LocalWidth-1:0] bad_at, input logic bad_window,
+    input logic [LocalWidth-1:0] stop, input logic [LocalWidth-1:0] bad_at,
     input logic [LocalWidth-1:0] length_at, input logic varint_bad, input logic unknown);
     if (stop > bad_at) begin
-      return bad_window ? StatusPayloadReadError : StatusPayloadReadError;
+      return StatusPayloadReadError;
     end else if (stop > length_at) begin
       return StatusTruncated;
     end else if (varint_bad) begin
@@ -93,11 +91,9 @@ module mcs_lane_parse
                                                                  : LocalWidth'(length_left_q);
   always_comb begin
     bad_limit = NoLimit;
-    bad_is_window = window_window_error_i[1];
-    if (window_read_error_i[0] || window_window_error_i[0]) begin
+    if (window_read_error_i[0]) begin
       bad_limit = '0;
-      bad_is_window = window_window_error_i[0];
-    end else if (!window_head_last_i && (window_read_error_i[1] || window_window_error_i[1])) begin
+    end else if (!window_head_last_i && window_read_error_i[1]) begin
       bad_limit = LineLocal;
     end
   end
@@ -168,15 +164,15 @@ module mcs_lane_parse
 
     // element faults, later slots dropped behind a fault
     a_stop = LocalWidth'(pointer_q) + LocalWidth'(a_length);
-    group.a_fault = slot_fault(a_stop, bad_limit, bad_is_window, length_limit, a_bad, 1'b0);
+    group.a_fault = slot_fault(a_stop, bad_limit, length_limit, a_bad, 1'b0);
     group.b_valid = b_want && !(group.a_valid && group.a_fault != StatusNone);
     b_stop = LocalWidth'(pointer_q) + LocalWidth'(group.b_start) + LocalWidth'(b_length);
-    group.b_fault = slot_fault(b_stop, bad_limit, bad_is_window, length_limit, b_bad,
+    group.b_fault = slot_fault(b_stop, bad_limit, length_limit, b_bad,
                                group.b_kind == SlotUnknown);
     group.c_valid = c_want && group.b_valid && group.b_fault == StatusNone;
     group.c_start = group.b_start + SliceIndexWidth'(b_length);
     c_stop = b_stop + LocalWidth'(c_length);
-    group.c_fault = slot_fault(c_stop, bad_limit, bad_is_window, length_limit, c_bad, 1'b0);
+    group.c_fault = slot_fault(c_stop, bad_limit, length_limit, c_bad, 1'b0);
 
     if (!group.a_valid) begin
       group.a_fault = StatusNone;

@@ -58,7 +58,7 @@ package mcs_lane_pkg;
     position_t [LineBytes-1:0] position;
     logic last;
     logic read_error;
-    logic window_error;
+    logic filler;
   } line_t;
 
   // up to three elements retired by the parser in one cycle: a segment that

@@ -14,7 +14,7 @@ module mcs_lane_window
   output logic       [            1:0]      valid_o,
   output logic                              last_o,
   output logic       [            1:0]      read_error_o,
-  output logic       [            1:0]      window_error_o,
+  output logic       [            1:0]      filler_o,
   output logic       [WindowBytes-1:0][7:0] data_o,
   output position_t  [WindowBytes-1:0]      position_o,
   output logic                              progress_o
@@ -26,7 +26,7 @@ module mcs_lane_window
     logic [LineBytes-1:0][7:0] data;
     logic last;
     logic read_error;
-    logic window_error;
+    logic filler;
   } raw_line_t;
 
   raw_line_t push_line;
@@ -61,7 +61,7 @@ module mcs_lane_window
       data: beat_i.data,
       last: beat_i.last,
       read_error: beat_i.read_error,
-      window_error: beat_i.filler
+      filler: beat_i.filler
     };
   assign input_push = beat_valid_i && !flush_i;
 
@@ -117,7 +117,7 @@ module mcs_lane_window
   assign predecoded.data = pending_q.data;
   assign predecoded.last = pending_q.last;
   assign predecoded.read_error = pending_q.read_error;
-  assign predecoded.window_error = pending_q.window_error;
+  assign predecoded.filler = pending_q.filler;
 
   mcs_fifo #(
     .data_t(line_t),
@@ -172,7 +172,7 @@ module mcs_lane_window
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     assign read_error_o[slot] = window_q[slot].read_error;
-    assign window_error_o[slot] = window_q[slot].window_error;
+    assign filler_o[slot] = window_q[slot].filler;
     assign data_o[slot*LineBytes+:LineBytes] = window_q[slot].data;
     assign position_o[slot*LineBytes+:LineBytes] = window_q[slot].position;
   end

@@ -26,7 +26,6 @@ struct BlockCase {
   std::vector<uint8_t> payload;
   mcs::BlockInfo info;
   int bad_beat = -1;
-  bool window_error = false;
   bool crc_ok = true;
   bool timeout = false;
   mcs::DecodeResult expect;
@@ -47,19 +46,14 @@ struct Stop {
   int hold_cycles = 0;
 };
 
-// expected result, read errors and window errors both taken at their first bad beat
+// expected result, a read error taken at its first bad beat
 void settle(BlockCase& block) {
   uint32_t first_bad = mcs::kNoBadOffset;
-  if (block.window_error) {
-    first_bad = 0;
-  } else if (block.bad_beat >= 0) {
+  if (block.bad_beat >= 0) {
     first_bad = kBeatBytes * static_cast<uint32_t>(block.bad_beat);
   }
   block.expect = mcs::decode_block(block.payload.data(), static_cast<uint32_t>(block.payload.size()),
                                    block.info, first_bad, block.crc_ok);
-  if (block.window_error && block.expect.status == mcs::kStatusPayloadReadError) {
-    block.expect.status = mcs::kStatusPayloadWindow;
-  }
 }
 
 class Bench {
@@ -306,7 +300,7 @@ class Bench {
     top_->beat_bytes_i = valid;
     top_->beat_first_i = index == 0;
     top_->beat_last_i = index + 1 == beats;
-    top_->beat_window_error_i = block.window_error;
+    top_->beat_filler_i = 0;
     top_->beat_read_error_i = block.bad_beat >= 0 && static_cast<int>(index) >= block.bad_beat &&
                               (index / 32 == static_cast<uint32_t>(block.bad_beat) / 32);
     return index + 1 == beats;
@@ -581,7 +575,7 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
 
       // header and beat faults on top of the payload fuzzing
       if (static_cast<double>(rng() % 1000) < fault_rate * 1000.0) {
-        switch (rng() % 9) {
+        switch (rng() % 8) {
           case 0:
             block.info.sample_count = std::max<uint32_t>(1, block.info.sample_count - 1 - rng() % 3);
             break;
@@ -602,9 +596,6 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
             block.bad_beat = static_cast<int>(rng() % ((block.payload.size() + 31) / 32));
             break;
           case 6:
-            block.window_error = true;
-            break;
-          case 7:
             block.payload.push_back(static_cast<uint8_t>(rng()));
             break;
           default:
@@ -701,10 +692,9 @@ int main(int argc, char** argv) {
   }
   bench.run(directed, Traffic());
   {
-    // a crc mismatch and a window error on clean payloads
-    std::vector<BlockCase> verdicts(directed.begin(), directed.begin() + 2);
+    // a crc mismatch on a clean payload
+    std::vector<BlockCase> verdicts(directed.begin(), directed.begin() + 1);
     verdicts[0].crc_ok = false;
-    verdicts[1].window_error = true;
     for (BlockCase& b : verdicts) settle(b);
     bench.check(verdicts[0].expect.status == mcs::kStatusCrcMismatch && verdicts[0].expect.offset == 4,
                 "crc mismatch expected at the payload length");

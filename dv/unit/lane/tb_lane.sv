@@ -23,7 +23,7 @@ module tb_lane
   input  logic [         DataWidth-1:0] beat_data_i,
   input  logic [                   5:0] beat_bytes_i,
   input  logic                          beat_read_error_i,
-  input  logic                          beat_window_error_i,
+  input  logic                          beat_filler_i,
   input  logic                          beat_first_i,
   input  logic                          beat_last_i,
   output logic                          line_free_o,
@@ -68,7 +68,7 @@ module tb_lane
     beat.data = beat_data_i;
     beat.bytes = beat_bytes_i;
     beat.read_error = beat_read_error_i;
-    beat.window_error = beat_window_error_i;
+    beat.filler = beat_filler_i;
     beat.first = beat_first_i;
     beat.last = beat_last_i;
   end
