@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -21,10 +22,12 @@ void check(bool ok, const char* what, long long a = 0, long long b = 0) {
   }
 }
 
+// a skipped block drains zero filler beats from filler_from on, and its crc covers them
 struct Block {
   std::vector<uint8_t> payload;
   uint32_t state, crc;
   bool expect_ok;
+  size_t filler_from = SIZE_MAX;
   size_t next_beat = 0;
 };
 
@@ -32,7 +35,7 @@ struct ExpectedBeat {
   int lane;
   uint8_t bytes[32];
   int count;
-  bool first, last;
+  bool first, last, read_error, filler;
 };
 
 }  // namespace
@@ -57,6 +60,7 @@ int main(int argc, char** argv) {
   top.job_start_i = 0;
   top.abort_i = 0;
   top.drain_valid_i = 0;
+  top.drain_filler_i = 0;
   top.block_valid_i = 0;
   for (int i = 0; i < 4; ++i) tick();
   top.rst_ni = 1;
@@ -66,6 +70,8 @@ int main(int argc, char** argv) {
   top.job_start_i = 0;
 
   const int kBlocksPerLane = 60;
+  int fillers_planned = 0;
+  int filler_beats_seen = 0;
   std::vector<std::deque<Block>> to_give(8), in_flight(8);
   std::vector<std::deque<bool>> verdicts(8);
   for (int l = 0; l < 8; ++l) {
@@ -81,6 +87,15 @@ int main(int argc, char** argv) {
       uint32_t good = ~mcs::crc32c_update(block.state, block.payload.data(), length);
       block.expect_ok = rng() % 3 != 0;
       block.crc = block.expect_ok ? good : good ^ (1u << (rng() % 32));
+      if (rng() % 5 == 0) {
+        size_t beats = (length + 31) / 32;
+        block.filler_from = rng() % beats;
+        std::vector<uint8_t> delivered(block.payload);
+        std::fill(delivered.begin() + 32 * block.filler_from, delivered.end(), 0);
+        uint32_t seen = ~mcs::crc32c_update(block.state, delivered.data(), length);
+        block.expect_ok = seen == block.crc;
+        ++fillers_planned;
+      }
       to_give[l].push_back(block);
     }
   }
@@ -122,16 +137,19 @@ int main(int argc, char** argv) {
       want.last = block.next_beat + 1 == beats;
       size_t offset = 32 * block.next_beat;
       want.count = int(std::min<size_t>(32, block.payload.size() - offset));
+      want.filler = block.next_beat >= block.filler_from;
       uint8_t data[32];
-      for (auto& byte : data) byte = uint8_t(rng());
-      std::memcpy(data, block.payload.data() + offset, want.count);
+      for (auto& byte : data) byte = want.filler ? 0 : uint8_t(rng());
+      if (!want.filler) std::memcpy(data, block.payload.data() + offset, want.count);
       std::memcpy(want.bytes, data, 32);
       for (int w = 0; w < 8; ++w) std::memcpy(&top.drain_data_i[w], data + 4 * w, 4);
+      want.read_error = !want.filler && rng() % 50 == 0;
       top.drain_valid_i = 1;
       top.drain_lane_i = l;
       top.drain_first_i = want.first;
       top.drain_last_i = want.last;
-      top.drain_read_error_i = rng() % 50 == 0;
+      top.drain_read_error_i = want.read_error;
+      top.drain_filler_i = want.filler;
       expected_beats.push_back(want);
       if (++block.next_beat == beats) {
         verdicts[l].push_back(block.expect_ok);
@@ -160,7 +178,10 @@ int main(int argc, char** argv) {
         check(top.beat_valid_o == (1u << want.lane), "beat lane", top.beat_valid_o, want.lane);
         check(top.beat_bytes_o == want.count, "beat bytes", top.beat_bytes_o, want.count);
         check(top.beat_first_o == want.first && top.beat_last_o == want.last, "beat first and last");
+        check(top.beat_read_error_o == want.read_error, "beat read error");
+        check(top.beat_filler_o == want.filler, "beat filler");
         check(std::memcmp(top.beat_data_o.data(), want.bytes, 32) == 0, "beat data");
+        if (want.filler) ++filler_beats_seen;
       }
       last_progress = g_cycle;
     }
@@ -177,6 +198,9 @@ int main(int argc, char** argv) {
     }
   }
   check(verdicts_seen == 8 * kBlocksPerLane, "every block has a verdict", verdicts_seen);
+  check(fillers_planned > 0 && filler_beats_seen > 0, "skipped blocks drained fillers", fillers_planned,
+        filler_beats_seen);
+  std::printf("integrity: %d blocks with fillers, %d filler beats\n", fillers_planned, filler_beats_seen);
   std::printf("integrity: %d checks, %d failed\n", g_checks, g_failed);
   top.final();
   return g_failed == 0 ? 0 : 1;

@@ -9,6 +9,7 @@ module tb_integrity
   input  logic [     2:0] drain_lane_i,
   input  logic [   255:0] drain_data_i,
   input  logic            drain_read_error_i,
+  input  logic            drain_filler_i,
   input  logic            drain_first_i,
   input  logic            drain_last_i,
   input  logic [     7:0] block_valid_i,
@@ -22,6 +23,7 @@ module tb_integrity
   output logic            beat_first_o,
   output logic            beat_last_o,
   output logic            beat_read_error_o,
+  output logic            beat_filler_o,
   output logic [     7:0] verdict_valid_o,
   output logic [     7:0] verdict_ok_o
 );
@@ -54,7 +56,7 @@ module tb_integrity
       lane: drain_lane_i,
       data: drain_data_i,
       read_error: drain_read_error_i,
-      window_error: 1'b0,
+      filler: drain_filler_i,
       first: drain_first_i,
       last: drain_last_i
     }
@@ -73,5 +75,6 @@ module tb_integrity
   assign beat_first_o = beat.first;
   assign beat_last_o = beat.last;
   assign beat_read_error_o = beat.read_error;
+  assign beat_filler_o = beat.filler;
 
 endmodule
