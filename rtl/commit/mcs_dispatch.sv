@@ -39,7 +39,8 @@ module mcs_dispatch
   localparam int unsigned LengthIndexWidth = $clog2(LengthSlots);
   localparam int unsigned BytesWidth = PayloadLengthWidth + 1;
   localparam int unsigned KeyWidth = BytesWidth + QueueLevelWidth;
-  localparam int unsigned EdgeWidth = TimeWidth + 1;
+  localparam int unsigned EdgeWidth = BucketEdgeWidth;
+  localparam logic [EdgeWidth-1:0] TimeEnd = {1'b1, {TimeWidth{1'b0}}};
   localparam int unsigned OrderLevelWidth = $clog2(Cfg.blocks_in_flight + 1);
 
   typedef logic [LaneIdWidth-1:0] lane_id_t;
@@ -47,13 +48,8 @@ module mcs_dispatch
   // candidate stage
   logic hold_valid_q;
   block_t hold_q;
-  logic [BucketCountWidth-1:0] bucket_q;
-  logic [EdgeWidth-1:0] edge_q;
-  logic [TimeWidth-1:0] width_q;
-  logic edge_primed_q;
-  logic [EdgeWidth-1:0] edge_next;
-  logic walk_step;
   logic hold_final;
+  logic cand_take;
   logic launch;
   logic direct;
   logic order_push;
@@ -96,21 +92,35 @@ module mcs_dispatch
 
   logic [OrderLevelWidth-1:0] order_level;
 
-  assign hold_final = (hold_q.status != StatusNone) || abort_i;
+  // bucket cursor
+  logic buckets_on_q;
+  logic [BucketCountWidth-1:0] bucket_count_q;
+  logic [TimeWidth-1:0] width_q;
+  logic [EdgeWidth-1:0] width_negated_q;
+  logic [BucketCountWidth-1:0] position_q;
+  logic [EdgeWidth-1:0] low_q;
+  logic [EdgeWidth-1:0] high_q;
+  logic settled_q;
+  logic walk_block;
+  logic [EdgeWidth-1:0] base_wide;
+  logic step_forward;
+  logic step_back;
+  logic [EdgeWidth-1:0] high_ahead;
+  logic [EdgeWidth-1:0] low_behind;
+  logic [EdgeWidth-1:0] high_forward;
+  logic [EdgeWidth-1:0] low_back;
 
-  // bucket walk, one edge per cycle
-  assign walk_step = hold_valid_q && !hold_final && (job_i.bucket_count != '0) && edge_primed_q &&
-                     (edge_q <= EdgeWidth'(hold_q.base_time)) &&
-                     ((bucket_q + 1'b1) < job_i.bucket_count);
+  assign hold_final = (hold_q.status != StatusNone) || abort_i;
 
   assign offer_busy = pending_q.lane || pending_q.integ || pending_q.pay;
 
-  assign launch = hold_valid_q && !hold_final && !walk_step && edge_primed_q && choice_valid_q &&
-                  !offer_busy && order_push_ready;
+  assign launch = hold_valid_q && !hold_final && settled_q && choice_valid_q && !offer_busy &&
+                  order_push_ready;
   assign direct = hold_valid_q && hold_final && order_push_ready;
   assign order_push = launch || direct;
 
   assign cand_ready_o = !abort_i && !job_start_i && (!hold_valid_q || order_push);
+  assign cand_take = cand_valid_i && cand_ready_o;
 
   always_comb begin
     order_entry = '0;
@@ -123,32 +133,15 @@ module mcs_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
-      bucket_q <= '0;
-      edge_q <= '0;
-      width_q <= '0;
-      edge_primed_q <= 1'b0;
       seq_q <= '0;
     end else if (job_start_i) begin
-      // the first edge is added in the next cycle to keep the job fields off the adder
       hold_valid_q <= 1'b0;
-      bucket_q <= '0;
-      edge_q <= EdgeWidth'(job_i.bucket_origin);
-      width_q <= job_i.bucket_width;
-      edge_primed_q <= 1'b0;
       seq_q <= '0;
     end else begin
-      if (cand_valid_i && cand_ready_o) begin
+      if (cand_take) begin
         hold_valid_q <= 1'b1;
       end else if (order_push) begin
         hold_valid_q <= 1'b0;
-      end
-
-      if (!edge_primed_q || walk_step) begin
-        edge_q <= edge_next;
-      end
-      edge_primed_q <= 1'b1;
-      if (walk_step) begin
-        bucket_q <= bucket_q + 1'b1;
       end
 
       if (order_push) begin
@@ -157,17 +150,73 @@ module mcs_dispatch
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (cand_take) begin
+      hold_q <= cand_i;
+    end
+  end
+
+  // bucket walk, one position per cycle in either direction
+  assign walk_block = hold_valid_q && (hold_q.status == StatusNone) && buckets_on_q;
+  assign base_wide = EdgeWidth'(hold_q.base_time);
+  assign step_forward = walk_block && (base_wide >= high_q) && (position_q <= bucket_count_q);
+  assign step_back = walk_block && (base_wide < low_q) && (position_q != '0);
+
   mcs_carry_select #(
     .Width(EdgeWidth)
-  ) u_edge_add (
-    .a_i  (edge_q),
+  ) u_high_add (
+    .a_i  (high_q),
     .b_i  (EdgeWidth'(width_q)),
-    .sum_o(edge_next)
+    .sum_o(high_ahead)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (cand_valid_i && cand_ready_o) begin
-      hold_q <= cand_i;
+  mcs_carry_select #(
+    .Width(EdgeWidth)
+  ) u_low_sub (
+    .a_i  (low_q),
+    .b_i  (width_negated_q),
+    .sum_o(low_behind)
+  );
+
+  // a forward step starts below 2^64, so the sum fits and bit 64 flags the hold
+  assign high_forward = (position_q == bucket_count_q || high_ahead[TimeWidth]) ? TimeEnd :
+                        high_ahead;
+  assign low_back = (position_q == BucketCountWidth'(1)) ? '0 : low_behind;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buckets_on_q <= 1'b0;
+      bucket_count_q <= '0;
+      width_q <= '0;
+      width_negated_q <= '0;
+      position_q <= '0;
+      low_q <= '0;
+      high_q <= '0;
+      settled_q <= 1'b0;
+    end else if (job_start_i) begin
+      buckets_on_q <= (job_i.bucket_count != '0);
+      bucket_count_q <= job_i.bucket_count;
+      width_q <= job_i.bucket_width;
+      position_q <= '0;
+      low_q <= '0;
+      high_q <= EdgeWidth'(job_i.bucket_origin);
+      settled_q <= 1'b0;
+    end else begin
+      // negated a cycle after the job starts, before any block can step back
+      width_negated_q <= -EdgeWidth'(width_q);
+
+      if (step_forward) begin
+        position_q <= position_q + 1'b1;
+        low_q <= high_q;
+        high_q <= high_forward;
+      end else if (step_back) begin
+        position_q <= position_q - 1'b1;
+        low_q <= low_back;
+        high_q <= low_q;
+      end
+
+      // launch waits a cycle for the compare, which keeps it off the launch path
+      settled_q <= hold_valid_q && !cand_take && !order_push && !step_forward && !step_back;
     end
   end
 
@@ -315,12 +364,12 @@ module mcs_dispatch
     if (launch) begin
       offer_q <= hold_q;
       offer_q.seq <= seq_q;
-      if (job_i.bucket_count != '0) begin
-        offer_q.bucket_pos  <= bucket_q + 1'b1;
-        offer_q.bucket_edge <= edge_q;
+      if (buckets_on_q) begin
+        offer_q.bucket_pos  <= position_q;
+        offer_q.bucket_edge <= high_q;
       end else begin
         offer_q.bucket_pos  <= BucketCountWidth'(1);
-        offer_q.bucket_edge <= {1'b1, {TimeWidth{1'b0}}};
+        offer_q.bucket_edge <= TimeEnd;
       end
     end
   end
@@ -398,5 +447,43 @@ module mcs_dispatch
 
   no_candidate_under_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !cand_ready_o);
+
+  // bucket cursor
+  position_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(position_q) <= 32'(bucket_count_q) + 1);
+
+  bounds_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) low_q <= high_q && high_q <= TimeEnd);
+
+  low_below_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) low_q < TimeEnd);
+
+  end_position_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    buckets_on_q && 32'(position_q) == 32'(bucket_count_q) + 1 |-> high_q == TimeEnd);
+
+  origin_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    position_q == '0 |-> low_q == '0);
+
+  one_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(step_forward && step_back));
+
+  no_walk_without_buckets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !buckets_on_q |-> position_q == '0 && !step_forward && !step_back);
+
+  launch_in_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    launch && buckets_on_q |->
+      (base_wide >= low_q || position_q == '0) &&
+      (base_wide < high_q || 32'(position_q) == 32'(bucket_count_q) + 1));
+
+  offer_position_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_q.lane |->
+      32'(offer_q.bucket_pos) <= 32'(bucket_count_q) + 1 && offer_q.bucket_edge <= TimeEnd &&
+      (32'(offer_q.bucket_pos) <= 32'(bucket_count_q) || offer_q.bucket_edge == TimeEnd));
 
 endmodule
