@@ -54,6 +54,7 @@ module mcs_rd_reasm
   // slot table
   logic [Slots-1:0] slot_busy_q;
   logic [Slots-1:0] slot_done_q;
+  logic [Slots-1:0] slot_closing_q;
   beats_t [Slots-1:0] slot_count_q;
   beats_t [Slots-1:0] slot_beats_q;
   logic [Slots-1:0][31:0] slot_age_q;
@@ -65,6 +66,8 @@ module mcs_rd_reasm
   logic r_valid_q;
   axi_r_t r_q;
   logic [SlotWidth-1:0] r_slot;
+  logic [Slots-1:0] r_hit_q;
+  logic [Slots-1:0] write_hit;
   logic write_en;
   logic write_final;
   logic [BufferAddrWidth-1:0] write_addr;
@@ -139,14 +142,16 @@ module mcs_rd_reasm
   logic out_first_q;
   logic out_last_q;
 
-  // r capture
+  // r capture, with the slot decoded on the way in to keep the id off a wide fan-out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
+      r_hit_q   <= '0;
     end else begin
       r_ready_q <= 1'b1;
       r_valid_q <= r_valid_i && r_ready_q;
+      r_hit_q   <= (r_valid_i && r_ready_q) ? (Slots'(1) << r_i.id[SlotWidth-1:0]) : '0;
     end
   end
 
@@ -158,14 +163,14 @@ module mcs_rd_reasm
 
   assign r_ready_o = r_ready_q;
   assign r_slot = r_q.id[SlotWidth-1:0];
-  assign write_en = r_valid_q && slot_busy_q[r_slot] && !slot_done_q[r_slot];
-  assign write_final = (slot_count_q[r_slot] + 1'b1) == slot_beats_q[r_slot];
+  assign write_hit = r_hit_q & slot_busy_q & ~slot_done_q;
+  assign write_en = write_hit != '0;
+  assign write_final = (write_hit & slot_closing_q) != '0;
   assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
 
   // beat index of a slot written by the next cycle, counting this cycle's write
   function automatic logic beat_written(input logic [SlotWidth-1:0] slot, input beats_t index);
-    return (slot_count_q[slot] > index)
-        || (write_en && (r_slot == slot) && (slot_count_q[slot] == index));
+    return (slot_count_q[slot] > index) || (write_hit[slot] && (slot_count_q[slot] == index));
   endfunction
 
   // slot table, freed one cycle after the final read
@@ -189,6 +194,7 @@ module mcs_rd_reasm
     if (!rst_ni) begin
       slot_busy_q <= '0;
       slot_done_q <= '0;
+      slot_closing_q <= '0;
       slot_count_q <= '0;
       slot_beats_q <= '0;
       slot_age_q <= '0;
@@ -198,15 +204,17 @@ module mcs_rd_reasm
       for (int unsigned s = 0; s < Slots; s++) begin
         slot_late_q[s] <= slot_busy_q[s] && !slot_done_q[s] && (slot_age_q[s] > watchdog_limit_i);
         if (alloc_valid_i && (alloc_slot_i == SlotWidth'(s))) begin
-          slot_busy_q[s]  <= 1'b1;
-          slot_done_q[s]  <= 1'b0;
+          slot_busy_q[s] <= 1'b1;
+          slot_done_q[s] <= 1'b0;
           slot_count_q[s] <= '0;
+          slot_closing_q[s] <= (alloc_beats_i == beats_t'(1));
           slot_beats_q[s] <= alloc_beats_i;
-          slot_age_q[s]   <= '0;
+          slot_age_q[s] <= '0;
         end else begin
-          if (write_en && (r_slot == SlotWidth'(s))) begin
-            slot_count_q[s] <= slot_count_q[s] + 1'b1;
-            if (write_final) begin
+          if (write_hit[s]) begin
+            slot_count_q[s]   <= slot_count_q[s] + 1'b1;
+            slot_closing_q[s] <= ((slot_count_q[s] + beats_t'(2)) == slot_beats_q[s]);
+            if (slot_closing_q[s]) begin
               slot_done_q[s] <= 1'b1;
             end
           end
@@ -468,6 +476,10 @@ module mcs_rd_reasm
   beat_for_open_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_q |-> slot_busy_q[r_slot] && !slot_done_q[r_slot]);
+
+  closing_matches_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_en |-> write_final == ((slot_count_q[r_slot] + 1'b1) == slot_beats_q[r_slot]));
 
   last_on_final_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_en |-> r_q.last == write_final);
