@@ -46,9 +46,14 @@ TOP_TESTS := \
   write_error_job \
   write_error_completion \
   dropped_read \
+  watchdog_held_block \
+  watchdog_abort_policy \
+  watchdog_first_candidate \
+  watchdog_read_timeout \
   host_abort \
   host_abort_reads_in_flight \
   abort_at_completion \
+  abort_result_ring_full \
   result_ring_exact \
   qlog_full \
   qlog_drops_race \
@@ -69,7 +74,30 @@ TOP_TESTS := \
   random_jobs:8 \
   fuzz_corpus \
   throughput \
-  pruning_measure
+  pruning_measure \
+  bucket_edge_run \
+  bucket_span_all \
+  bucket_outside \
+  bucket_order_step_back \
+  bucket_flagged_head \
+  bucket_stale_jobs \
+  bucket_counts \
+  bucket_width_one \
+  bucket_width_huge \
+  bucket_abort_host \
+  bucket_abort_policy \
+  bucket_write_error \
+  bucket_float_specials \
+  bucket_no_deadlock \
+  bucket_throughput
+
+# further seeds and sizes of the measurements, run by make test only
+# (an entry name:seed:+name=value passes the plusarg to the test)
+TOP_TESTS_MEASURE := \
+  throughput:2 \
+  throughput:3 \
+  throughput:4 \
+  fuzz_corpus:1:+blocks=20000
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)

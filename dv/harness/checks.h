@@ -6,6 +6,8 @@
 #include <stdexcept>
 #include <string>
 
+#include "mcs_model.h"
+
 namespace tb {
 
 std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
@@ -49,5 +51,24 @@ class Random {
  private:
   std::mt19937_64 engine_;
 };
+
+// aggregate fields and the bucket array against the model, the array byte for byte; bytes
+// from the end of the array to the end of the 1,024-entry slot must still hold fill when nonzero
+void check_aggregate_area(Checks& checks, const mcs::Memory& memory, const mcs::Job& job,
+                          const mcs::Expected& expected, const std::string& name,
+                          uint8_t fill = 0);
+
+constexpr uint8_t kAreaFill = 0xa5;
+constexpr uint64_t kAreaSlotBytes = mcs::kAggregateBytes + uint64_t(mcs::kMaxBuckets) * mcs::kBucketBytes;
+
+class Host;
+struct JobRun;
+
+// places the aggregate area in a slot of its own filled with kAreaFill, so a bucket the engine
+// never writes differs from the model's zero entry
+void prepare_area(Host& host, mcs::Job& job);
+// host.check without its aggregate comparison, then check_aggregate_area
+void check_run(Host& host, JobRun& run, const mcs::Expected& expected, bool host_aborted = false);
+void check_run(Host& host, JobRun& run);
 
 }  // namespace tb

@@ -64,6 +64,61 @@ void random_predicate(Random& random, mcs::Job& job, const mcs::Archive& archive
   job.nan_ordered = random.chance(0.5);
 }
 
+// bucket count, origin and width around the archive's span, with the odd tiny or huge width
+void random_buckets(Random& random, mcs::Job& job, const mcs::Archive& archive) {
+  uint64_t first = ~uint64_t(0);
+  uint64_t last = 0;
+  for (const mcs::Header& header : archive.headers) {
+    first = std::min(first, header.base_time);
+    last = std::max(last, header.base_time);
+  }
+  uint64_t span = last - first + 1;
+
+  uint32_t count = 0;
+  double pick = random.next() * (1.0 / 18446744073709551616.0);
+  if (pick < 0.15) {
+    count = 0;
+  } else if (pick < 0.3) {
+    count = mcs::kMaxBuckets;
+  } else if (pick < 0.4) {
+    count = uint32_t(random.range(1, 4));
+  } else {
+    count = uint32_t(random.range(1, mcs::kMaxBuckets));
+  }
+  job.bucket_count = uint16_t(count);
+  if (count == 0) {
+    // ignored fields, which must not matter
+    job.bucket_origin = random.chance(0.5) ? random.next() : 0;
+    job.bucket_width = random.chance(0.5) ? random.next() : 0;
+    return;
+  }
+
+  uint64_t width = std::max<uint64_t>(1, span / count * random.range(50, 200) / 100);
+  pick = random.next() * (1.0 / 18446744073709551616.0);
+  if (pick < 0.1) {
+    width = 1;
+  } else if (pick < 0.2) {
+    width = random.range(2, 64);
+  } else if (pick < 0.3) {
+    width = random.chance(0.5) ? ~uint64_t(0) : random.range(uint64_t(1) << 40, ~uint64_t(0));
+  }
+
+  uint64_t origin = first;
+  pick = random.next() * (1.0 / 18446744073709551616.0);
+  if (pick < 0.4) {
+    uint64_t back = random.below(span / 4 + 1);
+    origin = first >= back ? first - back : 0;
+  } else if (pick < 0.8) {
+    origin = first + random.below(span / 2 + 1);
+  } else if (pick < 0.9) {
+    origin = 0;
+  } else {
+    origin = ~uint64_t(0) - random.below(uint64_t(1) << 41);
+  }
+  job.bucket_origin = origin;
+  job.bucket_width = width;
+}
+
 }  // namespace
 
 TB_TEST(random_jobs) {
@@ -85,12 +140,16 @@ TB_TEST(random_jobs) {
       mcs::Job job = job_for(archive, job_id++);
       random_predicate(bench.random, job, archive);
       job.abort_on_error = bench.random.chance(0.2);
+      random_buckets(bench.random, job, archive);
+      prepare_area(host, job);
+      std::printf("job %u buckets %u from %llu width %llu\n", job.job_id, job.bucket_count,
+                  (unsigned long long)job.bucket_origin, (unsigned long long)job.bucket_width);
       host.submit(job, mcs::Faults(), false);
     }
     host.ring_doorbell();
     host.wait_all(4000000);
     for (JobRun& run : host.runs) {
-      if (run.job.job_id >= job_id - 3) host.check(run);
+      if (run.job.job_id >= job_id - 3) check_run(host, run);
     }
   }
   for (const JobRun& run : host.runs) std::printf("%s\n", describe(run.completion).c_str());
