@@ -74,5 +74,9 @@ The model leaves out the record contents (an interval is reduced to its first
 and last block), the join conditions (any join is allowed, which covers more
 cases than the design takes), the status and quarantine writes, the aggregator,
 ring wrap beyond the pointer range of 0 to 31, write errors, and the
-cycle-level timing of the write DMA. The policy abort is covered by the host
+cycle-level timing of the write DMA. The bucket array is left out as well. Its
+rollback follows the same rule as the aggregates (a flagged block leaves no
+trace and an abort keeps the committed prefix), and the reference model and
+the bucket tests of the top-level testbench check it against exact bucket
+bounds instead. The policy abort is covered by the host
 abort, which can arrive at any point, including right after a flagged commit.

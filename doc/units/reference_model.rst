@@ -36,7 +36,11 @@ abort whose first aborted candidate is ``abort_from``.
    * - ``intervals``
      - result records in the order they become visible
    * - ``aggregates``, ``aggregates_written``
-     - the 64-byte aggregate area, and whether it is written at all
+     - the 64-byte aggregate fields, and whether the aggregate area is
+       written at all
+   * - ``buckets``
+     - one ``Bucket`` per bucket of the descriptor, empty when the aggregate
+       area is not written
    * - ``qlog``
      - one quarantine entry per flagged block, in block order
    * - ``qlog_written``, ``qlog_dropped``
@@ -51,8 +55,7 @@ abort whose first aborted candidate is ``abort_from``.
 
 The quarantine entries may be written in any order, so the testbench compares
 them as a set. The quarantine counts assume that software consumes nothing
-while the job runs. Bucket entries are all zero in this version and are not
-modelled.
+while the job runs.
 
 Read faults are described by ``Faults``. An address in ``bad_beats`` fails on
 every read. An address in ``reread_bad_beats`` reads correctly in the
@@ -64,6 +67,29 @@ memory model must apply the same faults to the same reads.
 A payload read error is predicted from the first failing beat of the payload.
 The error also covers every later beat of its 1 KiB burst, but that never
 changes the prediction because bytes are examined in order.
+
+Time buckets
+------------
+
+Buckets are filled in the same pass as the aggregates. Every matching sample
+of a block that ends ``OK`` is added to the bucket of its own timestamp, in
+block order and then in time order, so a sample counts its whole step in its
+own bucket and ties on the minimum or maximum key keep the earliest sample.
+Samples of flagged, aborted and pruned blocks never reach this pass, so the
+aborted reading (``run_reference_aborted``) and the abort policy give the
+buckets of the committed prefix without any extra step.
+
+``bucket_index`` gives the bucket of a timestamp as the quotient
+``(t - origin) / width``, or ``kNoBucket`` for a timestamp before the origin
+or a quotient at or above the bucket count. The quotient is exact in 64 bits
+because ``t - origin`` cannot wrap. ``bucket_bounds`` works out the bounds of
+bucket ``b`` in 128-bit arithmetic as the specification states them, with the
+last timestamp clipped at 2^64 - 1 and no bounds at all for a bucket that
+starts beyond it. Every quotient is checked against these bounds, and a
+disagreement stops the model.
+
+``bucket_bytes`` turns the buckets into the array that follows the 64
+aggregate bytes, 32 bytes per bucket. A bucket without a sample is all zero.
 
 Archives
 --------
@@ -165,6 +191,8 @@ below and says so at that place in the source.
      - ``POLICY_ABORTED``, the aborted blocks listed as unspecified
    * - aggregate area of a job that ends in ``CONFIG_ERROR``
      - not written
+   * - bucket fields of a descriptor whose bucket count is zero
+     - ignored, and no bucket entry is expected
 
 Self-test
 ---------
@@ -175,7 +203,13 @@ values written out: the CRC-32C check value, float keys and their order,
 varints and zigzag, one payload per decoder status with its offset, interval
 joins and the gap rule, a run split by a time term, NaN policies, every
 directory and candidate pass status, the abort policy, host abort,
-quarantine space and descriptor validation. It then round-trips generated
+quarantine space and descriptor validation. The bucket cases cover a step
+that does not divide the width, samples before the origin and past the last
+bucket, a time term inside buckets, a bucket count of zero, edges clipped at
+2^64 - 1, widths of 1 and 2^64 - 1, ties of both zeros, NaNs under both
+policies and infinities, a flagged block, the abort policy and a host abort,
+and time stepping back across an ``ORDER`` block before a CRC-flagged block
+that reaches a bucket already filled. It then round-trips generated
 archives through the encoder and the decoder, including blocks at both size
 limits, and checks that stale CRCs catch every fuzzed block. It ends with
 ``model-selftest: N checks, M failed`` and exits non-zero on any failure.
