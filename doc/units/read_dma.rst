@@ -16,8 +16,7 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - header command registers and region checks, lane credits, issue
        arbiter, slot allocation, AR queue, byte counters
    * - ``mcs_rd_split``
-     - per lane, a two-entry payload command queue, the window check and the
-       split into bursts
+     - per lane, a two-entry payload command queue and the split into bursts
    * - ``mcs_rd_reasm``
      - slot table, reassembly buffer, destination queues, beat reader and
        output registers, slot watchdog
@@ -69,10 +68,11 @@ assertion checks.
 
 A payload command enters the lane's two-entry queue. When the splitter is
 empty it takes the head, computes ``ceil(length / 32)`` beats and the first
-burst, which ends at the next 1 KiB boundary or at the end of the payload.
-The window check of the whole rounded payload is made in the following cycle,
-so the burst is offered one cycle after the load. Later bursts start on 1 KiB
-boundaries and carry up to 32 beats.
+burst, which ends at the next 1 KiB boundary or at the end of the payload,
+and offers it in the following cycle. Later bursts start on 1 KiB boundaries
+and carry up to 32 beats. The scanner's ``WINDOW`` check keeps every payload
+inside the job window, so the splitter does not check the window, and an
+assertion fails on a payload that leaves it.
 
 The issue arbiter grants at most one requester per cycle, round-robin over the
 three clients and the lanes. A requester is eligible when its destination
@@ -100,17 +100,25 @@ burst is read at all) into the queue of its destination. Each header client
 has a queue of 16 entries and each lane one of 8, so issue order per
 destination is kept whatever order the slots complete in.
 
-Each destination has a cursor, the index of the next beat of its head entry.
-A destination is ready when that beat has been written, which is when the
-slot's beat count is above the cursor, or at once for an entry that needs no
-read. The reader grants one ready destination per cycle, round-robin, reads
-the beat and advances the cursor. A burst therefore drains while it still
-arrives, and beats of different lanes and clients can alternate from cycle to
-cycle, while each destination keeps its own order. After the last beat of a
-burst the entry is popped and its slot is freed in the same cycle, and the
-next entry of that destination can be read in the following cycle. A beat is
-counted only after its write, so the buffer never reads a word in the cycle it
-is written, which an assertion checks.
+Each destination moves the entry at the front of its queue into a head
+register, which holds the entry, a cursor (the index of the next beat), a
+final bit and a ready bit. The ready bit says that the cursor's beat is in
+the buffer, or that the entry needs no read. It is computed one cycle ahead
+from the slot's beat count, the beat being written in that cycle and the
+reader's grant, so the reader starts from registers and a destination can
+still be granted in every cycle. The reader grants one ready destination per
+cycle, round-robin, and advances its cursor. After the last beat of a burst
+the next entry is loaded in the same edge, and its slot is freed one cycle
+later. A burst therefore drains while it still arrives, and beats of
+different lanes and clients can alternate from cycle to cycle, while each
+destination keeps its own order. An entry that reaches an empty head register
+takes one cycle more than one that follows a granted entry. A beat becomes
+ready only in the cycle after its write, so the buffer never reads a word in
+the cycle it is written, which an assertion checks.
+
+The returning beat's slot is decoded to one-hot when the R beat is captured,
+and each slot keeps a flag that its next write is its last, so no adder or
+wide multiplexer lies between the capture register and the slot table.
 The read address is registered before it reaches the buffer and the error
 marks, because the marks are held in registers and their read multiplexer
 does not fit in the cycle of the grant. The buffer answers one cycle later,
@@ -124,10 +132,8 @@ Region violations
 -----------------
 
 A header command outside its region is not read. Its entry returns the
-command's beats with ``error`` set and zero data. A payload outside the window
-is not read either, but it is still split into bursts, takes credit and
-drains its beats with ``window_error`` set. Both kinds pass through the same
-destination queues as real bursts, so they keep their place in the order.
+command's beats with ``error`` set and zero data, and passes through the same
+destination queue as real bursts, so it keeps its place in the order.
 
 Abort
 -----
@@ -167,7 +173,7 @@ the rules above, and the lanes are modelled with their 128-line FIFO.
      - Checks
    * - random jobs
      - data, order, ``last``, ``first`` and error marking of every beat per
-       client and lane, region violations at both ends, no read outside the
+       client and lane, header region violations at both ends, no read outside the
        regions, ``ARID`` never reused while outstanding, no 1 KiB crossing,
        lane FIFO never overrun, byte counters
    * - throughput

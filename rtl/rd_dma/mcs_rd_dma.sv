@@ -65,7 +65,6 @@ module mcs_rd_dma
   beats_t [Lanes-1:0] burst_beats;
   logic [Lanes-1:0] burst_first;
   logic [Lanes-1:0] burst_last;
-  logic [Lanes-1:0] burst_window_error;
   logic [Lanes-1:0] burst_grant;
   logic [Lanes-1:0] split_idle;
   credit_t [Lanes-1:0] credit_q;
@@ -168,29 +167,27 @@ module mcs_rd_dma
   // payload splitters and credits
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     mcs_rd_split u_split (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .flush_i             (abort_i || job_start_i),
-      .window_base_i       (job_i.window_base),
-      .window_end_i        (window_end_q),
-      .pay_valid_i         (pay_valid_i[l]),
-      .pay_i               (pay_i[l]),
-      .pay_ready_o         (pay_ready_o[l]),
-      .burst_valid_o       (burst_valid[l]),
-      .burst_addr_o        (burst_addr[l]),
-      .burst_beats_o       (burst_beats[l]),
-      .burst_first_o       (burst_first[l]),
-      .burst_last_o        (burst_last[l]),
-      .burst_window_error_o(burst_window_error[l]),
-      .burst_grant_i       (burst_grant[l]),
-      .idle_o              (split_idle[l])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (abort_i || job_start_i),
+      .window_base_i(job_i.window_base),
+      .window_end_i (window_end_q),
+      .pay_valid_i  (pay_valid_i[l]),
+      .pay_i        (pay_i[l]),
+      .pay_ready_o  (pay_ready_o[l]),
+      .burst_valid_o(burst_valid[l]),
+      .burst_addr_o (burst_addr[l]),
+      .burst_beats_o(burst_beats[l]),
+      .burst_first_o(burst_first[l]),
+      .burst_last_o (burst_last[l]),
+      .burst_grant_i(burst_grant[l]),
+      .idle_o       (split_idle[l])
     );
 
     assign burst_grant[l] = grant[ReadClients+l];
 
     assign request[ReadClients+l] = burst_valid[l] && !abort_i && push_ready[ReadClients+l]
-        && (credit_q[l] >= credit_t'(burst_beats[l]))
-        && (burst_window_error[l] || (slot_free && ar_space));
+        && (credit_q[l] >= credit_t'(burst_beats[l])) && slot_free && ar_space;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -278,11 +275,10 @@ module mcs_rd_dma
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (grant[ReadClients+l]) begin
-        grant_synthetic = burst_window_error[l];
-        grant_addr = burst_addr[l];
+        grant_addr  = burst_addr[l];
         grant_beats = burst_beats[l];
         grant_first = burst_first[l];
-        grant_last = burst_last[l];
+        grant_last  = burst_last[l];
       end
     end
   end

@@ -138,7 +138,7 @@ module mcs_rd_reasm
   logic out_final_q;
   logic [LaneIdWidth-1:0] out_lane_q;
   logic out_read_error_q;
-  logic out_window_error_q;
+  logic out_filler_q;
   logic out_first_q;
   logic out_last_q;
 
@@ -448,7 +448,7 @@ module mcs_rd_reasm
       out_final_q <= stage_final_q;
       out_lane_q <= LaneIdWidth'(stage_source_q - SourceWidth'(ReadClients));
       out_read_error_q <= run_error;
-      out_window_error_q <= stage_synthetic_q;
+      out_filler_q <= stage_synthetic_q;
       out_first_q <= stage_first_q;
       out_last_q <= stage_last_q;
     end
@@ -464,7 +464,7 @@ module mcs_rd_reasm
       lane: out_lane_q,
       data: out_data_q,
       read_error: out_read_error_q,
-      filler: out_window_error_q,
+      filler: out_filler_q,
       first: out_first_q,
       last: out_last_q
     };

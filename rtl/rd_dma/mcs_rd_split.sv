@@ -14,7 +14,6 @@ module mcs_rd_split
   output logic         [BurstBeatsWidth-1:0] burst_beats_o,
   output logic                               burst_first_o,
   output logic                               burst_last_o,
-  output logic                               burst_window_error_o,
   input  logic                               burst_grant_i,
   output logic                               idle_o
 );
@@ -42,9 +41,6 @@ module mcs_rd_split
   payload_beats_t split_left_q;
   burst_beats_t split_beats_q;
   logic split_first_q;
-  logic split_window_error_q;
-  logic split_above_base_q;
-  logic split_checked_q;
   logic split_last;
   logic [AddrWidth:0] split_end;
 
@@ -69,7 +65,6 @@ module mcs_rd_split
     .level_o     (queue_level)
   );
 
-  // load, then check the window end one cycle later to keep the adder off the queue output
   assign head_beats = payload_beats_t'(head.length[PayloadLengthWidth-1:BeatShift])
       + payload_beats_t'(head.length[BeatShift-1:0] != '0);
   assign split_end = {1'b0, split_addr_q} + ((AddrWidth + 1)'(split_left_q) << BeatShift);
@@ -83,31 +78,22 @@ module mcs_rd_split
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_valid_q   <= 1'b0;
-      split_checked_q <= 1'b0;
+      split_valid_q <= 1'b0;
     end else if (flush_i) begin
-      split_valid_q   <= 1'b0;
-      split_checked_q <= 1'b0;
+      split_valid_q <= 1'b0;
     end else if (head_pop) begin
-      split_valid_q   <= 1'b1;
-      split_checked_q <= 1'b0;
+      split_valid_q <= 1'b1;
     end else if (burst_grant_i && split_last) begin
-      split_valid_q   <= 1'b0;
-      split_checked_q <= 1'b0;
-    end else if (split_valid_q) begin
-      split_checked_q <= 1'b1;
+      split_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
-      split_addr_q <= head.addr;
-      split_left_q <= head_beats;
+      split_addr_q  <= head.addr;
+      split_left_q  <= head_beats;
       split_beats_q <= clip_beats(head_beats, head_room);
       split_first_q <= 1'b1;
-      split_above_base_q <= head.addr >= window_base_i;
-    end else if (split_valid_q && !split_checked_q) begin
-      split_window_error_q <= !split_above_base_q || (split_end > window_end_i);
     end else if (burst_grant_i) begin
       // every burst after the first starts on a 1 KiB boundary; the carry into the upper
       // half is the and of the lower half, so no carry chain spans the whole address
@@ -120,12 +106,11 @@ module mcs_rd_split
     end
   end
 
-  assign burst_valid_o = split_valid_q && split_checked_q;
+  assign burst_valid_o = split_valid_q;
   assign burst_addr_o = split_addr_q;
   assign burst_beats_o = split_beats_q;
   assign burst_first_o = split_first_q;
   assign burst_last_o = split_last;
-  assign burst_window_error_o = split_window_error_q;
   assign idle_o = !split_valid_q && (queue_level == '0);
 
   // checks
@@ -143,6 +128,11 @@ module mcs_rd_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     split_valid_q |-> (burst_beats_t'(split_addr_q[BurstShift-1:BeatShift]) + split_beats_q)
                       <= burst_beats_t'(BurstBeats));
+
+  // the scanner's window check keeps every payload inside the job window
+  payload_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    split_valid_q |-> split_addr_q >= window_base_i && split_end <= window_end_i);
 
   burst_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) split_valid_q |-> split_beats_q != '0);

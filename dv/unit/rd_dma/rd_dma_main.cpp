@@ -100,7 +100,6 @@ struct HeaderBeat {
 
 struct Stats {
   int headers_outside = 0;
-  int payloads_outside = 0;
   int error_beats = 0;
   int mid_burst_errors = 0;
   int peak_outstanding = 0;
@@ -114,7 +113,7 @@ struct PayloadCommand {
 struct DrainBeat {
   uint64_t addr;
   bool read_error;
-  bool window_error;
+  bool filler;
   bool first;
   bool last;
 };
@@ -469,9 +468,9 @@ class Bench {
         drain_expected_[lane].pop_front();
         check(top_->drain_first_o == want.first, "drain first flag", want.addr);
         check(top_->drain_last_o == want.last, "drain last flag", want.addr);
-        check(top_->drain_filler_o == want.window_error, "drain filler flag", want.addr);
+        check(top_->drain_filler_o == want.filler, "drain filler flag", want.addr);
         check(top_->drain_read_error_o == want.read_error, "drain read error", want.addr);
-        if (!want.read_error && !want.window_error) {
+        if (!want.read_error && !want.filler) {
           check(drain_data_matches(want.addr), "drain data", want.addr);
         }
       }
@@ -547,22 +546,19 @@ class Bench {
   void accept_payload(int lane) {
     const PayloadCommand command = payload_pending_[lane].front();
     const uint64_t beats = (command.length + kBeatBytes - 1) / kBeatBytes;
-    const bool inside = in_window(command.addr, kBeatBytes * beats);
-    stats_.payloads_outside += inside ? 0 : 1;
-    if (inside) {
-      expected_payload_bytes_ += kBeatBytes * beats;
-    }
+    check(in_window(command.addr, kBeatBytes * beats), "payload outside the window", command.addr);
+    expected_payload_bytes_ += kBeatBytes * beats;
     bool sticky = false;
     for (uint64_t i = 0; i < beats; ++i) {
       const uint64_t addr = command.addr + kBeatBytes * i;
       if (addr % kBurstBytes == 0) {
         sticky = false;
       }
-      stats_.error_beats += (inside && beat_response(addr) != 0) ? 1 : 0;
-      stats_.mid_burst_errors +=
-          (inside && beat_response(addr) != 0 && addr % kBurstBytes != 0) ? 1 : 0;
-      sticky = sticky || (inside && beat_response(addr) != 0);
-      drain_expected_[lane].push_back({addr, sticky, !inside, i == 0, i == beats - 1});
+      const bool error = beat_response(addr) != 0;
+      stats_.error_beats += error ? 1 : 0;
+      stats_.mid_burst_errors += (error && addr % kBurstBytes != 0) ? 1 : 0;
+      sticky = sticky || error;
+      drain_expected_[lane].push_back({addr, sticky, false, i == 0, i == beats - 1});
     }
   }
 
@@ -652,10 +648,9 @@ void random_job(Bench& bench, int headers, int payloads, bool with_violations) {
         break;
     }
     const uint64_t span = ((length + kBeatBytes - 1) / kBeatBytes) * kBeatBytes;
-    uint64_t addr = kWindowBase + kBeatBytes * (rng() % ((kWindowSize - span) / kBeatBytes + 1));
-    if (with_violations && rng() % 10 == 0) {
-      addr = (rng() & 1) ? kWindowBase + kWindowSize - span + kBeatBytes : kWindowBase - kBeatBytes;
-    }
+    // payloads always lie inside the window, which the scanner guarantees
+    const uint64_t addr =
+        kWindowBase + kBeatBytes * (rng() % ((kWindowSize - span) / kBeatBytes + 1));
     bench.add_payload(lane, addr, length);
   }
 }
@@ -672,10 +667,10 @@ void test_random(Bench& bench, int jobs, int headers, int payloads) {
     }
   }
   std::printf(
-      "random: %d jobs done at cycle %llu, %d header and %d payload commands outside their"
-      " region, %d payload error beats (%d mid-burst), %d reads in flight at peak\n",
+      "random: %d jobs done at cycle %llu, %d header commands outside their region, %d payload"
+      " error beats (%d mid-burst), %d reads in flight at peak\n",
       jobs, static_cast<unsigned long long>(bench.cycle()), bench.stats_.headers_outside,
-      bench.stats_.payloads_outside, bench.stats_.error_beats, bench.stats_.mid_burst_errors,
+      bench.stats_.error_beats, bench.stats_.mid_burst_errors,
       bench.stats_.peak_outstanding);
 }
 
