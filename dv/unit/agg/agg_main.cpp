@@ -984,6 +984,18 @@ void job_start_cases(Bench& bench) {
     push_block(bench, job, kStatusOk, {0, 1023}, 0);
     bench.run_job(job);
   }
+  // a reset leaves the table RAM as it was
+  {
+    Job job = new_job(bench, "clear_before_reset", true, kMaxBuckets);
+    push_block(bench, job, kStatusOk, range_of(0, kMaxBuckets - 1), 0);
+    bench.run_job(job);
+  }
+  bench.reset();
+  {
+    Job job = new_job(bench, "clear_after_reset", false, kMaxBuckets);
+    push_block(bench, job, kStatusOk, {512}, 0);
+    bench.run_job(job);
+  }
 }
 
 // extremes by key: both zeros tie, NaNs and infinities order by their keys
