@@ -4,14 +4,11 @@ module mcs_gate_err_mgr_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  localparam int unsigned Lanes = DefaultCfg.lanes;
+  localparam string Unit = "mcs_err_mgr";
 
-  logic clk;
-  // the units also sample the reset in their assertions
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic in_reset;
+  `include "mcs_gate_reset.svh"
+
+  localparam int unsigned Lanes = DefaultCfg.lanes;
 
   reg_cfg_t cfg;
   job_t job;
@@ -96,9 +93,6 @@ module mcs_gate_err_mgr_tb;
     .qlog_written_o       (qlog_written)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("finish_done_o", $isunknown(finish_done), in_reset);
     check_known("scan_status_ready_o", $isunknown(scan_status_ready), in_reset);
@@ -111,25 +105,5 @@ module mcs_gate_err_mgr_tb;
     check_known("qlog_valid_o", $isunknown(qlog_valid), in_reset);
     check_known("qlog_drop_event_o", $isunknown(qlog_drop_event), in_reset);
   endtask
-
-  // the first edge in reset is not checked, because the flops only clear
-  // once the reset is seen
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_err_mgr");
-    $finish;
-  end
 
 endmodule

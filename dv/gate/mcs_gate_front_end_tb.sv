@@ -4,14 +4,11 @@ module mcs_gate_front_end_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  logic clk;
-  // the units also sample the reset in their assertions
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic in_reset;
+  localparam string Unit = "mcs_front_end";
 
-  axil_req_t axil_req;
+  `include "mcs_gate_reset.svh"
+
+axil_req_t axil_req;
   rd_data_t rd_data;
   job_code_e query_code;
   job_stats_t stats;
@@ -72,9 +69,6 @@ module mcs_gate_front_end_tb;
     .mem_timeout_i    (1'b0)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("s_axil_rsp_o.aw_ready", $isunknown(axil_rsp.aw_ready), in_reset);
     check_known("s_axil_rsp_o.w_ready", $isunknown(axil_rsp.w_ready), in_reset);
@@ -89,23 +83,5 @@ module mcs_gate_front_end_tb;
     check_known("finish_o", $isunknown(finish), in_reset);
     check_known("cq_valid_o", $isunknown(cq_valid), in_reset);
   endtask
-
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_front_end");
-    $finish;
-  end
 
 endmodule

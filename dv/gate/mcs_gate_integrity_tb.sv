@@ -4,14 +4,11 @@ module mcs_gate_integrity_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  localparam int unsigned Lanes = DefaultCfg.lanes;
+  localparam string Unit = "mcs_integrity";
 
-  logic clk;
-  // the units also sample the reset in their assertions
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic in_reset;
+  `include "mcs_gate_reset.svh"
+
+  localparam int unsigned Lanes = DefaultCfg.lanes;
 
   drain_beat_t drain;
   block_t [Lanes-1:0] blocks;
@@ -45,31 +42,10 @@ module mcs_gate_integrity_tb;
     .verdict_ok_o   (verdict_ok)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("block_ready_o", $isunknown(block_ready), in_reset);
     check_known("beat_valid_o", $isunknown(beat_valid), in_reset);
     check_known("verdict_valid_o", $isunknown(verdict_valid), in_reset);
   endtask
-
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_integrity");
-    $finish;
-  end
 
 endmodule

@@ -4,11 +4,11 @@ module mcs_gate_lane_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  logic clk;
-  logic rst_n;
-  logic in_reset;
+  localparam string Unit = "mcs_lane";
 
-  job_t job;
+  `include "mcs_gate_reset.svh"
+
+job_t job;
   block_t block;
   lane_beat_t beat;
 
@@ -49,9 +49,6 @@ module mcs_gate_lane_tb;
     .progress_o     (progress)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("block_ready_o", $isunknown(block_ready), in_reset);
     check_known("line_free_o", $isunknown(line_free), in_reset);
@@ -59,23 +56,5 @@ module mcs_gate_lane_tb;
     check_known("busy_o", $isunknown(busy), in_reset);
     check_known("progress_o", $isunknown(progress), in_reset);
   endtask
-
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_lane");
-    $finish;
-  end
 
 endmodule

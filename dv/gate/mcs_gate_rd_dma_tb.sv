@@ -4,14 +4,11 @@ module mcs_gate_rd_dma_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  localparam int unsigned Lanes = DefaultCfg.lanes;
+  localparam string Unit = "mcs_rd_dma";
 
-  logic clk;
-  // the units also sample the reset in their assertions
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic in_reset;
+  `include "mcs_gate_reset.svh"
+
+  localparam int unsigned Lanes = DefaultCfg.lanes;
 
   reg_cfg_t cfg;
   job_t job;
@@ -73,9 +70,6 @@ module mcs_gate_rd_dma_tb;
     .header_bytes_o (header_bytes)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("ar_valid_o", $isunknown(ar_valid), in_reset);
     check_known("r_ready_o", $isunknown(r_ready), in_reset);
@@ -86,23 +80,5 @@ module mcs_gate_rd_dma_tb;
     check_known("idle_o", $isunknown(idle), in_reset);
     check_known("mem_timeout_o", $isunknown(mem_timeout), in_reset);
   endtask
-
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_rd_dma");
-    $finish;
-  end
 
 endmodule

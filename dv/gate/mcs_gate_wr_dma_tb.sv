@@ -4,14 +4,11 @@ module mcs_gate_wr_dma_tb;
   import mcs_pkg::*;
   import mcs_gate_pkg::*;
 
-  logic clk;
-  // the units also sample the reset in their assertions
-  /* verilator lint_off SYNCASYNCNET */
-  logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-  logic in_reset;
+  localparam string Unit = "mcs_wr_dma";
 
-  reg_cfg_t cfg;
+  `include "mcs_gate_reset.svh"
+
+reg_cfg_t cfg;
   job_t job;
   axi_b_t axi_b;
   result_record_t result;
@@ -75,9 +72,6 @@ module mcs_gate_wr_dma_tb;
     .idle_o           (idle)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
   task automatic check_outputs();
     check_known("aw_valid_o", $isunknown(aw_valid), in_reset);
     check_known("w_valid_o", $isunknown(w_valid), in_reset);
@@ -88,23 +82,5 @@ module mcs_gate_wr_dma_tb;
     check_known("write_error_o", $isunknown(write_error), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
   endtask
-
-  initial begin
-    rst_n = 1'b0;
-    in_reset = 1'b1;
-    repeat (2) @(posedge clk);
-    repeat (ResetCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-    repeat (RunCycles) begin
-      @(negedge clk);
-      check_outputs();
-    end
-    report("mcs_wr_dma");
-    $finish;
-  end
 
 endmodule
