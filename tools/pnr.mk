@@ -1,5 +1,7 @@
 # unit-level synthesis, layout, equivalence and gate-level reset test
-PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane
+PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane \
+  mcs_rst_sync mcs_dir_scan mcs_dispatch mcs_reorder mcs_merge mcs_pred_lane mcs_piece_span \
+  mcs_result_build mcs_agg_lane mcs_result_queue mcs_div64
 PNR_THREADS ?= 4
 # sources are taken from this commit, or from the working tree when it is empty
 PNR_REVISION ?= HEAD
@@ -8,7 +10,7 @@ PNR_CORNERS := WC BC
 PNR_SYNTH := gatesyn $(CURDIR)/tools/synth_unit.tcl
 PNR_ROUTER := /usr/local/bin/laypnr
 PNR_EQUIVALENCE := eqcheck
-PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1
+PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1 -I $(CURDIR)/dv/gate
 
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -106,7 +108,8 @@ pnr-eq-$(1): pnr-layout-$(1)
 
 pnr-gate-$(1): pnr-synth-$(1)
 	mkdir -p $$(PNR_DIR_$(1))/gate
-	$(PNR_GATE_SIM) $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
+	$(PNR_GATE_SIM) $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv $$(PNR_SOURCE_$(1))/rtl/pred/mcs_pred_pkg.sv \
+	  dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
 	  $$(wildcard $$(PNR_SOURCE_$(1))/rtl/models/*.sv) \
 	  $$(PNR_DIR_$(1))/synth/$(1).v dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv \
 	  --top $(subst mcs_,mcs_gate_,$(1))_tb > $$(PNR_DIR_$(1))/gate/sim.log 2>&1; \
