@@ -208,6 +208,8 @@ std::vector<Bytes> expected_beats(const Job& job) {
   return beats;
 }
 
+void print_partials(const Job& job, int bucket);
+
 struct Tally {
   uint64_t jobs = 0;
   uint64_t blocks = 0;
@@ -672,6 +674,7 @@ void Bench::run_job(const Job& job) {
       std::printf("\n    got ");
       for (int b = kBeatBytes - 1; b >= 0; --b) std::printf("%02x", written_[beat].second[b]);
       std::printf("\n");
+      if (beat >= kAreaBeats) print_partials(job, static_cast<int>(beat - kAreaBeats));
     }
   }
   if (mismatches > 4) std::printf("  %s: %d beats differ\n", job.name.c_str(), mismatches);
@@ -684,6 +687,23 @@ void Bench::run_job(const Job& job) {
   if (hung) {
     ++tally_.hangs;
     reset();
+  }
+}
+
+// the stream position of every partial of one bucket, for a failure report
+void print_partials(const Job& job, int bucket) {
+  size_t position = 0;
+  for (const Block& block : job.blocks) {
+    ++position;
+    for (const Record& record : block.records) {
+      ++position;
+      if (!record.is_bucket || record.partial.bucket != bucket) continue;
+      const Partial& p = record.partial;
+      std::printf("    beat %zu block %u status 0x%02x: count %u time 0x%llx min 0x%08x max 0x%08x\n",
+                  position - 1, block.index, block.status, p.count,
+                  static_cast<unsigned long long>(p.time), p.min_value, p.max_value);
+    }
+    ++position;
   }
 }
 
