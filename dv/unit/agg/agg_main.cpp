@@ -491,6 +491,11 @@ void Bench::observe() {
   } else {
     stall_run_ = 0;
   }
+  // and never on a beat of another kind, whether or not it is valid
+  const bool bucket_input =
+      top_->commit_kind_i == kCommitRecord && top_->rec_kind_i == kRecordBucket;
+  check(bucket_input || top_->commit_ready_o, "commit_ready low on a beat that is not a bucket record",
+        top_->commit_kind_i);
   check(top_->commit_fire_o == (offered && top_->commit_ready_o), "fire output", cursor_);
 
   fired_ = top_->commit_fire_o;
