@@ -5,7 +5,7 @@ module mcs_agg
 ) (
   input  logic    clk_i,
   input  logic    rst_ni,
-  // only the value type and the aggregate area fields of the job are used
+  // only the value type, the bucket count and the aggregate area fields of the job are used
   // verilator lint_off UNUSEDSIGNAL
   input  job_t    job_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -13,7 +13,7 @@ module mcs_agg
   input  logic    finish_i,
   output logic    finish_done_o,
   input  logic    commit_valid_i,
-  // records pass the aggregator, only the block summary is folded
+  // interval records pass the aggregator
   // verilator lint_off UNUSEDSIGNAL
   input  commit_t commit_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -39,6 +39,28 @@ module mcs_agg
   } agg_state_e;
 
   agg_state_e state_q;
+
+  // commit stream
+  logic accept;
+  logic bucket_offered;
+  logic bucket_push;
+  logic block_end;
+  logic block_ok;
+  bucket_partial_t partial;
+
+  // partial ring and bucket table
+  logic ring_full;
+  logic ring_drained;
+  logic part_valid;
+  bucket_partial_t part;
+  logic table_idle;
+  logic bucket_valid;
+  logic [DataWidth-1:0] bucket_beat;
+  logic bucket_ready;
+
+  // order of a block's partials
+  logic block_partial_q;
+  logic [BucketIndexWidth-1:0] block_bucket_q;
 
   // folded summary stage
   logic fold_valid_q;
@@ -78,7 +100,63 @@ module mcs_agg
   logic [DataWidth-1:0] high_beat;
   logic beat_taken;
 
-  assign commit_ready_o = 1'b1;
+  // a full ring holds back bucket records only, so a block's end is always taken
+  assign bucket_offered = (commit_i.kind == CommitRecord) && (commit_i.record.kind == RecordBucket);
+  assign commit_ready_o = !(ring_full && bucket_offered);
+  assign accept = commit_valid_i && commit_ready_o;
+  assign bucket_push = accept && bucket_offered;
+  assign block_end = accept && (commit_i.kind == CommitEnd);
+  assign block_ok = (commit_i.summary.status == StatusOk);
+  assign partial = record_partial(commit_i.record);
+
+  mcs_bucket_ring #(
+    .Depth(MaxBuckets)
+  ) u_ring (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .job_start_i   (job_start_i),
+    .push_i        (bucket_push),
+    .push_partial_i(partial),
+    .full_o        (ring_full),
+    .commit_i      (block_end && block_ok),
+    .rewind_i      (block_end && !block_ok),
+    .part_valid_o  (part_valid),
+    .part_o        (part),
+    .drained_o     (ring_drained)
+  );
+
+  mcs_bucket_table #(
+    .Depth(MaxBuckets)
+  ) u_table (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_start_i (job_start_i),
+    .value_int_i (job_i.value_int),
+    .part_valid_i(part_valid),
+    .part_i      (part),
+    .idle_o      (table_idle),
+    .out_start_i (state_q == AggStart),
+    .out_count_i (job_i.bucket_count),
+    .beat_valid_o(bucket_valid),
+    .beat_o      (bucket_beat),
+    .beat_ready_i(bucket_ready)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_partial_q <= 1'b0;
+    end else if (job_start_i || block_end) begin
+      block_partial_q <= 1'b0;
+    end else if (bucket_push) begin
+      block_partial_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bucket_push) begin
+      block_bucket_q <= partial.bucket;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,8 +164,7 @@ module mcs_agg
     end else if (job_start_i) begin
       fold_valid_q <= 1'b0;
     end else begin
-      fold_valid_q <= commit_valid_i && (commit_i.kind == CommitEnd) &&
-                      (commit_i.summary.status == StatusOk) && (commit_i.summary.count != '0);
+      fold_valid_q <= block_end && block_ok && (commit_i.summary.count != '0);
     end
   end
 
@@ -214,12 +291,14 @@ module mcs_agg
     unique case (state_q)
       AggWriteLow: wr_cmd_o.data = low_beat;
       AggWriteHigh: wr_cmd_o.data = high_beat;
+      AggWriteBuckets: wr_cmd_o.data = bucket_beat;
       default: wr_cmd_o.data = '0;
     endcase
   end
 
   assign wr_valid_o = (state_q == AggWriteLow) || (state_q == AggWriteHigh) ||
-                      (state_q == AggWriteBuckets);
+                      ((state_q == AggWriteBuckets) && bucket_valid);
+  assign bucket_ready = (state_q == AggWriteBuckets) && wr_ready_i;
   assign beat_taken = wr_valid_o && wr_ready_i;
   assign finish_done_o = (state_q == AggDone);
 
@@ -249,7 +328,8 @@ module mcs_agg
 
       unique case (state_q)
         AggCollect: begin
-          if ((finish_pending_q || finish_i) && !fold_valid_q && !commit_valid_i) begin
+          if ((finish_pending_q || finish_i) && !fold_valid_q && !commit_valid_i && ring_drained &&
+              table_idle) begin
             state_q <= AggStart;
             addr_q <= job_i.aggregate_addr;
             buckets_left_q <= job_i.bucket_count;
@@ -300,5 +380,21 @@ module mcs_agg
 
   bucket_count_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(buckets_left_q) <= Cfg.max_buckets);
+
+  bucket_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bucket_push |-> 32'(partial.bucket) < 32'(job_i.bucket_count));
+
+  partials_increase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bucket_push && block_partial_q |-> partial.bucket > block_bucket_q);
+
+  no_partial_after_finish :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    state_q != AggCollect |-> !part_valid && table_idle && ring_drained);
+
+  ready_only_for_full_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_ready_o |-> ring_full && bucket_offered);
 
 endmodule
