@@ -84,6 +84,7 @@ struct Block {
   bool integ_taken = false;
   bool pay_taken = false;
   size_t records_pushed = 0;  // includes the block end
+  size_t partials_end = 0;    // records up to and including the last partial
   bool summary_pushed = false;
   bool started = false;
   size_t records_committed = 0;
@@ -202,6 +203,7 @@ class Bench {
   void bucket_reference(uint64_t base, uint16_t* position, wide* edge) const;
   void tally_bucket(uint16_t position, wide edge);
   bool lane_is_best(int lane, size_t snapshot) const;
+  Block* working_block(int lane) const;
 
   Vtb_reorder* top_;
   std::mt19937_64 rng_;
@@ -241,6 +243,8 @@ class Bench {
   bool narrow_values_ = false;
   int narrow_side_ = 0;
   int last_position_ = -1;
+  Block* rec_offer_ = nullptr;
+  Block* sum_offer_ = nullptr;
 };
 
 // values that tie or sit at the edges of both orders
@@ -383,13 +387,26 @@ Job Bench::make_job(int number) {
   // bucket partials, strictly increasing within a block, spread among the intervals
   if (job.bucket_count != 0) {
     const int partial_rate = random(20, 90);
+    // a block with many partials holds the drain back, so the short blocks after it drain
+    // back to back, and a narrow window makes them hit one bucket in consecutive cycles
+    const int flood_rate = job.bucket_count >= 16 ? random(0, 8) : 0;
+    const bool hot = chance(40);
+    const int window = random(1, 3);
+    const int window_low = random(0, std::max(0, job.bucket_count - window));
     for (Block& block : job.blocks) {
       if (!chance(partial_rate)) continue;
-      const int most = (job.bucket_count == 1024 && chance(3)) ? 1024 : 8;
-      int wanted = random(1, std::min<int>(most, job.bucket_count));
+      const bool flood = chance(flood_rate);
+      int low = 0;
+      int high = job.bucket_count;
+      if (hot && !flood) {
+        low = window_low;
+        high = std::min<int>(job.bucket_count, window_low + window);
+      }
+      const int most = flood ? high - low : std::min(8, high - low);
+      int wanted = random(flood ? most / 2 + 1 : 1, most);
       std::vector<Record> partials;
-      for (int bucket = 0; bucket < job.bucket_count && wanted > 0; ++bucket) {
-        if (random(0, job.bucket_count - bucket - 1) >= wanted) continue;
+      for (int bucket = low; bucket < high && wanted > 0; ++bucket) {
+        if (random(0, high - bucket - 1) >= wanted) continue;
         --wanted;
         Record record;
         record.kind = kRecordBucket;
@@ -408,6 +425,9 @@ Job Bench::make_job(int number) {
         merged.push_back(take_partial ? partials[partial++] : block.records[interval++]);
       }
       block.records.swap(merged);
+      for (size_t at = 0; at < block.records.size(); ++at) {
+        if (block.records[at].kind == kRecordBucket) block.partials_end = at + 1;
+      }
     }
   }
 
@@ -472,6 +492,15 @@ void Bench::tally_bucket(uint16_t position, wide edge) {
   last_position_ = position;
 }
 
+// the oldest block of the lane whose block end is not yet in its queue
+Block* Bench::working_block(int lane) const {
+  for (Block* block : lanes_[lane]) {
+    if (!block->lane_taken) return nullptr;
+    if (block->records_pushed <= block->records.size()) return block;
+  }
+  return nullptr;
+}
+
 bool Bench::lane_is_best(int lane, size_t snapshot) const {
   const Snapshot& view = history_[snapshot];
   if (view.outstanding[lane] >= kLaneCredits) return false;
@@ -519,73 +548,70 @@ void Bench::drive() {
   top_->integ_ready_i = integ_ready;
   top_->pay_ready_i = pay_ready;
 
-  // stand-in lanes, each works through its own blocks in order
-  top_->rec_push_valid_i = 0;
-  top_->sum_push_valid_i = 0;
+  // stand-in lanes, each works through its own blocks in order and offers only into room
+  rec_offer_ = nullptr;
+  sum_offer_ = nullptr;
   if (!abort_) {
-    std::vector<int> record_lanes;
-    std::vector<int> summary_lanes;
+    std::vector<Block*> record_work;
+    std::vector<Block*> summary_work;
     for (int lane = 0; lane < kLanes; ++lane) {
-      for (Block* block : lanes_[lane]) {
-        if (!block->lane_taken) break;
-        if (block->records_pushed <= block->records.size()) {
-          if ((top_->rec_push_ready_o >> lane) & 1u) record_lanes.push_back(lane);
-          break;
-        }
-      }
-      for (Block* block : lanes_[lane]) {
-        if (block->summary_pushed) continue;
-        if (block->records_pushed > block->records.size() &&
+      Block* block = working_block(lane);
+      if (block != nullptr && ((top_->rec_push_ready_o >> lane) & 1u)) record_work.push_back(block);
+      // a summary follows the block's last partial, before or after its block end
+      for (Block* waiting : lanes_[lane]) {
+        if (!waiting->lane_taken) break;
+        if (waiting->summary_pushed) continue;
+        if (waiting->records_pushed >= waiting->partials_end &&
             ((top_->sum_push_ready_o >> lane) & 1u)) {
-          summary_lanes.push_back(lane);
+          summary_work.push_back(waiting);
         }
         break;
       }
     }
-    if (!record_lanes.empty() && chance(job.push_rate)) {
-      const int lane = record_lanes[random(0, static_cast<int>(record_lanes.size()) - 1)];
-      for (Block* block : lanes_[lane]) {
-        if (block->records_pushed > block->records.size()) continue;
-        Record record;
-        if (block->records_pushed == block->records.size()) {
-          record.kind = kRecordBlockEnd;
-        } else {
-          record = block->records[block->records_pushed];
-        }
-        top_->rec_push_valid_i = 1;
-        top_->rec_push_lane_i = lane;
-        top_->rec_kind_i = record.kind;
-        top_->rec_start_i = record.start;
-        top_->rec_end_i = record.end;
-        top_->rec_count_i = record.count;
-        top_->rec_at_first_i = record.at_first;
-        top_->rec_at_last_i = record.at_last;
-        top_->rec_bucket_i = record.bucket;
-        break;
-      }
+    auto pick = [this](std::vector<Block*>& work) {
+      return work[random(0, static_cast<int>(work.size()) - 1)];
+    };
+    if (!record_work.empty() && chance(job.push_rate)) {
+      rec_offer_ = pick(record_work);
     }
-    if (!summary_lanes.empty() && chance(job.push_rate)) {
-      const int lane = summary_lanes[random(0, static_cast<int>(summary_lanes.size()) - 1)];
-      for (Block* block : lanes_[lane]) {
-        if (block->summary_pushed) continue;
-        const Summary& summary = block->summary;
-        top_->sum_push_valid_i = 1;
-        top_->sum_push_lane_i = lane;
-        top_->sum_status_i = summary.status;
-        top_->sum_offset_i = summary.offset;
-        top_->sum_count_i = summary.count;
-        top_->sum_time_in_range_i = summary.time_in_range;
-        top_->sum_min_i = summary.min_value;
-        top_->sum_max_i = summary.max_value;
-        top_->sum_first_time_i = summary.first_time;
-        top_->sum_first_value_i = summary.first_value;
-        top_->sum_last_time_i = summary.last_time;
-        top_->sum_last_value_i = summary.last_value;
-        top_->sum_sum_i = summary.sum;
-        top_->sum_overflow_i = summary.sum_overflow;
-        break;
-      }
+    if (!summary_work.empty() && chance(job.push_rate)) {
+      sum_offer_ = pick(summary_work);
     }
+  }
+
+  top_->rec_push_valid_i = rec_offer_ != nullptr;
+  if (rec_offer_ != nullptr) {
+    Record record;
+    if (rec_offer_->records_pushed == rec_offer_->records.size()) {
+      record.kind = kRecordBlockEnd;
+    } else {
+      record = rec_offer_->records[rec_offer_->records_pushed];
+    }
+    top_->rec_push_lane_i = rec_offer_->lane;
+    top_->rec_kind_i = record.kind;
+    top_->rec_start_i = record.start;
+    top_->rec_end_i = record.end;
+    top_->rec_count_i = record.count;
+    top_->rec_at_first_i = record.at_first;
+    top_->rec_at_last_i = record.at_last;
+    top_->rec_bucket_i = record.bucket;
+  }
+  top_->sum_push_valid_i = sum_offer_ != nullptr;
+  if (sum_offer_ != nullptr) {
+    const Summary& summary = sum_offer_->summary;
+    top_->sum_push_lane_i = sum_offer_->lane;
+    top_->sum_status_i = summary.status;
+    top_->sum_offset_i = summary.offset;
+    top_->sum_count_i = summary.count;
+    top_->sum_time_in_range_i = summary.time_in_range;
+    top_->sum_min_i = summary.min_value;
+    top_->sum_max_i = summary.max_value;
+    top_->sum_first_time_i = summary.first_time;
+    top_->sum_first_value_i = summary.first_value;
+    top_->sum_last_time_i = summary.last_time;
+    top_->sum_last_value_i = summary.last_value;
+    top_->sum_sum_i = summary.sum;
+    top_->sum_overflow_i = summary.sum_overflow;
   }
 
   top_->status_ready_i = chance(job.status_rate);
@@ -679,20 +705,14 @@ void Bench::observe() {
   }
 
   // stand-in lane pushes
-  if (top_->rec_push_valid_i && ((top_->rec_push_ready_o >> top_->rec_push_lane_i) & 1u)) {
-    for (Block* block : lanes_[top_->rec_push_lane_i]) {
-      if (block->records_pushed > block->records.size()) continue;
-      ++block->records_pushed;
-      break;
-    }
+  if (rec_offer_ != nullptr && ((top_->rec_push_ready_o >> rec_offer_->lane) & 1u)) {
+    ++rec_offer_->records_pushed;
+    rec_offer_ = nullptr;
     last_progress_ = cycle_;
   }
-  if (top_->sum_push_valid_i && ((top_->sum_push_ready_o >> top_->sum_push_lane_i) & 1u)) {
-    for (Block* block : lanes_[top_->sum_push_lane_i]) {
-      if (block->summary_pushed) continue;
-      block->summary_pushed = true;
-      break;
-    }
+  if (sum_offer_ != nullptr && ((top_->sum_push_ready_o >> sum_offer_->lane) & 1u)) {
+    sum_offer_->summary_pushed = true;
+    sum_offer_ = nullptr;
     last_progress_ = cycle_;
   }
 
@@ -873,6 +893,8 @@ void Bench::run_job(Job& job) {
   beats_.clear();
   finishing_ = false;
   last_position_ = -1;
+  rec_offer_ = nullptr;
+  sum_offer_ = nullptr;
 
   // query phase
   while (true) {
