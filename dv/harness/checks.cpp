@@ -78,6 +78,9 @@ void check_aggregate_area(Checks& checks, const mcs::Memory& memory, const mcs::
     const uint8_t* want_entry = want_array.data() + bucket * mcs::kBucketBytes;
     if (std::memcmp(got_entry, want_entry, mcs::kBucketBytes) == 0) continue;
     if (++differing > 3) continue;
+    const mcs::Bucket& model = expected.buckets[bucket];
+    std::printf("bucket %zu: %llu samples from %u blocks, %u to %u, in the model\n", bucket,
+                (unsigned long long)model.count, model.blocks, model.first_block, model.last_block);
     for (unsigned f = 0; f < 5; ++f) {
       uint64_t got_value = 0;
       uint64_t want_value = 0;

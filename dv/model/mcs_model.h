@@ -289,6 +289,8 @@ void write_aggregates(uint8_t out[64], const Aggregates& aggregates);
 struct Bucket {
   uint64_t count = 0, time_in_range = 0;
   uint32_t min_value = 0, max_value = 0;
+  // blocks that contributed, for printing only; not part of the entry
+  uint32_t first_block = 0, last_block = 0, blocks = 0;
 };
 
 constexpr uint32_t kNoBucket = 0xFFFFFFFFu;

@@ -193,8 +193,13 @@ void add_sample(Aggregates& a, const Job& job, const DecodedSample& sample, __in
   if (job.value_int) sum += static_cast<int32_t>(sample.value);
 }
 
-void add_bucket_sample(Bucket& bucket, const Job& job, const DecodedSample& sample) {
+void add_bucket_sample(Bucket& bucket, const Job& job, const DecodedSample& sample, uint32_t block) {
   uint32_t key = value_key(job.value_int, sample.value);
+  if (bucket.count == 0 || bucket.last_block != block) {
+    if (bucket.count == 0) bucket.first_block = block;
+    bucket.last_block = block;
+    bucket.blocks += 1;
+  }
   if (bucket.count == 0) {
     bucket.min_value = bucket.max_value = sample.value;
   } else {
@@ -224,7 +229,7 @@ class Results {
       if (match) {
         add_sample(expected.aggregates, job_, sample, sum_);
         uint32_t bucket = bucket_index(job_, sample.time);
-        if (bucket != kNoBucket) add_bucket_sample(expected.buckets[bucket], job_, sample);
+        if (bucket != kNoBucket) add_bucket_sample(expected.buckets[bucket], job_, sample, index);
         uint64_t end = sample.time + sample.step;
         if (in_match) {
           open_.end_time = end;
