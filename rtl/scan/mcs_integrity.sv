@@ -19,6 +19,8 @@ module mcs_integrity
   output logic        [Lanes-1:0] verdict_ok_o
 );
 
+  // one entry per lane credit, so a block held by memory never blocks the dispatcher
+  localparam int unsigned InfoDepth = 3;
   localparam int unsigned TailWidth = $clog2(BeatBytes);
   localparam int unsigned ByteCountWidth = TailWidth + 1;
 
@@ -59,7 +61,7 @@ module mcs_integrity
 
     mcs_fifo #(
       .data_t(block_info_t),
-      .Depth (2)
+      .Depth (InfoDepth)
     ) u_info_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -71,7 +73,7 @@ module mcs_integrity
       .pop_data_o  (info[lane]),
       .pop_ready_i (info_pop[lane]),
       // verilator lint_off PINCONNECTEMPTY
-      // the ready already tells when the two entries are taken
+      // the ready already tells when every entry is taken
       .level_o     ()
       // verilator lint_on PINCONNECTEMPTY
     );

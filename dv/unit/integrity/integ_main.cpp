@@ -104,10 +104,10 @@ int main(int argc, char** argv) {
   uint64_t last_progress = 0;
   int verdicts_seen = 0;
   while (verdicts_seen < 8 * kBlocksPerLane && g_cycle - last_progress < 2000) {
-    // block info, two per lane at most in flight
+    // block info, three per lane at most in flight, one per lane credit
     uint8_t valid = 0;
     for (int l = 0; l < 8; ++l) {
-      if (!to_give[l].empty() && in_flight[l].size() < 2 && rng() % 2) {
+      if (!to_give[l].empty() && in_flight[l].size() < 3 && rng() % 2) {
         valid |= 1u << l;
         const Block& block = to_give[l].front();
         uint32_t* lengths = top.block_length_i.data();
