@@ -91,8 +91,18 @@ module mcs_top
   elem_t [Lanes-1:0] elem;
   logic [Lanes-1:0] elem_ready;
   logic [Lanes-1:0] lane_busy;
-  logic [Lanes-1:0] lane_progress;
+  logic [Lanes-1:0] lane_block_start;
+  logic [Lanes-1:0][PayloadPosWidth-1:0] lane_block_number;
+  logic [Lanes-1:0] lane_starved;
   logic [Lanes-1:0] lane_timeout;
+  logic [Lanes-1:0][PayloadPosWidth-1:0] lane_timeout_number;
+  // the read DMA takes no payload skip yet and reports no memory wait, so every starved
+  // cycle counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Lanes-1:0] lane_skip_valid;
+  payload_skip_t [Lanes-1:0] lane_skip;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Lanes-1:0] rd_mem_wait;
   logic [Lanes-1:0] pred_valid;
   pred_out_t [Lanes-1:0] pred_out;
   logic [Lanes-1:0] pred_ready;
@@ -111,7 +121,10 @@ module mcs_top
   summary_t [Lanes-1:0] queue_summary;
   logic [Lanes-1:0] queue_summary_pop;
   logic [Lanes-1:0][7:0] queue_level;
+  // the watchdog no longer looks at result queue stalls
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0] queue_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // shared divider
   logic [Lanes-1:0] div_req_valid;
@@ -348,25 +361,30 @@ module mcs_top
     mcs_lane #(
       .Cfg(Cfg)
     ) u_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .job_i          (job),
-      .job_start_i    (job_start),
-      .abort_i        (abort),
-      .timeout_i      (lane_timeout[lane]),
-      .block_valid_i  (lane_block_valid[lane]),
-      .block_i        (lane_block[lane]),
-      .block_ready_o  (lane_block_ready[lane]),
-      .beat_valid_i   (lane_beat_valid[lane]),
-      .beat_i         (lane_beat[lane]),
-      .line_free_o    (line_free[lane]),
-      .verdict_valid_i(verdict_valid[lane]),
-      .verdict_ok_i   (verdict_ok[lane]),
-      .elem_valid_o   (elem_valid[lane]),
-      .elem_o         (elem[lane]),
-      .elem_ready_i   (elem_ready[lane]),
-      .busy_o         (lane_busy[lane]),
-      .progress_o     (lane_progress[lane])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .job_start_i     (job_start),
+      .abort_i         (abort),
+      .timeout_i       (lane_timeout[lane]),
+      .timeout_number_i(lane_timeout_number[lane]),
+      .block_valid_i   (lane_block_valid[lane]),
+      .block_i         (lane_block[lane]),
+      .block_ready_o   (lane_block_ready[lane]),
+      .beat_valid_i    (lane_beat_valid[lane]),
+      .beat_i          (lane_beat[lane]),
+      .line_free_o     (line_free[lane]),
+      .verdict_valid_i (verdict_valid[lane]),
+      .verdict_ok_i    (verdict_ok[lane]),
+      .elem_valid_o    (elem_valid[lane]),
+      .elem_o          (elem[lane]),
+      .elem_ready_i    (elem_ready[lane]),
+      .busy_o          (lane_busy[lane]),
+      .block_start_o   (lane_block_start[lane]),
+      .block_number_o  (lane_block_number[lane]),
+      .starved_o       (lane_starved[lane]),
+      .skip_valid_o    (lane_skip_valid[lane]),
+      .skip_o          (lane_skip[lane])
     );
 
     mcs_pred_lane #(
@@ -545,6 +563,8 @@ module mcs_top
     .wr_ready_i    (wr_ready[WriteClientAggregate])
   );
 
+  assign rd_mem_wait = '1;
+
   // error manager
   mcs_err_mgr #(
     .Cfg(Cfg)
@@ -573,9 +593,12 @@ module mcs_top
     .reorder_idle_i       (reorder_idle),
     .read_idle_i          (rd_idle),
     .lane_busy_i          (lane_busy),
-    .lane_progress_i      (lane_progress),
-    .lane_stall_i         (queue_stall),
+    .lane_starved_i       (lane_starved),
+    .lane_mem_wait_i      (rd_mem_wait),
+    .lane_block_start_i   (lane_block_start),
+    .lane_block_number_i  (lane_block_number),
     .lane_timeout_o       (lane_timeout),
+    .lane_timeout_number_o(lane_timeout_number),
     .query_done_o         (query_done),
     .query_code_o         (query_code),
     .status_valid_o       (wr_valid[WriteClientStatus]),

@@ -4,28 +4,33 @@ module mcs_lane
 #(
   parameter mcs_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic       clk_i,
+  input  logic                                clk_i,
   // the reset also disables the multi-cycle assertions at the end of the module
   /* verilator lint_off SYNCASYNCNET */
-  input  logic       rst_ni,
+  input  logic                                rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  job_t       job_i,
-  input  logic       job_start_i,
-  input  logic       abort_i,
-  input  logic       timeout_i,
-  input  logic       block_valid_i,
-  input  block_t     block_i,
-  output logic       block_ready_o,
-  input  logic       beat_valid_i,
-  input  lane_beat_t beat_i,
-  output logic       line_free_o,
-  input  logic       verdict_valid_i,
-  input  logic       verdict_ok_i,
-  output logic       elem_valid_o,
-  output elem_t      elem_o,
-  input  logic       elem_ready_i,
-  output logic       busy_o,
-  output logic       progress_o
+  input  job_t                                job_i,
+  input  logic                                job_start_i,
+  input  logic                                abort_i,
+  input  logic                                timeout_i,
+  input  logic          [PayloadPosWidth-1:0] timeout_number_i,
+  input  logic                                block_valid_i,
+  input  block_t                              block_i,
+  output logic                                block_ready_o,
+  input  logic                                beat_valid_i,
+  input  lane_beat_t                          beat_i,
+  output logic                                line_free_o,
+  input  logic                                verdict_valid_i,
+  input  logic                                verdict_ok_i,
+  output logic                                elem_valid_o,
+  output elem_t                               elem_o,
+  input  logic                                elem_ready_i,
+  output logic                                busy_o,
+  output logic                                block_start_o,
+  output logic          [PayloadPosWidth-1:0] block_number_o,
+  output logic                                starved_o,
+  output logic                                skip_valid_o,
+  output payload_skip_t                       skip_o
 );
 
   // room for every group in the decode pipeline plus three
@@ -35,6 +40,19 @@ module mcs_lane
   localparam int unsigned VerdictDepth = BlockDepth + 1;
   localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
 
+  // all elements of a block carry the same bucket fields, so these wait in a queue of
+  // their own, one entry per block, and the element queue stays small enough for flops
+  localparam int unsigned BucketDepth = 4;
+  localparam int unsigned BucketBits = BucketCountWidth + BucketEdgeWidth;
+  localparam int unsigned BodyBits = $bits(elem_t) - BucketBits;
+
+  typedef struct packed {
+    logic [BucketCountWidth-1:0] pos;
+    logic [BucketEdgeWidth-1:0]  bucket_edge;
+  } bucket_t;
+
+  typedef logic [BodyBits-1:0] elem_body_t;
+
   typedef enum logic [1:0] {
     PhaseIdle,
     PhaseDecode,
@@ -42,6 +60,7 @@ module mcs_lane
   } phase_e;
 
   logic abort_q;
+  logic restart_q;
   logic flush_q;
   logic flush;
   logic value_int_q;
@@ -61,7 +80,8 @@ module mcs_lane
   logic verdict_pop;
   logic [VerdictLevelWidth-1:0] verdict_level;
 
-  logic window_progress;
+  logic window_empty;
+  logic window_last_held;
   logic window_pop;
   logic parse_pop;
   logic discard_pop;
@@ -90,6 +110,12 @@ module mcs_lane
   elem_t elem_push_data;
   logic elem_push_ready;
   logic [ElemLevelWidth-1:0] elem_level;
+  elem_body_t elem_body;
+  logic elem_take;
+
+  logic bucket_push_ready;
+  logic bucket_valid;
+  bucket_t bucket_head;
 
   status_e end_status_q;
   logic [OffsetWidth-1:0] end_offset_q;
@@ -100,7 +126,12 @@ module mcs_lane
   logic end_push;
   elem_t end_elem;
   logic release_block;
-  logic late_timeout;
+  logic timeout_hit;
+  logic keep_fault;
+  logic [PayloadPosWidth-1:0] next_number_q;
+  logic [PayloadPosWidth-1:0] number_q;
+  logic skip_valid_q;
+  logic [PayloadPosWidth-1:0] skip_pos_q;
 
   logic unused_fields;
 
@@ -108,11 +139,13 @@ module mcs_lane
   // The cycle after job start refuses blocks rather than dropping them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q <= 1'b0;
-      flush_q <= 1'b0;
+      abort_q   <= 1'b0;
+      restart_q <= 1'b0;
+      flush_q   <= 1'b0;
     end else begin
-      abort_q <= abort_i && !job_start_i;
-      flush_q <= abort_i || job_start_i;
+      abort_q   <= abort_i && !job_start_i;
+      restart_q <= job_start_i;
+      flush_q   <= abort_i || job_start_i;
     end
   end
 
@@ -163,20 +196,21 @@ module mcs_lane
   mcs_lane_window #(
     .FifoLines(Cfg.lane_fifo_lines)
   ) u_window (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .flush_i       (flush),
-    .beat_valid_i  (beat_valid_i),
-    .beat_i        (beat_i),
-    .line_free_o   (line_free_o),
-    .pop_i         (window_pop),
-    .valid_o       (window_valid),
-    .last_o        (window_last),
-    .read_error_o  (window_read_error),
-    .filler_o      (window_filler),
-    .data_o        (window_data),
-    .position_o    (window_position),
-    .progress_o    (window_progress)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .beat_valid_i(beat_valid_i),
+    .beat_i      (beat_i),
+    .line_free_o (line_free_o),
+    .pop_i       (window_pop),
+    .valid_o     (window_valid),
+    .last_o      (window_last),
+    .read_error_o(window_read_error),
+    .filler_o    (window_filler),
+    .data_o      (window_data),
+    .position_o  (window_position),
+    .empty_o     (window_empty),
+    .last_held_o (window_last_held)
   );
 
   assign window_pop = parse_pop || discard_pop;
@@ -185,22 +219,22 @@ module mcs_lane
   assign credit = 32'(elem_level) + 32'(in_flight) < ElemDepth;
 
   mcs_lane_parse u_parse (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .start_i              (start),
-    .length_i             (block.payload_length),
-    .halt_i               (halt),
-    .credit_i             (credit),
-    .window_valid_i       (window_valid),
-    .window_head_last_i   (window_last),
-    .window_read_error_i  (window_read_error),
-    .window_data_i        (window_data),
-    .window_position_i    (window_position),
-    .pop_o                (parse_pop),
-    .group_valid_o        (group_valid),
-    .group_o              (group),
-    .consumed_o           (consumed),
-    .issue_o              (parse_issue)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .start_i            (start),
+    .length_i           (block.payload_length),
+    .halt_i             (halt),
+    .credit_i           (credit),
+    .window_valid_i     (window_valid),
+    .window_head_last_i (window_last),
+    .window_read_error_i(window_read_error),
+    .window_data_i      (window_data),
+    .window_position_i  (window_position),
+    .pop_o              (parse_pop),
+    .group_valid_o      (group_valid),
+    .group_o            (group),
+    .consumed_o         (consumed),
+    .issue_o            (parse_issue)
   );
 
   mcs_lane_decode u_decode (
@@ -221,9 +255,14 @@ module mcs_lane
   );
 
   // block sequencing
-  assign start = (phase_q == PhaseIdle) && block_valid && !flush;
-  assign halt = (phase_q != PhaseDecode) || flush || timeout_i;
-  assign late_timeout = timeout_i && (phase_q == PhaseFinish) && !end_sent_q;
+  assign start = (phase_q == PhaseIdle) && block_valid && bucket_push_ready && !flush;
+  assign timeout_hit = timeout_i && (timeout_number_i == number_q) && !flush && !timed_out_q &&
+                       ((phase_q == PhaseDecode) || ((phase_q == PhaseFinish) && !end_sent_q));
+  assign halt = (phase_q != PhaseDecode) || flush || timeout_hit;
+
+  // a fault found before the timeout keeps its code and offset
+  assign keep_fault = (phase_q == PhaseDecode) ? (outcome_valid && outcome_status != StatusOk)
+                                               : (end_status_q != StatusOk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,11 +291,11 @@ module mcs_lane
           end
         end
         PhaseDecode: begin
-          if (timeout_i) begin
+          if (timeout_hit) begin
             phase_q <= PhaseFinish;
-            end_status_q <= StatusWatchdog;
-            end_offset_q <= consumed;
             timed_out_q <= 1'b1;
+            end_status_q <= keep_fault ? outcome_status : StatusWatchdog;
+            end_offset_q <= keep_fault ? outcome_offset : consumed;
           end else if (outcome_valid) begin
             phase_q <= PhaseFinish;
             end_status_q <= outcome_status;
@@ -264,10 +303,12 @@ module mcs_lane
           end
         end
         PhaseFinish: begin
-          if (late_timeout) begin
-            end_status_q <= StatusWatchdog;
-            end_offset_q <= consumed;
-            timed_out_q  <= 1'b1;
+          if (timeout_hit) begin
+            timed_out_q <= 1'b1;
+            if (!keep_fault) begin
+              end_status_q <= StatusWatchdog;
+              end_offset_q <= consumed;
+            end
           end
           if (end_push) begin
             end_sent_q <= 1'b1;
@@ -289,9 +330,39 @@ module mcs_lane
     end
   end
 
+  // block numbers modulo 8, counted as blocks start, which is the order they were taken in
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_number_q <= '0;
+      number_q <= '0;
+    end else if (restart_q) begin
+      next_number_q <= '0;
+      number_q <= '0;
+    end else if (start) begin
+      next_number_q <= next_number_q + 1'b1;
+      number_q <= next_number_q;
+    end
+  end
+
+  // payload skip of a timed-out block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_valid_q <= 1'b0;
+      skip_pos_q   <= '0;
+    end else begin
+      skip_valid_q <= timeout_hit;
+      if (timeout_hit) begin
+        skip_pos_q <= number_q;
+      end
+    end
+  end
+
+  assign skip_valid_o = skip_valid_q;
+  assign skip_o = '{pos: skip_pos_q};
+
   // drop the rest of the block's lines, then settle its verdict and end element
   assign discard_pop = (phase_q == PhaseFinish) && !flush && !lines_done_q && window_valid[0];
-  assign end_push = (phase_q == PhaseFinish) && !flush && !end_sent_q && !late_timeout &&
+  assign end_push = (phase_q == PhaseFinish) && !flush && !end_sent_q && !timeout_hit &&
                     elem_push_ready && (timed_out_q || verdict_valid);
   assign verdict_pop = (phase_q == PhaseFinish) && !flush && !verdict_done_q && verdict_valid &&
                        (timed_out_q || end_push);
@@ -314,29 +385,56 @@ module mcs_lane
   assign elem_push_data = end_push ? end_elem : decode_elem;
 
   mcs_fifo #(
-    .data_t(elem_t),
+    .data_t(elem_body_t),
     .Depth (ElemDepth)
   ) u_elem_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (flush),
     .push_valid_i(elem_push),
-    .push_data_i (elem_push_data),
+    .push_data_i (elem_push_data[$bits(elem_t)-1:BucketBits]),
     .push_ready_o(elem_push_ready),
     .pop_valid_o (elem_queued),
-    .pop_data_o  (elem_o),
+    .pop_data_o  (elem_body),
     .pop_ready_i (elem_ready_i),
     .level_o     (elem_level)
   );
 
+  // bucket fields of every block with queued elements, oldest first
+  assign elem_take = elem_valid_o && elem_ready_i;
+
+  mcs_fifo #(
+    .data_t(bucket_t),
+    .Depth (BucketDepth)
+  ) u_bucket_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(start),
+    .push_data_i ('{pos: block.bucket_pos, bucket_edge: block.bucket_edge}),
+    .push_ready_o(bucket_push_ready),
+    .pop_valid_o (bucket_valid),
+    .pop_data_o  (bucket_head),
+    .pop_ready_i (elem_take && elem_o.kind == ElemEnd),
+    // verilator lint_off PINCONNECTEMPTY
+    // the ready already tells when every entry is taken
+    .level_o     ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign elem_o = elem_t'({elem_body, bucket_head.pos, bucket_head.bucket_edge});
   assign elem_valid_o = elem_queued && !flush;
   assign busy_o = block_valid && !flush;
-  assign progress_o = window_progress || parse_issue || discard_pop || verdict_pop ||
-                      (elem_valid_o && elem_ready_i);
+  assign block_start_o = start;
+  assign block_number_o = next_number_q;
+
+  // the decoding block needs a beat that has not reached the lane
+  assign starved_o = (phase_q != PhaseIdle) && !flush && !lines_done_q && !window_last_held &&
+                     window_empty && !window_valid[1] &&
+                     ((phase_q == PhaseDecode) || !window_valid[0]);
 
   assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
-                           block.block_crc, block.header_state, block.bucket_pos,
-                           block.bucket_edge};
+                           block.block_crc, block.header_state, elem_push_data[BucketBits-1:0]};
 
   // handshakes and queue invariants
   elem_stable :
@@ -367,6 +465,14 @@ module mcs_lane
 
   decode_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != PhaseIdle |-> block_valid);
+
+  elem_has_bucket :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o |-> bucket_valid && (elem_o.bucket_pos == bucket_head.pos) &&
+    (elem_o.bucket_edge == bucket_head.bucket_edge));
+
+  timeout_is_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_hit |-> busy_o && !timed_out_q);
 
   // fillers only follow a skip, and the lane has ended that block before it sends the skip
   no_filler_decoded :

@@ -17,10 +17,12 @@ module mcs_lane_window
   output logic       [            1:0]      filler_o,
   output logic       [WindowBytes-1:0][7:0] data_o,
   output position_t  [WindowBytes-1:0]      position_o,
-  output logic                              progress_o
+  output logic                              empty_o,
+  output logic                              last_held_o
 );
 
   localparam int unsigned LevelWidth = $clog2(FifoLines + 1);
+  localparam int unsigned LastCountWidth = 3;
 
   typedef struct packed {
     logic [LineBytes-1:0][7:0] data;
@@ -50,6 +52,7 @@ module mcs_lane_window
   logic [1:0] line_level;
 
   logic expect_first_q;
+  logic [LastCountWidth-1:0] lasts_q;
 
   line_t [1:0] window_q;
   logic [1:0] window_valid_q;
@@ -178,8 +181,23 @@ module mcs_lane_window
   end
 
   assign valid_o = window_valid_q;
-  assign last_o = window_q[0].last;
-  assign progress_o = input_push || input_pop;
+  assign last_o  = window_q[0].last;
+
+  // last lines held anywhere from the input fifo to the window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lasts_q <= '0;
+    end else if (flush_i) begin
+      lasts_q <= '0;
+    end else begin
+      lasts_q <= lasts_q + LastCountWidth'(input_push && beat_i.last)
+                 - LastCountWidth'(pop_i && window_q[0].last);
+    end
+  end
+
+  // a pending line that is not last cannot move until its successor arrives
+  assign empty_o = (input_level == '0) && (line_level == '0);
+  assign last_held_o = (lasts_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,5 +229,8 @@ module mcs_lane_window
 
   level_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) input_level <= LevelWidth'(FifoLines));
+
+  lasts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lasts_q != '1);
 
 endmodule

@@ -461,21 +461,29 @@ class Bench {
       ack_now_ = false;
     }
 
-    // lanes
-    uint32_t busy = 0, progress = 0, stall = 0;
+    // lanes: long busy stretches, starved and waiting spells, and block starts with numbers
+    uint32_t busy = 0, starved = 0, mem_wait = 0, block_start = 0, numbers = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
       if (lanes_active) {
         if (chance(2)) lane_busy_[lane] = !lane_busy_[lane];
-        if (lane_busy_[lane] && chance(3)) progress |= 1u << lane;
-        if (chance(10)) stall |= 1u << lane;
+        if (chance(20)) lane_starved_[lane] = !lane_starved_[lane];
+        if (chance(15)) lane_mem_wait_[lane] = !lane_mem_wait_[lane];
+        if (chance(3)) block_start |= 1u << lane;
       } else {
         lane_busy_[lane] = false;
+        lane_starved_[lane] = false;
+        lane_mem_wait_[lane] = false;
       }
       if (lane_busy_[lane]) busy |= 1u << lane;
+      if (lane_starved_[lane]) starved |= 1u << lane;
+      if (lane_mem_wait_[lane]) mem_wait |= 1u << lane;
+      numbers |= random(8) << (3 * lane);
     }
     t->lane_busy_i = busy;
-    t->lane_progress_i = progress;
-    t->lane_stall_i = stall;
+    t->lane_starved_i = starved;
+    t->lane_mem_wait_i = mem_wait;
+    t->lane_block_start_i = block_start;
+    t->lane_block_number_i = numbers;
   }
 
   void drive_stream(std::deque<Event>& queue, bool& hold, CData& valid, SData& index, CData& status, IData& offset) {
@@ -512,8 +520,10 @@ class Bench {
     t->write_error_i = 0;
     t->mem_timeout_i = 0;
     t->lane_busy_i = 0;
-    t->lane_progress_i = 0;
-    t->lane_stall_i = 0;
+    t->lane_starved_i = 0;
+    t->lane_mem_wait_i = 0;
+    t->lane_block_start_i = 0;
+    t->lane_block_number_i = 0;
     t->scan_done_i = 1;
     t->dispatch_idle_i = 1;
     t->reorder_idle_i = 1;
@@ -966,29 +976,41 @@ class Bench {
     stats_plan_ = JobPlan();
   }
 
-  // the watchdog registers its lane inputs, so the model runs one cycle behind the pins
+  // The decode watchdog: a count of cycles in which the lane is busy, starved and waits for
+  // memory, cleared at the lane's block start and at job start, that times out at or above
+  // the limit with the number of the block it counted for and then stops until the next block
+  // start. The watchdog registers its inputs, so the model runs one cycle behind the pins and
+  // its pulse shows at the pins a cycle later.
   void sample_watchdog() {
     Vtb_front* t = top_;
-    uint32_t limit = watchdog_limit;
+    const uint32_t limit = limit_seen_;
     for (int lane = 0; lane < kLanes; ++lane) {
       bool timeout = (t->lane_timeout_o >> lane) & 1;
       check_eq(timeout, watchdog_due_[lane], "lane watchdog timeout");
+      if (timeout && watchdog_due_[lane]) {
+        check_eq((t->lane_timeout_number_o >> (3 * lane)) & 7u, watchdog_number_[lane], "lane timeout number");
+      }
       lane_timeouts_ += timeout;
-      watchdog_due_[lane] = false;
-      if (lane_clear_seen_ || !lane_busy_seen_[lane] || lane_progress_seen_[lane]) {
+      bool due = false;
+      if (lane_clear_seen_ || lane_start_seen_[lane]) {
         watchdog_count_[lane] = 0;
-      } else if (!lane_stall_seen_[lane]) {
-        ++watchdog_count_[lane];
+        watchdog_stopped_[lane] = false;
+        watchdog_number_[lane] = lane_number_seen_[lane];
+      } else if (!watchdog_stopped_[lane]) {
         if (limit != 0 && watchdog_count_[lane] >= limit) {
-          watchdog_due_[lane] = true;
-          watchdog_count_[lane] = 0;
+          due = true;
+          watchdog_stopped_[lane] = true;
+        } else if (lane_waiting_seen_[lane]) {
+          ++watchdog_count_[lane];
         }
       }
-      lane_busy_seen_[lane] = (t->lane_busy_i >> lane) & 1;
-      lane_progress_seen_[lane] = (t->lane_progress_i >> lane) & 1;
-      lane_stall_seen_[lane] = (t->lane_stall_i >> lane) & 1;
+      watchdog_due_[lane] = due;
+      lane_waiting_seen_[lane] = ((t->lane_busy_i & t->lane_starved_i & t->lane_mem_wait_i) >> lane) & 1;
+      lane_start_seen_[lane] = (t->lane_block_start_i >> lane) & 1;
+      lane_number_seen_[lane] = (t->lane_block_number_i >> (3 * lane)) & 7u;
     }
     lane_clear_seen_ = t->job_start_o;
+    limit_seen_ = t->cfg_watchdog_o;
   }
 
  public:
@@ -1021,13 +1043,18 @@ class Bench {
     watchdog_limit = 0x00100000;
     for (int lane = 0; lane < kLanes; ++lane) {
       watchdog_count_[lane] = 0;
+      watchdog_stopped_[lane] = false;
+      watchdog_number_[lane] = 0;
       watchdog_due_[lane] = false;
       lane_busy_[lane] = false;
-      lane_busy_seen_[lane] = false;
-      lane_progress_seen_[lane] = false;
-      lane_stall_seen_[lane] = false;
+      lane_starved_[lane] = false;
+      lane_mem_wait_[lane] = false;
+      lane_waiting_seen_[lane] = false;
+      lane_start_seen_[lane] = false;
+      lane_number_seen_[lane] = 0;
     }
     lane_clear_seen_ = false;
+    limit_seen_ = 0;
     qlog_space_ = -1;
     stats_plan_ = JobPlan();
     abort_expect_cycle_ = ~0ull;
@@ -1120,13 +1147,18 @@ class Bench {
   std::vector<Completion> completions_;
 
   uint32_t watchdog_count_[kLanes] = {};
-  bool lane_busy_seen_[kLanes] = {};
-  bool lane_progress_seen_[kLanes] = {};
-  bool lane_stall_seen_[kLanes] = {};
-  bool lane_clear_seen_ = false;
-  uint64_t lane_timeouts_ = 0;
+  bool watchdog_stopped_[kLanes] = {};
   bool watchdog_due_[kLanes] = {};
+  uint32_t watchdog_number_[kLanes] = {};
+  bool lane_waiting_seen_[kLanes] = {};
+  bool lane_start_seen_[kLanes] = {};
+  uint32_t lane_number_seen_[kLanes] = {};
+  bool lane_clear_seen_ = false;
+  uint32_t limit_seen_ = 0;
+  uint64_t lane_timeouts_ = 0;
   bool lane_busy_[kLanes] = {};
+  bool lane_starved_[kLanes] = {};
+  bool lane_mem_wait_[kLanes] = {};
 };
 
 // tests
@@ -1624,16 +1656,17 @@ void test_fatal(Bench& bench, bool cq_error) {
   bench.check(!bench.irq(), "FATAL does not set again without a new fatal event");
 }
 
+// limits written while the lanes count, so a limit below a running count expires at once
 void test_watchdog(Bench& bench) {
   bench.write(kRegCtrl, 0);
-  for (uint32_t limit : {0u, 1u, 2u, 7u, 40u}) {
+  for (uint32_t limit : {0u, 1u, 2u, 7u, 40u, 5000u, 3u, 0u, 12u}) {
     bench.write(kRegWatchdog, limit);
     bench.watchdog_limit = limit;
     bench.lanes_active = true;
     bench.idle(3000);
-    bench.lanes_active = false;
-    bench.idle(5);
   }
+  bench.lanes_active = false;
+  bench.idle(5);
   bench.write(kRegWatchdog, 0x00100000);
   bench.watchdog_limit = 0x00100000;
 }

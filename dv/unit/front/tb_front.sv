@@ -110,9 +110,12 @@ module tb_front
   input  logic                                         cq_ack_error_i,
   // lanes
   input  logic [             Lanes-1:0]                lane_busy_i,
-  input  logic [             Lanes-1:0]                lane_progress_i,
-  input  logic [             Lanes-1:0]                lane_stall_i,
-  output logic [             Lanes-1:0]                lane_timeout_o
+  input  logic [             Lanes-1:0]                lane_starved_i,
+  input  logic [             Lanes-1:0]                lane_mem_wait_i,
+  input  logic [             Lanes-1:0]                lane_block_start_i,
+  input  logic [           3*Lanes-1:0]                lane_block_number_i,
+  output logic [             Lanes-1:0]                lane_timeout_o,
+  output logic [           3*Lanes-1:0]                lane_timeout_number_o
 );
 
   localparam mcs_cfg_t TbCfg = '{
@@ -262,9 +265,12 @@ module tb_front
     .reorder_idle_i       (reorder_idle_i),
     .read_idle_i          (read_idle_i),
     .lane_busy_i          (lane_busy_i),
-    .lane_progress_i      (lane_progress_i),
-    .lane_stall_i         (lane_stall_i),
+    .lane_starved_i       (lane_starved_i),
+    .lane_mem_wait_i      (lane_mem_wait_i),
+    .lane_block_start_i   (lane_block_start_i),
+    .lane_block_number_i  (lane_block_number_i),
     .lane_timeout_o       (lane_timeout_o),
+    .lane_timeout_number_o(lane_timeout_number_o),
     .query_done_o         (query_done_o),
     .query_code_o         (query_code),
     .status_valid_o       (status_valid_o),

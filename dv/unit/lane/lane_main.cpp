@@ -18,9 +18,16 @@ constexpr uint32_t kBeatBytes = 32;
 constexpr int kFifoLines = 128;
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint64_t kTimeMax = ~0ull;
+constexpr uint32_t kNumbers = 8;
+constexpr uint64_t kStarveLimit = 3000;
 
 enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2 };
 
+// A held block gets no beat from hold_beat on until the lane skips it. The line before the
+// hold waits for its successor in predecode, so the lane parses every group that starts two
+// lines before the hold and none after. held_found is the model's result with a read error
+// two lines before the hold, which the lane always reaches, and held_reach has it one line
+// before, which the lane may or may not reach.
 struct BlockCase {
   std::string label;
   std::vector<uint8_t> payload;
@@ -28,7 +35,13 @@ struct BlockCase {
   int bad_beat = -1;
   bool crc_ok = true;
   bool timeout = false;
+  int hold_beat = -1;
+  uint16_t bucket_pos = 0;
+  uint64_t bucket_edge = 0;
+  bool bucket_edge_top = false;
   mcs::DecodeResult expect;
+  mcs::DecodeResult held_found;
+  mcs::DecodeResult held_reach;
 };
 
 struct Traffic {
@@ -38,6 +51,7 @@ struct Traffic {
   bool early_beats = false;
   int timeout_delay_max = 300;
   unsigned held_blocks = 2;
+  int wrong_timeout_per_mille = 0;
 };
 
 struct Stop {
@@ -52,8 +66,19 @@ void settle(BlockCase& block) {
   if (block.bad_beat >= 0) {
     first_bad = kBeatBytes * static_cast<uint32_t>(block.bad_beat);
   }
-  block.expect = mcs::decode_block(block.payload.data(), static_cast<uint32_t>(block.payload.size()),
-                                   block.info, first_bad, block.crc_ok);
+  const uint32_t length = static_cast<uint32_t>(block.payload.size());
+  block.expect = mcs::decode_block(block.payload.data(), length, block.info, first_bad, block.crc_ok);
+  if (block.hold_beat >= 0) {
+    const uint32_t hold = kBeatBytes * static_cast<uint32_t>(block.hold_beat);
+    block.held_found = mcs::decode_block(block.payload.data(), length, block.info,
+                                         hold >= 2 * kBeatBytes ? hold - 2 * kBeatBytes : 0, true);
+    block.held_reach = mcs::decode_block(block.payload.data(), length, block.info,
+                                         hold >= kBeatBytes ? hold - kBeatBytes : 0, true);
+  }
+}
+
+bool is_read_error(const mcs::DecodeResult& result) {
+  return result.status == mcs::kStatusPayloadReadError;
 }
 
 class Bench {
@@ -84,6 +109,7 @@ class Bench {
     top_->job_start_i = 0;
     top_->abort_i = 0;
     top_->timeout_i = 0;
+    top_->timeout_number_i = 0;
     top_->block_valid_i = 0;
     top_->beat_valid_i = 0;
     top_->verdict_valid_i = 0;
@@ -97,6 +123,7 @@ class Bench {
     top_->rst_ni = 1;
     clock();
     lines_ = kFifoLines;
+    numbered_ = 0;
   }
 
   void job_start(bool value_int) {
@@ -108,6 +135,7 @@ class Bench {
     // payload never follows job start this closely, because the directory pass comes first
     clock();
     lines_ = kFifoLines;
+    numbered_ = 0;
   }
 
   void clock() {
@@ -121,20 +149,29 @@ class Bench {
   // drives a list of blocks through the lane and checks every element; returns cycles used
   uint64_t run(std::vector<BlockCase>& blocks, const Traffic& traffic, const Stop& stop = Stop()) {
     const size_t count = blocks.size();
+    const uint64_t first_number = numbered_;
     size_t offered = 0;
     size_t head = 0;
+    size_t started = 0;
     size_t beat_block = 0;
     uint32_t beat_index = 0;
     size_t cursor = 0;
     std::deque<std::pair<uint64_t, bool>> verdicts;
     uint64_t last_verdict = 0;
-    std::vector<bool> timeout_sent(count, false);
+    timeout_sent_.assign(count, false);
+    skip_count_.assign(count, 0);
+    skipped_.assign(count, false);
     int64_t timeout_countdown = -1;
+    size_t armed_block = count;
+    uint64_t starved_run = 0;
+    uint64_t starve_wait = 0;
+    uint64_t last_timeout = 0;
+    size_t last_timeout_block = count;
     uint64_t start = cycle_;
     uint64_t last_progress = cycle_;
-    bool timeout_armed_for_head = false;
     uint64_t end_cycle = cycle_;
     size_t most_held = 0;
+    auto number_of = [&](size_t k) { return static_cast<uint32_t>((first_number + k) % kNumbers); };
 
     while (head < count || beat_block < count || !verdicts.empty()) {
       idle_inputs();
@@ -153,16 +190,24 @@ class Bench {
         top_->block_payload_length_i = static_cast<uint32_t>(b.payload.size());
         top_->block_next_valid_i = b.info.has_next;
         top_->block_next_base_i = b.info.next_bound;
+        top_->block_bucket_pos_i = b.bucket_pos;
+        top_->block_bucket_edge_i[0] = static_cast<uint32_t>(b.bucket_edge);
+        top_->block_bucket_edge_i[1] = static_cast<uint32_t>(b.bucket_edge >> 32);
+        top_->block_bucket_edge_i[2] = b.bucket_edge_top;
       }
 
-      // payload beats within the line credit
+      // payload beats within the line credit; memory holds a held block's beats from its hold
+      // beat on, and a skipped block drains fillers
       bool beat_sent = false;
       bool beat_last = false;
       size_t beat_limit = offered + ((traffic.early_beats && top_->block_valid_i) ? 1 : 0);
       bool gap = static_cast<int>(rng_() % 100) < traffic.beat_gap_percent;
-      if (beat_block < beat_limit && lines_ > 0 && !gap) {
-        beat_last = drive_beat(blocks[beat_block], beat_index);
+      bool held = beat_block < count && blocks[beat_block].hold_beat >= 0 && !skipped_[beat_block] &&
+                  static_cast<int>(beat_index) >= blocks[beat_block].hold_beat;
+      if (beat_block < beat_limit && lines_ > 0 && !gap && !held) {
+        beat_last = drive_beat(blocks[beat_block], beat_index, skipped_[beat_block]);
         beat_sent = true;
+        if (skipped_[beat_block]) ++fillers_;
       }
 
       // verdicts in block order, one per cycle
@@ -172,18 +217,50 @@ class Bench {
         verdicts.pop_front();
       }
 
-      // watchdog pulse for a flagged head block, only while no element waits at the output
-      if (head < offered && head < count && blocks[head].timeout && !timeout_sent[head]) {
-        if (!timeout_armed_for_head) {
+      // watchdog pulses. A timed-out head gets one at a random point while no element waits at
+      // the output; a held head gets one once it has starved long enough for the check pipeline
+      // to empty.
+      bool pulse = false;
+      const bool head_decoding = head < count && started == head + 1;
+      if (head_decoding && blocks[head].timeout && !timeout_sent_[head]) {
+        if (armed_block != head) {
           timeout_countdown = static_cast<int64_t>(rng_() % (traffic.timeout_delay_max + 1));
-          timeout_armed_for_head = true;
+          armed_block = head;
         }
         if (timeout_countdown > 0) {
           --timeout_countdown;
         } else if (!top_->elem_valid_o) {
-          top_->timeout_i = 1;
-          timeout_sent[head] = true;
+          pulse = true;
         }
+      }
+      if (head_decoding && blocks[head].hold_beat >= 0 && !timeout_sent_[head] && beat_block == head &&
+          static_cast<int>(beat_index) >= blocks[head].hold_beat) {
+        if (armed_block != head) {
+          starve_wait = 16 + rng_() % 24;
+          starved_run = 0;
+          timeout_countdown = 0;
+          armed_block = head;
+        }
+        starved_run = top_->starved_o ? starved_run + 1 : 0;
+        if (++timeout_countdown > static_cast<int64_t>(kStarveLimit)) {
+          check(false, blocks[head].label + ": held block never starved");
+          pulse = true;
+        } else if (starved_run >= starve_wait) {
+          pulse = true;
+        }
+      }
+      if (pulse) {
+        top_->timeout_i = 1;
+        top_->timeout_number_i = number_of(head);
+        timeout_sent_[head] = true;
+        last_timeout = cycle_;
+        last_timeout_block = head;
+      } else if (static_cast<int>(rng_() % 1000) < traffic.wrong_timeout_per_mille) {
+        // a late or stray pulse for any other block number changes nothing
+        const uint32_t current = started ? number_of(started - 1) : 0;
+        top_->timeout_i = 1;
+        top_->timeout_number_i = (current + 1 + rng_() % (kNumbers - 1)) % kNumbers;
+        ++wrong_timeouts_;
       }
 
       top_->elem_ready_i = static_cast<int>(rng_() % 100) < traffic.ready_percent;
@@ -201,7 +278,31 @@ class Bench {
       const bool elem_taken = top_->elem_valid_o && top_->elem_ready_i;
       Elem elem = sample_elem();
       if (block_taken || elem_taken || beat_sent) last_progress = cycle_;
-      if (elem_taken && !top_->progress_o) check(false, "element taken without a progress pulse");
+
+      if (top_->block_start_o) {
+        check(started < offered, "block started before it was taken");
+        check(top_->block_number_o == number_of(started),
+              "block " + std::to_string(started) + " started with number " + std::to_string(top_->block_number_o));
+        ++started;
+      }
+      // starved only while the last beat of the block started last is still to come
+      if (top_->starved_o) {
+        check(started > 0 && beat_block + 1 >= started, "starved after the decoding block's last beat");
+      }
+      if (top_->skip_valid_o) {
+        ++skips_;
+        const size_t k = started - 1;
+        if (check(started > 0 && k < count, "skip with no block decoding")) {
+          check(top_->skip_pos_o == number_of(k), "skip position " + std::to_string(top_->skip_pos_o) +
+                                                      " for block " + std::to_string(k));
+          check(timeout_sent_[k] && last_timeout_block == k && cycle_ - last_timeout <= 2,
+                "skip without a timeout for its block");
+          check(++skip_count_[k] == 1, "second skip for block " + std::to_string(k));
+          // a payload whose last beat is granted in or before the skip's cycle ignores it
+          if (beat_block == k && !(beat_sent && beat_last)) skipped_[k] = true;
+        }
+      }
+
       top_->clk_i = 1;
       top_->eval();
       ++cycle_;
@@ -223,11 +324,10 @@ class Bench {
       }
       if (elem_taken) {
         if (!check(head < count, "element with no block outstanding")) break;
-        if (consume(blocks[head], elem, cursor, timeout_sent[head], head)) {
+        if (consume(blocks[head], elem, cursor, head)) {
           ++head;
           end_cycle = cycle_;
           cursor = 0;
-          timeout_armed_for_head = false;
         }
       }
       check(lines_ >= 0 && lines_ <= kFifoLines, "line credit out of range");
@@ -247,6 +347,8 @@ class Bench {
       top_->eval();
       ++cycle_;
     }
+    numbered_ += count;
+    check(started == count, "started " + std::to_string(started) + " of " + std::to_string(count) + " blocks");
     check(!top_->busy_o, "busy after every block ended");
     check(!top_->elem_valid_o, "element left after every block ended");
     check(lines_ == kFifoLines, "line credit not returned, " + std::to_string(lines_));
@@ -265,6 +367,9 @@ class Bench {
     uint64_t time_start, step;
     uint8_t quality, status;
     uint32_t offset;
+    uint16_t bucket_pos;
+    uint64_t bucket_edge;
+    bool bucket_edge_top;
   };
 
   Elem sample_elem() {
@@ -278,18 +383,22 @@ class Bench {
     e.quality = top_->elem_quality_o;
     e.status = top_->elem_status_o;
     e.offset = top_->elem_offset_o;
+    e.bucket_pos = top_->elem_bucket_pos_o;
+    e.bucket_edge = top_->elem_bucket_edge_o[0] | (static_cast<uint64_t>(top_->elem_bucket_edge_o[1]) << 32);
+    e.bucket_edge_top = top_->elem_bucket_edge_o[2] & 1;
     return e;
   }
 
-  // one beat of a block's payload, garbage past the payload end; true on the last beat
-  bool drive_beat(const BlockCase& block, uint32_t index) {
+  // one beat of a block's payload, garbage past the payload end, or a zero filler beat of a
+  // skipped payload; true on the last beat
+  bool drive_beat(const BlockCase& block, uint32_t index, bool filler) {
     const uint32_t length = static_cast<uint32_t>(block.payload.size());
     const uint32_t beats = (length + kBeatBytes - 1) / kBeatBytes;
     const uint32_t begin = index * kBeatBytes;
     const uint32_t valid = std::min(kBeatBytes, length - begin);
     uint8_t bytes[kBeatBytes];
     for (uint32_t i = 0; i < kBeatBytes; ++i) {
-      bytes[i] = i < valid ? block.payload[begin + i] : static_cast<uint8_t>(rng_());
+      bytes[i] = filler ? 0 : i < valid ? block.payload[begin + i] : static_cast<uint8_t>(rng_());
     }
     for (int w = 0; w < 8; ++w) {
       uint32_t word;
@@ -300,8 +409,8 @@ class Bench {
     top_->beat_bytes_i = valid;
     top_->beat_first_i = index == 0;
     top_->beat_last_i = index + 1 == beats;
-    top_->beat_filler_i = 0;
-    top_->beat_read_error_i = block.bad_beat >= 0 && static_cast<int>(index) >= block.bad_beat &&
+    top_->beat_filler_i = filler;
+    top_->beat_read_error_i = !filler && block.bad_beat >= 0 && static_cast<int>(index) >= block.bad_beat &&
                               (index / 32 == static_cast<uint32_t>(block.bad_beat) / 32);
     return index + 1 == beats;
   }
@@ -328,7 +437,10 @@ class Bench {
   }
 
   // checks one element against the head block; true when it ended the block
-  bool consume(const BlockCase& block, const Elem& e, size_t& cursor, bool timed_out, size_t index) {
+  bool consume(const BlockCase& block, const Elem& e, size_t& cursor, size_t index) {
+    check(e.bucket_pos == block.bucket_pos && e.bucket_edge == block.bucket_edge &&
+              e.bucket_edge_top == block.bucket_edge_top,
+          block.label + ": element without its block's bucket fields");
     switch (e.kind) {
       case kElemRun:
         check(e.count >= 1, block.label + ": run of zero samples");
@@ -346,20 +458,40 @@ class Bench {
         return false;
       case kElemEnd: {
         ++ended_;
+        const bool timed_out = timeout_sent_[index];
+        const bool held = block.hold_beat >= 0;
+        check(skip_count_[index] <= 1, block.label + ": more than one skip");
         if (e.status == mcs::kStatusWatchdog) {
           check(timed_out, block.label + ": watchdog end without a timeout");
-          check(e.offset <= block.payload.size(), block.label + ": watchdog offset past the payload");
+          check(skip_count_[index] == 1, block.label + ": watchdog end without a payload skip");
+          if (held) {
+            // the parse waits in the second line before the hold
+            const uint32_t hold = kBeatBytes * static_cast<uint32_t>(block.hold_beat);
+            const bool inside = hold < 2 * kBeatBytes
+                                    ? e.offset == 0
+                                    : (e.offset >= hold - 2 * kBeatBytes && e.offset < hold - kBeatBytes);
+            check(inside, block.label + ": watchdog offset " + std::to_string(e.offset) +
+                              " outside the second line before the hold at " + std::to_string(hold));
+            check(is_read_error(block.held_found),
+                  block.label + ": watchdog end after a fault the lane had reached");
+          } else {
+            check(e.offset <= block.payload.size(), block.label + ": watchdog offset past the payload");
+          }
           ++watchdogs_;
           return true;
         }
+        // a held block ends with the fault it can reach, or with the one at the hold if it got there
+        const mcs::DecodeResult& want =
+            !held ? block.expect : is_read_error(block.held_found) ? block.held_reach : block.held_found;
+        if (held) check(timed_out, block.label + ": held block ended without a timeout");
+        if (!timed_out) check(skip_count_[index] == 0, block.label + ": skip without a timeout");
+        if (timed_out && skip_count_[index] == 1) ++kept_faults_;
         char text[256];
         std::snprintf(text, sizeof(text), "%s (block %zu): end 0x%02x at %u, want 0x%02x at %u",
-                      block.label.c_str(), index, e.status, e.offset, block.expect.status,
-                      block.expect.offset);
-        check(e.status == block.expect.status && e.offset == block.expect.offset, text);
-        check(cursor == block.expect.samples.size(),
-              block.label + ": " + std::to_string(cursor) + " samples, want " +
-                  std::to_string(block.expect.samples.size()));
+                      block.label.c_str(), index, e.status, e.offset, want.status, want.offset);
+        check(e.status == want.status && e.offset == want.offset, text);
+        check(cursor == want.samples.size(),
+              block.label + ": " + std::to_string(cursor) + " samples, want " + std::to_string(want.samples.size()));
         ++status_seen_[e.status];
         return true;
       }
@@ -394,8 +526,11 @@ class Bench {
 
  public:
   void report_statuses() const {
-    std::printf("lane: %llu blocks ended, %llu by watchdog; statuses:",
-                static_cast<unsigned long long>(ended_), static_cast<unsigned long long>(watchdogs_));
+    std::printf("lane: %llu blocks ended, %llu by watchdog, %llu faults kept at a timeout, %llu skips, "
+                "%llu filler beats, %llu timeouts for other blocks; statuses:",
+                static_cast<unsigned long long>(ended_), static_cast<unsigned long long>(watchdogs_),
+                static_cast<unsigned long long>(kept_faults_), static_cast<unsigned long long>(skips_),
+                static_cast<unsigned long long>(fillers_), static_cast<unsigned long long>(wrong_timeouts_));
     for (int s = 0; s < 256; ++s) {
       if (status_seen_[s]) std::printf(" %s=%llu", mcs::status_name(static_cast<uint8_t>(s)),
                                        static_cast<unsigned long long>(status_seen_[s]));
@@ -404,6 +539,10 @@ class Bench {
   }
 
   uint64_t status_seen(uint8_t status) const { return status_seen_[status]; }
+  uint64_t watchdogs() const { return watchdogs_; }
+  uint64_t kept_faults() const { return kept_faults_; }
+  uint64_t skips() const { return skips_; }
+  uint64_t wrong_timeouts() const { return wrong_timeouts_; }
 
  private:
   Vtb_lane* top_;
@@ -412,8 +551,16 @@ class Bench {
   uint64_t checks_ = 0;
   uint64_t failed_ = 0;
   int lines_ = kFifoLines;
+  uint64_t numbered_ = 0;
   uint64_t ended_ = 0;
   uint64_t watchdogs_ = 0;
+  uint64_t kept_faults_ = 0;
+  uint64_t skips_ = 0;
+  uint64_t fillers_ = 0;
+  uint64_t wrong_timeouts_ = 0;
+  std::vector<bool> timeout_sent_;
+  std::vector<int> skip_count_;
+  std::vector<bool> skipped_;
   uint64_t status_seen_[256] = {};
 };
 
@@ -540,7 +687,7 @@ mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uin
 
 // random blocks with every segment type, fuzzed payloads and headers, bad beats and crc verdicts
 std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool value_int, double fault_rate,
-                                     int timeout_percent) {
+                                     int timeout_percent, int hold_percent = 0) {
   std::vector<BlockCase> blocks;
   uint64_t archive_seed = rng();
   while (blocks.size() < wanted) {
@@ -605,6 +752,14 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
       }
       block.crc_ok = rng() % 10 != 0;
       block.timeout = static_cast<int>(rng() % 100) < timeout_percent;
+      if (static_cast<int>(rng() % 100) < hold_percent) {
+        block.timeout = false;
+        block.bad_beat = -1;
+        block.hold_beat = static_cast<int>(rng() % ((block.payload.size() + 31) / 32));
+      }
+      block.bucket_pos = static_cast<uint16_t>(rng() % 2048);
+      block.bucket_edge = rng();
+      block.bucket_edge_top = rng() & 1;
       settle(block);
       blocks.push_back(block);
     }
@@ -701,25 +856,29 @@ int main(int argc, char** argv) {
     bench.run(verdicts, Traffic());
   }
 
-  // random blocks under random beat gaps, backpressure, verdict delays and timeouts
+  // random blocks under random beat gaps, backpressure, verdict delays, timeouts and payloads
+  // that memory holds until the lane skips them
   const struct {
     const char* name;
     bool value_int;
     double fault_rate;
     Traffic traffic;
     int timeout_percent;
+    int hold_percent;
   } mixes[] = {
-      {"clean int", true, 0.0, {0, 100, 0, false, 300}, 0},
-      {"clean float, backpressure", false, 0.0, {20, 40, 8, true, 300}, 0},
-      {"faults int", true, 0.5, {10, 70, 20, true, 300}, 0},
-      {"faults float", false, 0.5, {30, 90, 3, false, 300}, 0},
-      {"timeouts", true, 0.2, {15, 60, 10, true, 60}, 40},
-      {"three blocks held", true, 0.3, {10, 70, 10, true, 300, 3}, 10},
+      {"clean int", true, 0.0, {0, 100, 0, false, 300}, 0, 0},
+      {"clean float, backpressure", false, 0.0, {20, 40, 8, true, 300}, 0, 0},
+      {"faults int", true, 0.5, {10, 70, 20, true, 300}, 0, 0},
+      {"faults float", false, 0.5, {30, 90, 3, false, 300}, 0, 0},
+      {"timeouts", true, 0.2, {15, 60, 10, true, 60, 2, 20}, 40, 0},
+      {"three blocks held", true, 0.3, {10, 70, 10, true, 300, 3, 5}, 10, 0},
+      {"memory holds", true, 0.5, {10, 80, 10, true, 300, 3, 5}, 0, 50},
+      {"memory holds, clean", false, 0.0, {5, 90, 4, false, 300, 3, 0}, 0, 40},
   };
   for (const auto& mix : mixes) {
     bench.job_start(mix.value_int);
-    std::vector<BlockCase> blocks =
-        random_blocks(bench.rng(), random_count / 5, mix.value_int, mix.fault_rate, mix.timeout_percent);
+    std::vector<BlockCase> blocks = random_blocks(bench.rng(), random_count / 5, mix.value_int, mix.fault_rate,
+                                                  mix.timeout_percent, mix.hold_percent);
     uint64_t before = bench.failed();
     bench.run(blocks, mix.traffic);
     std::printf("lane: mix '%s', %zu blocks, %llu failures\n", mix.name, blocks.size(),
@@ -851,6 +1010,9 @@ int main(int argc, char** argv) {
     bench.check(cycles <= ideal + 20 * blocks.size(), "two literal values per cycle");
   }
 
+  bench.check(bench.watchdogs() > 0 && bench.kept_faults() > 0 && bench.skips() > 0 &&
+                  bench.wrong_timeouts() > 0,
+              "watchdog ends, kept faults, skips and stray timeouts all occurred");
   bench.report_statuses();
 #if VM_COVERAGE
   context.coveragep()->write("coverage.dat");

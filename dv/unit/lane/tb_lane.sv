@@ -6,6 +6,7 @@ module tb_lane
   input  logic                          job_start_i,
   input  logic                          abort_i,
   input  logic                          timeout_i,
+  input  logic [   PayloadPosWidth-1:0] timeout_number_i,
   input  logic                          value_int_i,
   input  logic                          block_valid_i,
   output logic                          block_ready_o,
@@ -19,6 +20,8 @@ module tb_lane
   input  logic [PayloadLengthWidth-1:0] block_payload_length_i,
   input  logic                          block_next_valid_i,
   input  logic [         TimeWidth-1:0] block_next_base_i,
+  input  logic [  BucketCountWidth-1:0] block_bucket_pos_i,
+  input  logic [   BucketEdgeWidth-1:0] block_bucket_edge_i,
   input  logic                          beat_valid_i,
   input  logic [         DataWidth-1:0] beat_data_i,
   input  logic [                   5:0] beat_bytes_i,
@@ -40,14 +43,21 @@ module tb_lane
   output logic [      QualityWidth-1:0] elem_quality_o,
   output logic [                   7:0] elem_status_o,
   output logic [PayloadLengthWidth-1:0] elem_offset_o,
+  output logic [  BucketCountWidth-1:0] elem_bucket_pos_o,
+  output logic [   BucketEdgeWidth-1:0] elem_bucket_edge_o,
   output logic                          busy_o,
-  output logic                          progress_o
+  output logic                          block_start_o,
+  output logic [   PayloadPosWidth-1:0] block_number_o,
+  output logic                          starved_o,
+  output logic                          skip_valid_o,
+  output logic [   PayloadPosWidth-1:0] skip_pos_o
 );
 
   job_t job;
   block_t block;
   lane_beat_t beat;
   elem_t elem;
+  payload_skip_t skip;
 
   always_comb begin
     job = '0;
@@ -64,6 +74,8 @@ module tb_lane
     block.payload_length = block_payload_length_i;
     block.next_valid = block_next_valid_i;
     block.next_base = block_next_base_i;
+    block.bucket_pos = block_bucket_pos_i;
+    block.bucket_edge = block_bucket_edge_i;
 
     beat.data = beat_data_i;
     beat.bytes = beat_bytes_i;
@@ -76,25 +88,30 @@ module tb_lane
   mcs_lane #(
     .Cfg(DefaultCfg)
   ) u_dut (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .job_i          (job),
-    .job_start_i    (job_start_i),
-    .abort_i        (abort_i),
-    .timeout_i      (timeout_i),
-    .block_valid_i  (block_valid_i),
-    .block_i        (block),
-    .block_ready_o  (block_ready_o),
-    .beat_valid_i   (beat_valid_i),
-    .beat_i         (beat),
-    .line_free_o    (line_free_o),
-    .verdict_valid_i(verdict_valid_i),
-    .verdict_ok_i   (verdict_ok_i),
-    .elem_valid_o   (elem_valid_o),
-    .elem_o         (elem),
-    .elem_ready_i   (elem_ready_i),
-    .busy_o         (busy_o),
-    .progress_o     (progress_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_i           (job),
+    .job_start_i     (job_start_i),
+    .abort_i         (abort_i),
+    .timeout_i       (timeout_i),
+    .timeout_number_i(timeout_number_i),
+    .block_valid_i   (block_valid_i),
+    .block_i         (block),
+    .block_ready_o   (block_ready_o),
+    .beat_valid_i    (beat_valid_i),
+    .beat_i          (beat),
+    .line_free_o     (line_free_o),
+    .verdict_valid_i (verdict_valid_i),
+    .verdict_ok_i    (verdict_ok_i),
+    .elem_valid_o    (elem_valid_o),
+    .elem_o          (elem),
+    .elem_ready_i    (elem_ready_i),
+    .busy_o          (busy_o),
+    .block_start_o   (block_start_o),
+    .block_number_o  (block_number_o),
+    .starved_o       (starved_o),
+    .skip_valid_o    (skip_valid_o),
+    .skip_o          (skip)
   );
 
   assign elem_kind_o = elem.kind;
@@ -106,5 +123,8 @@ module tb_lane
   assign elem_quality_o = elem.quality;
   assign elem_status_o = elem.status;
   assign elem_offset_o = elem.offset;
+  assign elem_bucket_pos_o = elem.bucket_pos;
+  assign elem_bucket_edge_o = elem.bucket_edge;
+  assign skip_pos_o = skip.pos;
 
 endmodule
