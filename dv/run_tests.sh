@@ -12,6 +12,7 @@ jobs=$(nproc)
 # no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
 ulimit -f 1048576
 per_test_limit=${TEST_TIME_LIMIT:-400}
+measure_limit=${MEASURE_TIME_LIMIT:-900}
 
 known_reason() {
   [ -f dv/known_issues.txt ] || return 1
@@ -58,29 +59,37 @@ done
 
 # top-level tests, built once per lane count and run in parallel
 run_top() {
-  # prefix, build folder, lane count, tests
-  local prefix=$1 build=$2 lanes=$3 tests=$4 entry log status
+  # prefix, build folder, lane count, tests, measurement runs (started first, longer limit)
+  local prefix=$1 build=$2 lanes=$3 tests=$4 measures=${5:-} entry log status limit
   local bin="$build/top/Vmcs_tb"
   local file=${prefix//\//-}
   if make --no-print-directory BUILD="$build" TB_LANES="$lanes" top \
     > "$logs/${file}top-build.log" 2>&1; then
-    export bin run_opts logs per_test_limit file
-    printf '%s\n' $tests | xargs -P "$jobs" -I{} bash -c '
+    export bin run_opts logs per_test_limit measure_limit file measures
+    printf '%s\n' $measures $tests | xargs -P "$jobs" -I{} bash -c '
       entry={}
       name=${entry%%:*}
-      seed=1
-      [ "$entry" != "$name" ] && seed=${entry#*:}
+      rest=${entry#"$name"}
+      rest=${rest#:}
+      seed=${rest%%:*}
+      plusargs=
+      [ "$rest" != "$seed" ] && plusargs=${rest#*:}
+      limit=$per_test_limit
+      case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
       log="$logs/${file}top-${entry//:/_}.log"
-      timeout "$per_test_limit" "$bin" $run_opts +test="$name" +seed="$seed" > "$log" 2>&1
+      timeout "$limit" "$bin" $run_opts +test="$name" +seed="${seed:-1}" ${plusargs//:/ } \
+        > "$log" 2>&1
       echo $? > "$log.status"'
-    for entry in $tests; do
+    for entry in $measures $tests; do
       log="$logs/${file}top-${entry//:/_}.log"
       status=$(cat "$log.status" 2>/dev/null || echo 1)
-      [ "$status" -eq 124 ] && echo "error: killed after ${per_test_limit}s" >> "$log"
+      limit=$per_test_limit
+      case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
+      [ "$status" -eq 124 ] && echo "error: killed after ${limit}s" >> "$log"
       report "$prefix$entry" "$status" "$log"
     done
   else
-    for entry in $tests; do
+    for entry in $measures $tests; do
       log="$logs/${file}top-${entry//:/_}.log"
       echo "error: top-level build failed, see $logs/${file}top-build.log" > "$log"
       report "$prefix$entry" 1 "$log"
@@ -89,8 +98,39 @@ run_top() {
 }
 
 run_opts=$(make_var SIM_RUN_OPTS)
-run_top "" "$out" 8 "$(make_var TOP_TESTS)"
+run_top "" "$out" 8 "$(make_var TOP_TESTS)" "$(make_var TOP_TESTS_MEASURE)"
 run_top "lanes1/" "$out/lanes1" 1 "$(make_var TOP_TESTS_ONE_LANE)"
+
+# measured figures, with the run that gave each, also kept in figures.txt
+{
+  rates=
+  for log in "$logs"/top-throughput.log "$logs"/top-throughput_*.log; do
+    [ -f "$log" ] || continue
+    entry=$(basename "$log" .log)
+    seed=${entry#top-throughput}
+    seed=${seed#_}
+    rate=$(grep -m1 -o '[0-9.]* GB/s at 360 MHz' "$log" | cut -d' ' -f1)
+    if [ -z "$rate" ]; then
+      echo "throughput seed ${seed:-1}: no figure"
+      continue
+    fi
+    rates+="$rate ${seed:-1}"$'\n'
+  done
+  if [ -n "$rates" ]; then
+    rates=$(printf '%s' "$rates" | sort -n)
+    lowest=$(echo "$rates" | head -n 1)
+    highest=$(echo "$rates" | tail -n 1)
+    echo "throughput over $(echo "$rates" | wc -l) seeds: lowest ${lowest% *} GB/s (seed" \
+      "${lowest#* }), highest ${highest% *} GB/s (seed ${highest#* })"
+  fi
+  for log in "$logs"/top-fuzz_corpus*.log; do
+    [ -f "$log" ] || continue
+    run=$(basename "$log" .log)
+    detection=$(grep -m1 '^structural detection' "$log")
+    echo "${run#top-}: ${detection:-no detection figure}"
+    grep '^miss:' "$log" | sed 's/^/  /'
+  done
+} | tee "$out/figures.txt"
 
 # functional cover points summed over the top-level runs
 if ls "$logs"/top-*.log > /dev/null 2>&1; then
