@@ -482,6 +482,15 @@ TB_TEST(watchdog_read_timeout) {
   bench.checks.equal(bench.memory.read_u8(job.status_addr + block), mcs::kStatusWatchdog,
                      "held block status");
 
+  // the halted job never completes, even once the held beats are offered
+  uint64_t release = taken + hold + 2000;
+  while (bench.cycle() < release) {
+    bench.touch();
+    bench.tick(500);
+  }
+  bench.checks.equal(bench.read(reg::kCqTail), 0, "CQ_TAIL after the read timeout");
+  bench.checks.equal(bench.read(reg::kJobsDone), 0, "JOBS_DONE after the read timeout");
+
   // reset with the memory side clears it
   release_hold(bench);
   bench.writes.completion_after_reads = true;
