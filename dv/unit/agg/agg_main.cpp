@@ -111,6 +111,8 @@ struct Job {
   int merge_rate = 100;
   int write_rate = 100;
   int finish_delay = 0;
+  int idle_after = 6;
+  long reset_after = -1;
 };
 
 // one commit beat as the reorder unit offers it
@@ -355,6 +357,7 @@ class Bench {
  private:
   void tick();
   void observe();
+  void reset_in_job();
   void idle_inputs();
   void drive_beat(const Beat& beat);
   void drive_noise();
@@ -563,6 +566,29 @@ void Bench::observe() {
   }
 }
 
+// a reset abandons the job with the ring and the pipeline busy, and every output goes quiet
+void Bench::reset_in_job() {
+  const std::string name = job_->name;
+  job_ = nullptr;
+  idle_inputs();
+  top_->rst_ni = 0;
+  for (int i = 0; i < 3; ++i) {
+    top_->wr_ready_i = chance(50);
+    top_->clk_i = 0;
+    top_->eval();
+    check(!top_->wr_valid_o && !top_->finish_done_o, "output during reset");
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+  }
+  top_->rst_ni = 1;
+  tick();
+  top_->eval();
+  check(!top_->wr_valid_o && !top_->finish_done_o, "output after reset");
+  std::printf("%s %s: reset after %zu beats\n", case_failed_ ? "FAIL" : "pass", name.c_str(),
+              cursor_);
+}
+
 void Bench::run_job(const Job& job) {
   case_failed_ = 0;
   ++tally_.jobs;
@@ -625,6 +651,10 @@ void Bench::run_job(const Job& job) {
       ++cursor_;
       offering_ = false;
     }
+    if (job.reset_after >= 0 && cursor_ == static_cast<size_t>(job.reset_after)) {
+      reset_in_job();
+      return;
+    }
     if (cycle_ - last_progress_ > kNoProgressCycles) {
       check(false, "hang in the commit stream", cursor_);
       hung = true;
@@ -657,7 +687,7 @@ void Bench::run_job(const Job& job) {
     }
   }
   if (!hung) {
-    for (int i = 0; i < 6; ++i) {
+    for (int i = 0; i < job.idle_after; ++i) {
       top_->wr_ready_i = chance(50);
       drive_noise();
       tick();
@@ -1021,6 +1051,18 @@ void job_start_cases(Bench& bench) {
     push_block(bench, job, kStatusOk, {512}, 0);
     bench.run_job(job);
   }
+  {
+    Job job = new_job(bench, "reset_mid_drain", true, kMaxBuckets);
+    push_block(bench, job, kStatusOk, range_of(0, kMaxBuckets - 1), 0);
+    push_block(bench, job, kStatusOk, range_of(0, 99), 0);
+    job.reset_after = kMaxBuckets + 2 + 50;
+    bench.run_job(job);
+  }
+  {
+    Job job = new_job(bench, "clear_after_reset_mid_drain", false, kMaxBuckets);
+    push_block(bench, job, kStatusOk, {512}, 0);
+    bench.run_job(job);
+  }
 }
 
 // extremes by key: both zeros tie, NaNs and infinities order by their keys
@@ -1113,6 +1155,7 @@ Job random_job(Bench& bench, int number) {
   job.merge_rate = bench.chance(60) ? 100 : bench.random(30, 100);
   job.write_rate = bench.chance(20) ? 100 : bench.random(10, 95);
   job.finish_delay = bench.chance(50) ? 0 : bench.random(1, 20);
+  job.idle_after = bench.chance(50) ? 0 : bench.random(1, 6);
   const int blocks = bench.random(0, bench.chance(20) ? 120 : 30);
   const bool ends_aborted = bench.chance(15);
   for (int k = 0; k < blocks; ++k) {
