@@ -31,6 +31,7 @@ constexpr uint64_t kNoProgressCycles = 6000;
 constexpr uint64_t kStallLimit = kRingEntries + 64;
 // a committed partial may take this long to start draining after its commit is taken
 constexpr uint64_t kDrainSlack = 8;
+constexpr uint64_t kWriteOutGap = 4;
 constexpr uint64_t kFailurePrintLimit = 8;
 
 const uint8_t kFlagCodes[] = {0x10, 0x11, 0x12, 0x15, 0x16, 0x20, 0x21, 0x28,
@@ -381,6 +382,7 @@ class Bench {
   uint64_t last_progress_ = 0;
   uint64_t last_fire_cycle_ = 0;
   uint64_t last_beat_cycle_ = 0;
+  uint64_t first_beat_cycle_ = 0;
   uint64_t speculative_ = 0;
   uint64_t drain_clear_ = 0;
   uint64_t stall_run_ = 0;
@@ -537,6 +539,7 @@ void Bench::observe() {
     if (top_->wr_ready_i) {
       Bytes bytes;
       for (int w = 0; w < 8; ++w) put(bytes.data() + 4 * w, top_->wr_data_o[w], 4);
+      if (written_.empty()) first_beat_cycle_ = cycle_;
       written_.emplace_back(top_->wr_addr_o, bytes);
       last_progress_ = cycle_;
       last_beat_cycle_ = cycle_;
@@ -711,6 +714,12 @@ void Bench::run_job(const Job& job) {
       std::printf("\n");
       if (beat >= kAreaBeats) print_partials(job, static_cast<int>(beat - kAreaBeats));
     }
+  }
+  // with the write port always ready the beats leave one per cycle, but for a short gap after
+  // the area beats while the first table reads return
+  if (job.write_rate == 100 && written_.size() == want.size()) {
+    check(last_beat_cycle_ - first_beat_cycle_ + 1 <= want.size() + kWriteOutGap,
+          "write-out slower than one beat per cycle", last_beat_cycle_ - first_beat_cycle_ + 1);
   }
   if (mismatches > 4) std::printf("  %s: %d beats differ\n", job.name.c_str(), mismatches);
   tally_.bucket_beats += job.bucket_count;
@@ -1009,6 +1018,23 @@ void finish_cases(Bench& bench) {
   }
 }
 
+// an area that ends exactly at 2^64
+void address_cases(Bench& bench) {
+  const uint16_t counts[] = {0, 1, 3, kMaxBuckets};
+  for (uint16_t count : counts) {
+    Job job = new_job(bench, "area_at_top_" + std::to_string(count), count & 1, count);
+    job.addr = 0 - (static_cast<uint64_t>(kAreaBeats + count) * kBeatBytes);
+    if (count != 0) push_block(bench, job, kStatusOk, range_of(0, count - 1), 0);
+    push_block(bench, job, kStatusOk, {}, 0);
+    bench.run_job(job);
+  }
+  // the low 32 bits of the address carry into the high half within the bucket array
+  Job job = new_job(bench, "area_across_4g", false, kMaxBuckets);
+  job.addr = 0x00000012ffffc000ull;
+  push_block(bench, job, kStatusOk, random_buckets(bench, kMaxBuckets, 200), 0);
+  bench.run_job(job);
+}
+
 // a job with many written buckets, then jobs with fewer that must read none of them
 void job_start_cases(Bench& bench) {
   {
@@ -1223,6 +1249,7 @@ int main(int argc, char** argv) {
   finish_cases(bench);
   job_start_cases(bench);
   order_cases(bench);
+  address_cases(bench);
   // random jobs on several seeds derived from the given one
   for (int s = 0; s < seeds; ++s) {
     const uint64_t run_seed = seed * 1000 + static_cast<uint64_t>(s);
