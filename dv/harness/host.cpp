@@ -436,29 +436,10 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
                               want.last_block, want.count));
   }
 
-  // aggregate area
+  // aggregate area and bucket array
   if (expected.aggregates_written) {
-    uint8_t want[mcs::kAggregateBytes];
-    uint8_t got[mcs::kAggregateBytes];
-    mcs::write_aggregates(want, expected.aggregates);
-    bench.memory.read(job.aggregate_addr, mcs::kAggregateBytes, got);
-    static const unsigned kFields[][2] = {{0x00, 8}, {0x08, 8}, {0x10, 4}, {0x14, 4},
-                                          {0x18, 8}, {0x20, 4}, {0x24, 4}, {0x28, 8},
-                                          {0x30, 8}, {0x38, 4}, {0x3c, 4}};
-    for (const auto& field : kFields) {
-      uint64_t got_value = 0;
-      uint64_t want_value = 0;
-      std::memcpy(&got_value, got + field[0], field[1]);
-      std::memcpy(&want_value, want + field[0], field[1]);
-      checks.equal(got_value, want_value, format("%s aggregate field 0x%02x", name.c_str(),
-                                                 field[0]));
-    }
+    check_aggregate_area(checks, bench.memory, job, expected, name);
     for (unsigned bucket = 0; bucket < job.bucket_count; ++bucket) {
-      uint8_t entry[mcs::kBucketBytes];
-      bench.memory.read(job.aggregate_addr + mcs::kAggregateBytes + bucket * mcs::kBucketBytes,
-                        mcs::kBucketBytes, entry);
-      bool zero = std::all_of(entry, entry + mcs::kBucketBytes, [](uint8_t b) { return b == 0; });
-      checks.check(zero, format("%s bucket %u not zero", name.c_str(), bucket));
       bool written = bench.memory.written(job.aggregate_addr + mcs::kAggregateBytes +
                                           bucket * mcs::kBucketBytes);
       checks.check(written, format("%s bucket %u never written", name.c_str(), bucket));
