@@ -181,8 +181,8 @@ std::vector<Bytes> expected_beats(const Job& job) {
       entry.written = true;
     }
   }
-  overflow = overflow || sum > static_cast<__int128>(INT64_MAX) ||
-             sum < static_cast<__int128>(INT64_MIN);
+  overflow =
+      overflow || sum > static_cast<__int128>(INT64_MAX) || sum < static_cast<__int128>(INT64_MIN);
 
   std::vector<Bytes> beats(kAreaBeats + job.bucket_count);
   for (Bytes& beat : beats) beat.fill(0);
@@ -330,8 +330,10 @@ class Bench {
       count += extra;
       s.time_in_range += random_time();
       const uint32_t value = random_value(value_int);
-      if (!any || order_key(value_int, value) < order_key(value_int, s.min_value)) s.min_value = value;
-      if (!any || order_key(value_int, value) > order_key(value_int, s.max_value)) s.max_value = value;
+      if (!any || order_key(value_int, value) < order_key(value_int, s.min_value))
+        s.min_value = value;
+      if (!any || order_key(value_int, value) > order_key(value_int, s.max_value))
+        s.max_value = value;
     }
     s.count = static_cast<uint32_t>(std::min<uint64_t>(count, kMaxBlockSamples));
     s.first_time = rng_();
@@ -480,27 +482,28 @@ void Bench::tick() {
 void Bench::observe() {
   const Job& job = *job_;
   const bool offered = offering_ && top_->commit_valid_i && top_->merge_ready_i;
-  const bool bucket_beat = offered && beats_[cursor_].kind == kCommitRecord &&
-                           beats_[cursor_].record->is_bucket;
+  const bool bucket_beat =
+      offered && beats_[cursor_].kind == kCommitRecord && beats_[cursor_].record->is_bucket;
 
   // ready falls only on a bucket record while the ring holds 1,024 partials
   if (offered && !top_->commit_ready_o) {
     check(bucket_beat, "commit_ready low on a beat that is not a bucket record",
           beats_[cursor_].kind);
     const uint64_t committed_left = drain_clear_ > cycle_ ? drain_clear_ - cycle_ : 0;
-    check(speculative_ + committed_left >= kRingEntries, "bucket record refused with room in the ring",
-          speculative_ + committed_left);
+    check(speculative_ + committed_left >= kRingEntries,
+          "bucket record refused with room in the ring", speculative_ + committed_left);
     ++stall_run_;
     ++tally_.stall_cycles;
-    if (stall_run_ == kStallLimit + 1) check(false, "bucket record refused for too long", stall_run_);
+    if (stall_run_ == kStallLimit + 1)
+      check(false, "bucket record refused for too long", stall_run_);
   } else {
     stall_run_ = 0;
   }
   // and never on a beat of another kind, whether or not it is valid
   const bool bucket_input =
       top_->commit_kind_i == kCommitRecord && top_->rec_kind_i == kRecordBucket;
-  check(bucket_input || top_->commit_ready_o, "commit_ready low on a beat that is not a bucket record",
-        top_->commit_kind_i);
+  check(bucket_input || top_->commit_ready_o,
+        "commit_ready low on a beat that is not a bucket record", top_->commit_kind_i);
   check(top_->commit_fire_o == (offered && top_->commit_ready_o), "fire output", cursor_);
 
   fired_ = top_->commit_fire_o;
@@ -512,7 +515,8 @@ void Bench::observe() {
     } else if (beat.kind == kCommitRecord && beat.record->is_bucket) {
       ++speculative_;
       ++tally_.partials;
-      check(speculative_ <= kRingEntries, "harness: block pushes more partials than the ring holds");
+      check(speculative_ <= kRingEntries,
+            "harness: block pushes more partials than the ring holds");
     } else if (beat.kind == kCommitEnd) {
       if (beat.block->status == kStatusOk) {
         drain_clear_ = std::max(drain_clear_, cycle_ + kDrainSlack) + speculative_;
@@ -743,9 +747,10 @@ void print_partials(const Job& job, int bucket) {
       ++position;
       if (!record.is_bucket || record.partial.bucket != bucket) continue;
       const Partial& p = record.partial;
-      std::printf("    beat %zu block %u status 0x%02x: count %u time 0x%llx min 0x%08x max 0x%08x\n",
-                  position - 1, block.index, block.status, p.count,
-                  static_cast<unsigned long long>(p.time), p.min_value, p.max_value);
+      std::printf(
+          "    beat %zu block %u status 0x%02x: count %u time 0x%llx min 0x%08x max 0x%08x\n",
+          position - 1, block.index, block.status, p.count, static_cast<unsigned long long>(p.time),
+          p.min_value, p.max_value);
     }
     ++position;
   }
@@ -828,15 +833,14 @@ void push_block(Bench& bench, Job& job, uint8_t status, const std::vector<int>& 
   finish_block(bench, job, block);
 }
 
-uint8_t random_flag(Bench& bench) {
-  return kFlagCodes[bench.random(0, sizeof(kFlagCodes) - 1)];
-}
+uint8_t random_flag(Bench& bench) { return kFlagCodes[bench.random(0, sizeof(kFlagCodes) - 1)]; }
 
 // bucket counts 0, 1 and 1,024
 void counts_cases(Bench& bench) {
   {
     Job job = new_job(bench, "count_zero", true, 0);
-    for (int i = 0; i < 6; ++i) push_block(bench, job, i == 3 ? random_flag(bench) : kStatusOk, {}, 80);
+    for (int i = 0; i < 6; ++i)
+      push_block(bench, job, i == 3 ? random_flag(bench) : kStatusOk, {}, 80);
     bench.run_job(job);
   }
   {
@@ -873,8 +877,9 @@ void counts_cases(Bench& bench) {
 void same_bucket_cases(Bench& bench) {
   for (int backlog = 0; backlog < 2; ++backlog) {
     for (int value_int = 0; value_int < 2; ++value_int) {
-      Job job = new_job(bench, std::string("same_bucket_runs") + (backlog ? "_backlog" : "") +
-                                   (value_int ? "_int" : "_float"),
+      Job job = new_job(bench,
+                        std::string("same_bucket_runs") + (backlog ? "_backlog" : "") +
+                            (value_int ? "_int" : "_float"),
                         value_int != 0, backlog ? kMaxBuckets : 64);
       // the drain keeps pace with the stream, so only one large block leaves a backlog, and
       // the blocks after it reach the pipeline with their partials back to back
@@ -901,7 +906,8 @@ void same_bucket_cases(Bench& bench) {
   }
   // one-bucket job with the stream at full rate
   Job job = new_job(bench, "same_bucket_count_one", false, 1);
-  for (int k = 0; k < 40; ++k) push_block(bench, job, k % 7 == 6 ? kStatusOrder : kStatusOk, {0}, 0);
+  for (int k = 0; k < 40; ++k)
+    push_block(bench, job, k % 7 == 6 ? kStatusOrder : kStatusOk, {0}, 0);
   bench.run_job(job);
 }
 
@@ -1216,7 +1222,8 @@ Job random_job(Bench& bench, int number) {
     push_block(bench, job, status, buckets, bench.random(0, 40));
     if (bench.chance(5)) {
       Block& empty = job.blocks.back();
-      if (empty.records.empty() && empty.status == kStatusOk) bench.fill_summary(value_int, empty, true);
+      if (empty.records.empty() && empty.status == kStatusOk)
+        bench.fill_summary(value_int, empty, true);
     }
   }
   return job;
