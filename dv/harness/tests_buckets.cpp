@@ -583,6 +583,29 @@ TB_TEST(bucket_float_specials) {
     run_buckets(host, finite);
   }
 
+  // zeros of both signs from different blocks tie in one bucket, the earlier one stays
+  std::vector<BlockPlan> zeros(4);
+  current = 0;
+  zeros[0].base_time = 5000;
+  zeros[0].segments = {mcs::step_segment(5), values({float_bits(1.0f), kNegativeZero}, current),
+                       mcs::end_segment()};
+  for (size_t k = 1; k < zeros.size(); ++k) {
+    current = 0;
+    zeros[k].segments = {values({k == 3 ? kNegativeZero : 0u}, current), mcs::end_segment()};
+  }
+  zeros[1].base_time = 5010;
+  zeros[2].base_time = 5020;
+  zeros[3].base_time = 5024;
+  mcs::Archive signed_zeros = build_archive(zeros, false, 0x400000);
+  store_raw(bench, signed_zeros);
+  mcs::Job tie = job_for(signed_zeros, job_id++);
+  set_buckets(tie, 2, 5005, 10);
+  run_buckets(host, tie);
+  mcs::Job zero_term = job_for(signed_zeros, job_id++);
+  set_buckets(zero_term, 2, 5005, 10);
+  add_term(zero_term, mcs::kTermValue, 0, kNegativeZero);
+  run_buckets(host, zero_term);
+
   // a generated binary32 archive with many specials
   mcs::ArchiveSpec spec;
   spec.blocks = 10;
@@ -624,8 +647,8 @@ TB_TEST(bucket_no_deadlock) {
   prepare_area(host, job);
   JobRun& run = host.submit(job);
   uint64_t start_cycle = bench.cycle();
-  // about 30,000 records and the bucket array; the limit leaves a wide margin
-  host.wait_done(run, 3000000);
+  // about 12,000 records and the bucket array take near 16,000 cycles; a stall ends the test
+  host.wait_done(run, 300000);
   std::printf("%s in %llu cycles\n", describe(run.completion).c_str(),
               (unsigned long long)(bench.cycle() - start_cycle));
   check_run(host, run);

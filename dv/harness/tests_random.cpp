@@ -149,7 +149,12 @@ TB_TEST(random_jobs) {
     host.ring_doorbell();
     host.wait_all(4000000);
     for (JobRun& run : host.runs) {
-      if (run.job.job_id >= job_id - 3) check_run(host, run);
+      if (run.job.job_id < job_id - 3) continue;
+      check_run(host, run);
+      unsigned filled = 0;
+      for (const mcs::Bucket& bucket : run.expected.buckets) filled += bucket.count != 0;
+      std::printf("job %u: %u of %u buckets filled in the model\n", run.job.job_id, filled,
+                  run.job.bucket_count);
     }
   }
   for (const JobRun& run : host.runs) std::printf("%s\n", describe(run.completion).c_str());
