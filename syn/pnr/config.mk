@@ -22,6 +22,8 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export MACRO_PLACE_HALO = 2 2
+# macro pins are reached on M4 only, see the hook
+export POST_PDN_TCL = $(PNR_ROOT)/syn/pnr/macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # repair hold with margin, because the routed parasitics add a few picoseconds
@@ -40,6 +42,13 @@ die_edge_mcs_err_mgr = 84
 die_edge_mcs_integrity = 168
 die_edge_mcs_front_end = 92
 die_edge_mcs_wr_dma = 116
+die_edge_mcs_dispatch = 184
+die_edge_mcs_reorder = 192
+die_edge_mcs_merge = 72
+die_edge_mcs_agg_lane = 76
+die_edge_mcs_div64 = 32
+# the synchronizer needs only room for the supply mesh
+die_edge_mcs_rst_sync = 10
 PNR_DIE_EDGE ?= $(die_edge_$(PNR_UNIT))
 
 ifeq ($(PNR_DIE_EDGE),)
