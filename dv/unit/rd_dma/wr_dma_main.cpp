@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vtb_wr_dma.h"
+#include "axi_model.h"
 #include "verilated.h"
 
 namespace {
@@ -26,44 +27,9 @@ constexpr uint64_t kProgressLimit = 5000;
 constexpr uint32_t kPhaseBit = 1u << 24;
 constexpr uint32_t kIndexMask = kPhaseBit - 1;
 
-template <typename T>
-void put(T& signal, int lsb, int width, uint64_t value) {
-  if constexpr (std::is_integral_v<T>) {
-    const uint64_t mask = width >= 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1);
-    uint64_t current = static_cast<uint64_t>(signal);
-    current = (current & ~(mask << lsb)) | ((value & mask) << lsb);
-    signal = static_cast<T>(current);
-  } else {
-    for (int bit = 0; bit < width; ++bit) {
-      const int at = lsb + bit;
-      uint32_t& word = signal[at / 32];
-      const uint32_t flag = uint32_t(1) << (at % 32);
-      word = ((value >> bit) & 1) ? (word | flag) : (word & ~flag);
-    }
-  }
-}
-
-template <typename T>
-uint64_t get(const T& signal, int lsb, int width) {
-  if constexpr (std::is_integral_v<T>) {
-    const uint64_t mask = width >= 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1);
-    return (static_cast<uint64_t>(signal) >> lsb) & mask;
-  } else {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width; ++bit) {
-      const int at = lsb + bit;
-      value |= static_cast<uint64_t>((signal[at / 32] >> (at % 32)) & 1) << bit;
-    }
-    return value;
-  }
-}
-
-uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ull;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
-  return x ^ (x >> 31);
-}
+using axi_model::get;
+using axi_model::mix;
+using axi_model::put;
 
 struct Region {
   uint64_t start;
@@ -83,9 +49,7 @@ struct Layout {
 };
 
 struct Settings {
-  int aw_ready_percent = 80;
-  int w_ready_percent = 80;
-  int b_max_latency = 40;
+  axi_model::WriteSettings bus;
   int b_error_permille = 0;
   int offer_percent = 50;
   int outside_percent = 10;
@@ -101,17 +65,7 @@ struct ClientCommand {
   bool inside;
 };
 
-struct Write {
-  uint64_t addr;
-  uint64_t tag;
-  uint32_t strb;
-};
-
-struct Pending {
-  uint64_t tag;
-  uint64_t due;
-  int resp;
-};
+using Write = axi_model::WriteSlave::Write;
 
 struct Commit {
   uint32_t tail;
@@ -143,7 +97,10 @@ class Bench {
     }
   }
 
-  void configure(const Settings& settings) { settings_ = settings; }
+  void configure(const Settings& settings) {
+    settings_ = settings;
+    slave_.configure(settings.bus);
+  }
 
   void set_layout(const Layout& layout) {
     layout_ = layout;
@@ -197,10 +154,7 @@ class Bench {
       half_cycle_high();
     }
     top_->rst_ni = 1;
-    aw_queue_.clear();
-    w_queue_.clear();
-    pending_b_.clear();
-    b_driving_ = false;
+    slave_.clear();
     for (auto& queue : client_pending_) {
       queue.clear();
     }
@@ -280,7 +234,7 @@ class Bench {
   }
 
   bool work_left() const {
-    if (!records_pending_.empty() || !pending_b_.empty() || !aw_queue_.empty()) {
+    if (!records_pending_.empty() || !slave_.idle()) {
       return true;
     }
     for (int c = 0; c < kClients; ++c) {
@@ -379,8 +333,8 @@ class Bench {
   }
 
   void drive_inputs() {
-    top_->aw_ready_i = percent() < settings_.aw_ready_percent;
-    top_->w_ready_i = percent() < settings_.w_ready_percent;
+    top_->aw_ready_i = slave_.aw_ready(rng_);
+    top_->w_ready_i = slave_.w_ready(rng_);
 
     // software consumes visible records
     if (!hold_head_ && head_ != visible_ && percent() < settings_.head_percent) {
@@ -389,13 +343,10 @@ class Bench {
     top_->result_head_i = head_;
 
     // write responses in order
-    if (!b_driving_ && !pending_b_.empty() && pending_b_.front().due <= cycle_) {
-      b_driving_ = true;
-    }
-    top_->b_valid_i = b_driving_;
-    if (b_driving_) {
+    top_->b_valid_i = slave_.b_valid(cycle_);
+    if (top_->b_valid_i) {
       top_->b_id_i = 0;
-      top_->b_resp_i = pending_b_.front().resp;
+      top_->b_resp_i = slave_.b_resp();
     }
 
     // result port, commit and rewind pulses
@@ -450,14 +401,7 @@ class Bench {
   }
 
   int b_response(uint64_t tag) const {
-    if (settings_.b_error_permille == 0) {
-      return 0;
-    }
-    const uint64_t h = mix(tag ^ 0x62726573ull);
-    if (static_cast<int>(h % 1000) >= settings_.b_error_permille) {
-      return 0;
-    }
-    return ((h >> 20) & 1) ? 3 : 2;
+    return axi_model::error_response(tag, 0x62726573ull, settings_.b_error_permille);
   }
 
   void sample() {
@@ -467,7 +411,7 @@ class Bench {
       check(top_->aw_size_o == 5 && top_->aw_burst_o == 1, "awsize or awburst", top_->aw_addr_o);
       check(top_->aw_cache_prot_o == 0, "awcache or awprot nonzero", top_->aw_addr_o);
       check(top_->aw_addr_o % kBeatBytes == 0, "unaligned write", top_->aw_addr_o);
-      aw_queue_.push_back(top_->aw_addr_o);
+      slave_.address(top_->aw_addr_o);
       last_progress_ = cycle_;
     }
     if (top_->w_valid_o && top_->w_ready_i) {
@@ -478,24 +422,18 @@ class Bench {
         data_ok = data_ok && top_->w_data_o[w] == static_cast<uint32_t>(mix(tag + w));
       }
       check(data_ok, "write data", tag);
-      w_queue_.push_back({0, tag, top_->w_strb_o});
+      slave_.data(tag, top_->w_strb_o);
       last_progress_ = cycle_;
     }
-    while (!aw_queue_.empty() && !w_queue_.empty()) {
-      Write write = w_queue_.front();
-      write.addr = aw_queue_.front();
-      aw_queue_.pop_front();
-      w_queue_.pop_front();
+    Write write;
+    while (slave_.next(write)) {
       perform(write);
     }
-    check(static_cast<int>(pending_b_.size()) <= kMaxOutstanding,
-          "more than 256 writes outstanding", pending_b_.size());
+    check(slave_.outstanding() <= kMaxOutstanding, "more than 256 writes outstanding",
+          slave_.outstanding());
 
-    if (b_driving_ && top_->b_ready_o) {
-      const Pending done = pending_b_.front();
-      pending_b_.pop_front();
-      b_driving_ = false;
-      if ((done.tag >> 56) == kResult) {
+    if (slave_.b_driving() && top_->b_ready_o) {
+      if ((slave_.b_taken() >> 56) == kResult) {
         ++result_b_done_;
       }
       last_progress_ = cycle_;
@@ -608,9 +546,7 @@ class Bench {
               "client write order, address or strobes", write.addr);
       }
     }
-    const int latency = 1 + static_cast<int>(rng_() % settings_.b_max_latency);
-    const uint64_t due = std::max(cycle_ + latency, pending_b_.empty() ? 0 : pending_b_.back().due);
-    pending_b_.push_back({write.tag, due, b_response(write.tag)});
+    slave_.respond(write.tag, b_response(write.tag), cycle_, rng_);
   }
 
   // the slot written must lie outside the records software has not consumed
@@ -636,10 +572,7 @@ class Bench {
   uint64_t failed_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t tag_counter_ = 0;
-  std::deque<uint64_t> aw_queue_;
-  std::deque<Write> w_queue_;
-  std::deque<Pending> pending_b_;
-  bool b_driving_ = false;
+  axi_model::WriteSlave slave_;
   std::array<std::deque<ClientCommand>, kClients> client_pending_;
   std::array<bool, kClients> client_held_{};
   std::array<std::deque<Write>, kClients> expected_client_;
@@ -691,10 +624,10 @@ void test_random(Bench& bench, int jobs) {
 // one record per cycle with a free bus and no other writer
 void test_result_rate(Bench& bench) {
   Settings settings;
-  settings.aw_ready_percent = 100;
-  settings.w_ready_percent = 100;
+  settings.bus.aw_ready_percent = 100;
+  settings.bus.w_ready_percent = 100;
   settings.head_percent = 100;
-  settings.b_max_latency = 100;
+  settings.bus.b_max_latency = 100;
   settings.record_percent = 100;
   settings.commits_between = false;
   bench.configure(settings);
