@@ -16,10 +16,14 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - header command registers and region checks, lane credits, issue
        arbiter, slot allocation, AR queue, byte counters
    * - ``mcs_rd_split``
-     - per lane, a two-entry payload command queue and the split into bursts
+     - per lane, a two-entry payload command queue, the payload number and
+       the split into bursts
    * - ``mcs_rd_reasm``
-     - slot table, reassembly buffer, destination queues, beat reader and
-       output registers, slot watchdog
+     - slot table, reassembly buffer, destination queues and heads, beat
+       reader, output registers, memory waits, read timeout
+   * - ``mcs_rd_skip``
+     - per lane, the skipped payload positions and the position of the oldest
+       payload whose last beat has not been granted
    * - ``mcs_rd_arb``
      - round-robin arbiter, used for issue and for the reader
 
@@ -41,6 +45,13 @@ payload data on the single ``drain`` stream, so neither output has a ready.
    * - ``line_free_i``
      - in
      - one pulse per input FIFO line a lane has consumed
+   * - ``skip_valid_i``, ``skip_i``
+     - in
+     - per lane, a payload skip with the payload's position, taken in the
+       cycle it is presented
+   * - ``mem_wait_o``
+     - out
+     - per lane, the oldest beat not yet granted waits for an issued read
    * - ``drain_valid_o``, ``drain_o``
      - out
      - payload beats, one per cycle over all lanes, in issue order per lane
@@ -52,7 +63,8 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - no slot outstanding and nothing queued or draining
    * - ``mem_timeout_o``
      - out
-     - sticky until reset, a slot outstanding past ``watchdog_limit``
+     - sticky until reset, a slot outstanding for more than
+       ``4 * watchdog_limit`` cycles after its AR handshake
    * - ``payload_bytes_o``, ``header_bytes_o``
      - out
      - bytes read in the current job for payloads and for clients 1 and 2
@@ -147,24 +159,85 @@ answered with error beats without a read, so a scanner that has a command
 pending can finish. Client 0 is served normally, because ``abort`` stays high
 until the next ``job_start`` and the next descriptor is fetched in that time.
 
-Slot watchdog
+Payload skips
 -------------
 
-Each slot counts the cycles from its grant until its last beat arrives. When
-a count exceeds ``watchdog_limit`` (0 disables it), ``mem_timeout_o`` rises
-two cycles later and stays high until reset, because the read cannot be
-cancelled.
+Each splitter numbers the payload commands of its lane modulo 8 from
+``job_start_i``, and every burst and destination queue entry carries the
+number as its position. ``mcs_rd_skip`` keeps, per lane, a skipped bit for
+each position and the position of the oldest payload whose last beat has not
+been granted by the reader. It advances that position when the reader grants
+a payload's last beat. A lane holds at most three blocks, so the four
+positions from there on belong to payloads not yet drained, and the four
+before it to payloads that have drained. A skip for one of the first four
+sets the position's skipped bit, and a skip for any other is ignored. The bit
+clears when the payload's last beat is granted. A last beat granted in the
+skip's own cycle clears the bit in the same edge, so that skip is ignored.
+
+The skipped bits are registers, so a skip acts on grants from the cycle
+after it is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the payload's beats are
+     - What happens to them
+   * - burst not yet granted at issue
+     - granted without a slot or a read, but with its lane credit, and queued
+       as an entry that needs no read
+   * - entry in the destination queue or head, slot issued
+     - the head is ready at once, and every beat not yet granted leaves as a
+       filler
+   * - granted by the reader before the skip took effect
+     - leaves as read
+
+A filler has ``filler`` set, zero data and no ``read_error``, and ``first``
+and ``last`` as the real beat would have had. When the reader grants the final
+filler of an entry whose slot was issued, it releases the slot instead of
+freeing it. A released slot stays busy, takes its remaining beats into the
+buffer without reading them, and is freed once its last beat has arrived, so
+every slot is freed exactly once. Assertions check that fillers come only
+from skipped payloads, that no buffer read is made for a skipped payload,
+that a released slot is never read or freed by the reader, and that each
+lane's payloads drain with exactly one ``first`` and one ``last``.
+
+Memory waits
+------------
+
+``mem_wait_o`` is a register per lane. It is high when the lane's head entry
+(or, while the head is empty, the entry at the front of its queue) needs a
+read, is not skipped, its slot's AR handshake is done, and the beat at its
+cursor has not yet been written. Beats that have arrived but wait for the
+reader, and bursts not yet issued, do not count.
+
+Read timeout
+------------
+
+Each slot counts the cycles from its AR handshake until its last beat
+arrives. When a count exceeds ``4 * watchdog_limit`` (0 disables it),
+``mem_timeout_o`` rises two cycles later and stays high until reset, because
+the read cannot be cancelled. A slot released by a skip keeps counting.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/rd_dma``) drives the read DMA with a C++ harness.
-Its AXI memory returns each 8-byte word as a hash of its address, accepts AR
-with random backpressure, delays every burst by 1 to 200 cycles and
-interleaves R beats of all ready bursts at random. Chosen beat addresses
-return SLVERR or DECERR, most of them inside a burst. The expected beats,
-errors and byte counts are computed by the harness from the address hash and
-the rules above, and the lanes are modelled with their 128-line FIFO.
+Its AXI memory, shared with the write DMA's harness, returns each 8-byte word
+as a hash of its address, accepts AR with random backpressure, delays every
+burst by 1 to 200 cycles and interleaves R beats of all ready bursts at
+random. It can hold chosen bursts after a number of beats until released, and
+never answer a chosen burst. Chosen beat addresses return SLVERR or DECERR,
+most of them inside a burst. The expected beats, errors and byte counts are
+computed by the harness from the address hash and the rules above, and the
+lanes are modelled with their 128-line FIFO.
+
+The harness models skips from the rules alone. A skip of position ``p`` in
+cycle ``t`` refers to the payload numbered from the count of the lane's
+payloads whose last beat left the drain by cycle ``t + 3`` (granted by cycle
+``t``), when ``p`` lies within four positions of that count. That payload's
+beats leaving from cycle ``t + 4`` must be fillers, and every other beat must
+be real. With AR always ready, no burst of the payload may be read from cycle
+``t + 2``.
 
 .. list-table::
    :header-rows: 1
@@ -185,9 +258,30 @@ the rules above, and the lanes are modelled with their 128-line FIFO.
        reached, the next job runs clean
    * - reset
      - reset in mid-traffic with memory reset, then a full random job
-   * - watchdog
-     - a dropped read raises ``mem_timeout_o`` between 300 and 310 cycles
-       after issue with a limit of 300, and only reset clears it
+   * - random skips
+     - six jobs with at most three payloads per lane, and skips of the lane's
+       oldest payload or of one already drained at random: every beat real or
+       filler as modelled, no read of a skipped burst, byte counters, idle
+   * - skip in mid-burst
+     - a payload held by memory after 10 beats: ``mem_wait_o`` of that lane
+       only, then a skip gives 54 fillers, the lane's next payload drains, the
+       held slots stay busy until memory answers, then idle
+   * - skip of unissued bursts
+     - a 16 KiB payload with credit for four bursts, all held: after the
+       skip no further read is issued and all 512 beats are fillers
+   * - skip of a drained payload
+     - ignored, the next payloads of the lane read normally
+   * - abort while fillers drain
+     - abort after 150 fillers of a held payload: no beat after abort, not
+       idle while the held reads are outstanding, idle once they return, the
+       next job runs clean
+   * - late beats
+     - the beats of a skipped payload arrive after the lane's next payload
+       has drained, and none of them leaves
+   * - read timeout
+     - a dropped read raises ``mem_timeout_o`` more than 1,200 and at most
+       1,210 cycles after its AR handshake with a limit of 300, and only
+       reset clears it
 
 .. list-table::
    :header-rows: 1

@@ -272,6 +272,12 @@ module mcs_top
     .pay_i          (pay_cmd),
     .pay_ready_o    (pay_ready),
     .line_free_i    (line_free),
+    // tied off until the lanes' payload skips are connected
+    .skip_valid_i   ('0),
+    .skip_i         ('0),
+    // verilator lint_off PINCONNECTEMPTY
+    .mem_wait_o     (),
+    // verilator lint_on PINCONNECTEMPTY
     .drain_valid_o  (drain_valid),
     .drain_o        (drain_beat),
     .idle_o         (rd_idle),

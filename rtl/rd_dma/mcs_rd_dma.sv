@@ -3,36 +3,39 @@ module mcs_rd_dma
 #(
   parameter mcs_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
   // only the region and watchdog fields of the shared structs are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  reg_cfg_t                       cfg_i,
-  input  job_t                           job_i,
+  input  reg_cfg_t                        cfg_i,
+  input  job_t                            job_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                           job_start_i,
-  input  logic                           abort_i,
-  output axi_ax_t                        ar_o,
-  output logic                           ar_valid_o,
-  input  logic                           ar_ready_i,
-  input  axi_r_t                         r_i,
-  input  logic                           r_valid_i,
-  output logic                           r_ready_o,
-  input  logic         [ReadClients-1:0] cmd_valid_i,
-  input  rd_cmd_t      [ReadClients-1:0] cmd_i,
-  output logic         [ReadClients-1:0] cmd_ready_o,
-  output logic         [ReadClients-1:0] data_valid_o,
-  output rd_data_t     [ReadClients-1:0] data_o,
-  input  logic         [  Cfg.lanes-1:0] pay_valid_i,
-  input  payload_cmd_t [  Cfg.lanes-1:0] pay_i,
-  output logic         [  Cfg.lanes-1:0] pay_ready_o,
-  input  logic         [  Cfg.lanes-1:0] line_free_i,
-  output logic                           drain_valid_o,
-  output drain_beat_t                    drain_o,
-  output logic                           idle_o,
-  output logic                           mem_timeout_o,
-  output logic         [           63:0] payload_bytes_o,
-  output logic         [           63:0] header_bytes_o
+  input  logic                            job_start_i,
+  input  logic                            abort_i,
+  output axi_ax_t                         ar_o,
+  output logic                            ar_valid_o,
+  input  logic                            ar_ready_i,
+  input  axi_r_t                          r_i,
+  input  logic                            r_valid_i,
+  output logic                            r_ready_o,
+  input  logic          [ReadClients-1:0] cmd_valid_i,
+  input  rd_cmd_t       [ReadClients-1:0] cmd_i,
+  output logic          [ReadClients-1:0] cmd_ready_o,
+  output logic          [ReadClients-1:0] data_valid_o,
+  output rd_data_t      [ReadClients-1:0] data_o,
+  input  logic          [  Cfg.lanes-1:0] pay_valid_i,
+  input  payload_cmd_t  [  Cfg.lanes-1:0] pay_i,
+  output logic          [  Cfg.lanes-1:0] pay_ready_o,
+  input  logic          [  Cfg.lanes-1:0] line_free_i,
+  input  logic          [  Cfg.lanes-1:0] skip_valid_i,
+  input  payload_skip_t [  Cfg.lanes-1:0] skip_i,
+  output logic          [  Cfg.lanes-1:0] mem_wait_o,
+  output logic                            drain_valid_o,
+  output drain_beat_t                     drain_o,
+  output logic                            idle_o,
+  output logic                            mem_timeout_o,
+  output logic          [           63:0] payload_bytes_o,
+  output logic          [           63:0] header_bytes_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -44,10 +47,12 @@ module mcs_rd_dma
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BurstShift = $clog2(BurstBytes);
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
+  localparam int unsigned Positions = 2 ** PayloadPosWidth;
   localparam logic [AddrWidth:0] SqRingBytes = (AddrWidth + 1)'(RingEntries * DescriptorBytes);
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [PayloadPosWidth-1:0] pos_t;
 
   // region bounds
   logic [AddrWidth:0] window_end_q;
@@ -65,12 +70,19 @@ module mcs_rd_dma
   beats_t [Lanes-1:0] burst_beats;
   logic [Lanes-1:0] burst_first;
   logic [Lanes-1:0] burst_last;
+  pos_t [Lanes-1:0] burst_pos;
+  logic [Lanes-1:0] burst_skipped;
   logic [Lanes-1:0] burst_grant;
   logic [Lanes-1:0] split_idle;
   credit_t [Lanes-1:0] credit_q;
   logic [Lanes-1:0] starving_q;
   logic [Lanes-1:0] lane_request;
   logic [Lanes-1:0] starving_request;
+
+  // payload skips
+  logic [Lanes-1:0][Positions-1:0] skipped;
+  logic [Lanes-1:0] payload_done;
+  pos_t [Lanes-1:0] payload_done_pos;
 
   // issue
   logic [Slots-1:0] slot_busy;
@@ -90,6 +102,7 @@ module mcs_rd_dma
   beats_t grant_beats;
   logic grant_first;
   logic grant_last;
+  pos_t grant_pos;
   logic issue;
   axi_ax_t issue_ar;
   logic [1:0] ar_queue_level;
@@ -180,14 +193,19 @@ module mcs_rd_dma
       .burst_beats_o(burst_beats[l]),
       .burst_first_o(burst_first[l]),
       .burst_last_o (burst_last[l]),
+      .burst_pos_o  (burst_pos[l]),
       .burst_grant_i(burst_grant[l]),
       .idle_o       (split_idle[l])
     );
 
     assign burst_grant[l] = grant[ReadClients+l];
 
+    // a burst of a skipped payload is not read, but still takes credit for its fillers
+    assign burst_skipped[l] = skipped[l][burst_pos[l]];
+
     assign request[ReadClients+l] = burst_valid[l] && !abort_i && push_ready[ReadClients+l]
-        && (credit_q[l] >= credit_t'(burst_beats[l])) && slot_free && ar_space;
+        && (credit_q[l] >= credit_t'(burst_beats[l]))
+        && (burst_skipped[l] || (slot_free && ar_space));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -263,6 +281,7 @@ module mcs_rd_dma
     grant_beats = '0;
     grant_first = 1'b0;
     grant_last = 1'b0;
+    grant_pos = '0;
     for (int unsigned c = 0; c < ReadClients; c++) begin
       if (grant[c]) begin
         grant_synthetic = hdr_synthetic[c];
@@ -275,10 +294,12 @@ module mcs_rd_dma
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (grant[ReadClients+l]) begin
-        grant_addr  = burst_addr[l];
+        grant_synthetic = burst_skipped[l];
+        grant_pos = burst_pos[l];
+        grant_addr = burst_addr[l];
         grant_beats = burst_beats[l];
         grant_first = burst_first[l];
-        grant_last  = burst_last[l];
+        grant_last = burst_last[l];
       end
     end
   end
@@ -312,6 +333,19 @@ module mcs_rd_dma
     .level_o     (ar_queue_level)
   );
 
+  mcs_rd_skip #(
+    .Lanes(Lanes)
+  ) u_skip (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_start_i (job_start_i),
+    .skip_valid_i(skip_valid_i),
+    .skip_i      (skip_i),
+    .done_i      (payload_done),
+    .done_pos_i  (payload_done_pos),
+    .skipped_o   (skipped)
+  );
+
   mcs_rd_reasm #(
     .Cfg(Cfg)
   ) u_reasm (
@@ -330,7 +364,14 @@ module mcs_rd_dma
     .push_beats_i    (grant_beats),
     .push_first_i    (grant_first),
     .push_last_i     (grant_last),
+    .push_pos_i      (grant_pos),
     .push_ready_o    (push_ready),
+    .ar_done_i       (ar_valid_o && ar_ready_i),
+    .ar_slot_i       (ar_o.id[SlotWidth-1:0]),
+    .skipped_i       (skipped),
+    .done_o          (payload_done),
+    .done_pos_o      (payload_done_pos),
+    .mem_wait_o      (mem_wait_o),
     .r_i             (r_i),
     .r_valid_i       (r_valid_i),
     .r_ready_o       (r_ready_o),

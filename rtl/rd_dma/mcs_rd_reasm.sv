@@ -5,33 +5,41 @@ module mcs_rd_reasm
   localparam int unsigned Slots = Cfg.read_slots,
   localparam int unsigned SlotWidth = $clog2(Cfg.read_slots),
   localparam int unsigned Sources = ReadClients + Cfg.lanes,
-  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes)
+  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes),
+  localparam int unsigned Positions = 2 ** PayloadPosWidth
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              abort_i,
-  input  logic        [               31:0] watchdog_limit_i,
-  input  logic                              alloc_valid_i,
-  input  logic        [      SlotWidth-1:0] alloc_slot_i,
-  input  logic        [BurstBeatsWidth-1:0] alloc_beats_i,
-  output logic        [          Slots-1:0] slot_busy_o,
-  input  logic                              push_valid_i,
-  input  logic        [    SourceWidth-1:0] push_source_i,
-  input  logic                              push_synthetic_i,
-  input  logic        [      SlotWidth-1:0] push_slot_i,
-  input  logic        [BurstBeatsWidth-1:0] push_beats_i,
-  input  logic                              push_first_i,
-  input  logic                              push_last_i,
-  output logic        [        Sources-1:0] push_ready_o,
-  input  axi_r_t                            r_i,
-  input  logic                              r_valid_i,
-  output logic                              r_ready_o,
-  output logic        [    ReadClients-1:0] data_valid_o,
-  output rd_data_t    [    ReadClients-1:0] data_o,
-  output logic                              drain_valid_o,
-  output drain_beat_t                       drain_o,
-  output logic                              idle_o,
-  output logic                              mem_timeout_o
+  input  logic                                                   clk_i,
+  input  logic                                                   rst_ni,
+  input  logic                                                   abort_i,
+  input  logic        [               31:0]                      watchdog_limit_i,
+  input  logic                                                   alloc_valid_i,
+  input  logic        [      SlotWidth-1:0]                      alloc_slot_i,
+  input  logic        [BurstBeatsWidth-1:0]                      alloc_beats_i,
+  output logic        [          Slots-1:0]                      slot_busy_o,
+  input  logic                                                   push_valid_i,
+  input  logic        [    SourceWidth-1:0]                      push_source_i,
+  input  logic                                                   push_synthetic_i,
+  input  logic        [      SlotWidth-1:0]                      push_slot_i,
+  input  logic        [BurstBeatsWidth-1:0]                      push_beats_i,
+  input  logic                                                   push_first_i,
+  input  logic                                                   push_last_i,
+  input  logic        [PayloadPosWidth-1:0]                      push_pos_i,
+  output logic        [        Sources-1:0]                      push_ready_o,
+  input  logic                                                   ar_done_i,
+  input  logic        [      SlotWidth-1:0]                      ar_slot_i,
+  input  logic        [      Cfg.lanes-1:0][      Positions-1:0] skipped_i,
+  output logic        [      Cfg.lanes-1:0]                      done_o,
+  output logic        [      Cfg.lanes-1:0][PayloadPosWidth-1:0] done_pos_o,
+  output logic        [      Cfg.lanes-1:0]                      mem_wait_o,
+  input  axi_r_t                                                 r_i,
+  input  logic                                                   r_valid_i,
+  output logic                                                   r_ready_o,
+  output logic        [    ReadClients-1:0]                      data_valid_o,
+  output rd_data_t    [    ReadClients-1:0]                      data_o,
+  output logic                                                   drain_valid_o,
+  output drain_beat_t                                            drain_o,
+  output logic                                                   idle_o,
+  output logic                                                   mem_timeout_o
 );
 
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
@@ -40,6 +48,8 @@ module mcs_rd_reasm
   localparam int unsigned BufferAddrWidth = SlotWidth + BeatIndexWidth;
   localparam int unsigned ClientQueueDepth = 16;
   localparam int unsigned LaneQueueDepth = 8;
+  localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned AgeWidth = 34;
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
 
@@ -49,6 +59,7 @@ module mcs_rd_reasm
     beats_t beats;
     logic first;
     logic last;
+    logic [PayloadPosWidth-1:0] pos;
   } entry_t;
 
   // slot table
@@ -57,7 +68,11 @@ module mcs_rd_reasm
   logic [Slots-1:0] slot_closing_q;
   beats_t [Slots-1:0] slot_count_q;
   beats_t [Slots-1:0] slot_beats_q;
-  logic [Slots-1:0][31:0] slot_age_q;
+  logic [Slots-1:0] slot_issued_q;
+  logic [Slots-1:0] slot_orphan_q;
+  logic [Slots-1:0] orphan_free;
+  logic [Slots-1:0][AgeWidth-1:0] slot_age_q;
+  logic [AgeWidth-1:0] age_limit;
   logic [Slots-1:0] slot_late_q;
   logic mem_timeout_q;
 
@@ -89,12 +104,17 @@ module mcs_rd_reasm
   logic [Sources-1:0] ready_stay;
   logic [Sources-1:0] ready_step;
   logic [Sources-1:0] ready_load;
+  logic [Sources-1:0] head_skipped;
+  logic [Sources-1:0] head_filler;
+  logic [Sources-1:0] beat_request;
+  logic [Lanes-1:0] mem_wait_q;
 
   // reader
   logic select_valid;
   logic [Sources-1:0] select_grant;
   logic [SourceWidth-1:0] select_index;
   logic select_synthetic;
+  logic select_filler;
   logic [SlotWidth-1:0] select_slot;
   logic select_first;
   logic select_last;
@@ -104,6 +124,9 @@ module mcs_rd_reasm
   logic free_en;
   logic free_q;
   logic [SlotWidth-1:0] free_slot_q;
+  logic release_en;
+  logic release_q;
+  logic [SlotWidth-1:0] release_slot_q;
   logic read_en;
   logic [BufferAddrWidth-1:0] read_addr;
 
@@ -113,7 +136,7 @@ module mcs_rd_reasm
   logic [BufferAddrWidth-1:0] fetch_addr_q;
   logic [SourceWidth-1:0] fetch_source_q;
   logic [Sources-1:0] fetch_grant_q;
-  logic fetch_synthetic_q;
+  logic fetch_unread_q;
   logic fetch_start_q;
   logic fetch_first_q;
   logic fetch_final_q;
@@ -121,7 +144,7 @@ module mcs_rd_reasm
   logic stage_valid_q;
   logic [SourceWidth-1:0] stage_source_q;
   logic [Sources-1:0] stage_grant_q;
-  logic stage_synthetic_q;
+  logic stage_unread_q;
   logic stage_start_q;
   logic stage_first_q;
   logic stage_final_q;
@@ -131,6 +154,7 @@ module mcs_rd_reasm
   logic beat_error;
   logic run_error;
   logic [Sources-1:0] sticky_q;
+  logic [Lanes-1:0] open_q;
   logic [ReadClients-1:0] out_valid_q;
   logic drain_valid_q;
   logic [DataWidth-1:0] out_data_q;
@@ -169,24 +193,34 @@ module mcs_rd_reasm
   assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
 
   // beat index of a slot written by the next cycle, counting this cycle's write
-  function automatic logic beat_written(input logic [SlotWidth-1:0] slot, input beats_t index);
-    return (slot_count_q[slot] > index) || (write_hit[slot] && (slot_count_q[slot] == index));
+  function automatic logic beat_written(input beats_t count, input logic hit, input beats_t index);
+    return (count > index) || (hit && (count == index));
   endfunction
 
-  // slot table, freed one cycle after the final read
-  assign free_en = select_valid && select_final && !select_synthetic;
+  // A slot is freed one cycle after its final read. A slot whose burst was skipped is released
+  // by the reader and freed once its own last beat has arrived, because the read cannot be
+  // cancelled.
+  assign free_en = select_valid && select_final && !select_filler;
+  assign release_en = select_valid && select_final && select_filler && !select_synthetic;
+  assign orphan_free = slot_orphan_q & slot_done_q;
+  assign age_limit = {watchdog_limit_i, 2'b00};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= 1'b0;
+      release_q <= 1'b0;
     end else begin
       free_q <= free_en;
+      release_q <= release_en;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (free_en) begin
       free_slot_q <= select_slot;
+    end
+    if (release_en) begin
+      release_slot_q <= select_slot;
     end
   end
 
@@ -197,20 +231,28 @@ module mcs_rd_reasm
       slot_closing_q <= '0;
       slot_count_q <= '0;
       slot_beats_q <= '0;
+      slot_issued_q <= '0;
+      slot_orphan_q <= '0;
       slot_age_q <= '0;
       slot_late_q <= '0;
       mem_timeout_q <= 1'b0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        slot_late_q[s] <= slot_busy_q[s] && !slot_done_q[s] && (slot_age_q[s] > watchdog_limit_i);
+        slot_late_q[s] <= slot_busy_q[s] && slot_issued_q[s] && !slot_done_q[s]
+            && (slot_age_q[s] > age_limit);
         if (alloc_valid_i && (alloc_slot_i == SlotWidth'(s))) begin
           slot_busy_q[s] <= 1'b1;
           slot_done_q[s] <= 1'b0;
           slot_count_q[s] <= '0;
           slot_closing_q[s] <= (alloc_beats_i == beats_t'(1));
           slot_beats_q[s] <= alloc_beats_i;
+          slot_issued_q[s] <= 1'b0;
+          slot_orphan_q[s] <= 1'b0;
           slot_age_q[s] <= '0;
         end else begin
+          if (ar_done_i && (ar_slot_i == SlotWidth'(s))) begin
+            slot_issued_q[s] <= 1'b1;
+          end
           if (write_hit[s]) begin
             slot_count_q[s]   <= slot_count_q[s] + 1'b1;
             slot_closing_q[s] <= ((slot_count_q[s] + beats_t'(2)) == slot_beats_q[s]);
@@ -218,11 +260,15 @@ module mcs_rd_reasm
               slot_done_q[s] <= 1'b1;
             end
           end
-          if (free_q && (free_slot_q == SlotWidth'(s))) begin
-            slot_busy_q[s] <= 1'b0;
-            slot_done_q[s] <= 1'b0;
+          if ((free_q && (free_slot_q == SlotWidth'(s))) || orphan_free[s]) begin
+            slot_busy_q[s]   <= 1'b0;
+            slot_done_q[s]   <= 1'b0;
+            slot_orphan_q[s] <= 1'b0;
+          end else if (release_q && (release_slot_q == SlotWidth'(s))) begin
+            slot_orphan_q[s] <= 1'b1;
           end
-          if (slot_busy_q[s] && !slot_done_q[s] && (slot_age_q[s] != '1)) begin
+          // the read timeout counts from the ar handshake
+          if (slot_busy_q[s] && slot_issued_q[s] && !slot_done_q[s] && (slot_age_q[s] != '1)) begin
             slot_age_q[s] <= slot_age_q[s] + 1'b1;
           end
         end
@@ -242,7 +288,8 @@ module mcs_rd_reasm
       slot: push_slot_i,
       beats: push_beats_i,
       first: push_first_i,
-      last: push_last_i
+      last: push_last_i,
+      pos: push_pos_i
     };
 
   for (genvar i = 0; i < Sources; i++) begin : g_queue
@@ -271,11 +318,48 @@ module mcs_rd_reasm
 
     // The head entry sits in a register with its cursor, and its ready bit is computed a
     // cycle ahead from the slot counts, so the reader's arbiter starts from flops.
-    assign queue_pop[i]   = queue_valid[i] && (!head_valid_q[i] || (select_grant[i] && final_q[i]));
-    assign ready_stay[i]  = head_q[i].synthetic || beat_written(head_q[i].slot, cursor_q[i]);
-    assign ready_step[i]  = head_q[i].synthetic || beat_written(head_q[i].slot, cursor_q[i] + 1'b1);
-    assign ready_load[i]  = queue_head[i].synthetic || beat_written(queue_head[i].slot, '0);
+    assign queue_pop[i] = queue_valid[i] && (!head_valid_q[i] || (select_grant[i] && final_q[i]));
+    assign ready_stay[i] = head_q[i].synthetic || beat_written(
+      slot_count_q[head_q[i].slot], write_hit[head_q[i].slot], cursor_q[i]
+    );
+    assign ready_step[i] = head_q[i].synthetic || beat_written(
+      slot_count_q[head_q[i].slot], write_hit[head_q[i].slot], cursor_q[i] + 1'b1
+    );
+    assign ready_load[i] = queue_head[i].synthetic || beat_written(
+      slot_count_q[queue_head[i].slot], write_hit[queue_head[i].slot], '0
+    );
+
+    // a skipped payload's beats leave as fillers without waiting for their slot
+    if (i >= ReadClients) begin : g_lane
+      localparam int unsigned Lane = i - ReadClients;
+
+      assign head_skipped[i] = skipped_i[Lane][head_q[i].pos];
+
+      // the lane's oldest undrained beat waits for an issued read
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          mem_wait_q[Lane] <= 1'b0;
+        end else if (head_valid_q[i]) begin
+          mem_wait_q[Lane] <= !head_filler[i] && slot_issued_q[head_q[i].slot]
+              && (slot_count_q[head_q[i].slot] <= cursor_q[i]);
+        end else begin
+          mem_wait_q[Lane] <= queue_valid[i] && !queue_head[i].synthetic
+              && !skipped_i[Lane][queue_head[i].pos] && slot_issued_q[queue_head[i].slot]
+              && (slot_count_q[queue_head[i].slot] == '0);
+        end
+      end
+
+      assign done_o[Lane] = select_grant[i] && final_q[i] && head_q[i].last;
+      assign done_pos_o[Lane] = head_q[i].pos;
+    end else begin : g_client
+      assign head_skipped[i] = 1'b0;
+    end
+
+    assign head_filler[i]  = head_q[i].synthetic || head_skipped[i];
+    assign beat_request[i] = ready_q[i] || (head_valid_q[i] && head_skipped[i]);
   end
+
+  assign mem_wait_o = mem_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,7 +402,7 @@ module mcs_rd_reasm
   ) u_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .request_i(ready_q),
+    .request_i(beat_request),
     .advance_i(1'b1),
     .valid_o  (select_valid),
     .grant_o  (select_grant),
@@ -327,6 +411,7 @@ module mcs_rd_reasm
 
   always_comb begin
     select_synthetic = 1'b0;
+    select_filler = 1'b0;
     select_slot = '0;
     select_first = 1'b0;
     select_last = 1'b0;
@@ -336,6 +421,7 @@ module mcs_rd_reasm
     for (int unsigned i = 0; i < Sources; i++) begin
       if (select_grant[i]) begin
         select_synthetic = head_q[i].synthetic;
+        select_filler = head_filler[i];
         select_slot = head_q[i].slot;
         select_first = head_q[i].first;
         select_last = head_q[i].last;
@@ -347,7 +433,7 @@ module mcs_rd_reasm
   end
 
   // buffer read, one cycle after the grant
-  assign read_en   = select_valid && !select_synthetic;
+  assign read_en   = select_valid && !select_filler;
   assign read_addr = {select_slot, select_cursor[BeatIndexWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,14 +448,14 @@ module mcs_rd_reasm
 
   always_ff @(posedge clk_i) begin
     if (select_valid) begin
-      fetch_addr_q <= read_addr;
+      fetch_addr_q   <= read_addr;
       fetch_source_q <= select_index;
-      fetch_grant_q <= select_grant;
-      fetch_synthetic_q <= select_synthetic;
-      fetch_start_q <= (select_cursor == '0);
-      fetch_first_q <= select_first && (select_cursor == '0);
-      fetch_final_q <= select_final;
-      fetch_last_q <= select_last && select_final;
+      fetch_grant_q  <= select_grant;
+      fetch_unread_q <= select_filler;
+      fetch_start_q  <= (select_cursor == '0);
+      fetch_first_q  <= select_first && (select_cursor == '0);
+      fetch_final_q  <= select_final;
+      fetch_last_q   <= select_last && select_final;
     end
   end
 
@@ -410,17 +496,17 @@ module mcs_rd_reasm
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
       stage_source_q <= fetch_source_q;
-      stage_grant_q <= fetch_grant_q;
-      stage_synthetic_q <= fetch_synthetic_q;
-      stage_start_q <= fetch_start_q;
-      stage_first_q <= fetch_first_q;
-      stage_final_q <= fetch_final_q;
-      stage_last_q <= fetch_last_q;
+      stage_grant_q  <= fetch_grant_q;
+      stage_unread_q <= fetch_unread_q;
+      stage_start_q  <= fetch_start_q;
+      stage_first_q  <= fetch_first_q;
+      stage_final_q  <= fetch_final_q;
+      stage_last_q   <= fetch_last_q;
     end
   end
 
   // error marking
-  assign beat_error = !stage_synthetic_q && error_rdata;
+  assign beat_error = !stage_unread_q && error_rdata;
   assign run_error  = beat_error || (!stage_start_q && ((sticky_q & stage_grant_q) != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,12 +529,12 @@ module mcs_rd_reasm
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
-      out_data_q <= stage_synthetic_q ? '0 : buffer_rdata;
-      out_error_q <= beat_error || stage_synthetic_q;
+      out_data_q <= stage_unread_q ? '0 : buffer_rdata;
+      out_error_q <= beat_error || stage_unread_q;
       out_final_q <= stage_final_q;
       out_lane_q <= LaneIdWidth'(stage_source_q - SourceWidth'(ReadClients));
-      out_read_error_q <= run_error;
-      out_filler_q <= stage_synthetic_q;
+      out_read_error_q <= run_error && !stage_unread_q;
+      out_filler_q <= stage_unread_q;
       out_first_q <= stage_first_q;
       out_last_q <= stage_last_q;
     end
@@ -468,6 +554,17 @@ module mcs_rd_reasm
       first: out_first_q,
       last: out_last_q
     };
+
+  // payload framing on the drain, for the checks only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (abort_i) begin
+      open_q <= '0;
+    end else if (drain_valid_q) begin
+      open_q[out_lane_q] <= !out_last_q;
+    end
+  end
 
   assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && (head_valid_q == '0) && !fetch_valid_q
       && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
@@ -499,9 +596,39 @@ module mcs_rd_reasm
   free_done_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_en |-> slot_done_q[select_slot]);
 
+  // a slot is freed once, by its final read or after its release by a skip, never both
   free_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_q |-> slot_busy_q[free_slot_q] && slot_done_q[free_slot_q]);
+    free_q |-> slot_busy_q[free_slot_q] && slot_done_q[free_slot_q]
+        && !slot_orphan_q[free_slot_q]);
+
+  release_busy_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_q |-> slot_busy_q[release_slot_q] && !slot_orphan_q[release_slot_q]
+        && !(free_q && (free_slot_q == release_slot_q)));
+
+  orphan_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_orphan_q & ~slot_busy_q) == '0);
+
+  skipped_slot_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_en |-> !slot_orphan_q[select_slot] && !(release_q && (release_slot_q == select_slot)));
+
+  one_first_per_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    drain_valid_o && drain_o.first |-> !open_q[drain_o.lane]);
+
+  one_last_per_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    drain_valid_o && drain_o.last |-> open_q[drain_o.lane] || drain_o.first);
+
+  beat_inside_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    drain_valid_o && !drain_o.first |-> open_q[drain_o.lane]);
+
+  filler_carries_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_valid_o && drain_o.filler |-> drain_o.data == '0 && !drain_o.read_error);
 
   ready_with_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~head_valid_q) == '0);
@@ -522,6 +649,19 @@ module mcs_rd_reasm
   push_real_to_busy_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_i && !push_synthetic_i |-> slot_busy_q[push_slot_i] || alloc_valid_i);
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_check
+    localparam int unsigned Lane = ReadClients + l;
+
+    // fillers only for skipped payloads, and no real beat once the payload is skipped
+    filler_only_when_skipped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_grant[Lane] && head_filler[Lane] |-> skipped_i[l][head_q[Lane].pos]);
+
+    no_real_beat_when_skipped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_grant[Lane] && skipped_i[l][head_q[Lane].pos] |-> !read_en);
+  end
 
   one_beat_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({out_valid_q, drain_valid_q}));

@@ -14,6 +14,7 @@ module mcs_rd_split
   output logic         [BurstBeatsWidth-1:0] burst_beats_o,
   output logic                               burst_first_o,
   output logic                               burst_last_o,
+  output logic         [PayloadPosWidth-1:0] burst_pos_o,
   input  logic                               burst_grant_i,
   output logic                               idle_o
 );
@@ -41,6 +42,8 @@ module mcs_rd_split
   payload_beats_t split_left_q;
   burst_beats_t split_beats_q;
   logic split_first_q;
+  logic [PayloadPosWidth-1:0] split_pos_q;
+  logic [PayloadPosWidth-1:0] next_pos_q;
   logic split_last;
   logic [AddrWidth:0] split_end;
 
@@ -88,6 +91,20 @@ module mcs_rd_split
     end
   end
 
+  // payload numbers modulo 8 from the flush at job start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_pos_q <= '0;
+      next_pos_q  <= '0;
+    end else if (flush_i) begin
+      split_pos_q <= '0;
+      next_pos_q  <= '0;
+    end else if (head_pop) begin
+      split_pos_q <= next_pos_q;
+      next_pos_q  <= next_pos_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
       split_addr_q  <= head.addr;
@@ -111,6 +128,7 @@ module mcs_rd_split
   assign burst_beats_o = split_beats_q;
   assign burst_first_o = split_first_q;
   assign burst_last_o = split_last;
+  assign burst_pos_o = split_pos_q;
   assign idle_o = !split_valid_q && (queue_level == '0);
 
   // checks

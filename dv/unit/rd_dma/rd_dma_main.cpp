@@ -4,11 +4,13 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <random>
 #include <type_traits>
 #include <vector>
 
 #include "Vtb_rd_dma.h"
+#include "axi_model.h"
 #include "verilated.h"
 
 namespace {
@@ -22,68 +24,27 @@ constexpr int kLaneLines = 128;
 constexpr uint64_t kSqRingBytes = 64 * 256;
 constexpr uint64_t kProgressLimit = 5000;
 constexpr double kTargetBeatsPerCycle = 27.8 / 32.0;
+constexpr int kPositions = 8;
+// beats granted by the drain arbiter leave three cycles later, and a skip takes effect for
+// beats granted after its own cycle
+constexpr uint64_t kGrantToDrain = 3;
 
-// field access on verilated ports, scalar or wide
-template <typename T>
-void put(T& signal, int lsb, int width, uint64_t value) {
-  if constexpr (std::is_integral_v<T>) {
-    const uint64_t mask = width >= 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1);
-    uint64_t current = static_cast<uint64_t>(signal);
-    current = (current & ~(mask << lsb)) | ((value & mask) << lsb);
-    signal = static_cast<T>(current);
-  } else {
-    for (int bit = 0; bit < width; ++bit) {
-      const int at = lsb + bit;
-      uint32_t& word = signal[at / 32];
-      const uint32_t flag = uint32_t(1) << (at % 32);
-      word = ((value >> bit) & 1) ? (word | flag) : (word & ~flag);
-    }
-  }
-}
-
-template <typename T>
-uint64_t get(const T& signal, int lsb, int width) {
-  if constexpr (std::is_integral_v<T>) {
-    const uint64_t mask = width >= 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1);
-    return (static_cast<uint64_t>(signal) >> lsb) & mask;
-  } else {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width; ++bit) {
-      const int at = lsb + bit;
-      value |= static_cast<uint64_t>((signal[at / 32] >> (at % 32)) & 1) << bit;
-    }
-    return value;
-  }
-}
-
-uint64_t mix(uint64_t x) {
-  x += 0x9e3779b97f4a7c15ull;
-  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ull;
-  x = (x ^ (x >> 27)) * 0x94d049bb133111ebull;
-  return x ^ (x >> 31);
-}
+using axi_model::get;
+using axi_model::mix;
+using axi_model::put;
 
 // memory content: every 8-byte word is a hash of its address
 uint64_t memory_word(uint64_t addr) { return mix(addr ^ 0x6d63735f6d656dull); }
 
 struct Settings {
-  int max_latency = 200;
-  bool fixed_latency = false;
-  bool oldest_first = false;
-  int ar_ready_percent = 80;
-  int r_valid_percent = 85;
+  axi_model::ReadSettings bus;
   int error_permille = 0;
   int consume_percent = 30;
-  uint64_t drop_addr = ~uint64_t(0);
-};
-
-struct SlaveBurst {
-  bool active = false;
-  uint64_t addr = 0;
-  int beats = 0;
-  int next = 0;
-  uint64_t ready_cycle = 0;
-  bool dropped = false;
+  // payloads a lane holds at once, accepted and not fully drained, 0 for no limit
+  int lane_payloads = 0;
+  // chance per cycle and lane, in thousandths, of a skip of the oldest payload or of one
+  // already drained
+  int skip_permille = 0;
 };
 
 struct HeaderCommand {
@@ -100,6 +61,9 @@ struct HeaderBeat {
 
 struct Stats {
   int headers_outside = 0;
+  int skips_sent = 0;
+  int skips_taken = 0;
+  int filler_beats = 0;
   int error_beats = 0;
   int mid_burst_errors = 0;
   int peak_outstanding = 0;
@@ -113,14 +77,33 @@ struct PayloadCommand {
 struct DrainBeat {
   uint64_t addr;
   bool read_error;
-  bool filler;
+  uint64_t payload;
   bool first;
   bool last;
 };
 
+struct PayloadBurst {
+  uint64_t addr;
+  int beats;
+  bool issued;
+};
+
+// a payload of one lane, numbered from job start
+struct Payload {
+  uint64_t addr;
+  uint64_t beats;
+  std::vector<PayloadBurst> bursts;
+};
+
+struct Skip {
+  int pos;
+  uint64_t cycle;
+};
+
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_rd_dma(context)), rng_(seed) {}
+  Bench(VerilatedContext* context, uint64_t seed)
+      : top_(new Vtb_rd_dma(context)), rng_(seed), slave_(kSlots) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -142,17 +125,15 @@ class Bench {
 
   // slave response for a beat address, 0 for okay
   int beat_response(uint64_t addr) const {
-    if (settings_.error_permille == 0) {
-      return 0;
-    }
-    const uint64_t h = mix(addr ^ error_salt_);
-    if (static_cast<int>(h % 1000) >= settings_.error_permille) {
-      return 0;
-    }
-    return ((h >> 20) & 1) ? 3 : 2;
+    return axi_model::error_response(addr, error_salt_, settings_.error_permille);
   }
 
-  void configure(const Settings& settings) { settings_ = settings; }
+  void configure(const Settings& settings) {
+    settings_ = settings;
+    slave_.configure(settings.bus);
+  }
+
+  axi_model::ReadSlave& slave() { return slave_; }
 
   void set_region(uint64_t sq_base, uint64_t window_base, uint64_t window_size) {
     sq_base_ = sq_base;
@@ -192,19 +173,16 @@ class Bench {
       half_cycle_high();
     }
     top_->rst_ni = 1;
-    for (auto& burst : slave_) {
-      burst = SlaveBurst{};
-    }
-    r_driving_ = false;
+    slave_.clear();
     for (int c = 0; c < kClients; ++c) {
       header_pending_[c].clear();
       header_expected_[c].clear();
     }
     for (int l = 0; l < kLanes; ++l) {
       payload_pending_[l].clear();
-      drain_expected_[l].clear();
       lane_lines_[l] = 0;
     }
+    clear_lanes();
     aborted_ = false;
     last_progress_ = cycle_;
   }
@@ -215,8 +193,8 @@ class Bench {
     top_->job_start_i = 0;
     for (int l = 0; l < kLanes; ++l) {
       lane_lines_[l] = 0;
-      drain_expected_[l].clear();
     }
+    clear_lanes();
     expected_payload_bytes_ = 0;
     expected_header_bytes_ = 0;
     aborted_ = false;
@@ -244,6 +222,9 @@ class Bench {
     payload_pending_[lane].push_back({addr, length});
   }
 
+  // a skip presented in the next cycle
+  void skip(int lane, int pos) { skip_request_[lane].push_back(pos); }
+
   bool work_left() const {
     for (int c = 0; c < kClients; ++c) {
       if (!header_pending_[c].empty() || !header_expected_[c].empty()) {
@@ -258,20 +239,12 @@ class Bench {
     return false;
   }
 
-  int slave_outstanding() const {
-    int count = 0;
-    for (const auto& burst : slave_) {
-      count += burst.active ? 1 : 0;
-    }
-    return count;
-  }
-
   // run until every command is answered and the unit reports idle
   bool run_to_idle(uint64_t limit) {
     const uint64_t start = cycle_;
     while (cycle_ - start < limit) {
       step();
-      if (!work_left() && slave_outstanding() == 0 && top_->idle_o) {
+      if (!work_left() && slave_.outstanding() == 0 && top_->idle_o) {
         return true;
       }
       if (cycle_ - last_progress_ > kProgressLimit) {
@@ -283,16 +256,41 @@ class Bench {
     return false;
   }
 
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) {
+      step();
+    }
+  }
+
   void check_byte_counts() {
-    check(top_->payload_bytes_o == expected_payload_bytes_, "payload byte count",
-          top_->payload_bytes_o);
+    uint64_t payload_bytes = expected_payload_bytes_;
+    // a skipped payload counts only the bursts that were read
+    for (int l = 0; l < kLanes; ++l) {
+      for (const auto& [index, from] : skip_from_[l]) {
+        if (index < payloads_[l].size()) {
+          for (const PayloadBurst& burst : payloads_[l][index].bursts) {
+            payload_bytes -= burst.issued ? 0 : kBeatBytes * burst.beats;
+          }
+        }
+      }
+    }
+    check(top_->payload_bytes_o == payload_bytes, "payload byte count", top_->payload_bytes_o);
     check(top_->header_bytes_o == expected_header_bytes_, "header byte count",
           top_->header_bytes_o);
   }
 
+  // beats of a lane's payload seen on the drain, and whether a skip hit it
+  uint64_t drained(int lane, uint64_t index) const {
+    return index < payload_drained_[lane].size() ? payload_drained_[lane][index] : 0;
+  }
+  uint64_t payload_count(int lane) const { return payloads_[lane].size(); }
+  bool skipped(int lane, uint64_t index) const { return skip_from_[lane].count(index) != 0; }
+  uint64_t fillers(int lane) const { return lane_fillers_[lane]; }
+
   uint64_t cycle() const { return cycle_; }
   uint64_t drained_beats() const { return drained_beats_; }
   uint64_t ar_count() const { return ar_count_; }
+  uint64_t last_ar_cycle() const { return last_ar_cycle_; }
   uint64_t last_drain_cycle() const { return last_drain_cycle_; }
   Vtb_rd_dma* top() { return top_; }
   std::mt19937_64& rng() { return rng_; }
@@ -324,49 +322,49 @@ class Bench {
     top_->cmd_valid_i = 0;
     top_->pay_valid_i = 0;
     top_->line_free_i = 0;
+    top_->skip_valid_i = 0;
     top_->job_start_i = 0;
     top_->abort_i = 0;
   }
 
+  void clear_lanes() {
+    for (int l = 0; l < kLanes; ++l) {
+      drain_expected_[l].clear();
+      payloads_[l].clear();
+      payload_drained_[l].clear();
+      last_cycles_[l].clear();
+      skips_[l].clear();
+      skip_from_[l].clear();
+      skip_request_[l].clear();
+      lane_fillers_[l] = 0;
+    }
+    recent_ars_.clear();
+  }
+
   int percent() { return static_cast<int>(rng_() % 100); }
 
+  // payloads of a lane accepted whose last beat has not been seen
+  int lane_open(int lane) const {
+    return static_cast<int>(payloads_[lane].size() - last_cycles_[lane].size());
+  }
+
   void drive_inputs() {
-    top_->ar_ready_i = percent() < settings_.ar_ready_percent;
+    top_->ar_ready_i = slave_.ar_ready(rng_);
 
     // read data, interleaved across ids
-    if (!r_driving_ && percent() < settings_.r_valid_percent) {
-      std::vector<int> ready;
-      for (int id = 0; id < kSlots; ++id) {
-        const SlaveBurst& burst = slave_[id];
-        if (burst.active && !burst.dropped && burst.ready_cycle <= cycle_) {
-          ready.push_back(id);
-        }
-      }
-      if (!ready.empty()) {
-        r_id_ = ready[rng_() % ready.size()];
-        if (settings_.oldest_first) {
-          for (int id : ready) {
-            if (slave_[id].ready_cycle < slave_[r_id_].ready_cycle) {
-              r_id_ = id;
-            }
-          }
-        }
-        r_driving_ = true;
-      }
-    }
-    top_->r_valid_i = r_driving_;
-    if (r_driving_) {
-      const SlaveBurst& burst = slave_[r_id_];
-      const uint64_t addr = burst.addr + kBeatBytes * burst.next;
-      top_->r_id_i = r_id_;
+    const axi_model::ReadSlave::Beat* beat = slave_.drive(cycle_, rng_);
+    top_->r_valid_i = beat != nullptr;
+    if (beat != nullptr) {
+      top_->r_id_i = beat->id;
       for (int w = 0; w < 4; ++w) {
-        const uint64_t word = memory_word(addr + 8 * w);
+        const uint64_t word = memory_word(beat->addr + 8 * w);
         top_->r_data_i[2 * w] = static_cast<uint32_t>(word);
         top_->r_data_i[2 * w + 1] = static_cast<uint32_t>(word >> 32);
       }
-      top_->r_resp_i = beat_response(addr);
-      top_->r_last_i = burst.next == burst.beats - 1;
+      top_->r_resp_i = beat_response(beat->addr);
+      top_->r_last_i = beat->last;
     }
+    r_beat_ = beat;
 
     // header commands
     for (int c = 0; c < kClients; ++c) {
@@ -379,9 +377,12 @@ class Bench {
       }
     }
 
-    // payload commands and lane consumption
+    // payload commands, lane consumption and skips
     for (int l = 0; l < kLanes; ++l) {
-      const bool offer = !payload_pending_[l].empty() && (pay_held_[l] || percent() < 70);
+      const bool room = settings_.lane_payloads == 0 || aborted_ ||
+                        lane_open(l) < settings_.lane_payloads;
+      const bool offer =
+          !payload_pending_[l].empty() && (pay_held_[l] || (room && percent() < 70));
       pay_held_[l] = offer;
       put(top_->pay_valid_i, l, 1, offer);
       if (offer) {
@@ -393,23 +394,76 @@ class Bench {
       if (consume) {
         --lane_lines_[l];
       }
+      if (settings_.skip_permille > 0 && skip_request_[l].empty() && !aborted_ && lane_open(l) > 0 &&
+          static_cast<int>(rng_() % 1000) < settings_.skip_permille) {
+        const uint64_t done = last_cycles_[l].size();
+        const uint64_t target = (done > 0 && percent() < 25) ? done - 1 : done;
+        skip_request_[l].push_back(static_cast<int>(target % kPositions));
+      }
+      const bool skip = !skip_request_[l].empty();
+      put(top_->skip_valid_i, l, 1, skip);
+      if (skip) {
+        put(top_->skip_pos_i, 3 * l, 3, skip_request_[l].front());
+        skips_[l].push_back({skip_request_[l].front(), cycle_});
+        skip_request_[l].pop_front();
+        ++stats_.skips_sent;
+      }
+    }
+  }
+
+  // A skip of position p in cycle t refers to the payload numbered from the count of payloads
+  // whose last beat was granted by cycle t, if p is one of the four positions from there on.
+  // Beats of that payload granted after cycle t leave as fillers.
+  void resolve_skips() {
+    for (int l = 0; l < kLanes; ++l) {
+      while (!skips_[l].empty() && skips_[l].front().cycle + kGrantToDrain + 1 <= cycle_) {
+        const Skip skip = skips_[l].front();
+        skips_[l].pop_front();
+        const uint64_t seen_by = skip.cycle + kGrantToDrain;
+        uint64_t done = 0;
+        while (done < last_cycles_[l].size() && last_cycles_[l][done] <= seen_by) {
+          ++done;
+        }
+        const int offset = (skip.pos - static_cast<int>(done % kPositions) + kPositions) % kPositions;
+        if (offset >= kPositions / 2) {
+          continue;
+        }
+        const uint64_t index = done + offset;
+        if (skip_from_[l].count(index) == 0) {
+          skip_from_[l][index] = skip.cycle + kGrantToDrain + 1;
+          ++stats_.skips_taken;
+          // bursts granted after the skip's cycle must not have been read
+          for (const auto& [cycle, addr] : recent_ars_) {
+            if (cycle > skip.cycle + 1) {
+              check_not_skipped_read(l, index, addr);
+            }
+          }
+        }
+      }
+    }
+  }
+
+  // only meaningful where AR is always ready, so that AR follows the grant by one cycle
+  void check_not_skipped_read(int lane, uint64_t index, uint64_t addr) {
+    if (settings_.bus.ar_ready_percent != 100 || index >= payloads_[lane].size()) {
+      return;
+    }
+    for (const PayloadBurst& burst : payloads_[lane][index].bursts) {
+      check(burst.addr != addr, "burst of a skipped payload read after the skip", addr);
     }
   }
 
   void sample() {
+    resolve_skips();
+
     // address channel
     if (top_->ar_valid_o && top_->ar_ready_i) {
       accept_ar();
     }
 
     // read data channel
-    if (r_driving_ && top_->r_ready_o) {
-      SlaveBurst& burst = slave_[r_id_];
-      ++burst.next;
-      if (burst.next == burst.beats) {
-        burst = SlaveBurst{};
-      }
-      r_driving_ = false;
+    if (r_beat_ != nullptr && top_->r_ready_o) {
+      slave_.taken();
       last_progress_ = cycle_;
     }
 
@@ -466,12 +520,25 @@ class Bench {
       } else {
         const DrainBeat want = drain_expected_[lane].front();
         drain_expected_[lane].pop_front();
+        const auto skip = skip_from_[lane].find(want.payload);
+        const bool filler = skip != skip_from_[lane].end() && cycle_ >= skip->second;
         check(top_->drain_first_o == want.first, "drain first flag", want.addr);
         check(top_->drain_last_o == want.last, "drain last flag", want.addr);
-        check(top_->drain_filler_o == want.filler, "drain filler flag", want.addr);
-        check(top_->drain_read_error_o == want.read_error, "drain read error", want.addr);
-        if (!want.read_error && !want.filler) {
-          check(drain_data_matches(want.addr), "drain data", want.addr);
+        check(top_->drain_filler_o == filler, "drain filler flag", want.addr);
+        if (filler) {
+          check(!top_->drain_read_error_o, "filler with read error", want.addr);
+          check(drain_data_zero(), "filler data not zero", want.addr);
+          ++lane_fillers_[lane];
+          ++stats_.filler_beats;
+        } else {
+          check(top_->drain_read_error_o == want.read_error, "drain read error", want.addr);
+          if (!want.read_error) {
+            check(drain_data_matches(want.addr), "drain data", want.addr);
+          }
+        }
+        ++payload_drained_[lane][want.payload];
+        if (want.last) {
+          last_cycles_[lane].push_back(cycle_);
         }
       }
     }
@@ -498,13 +565,23 @@ class Bench {
     return true;
   }
 
+  bool drain_data_zero() const {
+    for (int w = 0; w < 4; ++w) {
+      if (get(top_->drain_data_o, 64 * w, 64) != 0) {
+        return false;
+      }
+    }
+    return true;
+  }
+
   void accept_ar() {
     ++ar_count_;
+    last_ar_cycle_ = cycle_;
     last_progress_ = cycle_;
     const int id = top_->ar_id_o;
     const uint64_t addr = top_->ar_addr_o;
     const int beats = top_->ar_len_o + 1;
-    check(!slave_[id].active, "arid reused while outstanding", id);
+    check(!slave_.active(id), "arid reused while outstanding", id);
     check(beats <= 32, "burst longer than 32 beats", beats);
     check(top_->ar_size_o == 5 && top_->ar_burst_o == 1, "burst size or type", addr);
     check(top_->ar_cache_prot_o == 0, "arcache or arprot nonzero", addr);
@@ -513,17 +590,26 @@ class Bench {
     check(in_window(addr, kBeatBytes * beats) || in_ring(addr, kBeatBytes * beats),
           "read outside every region", addr);
     check(!aborted_ || in_ring(addr, kBeatBytes * beats), "job read issued after abort", addr);
-    SlaveBurst& burst = slave_[id];
-    burst.active = true;
-    burst.addr = addr;
-    burst.beats = beats;
-    burst.next = 0;
-    const int latency = settings_.fixed_latency
-                            ? settings_.max_latency
-                            : 1 + static_cast<int>(rng_() % settings_.max_latency);
-    burst.ready_cycle = cycle_ + latency;
-    burst.dropped = addr == settings_.drop_addr;
-    stats_.peak_outstanding = std::max(stats_.peak_outstanding, slave_outstanding());
+    slave_.accept(id, addr, beats, cycle_, rng_);
+    stats_.peak_outstanding = std::max(stats_.peak_outstanding, slave_.outstanding());
+
+    // mark the payload burst read, and check it against skips already taken
+    for (int l = 0; l < kLanes; ++l) {
+      for (uint64_t index = last_cycles_[l].size(); index < payloads_[l].size(); ++index) {
+        for (PayloadBurst& burst : payloads_[l][index].bursts) {
+          if (burst.addr == addr && burst.beats == beats && !burst.issued) {
+            burst.issued = true;
+            if (skip_from_[l].count(index) != 0) {
+              check_not_skipped_read(l, index, addr);
+            }
+          }
+        }
+      }
+    }
+    recent_ars_.push_back({cycle_, addr});
+    while (recent_ars_.size() > 8) {
+      recent_ars_.pop_front();
+    }
   }
 
   void accept_header(int client) {
@@ -548,18 +634,24 @@ class Bench {
     const uint64_t beats = (command.length + kBeatBytes - 1) / kBeatBytes;
     check(in_window(command.addr, kBeatBytes * beats), "payload outside the window", command.addr);
     expected_payload_bytes_ += kBeatBytes * beats;
+    const uint64_t index = payloads_[lane].size();
+    Payload payload{command.addr, beats, {}};
     bool sticky = false;
     for (uint64_t i = 0; i < beats; ++i) {
       const uint64_t addr = command.addr + kBeatBytes * i;
-      if (addr % kBurstBytes == 0) {
+      if (i == 0 || addr % kBurstBytes == 0) {
+        payload.bursts.push_back({addr, 0, false});
         sticky = false;
       }
+      ++payload.bursts.back().beats;
       const bool error = beat_response(addr) != 0;
       stats_.error_beats += error ? 1 : 0;
       stats_.mid_burst_errors += (error && addr % kBurstBytes != 0) ? 1 : 0;
       sticky = sticky || error;
-      drain_expected_[lane].push_back({addr, sticky, false, i == 0, i == beats - 1});
+      drain_expected_[lane].push_back({addr, sticky, index, i == 0, i == beats - 1});
     }
+    payloads_[lane].push_back(payload);
+    payload_drained_[lane].push_back(0);
   }
 
  public:
@@ -570,6 +662,8 @@ class Bench {
   Vtb_rd_dma* top_;
   std::mt19937_64 rng_;
   Settings settings_;
+  axi_model::ReadSlave slave_;
+  const axi_model::ReadSlave::Beat* r_beat_ = nullptr;
   uint64_t cycle_ = 0;
   uint64_t checks_ = 0;
   uint64_t failed_ = 0;
@@ -578,14 +672,19 @@ class Bench {
   uint64_t sq_base_ = 0;
   uint64_t window_base_ = 0;
   uint64_t window_size_ = 0;
-  std::array<SlaveBurst, kSlots> slave_{};
-  bool r_driving_ = false;
-  int r_id_ = 0;
   std::array<std::deque<HeaderCommand>, kClients> header_pending_;
   std::array<std::deque<HeaderBeat>, kClients> header_expected_;
   std::array<bool, kClients> cmd_held_{};
   std::array<std::deque<PayloadCommand>, kLanes> payload_pending_;
   std::array<std::deque<DrainBeat>, kLanes> drain_expected_;
+  std::array<std::vector<Payload>, kLanes> payloads_;
+  std::array<std::vector<uint64_t>, kLanes> payload_drained_;
+  std::array<std::vector<uint64_t>, kLanes> last_cycles_;
+  std::array<std::deque<Skip>, kLanes> skips_;
+  std::array<std::map<uint64_t, uint64_t>, kLanes> skip_from_;
+  std::array<std::deque<int>, kLanes> skip_request_;
+  std::array<uint64_t, kLanes> lane_fillers_{};
+  std::deque<std::pair<uint64_t, uint64_t>> recent_ars_;
   std::array<bool, kLanes> pay_held_{};
   std::array<int, kLanes> lane_lines_{};
   bool aborted_ = false;
@@ -594,6 +693,7 @@ class Bench {
   uint64_t drained_beats_ = 0;
   uint64_t last_drain_cycle_ = 0;
   uint64_t ar_count_ = 0;
+  uint64_t last_ar_cycle_ = 0;
 
  public:
   Stats stats_;
@@ -677,11 +777,11 @@ void test_random(Bench& bench, int jobs, int headers, int payloads) {
 // 4 KiB payloads on every lane against a fixed 200-cycle memory
 void test_throughput(Bench& bench, bool interleaved) {
   Settings settings;
-  settings.oldest_first = !interleaved;
-  settings.fixed_latency = true;
-  settings.max_latency = 200;
-  settings.ar_ready_percent = 100;
-  settings.r_valid_percent = 100;
+  settings.bus.oldest_first = !interleaved;
+  settings.bus.fixed_latency = true;
+  settings.bus.max_latency = 200;
+  settings.bus.ar_ready_percent = 100;
+  settings.bus.r_valid_percent = 100;
   settings.consume_percent = 100;
   bench.configure(settings);
   bench.job_start();
@@ -712,8 +812,8 @@ void test_throughput(Bench& bench, bool interleaved) {
 // abort while all 16 slots are outstanding
 void test_abort(Bench& bench) {
   Settings settings;
-  settings.fixed_latency = true;
-  settings.max_latency = 200;
+  settings.bus.fixed_latency = true;
+  settings.bus.max_latency = 200;
   settings.error_permille = 8;
   bench.configure(settings);
   bench.set_error_salt(99);
@@ -725,12 +825,12 @@ void test_abort(Bench& bench) {
   }
   bench.add_header(1, kWindowBase + 0x80000, 32);
   uint64_t waited = 0;
-  while (bench.slave_outstanding() < kSlots && waited < 2000) {
+  while (bench.slave().outstanding() < kSlots && waited < 2000) {
     bench.step();
     ++waited;
   }
-  bench.check(bench.slave_outstanding() == kSlots, "16 reads in flight before abort",
-              bench.slave_outstanding());
+  bench.check(bench.slave().outstanding() == kSlots, "16 reads in flight before abort",
+              bench.slave().outstanding());
   const uint64_t ar_before = bench.ar_count();
   bench.abort_grace_ = 1;
   bench.abort();
@@ -749,35 +849,39 @@ void test_abort(Bench& bench) {
   std::printf("abort: done at cycle %llu\n", static_cast<unsigned long long>(bench.cycle()));
 }
 
-// a read that never returns must raise the memory timeout after the limit
+// a read that never returns raises the memory timeout 4 * limit cycles after its AR handshake
 void test_watchdog(Bench& bench) {
+  const uint32_t limit = 300;
+  const uint64_t timeout = 4 * uint64_t(limit);
   Settings settings;
-  settings.max_latency = 20;
-  settings.ar_ready_percent = 100;
-  settings.drop_addr = kWindowBase + 0x2000;
+  settings.bus.max_latency = 20;
+  settings.bus.ar_ready_percent = 100;
   bench.configure(settings);
-  bench.set_watchdog(300);
+  bench.slave().drop(kWindowBase + 0x2000);
+  bench.set_watchdog(limit);
   bench.job_start();
   bench.add_header(1, kWindowBase + 0x2000, 2);
   uint64_t issued_at = 0;
   for (int i = 0; i < 50 && issued_at == 0; ++i) {
     bench.step();
-    if (bench.slave_outstanding() > 0) {
-      issued_at = bench.cycle();
+    if (bench.slave().outstanding() > 0) {
+      issued_at = bench.last_ar_cycle();
     }
   }
   bench.check(issued_at != 0, "dropped read issued");
   uint64_t raised_at = 0;
-  for (int i = 0; i < 400 && raised_at == 0; ++i) {
+  for (uint64_t i = 0; i < timeout + 100 && raised_at == 0; ++i) {
     bench.step();
     if (bench.top()->mem_timeout_o) {
       raised_at = bench.cycle();
     }
   }
+  std::printf("watchdog: limit %u, memory timeout %llu cycles after the AR handshake\n", limit,
+              static_cast<unsigned long long>(raised_at - issued_at));
   bench.check(raised_at != 0, "memory timeout raised");
-  bench.check(raised_at >= issued_at + 300, "memory timeout not before the limit",
+  bench.check(raised_at > issued_at + timeout, "memory timeout not before 4 * limit",
               raised_at - issued_at);
-  bench.check(raised_at <= issued_at + 310, "memory timeout soon after the limit",
+  bench.check(raised_at <= issued_at + timeout + 10, "memory timeout within 10 cycles of 4 * limit",
               raised_at - issued_at);
   for (int i = 0; i < 20; ++i) {
     bench.step();
@@ -793,6 +897,200 @@ void test_watchdog(Bench& bench) {
   bench.add_header(2, kWindowBase + 0x400, 3);
   bench.run_to_idle(10'000);
   bench.check_byte_counts();
+}
+
+// random jobs in which lanes skip their oldest payload, or one already drained
+void test_random_skips(Bench& bench, int jobs) {
+  Settings settings;
+  settings.error_permille = 8;
+  settings.lane_payloads = 3;
+  settings.skip_permille = 3;
+  settings.bus.ar_ready_percent = 100;
+  bench.configure(settings);
+  for (int job = 0; job < jobs; ++job) {
+    bench.set_error_salt(100 + job);
+    bench.job_start();
+    // Payloads take disjoint spans of the lower half of the window and headers read the upper
+    // half, so that every read names its payload burst.
+    auto& rng = bench.rng();
+    uint64_t next = kWindowBase;
+    for (int i = 0; i < 100; ++i) {
+      const int lane = static_cast<int>(rng() % kLanes);
+      const uint32_t length = 1 + static_cast<uint32_t>(rng() % ((rng() & 1) ? 2048 : 8192));
+      const uint64_t addr = next + kBeatBytes * (rng() % 32);
+      bench.add_payload(lane, addr, length);
+      next = (addr + length + kBurstBytes) & ~(kBurstBytes - 1);
+    }
+    bench.check(next <= kWindowBase + 0x80000, "payloads inside the lower half", next);
+    for (int i = 0; i < 60; ++i) {
+      const int client = 1 + static_cast<int>(rng() % 2);
+      const HeaderCommand command =
+          random_header(rng, kWindowBase + 0x80000, kWindowSize - 0x80000);
+      bench.add_header(client, command.addr, command.beats);
+    }
+    if (bench.run_to_idle(2'000'000)) {
+      bench.check_byte_counts();
+    }
+  }
+  std::printf("random skips: %d jobs done at cycle %llu, %d skips sent, %d taken, %d filler beats\n",
+              jobs, static_cast<unsigned long long>(bench.cycle()), bench.stats_.skips_sent,
+              bench.stats_.skips_taken, bench.stats_.filler_beats);
+  bench.check(bench.stats_.skips_taken > 0 && bench.stats_.skips_taken < bench.stats_.skips_sent,
+              "skips both taken and ignored", bench.stats_.skips_taken);
+}
+
+Settings skip_settings(int consume_percent) {
+  Settings settings;
+  settings.bus.fixed_latency = true;
+  settings.bus.max_latency = 30;
+  settings.bus.ar_ready_percent = 100;
+  settings.bus.r_valid_percent = 100;
+  settings.consume_percent = consume_percent;
+  return settings;
+}
+
+// a payload held by memory after ten beats and skipped in mid-burst, with a second payload
+// of the same lane behind it
+void test_skip_mid_burst(Bench& bench) {
+  const int lane = 2;
+  const uint64_t held = kWindowBase + 0x10000;
+  bench.configure(skip_settings(100));
+  bench.job_start();
+  bench.slave().hold(held, held + 2048, 10);
+  bench.add_payload(lane, held, 2048);
+  bench.add_payload(lane, kWindowBase + 0x20000, 1000);
+  bench.run(400);
+  const uint64_t before = bench.drained(lane, 0);
+  bench.check(before == 10, "beats drained before the hold", before);
+  bench.check(bench.top()->mem_wait_o == (1u << lane), "memory wait of the held lane only",
+              bench.top()->mem_wait_o);
+  bench.skip(lane, 0);
+  bench.run(300);
+  bench.check(bench.drained(lane, 0) == 64, "skipped payload completed by fillers",
+              bench.drained(lane, 0));
+  bench.check(bench.fillers(lane) == 64 - before, "fillers for every beat not drained",
+              bench.fillers(lane));
+  bench.check(bench.drained(lane, 1) == 32, "next payload drained behind the fillers",
+              bench.drained(lane, 1));
+  bench.check(bench.top()->mem_wait_o == 0, "no memory wait after the skip",
+              bench.top()->mem_wait_o);
+  bench.check(!bench.top()->idle_o && bench.slave().outstanding() > 0,
+              "held slots stay busy until their beats arrive", bench.slave().outstanding());
+  bench.slave().release();
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("skip in mid-burst: %llu beats drained before the skip, %llu fillers\n",
+              static_cast<unsigned long long>(before),
+              static_cast<unsigned long long>(bench.fillers(lane)));
+}
+
+// a 16 KiB payload of which only four bursts fit the lane's credit, all held, then skipped
+void test_skip_unissued(Bench& bench) {
+  const int lane = 5;
+  const uint64_t held = kWindowBase + 0x40000;
+  bench.configure(skip_settings(0));
+  bench.job_start();
+  bench.slave().hold(held, held + 16384, 0);
+  const uint64_t ar_before = bench.ar_count();
+  bench.add_payload(lane, held, 16384);
+  bench.run(300);
+  bench.check(bench.ar_count() - ar_before == 4, "four bursts within the lane credit",
+              bench.ar_count() - ar_before);
+  bench.skip(lane, 0);
+  bench.run(20);
+  Settings settings = skip_settings(100);
+  bench.configure(settings);
+  bench.run(1500);
+  bench.check(bench.ar_count() - ar_before == 4, "no burst read after the skip",
+              bench.ar_count() - ar_before);
+  bench.check(bench.fillers(lane) == 512, "every beat a filler", bench.fillers(lane));
+  bench.slave().release();
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("skip of unissued bursts: %llu reads, %llu fillers\n",
+              static_cast<unsigned long long>(bench.ar_count() - ar_before),
+              static_cast<unsigned long long>(bench.fillers(lane)));
+}
+
+// a skip of a payload that has drained is ignored, and the next payload reads normally
+void test_skip_drained(Bench& bench) {
+  const int lane = 1;
+  bench.configure(skip_settings(100));
+  bench.job_start();
+  bench.add_payload(lane, kWindowBase + 0x8000, 300);
+  bench.run_to_idle(10'000);
+  bench.check(bench.drained(lane, 0) == 10, "first payload drained", bench.drained(lane, 0));
+  bench.skip(lane, 0);
+  bench.add_payload(lane, kWindowBase + 0x9000, 1500);
+  bench.add_payload(lane, kWindowBase + 0xa000, 64);
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(!bench.skipped(lane, 0) && !bench.skipped(lane, 1) && !bench.skipped(lane, 2),
+              "skip of a drained payload ignored");
+  bench.check(bench.fillers(lane) == 0, "no fillers after an ignored skip", bench.fillers(lane));
+}
+
+// abort while the fillers of a skipped payload drain against a slow lane
+void test_skip_abort(Bench& bench) {
+  const int lane = 3;
+  const uint64_t held = kWindowBase + 0x60000;
+  bench.configure(skip_settings(30));
+  bench.job_start();
+  bench.slave().hold(held, held + 8192, 0);
+  bench.add_payload(lane, held, 8192);
+  bench.add_payload(0, kWindowBase + 0x70000, 4096);
+  bench.run(200);
+  bench.skip(lane, 0);
+  uint64_t waited = 0;
+  while (bench.fillers(lane) < 150 && waited < 5000) {
+    bench.step();
+    ++waited;
+  }
+  bench.check(bench.fillers(lane) >= 150 && bench.fillers(lane) < 256,
+              "abort while fillers drain", bench.fillers(lane));
+  bench.abort_grace_ = 1;
+  bench.abort();
+  bench.run(500);
+  bench.check(!bench.top()->idle_o, "not idle while held reads are outstanding");
+  bench.slave().release();
+  bench.run_to_idle(20'000);
+  bench.check(bench.top()->idle_o, "idle after abort with fillers");
+  bench.top()->abort_i = 0;
+  bench.configure(Settings{});
+  random_job(bench, 20, 20, false);
+  if (bench.run_to_idle(2'000'000)) {
+    bench.check_byte_counts();
+  }
+}
+
+// the beats of a skipped payload arrive after the next payload of the lane has drained
+void test_skip_late_beats(Bench& bench) {
+  const int lane = 6;
+  const uint64_t held = kWindowBase + 0x80000;
+  bench.configure(skip_settings(100));
+  bench.job_start();
+  bench.slave().hold(held, held + 2048, 0);
+  bench.add_payload(lane, held, 2048);
+  bench.add_payload(lane, kWindowBase + 0x90000, 1024);
+  bench.run(300);
+  bench.skip(lane, 0);
+  bench.run(300);
+  bench.check(bench.drained(lane, 1) == 32, "next payload drained before the late beats",
+              bench.drained(lane, 1));
+  bench.check(bench.slave().outstanding() == 2, "skipped reads still outstanding",
+              bench.slave().outstanding());
+  bench.slave().release();
+  bench.run(200);
+  bench.check(bench.slave().outstanding() == 0, "late beats taken");
+  bench.add_payload(lane, kWindowBase + 0xa0000, 3000);
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(bench.fillers(lane) == 64, "fillers for the skipped payload only",
+              bench.fillers(lane));
 }
 
 void test_reset_in_traffic(Bench& bench) {
@@ -839,6 +1137,12 @@ int main(int argc, char** argv) {
   test_throughput(bench, true);
   test_abort(bench);
   test_reset_in_traffic(bench);
+  test_random_skips(bench, jobs);
+  test_skip_mid_burst(bench);
+  test_skip_unissued(bench);
+  test_skip_drained(bench);
+  test_skip_abort(bench);
+  test_skip_late_beats(bench);
   test_watchdog(bench);
 
 #if VM_COVERAGE

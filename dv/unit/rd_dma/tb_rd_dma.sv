@@ -38,6 +38,9 @@ module tb_rd_dma
   input  logic [      Lanes-1:0][         31:0] pay_length_i,
   output logic [      Lanes-1:0]                pay_ready_o,
   input  logic [      Lanes-1:0]                line_free_i,
+  input  logic [      Lanes-1:0]                skip_valid_i,
+  input  logic [      Lanes-1:0][          2:0] skip_pos_i,
+  output logic [      Lanes-1:0]                mem_wait_o,
   output logic                                  drain_valid_o,
   output logic [LaneIdWidth-1:0]                drain_lane_o,
   output logic [  DataWidth-1:0]                drain_data_o,
@@ -58,6 +61,7 @@ module tb_rd_dma
   rd_cmd_t [ReadClients-1:0] cmd;
   rd_data_t [ReadClients-1:0] data;
   payload_cmd_t [Lanes-1:0] pay;
+  payload_skip_t [Lanes-1:0] skip;
   drain_beat_t drain;
 
   always_comb begin
@@ -79,7 +83,8 @@ module tb_rd_dma
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign pay[l] = '{addr: pay_addr_i[l], length: PayloadLengthWidth'(pay_length_i[l])};
+    assign pay[l]  = '{addr: pay_addr_i[l], length: PayloadLengthWidth'(pay_length_i[l])};
+    assign skip[l] = '{pos: skip_pos_i[l]};
   end
 
   mcs_rd_dma #(
@@ -106,6 +111,9 @@ module tb_rd_dma
     .pay_i          (pay),
     .pay_ready_o    (pay_ready_o),
     .line_free_i    (line_free_i),
+    .skip_valid_i   (skip_valid_i),
+    .skip_i         (skip),
+    .mem_wait_o     (mem_wait_o),
     .drain_valid_o  (drain_valid_o),
     .drain_o        (drain),
     .idle_o         (idle_o),
