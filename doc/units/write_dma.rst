@@ -141,7 +141,9 @@ Verification
 
 A second test in ``dv/unit/rd_dma`` drives the write DMA from a C++ harness
 with random AW and W backpressure, B responses in order after 1 to 40 cycles,
-and SLVERR or DECERR on chosen writes. A tag in each beat identifies its
+and SLVERR or DECERR on chosen writes. Its AXI slave, the port access helpers
+and the error hash come from the bus models that the read DMA's harness
+also uses (``axi_model.h``). A tag in each beat identifies its
 source. The harness keeps its own ring pointers and a software consumer that
 advances ``RR_HEAD`` up to ``RR_TAIL``.
 
