@@ -211,6 +211,24 @@ TB_TEST(bucket_order_step_back) {
   set_buckets(cut, 16, 0, 1000);
   add_term(cut, mcs::kTermValue, 1, 50);
   run_buckets(host, cut);
+
+  // two steps above 2^63 in one bucket, one from each side of an ORDER block: the time in
+  // range wraps to 5 modulo 2^64
+  std::vector<BlockPlan> wrap(3);
+  wrap[0].base_time = 10;
+  wrap[0].segments = {mcs::step_segment(uint64_t(1) << 63), mcs::run_segment(1, 1), mcs::end_segment()};
+  wrap[1].base_time = 5;
+  wrap[1].segments = {mcs::run_segment(1, 1), mcs::end_segment()};
+  wrap[2].base_time = 6;
+  wrap[2].segments = {mcs::step_segment((uint64_t(1) << 63) + 5), mcs::run_segment(2, 1),
+                      mcs::end_segment()};
+  mcs::Archive wrapped = build_archive(wrap, true, 0x800000);
+  store_raw(bench, wrapped);
+  mcs::Job sum = job_for(wrapped, 0x3033);
+  set_buckets(sum, 4, 0, 1000);
+  JobRun& sum_run = run_buckets(host, sum);
+  bench.checks.equal(sum_run.expected.buckets[0].time_in_range, 5,
+                     "model bucket time wraps (test construction)");
 }
 
 TB_TEST(bucket_flagged_head) {

@@ -956,6 +956,18 @@ void test_buckets() {
   check_bucket(stepped, 10, 10, 1000, 7, 7, "step back");
   check_empty_buckets(stepped, 1, 10, "step back");
   check_empty_buckets(stepped, 11, 16, "step back");
+  // steps above 2^63 from both sides of an ORDER block wrap the time in range modulo 2^64
+  Archive wrap = hand_archive(true, {{10, {step_segment(1ull << 63), run_segment(1, 1), end_segment()}},
+                                     {5, {run_segment(1, 1), end_segment()}},
+                                     {6, {step_segment((1ull << 63) + 5), run_segment(2, 1), end_segment()}}});
+  Job wjob = match_all_job(wrap);
+  wjob.bucket_count = 1;
+  wjob.bucket_width = 1000;
+  Expected wrapped = run_archive(wrap, wjob);
+  check_statuses(wrapped, {kStatusOk, kStatusOrder, kStatusOk}, "time wrap");
+  check_bucket(wrapped, 0, 2, 5, 1, 2, "time wrap");
+  check_equal<uint64_t>(wrapped.aggregates.time_in_range, 5, "time wrap aggregate");
+
   review.headers[3].block_crc ^= 1;
   Expected healthy = run_archive(review, rjob);
   check_bucket(healthy, 5, 2, 1000, 1, 2, "step back with a healthy last block");
