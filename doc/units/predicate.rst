@@ -6,7 +6,9 @@ Every lane slice has one ``mcs_pred_lane``. It takes the decode lane's
 ``pred_out_t`` words in time order to the interval builder and the aggregate
 lane. A run whose samples all see the same term results passes as one piece.
 A run that a time-term edge crosses is cut into pieces at the edges, and the
-cut positions come from the ``mcs_div64`` shared by all lanes.
+cut positions come from the ``mcs_div64`` shared by all lanes. The lane also
+keeps the bucket cursor of the current block, cuts matching pieces at bucket
+edges and tags every piece with its bucket position.
 
 Job setup
 ---------
@@ -72,8 +74,10 @@ advancing, so elements without a split pass at one per cycle.
      - last sample time ``t_last = time_start + (count - 1) * step``, sum of
        products for both samples
    * - D
-     - for a run, every valid edge compared with ``t_last``, then either the
-       output word or the piece walk
+     - for a run, every valid edge compared with ``t_last``, the first
+       sample, ``t_last`` and the second literal sample compared with the
+       cursor's high bound, then a cursor step, the output word or the piece
+       walk
 
 The output word depends on the element kind:
 
@@ -84,51 +88,112 @@ The output word depends on the element kind:
      - Output word
    * - ``ElemRun`` without an edge inside
      - ``piece[0]`` with the whole run and its match
-   * - ``ElemRun`` with an edge inside
+   * - ``ElemRun`` with an edge inside, or matching with ``t_last`` at or
+       above the high bound
      - one word per piece, each with ``piece[0]`` only
    * - ``ElemSamples``
      - ``piece[0]`` for ``value0`` at ``time_start`` and ``piece[1]`` for
        ``value1`` one step later, each with a count of 1, the second valid
        only when ``count`` is 2
+   * - ``ElemSamples`` whose second sample is at or above the high bound
+     - a word with ``piece[0]`` for ``value0``, then a word with ``piece[0]``
+       for ``value1``
    * - ``ElemEnd``
      - ``block_end`` set, ``status`` and ``offset`` copied, no piece valid
 
 A run has an edge inside when some valid edge ``e`` satisfies
 ``time_start < e <= t_last``. Adjacent pieces of one run can have the same
-match value.
+match value. Every piece carries the cursor's position in ``bucket_pos``.
 
 Piece walk
 ----------
 
-A run with an edge inside stays in stage D while the walk cuts it. The walk
+A run that goes to the walk stays in stage D while the walk cuts it. The walk
 keeps the start time and remaining count of the current piece and repeats
 these steps:
 
 1. The first sorted edge above the piece start is found, and every term edge
    is compared with the piece start. The compares are registered, and the
    piece's match is evaluated from them in the next cycle, because the 64-bit
-   compares and the product terms do not fit in one cycle together.
-2. When that edge is at or below ``t_last``, the lane requests
-   ``(e - start - 1) / step`` from the divider. Otherwise the rest of the run
-   is sent as the last piece.
-3. The piece holds ``quotient + 1`` samples, which is
+   compares and the product terms do not fit in one cycle together. The term
+   edge cuts the run when it is at or below ``t_last``.
+2. The cursor steps forward while the piece start is at or above the high
+   bound. A matching piece with ``t_last`` at or above the high bound is cut
+   at the high bound when that bound is at or below the term edge, otherwise
+   at the term edge. Without a cut the rest of the run is sent as the last
+   piece.
+3. The lane requests ``(e - start - 1) / step`` for the cut edge ``e`` from
+   the divider. The piece holds ``quotient + 1`` samples, which is
    ``ceil((e - start) / step)`` without any risk of overflow because
    ``e > start``.
 4. The piece count is multiplied by the step in two cycles, the piece is sent,
-   and the next piece starts at ``start + count * step``.
+   and the next piece starts at ``start + count * step``. After a cut at a
+   bucket edge the cursor steps, and the cuts by addition below take over
+   while the rest of the piece still reaches the next bucket edge.
 
-A cut takes about 71 cycles when the divider is free.
+A cut takes 25 cycles when the divider is free. Edges that fall between the
+same two samples are skipped, so a run crossing
+``k`` distinct term edges costs at most ``k`` divisions for them. A quotient
+that would leave no sample for the rest of the run can only come from an
+inconsistent element, and it ends the walk with the last piece so the lane
+never hangs.
 
-Edges that fall between the same two samples are skipped, so a run crossing
-``k`` distinct edges costs at most ``k`` divisions. A quotient that would
-leave no sample for the rest of the run can only come from an inconsistent
-element, and it ends the walk with the last piece so the lane never hangs.
+Buckets
+-------
+
+The cursor (``mcs_bucket_cursor``) holds a position and a 65-bit high bound.
+It is loaded from ``bucket_pos`` and ``bucket_edge`` of the first element of
+each block as that element enters stage D, and it only steps forward inside
+the block. A step adds one to the position and ``bucket_width`` to the high
+bound, saturating at 2^64. A step into position ``bucket_count + 1`` sets the
+bound to 2^64, so the cursor never passes that position, because no
+timestamp reaches 2^64. Positions and bounds follow the table of the
+microarchitecture document, and a bucket count of zero gives every block
+position 1 and a bound of 2^64.
+
+A piece leaves only once its first sample is below the high bound, so every
+sample of a matching piece lies in the piece's position. A piece that does
+not match is never cut at a bucket edge, and its position has no meaning. A
+literal pair whose second sample is at or above the high bound leaves as two
+words, with the cursor stepped in between, so the pieces of one word always
+share a position.
+
+The first cut of a matching piece at a bucket edge ``E`` uses the divider like
+a term edge. Its remainder ``r1`` gives the offset ``o = step - 1 - r1`` of
+the first remaining sample above ``E``. When the rest still reaches the next
+bucket edge and no term edge comes first, the lane needs ``width / step``
+(quotient ``q``, remainder ``r``). It keeps the last such result with its
+step and asks the divider again only for a new step. From then on each
+bucket edge costs one cycle: the bucket holds ``q + 1`` samples and ``o``
+becomes ``o + step - r`` when ``o < r``, and otherwise ``q`` samples with
+``o`` becoming ``o - r``. The piece is sent from ``E + o`` (none when the
+count is zero), ``E`` takes the high bound and the cursor steps. Once the rest
+no longer reaches the high bound, or a term edge lies below it, the walk goes
+on from ``E + o`` at step 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge crossed
+     - Cost
+   * - between two elements, or between two samples of a piece
+     - one cycle for the cursor step
+   * - inside a matching piece, the first of the piece
+     - one division, 25 cycles with the divider free
+   * - inside a matching piece, the second for a new step
+     - one more division, 20 cycles with the divider free
+   * - inside a matching piece, any further one
+     - one cycle
+
+An element that crosses no edge passes at the full rate of one run or two
+literal samples per cycle.
 
 Abort and job start
 -------------------
 
 ``abort_i`` and ``job_start_i`` clear every stage, the walk and the output
-word. While ``abort_i`` is high, elements are accepted and dropped. A division
+word, and the next element loads the cursor. ``job_start_i`` also drops the
+kept ``width / step``. While ``abort_i`` is high, elements are accepted and dropped. A division
 granted before the flush still returns a response, so the lane marks it and
 drops the response when it arrives, and it requests no new division until
 then.
@@ -140,9 +205,14 @@ Shared divider
 and subtract, one quotient bit per cycle. A grant is given only while the
 divider is idle, round-robin from the requester after the last one granted,
 so a waiting requester sees at most ``Requesters - 1`` other grants before its
-own. The response pulses on ``rsp_valid_o`` of the owner 65 cycles after the
-grant, and ``quotient_o`` and ``remainder_o`` hold the result until the next
-division ends. A zero divisor gives an all-ones quotient and the dividend as
+own. When the dividend shifted right by 17 is below the divisor, the quotient
+is below 2^17 and its upper 47 digits are zero, so the divider starts with the
+partial remainder already shifted in and runs 17 steps instead of 64. The
+lanes only ask for such quotients, because a piece holds at most 65,535
+samples. The response pulses on ``rsp_valid_o`` of the owner 18 cycles after
+the grant for a short quotient and 65 cycles after it otherwise, and
+``quotient_o`` and ``remainder_o`` hold the result until the next division
+ends. A zero divisor gives an all-ones quotient and the dividend as
 remainder.
 
 .. list-table::
@@ -189,7 +259,7 @@ Predicate lane ports
        ``div_req_ready_i``
      - out, out, out, in
      - division request to the shared divider
-   * - ``div_rsp_valid_i``, ``div_quotient_i``
+   * - ``div_rsp_valid_i``, ``div_quotient_i``, ``div_remainder_i``
      - in
      - division result
    * - ``out_valid_o``, ``out_o``, ``out_ready_i``
@@ -204,13 +274,16 @@ Verification
 
 ``dv/unit/div64`` drives four requesters and takes the expected values from
 64-bit integer division in C++. It covers divisor 1, divisors above the
-dividend, all-ones operands, every power of two, a zero divisor, random pairs
-of random bit lengths with and without gaps between requests, and a reset in
-mid-division. It checks that no waiting requester sees more than three other
-grants before its own.
+dividend, all-ones operands, every power of two, a zero divisor, quotients
+just below and at 2^17, random pairs of random bit lengths with and without
+gaps between requests, and a reset in mid-division. It checks that no
+waiting requester sees more than three other grants before its own, that
+every response comes within 66 cycles of its grant, and within 18 cycles for
+a quotient below 2^17.
 
-``dv/unit/pred`` runs the predicate lane, the divider, the interval builder
-and the aggregate lane together. Each random job has one to five blocks of
+``dv/unit/pred`` runs the predicate lane, the divider, the piece span stage,
+the interval builder, the aggregate lane, the partial arbiter and the result
+queue together. Each random job has one to five blocks of
 runs (up to 5,000 samples) and literal pairs, steps from 1 to 2^40, binary32
 values that include NaNs, infinities and both zeros, and integer extremes.
 Time bounds are placed on and between sample times, and bounds of 0 and
@@ -219,9 +292,25 @@ bounds carry noise. Records and summaries see random backpressure, and a
 second requester keeps the divider busy. Some jobs abort after a number of
 elements or right after a division grant, and one job is cut by a reset. The
 expected records and summaries come from expanding every element into samples
-and applying the reference predicate of the C++ model. The testbench also
-checks that a job makes no more divisions than there are distinct edges
-inside its runs, none when no edge is inside, and that a job of 16,004
+and applying the reference predicate of the C++ model. Bucket partials are
+expected from the bucket of every matching sample, found by exact 128-bit
+division by the testbench itself, and each block's elements carry the
+position and high bound of its first sample, as the dispatcher gives them.
+Records of one block are checked in two streams, intervals in order and
+partials in order, and the block end must follow both. Random jobs take 0,
+1, up to 1,024 buckets with origins on, before and after sample times and
+widths from 1 to 2^64 - 1, and some have runs of short blocks with a slow
+summary consumer, which holds summaries while partials of later blocks wait.
+Directed jobs, each once with every sample matching and once with a random
+predicate, cover a run that straddles edges with a step that does not divide
+the width, steps above the width, one run over all 1,024 buckets from before
+the origin to past the last bucket, a width of 1, a bucket whose end is held
+at 2^64, literal pairs across an edge and a pair starting past it, bucket
+counts of 0 and 1 over the same samples, a time term cutting runs inside
+buckets, and the slow summary consumer. The testbench also
+checks that a job makes no more divisions than there are distinct term edges
+inside its runs plus two for each piece they leave in a run that crosses a
+bucket edge, none when no edge is inside, and that a job of 16,004
 elements without edges and with ready outputs is taken whole at 0.99 elements
 per cycle or more (16,007 cycles are measured). While ``abort_i`` is high, no
 record or summary may be valid after the first cycle, which is the one cycle

@@ -4,7 +4,8 @@ Interval builder and aggregate lane
 ``mcs_result_build`` and ``mcs_agg_lane`` sit side by side behind the
 predicate lane of each lane slice. The builder turns the matching pieces of a
 block into interval records, and the aggregate lane folds them into one block
-summary. Both push into the slice's result queue.
+summary and one partial per bucket the block touches. Both push into the
+slice's result queue, the records and partials through ``mcs_part_arbiter``.
 
 Both need the time extent of each piece, so one ``mcs_piece_span`` per slice
 computes it once and hands every word to the two units together as a
@@ -107,7 +108,7 @@ one ``summary_t`` at ``block_end``.
        overflow, both zero in binary32 jobs
 
 Every field but ``status`` and ``offset`` is zero when no sample of the block
-matched.
+matched. Time in range wraps modulo 2^64.
 
 The aggregate lane has three stages. The first forms the signed product
 ``value * count`` of ``piece[0]``, picks the lower and higher of the two
@@ -118,11 +119,68 @@ time in range, the last a plain 64-bit add. The third adds the pair into the
 block accumulators and replaces the minimum or maximum only on a strictly
 lower or higher key, so the earliest sample keeps a tie across words too.
 
+Bucket partials
+---------------
+
+The aggregate lane keeps one open partial: position, count, time in range,
+minimum and maximum. The matching pieces of one word share a position, which
+the first stage takes from the first matching piece and checks against
+``1 <= position <= bucket_count``. In the third stage a word with a matching
+piece at such a position folds into the open partial when the positions are
+equal, with the same strict key compares as the summary. Otherwise the open
+partial is sent and the word opens a new one. Words at position 0 or
+``bucket_count + 1`` change only the summary. A word that must send a partial
+while the partial register is full waits in the third stage.
+
+At ``block_end`` the open partial is sent first, and the summary is loaded
+once the partial register is empty. Positions only grow inside a block, so a
+block's partials leave with strictly increasing buckets, and at most
+``bucket_count`` of them. A partial is a ``RecordBucket`` record made by
+``bucket_record`` with bucket ``position - 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``part_valid_o``, ``part_o``, ``part_ready_i``
+     - out, out, in
+     - bucket partials as ``RecordBucket`` records
+
+Partial arbiter
+---------------
+
+``mcs_part_arbiter`` sits in front of the record FIFO of the result queue and
+merges the builder's records with the aggregate lane's partials. It counts
+the blocks whose summary has entered the queue but whose ``RecordBlockEnd``
+has not (0 to 7, never more than two in practice).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offer
+     - Taken when
+   * - partial
+     - the count is zero and no summary is waiting at the queue's input
+   * - ``RecordBlockEnd``
+     - the count is above zero and no partial is taken in the same cycle
+   * - ``RecordInterval``
+     - no partial is taken in the same cycle
+
+A waiting summary belongs to a block whose partials have all left, because
+the aggregate lane loads it only then. The rules therefore keep every partial
+of block ``k`` after the ``RecordBlockEnd`` of block ``k - 1`` and before that
+of block ``k``. Intervals and partials of one block may interleave. A block
+end waits for its summary, and the summary FIFO drains through block ends
+already in the record FIFO, so the two waits cannot form a cycle.
+
 Abort and job start
 -------------------
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
-block accumulators and the output registers of all three units. Words offered while
+block accumulators, the open partial, the arbiter's count and the output
+registers of all units. Words offered while
 ``abort_i`` is high are taken and dropped.
 
 Assumptions

@@ -410,6 +410,7 @@ module mcs_top
       .div_req_ready_i(div_req_ready[lane]),
       .div_rsp_valid_i(div_rsp_valid[lane]),
       .div_quotient_i (div_quotient),
+      .div_remainder_i(div_remainder),
       .out_valid_o    (pred_valid[lane]),
       .out_o          (pred_out[lane]),
       .out_ready_i    (pred_ready[lane])
@@ -417,6 +418,12 @@ module mcs_top
 
     logic span_valid;
     mcs_pred_pkg::span_word_t span_word;
+    logic part_valid;
+    record_t part;
+    logic part_ready;
+    logic build_valid;
+    record_t build_record;
+    logic build_record_ready;
 
     mcs_piece_span u_piece_span (
       .clk_i      (clk_i),
@@ -441,25 +448,45 @@ module mcs_top
       .in_valid_i (span_valid & agg_lane_ready[lane]),
       .in_i       (span_word),
       .in_ready_o (build_ready[lane]),
-      .rec_valid_o(record_push_valid[lane]),
-      .rec_o      (record_push[lane]),
-      .rec_ready_i(record_push_ready[lane])
+      .rec_valid_o(build_valid),
+      .rec_o      (build_record),
+      .rec_ready_i(build_record_ready)
     );
 
     mcs_agg_lane #(
       .Cfg(Cfg)
     ) u_agg_lane (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job_i      (job),
-      .job_start_i(job_start),
-      .abort_i    (abort),
-      .in_valid_i (span_valid & build_ready[lane]),
-      .in_i       (span_word),
-      .in_ready_o (agg_lane_ready[lane]),
-      .sum_valid_o(summary_push_valid[lane]),
-      .sum_o      (summary_push[lane]),
-      .sum_ready_i(summary_push_ready[lane])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .job_i       (job),
+      .job_start_i (job_start),
+      .abort_i     (abort),
+      .in_valid_i  (span_valid & build_ready[lane]),
+      .in_i        (span_word),
+      .in_ready_o  (agg_lane_ready[lane]),
+      .sum_valid_o (summary_push_valid[lane]),
+      .sum_o       (summary_push[lane]),
+      .sum_ready_i (summary_push_ready[lane]),
+      .part_valid_o(part_valid),
+      .part_o      (part),
+      .part_ready_i(part_ready)
+    );
+
+    mcs_part_arbiter u_part_arbiter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .flush_i     (abort | job_start),
+      .rec_valid_i (build_valid),
+      .rec_i       (build_record),
+      .rec_ready_o (build_record_ready),
+      .part_valid_i(part_valid),
+      .part_i      (part),
+      .part_ready_o(part_ready),
+      .sum_valid_i (summary_push_valid[lane]),
+      .sum_ready_i (summary_push_ready[lane]),
+      .push_valid_o(record_push_valid[lane]),
+      .push_o      (record_push[lane]),
+      .push_ready_i(record_push_ready[lane])
     );
 
     mcs_result_queue #(

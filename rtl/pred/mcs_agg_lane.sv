@@ -20,7 +20,10 @@ module mcs_agg_lane
   output logic       in_ready_o,
   output logic       sum_valid_o,
   output summary_t   sum_o,
-  input  logic       sum_ready_i
+  input  logic       sum_ready_i,
+  output logic       part_valid_o,
+  output record_t    part_o,
+  input  logic       part_ready_i
 );
 
   localparam int unsigned CountWidth = SampleCountWidth + 1;
@@ -52,6 +55,8 @@ module mcs_agg_lane
   logic signed [ProductWidth-1:0] a_product0;
   logic a_min_second;
   logic a_max_second;
+  logic [BucketCountWidth-1:0] a_pos;
+  logic a_in_range;
 
   // stage b: pair totals
   logic b_valid_q;
@@ -68,6 +73,8 @@ module mcs_agg_lane
   sample_t b_last_q;
   logic [ValueWidth-1:0] b_min_q;
   logic [ValueWidth-1:0] b_max_q;
+  logic [BucketCountWidth-1:0] b_pos_q;
+  logic b_in_range_q;
 
   // stage f: block accumulators
   logic f_valid_q;
@@ -82,6 +89,8 @@ module mcs_agg_lane
   sample_t f_last_q;
   logic [ValueWidth-1:0] f_min_q;
   logic [ValueWidth-1:0] f_max_q;
+  logic [BucketCountWidth-1:0] f_pos_q;
+  logic f_in_range_q;
 
   logic matched_q;
   logic [CountWidth-1:0] count_q;
@@ -100,12 +109,49 @@ module mcs_agg_lane
   logic max_update;
 
   logic sum_valid_q;
+  logic sum_load;
   summary_t summary_q;
+
+  // open bucket partial
+  logic open_q;
+  logic [BucketCountWidth-1:0] open_pos_q;
+  logic [CountWidth-1:0] open_count_q;
+  logic [TimeWidth-1:0] open_time_q;
+  logic [ValueWidth-1:0] open_min_q;
+  logic [ValueWidth-1:0] open_max_q;
+  logic part_fold;
+  logic part_join;
+  logic part_free;
+  logic part_load;
+  logic part_valid_q;
+  record_t part_q;
+  logic pushed_q;
+  logic [BucketIndexWidth-1:0] pushed_bucket_q;
 
   // handshakes
   assign flush = abort_i || job_start_i;
   assign sum_free = !sum_valid_q || sum_ready_i;
-  assign f_done = !f_block_end_q || sum_free;
+  assign part_free = !part_valid_q || part_ready_i;
+  assign part_fold = f_any_q && f_in_range_q;
+  assign part_join = open_q && (open_pos_q == f_pos_q);
+
+  // a block end pushes the open partial first, and its summary once that partial has left
+  always_comb begin
+    f_done = 1'b0;
+    part_load = 1'b0;
+    sum_load = 1'b0;
+    if (f_valid_q) begin
+      if (!f_block_end_q) begin
+        part_load = part_fold && open_q && !part_join && part_free;
+        f_done = !(part_fold && open_q && !part_join) || part_free;
+      end else if (open_q) begin
+        part_load = part_free;
+      end else begin
+        sum_load = sum_free && !part_valid_q;
+        f_done   = sum_load;
+      end
+    end
+  end
   assign f_ready = !f_valid_q || f_done;
   assign b_ready = !b_valid_q || f_ready;
   assign a_ready = !a_valid_q || b_ready;
@@ -139,6 +185,10 @@ module mcs_agg_lane
     assign a_match[i] = a_word_q.word.piece[i].valid && a_word_q.word.piece[i].match;
     assign a_key[i]   = value_key(job_i.value_int, a_word_q.word.piece[i].value);
   end
+
+  // the matching pieces of one word share a bucket position
+  assign a_pos = a_match[0] ? a_word_q.word.piece[0].bucket_pos : a_word_q.word.piece[1].bucket_pos;
+  assign a_in_range = (a_pos != '0) && (a_pos <= job_i.bucket_count);
 
   assign a_product0 = $signed(
     a_word_q.word.piece[0].value
@@ -179,6 +229,8 @@ module mcs_agg_lane
       '{time_stamp: a_word_q.before0 + a_word_q.span0, value: a_word_q.word.piece[0].value};
       b_min_q <= a_min_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
       b_max_q <= a_max_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
+      b_pos_q <= a_pos;
+      b_in_range_q <= a_in_range;
     end
   end
 
@@ -200,6 +252,8 @@ module mcs_agg_lane
       f_last_q <= b_last_q;
       f_min_q <= b_min_q;
       f_max_q <= b_max_q;
+      f_pos_q <= b_pos_q;
+      f_in_range_q <= b_in_range_q;
     end
   end
 
@@ -240,7 +294,7 @@ module mcs_agg_lane
       last_q <= '0;
       sum_q <= '0;
       overflow_q <= 1'b0;
-    end else if (f_valid_q && !f_block_end_q && f_any_q) begin
+    end else if (f_valid_q && !f_block_end_q && f_any_q && f_done) begin
       matched_q <= 1'b1;
       count_q <= count_q + f_count_q;
       time_in_range_q <= time_in_range_q + f_time_q;
@@ -268,12 +322,12 @@ module mcs_agg_lane
     end else if (flush) begin
       sum_valid_q <= 1'b0;
     end else if (sum_free) begin
-      sum_valid_q <= f_valid_q && f_block_end_q;
+      sum_valid_q <= sum_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (f_valid_q && f_block_end_q && sum_free) begin
+    if (sum_load) begin
       summary_q <= '{
         status: f_status_q,
         offset: f_offset_q,
@@ -294,11 +348,108 @@ module mcs_agg_lane
   assign sum_valid_o = sum_valid_q;
   assign sum_o = summary_q;
 
+  // bucket partial
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_pos_q <= '0;
+      open_count_q <= '0;
+      open_time_q <= '0;
+      open_min_q <= '0;
+      open_max_q <= '0;
+    end else if (flush) begin
+      open_q <= 1'b0;
+    end else if (f_valid_q && f_block_end_q) begin
+      if (part_load) begin
+        open_q <= 1'b0;
+      end
+    end else if (f_valid_q && part_fold && f_done) begin
+      open_q <= 1'b1;
+      if (part_join) begin
+        open_count_q <= open_count_q + f_count_q;
+        open_time_q  <= open_time_q + f_time_q;
+        if (value_key(job_i.value_int, f_min_q) < value_key(job_i.value_int, open_min_q)) begin
+          open_min_q <= f_min_q;
+        end
+        if (value_key(job_i.value_int, f_max_q) > value_key(job_i.value_int, open_max_q)) begin
+          open_max_q <= f_max_q;
+        end
+      end else begin
+        open_pos_q   <= f_pos_q;
+        open_count_q <= f_count_q;
+        open_time_q  <= f_time_q;
+        open_min_q   <= f_min_q;
+        open_max_q   <= f_max_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+    end else if (flush) begin
+      part_valid_q <= 1'b0;
+    end else if (part_free) begin
+      part_valid_q <= part_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (part_load) begin
+      part_q <= bucket_record(
+        '{
+          bucket: BucketIndexWidth'(open_pos_q - 1'b1),
+          count: open_count_q,
+          time_in_range: open_time_q,
+          min_value: open_min_q,
+          max_value: open_max_q
+        }
+      );
+    end
+  end
+
+  assign part_valid_o = part_valid_q;
+  assign part_o = part_q;
+
+  // buckets pushed in the current block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q <= 1'b0;
+      pushed_bucket_q <= '0;
+    end else if (flush || sum_load) begin
+      pushed_q <= 1'b0;
+    end else if (part_load) begin
+      pushed_q <= 1'b1;
+      pushed_bucket_q <= BucketIndexWidth'(open_pos_q - 1'b1);
+    end
+  end
+
   summary_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     sum_valid_o && !sum_ready_i |=> sum_valid_o && $stable(
     sum_o
   ));
+
+  part_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    part_valid_o && !part_ready_i |=> part_valid_o && $stable(
+    part_o
+  ));
+
+  part_buckets_increase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_load && pushed_q |-> BucketIndexWidth'(open_pos_q - 1'b1) > pushed_bucket_q);
+
+  part_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_q |-> open_pos_q != '0 && open_pos_q <= job_i.bucket_count && open_count_q != '0);
+
+  summary_after_parts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_load |-> !open_q && !part_valid_q);
+
+  positions_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && f_any_q |-> f_pos_q <= job_i.bucket_count + 1'b1);
 
   count_matches_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) matched_q == (count_q != '0));

@@ -16,6 +16,8 @@ module mcs_div64
 );
 
   localparam int unsigned Steps = TimeWidth;
+  localparam int unsigned ShortSteps = SampleCountWidth + 1;
+  localparam int unsigned SkipSteps = Steps - ShortSteps;
   localparam int unsigned StepWidth = $clog2(Steps);
   localparam int unsigned PartialWidth = TimeWidth + 1;
   localparam int unsigned DoubledWidth = 2 ** (OwnerWidth + 1);
@@ -40,6 +42,9 @@ module mcs_div64
   logic [OwnerWidth-1:0] grant_index;
   logic [Requesters-1:0] grant;
   logic start;
+  logic [TimeWidth-1:0] start_dividend;
+  logic [TimeWidth-1:0] start_divisor;
+  logic start_short;
 
   logic [PartialWidth-1:0] partial;
   logic [PartialWidth:0] difference;
@@ -64,6 +69,11 @@ module mcs_div64
   end
 
   assign start = (state_q == DivIdle) && grant_found;
+  assign start_dividend = dividend_i[grant_index];
+  assign start_divisor = divisor_i[grant_index];
+
+  // a quotient below 2^17 has zero digits above, so those steps are skipped
+  assign start_short = (start_dividend >> ShortSteps) < start_divisor;
 
   always_comb begin
     grant = '0;
@@ -89,7 +99,7 @@ module mcs_div64
       rsp_valid_q <= '0;
       if (start) begin
         state_q <= DivBusy;
-        step_q <= '0;
+        step_q <= start_short ? StepWidth'(SkipSteps) : '0;
         owner_q <= grant_index;
         priority_q <= (grant_index == OwnerWidth'(Requesters - 1)) ? '0 : grant_index + 1'b1;
       end else if (state_q == DivBusy) begin
@@ -104,9 +114,9 @@ module mcs_div64
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      divisor_q   <= divisor_i[grant_index];
-      remainder_q <= '0;
-      quotient_q  <= dividend_i[grant_index];
+      divisor_q   <= start_divisor;
+      remainder_q <= start_short ? (start_dividend >> ShortSteps) : '0;
+      quotient_q  <= start_short ? (start_dividend << SkipSteps) : start_dividend;
     end else if (state_q == DivBusy) begin
       remainder_q <= next_remainder;
       quotient_q  <= {quotient_q[TimeWidth-2:0], digit};
@@ -137,6 +147,6 @@ module mcs_div64
   busy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
     state_q == DivBusy
-  ) |-> ##Steps(state_q == DivIdle));
+  ) |-> ##[ShortSteps:Steps] (state_q == DivIdle));
 
 endmodule

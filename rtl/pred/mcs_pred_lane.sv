@@ -18,6 +18,7 @@ module mcs_pred_lane
   input  logic                      div_req_ready_i,
   input  logic                      div_rsp_valid_i,
   input  logic      [TimeWidth-1:0] div_quotient_i,
+  input  logic      [TimeWidth-1:0] div_remainder_i,
   output logic                      out_valid_o,
   output pred_out_t                 out_o,
   input  logic                      out_ready_i
@@ -27,8 +28,9 @@ module mcs_pred_lane
   localparam int unsigned Products = Cfg.products;
   localparam int unsigned Edges = 2 * Terms;
   localparam int unsigned Samples = 2;
+  localparam int unsigned RateWidth = SampleCountWidth + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     PieceIdle,
     PieceScan,
     PieceCheck,
@@ -37,7 +39,15 @@ module mcs_pred_lane
     PieceMultiply,
     PieceSum,
     PieceEmit,
-    PieceLast
+    PieceLast,
+    PieceSecond,
+    PieceStep,
+    PieceReach,
+    PieceRate,
+    PieceRateWait,
+    PieceRateSet,
+    PieceCount,
+    PieceBucket
   } piece_state_e;
 
   // job setup
@@ -127,6 +137,59 @@ module mcs_pred_lane
   span_parts_t piece_parts_q;
   logic [TimeWidth-1:0] piece_span_q;
   logic discard_q;
+  logic term_cut_q;
+  logic bucket_cut_q;
+
+  // bucket cursor and cuts by addition
+  logic first_pending_q;
+  logic cursor_load;
+  logic cursor_step;
+  logic [BucketCountWidth-1:0] cursor_pos;
+  logic [BucketEdgeWidth-1:0] cursor_edge;
+  logic [TimeWidth-1:0] bucket_width;
+  logic [BucketEdgeWidth-1:0] cursor_next_edge;
+  logic [BucketEdgeWidth-1:0] entry_edge;
+  logic entry_start_past;
+  logic entry_second_past;
+  logic start_past;
+  logic start_past_next;
+  logic second_past;
+  logic second_past_next;
+  logic last_past;
+  logic piece_past;
+  logic piece_past_next;
+  logic edge_first;
+  logic reach_next;
+  logic stepped_q;
+  logic start_edge_q;
+  logic start_next_q;
+  logic second_edge_q;
+  logic second_next_q;
+  logic piece_edge_q;
+  logic piece_next_q;
+  logic reach_edge_q;
+  logic reach_next_q;
+  logic start_past_q;
+  logic second_past_q;
+  logic piece_past_q;
+  logic reach_q;
+  logic [TimeWidth-1:0] quotient_q;
+  logic [TimeWidth-1:0] remainder_q;
+  logic bucket_cut;
+  logic need_step;
+  logic to_walk;
+  logic pair_split;
+  logic [TimeWidth-1:0] cut_edge_q;
+  logic [TimeWidth-1:0] cut_offset_q;
+  logic rate_valid_q;
+  logic [TimeWidth-1:0] rate_step_q;
+  logic [RateWidth-1:0] rate_quotient_q;
+  logic [TimeWidth-1:0] rate_remainder_q;
+  logic [TimeWidth-1:0] rate_gap_q;
+  logic rate_hit;
+  logic [TimeWidth-1:0] offset_less;
+  logic offset_borrow;
+  logic [SampleCountWidth-1:0] bucket_count;
 
   logic [Edges-1:0] scan_after;
   logic [Edges-1:0] scan_first;
@@ -325,20 +388,136 @@ module mcs_pred_lane
   end
 
   assign piece_hit = d_fixed_hit_q | time_hits(piece_after_q, time_term, high_is_max);
-  assign quotient_fits = div_quotient_i < TimeWidth'(piece_left_q - 1'b1);
+  assign quotient_fits = quotient_q < TimeWidth'(piece_left_q - 1'b1);
+
+  // bucket cursor, loaded by the first element of each block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_pending_q <= 1'b1;
+    end else if (flush) begin
+      first_pending_q <= 1'b1;
+    end else if (d_ready && c_valid_q) begin
+      first_pending_q <= (c_elem_q.kind == ElemEnd);
+    end
+  end
+
+  assign cursor_load = d_ready && c_valid_q && first_pending_q && !flush;
+
+  mcs_bucket_cursor u_cursor (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_i      (job_i),
+    .job_start_i(job_start_i),
+    .load_i     (cursor_load),
+    .load_pos_i (c_elem_q.bucket_pos),
+    .load_edge_i(c_elem_q.bucket_edge),
+    .step_i     (cursor_step && !flush),
+    .pos_o      (cursor_pos),
+    .edge_o     (cursor_edge),
+    .next_edge_o(cursor_next_edge),
+    .width_o    (bucket_width)
+  );
+
+  // edge compares against the high bound and the one after it
+  assign entry_edge = first_pending_q ? c_elem_q.bucket_edge : cursor_edge;
+  assign entry_start_past = {1'b0, c_elem_q.time_start} >= entry_edge;
+  assign entry_second_past = {1'b0, c_next_time_q} >= entry_edge;
+  assign start_past = {1'b0, d_elem_q.time_start} >= cursor_edge;
+  assign start_past_next = {1'b0, d_elem_q.time_start} >= cursor_next_edge;
+  assign second_past = {1'b0, d_next_time_q} >= cursor_edge;
+  assign second_past_next = {1'b0, d_next_time_q} >= cursor_next_edge;
+  assign last_past = {1'b0, d_last_time_q} >= cursor_edge;
+  assign piece_past = {1'b0, piece_time_q} >= cursor_edge;
+  assign piece_past_next = {1'b0, piece_time_q} >= cursor_next_edge;
+  assign edge_first = !term_cut_q || ({1'b0, next_edge_q} >= cursor_edge);
+  assign reach_next = ({1'b0, d_last_time_q} >= cursor_next_edge) &&
+      (!term_cut_q || ({1'b0, next_edge_q} >= cursor_next_edge));
+  assign bucket_cut = piece_match_q && last_past && edge_first;
+
+  // the compares that decide a cursor step are registered against both bounds, and the
+  // bound the cursor holds now picks one, so no step waits on a 64-bit compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stepped_q <= 1'b0;
+      start_edge_q <= 1'b0;
+      start_next_q <= 1'b0;
+      second_edge_q <= 1'b0;
+      second_next_q <= 1'b0;
+      piece_edge_q <= 1'b0;
+      piece_next_q <= 1'b0;
+      reach_edge_q <= 1'b0;
+      reach_next_q <= 1'b0;
+    end else begin
+      stepped_q <= cursor_step && !flush;
+      if (d_ready) begin
+        start_edge_q  <= entry_start_past;
+        start_next_q  <= entry_start_past;
+        second_edge_q <= entry_second_past;
+        second_next_q <= entry_second_past;
+      end else begin
+        start_edge_q  <= start_past;
+        start_next_q  <= start_past_next;
+        second_edge_q <= second_past;
+        second_next_q <= second_past_next;
+      end
+      piece_edge_q <= piece_past;
+      piece_next_q <= piece_past_next;
+      reach_edge_q <= last_past && edge_first;
+      reach_next_q <= reach_next;
+    end
+  end
+
+  assign start_past_q = stepped_q ? start_next_q : start_edge_q;
+  assign second_past_q = stepped_q ? second_next_q : second_edge_q;
+  assign piece_past_q = stepped_q ? piece_next_q : piece_edge_q;
+  assign reach_q = stepped_q ? reach_next_q : reach_edge_q;
+
+  assign need_step = (d_elem_q.kind != ElemEnd) && (d_elem_q.count != '0) && start_past_q;
+  assign to_walk = (d_elem_q.kind == ElemRun) && (d_split || (d_match_q[0] && last_past));
+  assign pair_split = (d_elem_q.kind == ElemSamples) && (d_elem_q.count > SampleCountWidth'(1)) &&
+      second_past_q;
+
+  // each further bucket of a piece holds q or q + 1 samples
+  assign rate_hit = rate_valid_q && (rate_step_q == d_elem_q.step);
+  assign {offset_borrow, offset_less} = {1'b0, cut_offset_q} - {1'b0, rate_remainder_q};
+  assign bucket_count = offset_borrow ? SampleCountWidth'(rate_quotient_q + 1'b1) :
+      SampleCountWidth'(rate_quotient_q);
 
   always_comb begin
-    d_done   = 1'b0;
+    d_done = 1'b0;
     out_load = 1'b0;
+    cursor_step = 1'b0;
     unique case (piece_state_q)
       PieceIdle: begin
-        if (d_valid_q && !d_split) begin
+        if (d_valid_q) begin
+          if (need_step) begin
+            cursor_step = 1'b1;
+          end else if (!to_walk) begin
+            out_load = out_free;
+            d_done   = out_free && !pair_split;
+          end
+        end
+      end
+      PieceSecond: begin
+        if (second_past_q) begin
+          cursor_step = 1'b1;
+        end else begin
           out_load = out_free;
           d_done   = out_free;
         end
       end
+      PieceStep: begin
+        cursor_step = piece_past_q;
+      end
       PieceEmit: begin
         out_load = out_free;
+        cursor_step = out_free && bucket_cut_q;
+      end
+      PieceBucket: begin
+        if (reach_q) begin
+          out_load = out_free && (bucket_count != '0);
+          cursor_step = out_free;
+        end
       end
       PieceLast: begin
         out_load = out_free;
@@ -353,24 +532,35 @@ module mcs_pred_lane
     if (!rst_ni) begin
       piece_state_q <= PieceIdle;
       discard_q <= 1'b0;
+      rate_valid_q <= 1'b0;
     end else begin
       if (flush) begin
         piece_state_q <= PieceIdle;
       end else begin
         unique case (piece_state_q)
           PieceIdle: begin
-            if (d_valid_q && d_split) begin
-              piece_state_q <= PieceScan;
+            if (d_valid_q && !need_step) begin
+              if (to_walk) begin
+                piece_state_q <= PieceScan;
+              end else if (pair_split && out_free) begin
+                piece_state_q <= PieceSecond;
+              end
+            end
+          end
+          PieceSecond: begin
+            if (!second_past_q && out_free) begin
+              piece_state_q <= PieceIdle;
             end
           end
           PieceScan: begin
             piece_state_q <= PieceCheck;
           end
           PieceCheck: begin
-            if (next_found_q && (next_edge_q <= d_last_time_q)) begin
-              piece_state_q <= PieceDivide;
-            end else begin
-              piece_state_q <= PieceLast;
+            piece_state_q <= PieceStep;
+          end
+          PieceStep: begin
+            if (!piece_past_q) begin
+              piece_state_q <= (bucket_cut || term_cut_q) ? PieceDivide : PieceLast;
             end
           end
           PieceDivide: begin
@@ -380,8 +570,11 @@ module mcs_pred_lane
           end
           PieceWait: begin
             if (div_rsp_valid_i) begin
-              piece_state_q <= quotient_fits ? PieceMultiply : PieceLast;
+              piece_state_q <= PieceCount;
             end
+          end
+          PieceCount: begin
+            piece_state_q <= quotient_fits ? PieceMultiply : PieceLast;
           end
           PieceMultiply: begin
             piece_state_q <= PieceSum;
@@ -391,6 +584,33 @@ module mcs_pred_lane
           end
           PieceEmit: begin
             if (out_free) begin
+              piece_state_q <= bucket_cut_q ? PieceReach : PieceScan;
+            end
+          end
+          PieceReach: begin
+            if (!(last_past && edge_first)) begin
+              piece_state_q <= PieceScan;
+            end else if (rate_hit) begin
+              piece_state_q <= PieceBucket;
+            end else begin
+              piece_state_q <= PieceRate;
+            end
+          end
+          PieceRate: begin
+            if (div_req_valid_o && div_req_ready_i) begin
+              piece_state_q <= PieceRateWait;
+            end
+          end
+          PieceRateWait: begin
+            if (div_rsp_valid_i) begin
+              piece_state_q <= PieceRateSet;
+            end
+          end
+          PieceRateSet: begin
+            piece_state_q <= PieceBucket;
+          end
+          PieceBucket: begin
+            if (!reach_q) begin
               piece_state_q <= PieceScan;
             end
           end
@@ -408,9 +628,16 @@ module mcs_pred_lane
       // a division granted before a flush still answers, and that answer is dropped
       if (discard_q && div_rsp_valid_i) begin
         discard_q <= 1'b0;
-      end else if (flush && (((piece_state_q == PieceWait) && !div_rsp_valid_i) ||
-                             (div_req_valid_o && div_req_ready_i))) begin
+      end else if (flush && ((((piece_state_q == PieceWait) || (piece_state_q == PieceRateWait)) &&
+                              !div_rsp_valid_i) || (div_req_valid_o && div_req_ready_i))) begin
         discard_q <= 1'b1;
+      end
+
+      // width over step, kept for as long as the step repeats
+      if (job_start_i) begin
+        rate_valid_q <= 1'b0;
+      end else if ((piece_state_q == PieceRateSet) && !flush) begin
+        rate_valid_q <= 1'b1;
       end
     end
   end
@@ -429,11 +656,22 @@ module mcs_pred_lane
 
       // the edge compare and the product terms take a cycle each
       PieceCheck: begin
-        dividend_q    <= next_edge_q + ~piece_time_q;
         piece_match_q <= evaluate(piece_hit, product_used, product_use, product_negate);
+        term_cut_q <= next_found_q && (next_edge_q <= d_last_time_q);
+      end
+      PieceStep: begin
+        bucket_cut_q <= bucket_cut;
+        dividend_q <= bucket_cut ? (cursor_edge[TimeWidth-1:0] + ~piece_time_q) :
+            (next_edge_q + ~piece_time_q);
       end
       PieceWait: begin
-        piece_count_q <= div_quotient_i[SampleCountWidth-1:0] + 1'b1;
+        quotient_q  <= div_quotient_i;
+        remainder_q <= div_remainder_i;
+      end
+      PieceCount: begin
+        piece_count_q <= quotient_q[SampleCountWidth-1:0] + 1'b1;
+        // the first sample past the edge lies step - 1 - remainder above it
+        cut_offset_q  <= d_elem_q.step + ~remainder_q;
       end
       PieceMultiply: begin
         piece_parts_q <= span_parts(piece_count_q, d_elem_q.step);
@@ -445,6 +683,29 @@ module mcs_pred_lane
         if (out_free) begin
           piece_time_q <= piece_time_q + piece_span_q;
           piece_left_q <= piece_left_q - piece_count_q;
+          cut_edge_q   <= cursor_edge[TimeWidth-1:0];
+        end
+      end
+      PieceReach: begin
+        dividend_q <= bucket_width;
+      end
+      PieceRateWait: begin
+        rate_step_q <= d_elem_q.step;
+        rate_quotient_q <= div_quotient_i[RateWidth-1:0];
+        rate_remainder_q <= div_remainder_i;
+      end
+      PieceRateSet: begin
+        rate_gap_q <= rate_step_q - rate_remainder_q;
+      end
+      PieceBucket: begin
+        if (reach_q) begin
+          if (out_free) begin
+            cut_edge_q   <= cursor_edge[TimeWidth-1:0];
+            cut_offset_q <= offset_borrow ? (cut_offset_q + rate_gap_q) : offset_less;
+            piece_left_q <= piece_left_q - bucket_count;
+          end
+        end else begin
+          piece_time_q <= cut_edge_q + cut_offset_q;
         end
       end
       default: begin
@@ -452,53 +713,75 @@ module mcs_pred_lane
     endcase
   end
 
-  assign div_req_valid_o = (piece_state_q == PieceDivide) && !discard_q;
-  assign div_dividend_o  = dividend_q;
-  assign div_divisor_o   = d_elem_q.step;
+  assign div_req_valid_o = ((piece_state_q == PieceDivide) || (piece_state_q == PieceRate)) &&
+      !discard_q;
+  assign div_dividend_o = dividend_q;
+  assign div_divisor_o = d_elem_q.step;
 
   // output word
   always_comb begin
     out_next = '0;
-    if (piece_state_q == PieceEmit || piece_state_q == PieceLast) begin
-      out_next.piece[0].valid = 1'b1;
-      out_next.piece[0].match = piece_match_q;
-      out_next.piece[0].time_start = piece_time_q;
-      out_next.piece[0].step = d_elem_q.step;
-      out_next.piece[0].count = (piece_state_q == PieceEmit) ? piece_count_q : piece_left_q;
-      out_next.piece[0].value = d_elem_q.value0;
-    end else begin
-      unique case (d_elem_q.kind)
-        ElemRun: begin
-          out_next.piece[0].valid = (d_elem_q.count != '0);
-          out_next.piece[0].match = d_match_q[0];
-          out_next.piece[0].time_start = d_elem_q.time_start;
-          out_next.piece[0].step = d_elem_q.step;
-          out_next.piece[0].count = d_elem_q.count;
-          out_next.piece[0].value = d_elem_q.value0;
-        end
-        ElemSamples: begin
-          out_next.piece[0].valid = (d_elem_q.count != '0);
-          out_next.piece[0].match = d_match_q[0];
-          out_next.piece[0].time_start = d_elem_q.time_start;
-          out_next.piece[0].step = d_elem_q.step;
-          out_next.piece[0].count = SampleCountWidth'(1);
-          out_next.piece[0].value = d_elem_q.value0;
-          out_next.piece[1].valid = (d_elem_q.count > SampleCountWidth'(1));
-          out_next.piece[1].match = d_match_q[1];
-          out_next.piece[1].time_start = d_next_time_q;
-          out_next.piece[1].step = d_elem_q.step;
-          out_next.piece[1].count = SampleCountWidth'(1);
-          out_next.piece[1].value = d_elem_q.value1;
-        end
-        ElemEnd: begin
-          out_next.block_end = 1'b1;
-          out_next.status = d_elem_q.status;
-          out_next.offset = d_elem_q.offset;
-        end
-        default: begin
-        end
-      endcase
-    end
+    out_next.piece[0].bucket_pos = cursor_pos;
+    out_next.piece[1].bucket_pos = cursor_pos;
+    unique case (piece_state_q)
+      PieceEmit, PieceLast: begin
+        out_next.piece[0].valid = 1'b1;
+        out_next.piece[0].match = piece_match_q;
+        out_next.piece[0].time_start = piece_time_q;
+        out_next.piece[0].step = d_elem_q.step;
+        out_next.piece[0].count = (piece_state_q == PieceEmit) ? piece_count_q : piece_left_q;
+        out_next.piece[0].value = d_elem_q.value0;
+      end
+      PieceBucket: begin
+        out_next.piece[0].valid = 1'b1;
+        out_next.piece[0].match = 1'b1;
+        out_next.piece[0].time_start = cut_edge_q + cut_offset_q;
+        out_next.piece[0].step = d_elem_q.step;
+        out_next.piece[0].count = bucket_count;
+        out_next.piece[0].value = d_elem_q.value0;
+      end
+      PieceSecond: begin
+        out_next.piece[0].valid = 1'b1;
+        out_next.piece[0].match = d_match_q[1];
+        out_next.piece[0].time_start = d_next_time_q;
+        out_next.piece[0].step = d_elem_q.step;
+        out_next.piece[0].count = SampleCountWidth'(1);
+        out_next.piece[0].value = d_elem_q.value1;
+      end
+      default: begin
+        unique case (d_elem_q.kind)
+          ElemRun: begin
+            out_next.piece[0].valid = (d_elem_q.count != '0);
+            out_next.piece[0].match = d_match_q[0];
+            out_next.piece[0].time_start = d_elem_q.time_start;
+            out_next.piece[0].step = d_elem_q.step;
+            out_next.piece[0].count = d_elem_q.count;
+            out_next.piece[0].value = d_elem_q.value0;
+          end
+          ElemSamples: begin
+            out_next.piece[0].valid = (d_elem_q.count != '0);
+            out_next.piece[0].match = d_match_q[0];
+            out_next.piece[0].time_start = d_elem_q.time_start;
+            out_next.piece[0].step = d_elem_q.step;
+            out_next.piece[0].count = SampleCountWidth'(1);
+            out_next.piece[0].value = d_elem_q.value0;
+            out_next.piece[1].valid = (d_elem_q.count > SampleCountWidth'(1)) && !pair_split;
+            out_next.piece[1].match = d_match_q[1];
+            out_next.piece[1].time_start = d_next_time_q;
+            out_next.piece[1].step = d_elem_q.step;
+            out_next.piece[1].count = SampleCountWidth'(1);
+            out_next.piece[1].value = d_elem_q.value1;
+          end
+          ElemEnd: begin
+            out_next.block_end = 1'b1;
+            out_next.status = d_elem_q.status;
+            out_next.offset = d_elem_q.offset;
+          end
+          default: begin
+          end
+        endcase
+      end
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,7 +819,7 @@ module mcs_pred_lane
 
   div_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    div_rsp_valid_i |-> (piece_state_q == PieceWait) || discard_q);
+    div_rsp_valid_i |-> (piece_state_q == PieceWait) || (piece_state_q == PieceRateWait) || discard_q);
 
   piece_counts_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -549,5 +832,32 @@ module mcs_pred_lane
   split_pieces_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceEmit |-> piece_count_q != '0 && piece_count_q < piece_left_q);
+
+  bucket_pieces_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceBucket && reach_q |-> bucket_count < piece_left_q);
+
+  registered_compares :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    d_valid_q |-> start_past_q == start_past && second_past_q == second_past);
+
+  registered_piece_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceStep |-> piece_past_q == piece_past);
+
+  registered_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceBucket |-> reach_q == (last_past && edge_first));
+
+  bucket_cuts_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceStep && !piece_past_q && bucket_cut |-> piece_match_q);
+
+  pair_split_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_load && piece_state_q == PieceIdle && pair_split |-> !out_next.piece[1].valid);
+
+  cursor_load_between_elements :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cursor_load |-> !d_valid_q || d_done);
 
 endmodule

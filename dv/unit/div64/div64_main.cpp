@@ -12,6 +12,9 @@ namespace {
 
 constexpr int kRequesters = 4;
 constexpr uint64_t kMaxLatency = 66;
+// a quotient below 2^17 skips the upper 47 steps
+constexpr int kShortBits = 17;
+constexpr uint64_t kMaxShortLatency = 18;
 constexpr uint64_t kWatchdogCycles = 400;
 
 struct Division {
@@ -79,6 +82,16 @@ class Bench {
       corners.push_back({1ull << shift, 1ull << (63 - shift)});
       corners.push_back({(1ull << shift) - 1 + (1ull << shift), 1ull << shift});
     }
+    // quotients on both sides of 2^17, where the short division starts
+    for (uint64_t divisor : {1ull, 2ull, 3ull, 1000ull, 0x7fffull, (1ull << 46) + 5, (1ull << 47) - 1}) {
+      const uint64_t limit = divisor << kShortBits;
+      corners.push_back({limit - 1, divisor});
+      corners.push_back({limit, divisor});
+      corners.push_back({limit + divisor - 1, divisor});
+      corners.push_back({limit - divisor, divisor});
+    }
+    corners.push_back({ones, ones >> kShortBits});
+    corners.push_back({ones, (ones >> kShortBits) + 1});
     int next = 0;
     for (const Division& division : corners) {
       enqueue(next, division.dividend, division.divisor);
@@ -130,6 +143,7 @@ class Bench {
   }
 
   int checks() const { return checks_; }
+  uint64_t short_divisions() const { return short_divisions_; }
   int failed() const { return failed_; }
 
  private:
@@ -223,6 +237,11 @@ class Bench {
       }
       check(cycle_ - requester.granted_cycle <= kMaxLatency, "response latency",
             cycle_ - requester.granted_cycle);
+      if (!by_zero && (division.dividend >> kShortBits) < division.divisor) {
+        ++short_divisions_;
+        check(cycle_ - requester.granted_cycle <= kMaxShortLatency, "short quotient latency",
+              cycle_ - requester.granted_cycle);
+      }
       requester.phase = Phase::Idle;
       requester.gap = static_cast<int>(rng_() % 8);
       ++completed_;
@@ -235,6 +254,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t queued_ = 0;
   uint64_t completed_ = 0;
+  uint64_t short_divisions_ = 0;
   bool granted_this_cycle_ = false;
   bool responded_this_cycle_ = false;
   int checks_ = 0;
@@ -278,6 +298,7 @@ int main(int argc, char** argv) {
   context.coveragep()->write("coverage.dat");
 #endif
   const bool passed = bench.failed() == 0 && bench.checks() > 0;
+  std::printf("div64: %llu short quotients\n", static_cast<unsigned long long>(bench.short_divisions()));
   std::printf("div64: %d checks, %d failed\n", bench.checks(), bench.failed());
   return passed ? 0 : 1;
 }

@@ -17,6 +17,7 @@ constexpr int kElemRun = 0;
 constexpr int kElemSamples = 1;
 constexpr int kElemEnd = 2;
 constexpr int kRecordInterval = 0;
+constexpr int kRecordBucket = 1;
 constexpr int kRecordBlockEnd = 2;
 constexpr uint64_t kWatchdogCycles = 5000;
 constexpr uint64_t kJobCycleBase = 100000;
@@ -27,6 +28,8 @@ constexpr double kMinElementRate = 0.99;
 constexpr size_t kMinRateElements = 1000;
 constexpr uint32_t kMaxBlockSamples = 65535;
 constexpr uint64_t kAbortAfterGrant = ~0ull;
+constexpr unsigned __int128 kTimeTop = static_cast<unsigned __int128>(1) << 64;
+constexpr uint32_t kNoBucket = ~0u;
 
 struct Element {
   int kind = kElemRun;
@@ -36,6 +39,8 @@ struct Element {
   uint8_t quality = 0;
   uint8_t status = 0;
   uint32_t offset = 0;
+  uint32_t bucket_pos = 0;
+  unsigned __int128 bucket_edge = 0;
 };
 
 struct Record {
@@ -43,6 +48,13 @@ struct Record {
   uint64_t start = 0, end = 0;
   uint32_t count = 0;
   bool at_first = false, at_last = false;
+  uint32_t bucket = 0;
+};
+
+// intervals and bucket partials of one block, each in order, both before its block end
+struct BlockRecords {
+  std::deque<Record> intervals;
+  std::deque<Record> partials;
 };
 
 struct Summary {
@@ -77,9 +89,36 @@ const uint32_t kIntPalette[] = {
     0xffffff9cu, 0x00001000u, 0xfffff000u, 0x80000001u, 0x7ffffffeu,
 };
 
+// bucket position of a timestamp: 0 before the origin, b + 1 for bucket b, bucket count + 1 past the
+// last bucket; a job without buckets puts everything at position 1
+uint32_t bucket_position(const mcs::Job& job, uint64_t time) {
+  if (job.bucket_count == 0) return 1;
+  if (time < job.bucket_origin) return 0;
+  if (job.bucket_width == 0) return job.bucket_count + 1u;
+  const uint64_t index = (time - job.bucket_origin) / job.bucket_width;
+  return index >= job.bucket_count ? job.bucket_count + 1u : static_cast<uint32_t>(index) + 1;
+}
+
+// first timestamp after a position, held at 2^64
+unsigned __int128 bucket_high(const mcs::Job& job, uint32_t position) {
+  if (position == 0) return job.bucket_origin;
+  if (position > job.bucket_count) return kTimeTop;
+  const unsigned __int128 high = static_cast<unsigned __int128>(job.bucket_origin) +
+                                 static_cast<unsigned __int128>(position) * job.bucket_width;
+  return high > kTimeTop ? kTimeTop : high;
+}
+
+uint32_t bucket_of(const mcs::Job& job, uint64_t time) {
+  const uint32_t position = bucket_position(job, time);
+  return (position >= 1 && position <= job.bucket_count) ? position - 1 : kNoBucket;
+}
+
 // expected records and summary of one block, sample by sample from the reference predicate
 void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const Element& end,
-                  std::deque<Record>& records, std::deque<Summary>& summaries) {
+                  std::deque<BlockRecords>& records, std::deque<Summary>& summaries) {
+  BlockRecords block;
+  Record partial;
+  bool partial_open = false;
   Summary summary;
   summary.status = end.status;
   summary.offset = end.offset;
@@ -112,22 +151,45 @@ void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const
       summary.time_in_range += sample.step;
       summary.last_time = sample.time;
       summary.last_value = sample.value;
+      const uint32_t bucket = bucket_of(job, sample.time);
+      if (bucket != kNoBucket) {
+        const uint32_t key = mcs::value_key(job.value_int, sample.value);
+        if (partial_open && partial.bucket != bucket) {
+          block.partials.push_back(partial);
+          partial_open = false;
+        }
+        if (!partial_open) {
+          partial_open = true;
+          partial = Record();
+          partial.kind = kRecordBucket;
+          partial.bucket = bucket;
+          partial.end = (static_cast<uint64_t>(sample.value) << 32) | sample.value;
+        } else {
+          const uint32_t low = static_cast<uint32_t>(partial.end);
+          const uint32_t high = static_cast<uint32_t>(partial.end >> 32);
+          if (key < mcs::value_key(job.value_int, low)) partial.end = (partial.end & ~0xffffffffull) | sample.value;
+          if (key > mcs::value_key(job.value_int, high)) {
+            partial.end = (partial.end & 0xffffffffull) | (static_cast<uint64_t>(sample.value) << 32);
+          }
+        }
+        partial.count += 1;
+        partial.start += sample.step;
+      }
       if (job.value_int) {
         exact_sum += static_cast<int32_t>(sample.value);
         if (exact_sum > INT64_MAX || exact_sum < INT64_MIN) summary.overflow = true;
       }
     } else if (open) {
       open = false;
-      records.push_back(interval);
+      block.intervals.push_back(interval);
     }
   }
   if (open) {
     interval.at_last = true;
-    records.push_back(interval);
+    block.intervals.push_back(interval);
   }
-  Record block_end;
-  block_end.kind = kRecordBlockEnd;
-  records.push_back(block_end);
+  if (partial_open) block.partials.push_back(partial);
+  records.push_back(block);
   summary.sum = static_cast<uint64_t>(static_cast<int64_t>(exact_sum));
   summaries.push_back(summary);
 }
@@ -179,8 +241,119 @@ class Bench {
     std::vector<std::vector<Sample>> block_samples;
     make_blocks(job, throughput, elements, block_samples);
     make_predicate(job, throughput, block_samples);
+    make_buckets(job, throughput, block_samples);
+    finish_job(job, elements, block_samples, throughput, abort_at);
+  }
 
-    std::deque<Record> records;
+  // directed bucket cases, each run once with every sample matching and once with a random predicate
+  void bucket_job(int which, bool all_match) {
+    ++job_number_;
+    mcs::Job job;
+    job.value_int = rng_() & 1;
+    job.nan_ordered = rng_() & 1;
+    narrow_values_ = false;
+    std::vector<Element> elements;
+    std::vector<std::vector<Sample>> block_samples;
+    std::vector<Sample> samples;
+    const uint64_t top = ~0ull;
+    switch (which) {
+      case 0:
+        // steps that do not divide the width, and one sample per bucket or less
+        job.bucket_count = 10, job.bucket_origin = 1000, job.bucket_width = 100;
+        add_run(job, elements, samples, 1037, 7, 60);
+        add_run(job, elements, samples, 1470, 30, 3);
+        add_run(job, elements, samples, 1600, 250, 3);
+        end_block(elements, block_samples, samples);
+        break;
+      case 1:
+        // one run over all 1,024 buckets, starting before the origin and ending past the last
+        job.bucket_count = 1024, job.bucket_origin = 5000, job.bucket_width = 10;
+        add_run(job, elements, samples, 4990, 3, 3440);
+        end_block(elements, block_samples, samples);
+        add_run(job, elements, samples, 20000, 7, 1);
+        add_pair(job, elements, samples, 20007, 5, 2);
+        end_block(elements, block_samples, samples);
+        break;
+      case 2:
+        // width 1, with steps of 1 and 2 across the whole range
+        job.bucket_count = 50, job.bucket_origin = 100, job.bucket_width = 1;
+        add_run(job, elements, samples, 90, 1, 70);
+        add_run(job, elements, samples, 160, 2, 10);
+        add_pair(job, elements, samples, 180, 1, 2);
+        end_block(elements, block_samples, samples);
+        break;
+      case 3:
+        // bucket 2 ends past 2^64 and is held there
+        job.bucket_count = 5, job.bucket_origin = top - 249, job.bucket_width = 100;
+        add_run(job, elements, samples, top - 300, 3, 100);
+        add_pair(job, elements, samples, top - 2, 1, 2);
+        end_block(elements, block_samples, samples);
+        break;
+      case 4:
+        // literal pairs across edges, and a pair that starts past the edge
+        job.bucket_count = 100, job.bucket_origin = 0, job.bucket_width = 10;
+        add_pair(job, elements, samples, 8, 3, 2);
+        add_pair(job, elements, samples, 14, 2, 2);
+        add_pair(job, elements, samples, 19, 1, 2);
+        add_pair(job, elements, samples, 45, 17, 2);
+        add_pair(job, elements, samples, 79, 1, 1);
+        add_run(job, elements, samples, 80, 9, 4);
+        end_block(elements, block_samples, samples);
+        break;
+      case 5:
+      case 6:
+        // no bucket, then a single bucket, over the same samples
+        job.bucket_count = which - 5, job.bucket_origin = 50, job.bucket_width = 40;
+        add_run(job, elements, samples, 10, 6, 20);
+        add_pair(job, elements, samples, 130, 1, 2);
+        end_block(elements, block_samples, samples);
+        add_run(job, elements, samples, 60, 1, 3);
+        end_block(elements, block_samples, samples);
+        break;
+      case 8:
+        // short blocks with partials in two buckets each, against a slow summary consumer
+        job.bucket_count = 1000, job.bucket_origin = 0, job.bucket_width = 10;
+        for (int block = 0; block < 40; ++block) {
+          add_run(job, elements, samples, 100 * block + 7, 5, 1);
+          add_pair(job, elements, samples, 100 * block + 14, 5, 2);
+          add_run(job, elements, samples, 100 * block + 27, 5, 1);
+          end_block(elements, block_samples, samples);
+        }
+        slow_summaries_ = true;
+        break;
+      default:
+        // a time term cuts runs inside a bucket and the bucket walk continues past it
+        job.bucket_count = 200, job.bucket_origin = 1000, job.bucket_width = 13;
+        add_run(job, elements, samples, 990, 5, 400);
+        add_run(job, elements, samples, 3000, 5, 400);
+        end_block(elements, block_samples, samples);
+        break;
+    }
+    if (all_match) {
+      job.term_count = 0;
+      job.product_count = 1;
+      job.products[0].use_mask = 0;
+      job.products[0].negate_mask = 0;
+    } else {
+      make_predicate(job, false, block_samples);
+      if (which == 7) {
+        job.term_count = 1;
+        job.terms[0].kind = mcs::kTermTime;
+        job.terms[0].low = 1203;
+        job.terms[0].high = 4100;
+        job.product_count = 1;
+        job.products[0].use_mask = 1;
+        job.products[0].negate_mask = 0;
+      }
+    }
+    finish_job(job, elements, block_samples, false, 0);
+    slow_summaries_ = false;
+  }
+
+  void finish_job(const mcs::Job& job, std::vector<Element>& elements,
+                  const std::vector<std::vector<Sample>>& block_samples, bool throughput, uint64_t abort_at) {
+    assign_positions(job, elements);
+    std::deque<BlockRecords> records;
     std::deque<Summary> summaries;
     size_t block = 0;
     uint64_t division_bound = 0;
@@ -197,6 +370,9 @@ class Bench {
                   job_number_, elements.size(), block_samples.size(),
                   static_cast<unsigned long long>(abort_at), job.term_count, job.product_count,
                   job.value_int, job.nan_ordered);
+      std::printf("  buckets %u origin 0x%llx width 0x%llx\n", job.bucket_count,
+                  static_cast<unsigned long long>(job.bucket_origin),
+                  static_cast<unsigned long long>(job.bucket_width));
       for (unsigned p = 0; p < job.product_count; ++p) {
         std::printf("  product %u use 0x%02x negate 0x%02x\n", p, job.products[p].use_mask,
                     job.products[p].negate_mask);
@@ -219,9 +395,10 @@ class Bench {
   void set_verbose(bool verbose) { verbose_ = verbose; }
 
   void print_statistics() const {
-    std::printf("jobs %d, aborted %d, lane divisions %llu, records %llu, summaries %llu\n", job_number_,
-                aborts_, static_cast<unsigned long long>(total_divisions_),
+    std::printf("jobs %d, aborted %d, lane divisions %llu, records %llu, partials %llu, summaries %llu\n",
+                job_number_, aborts_, static_cast<unsigned long long>(total_divisions_),
                 static_cast<unsigned long long>(records_checked_),
+                static_cast<unsigned long long>(partials_checked_),
                 static_cast<unsigned long long>(summaries_checked_));
   }
 
@@ -259,9 +436,114 @@ class Bench {
     }
   }
 
+  void add_run(const mcs::Job& job, std::vector<Element>& elements, std::vector<Sample>& samples,
+               uint64_t time, uint64_t step, uint32_t count) {
+    Element element;
+    element.kind = kElemRun;
+    element.time = time;
+    element.step = step;
+    element.count = count;
+    element.quality = rng_() % 6;
+    element.value0 = random_value(job.value_int);
+    for (uint32_t i = 0; i < count; ++i) {
+      samples.push_back({time + i * step, step, element.value0, element.quality});
+    }
+    elements.push_back(element);
+  }
+
+  void add_pair(const mcs::Job& job, std::vector<Element>& elements, std::vector<Sample>& samples,
+                uint64_t time, uint64_t step, uint32_t count) {
+    Element element;
+    element.kind = kElemSamples;
+    element.time = time;
+    element.step = step;
+    element.count = count;
+    element.quality = rng_() % 6;
+    element.value0 = random_value(job.value_int);
+    element.value1 = random_value(job.value_int);
+    samples.push_back({time, step, element.value0, element.quality});
+    if (count > 1) samples.push_back({time + step, step, element.value1, element.quality});
+    elements.push_back(element);
+  }
+
+  void end_block(std::vector<Element>& elements, std::vector<std::vector<Sample>>& block_samples,
+                 std::vector<Sample>& samples) {
+    Element end;
+    end.kind = kElemEnd;
+    end.status = 0x01;
+    end.offset = static_cast<uint32_t>(rng_() % (1u << 17));
+    elements.push_back(end);
+    block_samples.push_back(samples);
+    samples.clear();
+  }
+
+  // bucket layouts around the job's own samples
+  void make_buckets(mcs::Job& job, bool throughput, const std::vector<std::vector<Sample>>& block_samples) {
+    std::vector<const Sample*> all;
+    for (const auto& samples : block_samples) {
+      for (const Sample& sample : samples) all.push_back(&sample);
+    }
+    if (throughput || all.empty()) {
+      job.bucket_count = 0;
+      job.bucket_origin = rng_();
+      job.bucket_width = rng_();
+      return;
+    }
+    switch (rng_() % 8) {
+      case 0: job.bucket_count = 0; break;
+      case 1: job.bucket_count = 1; break;
+      case 2: job.bucket_count = 2 + rng_() % 8; break;
+      case 3: job.bucket_count = 1024; break;
+      default: job.bucket_count = 1 + rng_() % 1024; break;
+    }
+    const Sample& anchor = *all[rng_() % all.size()];
+    const uint64_t first = all.front()->time;
+    const uint64_t last = all.back()->time;
+    const uint64_t jitter = rng_() % (anchor.step * 3 + 1);
+    switch (rng_() % 4) {
+      case 0: job.bucket_origin = first; break;
+      case 1: job.bucket_origin = anchor.time - std::min(jitter, anchor.time); break;
+      case 2: job.bucket_origin = anchor.time + std::min<uint64_t>(jitter, ~0ull - anchor.time); break;
+      default: job.bucket_origin = rng_() % 4 == 0 ? 0 : anchor.time; break;
+    }
+    const uint64_t range = last - std::min(job.bucket_origin, last);
+    switch (rng_() % 7) {
+      case 0: job.bucket_width = 1; break;
+      case 1: job.bucket_width = 1 + rng_() % 16; break;
+      case 2: job.bucket_width = anchor.step * (1 + rng_() % 4); break;
+      case 3: job.bucket_width = anchor.step * (1 + rng_() % 4) + 1 + rng_() % anchor.step; break;
+      case 4: job.bucket_width = range / (job.bucket_count ? job.bucket_count : 1) + 1 + rng_() % 3; break;
+      case 5: job.bucket_width = 1 + (rng_() >> (rng_() % 64)); break;
+      default: job.bucket_width = 1 + rng_() % (anchor.step * 8 + 1); break;
+    }
+  }
+
+  // the dispatcher gives each block the position and high bound of its first sample
+  void assign_positions(const mcs::Job& job, std::vector<Element>& elements) {
+    size_t begin = 0;
+    uint64_t time = 0;
+    for (size_t i = 0; i < elements.size(); ++i) {
+      if (elements[i].kind != kElemEnd) continue;
+      for (size_t j = begin; j < i; ++j) {
+        if (elements[j].count > 0) {
+          time = elements[j].time;
+          break;
+        }
+      }
+      const uint32_t position = bucket_position(job, time);
+      for (size_t j = begin; j <= i; ++j) {
+        elements[j].bucket_pos = position;
+        elements[j].bucket_edge = bucket_high(job, position);
+      }
+      begin = i + 1;
+    }
+  }
+
   void make_blocks(const mcs::Job& job, bool throughput, std::vector<Element>& elements,
                    std::vector<std::vector<Sample>>& block_samples) {
-    const int blocks = throughput ? 4 : 1 + static_cast<int>(rng_() % 5);
+    // runs of short blocks let a slow summary consumer hold summaries while partials of later blocks wait
+    const bool short_blocks = !throughput && rng_() % 5 == 0;
+    const int blocks = throughput ? 4 : short_blocks ? 6 + static_cast<int>(rng_() % 15) : 1 + static_cast<int>(rng_() % 5);
     // some jobs sit near the top of the time range so a bound of 2^64 - 1 is reached
     // and the rate job stays low enough to hold all its elements
     uint64_t time = (!throughput && rng_() % 4 == 0) ? ~0ull - (rng_() >> (rng_() % 64))
@@ -271,7 +553,9 @@ class Bench {
       if (time > ~0ull - gap - 1) break;
       time += gap;
       std::vector<Sample> samples;
-      uint32_t budget = throughput ? 12000 : 1 + static_cast<uint32_t>(rng_() % (rng_() % 4 ? 400 : 20000));
+      uint32_t budget = throughput ? 12000
+                        : short_blocks ? 1 + static_cast<uint32_t>(rng_() % 40)
+                                       : 1 + static_cast<uint32_t>(rng_() % (rng_() % 4 ? 400 : 20000));
       uint64_t step = random_step();
       uint8_t quality = rng_() % 6;
       uint32_t value = random_value(job.value_int);
@@ -378,9 +662,11 @@ class Bench {
     }
   }
 
-  // distinct time-term edges strictly inside the run's sample times
+  // distinct time-term edges strictly inside the run's sample times, and up to two divisions for
+  // bucket edges per piece that the term edges leave
   uint64_t edges_inside(const mcs::Job& job, const Element& element) {
     const uint64_t last = element.time + (element.count - 1) * element.step;
+    const bool bucket_edge = bucket_position(job, element.time) != bucket_position(job, last);
     std::set<uint64_t> edges;
     for (unsigned t = 0; t < job.term_count; ++t) {
       const mcs::Term& term = job.terms[t];
@@ -390,7 +676,7 @@ class Bench {
         edges.insert(term.high + 1);
       }
     }
-    return edges.size();
+    return edges.size() + (bucket_edge ? 2 * (edges.size() + 1) : 0);
   }
 
   void set_wide(VlWide<16>& wide, int index, uint64_t value) {
@@ -412,6 +698,9 @@ class Bench {
       use |= static_cast<uint64_t>(job.products[t].use_mask) << (8 * t);
       negate |= static_cast<uint64_t>(job.products[t].negate_mask) << (8 * t);
     }
+    top_->job_bucket_count_i = job.bucket_count;
+    top_->job_bucket_origin_i = job.bucket_origin;
+    top_->job_bucket_width_i = job.bucket_width;
     top_->term_kind_i = kinds;
     top_->product_use_i = use;
     top_->product_negate_i = negate;
@@ -427,6 +716,10 @@ class Bench {
     top_->elem_quality_i = element.quality;
     top_->elem_status_i = element.status;
     top_->elem_offset_i = element.offset;
+    top_->elem_bucket_pos_i = element.bucket_pos;
+    top_->elem_bucket_edge_i[0] = static_cast<uint32_t>(element.bucket_edge);
+    top_->elem_bucket_edge_i[1] = static_cast<uint32_t>(element.bucket_edge >> 32);
+    top_->elem_bucket_edge_i[2] = static_cast<uint32_t>(element.bucket_edge >> 64);
   }
 
   // a second requester keeps the shared divider busy at random
@@ -453,7 +746,8 @@ class Bench {
     other_phase_ = 0;
   }
 
-  void compare_record(const Record& want) {
+  // intervals and partials each keep their order, and the block end follows both
+  void take_record(std::deque<BlockRecords>& records) {
     Record got;
     got.kind = top_->rec_kind_o;
     got.start = top_->rec_start_o;
@@ -461,22 +755,49 @@ class Bench {
     got.count = top_->rec_count_o;
     got.at_first = top_->rec_at_first_o;
     got.at_last = top_->rec_at_last_o;
-    check(got.kind == want.kind, "record kind", got.kind);
-    if (verbose_ && (got.kind != want.kind || got.start != want.start || got.end != want.end ||
-                     got.count != want.count)) {
-      std::printf("  want kind %d start 0x%llx end 0x%llx count %u\n", want.kind,
-                  static_cast<unsigned long long>(want.start), static_cast<unsigned long long>(want.end),
-                  want.count);
+    got.bucket = top_->rec_bucket_o;
+    BlockRecords& block = records.front();
+    if (got.kind == kRecordBlockEnd) {
+      check(block.intervals.empty(), "block end ahead of an interval", block.intervals.size());
+      check(block.partials.empty(), "block end ahead of a bucket partial", block.partials.size());
+      check(got.start == 0 && got.end == 0 && got.count == 0 && !got.at_first && !got.at_last &&
+                got.bucket == 0,
+            "block end record fields zero", got.start);
+      records.pop_front();
+      return;
     }
-    if (want.kind == kRecordInterval) {
+    std::deque<Record>* list = nullptr;
+    if (got.kind == kRecordInterval) list = &block.intervals;
+    if (got.kind == kRecordBucket) list = &block.partials;
+    check(list != nullptr, "record kind", got.kind);
+    if (list == nullptr) return;
+    check(!list->empty(), got.kind == kRecordInterval ? "unexpected interval" : "unexpected bucket partial",
+          got.start);
+    if (list->empty()) return;
+    const Record want = list->front();
+    list->pop_front();
+    if (verbose_ && (got.start != want.start || got.end != want.end || got.count != want.count ||
+                     got.bucket != want.bucket)) {
+      std::printf("  kind %d want start 0x%llx end 0x%llx count %u bucket %u, got 0x%llx 0x%llx %u %u\n",
+                  got.kind, static_cast<unsigned long long>(want.start),
+                  static_cast<unsigned long long>(want.end), want.count, want.bucket,
+                  static_cast<unsigned long long>(got.start), static_cast<unsigned long long>(got.end),
+                  got.count, got.bucket);
+    }
+    if (got.kind == kRecordInterval) {
       check(got.start == want.start, "interval start", got.start);
       check(got.end == want.end, "interval end", got.end);
       check(got.count == want.count, "interval count", got.count);
       check(got.at_first == want.at_first, "interval at_first", got.at_first);
       check(got.at_last == want.at_last, "interval at_last", got.at_last);
     } else {
-      check(got.start == 0 && got.end == 0 && got.count == 0 && !got.at_first && !got.at_last,
-            "block end record fields zero", got.start);
+      ++partials_checked_;
+      check(got.bucket == want.bucket, "partial bucket", got.bucket);
+      check(got.count == want.count, "partial count", got.count);
+      check(got.start == want.start, "partial time in range", got.start);
+      check(static_cast<uint32_t>(got.end) == static_cast<uint32_t>(want.end), "partial min", got.end);
+      check((got.end >> 32) == (want.end >> 32), "partial max", got.end);
+      check(!got.at_first && !got.at_last, "partial flags zero", got.at_first);
     }
   }
 
@@ -495,7 +816,7 @@ class Bench {
     check(top_->sum_overflow_o == want.overflow, "summary overflow", top_->sum_overflow_o);
   }
 
-  void run_job(const mcs::Job& job, const std::vector<Element>& elements, std::deque<Record>& records,
+  void run_job(const mcs::Job& job, const std::vector<Element>& elements, std::deque<BlockRecords>& records,
                std::deque<Summary>& summaries, bool throughput, uint64_t abort_at,
                uint64_t division_bound) {
     // job start, with a pending abort still high in that cycle
@@ -530,6 +851,8 @@ class Bench {
     const uint64_t job_limit = kJobCycleBase + kJobCyclesPerElement * elements.size() +
                                kJobCyclesPerDivision * division_bound;
     const int ready_percent = throughput ? 100 : 30 + static_cast<int>(rng_() % 71);
+    const int summary_percent =
+        slow_summaries_ ? 3 : (throughput || rng_() % 3) ? ready_percent : 2 + static_cast<int>(rng_() % 10);
     while (true) {
       const bool elements_left = next < elements.size();
       if (!aborting && !elements_left && records.empty() && summaries.empty()) break;
@@ -550,7 +873,7 @@ class Bench {
       top_->elem_valid_i = presenting && !aborting;
       if (presenting) drive_element(elements[next]);
       top_->rec_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
-      top_->sum_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
+      top_->sum_ready_i = static_cast<int>(rng_() % 100) < summary_percent;
       drive_other();
       top_->eval();
 
@@ -579,9 +902,8 @@ class Bench {
         if (!aborting) {
           check(!records.empty(), "unexpected record", top_->rec_kind_o);
           if (!records.empty()) {
-            compare_record(records.front());
+            take_record(records);
             ++records_checked_;
-            records.pop_front();
           }
         }
       }
@@ -649,6 +971,8 @@ class Bench {
   uint64_t total_divisions_ = 0;
   uint64_t records_checked_ = 0;
   uint64_t summaries_checked_ = 0;
+  uint64_t partials_checked_ = 0;
+  bool slow_summaries_ = false;
   int other_phase_ = 0;
   uint64_t other_dividend_ = 0;
   uint64_t other_divisor_ = 1;
@@ -675,6 +999,10 @@ int main(int argc, char** argv) {
   bench.set_verbose(context.commandArgsPlusMatch("verbose")[0] != 0);
   bench.reset();
   bench.random_job(true, 0);
+  for (int which = 0; which < 9; ++which) {
+    bench.bucket_job(which, true);
+    bench.bucket_job(which, false);
+  }
   for (int job = 0; job < jobs && bench.failed() <= kFailureLimit; ++job) {
     switch (plan() % 8) {
       case 0: bench.random_job(false, 1 + plan() % 40); break;

@@ -14,6 +14,9 @@ module tb_pred
   input  logic [          MaxTerms-1:0][TimeWidth-1:0] term_high_i,
   input  logic [       MaxProducts-1:0][ MaxTerms-1:0] product_use_i,
   input  logic [       MaxProducts-1:0][ MaxTerms-1:0] product_negate_i,
+  input  logic [  BucketCountWidth-1:0]                job_bucket_count_i,
+  input  logic [         TimeWidth-1:0]                job_bucket_origin_i,
+  input  logic [         TimeWidth-1:0]                job_bucket_width_i,
   input  logic                                         elem_valid_i,
   input  logic [                   1:0]                elem_kind_i,
   input  logic [  SampleCountWidth-1:0]                elem_count_i,
@@ -24,6 +27,8 @@ module tb_pred
   input  logic [      QualityWidth-1:0]                elem_quality_i,
   input  logic [                   7:0]                elem_status_i,
   input  logic [PayloadLengthWidth-1:0]                elem_offset_i,
+  input  logic [  BucketCountWidth-1:0]                elem_bucket_pos_i,
+  input  logic [   BucketEdgeWidth-1:0]                elem_bucket_edge_i,
   output logic                                         elem_ready_o,
   input  logic                                         other_req_valid_i,
   input  logic [         TimeWidth-1:0]                other_dividend_i,
@@ -41,6 +46,7 @@ module tb_pred
   output logic [    SampleCountWidth:0]                rec_count_o,
   output logic                                         rec_at_first_o,
   output logic                                         rec_at_last_o,
+  output logic [  BucketIndexWidth-1:0]                rec_bucket_o,
   input  logic                                         sum_ready_i,
   output logic                                         sum_valid_o,
   output logic [                   7:0]                sum_status_o,
@@ -71,8 +77,21 @@ module tb_pred
   mcs_pred_pkg::span_word_t span_word;
   logic build_ready;
   logic agg_ready;
+  logic build_valid;
+  record_t build_record;
+  logic build_record_ready;
+  logic part_valid;
+  record_t part;
+  logic part_ready;
+  logic push_valid;
+  record_t push_record;
+  logic push_ready;
+  logic agg_sum_valid;
+  summary_t agg_summary;
+  logic agg_sum_ready;
   record_t record;
   summary_t summary;
+  logic [7:0] queue_level;
 
   always_comb begin
     job = '0;
@@ -80,6 +99,9 @@ module tb_pred
     job.nan_ordered = job_nan_ordered_i;
     job.term_count = job_term_count_i;
     job.product_count = job_product_count_i;
+    job.bucket_count = job_bucket_count_i;
+    job.bucket_origin = job_bucket_origin_i;
+    job.bucket_width = job_bucket_width_i;
     for (int unsigned t = 0; t < MaxTerms; t++) begin
       job.terms[t].kind = term_kind_e'(term_kind_i[t]);
       job.terms[t].low  = term_low_i[t];
@@ -101,6 +123,8 @@ module tb_pred
     elem.quality = elem_quality_i;
     elem.status = status_e'(elem_status_i);
     elem.offset = elem_offset_i;
+    elem.bucket_pos = elem_bucket_pos_i;
+    elem.bucket_edge = elem_bucket_edge_i;
   end
 
   mcs_pred_lane u_pred_lane (
@@ -118,6 +142,7 @@ module tb_pred
     .div_req_ready_i(div_req_ready[0]),
     .div_rsp_valid_i(div_rsp_valid[0]),
     .div_quotient_i (div_quotient_o),
+    .div_remainder_i(div_remainder_o),
     .out_valid_o    (pred_valid),
     .out_o          (pred_out),
     .out_ready_i    (pred_ready)
@@ -165,23 +190,63 @@ module tb_pred
     .in_valid_i (span_valid & agg_ready),
     .in_i       (span_word),
     .in_ready_o (build_ready),
-    .rec_valid_o(rec_valid_o),
-    .rec_o      (record),
-    .rec_ready_i(rec_ready_i)
+    .rec_valid_o(build_valid),
+    .rec_o      (build_record),
+    .rec_ready_i(build_record_ready)
   );
 
   mcs_agg_lane u_agg_lane (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .job_i      (job),
-    .job_start_i(job_start_i),
-    .abort_i    (abort_i),
-    .in_valid_i (span_valid & build_ready),
-    .in_i       (span_word),
-    .in_ready_o (agg_ready),
-    .sum_valid_o(sum_valid_o),
-    .sum_o      (summary),
-    .sum_ready_i(sum_ready_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_i       (job),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_i),
+    .in_valid_i  (span_valid & build_ready),
+    .in_i        (span_word),
+    .in_ready_o  (agg_ready),
+    .sum_valid_o (agg_sum_valid),
+    .sum_o       (agg_summary),
+    .sum_ready_i (agg_sum_ready),
+    .part_valid_o(part_valid),
+    .part_o      (part),
+    .part_ready_i(part_ready)
+  );
+
+  mcs_part_arbiter u_part_arbiter (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (abort_i | job_start_i),
+    .rec_valid_i (build_valid),
+    .rec_i       (build_record),
+    .rec_ready_o (build_record_ready),
+    .part_valid_i(part_valid),
+    .part_i      (part),
+    .part_ready_o(part_ready),
+    .sum_valid_i (agg_sum_valid),
+    .sum_ready_i (agg_sum_ready),
+    .push_valid_o(push_valid),
+    .push_o      (push_record),
+    .push_ready_i(push_ready)
+  );
+
+  mcs_result_queue u_result_queue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .flush_i         (abort_i | job_start_i),
+    .rec_valid_i     (push_valid),
+    .rec_i           (push_record),
+    .rec_ready_o     (push_ready),
+    .sum_valid_i     (agg_sum_valid),
+    .sum_i           (agg_summary),
+    .sum_ready_o     (agg_sum_ready),
+    .head_rec_valid_o(rec_valid_o),
+    .head_rec_o      (record),
+    .head_rec_pop_i  (rec_valid_o & rec_ready_i),
+    .head_sum_valid_o(sum_valid_o),
+    .head_sum_o      (summary),
+    .head_sum_pop_i  (sum_valid_o & sum_ready_i),
+    .level_o         (queue_level),
+    .stall_o         ()
   );
 
   assign rec_kind_o = record.kind;
@@ -190,6 +255,7 @@ module tb_pred
   assign rec_count_o = record.count;
   assign rec_at_first_o = record.at_first;
   assign rec_at_last_o = record.at_last;
+  assign rec_bucket_o = record.bucket;
 
   assign sum_status_o = summary.status;
   assign sum_offset_o = summary.offset;
