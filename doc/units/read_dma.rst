@@ -291,7 +291,7 @@ be real. With AR always ready, no burst of the payload may be read from cycle
    * - memory returns the oldest ready burst first
      - 0.992 beats per cycle (31.7 bytes)
    * - memory interleaves beats of all ready bursts at random
-     - 0.889 to 0.907 beats per cycle (28.4 to 29.0 bytes)
+     - 0.976 to 0.981 beats per cycle (31.2 to 31.4 bytes)
 
 Both runs must reach 27.8 bytes per cycle. The rate counts from the first
 payload command to the last drained beat, so it includes one memory latency.
