@@ -144,6 +144,18 @@ module mcs_tb
     axi_rsp.r_valid = axi_r_valid_i;
   end
 
+`ifdef MCS_TB_NETLIST
+  // a synthesized netlist has its configuration built in and no parameters
+  mcs_top u_top (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .s_axil_req_i(lite_req),
+    .s_axil_rsp_o(lite_rsp),
+    .m_axi_req_o(axi_req),
+    .m_axi_rsp_i(axi_rsp),
+    .irq_o(irq_o)
+  );
+`else
   mcs_top #(
     .Cfg(TbCfg),
     .axil_req_t(axil_req_t),
@@ -159,5 +171,6 @@ module mcs_tb
     .m_axi_rsp_i(axi_rsp),
     .irq_o(irq_o)
   );
+`endif
 
 endmodule
