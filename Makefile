@@ -97,6 +97,10 @@ mutants:
 # place and route unit by unit, outside the per-landing checks
 include tools/pnr.mk
 
+# one-lane netlist of the top in the top-level harness and from an unknown
+# state through reset, outside the per-landing checks
+include tools/gate_top.mk
+
 .PHONY: pnr
 pnr: $(PNR_TARGETS)
 
