@@ -91,11 +91,12 @@ takes one step per cycle:
 
 Both next values are formed every cycle from registers only. The forward
 sum and the backward difference each take one ``mcs_carry_select`` adder of
-65 bits, which adds 24-bit segments for both carry values in parallel and
+65 bits, which adds 16-bit segments for both carry values in parallel and
 passes the carries through multiplexers. The difference adds the negated
-width, which is registered in the cycle after ``job_start_i``. A low bound is
-always below 2^64, because the cursor only steps forward while ``base_time``
-is at or above the high bound, so the difference is exact whenever it is used.
+width, which a third such adder forms in the cycle after ``job_start_i``. A
+low bound is always below 2^64, because the cursor only steps forward while
+``base_time`` is at or above the high bound, so the difference is exact
+whenever it is used, and the sum never passes 2^65.
 
 The step conditions are not used by the launch directly. A register
 (``settled``) is set in the cycle after one in which the held lane block
@@ -118,13 +119,13 @@ A lane block launches only when it is settled, and leaves with:
 With a bucket count of zero the cursor never moves. A block with a final
 status does not move the cursor either.
 
-A lane block that moves ``k`` positions can launch in its cycle ``k + 2`` in
-the hold stage at the earliest. The lane choice
-is invalid for the two cycles after a launch, and a candidate can enter the
-hold stage in the launch cycle of the block before it, so a block that moves
-zero or one position costs no cycle in a steady stream, and a block that
-moves ``k`` positions costs ``k - 1`` cycles over the three-cycle launch
-interval. The walk over a job whose blocks increase in time takes about
+The walk costs one cycle per position moved. A lane block that moves ``k``
+positions can launch in its cycle ``k + 2`` in the hold stage at the
+earliest. The lane choice is invalid for the two cycles after a launch, and a
+candidate can enter the hold stage in the launch cycle of the block before
+it, so in a steady stream a block that moves zero or one position costs no
+cycle, and a block that moves ``k`` positions costs ``k - 1`` cycles over the
+three-cycle launch interval. The walk over a job whose blocks increase in time takes about
 ``bucket_count`` cycles in total. A block whose time goes back makes the
 cursor walk back at the same cost, so an archive whose blocks jump across the
 whole bucket range costs up to 1,025 cycles per block.
@@ -282,9 +283,14 @@ with its read-modify-write pipeline is ``mcs_bucket_table``.
 
 ``commit_ready_o`` is low only while the partial ring holds 1,024 partials
 and the offered beat is a ``CommitRecord`` of kind ``RecordBucket``. It
-depends on ``commit_i`` but not on ``commit_valid_i``. Every other beat is
-taken at once, so a block's ``CommitEnd`` is always taken even when its own
-partials fill the ring.
+depends on a registered full flag and on ``commit_i``, but not on
+``commit_valid_i``. Every other beat is taken at once, so a block's
+``CommitEnd`` is always taken even when its own partials fill the ring. In a
+stream that keeps to at most ``bucket_count`` partials per block the ring
+never holds back a partial, because the drain frees one entry per cycle from
+the cycle after each ``CommitEnd`` and the next block's first partial comes
+two cycles later at the earliest. The ring is full only when one block's
+1,024 partials are all uncommitted.
 
 Aggregates
 ~~~~~~~~~~
@@ -362,7 +368,9 @@ When the old entry is empty the new entry is the partial itself. Otherwise
 the counts and the times in range are added (time in range modulo 2^64), and
 the partial's minimum or maximum replaces the old one only when its
 ``value_key`` is strictly lower or higher, so the earliest committed sample
-keeps a tie. When both stages match, the fold stage wins because it holds
+keeps a tie. The value type for ``value_key`` is registered at
+``job_start_i``. The count and time adders use 16-bit segments, because they
+follow the RAM's row select in the same cycle. When both stages match, the fold stage wins because it holds
 the younger result. The forwarding makes updates of one bucket in
 consecutive cycles exact.
 
@@ -381,7 +389,7 @@ offered, the ring is empty up to the mark, no read of the ring is in flight
 and all three pipeline stages are empty. The unit then loads the area
 address, forms the next beat address in a second cycle and from then on
 keeps the address of the following beat ready, so a taken beat only selects
-it. From the same cycle the table is read in bucket order, one bucket per
+it. From the next cycle the table is read in bucket order, one bucket per
 cycle, into a four-entry output queue, and a read is issued only while the
 queued and outstanding entries number fewer than four. An entry whose
 written bit is clear enters the queue as zero. The beats are:
@@ -431,6 +439,13 @@ aggregator, connected as in ``mcs_top``. The C++ harness offers candidates in
 block order, plays the eight lanes and their integrity and payload ports with
 random readiness, and pushes each accepted block's records, block end and
 summary into its lane queue in random order across lanes and at random times.
+A block's bucket partials are pushed as ``RecordBucket`` records among its
+intervals, with strictly increasing buckets, and its summary follows its last
+partial, before or after its block end. Some jobs give one block partials in
+half or more of the buckets, which holds the drain back so that the short
+blocks after it drain back to back, and confine the other blocks to a window
+of one to three buckets, so that one bucket is updated in consecutive cycles.
+Some of those blocks touch all 1,024 buckets and fill the partial ring.
 It also plays the error manager, which answers ``policy_abort_o`` with
 ``abort_i`` one to three cycles later, and the write DMA, which keeps a
 speculative and a committed list of result records. Each run covers 60 jobs
@@ -456,7 +471,7 @@ specification.
      - final status, summary status, or ``ABORTED`` once the abort is seen
    * - no block after a flagged one under the abort policy, one policy pulse
      - status stream
-   * - credits per lane in order, never above two blocks
+   * - credits per lane in order, never above three blocks
      - blocks accepted by each lane
    * - committed result records, no record taken with a pulse
      - join rule of the specification over the blocks that ended ``OK``
@@ -498,6 +513,35 @@ line of the five units except the default branches of the state machines and
 of the commit kind decode, which no legal encoding reaches.
 The proofs do not cover the merge or the aggregator, and the bucket walk runs
 with a bucket count of zero.
+
+The bucket path is checked by concurrent assertions in simulation only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Properties
+   * - ``mcs_dispatch``
+     - position at most ``bucket_count + 1``, low bound at most the high
+       bound and below 2^64, high bound 2^64 at position
+       ``bucket_count + 1``, low bound 0 at position 0, one step at a time,
+       no walk without buckets, a launched block inside its position's
+       bounds, offered position and edge in range
+   * - ``mcs_bucket_ring``
+     - occupancy at most 1,024, read pointer <= mark <= write pointer
+       modulo the ring, no push into a full ring, one event per cycle, write
+       pointer equal to the mark after every ``CommitEnd``, no drain at the
+       mark, every drain delivered two cycles later
+   * - ``mcs_bucket_table``
+     - no partial during the write-out, a partial holds samples, each stage
+       follows the one before, written bit set after a write, a forwarded
+       entry is the one of the matching stage and the fold stage wins, no
+       count overflow, output queue room for every read, write-out beats
+       held while not taken
+   * - ``mcs_agg``
+     - partial buckets below ``bucket_count`` and increasing within a block,
+       ring and pipeline empty once the write-out starts, ``commit_ready_o``
+       low only for a bucket record at a full ring
 
 Each unit was also synthesized on its own at the slow corner with the unit
 layout constraints (30 percent of the cycle for input and output delay). The

@@ -23,8 +23,11 @@ module mcs_bucket_ring
   logic [PointerWidth-1:0] write_q;
   logic [PointerWidth-1:0] mark_q;
   logic [PointerWidth-1:0] read_q;
+  logic [PointerWidth-1:0] write_next;
+  logic [PointerWidth-1:0] read_next;
   logic [PointerWidth-1:0] occupancy;
   logic [PointerWidth-1:0] committed;
+  logic full_q;
   logic drain;
   logic read_valid_q;
   logic part_valid_q;
@@ -33,8 +36,18 @@ module mcs_bucket_ring
 
   assign occupancy = write_q - read_q;
   assign committed = mark_q - read_q;
-  assign full_o = (occupancy == PointerWidth'(Depth));
   assign drain = (read_q != mark_q);
+  assign full_o = full_q;
+
+  always_comb begin
+    write_next = write_q;
+    if (rewind_i) begin
+      write_next = mark_q;
+    end else if (push_i) begin
+      write_next = write_q + 1'b1;
+    end
+    read_next = drain ? read_q + 1'b1 : read_q;
+  end
 
   mcs_ram_1r1w #(
     .Width(PartialWidth),
@@ -49,31 +62,28 @@ module mcs_bucket_ring
     .rdata_o(ram_rdata)
   );
 
-  // pointers
+  // pointers, and a registered full flag that keeps the pointer compare off the ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= '0;
       mark_q <= '0;
       read_q <= '0;
+      full_q <= 1'b0;
       read_valid_q <= 1'b0;
       part_valid_q <= 1'b0;
     end else if (job_start_i) begin
       write_q <= '0;
       mark_q <= '0;
       read_q <= '0;
+      full_q <= 1'b0;
       read_valid_q <= 1'b0;
       part_valid_q <= 1'b0;
     end else begin
-      if (rewind_i) begin
-        write_q <= mark_q;
-      end else if (push_i) begin
-        write_q <= write_q + 1'b1;
-      end
+      write_q <= write_next;
+      read_q  <= read_next;
+      full_q  <= (write_next - read_next) == PointerWidth'(Depth);
       if (commit_i) begin
         mark_q <= write_q;
-      end
-      if (drain) begin
-        read_q <= read_q + 1'b1;
       end
       read_valid_q <= drain;
       part_valid_q <= read_valid_q;
@@ -97,6 +107,10 @@ module mcs_bucket_ring
 
   mark_between_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni) committed <= occupancy);
+
+  full_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    full_q == (occupancy == PointerWidth'(Depth)));
 
   no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);

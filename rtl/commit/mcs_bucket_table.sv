@@ -20,6 +20,8 @@ module mcs_bucket_table
 
   // 65,536 blocks of 65,535 samples
   localparam int unsigned CountWidth = 33;
+  // short segments, because the adders follow the ram's row select in one cycle
+  localparam int unsigned AddSegment = 16;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1);
 
@@ -31,6 +33,8 @@ module mcs_bucket_table
   } entry_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
+
+  logic value_int_q;
 
   // table and written bits
   logic [Depth-1:0] written_q;
@@ -53,6 +57,10 @@ module mcs_bucket_table
   logic old_written;
   logic [CountWidth-1:0] count_sum;
   logic [TimeWidth-1:0] time_sum;
+  logic [ValueWidth-1:0] part_min_key;
+  logic [ValueWidth-1:0] part_max_key;
+  logic [ValueWidth-1:0] old_min_key;
+  logic [ValueWidth-1:0] old_max_key;
   logic lower;
   logic higher;
   entry_t fold_entry;
@@ -92,6 +100,14 @@ module mcs_bucket_table
   );
 
   assign table_entry = entry_t'(ram_rdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_int_q <= 1'b0;
+    end else if (job_start_i) begin
+      value_int_q <= value_int_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,7 +166,8 @@ module mcs_bucket_table
   end
 
   mcs_carry_select #(
-    .Width(CountWidth)
+    .Width  (CountWidth),
+    .Segment(AddSegment)
   ) u_count_add (
     .a_i  (old_entry.count),
     .b_i  (CountWidth'(fold_part_q.count)),
@@ -158,7 +175,8 @@ module mcs_bucket_table
   );
 
   mcs_carry_select #(
-    .Width(TimeWidth)
+    .Width  (TimeWidth),
+    .Segment(AddSegment)
   ) u_time_add (
     .a_i  (old_entry.time_in_range),
     .b_i  (fold_part_q.time_in_range),
@@ -166,16 +184,12 @@ module mcs_bucket_table
   );
 
   // committed blocks arrive in block order, so a tie keeps the old extreme
-  assign lower = value_key(
-    value_int_i, fold_part_q.min_value
-  ) < value_key(
-    value_int_i, old_entry.min_value
-  );
-  assign higher = value_key(
-    value_int_i, fold_part_q.max_value
-  ) > value_key(
-    value_int_i, old_entry.max_value
-  );
+  assign part_min_key = value_key(value_int_q, fold_part_q.min_value);
+  assign part_max_key = value_key(value_int_q, fold_part_q.max_value);
+  assign old_min_key = value_key(value_int_q, old_entry.min_value);
+  assign old_max_key = value_key(value_int_q, old_entry.max_value);
+  assign lower = part_min_key < old_min_key;
+  assign higher = part_max_key > old_max_key;
 
   always_comb begin
     if (old_written) begin

@@ -41,6 +41,8 @@ module mcs_dispatch
   localparam int unsigned KeyWidth = BytesWidth + QueueLevelWidth;
   localparam int unsigned EdgeWidth = BucketEdgeWidth;
   localparam logic [EdgeWidth-1:0] TimeEnd = {1'b1, {TimeWidth{1'b0}}};
+  // short segments, because a step also selects among three bounds in the same cycle
+  localparam int unsigned WalkSegment = 16;
   localparam int unsigned OrderLevelWidth = $clog2(Cfg.blocks_in_flight + 1);
 
   typedef logic [LaneIdWidth-1:0] lane_id_t;
@@ -109,6 +111,7 @@ module mcs_dispatch
   logic [EdgeWidth-1:0] low_behind;
   logic [EdgeWidth-1:0] high_forward;
   logic [EdgeWidth-1:0] low_back;
+  logic [EdgeWidth-1:0] width_negated;
 
   assign hold_final = (hold_q.status != StatusNone) || abort_i;
 
@@ -163,7 +166,8 @@ module mcs_dispatch
   assign step_back = walk_block && (base_wide < low_q) && (position_q != '0);
 
   mcs_carry_select #(
-    .Width(EdgeWidth)
+    .Width  (EdgeWidth),
+    .Segment(WalkSegment)
   ) u_high_add (
     .a_i  (high_q),
     .b_i  (EdgeWidth'(width_q)),
@@ -171,11 +175,21 @@ module mcs_dispatch
   );
 
   mcs_carry_select #(
-    .Width(EdgeWidth)
+    .Width  (EdgeWidth),
+    .Segment(WalkSegment)
   ) u_low_sub (
     .a_i  (low_q),
     .b_i  (width_negated_q),
     .sum_o(low_behind)
+  );
+
+  mcs_carry_select #(
+    .Width  (EdgeWidth),
+    .Segment(WalkSegment)
+  ) u_width_negate (
+    .a_i  (~EdgeWidth'(width_q)),
+    .b_i  (EdgeWidth'(1)),
+    .sum_o(width_negated)
   );
 
   // a forward step starts below 2^64, so the sum fits and bit 64 flags the hold
@@ -203,7 +217,7 @@ module mcs_dispatch
       settled_q <= 1'b0;
     end else begin
       // negated a cycle after the job starts, before any block can step back
-      width_negated_q <= -EdgeWidth'(width_q);
+      width_negated_q <= width_negated;
 
       if (step_forward) begin
         position_q <= position_q + 1'b1;

@@ -403,7 +403,8 @@ Job Bench::make_job(int number) {
         high = std::min<int>(job.bucket_count, window_low + window);
       }
       const int most = flood ? high - low : std::min(8, high - low);
-      int wanted = random(flood ? most / 2 + 1 : 1, most);
+      // a flood over every bucket fills the partial ring with one block's partials
+      int wanted = (flood && chance(30)) ? most : random(flood ? most / 2 + 1 : 1, most);
       std::vector<Record> partials;
       for (int bucket = low; bucket < high && wanted > 0; ++bucket) {
         if (random(0, high - bucket - 1) >= wanted) continue;
