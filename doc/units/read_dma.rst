@@ -101,7 +101,7 @@ Reassembly
 
 ``r_ready_o`` stays high, and every R beat is registered before it is written.
 The slot table holds, per slot, the burst length, the count of beats received,
-a busy bit and a done bit. A beat is written to the buffer at
+and busy, done, AR handshake and released bits. A beat is written to the buffer at
 ``slot * 32 + count`` together with a one-bit error mark (``RRESP`` bit 1,
 SLVERR or DECERR), and the slot is done when the count reaches the burst
 length. The buffer is ``mcs_ram_1r1w`` of 512 words of 256 bits, and the error
@@ -120,8 +120,8 @@ from the slot's beat count, the beat being written in that cycle and the
 reader's grant, so the reader starts from registers and a destination can
 still be granted in every cycle. The reader grants one ready destination per
 cycle, round-robin, and advances its cursor. After the last beat of a burst
-the next entry is loaded in the same edge, and its slot is freed one cycle
-later. A burst therefore drains while it still arrives, and beats of
+the next entry is loaded in the same edge, and the finished burst's slot is
+freed one cycle later. A burst therefore drains while it still arrives, and beats of
 different lanes and clients can alternate from cycle to cycle, while each
 destination keeps its own order. An entry that reaches an empty head register
 takes one cycle more than one that follows a granted entry. A beat becomes
@@ -131,6 +131,7 @@ the cycle it is written, which an assertion checks.
 The returning beat's slot is decoded to one-hot when the R beat is captured,
 and each slot keeps a flag that its next write is its last, so no adder or
 wide multiplexer lies between the capture register and the slot table.
+
 The read address is registered before it reaches the buffer and the error
 marks, because the marks are held in registers and their read multiplexer
 does not fit in the cycle of the grant. The buffer answers one cycle later,
