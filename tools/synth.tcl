@@ -39,10 +39,50 @@ read_sdc syn/constraints.sdc
 synthesize -stages $out/stages
 write_verilog $out/mcs_top.v
 
+report_results > $out/results.rpt
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
-report_checks -path_count 20 -format full > $out/timing_setup.rpt
+report_checks -path_count 50 -format full > $out/timing_setup.rpt
+report_checks -path_count 4000000 -format end > $out/timing_ends.rpt
 report_checks -path_delay min -path_count 5 > $out/timing_hold.rpt
-report_estimate -path_count 20 > $out/estimate.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
 report_wns > $out/wns.rpt
 report_tns > $out/tns.rpt
+
+# worst slack of every unit instance, by the unit of the endpoint; asynchronous
+# set and clear pins are kept apart because layout builds a tree for the reset
+proc unit_of {name} {
+  if {[regexp {^(g_lane\[[0-9]+\]\.[A-Za-z0-9_]+)\.} $name -> unit]} { return $unit }
+  if {[regexp {^([A-Za-z0-9_]+)\.} $name -> unit]} { return $unit }
+  if {[string match {*/*} $name]} { return mcs_top }
+  return port
+}
+
+set worst [dict create]
+set handle [open $out/timing_ends.rpt]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} { continue }
+  set kind [expr {[regexp {/(SETN|RESETN)$} $end] ? "async" : "data"}]
+  set key "[unit_of $end] $kind"
+  if {![dict exists $worst $key]} {
+    dict set worst $key [list $slack 0 $end $start]
+  }
+  lassign [dict get $worst $key] low failing low_end low_start
+  if {$slack < 0} { incr failing }
+  if {$slack < $low} {
+    set low $slack
+    set low_end $end
+    set low_start $start
+  }
+  dict set worst $key [list $low $failing $low_end $low_start]
+}
+close $handle
+
+set report [open $out/units.rpt w]
+puts $report [format "%-28s %-6s %12s %9s  %s" unit pins worst_slack failing "endpoint <- startpoint"]
+foreach key [lsort [dict keys $worst]] {
+  lassign $key unit kind
+  lassign [dict get $worst $key] low failing low_end low_start
+  puts $report [format "%-28s %-6s %12.1f %9d  %s <- %s" $unit $kind $low $failing $low_end $low_start]
+}
+close $report
