@@ -107,4 +107,4 @@ pnr: $(PNR_TARGETS)
 # house formatting of every SystemVerilog source
 FORMAT := verible-verilog-format --indentation_spaces=2 --wrap_spaces=2 --inplace
 format:
-	$(FORMAT) $(wildcard rtl/*/*.sv dv/tb/*.sv dv/unit/*/*.sv dv/gate/*.sv formal/*.sv)
+	$(FORMAT) $(wildcard rtl/*/*.sv dv/tb/*.sv dv/unit/*/*.sv dv/gate/*.sv dv/gate_top/*.sv formal/*.sv)
