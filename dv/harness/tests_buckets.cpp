@@ -703,21 +703,20 @@ TB_TEST(bucket_throughput) {
   add_term(job, mcs::kTermValue, low, high);
   add_term(job, mcs::kTermTime, archive.headers.front().base_time, kTimeMax);
 
-  // mean time a run covers, from the first blocks' segments
-  uint64_t runs = 0;
-  uint64_t covered = 0;
+  // median time a run covers, from the first blocks' segments; the odd step of 2^20 ns or more
+  // would dominate a mean
+  std::vector<uint64_t> spans;
   for (size_t k = 0; k < std::min<size_t>(20, archive.segments.size()); ++k) {
     uint64_t step = 1;
     for (const Segment& segment : archive.segments[k]) {
       if (segment.kind == Segment::Step) step = segment.step;
-      if (segment.kind == Segment::Run) {
-        ++runs;
-        covered += uint64_t(segment.count) * step;
-      }
+      if (segment.kind == Segment::Run) spans.push_back(uint64_t(segment.count) * step);
     }
   }
+  std::sort(spans.begin(), spans.end());
+  uint64_t median = spans.empty() ? 1 : spans[spans.size() / 2];
   uint64_t runs_per_edge = bench.plusarg("runs_per_edge", 3);
-  uint64_t width = std::max<uint64_t>(1, runs_per_edge * covered / std::max<uint64_t>(1, runs));
+  uint64_t width = std::max<uint64_t>(1, runs_per_edge * median);
   // +spread=1 spreads the buckets over the whole archive instead
   if (bench.plusarg("spread", 0)) {
     spread_buckets(job, archive, 1024);
@@ -750,10 +749,10 @@ TB_TEST(bucket_throughput) {
               "%.2f GB/s at 360 MHz, lanes %d\n",
               (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
               (unsigned long long)meter.header_bytes, (unsigned long long)cycles, rate, MCS_TB_LANES);
-  std::printf("buckets: 1024 from %llu, width %llu ns (mean run %llu ns), %u filled, %llu of %llu "
+  std::printf("buckets: 1024 from %llu, width %llu ns (median run %llu ns), %u filled, %llu of %llu "
               "matching samples in buckets\n",
               (unsigned long long)run.job.bucket_origin, (unsigned long long)run.job.bucket_width,
-              (unsigned long long)(covered / std::max<uint64_t>(1, runs)),
+              (unsigned long long)median,
               filled_buckets(run.expected), (unsigned long long)in_buckets,
               (unsigned long long)run.expected.aggregates.count);
   bench.checks.check(irq_cycle > doorbell->accept_cycle, "completion interrupt seen");
