@@ -16,11 +16,15 @@ job_t job;
   logic line_free;
   logic elem_valid;
   logic busy;
-  logic progress;
+  logic block_start;
+  logic starved;
+  logic skip_valid;
 
   // data outputs are not checked, so they may stay unknown
   /* verilator lint_off UNUSEDSIGNAL */
   elem_t elem;
+  logic [PayloadPosWidth-1:0] block_number;
+  payload_skip_t skip;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign job   = '0;
@@ -28,25 +32,30 @@ job_t job;
   assign beat  = '0;
 
   mcs_lane u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .job_i          (job),
-    .job_start_i    (1'b0),
-    .abort_i        (1'b0),
-    .timeout_i      (1'b0),
-    .block_valid_i  (1'b0),
-    .block_i        (block),
-    .block_ready_o  (block_ready),
-    .beat_valid_i   (1'b0),
-    .beat_i         (beat),
-    .line_free_o    (line_free),
-    .verdict_valid_i(1'b0),
-    .verdict_ok_i   (1'b0),
-    .elem_valid_o   (elem_valid),
-    .elem_o         (elem),
-    .elem_ready_i   (1'b0),
-    .busy_o         (busy),
-    .progress_o     (progress)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .job_i           (job),
+    .job_start_i     (1'b0),
+    .abort_i         (1'b0),
+    .timeout_i       (1'b0),
+    .timeout_number_i('0),
+    .block_valid_i   (1'b0),
+    .block_i         (block),
+    .block_ready_o   (block_ready),
+    .beat_valid_i    (1'b0),
+    .beat_i          (beat),
+    .line_free_o     (line_free),
+    .verdict_valid_i (1'b0),
+    .verdict_ok_i    (1'b0),
+    .elem_valid_o    (elem_valid),
+    .elem_o          (elem),
+    .elem_ready_i    (1'b0),
+    .busy_o          (busy),
+    .block_start_o   (block_start),
+    .block_number_o  (block_number),
+    .starved_o       (starved),
+    .skip_valid_o    (skip_valid),
+    .skip_o          (skip)
   );
 
   task automatic check_outputs();
@@ -54,7 +63,9 @@ job_t job;
     check_known("line_free_o", $isunknown(line_free), in_reset);
     check_known("elem_valid_o", $isunknown(elem_valid), in_reset);
     check_known("busy_o", $isunknown(busy), in_reset);
-    check_known("progress_o", $isunknown(progress), in_reset);
+    check_known("block_start_o", $isunknown(block_start), in_reset);
+    check_known("starved_o", $isunknown(starved), in_reset);
+    check_known("skip_valid_o", $isunknown(skip_valid), in_reset);
   endtask
 
 endmodule
