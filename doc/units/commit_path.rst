@@ -545,7 +545,10 @@ The bucket path is checked by concurrent assertions in simulation only:
 
 Each unit was also synthesized on its own at the slow corner with the unit
 layout constraints (30 percent of the cycle for input and output delay). The
-slack is the synthesis estimate before any repair.
+slack is the synthesis estimate of the layout, which buffers high-fanout nets
+as layout will, before any repair. The dispatcher and the aggregator were
+synthesized again with the time buckets (``pnr-synth-UNIT`` on the working
+tree), the reorder unit and the merge before them.
 
 .. list-table::
    :header-rows: 1
@@ -554,8 +557,8 @@ slack is the synthesis estimate before any repair.
      - Cells
      - Worst setup slack (ps)
    * - ``mcs_dispatch``
-     - 18,553
-     - 133
+     - 20,727
+     - 107
    * - ``mcs_reorder``
      - 3,897
      - 599
@@ -563,5 +566,14 @@ slack is the synthesis estimate before any repair.
      - 3,656
      - 292
    * - ``mcs_agg``
-     - 4,353
-     - 140
+     - 15,306, of which 48 are 128 x 64 register file macros
+     - 48
+
+Synthesis trades spare time for area, and reports that a build for speed
+would leave about 870 ps (dispatcher) and 915 ps (aggregator) to spare, so
+these slacks are small by choice of the tool. The dispatcher's worst path
+runs from the high bound through the forward compare to the position, and
+the aggregator's from the table RAM's row select through the time adder of
+the fold stage. The plain path report of the same runs, without the buffering
+of the estimate, shows a worst slack of 0 ps for the dispatcher and -75 ps
+for the aggregator, on the write-out address incrementer.
