@@ -11,6 +11,8 @@ results="$out/results.txt"
 jobs=$(nproc)
 # no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
 ulimit -f 1048576
+# top-level limits are seconds of processor time, so a loaded machine does not kill a slow
+# test, and the wall clock stops a test that waits without computing at four times the limit
 per_test_limit=${TEST_TIME_LIMIT:-400}
 measure_limit=${MEASURE_TIME_LIMIT:-900}
 
@@ -77,15 +79,18 @@ run_top() {
       limit=$per_test_limit
       case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
       log="$logs/${file}top-${entry//:/_}.log"
-      timeout "$limit" "$bin" $run_opts +test="$name" +seed="${seed:-1}" ${plusargs//:/ } \
-        > "$log" 2>&1
+      (ulimit -t "$limit"; exec timeout $((4 * limit)) "$bin" $run_opts +test="$name" \
+        +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
       echo $? > "$log.status"'
     for entry in $measures $tests; do
       log="$logs/${file}top-${entry//:/_}.log"
       status=$(cat "$log.status" 2>/dev/null || echo 1)
       limit=$per_test_limit
       case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
-      [ "$status" -eq 124 ] && echo "error: killed after ${limit}s" >> "$log"
+      case $status in
+        124) echo "error: killed after $((4 * limit))s of wall time" >> "$log" ;;
+        137 | 152) echo "error: killed after ${limit}s of processor time" >> "$log" ;;
+      esac
       report "$prefix$entry" "$status" "$log"
     done
   else
