@@ -508,9 +508,11 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - bounded, 20 cycles from reset (BMC)
 
 The same properties run in simulation as concurrent assertions in the RTL.
-Under line coverage (``make cov-unit-reorder``) the testbench reaches every
-line of the five units except the default branches of the state machines and
-of the commit kind decode, which no legal encoding reaches.
+Under line coverage (``make cov-unit-reorder``, seed 1) the testbench reaches
+every line of the five units, the partial ring and the bucket table except
+the default branches of the state machines and of the commit kind decode,
+which no legal encoding reaches. The reorder unit's abort of a streaming
+block is reached in six cycles of that run only.
 The proofs do not cover the merge or the aggregator, and the bucket walk runs
 with a bucket count of zero.
 
