@@ -512,7 +512,7 @@ Under line coverage (``make cov-unit-reorder``, seed 1) the testbench reaches
 every line of the five units, the partial ring and the bucket table except
 the default branches of the state machines and of the commit kind decode,
 which no legal encoding reaches. The reorder unit's abort of a streaming
-block is reached in six cycles of that run only.
+block is reached only six times in that run.
 The proofs do not cover the merge or the aggregator, and the bucket walk runs
 with a bucket count of zero.
 
