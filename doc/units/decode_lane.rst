@@ -3,9 +3,10 @@ Decode lane
 
 ``mcs_lane`` decodes the payload of one block at a time into sample elements
 and checks every structural rule of the payload as it goes. It holds at most
-two blocks, the one being decoded and the next one filling. The lane retires
+three blocks, the one being decoded and two filling. The lane retires
 one run, or one or two literal samples, per cycle, and a segment that emits
-no sample retires in the same cycle as the element after it.
+no sample retires in the same cycle as the element after it. Every element
+carries its block's ``bucket_pos`` and ``bucket_edge``.
 
 .. list-table::
    :header-rows: 1
@@ -19,9 +20,9 @@ no sample retires in the same cycle as the element after it.
    * - ``abort_i``
      - in
      - drop everything until the next job start
-   * - ``timeout_i``
+   * - ``timeout_i``, ``timeout_number_i``
      - in
-     - end the current block with ``WATCHDOG``
+     - end the decoding block with ``WATCHDOG`` when the number is its own
    * - ``block_valid_i``, ``block_i``, ``block_ready_o``
      - in, in, out
      - blocks in dispatch order
@@ -40,9 +41,15 @@ no sample retires in the same cycle as the element after it.
    * - ``busy_o``
      - out
      - a block is held
-   * - ``progress_o``
+   * - ``block_start_o``, ``block_number_o``
      - out
-     - a beat, line, group, verdict or element moved in this cycle
+     - a block becomes the decoding block, and its number modulo 8
+   * - ``starved_o``
+     - out
+     - the decoding block needs a beat that has not reached the lane
+   * - ``skip_valid_o``, ``skip_o``
+     - out
+     - payload skip of a timed-out block, with its number as ``pos``
 
 Structure
 ---------
@@ -53,8 +60,9 @@ Structure
    * - Module
      - Contents
    * - ``mcs_lane``
-     - block queue (two entries), verdict queue (three entries), element
-       queue (13 entries), block sequencing, discard, end element
+     - block queue (three entries), verdict queue (four entries), element
+       queue (13 entries), bucket queue (four entries), block sequencing,
+       block numbers, discard, end element, payload skip
    * - ``mcs_lane_window``
      - input FIFO, predecode, line FIFO (two entries), byte window
    * - ``mcs_lane_predecode``
@@ -69,6 +77,14 @@ Structure
 Every queue is an ``mcs_fifo``. The input FIFO holds ``Cfg.lane_fifo_lines``
 lines and is RAM-backed. The verdict queue has one entry more than the block
 queue because a verdict can arrive before its block is taken.
+
+The element queue holds elements without their bucket fields, which keeps it
+below the size at which ``mcs_fifo`` moves to RAM. A RAM-backed element queue
+answers a cycle later and cost about 7% of the lane's rate. The bucket queue
+takes a block's ``bucket_pos`` and ``bucket_edge`` when the block starts, and
+its head is attached to every element that leaves the lane. The entry leaves
+with the block's end element. A block starts only when the bucket queue has
+room, which limits the blocks with elements still queued to four.
 
 Byte window and predecode
 -------------------------
@@ -132,8 +148,8 @@ take one cycle each. A literal group header is always followed in its group
 by its first one or two values.
 
 Each slot is checked in the order its bytes are examined. A slot whose bytes
-reach the first byte of a beat with a read or window error gives
-``PAYLOAD_READ_ERROR`` or ``PAYLOAD_WINDOW`` at that beat's offset. Otherwise
+reach the first byte of a beat with a read error gives
+``PAYLOAD_READ_ERROR`` at that beat's offset. Otherwise
 a slot that reaches the payload length gives ``TRUNCATED`` at its own offset,
 then a broken varint gives ``BAD_VARINT`` and an unknown tag gives
 ``UNKNOWN_SEGMENT``. A faulted slot ends the group and stops the parse, as
@@ -217,14 +233,40 @@ group already in the pipeline plus this one, so the pipeline never stalls.
 Between two blocks the parse stands still for about 15 cycles, mostly while
 the end marker passes down the check pipeline.
 
+Block numbers and starvation
+----------------------------
+
+The lane numbers its blocks modulo 8 in the order they start, which is the
+order in which they were taken, from 0 after each job start.
+``block_start_o`` pulses in the cycle in which a block becomes the decoding
+block, with that block's number on ``block_number_o``. The read DMA numbers
+the lane's payload commands the same way.
+
+``starved_o`` is high while the decoding block needs a beat that the lane does
+not hold. The lane counts the last lines held from the input FIFO to the
+window, which are lines of the decoding block or of later blocks. The
+decoding block's own last line has therefore arrived exactly when that count
+is not zero. ``starved_o`` is high when it is zero, the block has not dropped
+its last line, the input FIFO and the line FIFO are empty, and the window
+cannot move on, that is while decoding it holds fewer than two lines, and
+while discarding it holds none. A line in the pending register does not count,
+because it cannot be predecoded before its successor arrives. The parse of a
+block whose beats stop after line ``n`` therefore waits in line ``n - 1``.
+
 Timeout and abort
 -----------------
 
-``timeout_i`` while a block is decoding, or while its end element waits for
-its verdict, sends the end element with ``WATCHDOG`` at once. Its offset is
-the offset of the first element not yet parsed. The lane then drops the
-block's remaining lines as they arrive and takes its verdict before it starts
-the next block.
+A ``timeout_i`` pulse is taken when ``timeout_number_i`` equals the decoding
+block's number and the block's end element has not been sent. A pulse for any
+other number, or one that comes later, changes nothing. A taken timeout ends
+the block at once. While the block decodes, or while its end element waits
+for the verdict, the end element carries ``WATCHDOG`` at the offset of the
+first element not yet parsed. A fault that the resolve stage has already
+recorded keeps its code and offset instead, and a fault still in the check
+pipeline is lost. In the next cycle ``skip_valid_o`` pulses with the block's
+number. The lane then drops the block's remaining lines, which the read DMA
+completes with filler beats, and takes and drops its verdict before it starts
+the next block. An assertion checks that no filler beat is ever parsed.
 
 ``abort_i`` and ``job_start_i`` are registered, and the queues, window and
 pipeline are emptied in the following cycle. From that cycle on until the next
@@ -239,12 +281,25 @@ Verification
 
 The unit testbench (``dv/unit/lane``) drives ``mcs_lane`` through a small
 wrapper from a C++ harness. Expected samples, statuses and offsets come from
-``mcs::decode_block`` of the reference model, with ``PAYLOAD_WINDOW`` taking
-the place of ``PAYLOAD_READ_ERROR`` when the beats carry window errors. The
-harness sends at most two blocks ahead of the last end element, keeps the
-128-line credit, fills bytes past the payload with random values, marks read
-errors from a chosen beat to the end of its 32-beat burst, and sends each
-verdict after the block's last beat.
+``mcs::decode_block`` of the reference model. The harness sends at most two
+or three blocks ahead of the last end element, keeps the 128-line credit,
+fills bytes past the payload with random values, marks read errors from a
+chosen beat to the end of its 32-beat burst, and sends each verdict after the
+block's last beat. It gives every block random bucket fields and checks them
+on every element.
+
+The harness also plays the read DMA and the watchdog. A held block gets no
+beat from a chosen beat ``h`` on. Once the lane has been starved for 16 to 39
+cycles, long enough for the check pipeline to empty, the harness sends the
+block's timeout. It expects the skip in the next cycle with the block's
+number, and from then on drains the rest of the payload as zero filler beats,
+unless the skip came in or after the cycle of the last beat. The model is run
+with a read error at ``32 * (h - 2)``, whose fault the lane must reach and
+keep, and at ``32 * (h - 1)``, whose fault the lane may or may not reach.
+When neither gives a fault other than ``PAYLOAD_READ_ERROR``, the block must
+end with ``WATCHDOG`` at an offset in line ``h - 2``. The harness checks
+``starved_o`` only after the last beat of the most recently started block,
+where it must be low, and checks every ``block_start_o`` number.
 
 .. list-table::
    :header-rows: 1
@@ -255,14 +310,16 @@ verdict after the block's last beat.
      - 20 payloads worked out by hand, one for each decoder status, the
        largest step and the largest and first illegal run count, compared
        with both the hand result and the model
-   * - crc and window
-     - ``CRC_MISMATCH`` at the payload length, ``PAYLOAD_WINDOW`` at 0
+   * - crc
+     - ``CRC_MISMATCH`` at the payload length
    * - random mixes
-     - 400 blocks in five mixes: integer and binary32 values, every segment
+     - 640 blocks in eight mixes: integer and binary32 values, every segment
        type, non-minimal varints, blocks near 65,535 samples or 65,536 bytes,
        timestamps near 2^64, payload and header faults from the model's fuzzer
        and the harness, bad beats, bad verdicts, beat gaps, beats ahead of
-       their block, delayed verdicts, element backpressure and timeouts
+       their block, delayed verdicts, element backpressure, timeouts at random
+       points (``WATCHDOG`` or the exact result), timeouts for other block
+       numbers, which must change nothing, and held payloads
    * - broken payloads
      - 400 short payloads of tags and varint bytes with tight header limits,
        most of them faulted, some with bad beats or bad verdicts
@@ -281,7 +338,9 @@ verdict after the block's last beat.
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
-and the lane idle.
+and the lane idle. Seed 1 leaves two timeout cases unreached: a timeout in the
+very cycle in which the resolve stage records a fault, and a timeout while a
+clean block's end element waits for its verdict.
 
 .. list-table::
    :header-rows: 1
@@ -291,17 +350,23 @@ and the lane idle.
    * - failed checks
      - 0
    * - rate, mean run 4.04 to 4.08 bytes
-     - 4.131 to 4.180 bytes per cycle, target 4.0
+     - 4.129 to 4.179 bytes per cycle, target 4.0
    * - literal rate, mean group 31 to 33 values
-     - 1.953 to 1.958 values per cycle, 93 to 95 cycles over the ideal
-   * - line coverage of the lane and the wrappers it uses, seed 1
-     - 98 % (679 of 689 lines)
+     - 1.952 to 1.957 values per cycle, 99 to 101 cycles over the ideal
+   * - blocks ended by ``WATCHDOG``, faults kept at a timeout, payload skips
+     - 63 to 77, 6 to 13, 73 to 87 per seed
+   * - timeouts for other block numbers, all without effect
+     - 358 to 3,763 per seed
+   * - coverage of the lane by ``dv/coverage.py``, seed 1
+     - lines 97.0 % (128 of 132 points), branches 98.0 % (194 of 198)
 
 The same rate run with 40 blocks of about 2 KiB gave 4.04 bytes per cycle
 for seed 1, which shows the cost of the gap between blocks. It is not part of
 the test.
 
-A slow-corner synthesis of the lane alone (ASAP7 RVT SS, 2,778 ps, the
-project constraints) was estimated to meet the clock with 6 ps to spare, at
-about 46,000 cells. This is an estimate before placement. The lane has not
-been placed and routed or run at the top level.
+A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane``, ASAP7
+RVT SS, 2,778 ps, the project constraints) was estimated to meet the clock
+with 20 ps to spare, at 57,647 cells of which 14,242 are registers. The
+latest path runs from the parse pointer to the literal count. This is an
+estimate before placement. The element queue and the bucket queue hold about
+3,460 of the registers.

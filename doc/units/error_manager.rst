@@ -27,8 +27,13 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
    * - ``scan_done_i``, ``*_idle_i``, ``query_done_o``, ``finish_i``,
        ``finish_done_o``
      - end of the query phase and of the job
-   * - ``lane_*``
-     - lane watchdogs
+   * - ``lane_busy_i``, ``lane_starved_i``, ``lane_mem_wait_i``
+     - per lane: a block is held, the decoding block needs a beat the lane
+       does not hold, and the read DMA waits for that beat on an issued read
+   * - ``lane_block_start_i``, ``lane_block_number_i``
+     - per lane: a block becomes the decoding block, and its number modulo 8
+   * - ``lane_timeout_o``, ``lane_timeout_number_o``
+     - per lane: timeout pulse and the number of the block it counted for
 
 Status path
 -----------
@@ -141,18 +146,26 @@ over from the previous job cannot end the new one.
 path and the quarantine queue are empty, which flushes any line still held,
 and stays high until the next ``job_start_i``.
 
-Lane watchdog
--------------
+Decode watchdog
+---------------
 
-Each ``mcs_watchdog`` counts the cycles in which its lane is busy, not
-stalled and shows no progress. The count holds while the lane is stalled,
-and clears on progress, when the lane is not busy and on ``job_start_i``.
-When a counted cycle brings the count to ``WATCHDOG``, ``lane_timeout_o``
-pulses in the next cycle and the count restarts from zero. A ``WATCHDOG`` of
-0 disables the timeout. The lane inputs and ``job_start_i`` are registered
-before they reach the counter, so the watchdog acts one cycle after them,
-and a new ``WATCHDOG`` value applies two cycles after it is written. This
-keeps late signals off the 32-bit increment and compare.
+Each ``mcs_watchdog`` measures how long its lane's decoding block waits for
+memory. It counts the cycles in which ``lane_busy_i``, ``lane_starved_i`` and
+``lane_mem_wait_i`` are all high, so decode work, a full result queue, a read
+that has no slot yet and beats that wait for the drain are never counted. The
+count clears at ``lane_block_start_i``, when the watchdog also keeps the
+block's number, and at ``job_start_i``. When the count is at or above
+``WATCHDOG``, ``lane_timeout_o`` pulses with that number on
+``lane_timeout_number_o``, and the counter stops until the next block start.
+A ``WATCHDOG`` lowered below a running count therefore times the block out at
+once. A ``WATCHDOG`` of 0 disables the timeout. The lane inputs, ``job_start_i``
+and the limit are registered before they reach the counter, so the watchdog
+acts one cycle after them, and a new ``WATCHDOG`` value applies two cycles
+after it is written. This keeps late signals off the 32-bit increment and
+compare.
+
+The lane ignores a pulse whose number is not that of its decoding block, so a
+pulse that comes after its block has ended never reaches the next one.
 
 Verification
 ------------
@@ -164,11 +177,17 @@ byte is written exactly once with its value, that quarantine entries land at
 consecutive log slots with the right content, that drops are counted, and
 that ``query_done`` comes only after every status write and quarantine
 entry has been accepted. A model of the counting rule above checks every
-lane timeout cycle by cycle.
+lane timeout and its block number cycle by cycle, with busy, starved and
+memory-wait spells and numbered block starts driven at random, while
+``WATCHDOG`` is written to 0, 1, 2, 7, 40, 5,000, 3, 0 and 12 with the lanes
+counting. The step from 5,000 to 3 times out the lanes whose count is above
+the new limit at once.
 
 Timing
 ------
 
 The unit was synthesized alone at the slow corner with
-``syn/constraints.sdc`` and meets 2,778 ps. The tightest path, from the
-selected event to the status byte address, has 2 ps of slack before layout.
+``syn/constraints.sdc`` (``make pnr-synth-mcs_err_mgr``) and is estimated to
+meet 2,778 ps with 602 ps to spare before layout, at 7,684 cells of which
+2,028 are registers. The latest path runs from the read index of the
+quarantine queue to ``qlog_cmd_o``.

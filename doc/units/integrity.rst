@@ -28,16 +28,20 @@ per block. It never stalls the drain.
 Operation
 ---------
 
-Each lane has a two-entry queue of block information, which matches the two
-blocks a lane can hold. An entry keeps the low five bits of the payload
-length, ``header_state`` and ``block_crc``. The entry at the head of a lane
-belongs to the block whose beats arrive next on that lane. It is removed with
-the block's last beat.
+Each lane has a three-entry queue of block information, one entry for each
+of the lane's three credits, so a lane whose payload is held by memory never
+keeps the dispatcher from offering blocks to other lanes. An entry keeps the
+low five bits of the payload length, ``header_state`` and ``block_crc``. The
+entry at the head of a lane belongs to the block whose beats arrive next on
+that lane. It is removed with the block's last beat.
 
 A beat reaches its lane one cycle after it arrives. Its byte count is 32, or
 on the last beat the payload length modulo 32, where 0 stands for 32. The
-error flags, ``first`` and ``last`` are passed as received. ``beat_o`` carries
-the same beat on every lane and ``beat_valid_o`` selects one.
+error flags, ``filler``, ``first`` and ``last`` are passed as received.
+``beat_o`` carries the same beat on every lane and ``beat_valid_o`` selects
+one. Filler beats of a skipped payload are treated like any other beat, and
+their zero data enters the CRC. The verdict of a skipped block is therefore
+meaningless, and the lane drops it.
 
 All lanes share one CRC engine with one state per lane. A block's first beat
 loads the state from ``header_state``, so the CRC covers the header and then
@@ -82,6 +86,17 @@ which an assertion checks.
 
 Verification
 ------------
+
+The unit testbench in ``dv/unit/integrity`` gives each of the eight lanes 60
+blocks of random data and length, with up to three blocks of information
+queued per lane, and drains their beats in random lane order with idle
+cycles. A third of the blocks carry a wrong ``block_crc``. One block in five
+is skipped from a random beat on and drains zero filler beats from there. Read
+errors are set on random beats. The testbench checks every beat at its lane
+(data, byte count, ``first``, ``last``, read error and filler) and every
+verdict against a CRC-32C of the bytes as drained, computed with the
+reference model's function. With seed 1 it sees 103 skipped blocks and 15,733
+filler beats.
 
 The unit testbench in ``dv/unit/crc32c`` compares every result with a
 bit-serial CRC-32C written in the testbench itself. It checks the standard
