@@ -483,10 +483,23 @@ TB_TEST(watchdog_read_timeout) {
                      "held block status");
 
   // the halted job never completes, even once the held beats are offered
+  uint64_t entry_written = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    observe(beat, cycle);
+    if (beat.addr >= host.layout.cq_base && beat.addr < host.layout.cq_base + 64 * 64) {
+      entry_written = cycle;
+    }
+  };
   uint64_t release = taken + hold + 2000;
   while (bench.cycle() < release) {
     bench.touch();
     bench.tick(500);
+  }
+  bench.axi.on_write = observe;
+  if (entry_written) {
+    std::printf("completion entry written %llu cycles after the held read was taken\n",
+                (unsigned long long)(entry_written - taken));
   }
   bench.checks.equal(bench.read(reg::kCqTail), 0, "CQ_TAIL after the read timeout");
   bench.checks.equal(bench.read(reg::kJobsDone), 0, "JOBS_DONE after the read timeout");
