@@ -1165,7 +1165,9 @@ void Bench::verify_job() {
     bool same = true;
     for (int word = 0; word < 8; ++word) {
       uint32_t want = 0;
-      for (int b = 0; b < 4; ++b) want |= static_cast<uint32_t>(want_bytes[word * 4 + b]) << (8 * b);
+      for (int b = 0; b < 4; ++b) {
+        want |= static_cast<uint32_t>(want_bytes[word * 4 + b]) << (8 * b);
+      }
       same = same && beats_[beat].second[word] == want;
     }
     check(same, beat < kAreaBeats ? "aggregate data" : "bucket data", beat);
