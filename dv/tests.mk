@@ -89,7 +89,11 @@ TOP_TESTS := \
   bucket_write_error \
   bucket_float_specials \
   bucket_no_deadlock \
-  bucket_throughput
+  bucket_throughput \
+  bucket_random_dense:1 \
+  bucket_random_dense:2 \
+  bucket_random_dense:3 \
+  bucket_random_dense:4
 
 # further seeds and sizes of the measurements, run by make test only
 # (an entry name:seed:+name=value passes the plusarg to the test)

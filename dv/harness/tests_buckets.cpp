@@ -717,11 +717,23 @@ TB_TEST(bucket_throughput) {
   uint64_t median = spans.empty() ? 1 : spans[spans.size() / 2];
   uint64_t runs_per_edge = bench.plusarg("runs_per_edge", 3);
   uint64_t width = std::max<uint64_t>(1, runs_per_edge * median);
-  // +spread=1 spreads the buckets over the whole archive instead
+  // the buckets start at the first block from the middle on without a step of 2^20 ns or more,
+  // so every bucket holds samples; +spread=1 spreads them over the whole archive instead
+  size_t start_block = archive.headers.size() / 2;
+  for (size_t k = start_block; k < archive.segments.size(); ++k) {
+    bool long_step = false;
+    for (const Segment& segment : archive.segments[k]) {
+      long_step = long_step || (segment.kind == Segment::Step && segment.step >= (uint64_t(1) << 20));
+    }
+    if (!long_step) {
+      start_block = k;
+      break;
+    }
+  }
   if (bench.plusarg("spread", 0)) {
     spread_buckets(job, archive, 1024);
   } else {
-    set_buckets(job, 1024, archive.headers.front().base_time, width);
+    set_buckets(job, 1024, archive.headers[start_block].base_time, width);
   }
   prepare_area(host, job);
 
@@ -756,4 +768,55 @@ TB_TEST(bucket_throughput) {
               filled_buckets(run.expected), (unsigned long long)in_buckets,
               (unsigned long long)run.expected.aggregates.count);
   bench.checks.check(irq_cycle > doorbell->accept_cycle, "completion interrupt seen");
+}
+
+TB_TEST(bucket_random_dense) {
+  Host host(bench);
+  start(bench, host);
+  random_traffic(bench, 0.1 + bench.random.below(30) / 100.0);
+  bench.set_watchdog(40000);
+
+  // back-to-back jobs over fuzzed archives, each block spanning one to a few buckets
+  uint16_t job_id = 0x3101;
+  for (unsigned round = 0; round < 2; ++round) {
+    std::vector<size_t> batch;
+    for (unsigned i = 0; i < 4; ++i) {
+      mcs::ArchiveSpec spec;
+      spec.blocks = uint32_t(bench.random.range(30, 120));
+      spec.value_int = bench.random.chance(0.5);
+      spec.mean_payload_bytes = uint32_t(bench.random.range(128, 1024));
+      spec.literal_probability = bench.random.below(40) / 100.0;
+      spec.special_value_probability = spec.value_int ? 0.0 : 0.05;
+      spec.window_base = spec.directory_addr = 0x1000000 * (1 + i + 4 * round);
+      mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
+      uint64_t first = 0;
+      uint64_t end = 0;
+      archive_span(archive, first, end);
+      mcs::fuzz_archive(archive, 0.2, bench.random.chance(0.7), bench.random.next());
+      archive.store(bench.memory);
+
+      mcs::Job job = job_for(archive, job_id++);
+      if (bench.random.chance(0.6)) middle_value_term(job, archive);
+      if (bench.random.chance(0.3)) add_term(job, mcs::kTermQuality, 0, bench.random.below(256), 0);
+      job.nan_ordered = bench.random.chance(0.5);
+      job.abort_on_error = bench.random.chance(0.25);
+      uint64_t per_block = bench.random.range(1, 5);
+      uint32_t count = uint32_t(std::min<uint64_t>(mcs::kMaxBuckets, spec.blocks * per_block + 8));
+      uint64_t width = std::max<uint64_t>(1, (end - first) / (spec.blocks * per_block));
+      uint64_t back = bench.random.below(4 * width);
+      set_buckets(job, count, first >= back ? first - back : 0, width);
+      prepare_area(host, job);
+      host.submit(job, mcs::Faults(), false);
+      batch.push_back(host.runs.size() - 1);
+    }
+    host.ring_doorbell();
+    host.wait_all(4000000);
+    for (size_t index : batch) {
+      JobRun& run = host.runs[index];
+      std::printf("%s, buckets %u width %llu, %u filled in the model\n",
+                  describe(run.completion).c_str(), run.job.bucket_count,
+                  (unsigned long long)run.job.bucket_width, filled_buckets(run.expected));
+      check_run(host, run);
+    }
+  }
 }
