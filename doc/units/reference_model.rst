@@ -90,6 +90,16 @@ disagreement stops the model.
 
 ``bucket_bytes`` turns the buckets into the array that follows the 64
 aggregate bytes, 32 bytes per bucket. A bucket without a sample is all zero.
+Time in range is summed modulo 2^64, which only matters when time steps back
+across an ``ORDER`` block into a bucket that already holds a long step.
+The block fields of ``Bucket`` record which blocks contributed, for printing
+a mismatch, and are not part of the entry.
+
+The top-level testbench compares the array byte for byte with
+``check_aggregate_area``. Tests that place the aggregate area with
+``prepare_area`` fill the whole 1,024-entry slot with 0xA5 first, so an entry
+the engine never writes differs from the model's zero entry, and a write past
+the last entry is found as well.
 
 Archives
 --------
@@ -208,8 +218,9 @@ that does not divide the width, samples before the origin and past the last
 bucket, a time term inside buckets, a bucket count of zero, edges clipped at
 2^64 - 1, widths of 1 and 2^64 - 1, ties of both zeros, NaNs under both
 policies and infinities, a flagged block, the abort policy and a host abort,
-and time stepping back across an ``ORDER`` block before a CRC-flagged block
-that reaches a bucket already filled. It then round-trips generated
+time stepping back across an ``ORDER`` block before a CRC-flagged block
+that reaches a bucket already filled, and a time in range that wraps modulo
+2^64. It then round-trips generated
 archives through the encoder and the decoder, including blocks at both size
 limits, and checks that stale CRCs catch every fuzzed block. It ends with
 ``model-selftest: N checks, M failed`` and exits non-zero on any failure.
