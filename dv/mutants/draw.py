@@ -50,6 +50,8 @@ TESTS = {
     "lane": {"": "unit-lane"},
     "pred": {"mcs_div64.sv": "unit-div64", "": "unit-pred"},
     "commit": {"mcs_dispatch.sv": "unit-reorder", "mcs_reorder.sv": "unit-reorder",
+               "mcs_agg.sv": "unit-agg", "mcs_bucket_ring.sv": "unit-agg",
+               "mcs_bucket_table.sv": "unit-agg",
                "mcs_result_queue.sv": "unit-reorder",
                "mcs_merge.sv": "top-interval_multi_block+top-recording_gap+top-crc_mismatch",
                "": "top-basic_job+top-float_specials+top-random_jobs"},
@@ -149,6 +151,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", default=",".join(UNITS))
+    # a later draw can be limited to the lines of one feature
+    parser.add_argument("--match", default="")
     args = parser.parse_args()
 
     existing = []
@@ -157,8 +161,10 @@ def main():
             existing = [line.rstrip("\n").split("\t") for line in handle][1:]
     taken = {(row[2], row[3]) for row in existing}
     wanted_units = args.units.split(",")
+    feature = re.compile(args.match) if args.match else None
     pool = [line for line in candidates(args.root)
-            if line[0] in wanted_units and (line[1], str(line[2])) not in taken]
+            if line[0] in wanted_units and (line[1], str(line[2])) not in taken
+            and (feature is None or feature.search(line[4]))]
     pool = shuffled(pool, args.seed)
 
     need = args.count
