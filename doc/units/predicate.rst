@@ -34,11 +34,12 @@ is:
 
 An edge is valid when its term is a time term below the term count and the
 edge can fall strictly inside a run, so ``low`` must be nonzero and ``high``
-below 2^64 - 1. The valid edges are then sorted in ascending order by an
-odd-even transposition network over the 16 edge registers, one pass per cycle
-for 16 cycles. ``elem_ready_o`` is low from ``job_start`` until the sort is
-done, so the first element of a job is taken no earlier than 17 cycles after
-``job_start``.
+below 2^64 - 1. The edge registers take ``high`` as it is at ``job_start`` and add
+1 in the next cycle, away from the job port. The valid edges are then sorted
+in ascending order by an odd-even transposition network over the 16 edge
+registers, one pass per cycle for 16 cycles. ``elem_ready_o`` is low from
+``job_start`` until the sort is done, so the first element of a job is taken
+no earlier than 18 cycles after ``job_start``.
 
 Term evaluation
 ---------------
@@ -131,7 +132,7 @@ these steps:
    bucket edge the cursor steps, and the cuts by addition below take over
    while the rest of the piece still reaches the next bucket edge.
 
-A cut takes 25 cycles when the divider is free. Edges that fall between the
+A cut takes 26 cycles when the divider is free. Edges that fall between the
 same two samples are skipped, so a run crossing
 ``k`` distinct term edges costs at most ``k`` divisions for them. A quotient
 that would leave no sample for the rest of the run can only come from an
@@ -149,7 +150,10 @@ bound, saturating at 2^64. A step into position ``bucket_count + 1`` sets the
 bound to 2^64, so the cursor never passes that position, because no
 timestamp reaches 2^64. Positions and bounds follow the table of the
 microarchitecture document, and a bucket count of zero gives every block
-position 1 and a bound of 2^64.
+position 1 and a bound of 2^64. The cursor also keeps the bound one position
+ahead, and the lane registers each compare that decides a step against both
+bounds. The bound the cursor holds in the next cycle picks the right one, so
+a step never waits on a 64-bit compare.
 
 A piece leaves only once its first sample is below the high bound, so every
 sample of a matching piece lies in the piece's position. A piece that does
@@ -168,20 +172,21 @@ bucket edge costs one cycle: the bucket holds ``q + 1`` samples and ``o``
 becomes ``o + step - r`` when ``o < r``, and otherwise ``q`` samples with
 ``o`` becoming ``o - r``. The piece is sent from ``E + o`` (none when the
 count is zero), ``E`` takes the high bound and the cursor steps. Once the rest
-no longer reaches the high bound, or a term edge lies below it, the walk goes
-on from ``E + o`` at step 1.
+no longer reaches the high bound, or a term edge lies below it, the walk
+resumes from ``E + o`` at step 1 one cycle later.
 
 .. list-table::
    :header-rows: 1
 
    * - Edge crossed
      - Cost
-   * - between two elements, or between two samples of a piece
-     - one cycle for the cursor step
+   * - between two elements, or inside a piece that does not match
+     - one cycle for the cursor step, taken when a later piece starts past
+       the edge
    * - inside a matching piece, the first of the piece
-     - one division, 25 cycles with the divider free
+     - one division, 26 cycles with the divider free
    * - inside a matching piece, the second for a new step
-     - one more division, 20 cycles with the divider free
+     - one more division, 21 cycles with the divider free
    * - inside a matching piece, any further one
      - one cycle
 
@@ -193,7 +198,8 @@ Abort and job start
 
 ``abort_i`` and ``job_start_i`` clear every stage, the walk and the output
 word, and the next element loads the cursor. ``job_start_i`` also drops the
-kept ``width / step``. While ``abort_i`` is high, elements are accepted and dropped. A division
+kept ``width / step``. While ``abort_i`` is high, elements are accepted and
+dropped. A division
 granted before the flush still returns a response, so the lane marks it and
 drops the response when it arrives, and it requests no new division until
 then.
@@ -326,14 +332,16 @@ the run going.
      - Checks
      - Failed
    * - ``make unit-div64``
-     - seed 1, 20,000 random divisions
-     - 2,779,059
+     - seed 1, 20,000 random divisions, 14,738 of them with a quotient below
+       2^17
+     - 1,416,761
      - 0
    * - ``make unit-pred``
-     - seed 1, 400 random jobs, 69 of them aborted
-     - 30,577
+     - seed 1, 400 random jobs and 18 directed bucket jobs, 79 aborted,
+       25,205 partials compared
+     - 284,478
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each
-     - about 100,000 per seed
+     - 797,698 to 973,418 per seed
      - 0

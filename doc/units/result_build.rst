@@ -17,8 +17,10 @@ through the fork, the span stage and the predicate lane.
 Piece span
 ----------
 
-``mcs_piece_span`` is a three-stage elastic pipeline whose last stage is the
-output register.
+``mcs_piece_span`` is a five-stage elastic pipeline whose last stage is the
+output register. Each 64-bit add is split into two 32-bit halves in
+consecutive stages, with the carry of the lower half registered between
+them.
 
 .. list-table::
    :header-rows: 1
@@ -26,11 +28,17 @@ output register.
    * - Stage
      - Work
    * - M
-     - four 16x16 partial products of ``count * step`` for ``piece[0]``, and
-       ``time_start + step`` for ``piece[1]``
+     - four 16x16 partial products of ``count * step`` for ``piece[0]``
    * - S
-     - sum of the partial products, and ``time_start - step`` for ``piece[0]``
+     - lower halves of the sum of the partial products, of
+       ``time_start - step`` for ``piece[0]`` and of ``time_start + step``
+       for ``piece[1]``
    * - E
+     - upper halves of the three, lower half of ``time_start + span0`` for
+       ``piece[0]``
+   * - F
+     - upper half of ``time_start + span0``
+   * - O
      - output register
 
 .. list-table::
@@ -44,6 +52,8 @@ output register.
      - ``count * step`` of ``piece[0]``
    * - ``before0``
      - ``time_start - step`` of ``piece[0]``
+   * - ``stop0``
+     - ``time_start + span0`` of ``piece[0]``, the time after its last sample
    * - ``stop1``
      - ``time_start + step`` of ``piece[1]``, which always holds one sample
 
@@ -51,8 +61,8 @@ Interval builder
 ----------------
 
 The builder has one stage and a registered output. The stage registers the
-end of each piece, the time after its last sample, which is
-``time_start + span0`` for ``piece[0]`` and ``stop1`` for ``piece[1]``.
+end of each piece, the time after its last sample, which is ``stop0`` for
+``piece[0]`` and ``stop1`` for ``piece[1]``.
 
 The stage keeps the open interval of the current block (start time, end
 time, sample count, ``at_first``) and a flag that the block has had a sample.
@@ -111,11 +121,13 @@ Every field but ``status`` and ``offset`` is zero when no sample of the block
 matched. Time in range wraps modulo 2^64.
 
 The aggregate lane has three stages. The first forms the signed product
-``value * count`` of ``piece[0]``, picks the lower and higher of the two
-pieces by key, keeping ``piece[0]`` on equal keys, finds the pair's first and
-last sample (``before0 + span0`` for ``piece[0]``) and zeroes the span and step
-of a piece that does not match. The second sums the pair's count, product and
-time in range, the last a plain 64-bit add. The third adds the pair into the
+``value * count`` of ``piece[0]`` as two 16x16 products, one for each half of
+the value, with the value of ``piece[1]`` added into the lower product's
+adder tree. It also picks the lower and higher of the two pieces by key,
+keeping ``piece[0]`` on equal keys, finds the pair's first and last sample
+(``before0 + span0`` for ``piece[0]``), and zeroes every operand of a piece
+that does not match. The second sums the pair's count, its signed total from
+the two products, and its time in range, each a plain two-operand add. The third adds the pair into the
 block accumulators and replaces the minimum or maximum only on a strictly
 lower or higher key, so the earliest sample keeps a tie across words too.
 

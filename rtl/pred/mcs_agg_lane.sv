@@ -29,6 +29,9 @@ module mcs_agg_lane
   localparam int unsigned CountWidth = SampleCountWidth + 1;
   localparam int unsigned ProductWidth = ValueWidth + CountWidth;
   localparam int unsigned PairSumWidth = ProductWidth + 1;
+  localparam int unsigned ValueHalf = ValueWidth / 2;
+  localparam int unsigned HalfProductWidth = ValueHalf + SampleCountWidth + 1;
+  localparam int unsigned LowSumWidth = HalfProductWidth + 1;
   localparam int unsigned SumWidth = 64;
 
   typedef struct packed {
@@ -46,13 +49,14 @@ module mcs_agg_lane
 
   // stage a: products, pair order, last sample
   logic a_valid_q;
-  // the end of piece 1 serves the interval builder
+  // the piece ends serve the interval builder
   /* verilator lint_off UNUSEDSIGNAL */
   span_word_t a_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] a_match;
   logic [1:0][ValueWidth-1:0] a_key;
-  logic signed [ProductWidth-1:0] a_product0;
+  logic signed [LowSumWidth-1:0] a_product_low;
+  logic signed [HalfProductWidth-1:0] a_product_high;
   logic a_min_second;
   logic a_max_second;
   logic [BucketCountWidth-1:0] a_pos;
@@ -64,8 +68,8 @@ module mcs_agg_lane
   status_e b_status_q;
   logic [PayloadLengthWidth-1:0] b_offset_q;
   logic [1:0] b_match_q;
-  logic signed [ProductWidth-1:0] b_product0_q;
-  logic [ValueWidth-1:0] b_value1_q;
+  logic signed [LowSumWidth-1:0] b_product_low_q;
+  logic signed [HalfProductWidth-1:0] b_product_high_q;
   logic [1:0][SampleCountWidth-1:0] b_count_q;
   logic [TimeWidth-1:0] b_span0_q;
   logic [TimeWidth-1:0] b_step1_q;
@@ -190,8 +194,17 @@ module mcs_agg_lane
   assign a_pos = a_match[0] ? a_word_q.word.piece[0].bucket_pos : a_word_q.word.piece[1].bucket_pos;
   assign a_in_range = (a_pos != '0) && (a_pos <= job_i.bucket_count);
 
-  assign a_product0 = $signed(
-    a_word_q.word.piece[0].value
+  // value times count as two 16x16 products, the second value joining the lower one as one more
+  // row of its adder tree, so the next stage adds two operands
+  assign a_product_low = $signed(
+    {1'b0, a_match[0] ? a_word_q.word.piece[0].value[ValueHalf-1:0] : ValueHalf'(0)}
+  ) * $signed(
+    {1'b0, a_word_q.word.piece[0].count}
+  ) + (a_match[1] ? LowSumWidth'($signed(
+    a_word_q.word.piece[1].value
+  )) : '0);
+  assign a_product_high = $signed(
+    a_match[0] ? a_word_q.word.piece[0].value[ValueWidth-1:ValueHalf] : ValueHalf'(0)
   ) * $signed(
     {1'b0, a_word_q.word.piece[0].count}
   );
@@ -213,8 +226,8 @@ module mcs_agg_lane
       b_status_q <= a_word_q.word.status;
       b_offset_q <= a_word_q.word.offset;
       b_match_q <= a_match;
-      b_product0_q <= a_product0;
-      b_value1_q <= a_word_q.word.piece[1].value;
+      b_product_low_q <= a_product_low;
+      b_product_high_q <= a_product_high;
       b_count_q[0] <= a_word_q.word.piece[0].count;
       b_count_q[1] <= a_word_q.word.piece[1].count;
       b_span0_q <= a_match[0] ? a_word_q.span0 : '0;
@@ -244,10 +257,7 @@ module mcs_agg_lane
       f_count_q <= (b_match_q[0] ? CountWidth'(b_count_q[0]) : '0) +
           (b_match_q[1] ? CountWidth'(b_count_q[1]) : '0);
       f_time_q <= b_span0_q + b_step1_q;
-      f_pair_sum_q <= (b_match_q[0] ? PairSumWidth'(b_product0_q) : '0) +
-          (b_match_q[1] ? PairSumWidth'($signed(
-        b_value1_q
-      )) : '0);
+      f_pair_sum_q <= PairSumWidth'(b_product_low_q) + (PairSumWidth'(b_product_high_q) <<< ValueHalf);
       f_first_q <= b_first_q;
       f_last_q <= b_last_q;
       f_min_q <= b_min_q;

@@ -47,7 +47,8 @@ module mcs_pred_lane
     PieceRateWait,
     PieceRateSet,
     PieceCount,
-    PieceBucket
+    PieceBucket,
+    PieceResume
   } piece_state_e;
 
   // job setup
@@ -135,7 +136,8 @@ module mcs_pred_lane
   logic next_found_q;
   logic [TimeWidth-1:0] dividend_q;
   span_parts_t piece_parts_q;
-  logic [TimeWidth-1:0] piece_span_q;
+  logic [TimeWidth-1:0] piece_end_q;
+  logic [TimeWidth-1:0] resume_time_q;
   logic discard_q;
   logic term_cut_q;
   logic bucket_cut_q;
@@ -611,8 +613,11 @@ module mcs_pred_lane
           end
           PieceBucket: begin
             if (!reach_q) begin
-              piece_state_q <= PieceScan;
+              piece_state_q <= PieceResume;
             end
+          end
+          PieceResume: begin
+            piece_state_q <= PieceScan;
           end
           PieceLast: begin
             if (out_free) begin
@@ -676,12 +681,13 @@ module mcs_pred_lane
       PieceMultiply: begin
         piece_parts_q <= span_parts(piece_count_q, d_elem_q.step);
       end
+      // the next piece start is summed here, so the emit cycle only moves registers
       PieceSum: begin
-        piece_span_q <= span_sum(piece_parts_q);
+        piece_end_q <= piece_time_q + span_sum(piece_parts_q);
       end
       PieceEmit: begin
         if (out_free) begin
-          piece_time_q <= piece_time_q + piece_span_q;
+          piece_time_q <= piece_end_q;
           piece_left_q <= piece_left_q - piece_count_q;
           cut_edge_q   <= cursor_edge[TimeWidth-1:0];
         end
@@ -705,8 +711,11 @@ module mcs_pred_lane
             piece_left_q <= piece_left_q - bucket_count;
           end
         end else begin
-          piece_time_q <= cut_edge_q + cut_offset_q;
+          resume_time_q <= cut_edge_q + cut_offset_q;
         end
+      end
+      PieceResume: begin
+        piece_time_q <= resume_time_q;
       end
       default: begin
       end

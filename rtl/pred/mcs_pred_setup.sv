@@ -42,6 +42,7 @@ module mcs_pred_setup
 
   logic [PassWidth-1:0] passes_left_q;
   logic odd_pass_q;
+  logic bump_q;
   logic [Edges-1:0][TimeWidth-1:0] sort_edge_q;
   logic [Edges-1:0] sort_valid_q;
 
@@ -70,7 +71,7 @@ module mcs_pred_setup
 
     // an edge of 0 or 2^64 can never fall strictly inside a run
     assign job_edge[2*t] = job_i.terms[t].low;
-    assign job_edge[2*t+1] = job_i.terms[t].high + 1'b1;
+    assign job_edge[2*t+1] = job_i.terms[t].high;
     assign job_edge_valid[2*t] = term_used[t] && (job_i.terms[t].kind == TermTime) &&
         (job_i.terms[t].low != '0);
     assign job_edge_valid[2*t+1] = term_used[t] && (job_i.terms[t].kind == TermTime) &&
@@ -119,19 +120,28 @@ module mcs_pred_setup
         quality_high_o[t] <= job_i.terms[t].high[QualityWidth-1:0];
       end
       edge_o <= job_edge;
+    end else if (bump_q) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        edge_o[2*t+1] <= edge_o[2*t+1] + 1'b1;
+      end
     end
   end
 
-  // edge sort, one odd-even transposition pass per cycle after job start
+  // high bounds are loaded as they are and take their + 1 in the next cycle, away from the job
+  // port; the edge sort follows, one odd-even transposition pass per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bump_q <= 1'b0;
       passes_left_q <= '0;
       odd_pass_q <= 1'b0;
       sort_valid_q <= '0;
     end else if (job_start_i) begin
+      bump_q <= 1'b1;
       passes_left_q <= PassWidth'(Edges);
       odd_pass_q <= 1'b0;
       sort_valid_q <= job_edge_valid;
+    end else if (bump_q) begin
+      bump_q <= 1'b0;
     end else if (passes_left_q != '0) begin
       passes_left_q <= passes_left_q - 1'b1;
       odd_pass_q <= !odd_pass_q;
@@ -149,6 +159,10 @@ module mcs_pred_setup
   always_ff @(posedge clk_i) begin
     if (job_start_i) begin
       sort_edge_q <= job_edge;
+    end else if (bump_q) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        sort_edge_q[2*t+1] <= sort_edge_q[2*t+1] + 1'b1;
+      end
     end else if (passes_left_q != '0) begin
       for (int unsigned k = 0; k + 1 < Edges; k++) begin
         if (k[0] == odd_pass_q && swap(
@@ -161,7 +175,7 @@ module mcs_pred_setup
     end
   end
 
-  assign ready_o = (passes_left_q == '0);
+  assign ready_o = (passes_left_q == '0) && !bump_q;
   assign sorted_edge_o = sort_edge_q;
   assign sorted_valid_o = sort_valid_q;
 

@@ -93,7 +93,7 @@ module mcs_result_build
         f_piece_q[i].start <= in_i.word.piece[i].time_start;
         f_piece_q[i].count <= in_i.word.piece[i].count;
       end
-      f_piece_q[0].stop <= in_i.word.piece[0].time_start + in_i.span0;
+      f_piece_q[0].stop <= in_i.stop0;
       f_piece_q[1].stop <= in_i.stop1;
     end
   end
