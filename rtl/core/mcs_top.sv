@@ -61,6 +61,7 @@ module mcs_top
   logic [Lanes-1:0] line_free;
   logic drain_valid;
   drain_beat_t drain_beat;
+  logic [Lanes-1:0] rd_mem_wait;
   logic [Lanes-1:0] integ_block_valid;
   logic [Lanes-1:0] integ_block_ready;
   logic [Lanes-1:0] lane_beat_valid;
@@ -96,13 +97,8 @@ module mcs_top
   logic [Lanes-1:0] lane_starved;
   logic [Lanes-1:0] lane_timeout;
   logic [Lanes-1:0][PayloadPosWidth-1:0] lane_timeout_number;
-  // the read DMA takes no payload skip yet and reports no memory wait, so every starved
-  // cycle counts
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0] lane_skip_valid;
   payload_skip_t [Lanes-1:0] lane_skip;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [Lanes-1:0] rd_mem_wait;
   logic [Lanes-1:0] pred_valid;
   pred_out_t [Lanes-1:0] pred_out;
   logic [Lanes-1:0] pred_ready;
@@ -272,12 +268,9 @@ module mcs_top
     .pay_i          (pay_cmd),
     .pay_ready_o    (pay_ready),
     .line_free_i    (line_free),
-    // tied off until the lanes' payload skips are connected
-    .skip_valid_i   ('0),
-    .skip_i         ('0),
-    // verilator lint_off PINCONNECTEMPTY
-    .mem_wait_o     (),
-    // verilator lint_on PINCONNECTEMPTY
+    .skip_valid_i   (lane_skip_valid),
+    .skip_i         (lane_skip),
+    .mem_wait_o     (rd_mem_wait),
     .drain_valid_o  (drain_valid),
     .drain_o        (drain_beat),
     .idle_o         (rd_idle),
@@ -595,8 +588,6 @@ module mcs_top
     .wr_cmd_o      (wr_cmd[WriteClientAggregate]),
     .wr_ready_i    (wr_ready[WriteClientAggregate])
   );
-
-  assign rd_mem_wait = '1;
 
   // error manager
   mcs_err_mgr #(
