@@ -125,12 +125,17 @@ freed one cycle later. A burst therefore drains while it still arrives, and beat
 different lanes and clients can alternate from cycle to cycle, while each
 destination keeps its own order. An entry that reaches an empty head register
 takes one cycle more than one that follows a granted entry. A beat becomes
-ready only in the cycle after its write, so the buffer never reads a word in
+ready in the cycle after it is counted, and the buffer never reads a word in
 the cycle it is written, which an assertion checks.
 
 The returning beat's slot is decoded to one-hot when the R beat is captured,
 and each slot keeps a flag that its next write is its last, so no adder or
-wide multiplexer lies between the capture register and the slot table.
+wide multiplexer lies between the capture register and the slot table. The
+slot table counts the beat in the cycle after capture, and the buffer and
+error marks are written one cycle later still from a write register, so the
+slot multiplexer that forms the address does not drive the write decoder. The
+reader reads a beat two cycles after its count at the earliest, after the
+write.
 
 The read address is registered before it reaches the buffer and the error
 marks, because the marks are held in registers and their read multiplexer

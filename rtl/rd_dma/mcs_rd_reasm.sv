@@ -86,6 +86,10 @@ module mcs_rd_reasm
   logic write_en;
   logic write_final;
   logic [BufferAddrWidth-1:0] write_addr;
+  logic write_q;
+  logic [BufferAddrWidth-1:0] write_addr_q;
+  logic [DataWidth-1:0] write_data_q;
+  logic write_error_q;
 
   // destination queues
   logic [Sources-1:0] queue_push;
@@ -191,6 +195,25 @@ module mcs_rd_reasm
   assign write_en = write_hit != '0;
   assign write_final = (write_hit & slot_closing_q) != '0;
   assign write_addr = {r_slot, slot_count_q[r_slot][BeatIndexWidth-1:0]};
+
+  // The buffer is written one cycle after the slot table counts the beat, which keeps the slot
+  // multiplexer apart from the write decoder. The reader reads a beat two cycles after its
+  // count at the earliest, so the word is in place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_en) begin
+      write_addr_q  <= write_addr;
+      write_data_q  <= r_q.data;
+      write_error_q <= r_q.resp[1];
+    end
+  end
 
   // beat index of a slot written by the next cycle, counting this cycle's write
   function automatic logic beat_written(input beats_t count, input logic hit, input beats_t index);
@@ -464,9 +487,9 @@ module mcs_rd_reasm
     .Depth(BufferWords)
   ) u_buffer (
     .clk_i  (clk_i),
-    .we_i   (write_en),
-    .waddr_i(write_addr),
-    .wdata_i(r_q.data),
+    .we_i   (write_q),
+    .waddr_i(write_addr_q),
+    .wdata_i(write_data_q),
     .re_i   (fetch_read_q),
     .raddr_i(fetch_addr_q),
     .rdata_o(buffer_rdata)
@@ -477,9 +500,9 @@ module mcs_rd_reasm
     .Depth(BufferWords)
   ) u_error (
     .clk_i  (clk_i),
-    .we_i   (write_en),
-    .waddr_i(write_addr),
-    .wdata_i(r_q.resp[1]),
+    .we_i   (write_q),
+    .waddr_i(write_addr_q),
+    .wdata_i(write_error_q),
     .re_i   (fetch_read_q),
     .raddr_i(fetch_addr_q),
     .rdata_o(error_rdata)
@@ -567,7 +590,7 @@ module mcs_rd_reasm
   end
 
   assign idle_o = (slot_busy_q == '0) && (queue_empty == '1) && (head_valid_q == '0) && !fetch_valid_q
-      && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q;
+      && !stage_valid_q && (out_valid_q == '0) && !drain_valid_q && !r_valid_q && !write_q;
 
   // checks
   beat_for_open_slot :
@@ -583,7 +606,7 @@ module mcs_rd_reasm
 
   no_read_of_written_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_en && fetch_read_q |-> write_addr != fetch_addr_q);
+    write_q && fetch_read_q |-> write_addr_q != fetch_addr_q);
 
   alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
