@@ -135,6 +135,14 @@ TB_TEST(bucket_span_all) {
   set_buckets(across, 1024, 50001, 31);
   JobRun& second = run_buckets(host, across);
   bench.checks.equal(filled_buckets(second.expected), 1024, "every bucket filled (test construction)");
+
+  // one run segment alone covers all 1,024 buckets of width 19
+  mcs::Job single = job_for(archive, 0x3013);
+  set_buckets(single, 1024, plans[1].base_time + 2, 19);
+  JobRun& third = run_buckets(host, single);
+  bench.checks.equal(filled_buckets(third.expected), 1024, "every bucket filled (test construction)");
+  bench.checks.check(plans[1].base_time + 2 + 1024 * 19 < block_end(plans[1]),
+                     "the run passes the last bucket (test construction)");
 }
 
 TB_TEST(bucket_outside) {
