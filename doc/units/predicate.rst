@@ -318,7 +318,10 @@ checks that a job makes no more divisions than there are distinct term edges
 inside its runs plus two for each piece they leave in a run that crosses a
 bucket edge, none when no edge is inside, and that a job of 16,004
 elements without edges and with ready outputs is taken whole at 0.99 elements
-per cycle or more (16,007 cycles are measured). While ``abort_i`` is high, no
+per cycle or more (16,007 cycles are measured). A second such job has 1,024
+buckets of 300 samples whose edges all fall between runs, and must take no
+more than one cycle per element and one per edge crossed, plus 16 (16,168
+cycles are measured for 16,004 elements and 159 edges). While ``abort_i`` is high, no
 record or summary may be valid after the first cycle, which is the one cycle
 the output registers take to clear. A job that runs past a cycle limit set by
 its elements and edges fails, so a design that repeats outputs cannot keep
@@ -337,11 +340,11 @@ the run going.
      - 1,416,761
      - 0
    * - ``make unit-pred``
-     - seed 1, 400 random jobs and 18 directed bucket jobs, 79 aborted,
-       25,205 partials compared
-     - 284,478
+     - seed 1, 400 random jobs and 18 directed bucket jobs, 77 aborted,
+       20,802 partials compared
+     - 250,935
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each
-     - 797,698 to 973,418 per seed
+     - 740,241 to 977,788 per seed
      - 0

@@ -483,6 +483,13 @@ class Bench {
     for (const auto& samples : block_samples) {
       for (const Sample& sample : samples) all.push_back(&sample);
     }
+    if (throughput && aligned_buckets_ && !all.empty()) {
+      // edges fall between runs of three samples and never inside one
+      job.bucket_count = 1024;
+      job.bucket_origin = all.front()->time;
+      job.bucket_width = 300;
+      return;
+    }
     if (throughput || all.empty()) {
       job.bucket_count = 0;
       job.bucket_origin = rng_();
@@ -549,14 +556,15 @@ class Bench {
     uint64_t time = (!throughput && rng_() % 4 == 0) ? ~0ull - (rng_() >> (rng_() % 64))
                                                      : rng_() >> (2 + rng_() % 40);
     for (int b = 0; b < blocks; ++b) {
-      const uint64_t gap = rng_() % 5000;
+      // gaps that keep every run start on a multiple of three samples from the first
+      const uint64_t gap = aligned_buckets_ ? 3 * (rng_() % 1000) : rng_() % 5000;
       if (time > ~0ull - gap - 1) break;
       time += gap;
       std::vector<Sample> samples;
       uint32_t budget = throughput ? 12000
                         : short_blocks ? 1 + static_cast<uint32_t>(rng_() % 40)
                                        : 1 + static_cast<uint32_t>(rng_() % (rng_() % 4 ? 400 : 20000));
-      uint64_t step = random_step();
+      uint64_t step = aligned_buckets_ ? 1 : random_step();
       uint8_t quality = rng_() % 6;
       uint32_t value = random_value(job.value_int);
       while (budget > 0 && samples.size() < kMaxBlockSamples) {
@@ -941,14 +949,29 @@ class Bench {
     check(divisions <= division_bound, "more divisions than edges inside runs", divisions);
     if (division_bound == 0) check(divisions == 0, "division without an edge inside a run", divisions);
     if (throughput) {
+      // each bucket edge between two elements of a block costs one cursor step
+      uint64_t edges = 0;
+      uint32_t block_position = 0;
+      bool block_open = false;
+      for (const Element& element : elements) {
+        if (element.kind == kElemEnd) {
+          block_open = false;
+          continue;
+        }
+        const uint32_t position = bucket_position(job, element.time);
+        if (block_open) edges += position - block_position;
+        block_position = position;
+        block_open = true;
+      }
       const uint64_t span = last_accept - first_accept + 1;
       const double rate = static_cast<double>(next) / static_cast<double>(span);
       check(elements.size() >= kMinRateElements, "throughput job too short to measure", elements.size());
       check(next == elements.size(), "throughput job left elements unaccepted", next);
-      check(rate >= kMinElementRate, "element rate below 0.99 per cycle", span);
-      check(span <= elements.size() + 16, "one element per cycle without edges", span);
-      std::printf("throughput job: %zu of %zu elements in %llu cycles, %.4f per cycle\n", next,
-                  elements.size(), static_cast<unsigned long long>(span), rate);
+      if (edges == 0) check(rate >= kMinElementRate, "element rate below 0.99 per cycle", span);
+      check(span <= elements.size() + edges + 16, "one element per cycle and one cycle per edge", span);
+      std::printf("throughput job: %zu of %zu elements and %llu bucket edges in %llu cycles, %.4f per cycle\n",
+                  next, elements.size(), static_cast<unsigned long long>(edges),
+                  static_cast<unsigned long long>(span), rate);
     }
   }
 
@@ -973,6 +996,9 @@ class Bench {
   uint64_t summaries_checked_ = 0;
   uint64_t partials_checked_ = 0;
   bool slow_summaries_ = false;
+
+ public:
+  bool aligned_buckets_ = false;
   int other_phase_ = 0;
   uint64_t other_dividend_ = 0;
   uint64_t other_divisor_ = 1;
@@ -999,6 +1025,9 @@ int main(int argc, char** argv) {
   bench.set_verbose(context.commandArgsPlusMatch("verbose")[0] != 0);
   bench.reset();
   bench.random_job(true, 0);
+  bench.aligned_buckets_ = true;
+  bench.random_job(true, 0);
+  bench.aligned_buckets_ = false;
   for (int which = 0; which < 9; ++which) {
     bench.bucket_job(which, true);
     bench.bucket_job(which, false);
