@@ -127,9 +127,10 @@ adder tree. It also picks the lower and higher of the two pieces by key,
 keeping ``piece[0]`` on equal keys, finds the pair's first and last sample
 (``before0 + span0`` for ``piece[0]``), and zeroes every operand of a piece
 that does not match. The second sums the pair's count, its signed total from
-the two products, and its time in range, each a plain two-operand add. The third adds the pair into the
-block accumulators and replaces the minimum or maximum only on a strictly
-lower or higher key, so the earliest sample keeps a tie across words too.
+the two products, and its time in range, each a plain two-operand add. The
+third adds the pair into the block accumulators and replaces the minimum or
+maximum only on a strictly lower or higher key, so the earliest sample keeps
+a tie across words too.
 
 Bucket partials
 ---------------
@@ -166,7 +167,7 @@ Partial arbiter
 ``mcs_part_arbiter`` sits in front of the record FIFO of the result queue and
 merges the builder's records with the aggregate lane's partials. It counts
 the blocks whose summary has entered the queue but whose ``RecordBlockEnd``
-has not (0 to 7, never more than two in practice).
+has not, in three bits that an assertion keeps from wrapping.
 
 .. list-table::
    :header-rows: 1
@@ -192,8 +193,8 @@ Abort and job start
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
 block accumulators, the open partial, the arbiter's count and the output
-registers of all units. Words offered while
-``abort_i`` is high are taken and dropped.
+registers of all units. Words offered while ``abort_i`` is high are taken and
+dropped.
 
 Assumptions
 -----------
