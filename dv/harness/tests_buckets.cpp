@@ -828,3 +828,64 @@ TB_TEST(bucket_random_dense) {
     }
   }
 }
+
+TB_TEST(bucket_watchdog_partial) {
+  Host host(bench);
+  host.layout.watchdog = 3000;
+  start(bench, host);
+
+  // block 2 streams its first KiB into buckets, then the rest of its payload is held for
+  // 7,500 cycles, past the decode limit and below the read timeout
+  std::vector<BlockPlan> plans(5);
+  uint64_t base = 400000;
+  for (size_t k = 0; k < plans.size(); ++k) {
+    uint32_t current = 0;
+    plans[k].base_time = base;
+    uint32_t samples = k == 2 ? 3000 : 400;
+    plans[k].segments = {mcs::step_segment(3), values(alternating(samples, uint32_t(k + 1), 40), current),
+                         mcs::end_segment()};
+    base = block_end(plans[k]);
+  }
+  mcs::Archive archive = build_archive(plans, true);
+  store_raw(bench, archive);
+
+  const uint32_t held = 2;
+  uint64_t payload = archive.window_base + archive.headers[held].payload_offset;
+  uint64_t padded = (archive.headers[held].payload_length + 31) & ~uint64_t(31);
+  MemoryOptions& options = bench.axi.options;
+  options.hold_low = (payload + 1024) & ~uint64_t(1023);
+  options.hold_high = payload + padded;
+  options.hold_cycles = 7500;
+  bench.axi.clear_hold_marks();
+
+  mcs::Job job = job_for(archive, 0x3111);
+  set_buckets(job, 64, plans[0].base_time + 7, 125);
+  prepare_area(host, job);
+  JobRun& run = host.submit(job);
+  host.wait_done(run);
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
+  std::printf("%s\n", describe(run.completion).c_str());
+
+  // the parse position is left open up to the first byte that had not arrived
+  uint32_t offset = 0;
+  for (const QlogRecord& entry : run.qlog) {
+    if (entry.block_index == held) offset = entry.offset;
+  }
+  uint64_t arrived = ((payload + 1024) & ~uint64_t(1023)) - payload;
+  std::printf("block %u ended at offset %u, %llu bytes arrived before the hold\n", held, offset,
+              (unsigned long long)arrived);
+  bench.checks.check(offset <= arrived, format("WATCHDOG offset %u past the first missing byte %llu",
+                                               offset, (unsigned long long)arrived));
+  bench.checks.check(offset > 0, "block 2 decoded part of its payload (test construction)");
+  mcs::Faults faults;
+  faults.watchdog_blocks[held] = offset;
+  mcs::Expected expected = mcs::run_reference(bench.memory, run.job, run.regs, faults);
+  expected.payload_bytes_max = std::max(expected.payload_bytes_max, expected.payload_bytes);
+  expected.payload_bytes -= padded - arrived;
+  bench.checks.equal(expected.status[held], mcs::kStatusWatchdog, "model status of the held block");
+  check_run(host, run, expected);
+
+  mcs::Job after = job_for(archive, 0x3112);
+  set_buckets(after, 64, plans[0].base_time + 7, 125);
+  run_buckets(host, after);
+}
