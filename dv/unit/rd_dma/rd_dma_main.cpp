@@ -997,6 +997,8 @@ void test_skip_unissued(Bench& bench) {
   bench.run(300);
   bench.check(bench.ar_count() - ar_before == 4, "four bursts within the lane credit",
               bench.ar_count() - ar_before);
+  bench.check(bench.top()->mem_wait_o == (1u << lane), "memory wait of the held lane only",
+              bench.top()->mem_wait_o);
   bench.skip(lane, 0);
   bench.run(20);
   Settings settings = skip_settings(100);
@@ -1076,6 +1078,8 @@ void test_skip_late_beats(Bench& bench) {
   bench.add_payload(lane, held, 2048);
   bench.add_payload(lane, kWindowBase + 0x90000, 1024);
   bench.run(300);
+  bench.check(bench.top()->mem_wait_o == (1u << lane), "memory wait of the held lane only",
+              bench.top()->mem_wait_o);
   bench.skip(lane, 0);
   bench.run(300);
   bench.check(bench.drained(lane, 1) == 32, "next payload drained before the late beats",
