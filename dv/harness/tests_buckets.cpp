@@ -725,9 +725,11 @@ TB_TEST(bucket_throughput) {
   uint64_t median = spans.empty() ? 1 : spans[spans.size() / 2];
   uint64_t runs_per_edge = bench.plusarg("runs_per_edge", 3);
   uint64_t width = std::max<uint64_t>(1, runs_per_edge * median);
-  // the buckets start at the first block from the middle on without a step of 2^20 ns or more,
-  // so every bucket holds samples; +spread=1 spreads them over the whole archive instead
-  size_t start_block = archive.headers.size() / 2;
+  // the buckets start at the first block from the middle (or +origin_block) on without a step
+  // of 2^20 ns or more, so every bucket holds samples; +spread=1 spreads them over the whole
+  // archive instead
+  size_t start_block = std::min<size_t>(bench.plusarg("origin_block", archive.headers.size() / 2),
+                                        archive.headers.size() - 1);
   for (size_t k = start_block; k < archive.segments.size(); ++k) {
     bool long_step = false;
     for (const Segment& segment : archive.segments[k]) {
