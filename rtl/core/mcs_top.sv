@@ -129,10 +129,7 @@ module mcs_top
   logic [Lanes-1:0] div_req_ready;
   logic [Lanes-1:0] div_rsp_valid;
   logic [TimeWidth-1:0] div_quotient;
-  // the lanes form the ceiling from the quotient alone
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [TimeWidth-1:0] div_remainder;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // commit path
   logic commit_valid;
