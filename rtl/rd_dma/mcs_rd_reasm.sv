@@ -111,6 +111,8 @@ module mcs_rd_reasm
   logic [Sources-1:0] head_skipped;
   logic [Sources-1:0] head_filler;
   logic [Sources-1:0] beat_request;
+  logic [Sources-1:0] skip_request;
+  logic [Lanes-1:0] skip_ready_q;
   logic [Lanes-1:0] mem_wait_q;
 
   // reader
@@ -358,6 +360,22 @@ module mcs_rd_reasm
 
       assign head_skipped[i] = skipped_i[Lane][head_q[i].pos];
 
+      // Registered so that the position lookup stays off the reader's arbiter. A skip therefore
+      // starts the fillers of a head whose beat has not arrived one cycle later.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          skip_ready_q[Lane] <= 1'b0;
+        end else if (queue_pop[i]) begin
+          skip_ready_q[Lane] <= skipped_i[Lane][queue_head[i].pos];
+        end else if (select_grant[i] && final_q[i]) begin
+          skip_ready_q[Lane] <= 1'b0;
+        end else begin
+          skip_ready_q[Lane] <= head_valid_q[i] && head_skipped[i];
+        end
+      end
+
+      assign skip_request[i] = skip_ready_q[Lane];
+
       // the lane's oldest undrained beat waits for an issued read
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -376,10 +394,11 @@ module mcs_rd_reasm
       assign done_pos_o[Lane] = head_q[i].pos;
     end else begin : g_client
       assign head_skipped[i] = 1'b0;
+      assign skip_request[i] = 1'b0;
     end
 
     assign head_filler[i]  = head_q[i].synthetic || head_skipped[i];
-    assign beat_request[i] = ready_q[i] || (head_valid_q[i] && head_skipped[i]);
+    assign beat_request[i] = ready_q[i] || skip_request[i];
   end
 
   assign mem_wait_o = mem_wait_q;
@@ -655,6 +674,11 @@ module mcs_rd_reasm
 
   ready_with_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~head_valid_q) == '0);
+
+  // a head asks as a filler only while its payload is still skipped
+  skip_request_still_skipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (skip_request & ~(head_valid_q & head_skipped)) == '0);
 
   final_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
