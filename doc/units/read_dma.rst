@@ -181,7 +181,11 @@ clears when the payload's last beat is granted. A last beat granted in the
 skip's own cycle clears the bit in the same edge, so that skip is ignored.
 
 The skipped bits are registers, so a skip acts on grants from the cycle
-after it is presented.
+after it is presented. The reader looks the head's position up in the
+skipped bits when it grants, and turns a granted beat of a skipped payload
+into a filler. The request for fillers of a head whose beat has not arrived
+is a register of its own, set one cycle after the skipped bit, so the lookup
+does not lie before the reader's arbiter.
 
 .. list-table::
    :header-rows: 1
@@ -192,8 +196,8 @@ after it is presented.
      - granted without a slot or a read, but with its lane credit, and queued
        as an entry that needs no read
    * - entry in the destination queue or head, slot issued
-     - the head is ready at once, and every beat not yet granted leaves as a
-       filler
+     - every beat not yet granted leaves as a filler, and the head asks the
+       reader for fillers without waiting for its slot
    * - granted by the reader before the skip took effect
      - leaves as read
 
