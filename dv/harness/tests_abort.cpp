@@ -266,14 +266,14 @@ TB_TEST(abort_result_ring_full) {
   bench.checks.equal(first_aborted(bench, run), 1, "first ABORTED block");
   check_cut_short(bench, host, run, mcs::kJobAborted);
 
-  // the record held for ring space is dropped or written, and nothing beyond the head
-  // block's own records
+  // the record held for ring space is dropped or written, and no more than the head block's
+  // records are written or dropped
   uint32_t committed = run.completion.records_written;
   uint64_t head_block_records = intervals.size() - committed;
   uint64_t speculative = writes_before + writes_after - committed;
   bench.checks.check(run.completion.records_dropped + writes_after >= 1,
                      "the record waiting for ring space is dropped or written after the abort");
-  bench.checks.check(speculative + run.completion.records_dropped <= head_block_records + 1,
+  bench.checks.check(speculative + run.completion.records_dropped <= head_block_records,
                      format("%llu speculative writes and %u dropped exceed the head block's %llu "
                             "records",
                             (unsigned long long)speculative, run.completion.records_dropped,
