@@ -891,3 +891,57 @@ TB_TEST(bucket_watchdog_partial) {
   set_buckets(after, 64, plans[0].base_time + 7, 125);
   run_buckets(host, after);
 }
+
+TB_TEST(bucket_ring_exact) {
+  Host host(bench);
+  host.layout.result_size = mcs::kMinResultRecords;
+  start(bench, host);
+
+  // two blocks of the worst interval density on a ring of exactly 32,769 records, with 1,024
+  // buckets of 128 ns over both, so bucket partials queue among a full ring's records
+  std::vector<BlockPlan> plans(2);
+  for (BlockPlan& plan : plans) {
+    uint32_t current = 0;
+    plan.segments = {values(alternating(65531, 1, 0), current), mcs::end_segment()};
+  }
+  plans[0].base_time = 60000000;
+  plans[1].base_time = block_end(plans[0]);
+  mcs::Archive archive = build_archive(plans, true);
+  store_raw(bench, archive);
+
+  mcs::Job job = job_for(archive, 0x3121);
+  add_term(job, mcs::kTermValue, 1, 1);
+  set_buckets(job, 1024, plans[0].base_time + 5, 128);
+  prepare_area(host, job);
+  bench.axi.options.write_latency_min = 100;
+  bench.axi.options.write_latency_max = 300;
+  host.poll_interval = 200;
+  bench.set_watchdog(50000);
+  host.consume_results = false;
+  JobRun& run = host.submit(job);
+
+  // the ring fills once before software reads it
+  uint64_t ring_low = host.layout.result_base;
+  uint64_t ring_high = ring_low + uint64_t(host.layout.result_size) * 32;
+  uint64_t record_writes = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    observe(beat, cycle);
+    if (beat.addr >= ring_low && beat.addr < ring_high) ++record_writes;
+  };
+  uint64_t before = ~uint64_t(0);
+  while (record_writes != before || bench.axi.writes_outstanding() != 0) {
+    before = record_writes;
+    bench.touch();
+    bench.tick(3000);
+  }
+  bench.axi.on_write = observe;
+  std::printf("writes stopped after %llu records at cycle %llu\n", (unsigned long long)record_writes,
+              (unsigned long long)bench.cycle());
+  bench.checks.check(!run.done, "the job waits for ring space");
+  host.consume_results = true;
+  host.wait_done(run, 5000000);
+  std::printf("%s\n", describe(run.completion).c_str());
+  check_run(host, run);
+  bench.checks.equal(filled_buckets(run.expected), 1024, "every bucket filled (test construction)");
+}
