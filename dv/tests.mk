@@ -95,7 +95,8 @@ TOP_TESTS := \
   bucket_random_dense:3 \
   bucket_random_dense:4 \
   bucket_watchdog_partial \
-  bucket_ring_exact
+  bucket_ring_exact \
+  bucket_abort_streaming
 
 # further seeds and sizes of the measurements, run by make test only
 # (an entry name:seed:+name=value passes the plusarg to the test)

@@ -681,6 +681,64 @@ TB_TEST(bucket_no_deadlock) {
   bench.checks.equal(filled_buckets(run.expected), 1024, "the head block fills every bucket (test construction)");
 }
 
+TB_TEST(bucket_abort_streaming) {
+  Host host(bench);
+  start(bench, host);
+  bench.set_watchdog(40000);
+
+  // the archive of bucket_no_deadlock: the head block streams 4,096 records among its bucket
+  // partials, and the blocks behind it 500 each
+  std::vector<BlockPlan> plans(9);
+  uint32_t current = 0;
+  plans[0].base_time = 1000000;
+  plans[0].segments = {values(alternating(8192, 1, 0), current), mcs::end_segment()};
+  for (size_t k = 1; k < plans.size(); ++k) {
+    current = 0;
+    plans[k].base_time = block_end(plans[k - 1]);
+    plans[k].segments = {values(alternating(1000, 1, 0), current), mcs::end_segment()};
+  }
+  mcs::Archive archive = build_archive(plans, true);
+  store_raw(bench, archive);
+
+  uint64_t ring_low = host.layout.result_base;
+  uint64_t ring_high = ring_low + uint64_t(host.layout.result_size) * 32;
+  uint64_t record_writes = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& beat, uint64_t cycle) {
+    if (observe) observe(beat, cycle);
+    if (beat.addr >= ring_low && beat.addr < ring_high) ++record_writes;
+  };
+
+  // aborts while the head block streams, and while the second block streams
+  const uint64_t points[] = {200, 3000, 4096 + 200};
+  uint16_t job_id = 0x3131;
+  for (uint64_t point : points) {
+    mcs::Job job = job_for(archive, job_id++);
+    add_term(job, mcs::kTermValue, 1, 1);
+    set_buckets(job, 1024, 1000000, 12);
+    prepare_area(host, job);
+    JobRun& run = host.submit(job);
+    uint64_t start_writes = record_writes;
+    bench.wait([&] { return record_writes >= start_writes + point; }, 300000, "record writes");
+    bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+    host.wait_done(run, 300000);
+    uint32_t from = first_aborted(bench, run);
+    std::printf("abort after %llu record writes: %s, committed below block %u\n",
+                (unsigned long long)point, describe(run.completion).c_str(), from);
+    bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code after abort");
+    mcs::Expected expected =
+        mcs::run_reference_aborted(bench.memory, run.job, run.regs, run.faults, from);
+    expected.completion_code = mcs::kJobAborted;
+    check_run(host, run, expected, true);
+  }
+  bench.axi.on_write = observe;
+
+  mcs::Job after = job_for(archive, job_id++);
+  add_term(after, mcs::kTermValue, 1, 1);
+  set_buckets(after, 1024, 1000000, 12);
+  run_buckets(host, after);
+}
+
 TB_TEST(bucket_throughput) {
   Host host(bench);
   start(bench, host, reg::kIrqCompletion);
