@@ -15,6 +15,7 @@ module mcs_gate_err_mgr_tb;
   status_event_t scan_status;
   status_event_t commit_status;
   logic [Lanes-1:0] lane_inputs;
+  logic [Lanes-1:0][PayloadPosWidth-1:0] lane_numbers;
 
   logic finish_done;
   logic scan_status_ready;
@@ -31,6 +32,7 @@ module mcs_gate_err_mgr_tb;
   /* verilator lint_off UNUSEDSIGNAL */
   wr_cmd_t status_cmd;
   wr_cmd_t qlog_cmd;
+  logic [Lanes-1:0][PayloadPosWidth-1:0] lane_timeout_number;
   logic [BigRingPtrWidth-1:0] qlog_tail;
   logic [31:0] qlog_drops;
   logic [BlockCountWidth-1:0] blocks_ok;
@@ -45,6 +47,7 @@ module mcs_gate_err_mgr_tb;
   assign scan_status = '0;
   assign commit_status = '0;
   assign lane_inputs = '0;
+  assign lane_numbers = '0;
 
   mcs_err_mgr u_dut (
     .clk_i                (clk),
@@ -71,9 +74,12 @@ module mcs_gate_err_mgr_tb;
     .reorder_idle_i       (1'b1),
     .read_idle_i          (1'b1),
     .lane_busy_i          (lane_inputs),
-    .lane_progress_i      (lane_inputs),
-    .lane_stall_i         (lane_inputs),
+    .lane_starved_i       (lane_inputs),
+    .lane_mem_wait_i      (lane_inputs),
+    .lane_block_start_i   (lane_inputs),
+    .lane_block_number_i  (lane_numbers),
     .lane_timeout_o       (lane_timeout),
+    .lane_timeout_number_o(lane_timeout_number),
     .query_done_o         (query_done),
     .query_code_o         (query_code),
     .status_valid_o       (status_valid),
