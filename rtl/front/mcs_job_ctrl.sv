@@ -113,8 +113,9 @@ module mcs_job_ctrl
           state_d = StComplete;
         end
       end
+      // a job halted by a read timeout never completes, because its read may still land
       StComplete: begin
-        if (!cq_full) begin
+        if (!cq_full && !mem_timeout_q) begin
           cq_start_o = 1'b1;
           state_d = StCqWait;
         end
