@@ -3,13 +3,61 @@ Mineral-CSE physical design
 
 The engine is laid out on ASAP7 one unit at a time. The full design
 synthesizes to about 900,000 cells, far more than a block that is placed and
-routed whole, so each unit top (``mcs_err_mgr``, ``mcs_integrity``,
-``mcs_front_end``, ``mcs_wr_dma``, ``mcs_rd_dma`` and ``mcs_lane``) is taken
-from RTL to GDS on its own with the default configuration
-(``mcs_pkg::DefaultCfg``). Every unit uses the same layout configuration
-(``syn/pnr/config.mk``) and the project constraints (``syn/constraints.sdc``),
-which are not relaxed for layout. Paths between units are not timed by this
-flow (see `Limitations`_).
+routed whole, so each unit top is taken from RTL to GDS on its own with the
+default configuration (``mcs_pkg::DefaultCfg``). Every module of the design
+lies inside one of the unit tops below, which are all instantiated by
+``mcs_top``. No wrapper was needed for layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit top
+     - Contains
+   * - ``mcs_front_end``
+     - register file, queue fetch and completion writer, job control, interrupt
+   * - ``mcs_rd_dma``
+     - read split, arbiter and reassembly buffer
+   * - ``mcs_wr_dma``
+     - write ring
+   * - ``mcs_dir_scan``
+     - candidate walk and check, header check, zone evaluation, CRC
+   * - ``mcs_integrity``
+     - payload CRC per lane
+   * - ``mcs_dispatch``
+     - block dispatcher
+   * - ``mcs_lane``
+     - decode lane (window, predecode, parse, decode, extract)
+   * - ``mcs_pred_lane``
+     - predicate lane (term setup, float key)
+   * - ``mcs_piece_span``
+     - piece spans of a lane slice
+   * - ``mcs_result_build``
+     - interval records
+   * - ``mcs_agg_lane``
+     - aggregate lane
+   * - ``mcs_div64``
+     - shared 64-bit divider
+   * - ``mcs_part_arbiter``
+     - order of interval records and bucket partials into the result queue
+   * - ``mcs_result_queue``
+     - per-lane record and summary queue
+   * - ``mcs_reorder``
+     - commit order
+   * - ``mcs_merge``
+     - interval merge
+   * - ``mcs_agg``
+     - job aggregate and time buckets (bucket ring and table)
+   * - ``mcs_err_mgr``
+     - error manager, query log, watchdog
+   * - ``mcs_rst_sync``
+     - reset synchronizer
+
+The FIFOs, RAM wrappers and carry-select adders of ``rtl/prim`` and
+``rtl/commit`` lie inside the units that use them.
+
+Every unit uses the same layout configuration (``syn/pnr/config.mk``) and the
+project constraints (``syn/constraints.sdc``), which are not relaxed for
+layout. Paths between units are not timed by this flow (see `Limitations`_).
 
 Flow
 ----
@@ -47,6 +95,12 @@ violation, setup and hold slack are zero or positive at both corners, the
 equivalence check ends with exit code 0, and the gate-level testbench finds
 every checked output known.
 
+The gate-level testbenches (``dv/gate/mcs_gate_UNIT_tb.sv``) share their
+clock, reset sequence and checks through the include ``mcs_gate_reset.svh``
+and the package ``mcs_gate_pkg``. Each testbench holds every input of its unit
+at a known idle value and lists the valid, ready and other control outputs
+that must be known.
+
 Constraints
 -----------
 
@@ -75,9 +129,10 @@ Layout settings
 
 Units whose ports need more die edge than their cell area gives get a fixed
 square die, sized so that the pins fit on every second track of M4 and M5.
-The other units use a core utilization of 40%. Macros of the RAM wrappers
+The synchronizer gets a 10 um die, which leaves room for the supply mesh. The
+other units use a core utilization of 40%. Macros of the RAM wrappers
 (``fakeregfile_128x64`` and ``fakeram7_256x256``) are read from the platform
-with a halo of 2 um.
+and placed by the flow with a halo of 2 um.
 
 .. list-table::
    :header-rows: 1
@@ -97,12 +152,33 @@ with a halo of 2 um.
    * - ``mcs_wr_dma``
      - 4,298
      - 116 x 116 um
-   * - ``mcs_rd_dma``
-     - 4,546
+   * - ``mcs_dispatch``
+     - 6,809
+     - 184 x 184 um
+   * - ``mcs_reorder``
+     - 7,124
+     - 192 x 192 um
+   * - ``mcs_merge``
+     - 2,580
+     - 72 x 72 um
+   * - ``mcs_agg_lane``
+     - 2,740
+     - 76 x 76 um
+   * - ``mcs_div64``
+     - 1,178
+     - 32 x 32 um
+   * - ``mcs_part_arbiter``
+     - 488
+     - 16 x 16 um
+   * - ``mcs_rst_sync``
+     - 3
+     - 10 x 10 um
+   * - all other units
+     -
      - 40% utilization
-   * - ``mcs_lane``
-     - 2,708
-     - 40% utilization
+
+Port counts are those of the revision on which the die was sized and move a
+little as the interfaces change.
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 parasitics after detailed routing add a few picoseconds of skew that the
@@ -114,68 +190,217 @@ hold padding at the fast corner, because the clock uncertainty also applies
 to hold, and ``mcs_integrity`` ran out of the stock limit (3,672 buffers)
 with 2,163 endpoints still failing by up to 7.3 ps.
 
+RAM macro pins
+~~~~~~~~~~~~~~
+
+The signal pins of both RAM macros are 0.024 um squares on M4 along one
+vertical edge, on a pitch of 0.144 um. The macro's M4 supply straps (0.096 um
+wide, every 0.384 um) end 0.024 um inside that edge, and the M4 obstruction of
+``fakeregfile_128x64`` begins 0.1 um inside it. Of its 210 pins, 105 lie
+within 0.034 um of a strap. A wire that enters such a pin on M4 from outside
+the macro is legal. A via from M5 onto the pin is not, because its M4 landing
+reaches 0.011 um past the cut, towards a strap or its end, and any M4 beyond
+the pin falls inside the 0.072 um spacing that the wide strap and obstruction
+require.
+
+Where the channel in front of a pin edge was crowded, the router took the
+via. On ``mcs_rd_dma`` (commit ``d6be229``, without the hook below) it left
+2,017 violations (metal spacing, end of line, corner spacing and shorts on M4
+and M5). Every one lay within 0.6 um of a macro pin edge, and they gathered on
+the 8 of the 16 macros whose pin edge faced another macro or the die edge
+across a channel of 2.6 to 7 um. The power grid was not the cause. The
+distance from a pin edge to the nearest M5 stripe of the mesh ranged from
+0.02 to 2.5 um and did not follow the violation count, and the three macros
+with a stripe right on their pin column had none, most likely because the
+stripe itself kept vias off the pins. A placement of the macros in rows with
+16 um channels on their pin side, tried earlier by hand, had raised the count
+to 2,333.
+
+The hook ``syn/pnr/macro_pins.tcl`` runs after the power grid
+(``POST_PDN_TCL``). For every macro it finds the column of signal pins from
+the placed instance and puts an M5 routing obstruction over it, from 0.048 um
+outside the edge to 0.1 um inside, so the router reaches every macro pin on
+M4. The macro placement, halo and power grid are the platform's own. With the
+hook the read DMA, the decode lane, the result queue, the scanner and the
+aggregator route with no violation (see `Results`_).
+
 Results
 -------
 
-All figures below were measured on commit ``dd1e5b6`` with ``make pnr-UNIT
-PNR_REVISION=dd1e5b6`` and the default ``PNR_THREADS`` of 4. The synthesized
-cell count comes from ``pnr-synth-UNIT``. Routed cells and cell area come from
-``pnr-signoff-UNIT`` and include buffers and hold cells but no tap, fill or
-decap cells. Slack is the worst slack in picoseconds, so a worst negative
-slack (WNS) of zero is reported as the positive worst slack.
+Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
+given in its row, which was the latest commit when its run started, with the
+default ``PNR_THREADS`` of 4. The synthesized cell count comes from
+``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
+and include buffers and hold cells but no tap, fill or decap cells. The cell
+area also includes the macros. Slack is the worst slack in picoseconds, so a
+worst negative slack (WNS) of zero is reported as the positive worst slack.
+The router DRC count is the last count of detailed routing. Equivalence comes
+from ``pnr-eq-UNIT`` and the reset test from ``pnr-gate-UNIT``, and the last
+column is the exit status of ``pnr-UNIT``, which checks all of them.
 
 .. list-table:: Size and routing
    :header-rows: 1
 
    * - Unit
+     - Revision
      - Synthesized cells
      - Routed cells
      - Macros
      - Cell area (um2)
      - Unrouted nets
      - Router DRC
-   * - ``mcs_err_mgr``
-     - 7,617
-     - 13,191
-     - 0
-     - 1,600.8
-     - 0
-     - 0
-   * - ``mcs_integrity``
-     - 13,316
-     - 24,560
-     - 0
-     - 2,804.3
-     - 0
-     - 0
    * - ``mcs_front_end``
-     - 18,469
-     - 32,130
+     - ``03eac30``
+     - 18,514
+     - 32,446
      - 0
-     - 3,865.2
+     - 3,889.0
+     - 0
+     - 0
+   * - ``mcs_rd_dma``
+     - ``03eac30``
+     - 36,282
+     - 62,174
+     - 16
+     - 11,730.6
      - 0
      - 0
    * - ``mcs_wr_dma``
+     - ``5c02a12``
      - 17,262
      - 32,465
      - 0
      - 3,946.8
      - 0
      - 0
-   * - ``mcs_rd_dma``
-     - 33,287
-     - not measured
-     - 16
-     - not measured
-     - none left by the router
-     - 1,364
-   * - ``mcs_lane``
-     - 56,182
-     - not measured
+   * - ``mcs_dir_scan``
+     - ``0f733db``
+     - 86,183
+     - 142,489
      - 4
-     - not measured
-     - none left by the router
-     - 1,114
+     - 24,565.9
+     - 0
+     - 0
+   * - ``mcs_integrity``
+     - ``03eac30``
+     - 17,241
+     - 29,625
+     - 0
+     - 3,506.0
+     - 0
+     - 0
+   * - ``mcs_dispatch``
+     - ``643d93d``
+     - 20,727
+     - 33,151
+     - 0
+     - 3,862.2
+     - 0
+     - 0
+   * - ``mcs_lane``
+     - ``e9d2e89``
+     - 57,647
+     - 93,152
+     - 5
+     - 13,353.3
+     - 0
+     - 0
+   * - ``mcs_pred_lane``
+     - ``534d76c``
+     - 39,378
+     - 57,347
+     - 0
+     - 6,981.1
+     - 0
+     - 0
+   * - ``mcs_piece_span``
+     - ``662ac49``
+     - 6,748
+     - 10,772
+     - 0
+     - 1,336.5
+     - 0
+     - 0
+   * - ``mcs_result_build``
+     - ``dbf6e52``
+     - 2,211
+     - 3,952
+     - 0
+     - 474.6
+     - 0
+     - 0
+   * - ``mcs_agg_lane``
+     - ``df32601``
+     - 11,078
+     - 17,530
+     - 0
+     - 2,178.3
+     - 0
+     - 0
+   * - ``mcs_div64``
+     - ``049cfe6``
+     - 1,365
+     - 2,777
+     - 0
+     - 302.4
+     - 0
+     - 0
+   * - ``mcs_part_arbiter``
+     - ``5c02a12``
+     - 189
+     - 687
+     - 0
+     - 58.4
+     - 0
+     - 0
+   * - ``mcs_result_queue``
+     - ``5d53eda``
+     - 7,325
+     - 15,410
+     - 3
+     - 2,637.5
+     - 0
+     - 0
+   * - ``mcs_reorder``
+     - ``0ce80d5``
+     - 3,961
+     - 13,366
+     - 0
+     - 1,298.7
+     - 0
+     - 0
+   * - ``mcs_merge``
+     - ``4872d9f``
+     - 3,658
+     - 6,008
+     - 0
+     - 734.5
+     - 0
+     - 0
+   * - ``mcs_agg``
+     - ``fdafb9f``
+     - 15,306
+     - 37,593
+     - 48
+     - 17,746.2
+     - 0
+     - 0
+   * - ``mcs_err_mgr``
+     - ``6631b5a``
+     - 7,684
+     - 12,858
+     - 0
+     - 1,606.6
+     - 0
+     - 0
+   * - ``mcs_rst_sync``
+     - ``4e2bb60``
+     - 5
+     - 11
+     - 0
+     - 1.3
+     - 0
+     - 0
 
 .. list-table:: Timing after detailed routing (ps)
    :header-rows: 1
@@ -185,117 +410,283 @@ slack (WNS) of zero is reported as the positive worst slack.
      - WC hold slack / TNS
      - BC setup slack / TNS
      - BC hold slack / TNS
-   * - ``mcs_err_mgr``
-     - 904.77 / 0
-     - 61.12 / 0
-     - 1,426.34 / 0
-     - 17.37 / 0
-   * - ``mcs_integrity``
-     - 904.55 / 0
-     - 60.48 / 0
-     - 983.63 / 0
-     - 14.79 / 0
    * - ``mcs_front_end``
-     - 298.13 / 0
-     - 40.25 / 0
-     - 978.02 / 0
-     - 12.56 / 0
+     - 212.97 / 0
+     - 44.80 / 0
+     - 1,027.22 / 0
+     - 16.44 / 0
+   * - ``mcs_rd_dma``
+     - 210.96 / 0
+     - 53.49 / 0
+     - 1,087.25 / 0
+     - 15.43 / 0
    * - ``mcs_wr_dma``
      - 201.81 / 0
      - 48.34 / 0
      - 1,000.79 / 0
      - 18.88 / 0
+   * - ``mcs_dir_scan``
+     - 131.48 / 0
+     - 70.85 / 0
+     - 871.65 / 0
+     - 11.93 / 0
+   * - ``mcs_integrity``
+     - 897.78 / 0
+     - 41.55 / 0
+     - 980.73 / 0
+     - 16.65 / 0
+   * - ``mcs_dispatch``
+     - 370.91 / 0
+     - 39.25 / 0
+     - 923.43 / 0
+     - 17.65 / 0
+   * - ``mcs_lane``
+     - 434.75 / 0
+     - 40.89 / 0
+     - 1,249.50 / 0
+     - 14.28 / 0
+   * - ``mcs_pred_lane``
+     - 182.86 / 0
+     - 46.43 / 0
+     - 784.01 / 0
+     - 16.98 / 0
+   * - ``mcs_piece_span``
+     - 107.51 / 0
+     - 34.88 / 0
+     - 956.78 / 0
+     - 18.39 / 0
+   * - ``mcs_result_build``
+     - 114.31 / 0
+     - 49.87 / 0
+     - 950.49 / 0
+     - 19.12 / 0
+   * - ``mcs_agg_lane``
+     - 224.82 / 0
+     - 44.09 / 0
+     - 745.80 / 0
+     - 17.18 / 0
+   * - ``mcs_div64``
+     - 213.94 / 0
+     - 53.00 / 0
+     - 675.49 / 0
+     - 17.97 / 0
+   * - ``mcs_part_arbiter``
+     - 749.75 / 0
+     - 102.98 / 0
+     - 907.65 / 0
+     - 23.19 / 0
+   * - ``mcs_result_queue``
+     - 1,147.39 / 0
+     - 48.93 / 0
+     - 1,520.61 / 0
+     - 19.80 / 0
+   * - ``mcs_reorder``
+     - 632.35 / 0
+     - 67.88 / 0
+     - 846.58 / 0
+     - 21.86 / 0
+   * - ``mcs_merge``
+     - 414.70 / 0
+     - 32.63 / 0
+     - 1,191.85 / 0
+     - 18.69 / 0
+   * - ``mcs_agg``
+     - 158.27 / 0
+     - 54.71 / 0
+     - 954.80 / 0
+     - 8.46 / 0
+   * - ``mcs_err_mgr``
+     - 903.88 / 0
+     - 45.69 / 0
+     - 1,432.95 / 0
+     - 16.13 / 0
+   * - ``mcs_rst_sync``
+     - 1,750.04 / 0
+     - 109.24 / 0
+     - 1,828.27 / 0
+     - 23.00 / 0
 
 .. list-table:: Checks
    :header-rows: 1
 
    * - Unit
-     - Equivalence of the routed netlist (``pnr-eq-UNIT``)
-     - Gate-level reset test (``pnr-gate-UNIT``)
+     - Equivalence of the routed netlist
+     - Gate-level reset test
      - ``pnr-UNIT``
-   * - ``mcs_err_mgr``
-     - equivalent
-     - 240 checks, 0 failed
-     - pass
-   * - ``mcs_integrity``
-     - equivalent
-     - 72 checks, 0 failed
-     - pass
    * - ``mcs_front_end``
      - equivalent
      - 288 checks, 0 failed
+     - pass
+   * - ``mcs_rd_dma``
+     - equivalent
+     - 192 checks, 0 failed
      - pass
    * - ``mcs_wr_dma``
      - equivalent
      - 192 checks, 0 failed
      - pass
-   * - ``mcs_rd_dma``
-     - equivalent
-     - 192 checks, 0 failed
-     - fail (router DRC)
-   * - ``mcs_lane``
+   * - ``mcs_dir_scan``
      - equivalent
      - 120 checks, 0 failed
-     - fail (router DRC)
+     - pass
+   * - ``mcs_integrity``
+     - equivalent
+     - 72 checks, 0 failed
+     - pass
+   * - ``mcs_dispatch``
+     - equivalent
+     - 144 checks, 0 failed
+     - pass
+   * - ``mcs_lane``
+     - equivalent
+     - 168 checks, 0 failed
+     - pass
+   * - ``mcs_pred_lane``
+     - equivalent
+     - 72 checks, 0 failed
+     - pass
+   * - ``mcs_piece_span``
+     - equivalent
+     - 48 checks, 0 failed
+     - pass
+   * - ``mcs_result_build``
+     - equivalent
+     - 48 checks, 0 failed
+     - pass
+   * - ``mcs_agg_lane``
+     - equivalent
+     - 48 checks, 0 failed
+     - pass
+   * - ``mcs_div64``
+     - equivalent
+     - 48 checks, 0 failed
+     - pass
+   * - ``mcs_part_arbiter``
+     - equivalent
+     - 72 checks, 0 failed
+     - pass
+   * - ``mcs_result_queue``
+     - equivalent
+     - 144 checks, 0 failed
+     - pass
+   * - ``mcs_reorder``
+     - equivalent
+     - 192 checks, 0 failed
+     - pass
+   * - ``mcs_merge``
+     - equivalent
+     - 120 checks, 0 failed
+     - pass
+   * - ``mcs_agg``
+     - equivalent
+     - 72 checks, 0 failed
+     - pass
+   * - ``mcs_err_mgr``
+     - equivalent
+     - 240 checks, 0 failed
+     - pass
+   * - ``mcs_rst_sync``
+     - equivalent
+     - 24 checks, 0 failed
+     - pass
 
-Every unit that was routed meets setup and hold at both corners. The worst
-setup path of each of them at the slow corner starts at an input port and
-carries the 833.4 ps input delay. In ``mcs_front_end`` it runs from
-``qlog_drops_i`` to the register read data (``u_regs.r_data_q``), in
-``mcs_wr_dma`` from ``cfg_i`` to the queue of outstanding writes, and in
-``mcs_integrity`` from ``abort_i`` straight to ``beat_valid_o``, which also
-carries the 833.4 ps output delay.
+The worst setup path of each unit at the slow corner is listed below. Paths
+from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
+output delay. No path of any unit fails setup or hold at either corner.
 
-Read DMA and decode lane
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``mcs_rd_dma`` (16 ``fakeregfile_128x64`` macros for the reassembly buffer)
-and ``mcs_lane`` (4 macros for the input FIFO) route every net but leave
-router DRC violations, so ``pnr-signoff-UNIT`` stops when the final report
-refuses to extract parasitics from a layout with shorts. Of the 1,364
-violations of ``mcs_rd_dma``, 1,356 lie within 0.6 um of a macro pin edge, and
-so do all 1,114 of ``mcs_lane``. They are metal spacing, end-of-line and short violations on M4 and M5 between
-the wires that enter the macro pins and the macro's own M4 supply straps and
-obstruction. The pins of ``fakeregfile_128x64`` are 0.024 um squares on M4 at
-the macro edge, and the macro's M4 supply straps start 0.024 um inside it and
-repeat every 0.768 um. The violations gather at the pins next to these straps
-(475 signal nets in ``mcs_rd_dma``), where a wire that enters the pin has no
-legal line end. A placement of the macros in rows
-with 16 um channels on their pin side (tried by hand, not kept) raised the
-count to 2,333 and left nets unrouted, so the placer's own macro placement is
-kept.
-
-Timing of these two units was therefore only seen at global route, in the
-flow's own metrics (``logs/asap7/UNIT/base/5_1_grt.json`` of
-``pnr-layout-UNIT``), worst over both corners with estimated parasitics.
-
-.. list-table::
+.. list-table:: Worst setup path at WC
    :header-rows: 1
 
    * - Unit
-     - Setup slack / TNS
-     - Hold slack / TNS
+     - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - ``mcs_front_end``
+     - 212.97
+     - ``qlog_drops_i[0]``
+     - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 234.01 / 0
-     - 20.00 / 0
+     - 210.96
+     - ``cfg_i[368]``
+     - ``sq_end_q[62]``
+   * - ``mcs_wr_dma``
+     - 201.81
+     - ``cfg_i[231]``
+     - ``u_ring.u_queue.g_flops.mem_q[1][301]``
+   * - ``mcs_dir_scan``
+     - 131.48
+     - ``job_i[776]``
+     - ``u_zone.term_empty_q[4]``
+   * - ``mcs_integrity``
+     - 897.78
+     - ``abort_i``
+     - ``beat_valid_o[6]``
+   * - ``mcs_dispatch``
+     - 370.91
+     - ``high_q[0]``
+     - ``position_q[10]``
    * - ``mcs_lane``
-     - 371.00 / 0
-     - 20.00 / 0
+     - 434.75
+     - ``u_decode.timed_q[133]``
+     - ``u_decode.ordered_q[296]``
+   * - ``mcs_pred_lane``
+     - 182.86
+     - ``b_parts_q[16]``
+     - ``c_span_q[62]``
+   * - ``mcs_piece_span``
+     - 107.51
+     - ``s_word_q[84]``
+     - ``e_word_q[126]``
+   * - ``mcs_result_build``
+     - 114.31
+     - ``in_i[340]``
+     - ``f_piece_q[79]``
+   * - ``mcs_agg_lane``
+     - 224.82
+     - ``open_time_q[0]``
+     - ``open_time_q[63]``
+   * - ``mcs_div64``
+     - 213.94
+     - ``divisor_q[0]``
+     - ``remainder_q[10]``
+   * - ``mcs_part_arbiter``
+     - 749.75
+     - ``sum_valid_i``
+     - ``push_o[79]``
+   * - ``mcs_result_queue``
+     - 1,147.39
+     - ``u_summary_fifo.g_flops.read_index_q[1]``
+     - ``head_sum_o[382]``
+   * - ``mcs_reorder``
+     - 632.35
+     - ``sum_valid_i[4]``
+     - ``order_ready_o``
+   * - ``mcs_merge``
+     - 414.70
+     - ``commit_i[439]``
+     - ``open_q[32]``
+   * - ``mcs_agg``
+     - 158.27
+     - ``addr_ahead_q[7]``
+     - ``addr_ahead_q[63]``
+   * - ``mcs_err_mgr``
+     - 903.88
+     - ``cfg_i[90]``
+     - ``u_qlog.visible_q[0]``
+   * - ``mcs_rst_sync``
+     - 1,750.04
+     - ``sync_q[1]``
+     - ``rst_no``
 
 Limitations
 -----------
 
 The following checks were not run, or not run in full.
 
-* The units of the commit path, the scanner, the dispatcher, the predicate
-  lanes, the divider and the aggregator were not laid out. ``make pnr`` covers
-  only the six units above.
-* ``mcs_rd_dma`` and ``mcs_lane`` do not pass, because of the macro pin DRC
-  violations described above. Their timing after detailed routing was not
-  measured.
-* ``mcs_lane`` synthesizes to 56,182 cells, which is more than the 40,000
-  cells up to which a block is normally laid out whole. It was laid out whole
-  because it is a single unit with no smaller top.
+* The units were run one after another on the revision of the day, so the
+  rows do not describe one snapshot of the design. The read DMA, the lanes,
+  the predicate lanes, the dispatcher and the aggregator were still being
+  changed, and a unit whose RTL has changed since its row was not run again.
 * Paths between units are not timed. Each unit sees its neighbours only
   through the port delays of the SDC, so the sum of the delays on the two
   sides of a port is not checked against the period.
@@ -304,12 +695,18 @@ The following checks were not run, or not run in full.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
-  from the second clock edge and for 16 cycles after it. No top-level test was
-  run on a synthesized netlist.
+  from the second clock edge and for 16 cycles after it.
 * The equivalence check lets the registers of the netlist power up in any
   state that the RTL can also reach, and treats unknown values in the RTL as
   free. Reset values are therefore covered by the gate-level test alone.
-* No DRC or LVS other than the router's own checks was run on the GDS.
+* No DRC or LVS other than the router's own checks was run on the GDS. The
+  macro pin fix rests on the router's rule checks against the platform's
+  abstract views of the macros.
+* The power grid over and around the macros was not analysed for voltage
+  drop.
+* ``mcs_lane`` (about 58,000 cells) and ``mcs_dir_scan`` (about 86,000) are
+  more than the 40,000 cells up to which a block is normally laid out whole.
+  They were laid out whole because each is a single unit with no smaller top.
 
 Whole-design synthesis
 ----------------------
