@@ -32,9 +32,9 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make test`` measures 10.04 to 10.23 GB/s against the 10.0 GB/s
-       target, depending on the seed. The margin is under 2.5%, so another
-       seed or memory timing can fall below the target. The lanes decode one
+     - ``make test`` measures 10.03 to 10.15 GB/s on seeds 1 to 4 against
+       the 10.0 GB/s target. The margin is under 2%, so another seed or
+       memory timing can fall below the target. The lanes decode one
        run or two literal samples per cycle, so archives with many literal
        groups stay below the target by design.
    * - Place and route of ``mcs_rd_dma`` and ``mcs_lane``
@@ -62,11 +62,11 @@ Verification
 
    * - Item
      - Reason and effect
-   * - ``WATCHDOG`` and ``PAYLOAD_WINDOW`` at the top level
-     - No top-level test produces either status. The lane watchdog is tested
-       in ``unit-lane`` and ``unit-front``. ``PAYLOAD_WINDOW`` is unreachable
-       while host memory stays unchanged, because the ``WINDOW`` check rejects
-       such a block first.
+   * - Decode watchdog position
+     - The top-level watchdog tests hold a block's whole payload, so the
+       decode position they check is always 0. A block that times out part way
+       through its payload, whose offset the specification bounds only from
+       above, is not tested at the top level.
    * - Candidate-pass recheck
      - The candidate pass checks ``ORDER`` and ``LAYOUT`` only against entry
        ``k - 1`` when it was re-read in the same read. A header changed and
@@ -79,22 +79,20 @@ Verification
        at two lanes, queues of four and numbering modulo 8. The merge,
        aggregator and bucket walk have no formal proof.
    * - Reference model scope
-     - The model does not predict ``WATCHDOG``, write errors, result records
-       dropped during an abort, or the header byte count. Its aborted reading
-       assumes an abort in the candidate pass. Tests check those items against
-       bounds or bus counts instead.
+     - The model does not predict ``WATCHDOG`` from timing (a test names the
+       blocks whose payload it holds), write errors, result records dropped
+       during an abort, or the header byte count. Its aborted reading assumes
+       an abort in the candidate pass. Tests check those items against bounds
+       or bus counts instead.
    * - Seeds
      - Most top-level tests run on seed 1 only. Random jobs run on eight
-       seeds and reset under traffic on three.
-   * - Full fuzz corpus
-     - ``make test`` runs 1,000 fuzzed blocks. The 20,000-block corpus of the
-       requirement is run by hand with ``+blocks=20000`` because it takes
-       about four minutes.
+       seeds, the throughput measurement on four and reset under traffic on
+       three.
    * - Abort with a full result ring
-     - No top-level test aborts a job while the result ring is full, so the
-       dropped-record path of the write DMA and the dropped count of the
-       completion entry are checked only by the protocol model and the write
-       DMA's own testbench.
+     - ``abort_result_ring_full`` checks the dropped count of the completion
+       entry only against bounds from bus counts. At least one record must be
+       dropped or written after the abort, and the speculative writes and
+       dropped records together must not exceed the head block's records.
    * - Candidate supply
      - The candidate walk holds eight candidates, which leaves lanes without a
        block for about 1% of cycles in the throughput test.
@@ -103,3 +101,19 @@ Verification
        stages, the read and write DMA testbenches share their AXI model code,
        and the gate-level testbenches repeat their reset sequence. Each is a
        candidate for a shared module or include.
+
+Design faults
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Fault
+   * - ``watchdog_read_timeout``
+     - One payload read is held for 14,000 cycles with ``WATCHDOG`` at 2,000.
+       ``MEM_TIMEOUT``, ``HALTED`` and ``FATAL`` are set 8,005 cycles after
+       the read's AR handshake and the held block ends with ``WATCHDOG``, as
+       specified. When the held beats arrive, the engine still completes the
+       running job (``CQ_TAIL`` and ``JOBS_DONE`` become 1), although a read
+       timeout must halt the engine so that the running job never completes.
