@@ -350,6 +350,48 @@ class Bench {
     slow_summaries_ = false;
   }
 
+  // an abort with an interval and a partial open in the builder, then a job whose first sample
+  // matches, so state kept from the aborted job would move its first interval or partial
+  void abort_open_jobs() {
+    for (int variant = 0; variant < 2; ++variant) {
+      ++job_number_;
+      mcs::Job job;
+      job.value_int = rng_() & 1;
+      job.nan_ordered = rng_() & 1;
+      narrow_values_ = false;
+      set_all_match(job);
+      job.bucket_count = 40, job.bucket_origin = 1000, job.bucket_width = 40;
+      std::vector<Element> elements;
+      std::vector<std::vector<Sample>> block_samples;
+      std::vector<Sample> samples;
+      add_run(job, elements, samples, 1000, 5, 4);
+      end_block(elements, block_samples, samples);
+      for (int run = 0; run < 20; ++run) add_run(job, elements, samples, 2000 + 6 * run, 2, 3);
+      end_block(elements, block_samples, samples);
+      finish_job(job, elements, block_samples, false, variant == 0 ? 12 : 20);
+
+      ++job_number_;
+      mcs::Job next;
+      next.value_int = job.value_int;
+      next.nan_ordered = job.nan_ordered;
+      set_all_match(next);
+      next.bucket_count = variant, next.bucket_origin = 4000, next.bucket_width = 3000;
+      elements.clear();
+      block_samples.clear();
+      add_run(next, elements, samples, 5000, 3, 10);
+      add_pair(next, elements, samples, 5030, 3, 2);
+      end_block(elements, block_samples, samples);
+      finish_job(next, elements, block_samples, false, 0);
+    }
+  }
+
+  void set_all_match(mcs::Job& job) {
+    job.term_count = 0;
+    job.product_count = 1;
+    job.products[0].use_mask = 0;
+    job.products[0].negate_mask = 0;
+  }
+
   void finish_job(const mcs::Job& job, std::vector<Element>& elements,
                   const std::vector<std::vector<Sample>>& block_samples, bool throughput, uint64_t abort_at) {
     assign_positions(job, elements);
@@ -1032,6 +1074,7 @@ int main(int argc, char** argv) {
     bench.bucket_job(which, true);
     bench.bucket_job(which, false);
   }
+  bench.abort_open_jobs();
   for (int job = 0; job < jobs && bench.failed() <= kFailureLimit; ++job) {
     switch (plan() % 8) {
       case 0: bench.random_job(false, 1 + plan() % 40); break;

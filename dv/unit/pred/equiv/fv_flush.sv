@@ -1,0 +1,110 @@
+module fv_flush
+  import mcs_pkg::*;
+  import mcs_pred_pkg::*;
+(
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       job_start_i,
+  input logic       raise_i,
+  input logic       in_valid_i,
+  input span_word_t in_i,
+  input logic       rec_ready_i
+);
+
+  // reset in the first cycle, and whenever the input asks for it
+  logic boot_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) begin
+    boot_q <= 1'b1;
+  end
+
+  assign rst_n = boot_q && rst_ni;
+
+  // abort rises at any time and stays high up to and including the next job start
+  logic abort_q;
+  logic flush;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else if (job_start_i) begin
+      abort_q <= raise_i;
+    end else if (raise_i) begin
+      abort_q <= 1'b1;
+    end
+  end
+
+  assign flush = abort_q || job_start_i;
+
+  logic gold_ready;
+  logic gold_valid;
+  record_t gold_rec;
+  logic gate_ready;
+  logic gate_valid;
+  record_t gate_rec;
+
+  mcs_result_build u_gold (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_q),
+    .in_valid_i (in_valid_i),
+    .in_i       (in_i),
+    .in_ready_o (gold_ready),
+    .rec_valid_o(gold_valid),
+    .rec_o      (gold_rec),
+    .rec_ready_i(rec_ready_i)
+  );
+
+  mcs_result_build_mutant u_gate (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_q),
+    .in_valid_i (in_valid_i),
+    .in_i       (in_i),
+    .in_ready_o (gate_ready),
+    .rec_valid_o(gate_valid),
+    .rec_o      (gate_rec),
+    .rec_ready_i(rec_ready_i)
+  );
+
+  always_comb begin
+    if (rst_n) begin
+      // a job ends only after its last block end has left the builder, so a job start
+      // without an abort finds the builder idle and the span stage empty
+      if (job_start_i && !abort_q) begin
+        assume (!in_valid_i);
+        assume (!u_gold.f_valid_q && !u_gold.open_q && !u_gold.started_q && !u_gold.rec_valid_q);
+      end
+
+      // the arbiter and the result queue drop everything under a flush, so outputs are
+      // compared outside one
+      if (!flush) begin
+        assert (gold_ready == gate_ready);
+        assert (gold_valid == gate_valid);
+        assert (!gold_valid || (gold_rec == gate_rec));
+      end
+
+      // both copies agree once the job start that ends an abort has passed
+      if (!abort_q) begin
+        assert (u_gold.f_valid_q == u_gate.f_valid_q);
+        assert (u_gold.open_q == u_gate.open_q);
+        assert (u_gold.started_q == u_gate.started_q);
+        assert (u_gold.rec_valid_q == u_gate.rec_valid_q);
+        assert (!u_gold.f_valid_q || (u_gold.f_block_end_q == u_gate.f_block_end_q &&
+                                      u_gold.f_piece_q == u_gate.f_piece_q));
+        assert (!u_gold.open_q || (u_gold.open_start_q == u_gate.open_start_q &&
+                                   u_gold.open_stop_q == u_gate.open_stop_q &&
+                                   u_gold.open_count_q == u_gate.open_count_q &&
+                                   u_gold.open_at_first_q == u_gate.open_at_first_q));
+        assert (!u_gold.rec_valid_q || (u_gold.rec_q == u_gate.rec_q));
+      end
+
+      cover (abort_q && !job_start_i && gate_valid && !gold_valid);
+      cover (abort_q && !job_start_i && u_gate.open_q && !u_gold.open_q);
+    end
+  end
+
+endmodule
