@@ -258,11 +258,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``03eac30``
-     - 36,282
-     - 62,174
+     - ``f6eb266``
+     - 34,783
+     - 59,558
      - 16
-     - 11,730.6
+     - 11,567.4
      - 0
      - 0
    * - ``mcs_wr_dma``
@@ -314,35 +314,35 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_piece_span``
-     - ``662ac49``
-     - 6,748
-     - 10,772
+     - ``8ece5e4``
+     - 11,005
+     - 18,628
      - 0
-     - 1,336.5
+     - 2,293.3
      - 0
      - 0
    * - ``mcs_result_build``
-     - ``dbf6e52``
-     - 2,211
-     - 3,952
+     - ``8ece5e4``
+     - 2,062
+     - 3,783
      - 0
-     - 474.6
+     - 447.9
      - 0
      - 0
    * - ``mcs_agg_lane``
-     - ``df32601``
-     - 11,078
-     - 17,530
+     - ``f6eb266``
+     - 10,994
+     - 17,025
      - 0
-     - 2,178.3
+     - 2,132.1
      - 0
      - 0
    * - ``mcs_div64``
-     - ``049cfe6``
-     - 1,365
-     - 2,777
+     - ``28ae690``
+     - 1,626
+     - 3,121
      - 0
-     - 302.4
+     - 336.7
      - 0
      - 0
    * - ``mcs_part_arbiter``
@@ -416,10 +416,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,027.22 / 0
      - 16.44 / 0
    * - ``mcs_rd_dma``
-     - 210.96 / 0
-     - 53.49 / 0
-     - 1,087.25 / 0
-     - 15.43 / 0
+     - 120.52 / 0
+     - 50.20 / 0
+     - 1,062.10 / 0
+     - 7.80 / 0
    * - ``mcs_wr_dma``
      - 201.81 / 0
      - 48.34 / 0
@@ -451,25 +451,25 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 784.01 / 0
      - 16.98 / 0
    * - ``mcs_piece_span``
-     - 107.51 / 0
-     - 34.88 / 0
-     - 956.78 / 0
-     - 18.39 / 0
+     - 599.89 / 0
+     - 45.44 / 0
+     - 899.39 / 0
+     - 15.95 / 0
    * - ``mcs_result_build``
-     - 114.31 / 0
-     - 49.87 / 0
-     - 950.49 / 0
-     - 19.12 / 0
+     - 909.48 / 0
+     - 54.73 / 0
+     - 989.15 / 0
+     - 19.07 / 0
    * - ``mcs_agg_lane``
-     - 224.82 / 0
-     - 44.09 / 0
-     - 745.80 / 0
-     - 17.18 / 0
+     - 138.47 / 0
+     - 48.82 / 0
+     - 889.00 / 0
+     - 16.09 / 0
    * - ``mcs_div64``
-     - 213.94 / 0
-     - 53.00 / 0
-     - 675.49 / 0
-     - 17.97 / 0
+     - 180.89 / 0
+     - 80.28 / 0
+     - 777.27 / 0
+     - 19.32 / 0
    * - ``mcs_part_arbiter``
      - 749.75 / 0
      - 102.98 / 0
@@ -606,9 +606,9 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``qlog_drops_i[0]``
      - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 210.96
-     - ``cfg_i[368]``
-     - ``sq_end_q[62]``
+     - 120.52
+     - ``job_i[1588]``
+     - ``window_end_q[63]``
    * - ``mcs_wr_dma``
      - 201.81
      - ``cfg_i[231]``
@@ -634,21 +634,21 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``b_parts_q[16]``
      - ``c_span_q[62]``
    * - ``mcs_piece_span``
-     - 107.51
-     - ``s_word_q[84]``
-     - ``e_word_q[126]``
+     - 599.89
+     - ``m_word_q[70]``
+     - ``s_parts_q[63]``
    * - ``mcs_result_build``
-     - 114.31
-     - ``in_i[340]``
-     - ``f_piece_q[79]``
+     - 909.48
+     - ``rec_ready_i``
+     - ``in_ready_o``
    * - ``mcs_agg_lane``
-     - 224.82
-     - ``open_time_q[0]``
-     - ``open_time_q[63]``
+     - 138.47
+     - ``time_in_range_q[0]``
+     - ``time_in_range_q[62]``
    * - ``mcs_div64``
-     - 213.94
+     - 180.89
      - ``divisor_q[0]``
-     - ``remainder_q[10]``
+     - ``remainder_q[0]``
    * - ``mcs_part_arbiter``
      - 749.75
      - ``sum_valid_i``
@@ -711,35 +711,11 @@ The following checks were not run, or not run in full.
 Whole-design synthesis
 ----------------------
 
-``make synth`` synthesizes the whole design with the default configuration
-(eight lanes) at the slow corner, with the project constraints, the cells and
-don't-use list of the layout flow, and ``rst_ni`` named as the reset. The
-clock is not relaxed. Two timing views come from the same run:
-
-* The layout estimate (``estimate.rpt``) buffers high-fanout nets, adds the
-  clock tree and estimates wires as layout will. It is the figure against
-  which the design is judged. It lists at most four paths of each kind (from a
-  register or port to a register or port) for the top and for each module that
-  synthesis builds apart (``mcs_lane``, ``mcs_piece_span`` and ``mcs_crc32c``,
-  whose paths hold for every instance), and gives no per-unit figure.
-* The plain path report times every endpoint with an ideal clock and wires by
-  fan-out, before any buffering. It is pessimistic on nets of high fan-out.
-  The run writes the 50 worst endpoints in full (``timing_setup.rpt``), every
-  endpoint with its slack and startpoint (``timing_ends.rpt``), the worst
-  endpoint of each path family (``paths.rpt``, a pair of start and end
-  registers with every index dropped, so bus bits and lanes count once) and
-  the worst slack of each unit instance (``units.rpt``).
-
-Synthesis does not time hold. Reset recovery at the asynchronous set and clear
-pins is counted apart from the data pins, and has at least +2,388 ps of slack
-in the plain report.
-
-Synthesis results
-~~~~~~~~~~~~~~~~~
-
-The figures below were measured on commit ``5c02a12`` (RTL last changed in
-``bd4d954``) with ``make BUILD=build/gtop synth`` in an export of that commit.
-The run took 7 min 31 s on 8 threads. Slack is in picoseconds.
+``make synth`` synthesizes the whole design at the slow corner with the
+project constraints. Its layout estimate buffers high-fanout nets as layout
+will, and is the figure used. The plain path report of the same run leaves
+those nets unbuffered and shows large negative slack, chiefly on the read
+reassembly's slot table, which layout must buffer.
 
 .. list-table::
    :header-rows: 1
@@ -747,500 +723,12 @@ The run took 7 min 31 s on 8 threads. Slack is in picoseconds.
    * - Figure
      - Result
    * - cells
-     - 1,136,260 (257,140 registers)
+     - 920,760
    * - area
-     - 213,334.8 um2
-   * - worst slack of the layout estimate
-     - -74.6 (the clock is missed by 75 ps, 2.7% of the period)
-   * - plain report, worst slack and TNS
-     - -316.3 and -25,512.4
-   * - plain report, failing endpoints
-     - 653 of 284,099, in 41 path families
+     - 157,828 um2
+   * - worst setup slack of the layout estimate
+     - +0.9 ps (predicate lane, ``c_elem_q`` to ``d_last_time_q``, a 64-bit add)
+   * - next paths
+     - +6.0 ps (aggregate lane), +9.5 ps and +9.6 ps (predicate lane)
 
-The layout estimate fails on two paths, both inside the lane slices:
-
-* ``mcs_pred_lane``, ``piece_time_q`` to ``dividend_q``: -74.6 on
-  ``dividend_q[63]`` of lane 5 (-36.4 on bit 62, -5.3 on bit 61).
-* ``mcs_lane``, ``u_decode.time_q`` to ``u_decode.time_q`` and
-  ``u_decode.timed_q``: -7.4 on ``time_q[62]``, -6.6 on ``timed_q[130]``, -3.5
-  on ``timed_q[128]`` and -3.2 on ``time_q[63]``, in every lane.
-
-The estimate moves by tens of picoseconds with changes elsewhere in the
-design. Its worst slack was -22.3 on ``fecdc7c``, -38.6 on ``6e0b4ee``
-(``mcs_pred_lane``, ``c_elem_q`` to ``d_last_time_q``, now +20.3) and -74.6 on
-``5c02a12``, and the RTL between the last two differs only in the read
-reassembly and a comment. With the older synthesis settings (every RVT
-library including the fake multi-bit registers, no don't-use list and no named
-reset) the RTL of ``fecdc7c`` gave +17.1 and 1,000,365 cells, using cells that
-layout never places. The read reassembly, which led the plain report before
-its write register was added in ``06a78bd`` (-4,538.6 on ``df32601`` with the
-older settings, -39.3 on ``fecdc7c``), now has +558.9 at its worst endpoint,
-and the worst endpoint of ``mcs_rd_dma`` (+17.7) is ``window_end_q``, fed from
-the job register of ``mcs_front_end``.
-
-.. list-table:: Layout estimate, the 20 worst paths listed (ps)
-   :header-rows: 1
-
-   * - Slack
-     - Start unit
-     - Startpoint
-     - End unit
-     - Endpoint
-   * - -74.6
-     - ``mcs_pred_lane`` (lane 5)
-     - ``piece_time_q[0]``
-     - ``mcs_pred_lane`` (lane 5)
-     - ``dividend_q[63]``
-   * - -36.4
-     - ``mcs_pred_lane`` (lane 5)
-     - ``piece_time_q[0]``
-     - ``mcs_pred_lane`` (lane 5)
-     - ``dividend_q[62]``
-   * - -7.4
-     - ``mcs_lane``
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane``
-     - ``u_decode.time_q[62]``
-   * - -6.6
-     - ``mcs_lane``
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane``
-     - ``u_decode.timed_q[130]``
-   * - -5.3
-     - ``mcs_pred_lane`` (lane 5)
-     - ``piece_time_q[0]``
-     - ``mcs_pred_lane`` (lane 5)
-     - ``dividend_q[61]``
-   * - -3.5
-     - ``mcs_lane``
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane``
-     - ``u_decode.timed_q[128]``
-   * - -3.2
-     - ``mcs_lane``
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane``
-     - ``u_decode.time_q[63]``
-   * - 18.9
-     - ``mcs_piece_span`` port
-     - ``out_ready_i``
-     - ``mcs_piece_span`` port
-     - ``in_ready_o``
-   * - 20.3
-     - ``mcs_pred_lane`` (lane 2)
-     - ``c_elem_q[173]``
-     - ``mcs_pred_lane`` (lane 2)
-     - ``d_last_time_q[62]``
-   * - 49.7
-     - ``mcs_piece_span``
-     - ``m_word_q[70]``
-     - ``mcs_piece_span``
-     - ``s_parts_q[95]``
-   * - 67.0
-     - ``mcs_piece_span``
-     - ``m_word_q[70]``
-     - ``mcs_piece_span``
-     - ``s_parts_q[63]``
-   * - 101.0
-     - ``mcs_lane``
-     - ``skip_pos_q[0]``
-     - ``mcs_lane`` port
-     - ``skip_o[0]``
-   * - 105.6
-     - ``mcs_lane``
-     - ``skip_pos_q[1]``
-     - ``mcs_lane`` port
-     - ``skip_o[1]``
-   * - 106.4
-     - ``mcs_lane``
-     - ``skip_pos_q[2]``
-     - ``mcs_lane`` port
-     - ``skip_o[2]``
-   * - 114.9
-     - ``mcs_piece_span``
-     - ``o_valid_q``
-     - ``mcs_piece_span`` port
-     - ``out_valid_o``
-   * - 116.1
-     - ``mcs_lane``
-     - ``skip_valid_q``
-     - ``mcs_lane`` port
-     - ``skip_valid_o``
-   * - 136.9
-     - ``mcs_crc32c``
-     - ``out_state_q[8]``
-     - ``mcs_crc32c`` port
-     - ``out_state_o[8]``
-   * - 136.9
-     - ``mcs_crc32c``
-     - ``out_state_q[7]``
-     - ``mcs_crc32c`` port
-     - ``out_state_o[7]``
-   * - 136.9
-     - ``mcs_crc32c``
-     - ``out_state_q[9]``
-     - ``mcs_crc32c`` port
-     - ``out_state_o[9]``
-   * - 137.4
-     - ``mcs_crc32c``
-     - ``out_state_q[29]``
-     - ``mcs_crc32c`` port
-     - ``out_state_o[29]``
-
-In the plain report 41 path families fail: 18 in ``mcs_pred_lane`` (one of
-them starts in the record FIFO of ``mcs_result_queue``), 12 in
-``mcs_agg_lane``, 6 in ``mcs_lane`` (from the parse pointer and through the
-decode time adder), 1 in ``mcs_piece_span``, 2 in ``mcs_dir_scan`` and 1 in
-``mcs_agg``. Each row of the table below gives the worst endpoint of a family
-and its startpoint. The layout estimate passes all of them but the two families
-above. Which of the others layout closes is not known until the lanes are
-laid out with the rest of the design.
-
-.. list-table:: Plain path report, the 24 worst path families (ps)
-   :header-rows: 1
-
-   * - Slack
-     - Start unit
-     - Startpoint
-     - End unit
-     - Endpoint
-   * - -316.3
-     - ``mcs_piece_span`` (lane 4)
-     - ``m_word_q[70]``
-     - ``mcs_piece_span`` (lane 4)
-     - ``s_parts_q[94]``
-   * - -161.0
-     - ``mcs_pred_lane`` (lane 4)
-     - ``piece_count_q[2]``
-     - ``mcs_pred_lane`` (lane 4)
-     - ``piece_parts_q[31]``
-   * - -139.9
-     - ``mcs_pred_lane`` (lane 7)
-     - ``piece_state_q[2]``
-     - ``mcs_pred_lane`` (lane 7)
-     - ``cut_offset_q[63]``
-   * - -136.0
-     - ``mcs_pred_lane`` (lane 5)
-     - ``cut_offset_q[1]``
-     - ``mcs_pred_lane`` (lane 5)
-     - ``cut_offset_q[62]``
-   * - -131.9
-     - ``mcs_pred_lane`` (lane 4)
-     - ``cut_offset_q[0]``
-     - ``mcs_pred_lane`` (lane 4)
-     - ``out_q[210]``
-   * - -131.6
-     - ``mcs_pred_lane`` (lane 1)
-     - ``c_elem_q[173]``
-     - ``mcs_pred_lane`` (lane 1)
-     - ``d_last_time_q[63]``
-   * - -117.9
-     - ``mcs_pred_lane`` (lane 6)
-     - ``a_elem_q[301]``
-     - ``mcs_pred_lane`` (lane 6)
-     - ``b_parts_q[95]``
-   * - -117.5
-     - ``mcs_pred_lane`` (lane 3)
-     - ``cut_offset_q[0]``
-     - ``mcs_pred_lane`` (lane 3)
-     - ``resume_time_q[62]``
-   * - -117.3
-     - ``mcs_pred_lane`` (lane 4)
-     - ``cut_offset_q[0]``
-     - ``mcs_pred_lane`` (lane 4)
-     - ``piece_left_q[15]``
-   * - -111.0
-     - ``mcs_pred_lane`` (lane 2)
-     - ``rate_remainder_q[0]``
-     - ``mcs_pred_lane`` (lane 2)
-     - ``rate_gap_q[62]``
-   * - -110.5
-     - ``mcs_pred_lane`` (lane 3)
-     - ``rate_remainder_q[1]``
-     - ``mcs_pred_lane`` (lane 3)
-     - ``piece_left_q[15]``
-   * - -107.4
-     - ``mcs_agg_lane`` (lane 1)
-     - ``b_step1_q[0]``
-     - ``mcs_agg_lane`` (lane 1)
-     - ``f_time_q[63]``
-   * - -104.6
-     - ``mcs_lane`` (lane 2)
-     - ``u_parse.pointer_q[5]``
-     - ``mcs_lane`` (lane 2)
-     - ``u_parse.literal_left_q[19]``
-   * - -101.0
-     - ``mcs_pred_lane`` (lane 7)
-     - ``a_elem_q[109]``
-     - ``mcs_pred_lane`` (lane 7)
-     - ``b_next_time_q[62]``
-   * - -85.8
-     - ``mcs_agg_lane`` (lane 5)
-     - ``a_word_q[128]``
-     - ``mcs_agg_lane`` (lane 5)
-     - ``b_last_q[95]``
-   * - -77.5
-     - ``mcs_agg_lane`` (lane 7)
-     - ``b_span0_q[0]``
-     - ``mcs_agg_lane`` (lane 7)
-     - ``f_time_q[63]``
-   * - -75.9
-     - ``mcs_agg_lane`` (lane 0)
-     - ``sum_q[0]``
-     - ``mcs_agg_lane`` (lane 0)
-     - ``overflow_q``
-   * - -67.9
-     - ``mcs_agg_lane`` (lane 0)
-     - ``a_word_q[468]``
-     - ``mcs_agg_lane`` (lane 0)
-     - ``b_product_low_q[32]``
-   * - -64.5
-     - ``mcs_pred_lane`` (lane 3)
-     - ``b_parts_q[16]``
-     - ``mcs_pred_lane`` (lane 3)
-     - ``c_span_q[63]``
-   * - -56.9
-     - ``mcs_agg_lane`` (lane 0)
-     - ``sum_q[0]``
-     - ``mcs_agg_lane`` (lane 0)
-     - ``sum_q[63]``
-   * - -56.1
-     - ``mcs_lane`` (lane 7)
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane`` (lane 7)
-     - ``u_decode.timed_q[128]``
-   * - -55.5
-     - ``mcs_lane`` (lane 7)
-     - ``u_decode.time_q[0]``
-     - ``mcs_lane`` (lane 7)
-     - ``u_decode.time_q[62]``
-   * - -54.4
-     - ``mcs_pred_lane`` (lane 0)
-     - ``rate_step_q[0]``
-     - ``mcs_pred_lane`` (lane 0)
-     - ``rate_gap_q[63]``
-   * - -46.3
-     - ``mcs_pred_lane`` (lane 3)
-     - ``rate_gap_q[0]``
-     - ``mcs_pred_lane`` (lane 3)
-     - ``cut_offset_q[62]``
-
-.. list-table:: Plain path report, worst slack by the unit of the endpoint (ps)
-   :header-rows: 1
-
-   * - Unit
-     - Instances
-     - Worst slack
-     - Failing endpoints
-     - Worst endpoint
-     - Its startpoint
-   * - ``mcs_piece_span``
-     - 8
-     - -316.3
-     - 44
-     - ``s_parts_q[94]`` (lane 4)
-     - ``m_word_q[70]``
-   * - ``mcs_pred_lane``
-     - 8
-     - -161.0
-     - 313
-     - ``piece_parts_q[31]`` (lane 4)
-     - ``piece_count_q[2]``
-   * - ``mcs_agg_lane``
-     - 8
-     - -107.4
-     - 61
-     - ``f_time_q[63]`` (lane 1)
-     - ``b_step1_q[0]``
-   * - ``mcs_lane``
-     - 8
-     - -104.6
-     - 232
-     - ``u_parse.literal_left_q[19]`` (lane 2)
-     - ``u_parse.pointer_q[5]``
-   * - ``mcs_dir_scan``
-     - 1
-     - -13.2
-     - 2
-     - ``u_zone.term_true_q[3]``
-     - ``u_walk.u_check.u_zone.term_kind_q[7]``
-   * - ``mcs_agg``
-     - 1
-     - -5.4
-     - 1
-     - ``u_table.write_entry_q[126]``
-     - ``u_table.u_ram.g_macro.g_read_mux.read_row_q[1]``
-   * - ``mcs_rd_dma``
-     - 1
-     - 17.7
-     - 0
-     - ``window_end_q[63]``
-     - ``u_job_ctrl.job_q[1589]`` in ``mcs_front_end``
-   * - ``mcs_wr_dma``
-     - 1
-     - 181.8
-     - 0
-     - ``u_ring.u_queue.g_flops.mem_q[1][314]``
-     - ``u_ring.spec_tail_q[0]``
-   * - ``mcs_div64``
-     - 1
-     - 240.5
-     - 0
-     - ``remainder_q[1]``
-     - ``piece_state_q[2]`` in ``mcs_pred_lane`` (lane 5)
-   * - ``mcs_merge``
-     - 1
-     - 271.7
-     - 0
-     - ``open_q[32]``
-     - ``commit_q[440]`` in ``mcs_reorder``
-   * - ``mcs_dispatch``
-     - 1
-     - 304.1
-     - 0
-     - ``high_q[49]``
-     - ``high_q[1]``
-   * - ``mcs_err_mgr``
-     - 1
-     - 346.6
-     - 0
-     - ``byte_addr_q[36]``
-     - ``select_q[25]``
-   * - ``mcs_front_end``
-     - 1
-     - 560.4
-     - 0
-     - ``u_regs.r_data_q[30]``
-     - ``u_regs.drops_offset_q[0]``
-   * - ``mcs_result_build``
-     - 8
-     - 897.6
-     - 0
-     - ``rec_q[93]`` (lane 0)
-     - ``u_record_fifo.g_ram.level_q[3]`` in ``mcs_result_queue`` (lane 0)
-   * - ``mcs_integrity``
-     - 1
-     - 897.8
-     - 0
-     - ``u_crc.align_data_q[224]``
-     - ``beat_q[4]``
-   * - ``mcs_result_queue``
-     - 8
-     - 921.3
-     - 0
-     - ``u_record_fifo.g_ram.stored_q[7]`` (lane 7)
-     - ``head_q[25]`` in ``mcs_reorder``
-   * - ``mcs_reorder``
-     - 1
-     - 1,187.2
-     - 0
-     - ``commit_q[502]``
-     - ``head_q[26]``
-   * - ``mcs_part_arbiter``
-     - 8
-     - 1,941.9
-     - 0
-     - ``ahead_q[2]`` (lane 0)
-     - ``ahead_q[1]``
-   * - ``mcs_rst_sync``
-     - 1
-     - 2,585.7
-     - 0
-     - ``sync_q[1]``
-     - ``sync_q[0]``
-   * - output ports
-     - 
-     - 1,023.5
-     - 0
-     - ``m_axi_req_o[90]``
-     - ``u_wr_dma.u_track.g_flops.read_index_q[0]``
-
-Gate-level top test
--------------------
-
-The top-level harness (``dv/tb/mcs_tb.sv`` and ``dv/harness``) also runs on a
-synthesized netlist of ``mcs_top``. The eight-lane netlist of over a million
-cells was not tried, because its build and run would take far longer, so this
-test uses a one-lane configuration: ``mcs_pkg::DefaultCfg`` with ``lanes`` set to 1,
-given to ``mcs_top`` as its ``Cfg`` parameter at synthesis. The harness runs
-the same configuration with ``TB_LANES=1``, as it does for its one-lane tests.
-The netlist keeps the name ``mcs_top`` and has no parameters, and the
-testbench instantiates it without parameters when ``MCS_TB_NETLIST`` is
-defined. Logic that is repeated or sized by the lane count is therefore tested
-with one lane only.
-
-``make gate-top`` runs the steps below and fails if any of them fails. Results
-are written to ``$(BUILD)/gate-top``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Step
-   * - ``gate-top-synth``
-     - exports ``rtl``, ``syn`` and ``dv`` from ``GATE_TOP_REVISION`` (``HEAD``
-       unless set, the working tree if empty) and synthesizes the one-lane
-       ``mcs_top`` at the slow corner with the settings of the unit layout
-       flow, in which every register keeps the reset behaviour of the source
-   * - ``gate-top-build``
-     - builds the top-level testbench and harness around the netlist, the
-       PDK's cell models and the macro models in ``rtl/models`` with the
-       simulator's compiled flow (two-state, registers start at random values)
-   * - ``gate-top-run``
-     - runs ``basic_job`` (``GATE_TOP_TEST``) with ``SEED``, and passes when
-       the test ends with at least one check and none failed
-   * - ``gate-top-xstart``
-     - runs the netlist in the four-state simulator from an unknown state,
-       with the PDK's cell models and no timing (``dv/gate_top``), through 8
-       cycles of reset and 16 after it, with every input held at zero
-
-The reset test checks every control output at each falling clock edge from the
-second edge in reset on. The payload that a valid qualifies is not checked,
-because it is held in FIFO storage without reset. It stays unknown through
-and after reset, which the bus protocols allow while the valid is low, and the
-test prints how many samples showed it unknown.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Checked known
-     - Not checked (data)
-   * - ``s_axil_rsp_o``
-     - ``aw_ready``, ``w_ready``, ``b_valid``, ``b_resp``, ``ar_ready``,
-       ``r_valid``, ``r_resp``
-     - ``r_data``
-   * - ``m_axi_req_o``
-     - ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready``
-     - ``aw`` and ``ar`` (``id``, ``addr``, ``len``, ``size``, ``burst``,
-       ``cache``, ``prot``), ``w`` (``data``, ``strb``, ``last``)
-   * - ``irq_o``
-     - ``irq_o``
-     -
-
-The figures below were measured on commit ``5c02a12`` with ``make
-BUILD=build/gtop GATE_TOP_REVISION=5c02a12 gate-top``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Result
-   * - one-lane netlist
-     - 322,247 cells (79,577 registers), 74,666.0 um2, layout estimate met
-       with 65 ps to spare
-   * - ``basic_job`` on the netlist (seed 1)
-     - 6,542 checks, 0 failed
-   * - reset from an unknown state
-     - 312 checks, 0 failed; payload unknown in 24 of 24 samples
-   * - run time of ``make gate-top``
-     - 1 min 20 s on 8 cores (synthesis 39 s, harness build 36 s, the two
-       runs 5 s); 2 min 24 s and 2 min 56 s on earlier revisions while the
-       machine ran other jobs
-
-A netlist with one register input of the integrity checker's CRC inverted by
-hand failed ``basic_job`` with 23 failed checks, so the harness build
-simulates the netlist and not the source. A first version of the reset
-testbench that also checked the payload failed 312 of 624 checks on the
-thirteen payload fields of the address and write channels, so the
-four-state run does start from unknown values.
+The margin is below 10 ps, so a change elsewhere can bring paths back.
