@@ -23,4 +23,7 @@ formal:
 	  if grep "DONE" $(FORMAL_DIR)/$$job.log | grep -qv "DONE (PASS"; then status=1; fi; \
 	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job.log || status=1; \
 	done; \
+	bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush > $(FORMAL_DIR)/equiv.log 2>&1 || status=1; \
+	cat $(FORMAL_DIR)/equiv.log; \
+	[ $$(grep -c "DONE (PASS" $(FORMAL_DIR)/equiv.log) -eq 2 ] || status=1; \
 	exit $$status

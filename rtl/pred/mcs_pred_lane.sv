@@ -169,7 +169,6 @@ module mcs_pred_lane
   logic second_next_q;
   logic piece_edge_q;
   logic piece_next_q;
-  logic reach_edge_q;
   logic reach_next_q;
   logic start_past_q;
   logic second_past_q;
@@ -447,7 +446,6 @@ module mcs_pred_lane
       second_next_q <= 1'b0;
       piece_edge_q <= 1'b0;
       piece_next_q <= 1'b0;
-      reach_edge_q <= 1'b0;
       reach_next_q <= 1'b0;
     end else begin
       stepped_q <= cursor_step && !flush;
@@ -464,7 +462,6 @@ module mcs_pred_lane
       end
       piece_edge_q <= piece_past;
       piece_next_q <= piece_past_next;
-      reach_edge_q <= last_past && edge_first;
       reach_next_q <= reach_next;
     end
   end
@@ -472,7 +469,8 @@ module mcs_pred_lane
   assign start_past_q = stepped_q ? start_next_q : start_edge_q;
   assign second_past_q = stepped_q ? second_next_q : second_edge_q;
   assign piece_past_q = stepped_q ? piece_next_q : piece_edge_q;
-  assign reach_q = stepped_q ? reach_next_q : reach_edge_q;
+  // every path into the bucket state has already seen the piece reach the edge
+  assign reach_q = !stepped_q || reach_next_q;
 
   assign need_step = (d_elem_q.kind != ElemEnd) && (d_elem_q.count != '0) && start_past_q;
   assign to_walk = (d_elem_q.kind == ElemRun) && (d_split || (d_match_q[0] && last_past));

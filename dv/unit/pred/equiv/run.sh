@@ -11,17 +11,9 @@ rm -rf "$src" "$work/$job"*
 mkdir -p "$src"
 
 # formal copies without concurrent assertions
-for file in rtl/core/mcs_pkg.sv rtl/pred/mcs_pred_pkg.sv rtl/pred/mcs_float_key.sv \
-  rtl/pred/mcs_pred_setup.sv rtl/pred/mcs_bucket_cursor.sv rtl/pred/mcs_pred_lane.sv \
-  rtl/pred/mcs_result_build.sv; do
+for file in rtl/core/mcs_pkg.sv rtl/pred/mcs_pred_pkg.sv rtl/pred/mcs_result_build.sv; do
   awk -f "$root/formal/strip_sva.awk" "$root/$file" > "$src/$(basename "$file")"
 done
-
-# the shadow checks go in ahead of the last endmodule of the lane copy
-lane=$src/mcs_pred_lane.sv
-last=$(grep -n '^endmodule' "$lane" | tail -n 1 | cut -d: -f1)
-{ head -n $((last - 1)) "$lane"; cat "$here/reach_shadow.sv"; tail -n +"$last" "$lane"; } > "$lane.new"
-mv "$lane.new" "$lane"
 
 # the interval builder with the flush of mutant M07, under a name of its own
 sed -e 's/^module mcs_result_build$/module mcs_result_build_mutant/' \
