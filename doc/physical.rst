@@ -711,11 +711,35 @@ The following checks were not run, or not run in full.
 Whole-design synthesis
 ----------------------
 
-``make synth`` synthesizes the whole design at the slow corner with the
-project constraints. Its layout estimate buffers high-fanout nets as layout
-will, and is the figure used. The plain path report of the same run leaves
-those nets unbuffered and shows large negative slack, chiefly on the read
-reassembly's slot table, which layout must buffer.
+``make synth`` synthesizes the whole design with the default configuration
+(eight lanes) at the slow corner, with the project constraints, the cells and
+don't-use list of the layout flow, and ``rst_ni`` named as the reset. The
+clock is not relaxed. Two timing views come from the same run:
+
+* The layout estimate (``estimate.rpt``) buffers high-fanout nets, adds the
+  clock tree and estimates wires as layout will. It is the figure against
+  which the design is judged. It lists at most four paths of each kind (from a
+  register or port to a register or port) for the top and for each module that
+  synthesis builds apart (``mcs_lane``, ``mcs_piece_span`` and ``mcs_crc32c``,
+  whose paths hold for every instance), and gives no per-unit figure.
+* The plain path report times every endpoint with an ideal clock and wires by
+  fan-out, before any buffering. It is pessimistic on nets of high fan-out.
+  The run writes the 50 worst endpoints in full (``timing_setup.rpt``), every
+  endpoint with its slack and startpoint (``timing_ends.rpt``), the worst
+  endpoint of each path family (``paths.rpt``, a pair of start and end
+  registers with every index dropped, so bus bits and lanes count once) and
+  the worst slack of each unit instance (``units.rpt``).
+
+Synthesis does not time hold. Reset recovery at the asynchronous set and clear
+pins is counted apart from the data pins, and has at least +2,388 ps of slack
+in the plain report.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+The figures below were measured on commit ``28ae690`` (RTL last changed in
+``21f898a``) with ``make BUILD=build/gtop synth`` in an export of that commit.
+The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -723,12 +747,511 @@ reassembly's slot table, which layout must buffer.
    * - Figure
      - Result
    * - cells
-     - 920,760
+     - 1,135,625 (257,140 registers)
    * - area
-     - 157,828 um2
-   * - worst setup slack of the layout estimate
-     - +0.9 ps (predicate lane, ``c_elem_q`` to ``d_last_time_q``, a 64-bit add)
-   * - next paths
-     - +6.0 ps (aggregate lane), +9.5 ps and +9.6 ps (predicate lane)
+     - 213,337.8 um2
+   * - worst slack of the layout estimate
+     - -150.8 (the clock is missed by 151 ps, 5.4% of the period)
+   * - plain report, worst slack and TNS
+     - -209.8 and -129,075.1
+   * - plain report, failing endpoints
+     - 3,547 of 284,099, in 43 path families
 
-The margin is below 10 ps, so a change elsewhere can bring paths back.
+The layout estimate fails on two paths, both inside the lane slices:
+
+* ``mcs_pred_lane``, ``piece_time_q`` to ``dividend_q``: -150.8 on
+  ``dividend_q[63]`` of lane 0, and -113.0, -83.1 and -42.2 on bits 62 to 60.
+* ``mcs_lane``, ``u_decode.time_q`` to ``u_decode.time_q`` and
+  ``u_decode.timed_q``: -7.4 on ``time_q[62]``, -6.6 on ``timed_q[130]``, -3.5
+  on ``timed_q[128]`` and -3.2 on ``time_q[63]``, in every lane.
+
+The estimate moves by tens of picoseconds with changes elsewhere in the
+design, because the lane slices are synthesized together with the rest. Its
+worst slack was -22.3 on ``fecdc7c``, -38.6 on ``6e0b4ee`` (``mcs_pred_lane``,
+``c_elem_q`` to ``d_last_time_q``, +20.3 on ``5c02a12``), -74.6 on
+``5c02a12`` and -150.8 on ``28ae690``. The RTL of the last two differs only in
+three lines of ``mcs_job_ctrl``, and the failing endpoints of the plain report
+rose from 653 to 3,547 between them. The ``mcs_pred_lane`` path from
+``piece_time_q`` to ``dividend_q`` was the worst of the estimate on
+``fecdc7c``, ``5c02a12`` and ``28ae690``. ``mcs_lane`` is built apart, and its
+figures were the same on the last three revisions. With the older synthesis settings (every RVT library
+including the fake multi-bit registers, no don't-use list and no named reset)
+the RTL of ``fecdc7c`` gave +17.1 and 1,000,365 cells (on ``df32601``), using
+cells that layout never places. The read reassembly, which led the plain
+report before its write register was added in ``06a78bd`` (-4,538.6 on
+``df32601`` with the older settings, -39.3 on ``fecdc7c``), has +480.7 at its
+worst endpoint.
+
+.. list-table:: Layout estimate, the 20 worst paths listed (ps)
+   :header-rows: 1
+
+   * - Slack
+     - Start unit
+     - Startpoint
+     - End unit
+     - Endpoint
+   * - -150.8
+     - ``mcs_pred_lane`` (lane 0)
+     - ``piece_time_q[0]``
+     - ``mcs_pred_lane`` (lane 0)
+     - ``dividend_q[63]``
+   * - -113.0
+     - ``mcs_pred_lane`` (lane 0)
+     - ``piece_time_q[0]``
+     - ``mcs_pred_lane`` (lane 0)
+     - ``dividend_q[62]``
+   * - -83.1
+     - ``mcs_pred_lane`` (lane 0)
+     - ``piece_time_q[0]``
+     - ``mcs_pred_lane`` (lane 0)
+     - ``dividend_q[61]``
+   * - -42.2
+     - ``mcs_pred_lane`` (lane 0)
+     - ``piece_time_q[0]``
+     - ``mcs_pred_lane`` (lane 0)
+     - ``dividend_q[60]``
+   * - -7.4
+     - ``mcs_lane``
+     - ``u_decode.time_q[0]``
+     - ``mcs_lane``
+     - ``u_decode.time_q[62]``
+   * - -6.6
+     - ``mcs_lane``
+     - ``u_decode.time_q[0]``
+     - ``mcs_lane``
+     - ``u_decode.timed_q[130]``
+   * - -3.5
+     - ``mcs_lane``
+     - ``u_decode.time_q[0]``
+     - ``mcs_lane``
+     - ``u_decode.timed_q[128]``
+   * - -3.2
+     - ``mcs_lane``
+     - ``u_decode.time_q[0]``
+     - ``mcs_lane``
+     - ``u_decode.time_q[63]``
+   * - 18.9
+     - ``mcs_piece_span`` port
+     - ``out_ready_i``
+     - ``mcs_piece_span`` port
+     - ``in_ready_o``
+   * - 49.7
+     - ``mcs_piece_span``
+     - ``m_word_q[70]``
+     - ``mcs_piece_span``
+     - ``s_parts_q[95]``
+   * - 67.0
+     - ``mcs_piece_span``
+     - ``m_word_q[70]``
+     - ``mcs_piece_span``
+     - ``s_parts_q[63]``
+   * - 101.0
+     - ``mcs_lane``
+     - ``skip_pos_q[0]``
+     - ``mcs_lane`` port
+     - ``skip_o[0]``
+   * - 105.6
+     - ``mcs_lane``
+     - ``skip_pos_q[1]``
+     - ``mcs_lane`` port
+     - ``skip_o[1]``
+   * - 106.4
+     - ``mcs_lane``
+     - ``skip_pos_q[2]``
+     - ``mcs_lane`` port
+     - ``skip_o[2]``
+   * - 114.9
+     - ``mcs_piece_span``
+     - ``o_valid_q``
+     - ``mcs_piece_span`` port
+     - ``out_valid_o``
+   * - 116.1
+     - ``mcs_lane``
+     - ``skip_valid_q``
+     - ``mcs_lane`` port
+     - ``skip_valid_o``
+   * - 136.9
+     - ``mcs_crc32c``
+     - ``out_state_q[8]``
+     - ``mcs_crc32c`` port
+     - ``out_state_o[8]``
+   * - 136.9
+     - ``mcs_crc32c``
+     - ``out_state_q[7]``
+     - ``mcs_crc32c`` port
+     - ``out_state_o[7]``
+   * - 136.9
+     - ``mcs_crc32c``
+     - ``out_state_q[9]``
+     - ``mcs_crc32c`` port
+     - ``out_state_o[9]``
+   * - 137.4
+     - ``mcs_crc32c``
+     - ``out_state_q[29]``
+     - ``mcs_crc32c`` port
+     - ``out_state_o[29]``
+
+In the plain report 43 path families fail: 17 in ``mcs_pred_lane``, 11 in
+``mcs_agg_lane`` (one of them ends in ``mcs_pred_lane``), 8 in ``mcs_lane``
+(paths from the parse pointer and through the decode time adder), 2 in
+``mcs_dir_scan``, 2 in ``mcs_wr_dma`` (one from ``mcs_front_end``), 1 in
+``mcs_rd_dma`` (from ``mcs_front_end``), 1 in ``mcs_piece_span`` and 1 in
+``mcs_agg``. Each row of the table below gives the worst endpoint of a family
+and its startpoint. The layout estimate passes all of them but the two
+families above. Which of the others layout closes is not known until the
+lanes are laid out with the rest of the design.
+
+.. list-table:: Plain path report, the 24 worst path families (ps)
+   :header-rows: 1
+
+   * - Slack
+     - Start unit
+     - Startpoint
+     - End unit
+     - Endpoint
+   * - -209.8
+     - ``mcs_piece_span`` (lane 7)
+     - ``m_word_q[70]``
+     - ``mcs_piece_span`` (lane 7)
+     - ``s_parts_q[94]``
+   * - -200.6
+     - ``mcs_pred_lane`` (lane 2)
+     - ``cut_offset_q[0]``
+     - ``mcs_pred_lane`` (lane 2)
+     - ``piece_left_q[13]``
+   * - -174.8
+     - ``mcs_pred_lane`` (lane 4)
+     - ``a_elem_q[301]``
+     - ``mcs_pred_lane`` (lane 4)
+     - ``b_parts_q[31]``
+   * - -173.3
+     - ``mcs_pred_lane`` (lane 3)
+     - ``piece_count_q[6]``
+     - ``mcs_pred_lane`` (lane 3)
+     - ``piece_parts_q[95]``
+   * - -170.3
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.pointer_q[1]``
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.length_left_q[5]``
+   * - -168.9
+     - ``mcs_agg_lane`` (lane 0)
+     - ``a_word_q[192]``
+     - ``mcs_agg_lane`` (lane 0)
+     - ``b_last_q[95]``
+   * - -163.9
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.pointer_q[4]``
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.literal_left_q[20]``
+   * - -153.8
+     - ``mcs_pred_lane`` (lane 4)
+     - ``cut_offset_q[0]``
+     - ``mcs_pred_lane`` (lane 4)
+     - ``cut_offset_q[63]``
+   * - -153.4
+     - ``mcs_pred_lane`` (lane 2)
+     - ``cut_offset_q[0]``
+     - ``mcs_pred_lane`` (lane 2)
+     - ``out_q[211]``
+   * - -153.2
+     - ``mcs_pred_lane`` (lane 2)
+     - ``cut_offset_q[0]``
+     - ``mcs_pred_lane`` (lane 2)
+     - ``resume_time_q[63]``
+   * - -150.4
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.pointer_q[1]``
+     - ``mcs_lane`` (lane 4)
+     - ``u_parse.line_base_q[5]``
+   * - -148.8
+     - ``mcs_agg_lane`` (lane 7)
+     - ``open_pos_q[0]``
+     - ``mcs_pred_lane`` (lane 7)
+     - ``cut_offset_q[62]``
+   * - -147.3
+     - ``mcs_pred_lane`` (lane 2)
+     - ``b_parts_q[32]``
+     - ``mcs_pred_lane`` (lane 2)
+     - ``c_span_q[62]``
+   * - -144.5
+     - ``mcs_pred_lane`` (lane 6)
+     - ``c_elem_q[173]``
+     - ``mcs_pred_lane`` (lane 6)
+     - ``d_last_time_q[63]``
+   * - -142.0
+     - ``mcs_pred_lane`` (lane 5)
+     - ``c_span_q[0]``
+     - ``mcs_pred_lane`` (lane 5)
+     - ``d_last_time_q[63]``
+   * - -141.1
+     - ``mcs_pred_lane`` (lane 7)
+     - ``rate_remainder_q[0]``
+     - ``mcs_pred_lane`` (lane 7)
+     - ``rate_gap_q[63]``
+   * - -140.4
+     - ``mcs_agg_lane`` (lane 0)
+     - ``f_time_q[0]``
+     - ``mcs_agg_lane`` (lane 0)
+     - ``time_in_range_q[63]``
+   * - -135.3
+     - ``mcs_agg_lane`` (lane 0)
+     - ``sum_q[0]``
+     - ``mcs_agg_lane`` (lane 0)
+     - ``overflow_q``
+   * - -120.9
+     - ``mcs_pred_lane`` (lane 4)
+     - ``rate_remainder_q[0]``
+     - ``mcs_pred_lane`` (lane 4)
+     - ``piece_left_q[15]``
+   * - -119.3
+     - ``mcs_agg_lane`` (lane 2)
+     - ``b_span0_q[0]``
+     - ``mcs_agg_lane`` (lane 2)
+     - ``f_time_q[63]``
+   * - -114.1
+     - ``mcs_pred_lane`` (lane 6)
+     - ``piece_time_q[1]``
+     - ``mcs_pred_lane`` (lane 6)
+     - ``piece_end_q[63]``
+   * - -108.8
+     - ``mcs_pred_lane`` (lane 1)
+     - ``a_elem_q[109]``
+     - ``mcs_pred_lane`` (lane 1)
+     - ``b_next_time_q[63]``
+   * - -99.2
+     - ``mcs_agg_lane`` (lane 5)
+     - ``sum_q[0]``
+     - ``mcs_agg_lane`` (lane 5)
+     - ``sum_q[63]``
+   * - -97.6
+     - ``mcs_agg_lane`` (lane 2)
+     - ``time_in_range_q[0]``
+     - ``mcs_agg_lane`` (lane 2)
+     - ``time_in_range_q[63]``
+
+.. list-table:: Plain path report, worst slack by the unit of the endpoint (ps)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Worst slack
+     - Failing endpoints
+     - Worst endpoint
+     - Its startpoint
+   * - ``mcs_piece_span``
+     - 8
+     - -209.8
+     - 52
+     - ``s_parts_q[94]`` (lane 7)
+     - ``m_word_q[70]``
+   * - ``mcs_pred_lane``
+     - 8
+     - -200.6
+     - 331
+     - ``piece_left_q[13]`` (lane 2)
+     - ``cut_offset_q[0]``
+   * - ``mcs_lane``
+     - 8
+     - -170.3
+     - 3,077
+     - ``u_parse.length_left_q[5]`` (lane 4)
+     - ``u_parse.pointer_q[1]``
+   * - ``mcs_agg_lane``
+     - 8
+     - -168.9
+     - 73
+     - ``b_last_q[95]`` (lane 0)
+     - ``a_word_q[192]``
+   * - ``mcs_rd_dma``
+     - 1
+     - -88.2
+     - 3
+     - ``window_end_q[64]``
+     - ``u_job_ctrl.job_q[1588]`` in ``mcs_front_end``
+   * - ``mcs_agg``
+     - 1
+     - -52.5
+     - 2
+     - ``u_table.write_entry_q[127]``
+     - ``u_table.u_ram.g_macro.g_read_mux.read_row_q[2]``
+   * - ``mcs_dir_scan``
+     - 1
+     - -42.8
+     - 4
+     - ``u_zone.term_true_q[6]``
+     - ``u_walk.u_check.u_zone.term_kind_q[13]``
+   * - ``mcs_wr_dma``
+     - 1
+     - -29.3
+     - 5
+     - ``end_q[128]``
+     - ``u_regs.ql_size_q[0]`` in ``mcs_front_end``
+   * - ``mcs_div64``
+     - 1
+     - 96.0
+     - 0
+     - ``remainder_q[38]``
+     - ``piece_state_q[4]`` in ``mcs_pred_lane`` (lane 4)
+   * - ``mcs_merge``
+     - 1
+     - 262.5
+     - 0
+     - ``open_q[32]``
+     - ``commit_q[440]`` in ``mcs_reorder``
+   * - ``mcs_err_mgr``
+     - 1
+     - 353.2
+     - 0
+     - ``byte_addr_q[45]``
+     - ``select_q[25]``
+   * - ``mcs_dispatch``
+     - 1
+     - 392.6
+     - 0
+     - ``low_q[37]``
+     - ``low_q[1]``
+   * - ``mcs_front_end``
+     - 1
+     - 558.1
+     - 0
+     - ``u_sq_fetch.window_end_q[63]``
+     - ``u_sq_fetch.raw_q[96]``
+   * - ``mcs_integrity``
+     - 1
+     - 823.6
+     - 0
+     - ``u_crc.out_state_q[20]``
+     - ``u_crc.coarse_state_q[23]``
+   * - ``mcs_result_build``
+     - 8
+     - 939.9
+     - 0
+     - ``rec_q[93]`` (lane 5)
+     - ``ahead_q[1]`` in ``mcs_part_arbiter`` (lane 5)
+   * - ``mcs_result_queue``
+     - 8
+     - 943.0
+     - 0
+     - ``u_record_fifo.g_ram.stored_q[7]`` (lane 0)
+     - ``head_q[25]`` in ``mcs_reorder``
+   * - ``mcs_reorder``
+     - 1
+     - 1,285.3
+     - 0
+     - ``commit_q[233]``
+     - ``u_order_fifo.g_flops.read_index_q[1]`` in ``mcs_dispatch``
+   * - ``mcs_part_arbiter``
+     - 8
+     - 1,784.8
+     - 0
+     - ``ahead_q[2]`` (lane 5)
+     - ``ahead_q[1]``
+   * - ``mcs_rst_sync``
+     - 1
+     - 2,585.7
+     - 0
+     - ``sync_q[1]``
+     - ``sync_q[0]``
+   * - output ports
+     - 
+     - 964.9
+     - 0
+     - ``m_axi_req_o[90]``
+     - ``u_wr_dma.u_track.g_flops.read_index_q[2]``
+
+Gate-level top test
+-------------------
+
+The top-level harness (``dv/tb/mcs_tb.sv`` and ``dv/harness``) also runs on a
+synthesized netlist of ``mcs_top``. The eight-lane netlist of over a million
+cells was not tried, because its build and run would take far longer, so this
+test uses a one-lane configuration: ``mcs_pkg::DefaultCfg`` with ``lanes`` set to 1,
+given to ``mcs_top`` as its ``Cfg`` parameter at synthesis. The harness runs
+the same configuration with ``TB_LANES=1``, as it does for its one-lane tests.
+The netlist keeps the name ``mcs_top`` and has no parameters, and the
+testbench instantiates it without parameters when ``MCS_TB_NETLIST`` is
+defined. Logic that is repeated or sized by the lane count is therefore tested
+with one lane only.
+
+``make gate-top`` runs the steps below and fails if any of them fails. Results
+are written to ``$(BUILD)/gate-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Step
+   * - ``gate-top-synth``
+     - exports ``rtl``, ``syn`` and ``dv`` from ``GATE_TOP_REVISION`` (``HEAD``
+       unless set, the working tree if empty) and synthesizes the one-lane
+       ``mcs_top`` at the slow corner with the settings of the unit layout
+       flow, in which every register keeps the reset behaviour of the source
+   * - ``gate-top-build``
+     - builds the top-level testbench and harness around the netlist, the
+       PDK's cell models and the macro models in ``rtl/models`` with the
+       simulator's compiled flow (two-state, registers start at random values)
+   * - ``gate-top-run``
+     - runs ``basic_job`` (``GATE_TOP_TEST``) with ``SEED``, and passes when
+       the test ends with at least one check and none failed
+   * - ``gate-top-xstart``
+     - runs the netlist in the four-state simulator from an unknown state,
+       with the PDK's cell models and no timing (``dv/gate_top``), through 8
+       cycles of reset and 16 after it, with every input held at zero
+
+The reset test checks every control output at each falling clock edge from the
+second edge in reset on. The payload that a valid qualifies is not checked,
+because it is held in FIFO storage without reset. It stays unknown through
+and after reset, which the bus protocols allow while the valid is low, and the
+test prints how many samples showed it unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Checked known
+     - Not checked (data)
+   * - ``s_axil_rsp_o``
+     - ``aw_ready``, ``w_ready``, ``b_valid``, ``b_resp``, ``ar_ready``,
+       ``r_valid``, ``r_resp``
+     - ``r_data``
+   * - ``m_axi_req_o``
+     - ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready``
+     - ``aw`` and ``ar`` (``id``, ``addr``, ``len``, ``size``, ``burst``,
+       ``cache``, ``prot``), ``w`` (``data``, ``strb``, ``last``)
+   * - ``irq_o``
+     - ``irq_o``
+     -
+
+The figures below were measured on commit ``28ae690`` with ``make
+BUILD=build/gtop GATE_TOP_REVISION=28ae690 gate-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - one-lane netlist
+     - 315,429 cells (79,577 registers), 74,300.6 um2, layout estimate met
+       with 21 ps to spare
+   * - ``basic_job`` on the netlist (seed 1)
+     - 6,542 checks, 0 failed
+   * - reset from an unknown state
+     - 312 checks, 0 failed; payload unknown in 24 of 24 samples
+   * - run time of ``make gate-top``
+     - 1 min 34 s on 8 cores (synthesis 51 s, harness build 38 s, the two
+       runs 4 s); 1 min 20 s on ``5c02a12``, and 2 min 24 s and 2 min 56 s on
+       earlier revisions while the machine ran other jobs
+
+The other seven entries of the harness's one-lane list (``structural_codes``,
+``directory_codes``, ``interval_multi_block``, ``host_abort``,
+``payload_read_error`` and ``random_jobs`` with seeds 1 and 2) were also run
+by hand on the same build, outside the target, and all passed with no failed
+check.
+
+A netlist with one register input of the integrity checker's CRC inverted by
+hand failed ``basic_job`` with 23 failed checks, so the harness build
+simulates the netlist and not the source. A first version of the reset
+testbench that also checked the payload failed 312 of 624 checks on the
+thirteen payload fields of the address and write channels, so the
+four-state run does start from unknown values.
