@@ -101,19 +101,3 @@ Verification
        stages, the read and write DMA testbenches share their AXI model code,
        and the gate-level testbenches repeat their reset sequence. Each is a
        candidate for a shared module or include.
-
-Design faults
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Fault
-   * - ``watchdog_read_timeout``
-     - One payload read is held for 14,000 cycles with ``WATCHDOG`` at 2,000.
-       ``MEM_TIMEOUT``, ``HALTED`` and ``FATAL`` are set 8,005 cycles after
-       the read's AR handshake and the held block ends with ``WATCHDOG``, as
-       specified. When the held beats arrive, the engine still completes the
-       running job (``CQ_TAIL`` and ``JOBS_DONE`` become 1), although a read
-       timeout must halt the engine so that the running job never completes.
