@@ -250,19 +250,19 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - Unrouted nets
      - Router DRC
    * - ``mcs_front_end``
-     - ``03eac30``
-     - 18,514
-     - 32,446
+     - ``8153f07``
+     - 18,511
+     - 32,193
      - 0
-     - 3,889.0
+     - 3,857.2
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``f6eb266``
-     - 34,783
-     - 59,558
+     - ``7946b84``
+     - 35,159
+     - 61,688
      - 16
-     - 11,567.4
+     - 11,804.7
      - 0
      - 0
    * - ``mcs_wr_dma``
@@ -306,11 +306,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``534d76c``
-     - 39,378
-     - 57,347
+     - ``7946b84``
+     - 39,360
+     - 57,761
      - 0
-     - 6,981.1
+     - 6,938.1
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -411,15 +411,15 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - BC setup slack / TNS
      - BC hold slack / TNS
    * - ``mcs_front_end``
-     - 212.97 / 0
-     - 44.80 / 0
-     - 1,027.22 / 0
-     - 16.44 / 0
+     - 298.81 / 0
+     - 42.24 / 0
+     - 1,025.20 / 0
+     - 13.55 / 0
    * - ``mcs_rd_dma``
-     - 120.52 / 0
-     - 50.20 / 0
-     - 1,062.10 / 0
-     - 7.80 / 0
+     - 171.34 / 0
+     - 53.58 / 0
+     - 1,062.00 / 0
+     - 15.74 / 0
    * - ``mcs_wr_dma``
      - 201.81 / 0
      - 48.34 / 0
@@ -446,10 +446,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,249.50 / 0
      - 14.28 / 0
    * - ``mcs_pred_lane``
-     - 182.86 / 0
-     - 46.43 / 0
-     - 784.01 / 0
-     - 16.98 / 0
+     - 112.61 / 0
+     - 48.70 / 0
+     - 793.79 / 0
+     - 14.71 / 0
    * - ``mcs_piece_span``
      - 599.89 / 0
      - 45.44 / 0
@@ -602,13 +602,13 @@ output delay. No path of any unit fails setup or hold at either corner.
      - Startpoint
      - Endpoint
    * - ``mcs_front_end``
-     - 212.97
+     - 298.81
      - ``qlog_drops_i[0]``
      - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 120.52
+     - 171.34
      - ``job_i[1588]``
-     - ``window_end_q[63]``
+     - ``window_end_q[64]``
    * - ``mcs_wr_dma``
      - 201.81
      - ``cfg_i[231]``
@@ -630,9 +630,9 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``u_decode.timed_q[133]``
      - ``u_decode.ordered_q[296]``
    * - ``mcs_pred_lane``
-     - 182.86
-     - ``b_parts_q[16]``
-     - ``c_span_q[62]``
+     - 112.61
+     - ``piece_left_q[1]``
+     - ``piece_state_q[0]``
    * - ``mcs_piece_span``
      - 599.89
      - ``m_word_q[70]``
