@@ -757,6 +757,58 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
    * - plain report, failing endpoints
      - 3,547 of 284,099, in 43 path families
 
+.. list-table:: ``make synth`` on successive revisions (ps)
+   :header-rows: 1
+
+   * - Commit
+     - RTL
+     - Cells
+     - Worst slack of the estimate
+     - Plain worst slack / TNS
+     - Plain failing endpoints
+   * - ``df32601``
+     - ``eb84827``
+     - 1,000,365
+     - +17.1
+     - -4,538.6 / -6,670,233.0
+     - not counted
+   * - ``fecdc7c``
+     - ``eb84827``
+     - 1,081,320
+     - -22.3
+     - -176.6 / -52,163.2
+     - not kept
+   * - ``6e0b4ee``
+     - ``06a78bd``
+     - 1,131,682
+     - -38.6
+     - -228.3 / -45,976.0
+     - 1,232
+   * - ``5c02a12``
+     - ``bd4d954``
+     - 1,136,260
+     - -74.6
+     - -316.3 / -25,512.4
+     - 653
+   * - ``28ae690``
+     - ``21f898a``
+     - 1,135,625
+     - -150.8
+     - -209.8 / -129,075.1
+     - 3,547
+   * - ``7946b84``
+     - ``ccb602c``
+     - 1,134,203
+     - -58 (timing of the whole), -7.4 (paths listed)
+     - -370.9 / -302,580.7
+     - 2,129
+
+The first row used the older synthesis settings described below. On
+``7946b84`` the miss of 58 ps comes from the timing of the whole design with
+the estimate's wires, on ``mcs_pred_lane`` from ``cut_offset_q`` to
+``piece_left_q``, and the worst path that the estimate lists is the
+``mcs_lane`` decode path at -7.4. The tables below are from ``28ae690``.
+
 The layout estimate fails on two paths, both inside the lane slices:
 
 * ``mcs_pred_lane``, ``piece_time_q`` to ``dividend_q``: -150.8 on
@@ -765,22 +817,20 @@ The layout estimate fails on two paths, both inside the lane slices:
   ``u_decode.timed_q``: -7.4 on ``time_q[62]``, -6.6 on ``timed_q[130]``, -3.5
   on ``timed_q[128]`` and -3.2 on ``time_q[63]``, in every lane.
 
-The estimate moves by tens of picoseconds with changes elsewhere in the
-design, because the lane slices are synthesized together with the rest. Its
-worst slack was -22.3 on ``fecdc7c``, -38.6 on ``6e0b4ee`` (``mcs_pred_lane``,
-``c_elem_q`` to ``d_last_time_q``, +20.3 on ``5c02a12``), -74.6 on
-``5c02a12`` and -150.8 on ``28ae690``. The RTL of the last two differs only in
-three lines of ``mcs_job_ctrl``, and the failing endpoints of the plain report
-rose from 653 to 3,547 between them. The ``mcs_pred_lane`` path from
-``piece_time_q`` to ``dividend_q`` was the worst of the estimate on
-``fecdc7c``, ``5c02a12`` and ``28ae690``. ``mcs_lane`` is built apart, and its
-figures were the same on the last three revisions. With the older synthesis settings (every RVT library
-including the fake multi-bit registers, no don't-use list and no named reset)
-the RTL of ``fecdc7c`` gave +17.1 and 1,000,365 cells (on ``df32601``), using
-cells that layout never places. The read reassembly, which led the plain
-report before its write register was added in ``06a78bd`` (-4,538.6 on
-``df32601`` with the older settings, -39.3 on ``fecdc7c``), has +480.7 at its
-worst endpoint.
+The estimate moves by tens of picoseconds with changes elsewhere in the design
+(see the table of revisions above). The RTL of ``5c02a12`` and ``28ae690``
+differs only in three lines of ``mcs_job_ctrl``, yet the worst slack went from
+-74.6 to -150.8 and the failing endpoints of the plain report from 653 to
+3,547. The ``mcs_pred_lane`` path from ``piece_time_q`` to ``dividend_q`` was
+the worst of the estimate on ``fecdc7c``, ``5c02a12`` and ``28ae690``, and the
+path from ``c_elem_q`` to ``d_last_time_q`` on ``6e0b4ee``. ``mcs_lane`` is
+built apart, and its figures were the same on the last four revisions. With
+the older synthesis settings (every RVT library including the fake multi-bit
+registers, no don't-use list and no named reset) the RTL of ``fecdc7c`` gave
++17.1 and 1,000,365 cells (on ``df32601``), using cells that layout never
+places. The read reassembly, which led the plain report before its write
+register was added in ``06a78bd`` (-4,538.6 on ``df32601`` with the older
+settings, -39.3 on ``fecdc7c``), has +480.7 at its worst endpoint.
 
 .. list-table:: Layout estimate, the 20 worst paths listed (ps)
    :header-rows: 1
@@ -1240,8 +1290,9 @@ BUILD=build/gtop GATE_TOP_REVISION=28ae690 gate-top``.
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
    * - run time of ``make gate-top``
      - 1 min 34 s on 8 cores (synthesis 51 s, harness build 38 s, the two
-       runs 4 s); 1 min 20 s on ``5c02a12``, and 2 min 24 s and 2 min 56 s on
-       earlier revisions while the machine ran other jobs
+       runs 4 s); 1 min 20 s on ``5c02a12`` and 1 min 4 s on ``7946b84``, where
+       it also passed, and 2 min 24 s and 2 min 56 s on earlier revisions
+       while the machine ran other jobs
 
 The other seven entries of the harness's one-lane list (``structural_codes``,
 ``directory_codes``, ``interval_multi_block``, ``host_abort``,
