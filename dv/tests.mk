@@ -89,7 +89,6 @@ TOP_TESTS := \
   bucket_write_error \
   bucket_float_specials \
   bucket_no_deadlock \
-  bucket_throughput \
   bucket_random_dense:1 \
   bucket_random_dense:2 \
   bucket_random_dense:3 \
@@ -101,6 +100,7 @@ TOP_TESTS := \
 # further seeds and sizes of the measurements, run by make test only
 # (an entry name:seed:+name=value passes the plusarg to the test)
 TOP_TESTS_MEASURE := \
+  bucket_throughput \
   throughput:2 \
   throughput:3 \
   throughput:4 \
