@@ -683,10 +683,12 @@ Limitations
 
 The following checks were not run, or not run in full.
 
-* The units were run one after another on the revision of the day, so the
-  rows do not describe one snapshot of the design. The read DMA, the lanes,
-  the predicate lanes, the dispatcher and the aggregator were still being
-  changed, and a unit whose RTL has changed since its row was not run again.
+* The units were run one after another on the revision of the day, while the
+  read DMA, the lanes, the predicate lanes, the dispatcher and the aggregator
+  were still being changed. Every unit was synthesized again on ``d5eef95``
+  with ``pnr-gate-UNIT``, which passed for all of them, and each netlist
+  matched the one that was laid out, so the rows also hold for that commit.
+  Later RTL changes were not run.
 * Paths between units are not timed. Each unit sees its neighbours only
   through the port delays of the SDC, so the sum of the delays on the two
   sides of a port is not checked against the period.
