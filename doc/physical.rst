@@ -203,26 +203,26 @@ reaches 0.011 um past the cut, towards a strap or its end, and any M4 beyond
 the pin falls inside the 0.072 um spacing that the wide strap and obstruction
 require.
 
-Where the channel in front of a pin edge was crowded, the router took the
-via. On ``mcs_rd_dma`` (commit ``d6be229``, without the hook below) it left
-2,017 violations (metal spacing, end of line, corner spacing and shorts on M4
-and M5). Every one lay within 0.6 um of a macro pin edge, and they gathered on
-the 8 of the 16 macros whose pin edge faced another macro or the die edge
-across a channel of 2.6 to 7 um. The power grid was not the cause. The
-distance from a pin edge to the nearest M5 stripe of the mesh ranged from
-0.02 to 2.5 um and did not follow the violation count, and the three macros
-with a stripe right on their pin column had none, most likely because the
-stripe itself kept vias off the pins. A placement of the macros in rows with
-16 um channels on their pin side, tried earlier by hand, had raised the count
-to 2,333.
+Where the channel in front of a pin edge was crowded, the router took the via.
+On ``mcs_rd_dma`` (commit ``d6be229``, without the hook below) it left 2,017
+violations (metal spacing, end of line, corner spacing and shorts on M4 and
+M5). Every one lay within 0.6 um of a macro pin edge, on 8 of the 16 macros,
+each with its pin edge facing another macro across a channel of 2.6 to 7 um.
+The power grid was not the cause. The distance from a pin edge to the nearest
+M5 stripe of the mesh ranged from 0.02 to 2.5 um and did not follow the
+violation count, and the three macros with a stripe right on their pin column
+had none, most likely because the stripe itself kept vias off the pins. A
+placement of the macros in rows with 16 um channels on their pin side, tried
+earlier by hand, had raised the count to 2,333.
 
 The hook ``syn/pnr/macro_pins.tcl`` runs after the power grid
 (``POST_PDN_TCL``). For every macro it finds the column of signal pins from
 the placed instance and puts an M5 routing obstruction over it, from 0.048 um
 outside the edge to 0.1 um inside, so the router reaches every macro pin on
-M4. The macro placement, halo and power grid are the platform's own. With the
-hook the read DMA, the decode lane, the result queue, the scanner and the
-aggregator route with no violation (see `Results`_).
+M4. The macro placement and the power grid are the flow's and the platform's
+own, and the halo stays at 2 um. With the hook the read DMA, the decode lane,
+the result queue, the scanner and the aggregator route with no violation (see
+`Results`_).
 
 Results
 -------
