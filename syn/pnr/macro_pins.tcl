@@ -1,7 +1,7 @@
 # Block M5 over the signal pin column of every macro, so that its pins are
 # reached on M4 from outside the macro. The RAM macros' M4 pins sit 0.024 um
-# from the ends of their own M4 supply straps and 0.076 um from the M4
-# obstruction, so the M4 landing of a via on a pin always breaks spacing.
+# from the ends and sides of their own wide M4 supply straps, where the M4
+# landing of a via on a pin breaks spacing.
 set block [ord::get_db_block]
 set m5 [[ord::get_db_tech] findLayer M5]
 set outside [ord::microns_to_dbu 0.048]
