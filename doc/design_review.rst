@@ -27,9 +27,12 @@ First review
        job, and buckets written by a flagged block reappear once a later block
        raises the mark.
      - critical
-     - Committed and speculative written-bit vectors of 1,024 bits, cleared at
-       job start. A bucket with both bits clear reads as zero.
-     - not built yet, buckets are written as zero in this version
+     - Committed written bits of 1,024 flops, cleared at job start, and a
+       ring of head-block partials merged only on commit, which takes the
+       place of the speculative vector. A bucket whose bit is clear is written
+       as zero.
+     - ``bucket_stale_jobs``, ``bucket_flagged_head``, ``bucket_random_dense``,
+       ``unit-agg``
    * - DR-02
      - A head block with thousands of intervals fills a small result ring
        with speculative records that cannot become visible before commit, and
@@ -44,7 +47,7 @@ First review
      - critical
      - Abort performs the flagged-head rollback before it closes the open
        interval.
-     - ``host_abort``, ``make model``
+     - ``host_abort``, ``bucket_abort_streaming``, ``make model``
    * - DR-04
      - Under the abort policy a bad-magic block in the middle never reached
        the commit path, so later blocks were decoded and reported.
@@ -174,11 +177,10 @@ Second review
        samples in a bucket that a committed block marked, because only the
        first bucket of the head block was saved.
      - major
-     - Ordering across an ``ORDER`` flag is specified as block order. Buckets
-       are not built in this version. When they are, the head block's
-       partials are held in a bank of their own and merged on commit, and the
-       start-bucket walk moves both ways.
-     - not built yet
+     - Ordering across an ``ORDER`` flag is specified as block order. The head
+       block's partials are held in a ring of their own and merged only on
+       commit, and the dispatcher's bucket walk moves both ways.
+     - ``bucket_order_step_back``, ``unit-agg``, ``unit-reorder``
    * - R2-6
      - Two adjacent blocks separated by a day-long recording gap had their
        intervals joined, so one interval spanned the outage.
@@ -209,7 +211,7 @@ Review of time buckets and the decode watchdog
      - A step into position ``bucket_count + 1`` sets the high bound to
        2^64, the cursor never passes that position, and a bucket count of
        zero skips the walk. Assertions check both rules.
-     - TBD
+     - ``bucket_outside``, ``bucket_counts``, ``unit-pred``, ``unit-reorder``
    * - B-2
      - A head block that pushes 1,024 partials fills the ring with its own
        uncommitted partials, ``commit_ready`` stays low, its ``CommitEnd`` is
@@ -217,7 +219,7 @@ Review of time buckets and the decode watchdog
      - critical
      - ``commit_ready`` is low only when the ring is full and the offered
        beat is a bucket record.
-     - TBD
+     - ``bucket_no_deadlock``, ``bucket_ring_exact``, ``unit-agg``
    * - B-3
      - A matching run that crosses 1,023 edges needed 1,023 divisions, about
        73,000 cycles with the divider free.
@@ -225,7 +227,7 @@ Review of time buckets and the decode watchdog
      - After the first cut the lane divides the width by the step once and
        finds every further cut by addition, so a run costs at most two
        divisions for buckets.
-     - TBD
+     - ``bucket_span_all``, ``unit-pred``
    * - B-4
      - The write-out on finish waited for the ring but not for the
        read-modify-write pipeline, so the last partial of bucket 0 could be
@@ -233,13 +235,13 @@ Review of time buckets and the decode watchdog
      - minor
      - The write-out waits until the ring and all three pipeline stages are
        empty.
-     - TBD
+     - ``unit-agg``
    * - B-5
      - Three partials of one bucket in a row, with both bypass stages
        matching, lose the middle one when the older stage wins.
      - minor
      - The younger (fold) stage wins.
-     - TBD
+     - ``unit-agg``, ``unit-reorder``
    * - B-6
      - An archive whose blocks jump back and forth across the bucket range
        after ``ORDER`` flags costs about 1,000 walk cycles per candidate.
@@ -251,7 +253,7 @@ Review of time buckets and the decode watchdog
        buckets runs past 2^64, and the outcome was not specified.
      - minor
      - Such a descriptor completes with ``DESCRIPTOR_ERROR``.
-     - TBD
+     - ``descriptor_errors``
    * - B-8
      - The sum of steps of 65,536 blocks can pass 2^64, and the outcome was
        not specified.
@@ -271,56 +273,56 @@ Review of time buckets and the decode watchdog
      - major
      - The pulse carries the block number it counted for, the lane ignores
        any other, and the counter stops after a timeout.
-     - TBD
+     - ``unit-lane``, ``unit-front``
    * - W-2
      - The count included decode work, divider waits and drain sharing, so
        healthy blocks of 10,000 to 70,000 cycles of work ended ``WATCHDOG``.
      - major
      - Only cycles in which the starved lane waits for a beat of an issued
        read are counted.
-     - TBD
+     - ``watchdog_held_block``, ``unit-front``
    * - W-3
      - Four held payloads occupy all 16 slots, and blocks of other lanes
        whose reads could not be issued timed out.
      - major
      - The same counting rule. A read without a slot is not counted.
-     - TBD
+     - ``unit-front``
    * - W-4
      - The integrity checker queued two blocks per lane against three lane
        credits, so a block held by memory stopped the dispatcher for every
        lane until its timeout.
      - major
      - Three queue entries per lane in the integrity checker.
-     - TBD
+     - ``watchdog_held_block``, ``unit-integrity``
    * - W-5
      - A block with a fault found early and a tail held by memory could end
        ``WATCHDOG`` and lose its fault code.
      - minor
      - A fault already found keeps its code and offset at a timeout.
-     - TBD
+     - ``unit-lane``
    * - W-6
      - A skip in the cycle after the last beat was granted, but before it
        left the drain, could add a second ``last``.
      - minor
      - A skip is ignored once the payload's last beat has been granted, and
        an assertion allows one ``last`` per payload.
-     - TBD
+     - ``unit-rd_dma``
    * - W-7
      - A ``WATCHDOG`` value lowered below the running count never matched
        an equality compare.
      - minor
      - The count is compared at or above the limit.
-     - TBD
+     - ``unit-front``
    * - W-8
      - The offset of ``WATCHDOG`` depended on memory timing and could not be
        checked.
      - minor
      - Specified as the decode position, at most the offset of the first
        byte that had not arrived.
-     - TBD
+     - ``unit-lane``
    * - W-9
      - Unit chapters described the old counter, and the read timeout counted
        from the grant, before the AR handshake.
      - minor
      - Chapters updated, and the read timeout counts from the AR handshake.
-     - TBD
+     - ``watchdog_read_timeout``, ``dropped_read``, ``unit-rd_dma``

@@ -121,8 +121,9 @@ reset by the synchronized reset sees no falling edge when the synchronizer
 starts low, and keeps its random start value until that edge.
 
 Job tests set ``WATCHDOG`` to 8,192 cycles, well below the harness limit, so a
-stalled lane ends its block with ``WATCHDOG`` and the remaining blocks are
-still compared.
+block held by memory ends with ``WATCHDOG`` and the remaining blocks are
+still compared. Only cycles in which a lane waits for an issued read count
+toward that limit, so healthy blocks never reach it.
 
 Comparison with the model
 -------------------------
@@ -134,8 +135,9 @@ must equal the bytes the memory model served for that job inside its window
 and inside its directory, and outside aborts the payload count must also equal
 the model's. Every status byte is compared and must have been written exactly
 once. The result ring is read between ``RR_HEAD`` and ``RR_TAIL`` while the job
-runs, and records are compared one by one. The 64-byte aggregate area and every
-bucket entry (zero in this version) are compared. Quarantine entries are
+runs, and records are compared one by one. The 64-byte aggregate area and the
+bucket array are compared byte for byte, and the bytes after the last bucket
+entry, filled with a pattern before the job, must be unchanged. Quarantine entries are
 compared in block order because the engine may write them in any order.
 
 When a job is cut short by a host abort or a write error, the first block with
@@ -205,13 +207,23 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``write_error_completion``
      - a write error on a completion entry, the fatal interrupt, the halt and reset
    * - ``dropped_read``
-     - a payload read that never returns, ``MEM_TIMEOUT`` after ``WATCHDOG`` cycles, the halt and reset
+     - a payload read that never returns, ``MEM_TIMEOUT`` no earlier than ``4 * WATCHDOG`` cycles after the AR handshake, the halt and reset
+   * - ``watchdog_held_block``
+     - one candidate's payload held by memory past the decode limit and below the read timeout, ``WATCHDOG`` with its quarantine entry, every other block against the model, and a clean next job
+   * - ``watchdog_abort_policy``
+     - the held block under the abort policy, ``POLICY_ABORTED`` and the committed prefix
+   * - ``watchdog_first_candidate``
+     - the held block at the head of commit, under both policies
+   * - ``watchdog_read_timeout``
+     - a hold past ``4 * WATCHDOG``, ``MEM_TIMEOUT``, the fatal interrupt, and a job that never completes
    * - ``host_abort``
      - ignored abort writes, and aborts at three depths into a job
    * - ``host_abort_reads_in_flight``
      - an abort with all 16 read slots outstanding and a read latency of about 1,500 cycles
    * - ``abort_at_completion``
      - an abort swept across the end of the query phase of the first of two queued jobs, from reset each time
+   * - ``abort_result_ring_full``
+     - software stops consuming, the head block fills a ring of 32,769 records with speculative records, then a host abort, with the dropped count and every ring slot checked against the model and bus counts
    * - ``result_ring_exact``
      - ``RR_SIZE`` of 32,769 with 65,531 records from two 65,536-byte payloads. The host reads nothing until the engine has written exactly 32,769 records and stopped, then consumes while the job runs
    * - ``qlog_full``
@@ -229,9 +241,40 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``fuzz_corpus``
      - structural detection on a fuzzed archive with CRCs recomputed
    * - ``throughput``
-     - the throughput target
+     - the throughput target (seeds 1 to 4)
    * - ``pruning_measure``
      - the pruning target
+   * - ``bucket_edge_run``
+     - a matching run straddling a bucket edge with a step that does not divide the gap
+   * - ``bucket_span_all``
+     - one run spanning all 1,024 buckets
+   * - ``bucket_outside``
+     - samples before the origin and at or after the last bucket's end
+   * - ``bucket_order_step_back``
+     - the second review's case R2-5: time steps back across an ``ORDER`` block, then a CRC-flagged block streams into a committed bucket, and a time in range that wraps at 2^64
+   * - ``bucket_flagged_head``
+     - a flagged head block that streamed into three buckets under the skip policy
+   * - ``bucket_stale_jobs``
+     - a job with many buckets, then one with fewer buckets and another origin, a pruned block between committed buckets, and a step spanning many buckets
+   * - ``bucket_counts``, ``bucket_width_one``, ``bucket_width_huge``
+     - bucket counts 0, 1 and 1,024, a width of 1 ns, and a width whose edge is held at 2^64
+   * - ``bucket_abort_host``, ``bucket_abort_policy``, ``bucket_write_error``, ``bucket_abort_streaming``
+     - buckets after a host abort, a policy abort, a write error and an abort while the head block streams
+   * - ``bucket_float_specials``
+     - NaNs under both policies, both zeros and infinities in buckets
+   * - ``bucket_no_deadlock``
+     - a head block touching all 1,024 buckets while the other lanes hold full result queues
+   * - ``bucket_ring_exact``
+     - bucket partials behind a result ring of exactly 32,769 records
+   * - ``bucket_watchdog_partial``
+     - a block that streamed into buckets and then ends ``WATCHDOG``
+   * - ``bucket_random_dense``
+     - back-to-back random bucket jobs over fuzzed archives (seeds 1 to 4)
+   * - ``bucket_throughput``
+     - the throughput archive with 1,024 buckets and an edge every few runs
+
+Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
+origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
 
 Measurements
 ~~~~~~~~~~~~
@@ -254,9 +297,8 @@ payload bytes read reach 8% of the archive.
 ``fuzz_corpus`` lets the model's fuzzer put one fault (bit flip, truncation,
 bad count or time reversal) into half of the blocks and recompute their CRCs.
 The detection figure is the share of faulty blocks whose status equals the
-model's, and every miss is printed. The default suite runs 1,000 blocks. The
-full corpus of 20,000 blocks is run with ``+blocks=20000`` outside the suite,
-because it takes several minutes.
+model's, and every miss is printed. ``make test`` runs both the 1,000-block
+corpus and the full corpus of 20,000 blocks.
 
 The figures below were measured with the make target named in each row.
 
@@ -268,9 +310,13 @@ The figures below were measured with the make target named in each row.
      - Result
      - Target
    * - throughput, eight lanes
-     - ``make test`` (``throughput``)
-     - 10.04 to 10.23 GB/s (27.9 to 28.4 bytes per cycle) on seeds 1 and 2
+     - ``make test`` (``throughput``, seeds 1 to 4)
+     - 10.03 to 10.15 GB/s
      - 10.0 GB/s
+   * - throughput with 1,024 buckets and an edge every three runs
+     - ``make test`` (``bucket_throughput``)
+     - 9.45 GB/s
+     - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
      - 6.07% of the archive
@@ -280,7 +326,7 @@ The figures below were measured with the make target named in each row.
      - 448 of 448 faulty blocks
      - 99%
    * - structural detection, 20,000 blocks
-     - ``make top-fuzz_corpus`` with ``+blocks=20000``, by hand
+     - ``make test`` (``fuzz_corpus:1:+blocks=20000``)
      - 8,954 of 8,954 faulty blocks
      - 99%
    * - decode lane rate on runs
@@ -333,10 +379,7 @@ reached listed in the log.
    * - ``completion_code_*``
      - each completion code seen in a compared completion entry
 
-The suite does not reach ``status_PAYLOAD_WINDOW`` and ``status_WATCHDOG``.
-A payload fetched outside the window needs memory edited in the middle of a
-job after the ``WINDOW`` check passed, and a stalled lane needs a design fault.
-The lane watchdog is exercised in ``unit-lane`` and ``unit-front``.
+The watchdog tests reach ``status_WATCHDOG``.
 
 Running
 -------
@@ -420,11 +463,17 @@ also a concurrent assertion in the RTL and runs in every simulation.
      - credits are returned only for blocks a lane holds, and a head block
        whose records and summary are present commits within 7 ready cycles
      - bounded, 20 cycles from reset
+   * - ``flush`` (``dv/unit/pred/equiv``)
+     - the interval builder and a copy with mutant M07's flush give the same
+       outputs, under the interface rules that ``abort`` stays high until the
+       next ``job_start`` and that a ``job_start`` without an abort finds the
+       builder idle
+     - unbounded proof by induction, with a cover run
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults on lines drawn with
+``dv/mutants/mutants.tsv`` holds one-line faults on lines drawn with
 ``shuf`` from a fixed seed across the eight units, half of them in control
 logic, each with the fault chosen from a fixed list of operators, its old and
 new text and the test that kills it. ``make mutants`` applies each fault to a
@@ -435,3 +484,11 @@ build or its line is gone, and later draws only add rows. Units join through
 ``dv/mutants/enabled.txt``. At most two survivors may be waived, each with its
 reason, in ``dv/mutants/waivers.txt``.
 
+The first draw gave 30 rows. Four more were drawn on the lines of the time
+buckets (``draw.py --match``), in the aggregator, the bucket table and the
+predicate lane. Rows whose lines were edited away by later design work were
+dropped and replaced by rows drawn from the same units, nine so far. One
+bucket row was dropped because its line, a register that was always true
+where it was read, was removed from the design. The table holds 34 rows. Two
+survivors are waived as equivalent: M25 by argument, and M07 by the
+``flush`` proof of ``make formal``.
