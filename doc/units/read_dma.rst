@@ -78,6 +78,11 @@ from ``sq_base``) and clients 1 and 2 inside the job window. A command has 1
 to 32 beats, is 32-byte aligned and never crosses a 1 KiB boundary, which an
 assertion checks.
 
+The window end is registered at ``job_start_i`` as four 16-bit chunk sums of
+``window_base`` and ``window_size``, each with and without a carry in. The
+carries select among them after the register, so the end is exact from the
+cycle after ``job_start_i`` and no 64-bit sum follows the job register.
+
 A payload command enters the lane's two-entry queue. When the splitter is
 empty it takes the head, computes ``ceil(length / 32)`` beats and the first
 burst, which ends at the next 1 KiB boundary or at the end of the payload,

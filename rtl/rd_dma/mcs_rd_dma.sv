@@ -48,6 +48,8 @@ module mcs_rd_dma
   localparam int unsigned BurstShift = $clog2(BurstBytes);
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
   localparam int unsigned Positions = 2 ** PayloadPosWidth;
+  localparam int unsigned ChunkWidth = 16;
+  localparam int unsigned WindowChunks = AddrWidth / ChunkWidth;
   localparam logic [AddrWidth:0] SqRingBytes = (AddrWidth + 1)'(RingEntries * DescriptorBytes);
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
@@ -55,7 +57,9 @@ module mcs_rd_dma
   typedef logic [PayloadPosWidth-1:0] pos_t;
 
   // region bounds
-  logic [AddrWidth:0] window_end_q;
+  logic [WindowChunks-1:0][ChunkWidth:0] window_sum_q;
+  logic [WindowChunks-1:0][ChunkWidth:0] window_carried_q;
+  logic [AddrWidth:0] window_end;
   logic [AddrWidth:0] sq_end_q;
 
   // header commands
@@ -115,16 +119,36 @@ module mcs_rd_dma
   logic idle_q;
 
   // region bounds, stable for the whole job
+  // the window end is registered as chunk sums with and without a carry in, and the
+  // carries pick among them after the register, so no 64-bit sum follows the job start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_end_q <= '0;
+      window_sum_q <= '0;
+      window_carried_q <= '0;
       sq_end_q <= '0;
     end else begin
       sq_end_q <= {1'b0, cfg_i.sq_base} + SqRingBytes;
       if (job_start_i) begin
-        window_end_q <= {1'b0, job_i.window_base} + {1'b0, job_i.window_size};
+        for (int unsigned k = 0; k < WindowChunks; k++) begin
+          window_sum_q[k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.window_size[ChunkWidth*k+:ChunkWidth]};
+          window_carried_q[k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.window_size[ChunkWidth*k+:ChunkWidth]} + (ChunkWidth + 1)'(1);
+        end
       end
     end
+  end
+
+  always_comb begin
+    logic carry;
+
+    carry = 1'b0;
+    for (int unsigned k = 0; k < WindowChunks; k++) begin
+      window_end[ChunkWidth*k+:ChunkWidth] = carry ? window_carried_q[k][ChunkWidth-1:0]
+                                                   : window_sum_q[k][ChunkWidth-1:0];
+      carry = carry ? window_carried_q[k][ChunkWidth] : window_sum_q[k][ChunkWidth];
+    end
+    window_end[AddrWidth] = carry;
   end
 
   // header command registers, checked on entry
@@ -137,7 +161,7 @@ module mcs_rd_dma
     if (c == ReadClientDescriptor) begin : g_ring
       assign in_region = (cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q);
     end else begin : g_window
-      assign in_region = (cmd_i[c].addr >= job_i.window_base) && (cmd_end <= window_end_q);
+      assign in_region = (cmd_i[c].addr >= job_i.window_base) && (cmd_end <= window_end);
     end
 
     assign cmd_ready_o[c] = !hdr_valid_q[c];
@@ -184,7 +208,7 @@ module mcs_rd_dma
       .rst_ni       (rst_ni),
       .flush_i      (abort_i || job_start_i),
       .window_base_i(job_i.window_base),
-      .window_end_i (window_end_q),
+      .window_end_i (window_end),
       .pay_valid_i  (pay_valid_i[l]),
       .pay_i        (pay_i[l]),
       .pay_ready_o  (pay_ready_o[l]),
