@@ -80,7 +80,10 @@ inside the ring when ``i`` is below ``RR_SIZE``.
      - ``cq_base`` to ``cq_base + 4096``
 
 The bounds are recomputed into registers every cycle from ``cfg_i`` and
-``job_i``, which are stable while a job runs.
+``job_i``, which are stable while a job runs. Every size fits in 32 bits, so
+the lower half of an end is a 32-bit sum and the upper half is the base's
+upper half or that plus one, chosen by the lower carry. An assertion at
+elaboration checks that the sizes fit.
 
 Issue and responses
 -------------------

@@ -40,9 +40,15 @@ module mcs_wr_dma
 
   localparam int unsigned ClientWidth = $clog2(WriteClients);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned HalfWidth = AddrWidth / 2;
+  localparam int unsigned QlogShift = $clog2(QlogEntryBytes);
+  localparam int unsigned BucketShift = $clog2(BucketBytes);
   localparam int unsigned TrackDepth = Cfg.write_outstanding;
   localparam int unsigned TrackLevelWidth = $clog2(Cfg.write_outstanding + 1);
   localparam logic [AddrWidth:0] CqRingBytes = (AddrWidth + 1)'(RingEntries * CompletionBytes);
+  localparam bit SizesFit = (BigRingIndexWidth + QlogShift < HalfWidth)
+      && (BlockCountWidth < HalfWidth) && (BucketCountWidth + BucketShift < HalfWidth - 1)
+      && (CqRingBytes < (AddrWidth + 1)'(1) << HalfWidth);
 
   typedef logic [AddrWidth:0] bound_t;
 
@@ -61,6 +67,18 @@ module mcs_wr_dma
     end
   endfunction
 
+  // end of a structure whose size fits the lower half, where the upper half is the base's
+  // or one more, chosen by the lower carry so that no full-width sum follows the job
+  function automatic bound_t short_end(input logic [AddrWidth-1:0] base,
+                                       input logic [HalfWidth-1:0] size);
+    logic [HalfWidth:0] low;
+    logic [AddrWidth-HalfWidth:0] high;
+
+    low  = {1'b0, base[HalfWidth-1:0]} + {1'b0, size};
+    high = {1'b0, base[AddrWidth-1:HalfWidth]};
+    return {low[HalfWidth] ? high + 1'b1 : high, low[HalfWidth-1:0]};
+  endfunction
+
   function automatic logic [BeatShift-1:0] last_byte(input logic [BeatBytes-1:0] strb);
     last_byte = '1;
     if (strb != '0) begin
@@ -75,6 +93,7 @@ module mcs_wr_dma
   // structure bounds
   bound_t [WriteClients-1:1] start_q;
   bound_t [WriteClients-1:1] end_q;
+  logic [HalfWidth-1:0] aggregate_size;
 
   // client registers
   logic [WriteClients-1:1] client_valid_q;
@@ -122,24 +141,23 @@ module mcs_wr_dma
   logic idle_q;
 
   // bounds, stable while a job runs
+  assign aggregate_size = HalfWidth'(AggregateBytes) + (HalfWidth'(job_i.bucket_count) << BucketShift);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= '0;
       end_q   <= '0;
     end else begin
       start_q[WriteClientStatus] <= {1'b0, job_i.status_addr};
-      end_q[WriteClientStatus] <= {1'b0, job_i.status_addr} + bound_t'(job_i.block_count);
+      end_q[WriteClientStatus] <= short_end(job_i.status_addr, HalfWidth'(job_i.block_count));
       start_q[WriteClientQlog] <= {1'b0, cfg_i.qlog_base};
-      end_q[WriteClientQlog] <= {1'b0, cfg_i.qlog_base} + (bound_t'(cfg_i.qlog_size) << $clog2(
-        QlogEntryBytes
-      ));
+      end_q[WriteClientQlog] <= short_end(
+        cfg_i.qlog_base, HalfWidth'(cfg_i.qlog_size) << QlogShift
+      );
       start_q[WriteClientAggregate] <= {1'b0, job_i.aggregate_addr};
-      end_q[WriteClientAggregate] <= {1'b0, job_i.aggregate_addr} + bound_t'(AggregateBytes)
-          + (bound_t'(job_i.bucket_count) << $clog2(
-        BucketBytes
-      ));
+      end_q[WriteClientAggregate] <= short_end(job_i.aggregate_addr, aggregate_size);
       start_q[WriteClientCompletion] <= {1'b0, cfg_i.cq_base};
-      end_q[WriteClientCompletion] <= {1'b0, cfg_i.cq_base} + CqRingBytes;
+      end_q[WriteClientCompletion] <= short_end(cfg_i.cq_base, HalfWidth'(CqRingBytes));
     end
   end
 
@@ -385,5 +403,11 @@ module mcs_wr_dma
   outstanding_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     track_level <= TrackLevelWidth'(TrackDepth));
+
+`ifndef SYNTHESIS
+  initial
+    assert (SizesFit)
+    else $fatal(1, "structure sizes must fit the lower half of their ends");
+`endif
 
 endmodule
