@@ -369,8 +369,9 @@ the counts and the times in range are added (time in range modulo 2^64), and
 the partial's minimum or maximum replaces the old one only when its
 ``value_key`` is strictly lower or higher, so the earliest committed sample
 keeps a tie. The value type for ``value_key`` is registered at
-``job_start_i``. The count and time adders use 16-bit segments, because they
-follow the RAM's row select in the same cycle. When both stages match, the fold stage wins because it holds
+``job_start_i``. The count and time adders use 8-bit segments and the key
+compares are made on 8-bit segments side by side, because they follow the
+RAM's row select in the same cycle. When both stages match, the fold stage wins because it holds
 the younger result. The forwarding makes updates of one bucket in
 consecutive cycles exact.
 
@@ -568,14 +569,15 @@ tree), the reorder unit and the merge before them.
      - 3,656
      - 292
    * - ``mcs_agg``
-     - 15,306, of which 48 are 128 x 64 register file macros
-     - 48
+     - 15,232, of which 48 are 128 x 64 register file macros
+     - 96
 
 Synthesis trades spare time for area, and reports that a build for speed
 would leave about 870 ps (dispatcher) and 915 ps (aggregator) to spare, so
 these slacks are small by choice of the tool. The dispatcher's worst path
 runs from the high bound through the forward compare to the position, and
-the aggregator's from the table RAM's row select through the time adder of
-the fold stage. The plain path report of the same runs, without the buffering
-of the estimate, shows a worst slack of 0 ps for the dispatcher and -75 ps
-for the aggregator, on the write-out address incrementer.
+the aggregator's through the write-out address incrementer. The fold stage,
+from the table RAM's row select to the written entry, has 569 ps to spare in
+the plain path report. That report, without the buffering of the estimate,
+shows a worst slack of 0 ps for the dispatcher and -30 ps for the aggregator,
+on the write-out address incrementer.

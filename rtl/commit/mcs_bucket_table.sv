@@ -21,7 +21,7 @@ module mcs_bucket_table
   // 65,536 blocks of 65,535 samples
   localparam int unsigned CountWidth = 33;
   // short segments, because the adders follow the ram's row select in one cycle
-  localparam int unsigned AddSegment = 16;
+  localparam int unsigned AddSegment = 8;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutLevelWidth = $clog2(OutDepth + 1);
 
@@ -33,6 +33,21 @@ module mcs_bucket_table
   } entry_t;
 
   localparam int unsigned EntryWidth = $bits(entry_t);
+  localparam int unsigned CompareSegment = 8;
+  localparam int unsigned CompareSegments = ValueWidth / CompareSegment;
+
+  // segment compares side by side, so no full-width borrow follows the ram's row select
+  function automatic logic key_less(input logic [ValueWidth-1:0] a, input logic [ValueWidth-1:0] b);
+    logic less;
+
+    less = 1'b0;
+    for (int unsigned k = 0; k < CompareSegments; k++) begin
+      if (a[CompareSegment*k+:CompareSegment] != b[CompareSegment*k+:CompareSegment]) begin
+        less = a[CompareSegment*k+:CompareSegment] < b[CompareSegment*k+:CompareSegment];
+      end
+    end
+    return less;
+  endfunction
 
   logic value_int_q;
 
@@ -188,8 +203,8 @@ module mcs_bucket_table
   assign part_max_key = value_key(value_int_q, fold_part_q.max_value);
   assign old_min_key = value_key(value_int_q, old_entry.min_value);
   assign old_max_key = value_key(value_int_q, old_entry.max_value);
-  assign lower = part_min_key < old_min_key;
-  assign higher = part_max_key > old_max_key;
+  assign lower = key_less(part_min_key, old_min_key);
+  assign higher = key_less(old_max_key, part_max_key);
 
   always_comb begin
     if (old_written) begin
