@@ -105,7 +105,8 @@ policy 0 a binary32 value term whose block range reaches a NaN key is never
 true. Blocks with inverted ranges (those that failed ``BOUNDS``) can meet both
 conditions, and false then wins. Only terms below the term count and products
 below the product count take part. The block is pruned when every product is
-false.
+false. The 64-bit range compares are made on four 16-bit segments side by
+side, because they follow the term kind select in the same cycle.
 
 Classification
 ~~~~~~~~~~~~~~

@@ -25,6 +25,21 @@ module mcs_zone_eval
 
   localparam logic [ValueWidth-1:0] NegativeInfinity = 32'hff80_0000;
   localparam logic [ValueWidth-1:0] PositiveInfinity = 32'h7f80_0000;
+  localparam int unsigned CompareSegment = 16;
+  localparam int unsigned CompareSegments = TimeWidth / CompareSegment;
+
+  // segment compares side by side, so no full-width borrow follows the kind select
+  function automatic logic less(input logic [TimeWidth-1:0] a, input logic [TimeWidth-1:0] b);
+    logic result;
+
+    result = 1'b0;
+    for (int unsigned k = 0; k < CompareSegments; k++) begin
+      if (a[CompareSegment*k+:CompareSegment] != b[CompareSegment*k+:CompareSegment]) begin
+        result = a[CompareSegment*k+:CompareSegment] < b[CompareSegment*k+:CompareSegment];
+      end
+    end
+    return result;
+  endfunction
 
   // term bounds in compare form, refreshed every cycle from the stable job
   logic [MaxTerms-1:0][TimeWidth-1:0] term_low_q;
@@ -112,6 +127,7 @@ module mcs_zone_eval
     logic [TimeWidth-1:0] block_low;
     logic [TimeWidth-1:0] block_high;
     logic contained;
+    logic disjoint;
 
     always_comb begin
       unique case (term_kind_q[t])
@@ -130,9 +146,9 @@ module mcs_zone_eval
       endcase
     end
 
-    assign contained = (term_low_q[t] <= block_low) && (block_high <= term_high_q[t]);
-    assign term_false[t] = term_empty_q[t] || (block_low > term_high_q[t])
-                           || (term_low_q[t] > block_high);
+    assign contained = !less(block_low, term_low_q[t]) && !less(term_high_q[t], block_high);
+    assign disjoint = less(term_high_q[t], block_low) || less(block_high, term_low_q[t]);
+    assign term_false[t] = term_empty_q[t] || disjoint;
     // blocks that failed their bounds can have inverted ranges, false wins for them
     assign term_true[t] = contained && !term_false[t]
                           && !((term_kind_q[t] == TermValue) && reaches_nan)
