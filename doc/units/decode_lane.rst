@@ -147,6 +147,11 @@ the length at that position. Two step or quality changes in a row therefore
 take one cycle each. A literal group header is always followed in its group
 by its first one or two values.
 
+The count of a literal group header is registered as read, with a flag that
+the header's own one or two values are still to be taken off. The next group
+subtracts them together with its own, so no subtract follows the pointer in
+the loop.
+
 Each slot is checked in the order its bytes are examined. A slot whose bytes
 reach the first byte of a beat with a read error gives
 ``PAYLOAD_READ_ERROR`` at that beat's offset. Otherwise
@@ -366,7 +371,8 @@ the test.
 
 A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane``, ASAP7
 RVT SS, 2,778 ps, the project constraints) was estimated to meet the clock
-with 20 ps to spare, at 57,647 cells of which 14,242 are registers. The
-latest path runs from the parse pointer to the literal count. This is an
-estimate before placement. The element queue and the bucket queue hold about
+with 22 ps to spare, at 56,455 cells of which 14,243 are registers. The
+latest path runs through the 64-bit running timestamp of the time stage, and
+the latest parse path, from the pointer to the window shift, has 72 ps to
+spare. This is an estimate before placement. The element queue and the bucket queue hold about
 3,460 of the registers.

@@ -29,6 +29,7 @@ module mcs_lane_parse
   logic [OffsetWidth-1:0] line_base_q;
   logic [OffsetWidth-1:0] length_left_q;
   logic [LiteralCountWidth-1:0] literal_left_q;
+  logic literal_fresh_q;
 
   logic window_ready;
   logic issue;
@@ -55,6 +56,9 @@ module mcs_lane_parse
   logic [LocalWidth-1:0] next_pointer;
   logic terminal;
   logic [LiteralCountWidth-1:0] literal_next;
+  logic literal_fresh_next;
+  logic literal_pair;
+  logic [LiteralCountWidth-1:0] literal_used;
   group_t group;
 
   // status of an element that ends before byte stop, in the order bytes are examined
@@ -98,7 +102,11 @@ module mcs_lane_parse
     end
   end
 
-  assign in_literal = literal_left_q != '0;
+  // a fresh count still holds the two values of the group that read it
+  assign in_literal = literal_fresh_q ? (literal_left_q != LiteralCountWidth'(2))
+                                      : (literal_left_q != '0);
+  assign literal_pair = literal_fresh_q ? (literal_left_q >= LiteralCountWidth'(4))
+                                        : (literal_left_q >= LiteralCountWidth'(2));
   assign first = near[0];
 
   always_comb begin
@@ -129,7 +137,7 @@ module mcs_lane_parse
       group.b_kind = SlotDelta;
       b_length = 4'(first.delta_length);
       b_bad = first.delta_bad;
-      c_want = literal_left_q >= LiteralCountWidth'(2);
+      c_want = literal_pair;
       c_length = first.pair_length - 4'(first.delta_length);
       c_bad = first.pair_bad;
     end else if (first.tag_kind inside {KindStep, KindQuality, KindLiteral}) begin
@@ -167,8 +175,7 @@ module mcs_lane_parse
     group.a_fault = slot_fault(a_stop, bad_limit, length_limit, a_bad, 1'b0);
     group.b_valid = b_want && !(group.a_valid && group.a_fault != StatusNone);
     b_stop = LocalWidth'(pointer_q) + LocalWidth'(group.b_start) + LocalWidth'(b_length);
-    group.b_fault = slot_fault(b_stop, bad_limit, length_limit, b_bad,
-                               group.b_kind == SlotUnknown);
+    group.b_fault = slot_fault(b_stop, bad_limit, length_limit, b_bad, group.b_kind == SlotUnknown);
     group.c_valid = c_want && group.b_valid && group.b_fault == StatusNone;
     group.c_start = group.b_start + SliceIndexWidth'(b_length);
     c_stop = b_stop + LocalWidth'(c_length);
@@ -194,13 +201,19 @@ module mcs_lane_parse
   assign next_pointer = group.c_valid ? c_stop : group.b_valid ? b_stop : a_stop;
   assign pop_o = issue && !terminal && !window_head_last_i && next_pointer >= LineLocal;
 
-  // only used when the group is clean, so the wanted slots stand in for the valid ones
+  // only used when the group is clean, so the wanted slots stand in for the valid ones.
+  // a new count is kept as read and its group's two values are taken off by the next
+  // group, which keeps a subtract off the pointer loop.
   always_comb begin
+    literal_used = LiteralCountWidth'(3'({literal_fresh_q, literal_pair}) + 3'd1);
     literal_next = literal_left_q;
+    literal_fresh_next = literal_fresh_q;
     if (in_literal) begin
-      literal_next = literal_left_q - (c_want ? LiteralCountWidth'(2) : LiteralCountWidth'(1));
+      literal_next = literal_left_q - literal_used;
+      literal_fresh_next = 1'b0;
     end else if (first.tag_kind == KindLiteral) begin
-      literal_next = c_want ? literal_count - LiteralCountWidth'(2) : '0;
+      literal_next = c_want ? literal_count : '0;
+      literal_fresh_next = c_want;
     end
   end
 
@@ -212,6 +225,7 @@ module mcs_lane_parse
       line_base_q <= '0;
       length_left_q <= '0;
       literal_left_q <= '0;
+      literal_fresh_q <= 1'b0;
       group_valid_o <= 1'b0;
     end else begin
       group_valid_o <= issue;
@@ -221,6 +235,7 @@ module mcs_lane_parse
         line_base_q <= '0;
         length_left_q <= length_i;
         literal_left_q <= '0;
+        literal_fresh_q <= 1'b0;
       end else if (halt_i) begin
         running_q <= 1'b0;
       end else if (issue) begin
@@ -229,6 +244,7 @@ module mcs_lane_parse
         end else begin
           pointer_q <= WindowIndexWidth'(pop_o ? next_pointer - LineLocal : next_pointer);
           literal_left_q <= literal_next;
+          literal_fresh_q <= literal_fresh_next;
           if (pop_o) begin
             line_base_q   <= line_base_q + OffsetWidth'(LineBytes);
             length_left_q <= length_left_q - OffsetWidth'(LineBytes);
