@@ -20,7 +20,8 @@ Piece span
 ``mcs_piece_span`` is a five-stage elastic pipeline whose last stage is the
 output register. Each 64-bit add is split into two 32-bit halves in
 consecutive stages, with the carry of the lower half registered between
-them.
+them. Stage M holds one copy of ``count`` for each digit of the step, which
+keeps the fan-out of each count bit low.
 
 .. list-table::
    :header-rows: 1
@@ -28,9 +29,11 @@ them.
    * - Stage
      - Work
    * - M
-     - four 16x16 partial products of ``count * step`` for ``piece[0]``
+     - eight 16x8 partial products of ``count * step`` for ``piece[0]``, one
+       for each 16-bit digit of the step and each byte of the count
    * - S
-     - lower halves of the sum of the partial products, of
+     - the partial products placed as four operands and compressed to two,
+       lower halves of their sum, of
        ``time_start - step`` for ``piece[0]`` and of ``time_start + step``
        for ``piece[1]``
    * - E
@@ -126,11 +129,17 @@ the value, with the value of ``piece[1]`` added into the lower product's
 adder tree. It also picks the lower and higher of the two pieces by key,
 keeping ``piece[0]`` on equal keys, finds the pair's first and last sample
 (``before0 + span0`` for ``piece[0]``), and zeroes every operand of a piece
-that does not match. The second sums the pair's count, its signed total from
-the two products, and its time in range, each a plain two-operand add. The
-third adds the pair into the block accumulators and replaces the minimum or
-maximum only on a strictly lower or higher key, so the earliest sample keeps
-a tie across words too.
+that does not match. The second sums the pair's count and its signed total
+from the two products. The pair's time in range and its last sample time are
+64-bit adds split over the first two stages, the lower halves in the first
+with their carries registered. The third adds the pair into the block
+accumulators and replaces the minimum or maximum only on a strictly lower or
+higher key, so the earliest sample keeps a tie across words too.
+
+The time in range of the block and of the open partial is kept as two 32-bit
+halves. The carry out of the lower half is registered and joins the upper
+half at the next update, and the summary or partial adds any carry still
+held as it is loaded.
 
 Bucket partials
 ---------------
@@ -141,7 +150,10 @@ the first stage takes from the first matching piece and checks against
 ``1 <= position <= bucket_count``. In the third stage a word with a matching
 piece at such a position folds into the open partial when the positions are
 equal, with the same strict key compares as the summary. Otherwise the open
-partial is sent and the word opens a new one. Words at position 0 or
+partial is sent and the word opens a new one. The position compare is
+registered one cycle ahead, from the next open position and the next word in
+the third stage, so the ready path to the span stage does not pass through
+it. Words at position 0 or
 ``bucket_count + 1`` change only the summary. A word that must send a partial
 while the partial register is full waits in the third stage.
 

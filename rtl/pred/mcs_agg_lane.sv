@@ -60,6 +60,10 @@ module mcs_agg_lane
   logic a_min_second;
   logic a_max_second;
   logic [BucketCountWidth-1:0] a_pos;
+  logic [TimeWidth-1:0] a_span;
+  logic [TimeWidth-1:0] a_step;
+  logic [TimeWidth-1:0] a_last_base;
+  logic [TimeWidth-1:0] a_last_span;
   logic a_in_range;
 
   // stage b: pair totals
@@ -71,10 +75,10 @@ module mcs_agg_lane
   logic signed [LowSumWidth-1:0] b_product_low_q;
   logic signed [HalfProductWidth-1:0] b_product_high_q;
   logic [1:0][SampleCountWidth-1:0] b_count_q;
-  logic [TimeWidth-1:0] b_span0_q;
-  logic [TimeWidth-1:0] b_step1_q;
+  split_sum_t b_time_q;
   sample_t b_first_q;
-  sample_t b_last_q;
+  split_sum_t b_last_time_q;
+  logic [ValueWidth-1:0] b_last_value_q;
   logic [ValueWidth-1:0] b_min_q;
   logic [ValueWidth-1:0] b_max_q;
   logic [BucketCountWidth-1:0] b_pos_q;
@@ -98,7 +102,11 @@ module mcs_agg_lane
 
   logic matched_q;
   logic [CountWidth-1:0] count_q;
-  logic [TimeWidth-1:0] time_in_range_q;
+  // running times in halves, the carry out of the lower half added to the upper half one update
+  // later
+  logic [TimeHalf-1:0] time_low_q;
+  logic [TimeHalf-1:0] time_high_q;
+  logic time_carry_q;
   logic [ValueWidth-1:0] min_q;
   logic [ValueWidth-1:0] max_q;
   sample_t first_q;
@@ -120,11 +128,16 @@ module mcs_agg_lane
   logic open_q;
   logic [BucketCountWidth-1:0] open_pos_q;
   logic [CountWidth-1:0] open_count_q;
-  logic [TimeWidth-1:0] open_time_q;
+  logic [TimeHalf-1:0] open_time_low_q;
+  logic [TimeHalf-1:0] open_time_high_q;
+  logic open_time_carry_q;
   logic [ValueWidth-1:0] open_min_q;
   logic [ValueWidth-1:0] open_max_q;
   logic part_fold;
-  logic part_join;
+  logic part_join_q;
+  logic open_next;
+  logic [BucketCountWidth-1:0] open_pos_next;
+  logic [BucketCountWidth-1:0] f_pos_next;
   logic part_free;
   logic part_load;
   logic part_valid_q;
@@ -137,7 +150,6 @@ module mcs_agg_lane
   assign sum_free = !sum_valid_q || sum_ready_i;
   assign part_free = !part_valid_q || part_ready_i;
   assign part_fold = f_any_q && f_in_range_q;
-  assign part_join = open_q && (open_pos_q == f_pos_q);
 
   // a block end pushes the open partial first, and its summary once that partial has left
   always_comb begin
@@ -146,8 +158,8 @@ module mcs_agg_lane
     sum_load = 1'b0;
     if (f_valid_q) begin
       if (!f_block_end_q) begin
-        part_load = part_fold && open_q && !part_join && part_free;
-        f_done = !(part_fold && open_q && !part_join) || part_free;
+        part_load = part_fold && open_q && !part_join_q && part_free;
+        f_done = !(part_fold && open_q && !part_join_q) || part_free;
       end else if (open_q) begin
         part_load = part_free;
       end else begin
@@ -209,6 +221,12 @@ module mcs_agg_lane
     {1'b0, a_word_q.word.piece[0].count}
   );
 
+  // time in range and the last sample time, each added in halves over stages a and b
+  assign a_span = a_match[0] ? a_word_q.span0 : '0;
+  assign a_step = a_match[1] ? a_word_q.word.piece[1].step : '0;
+  assign a_last_base = a_match[1] ? a_word_q.word.piece[1].time_start : a_word_q.before0;
+  assign a_last_span = a_match[1] ? '0 : a_word_q.span0;
+
   // on equal keys the earlier sample, piece 0, is kept
   assign a_min_second = a_match[1] && (!a_match[0] || (a_key[1] < a_key[0]));
   assign a_max_second = a_match[1] && (!a_match[0] || (a_key[1] > a_key[0]));
@@ -230,16 +248,13 @@ module mcs_agg_lane
       b_product_high_q <= a_product_high;
       b_count_q[0] <= a_word_q.word.piece[0].count;
       b_count_q[1] <= a_word_q.word.piece[1].count;
-      b_span0_q <= a_match[0] ? a_word_q.span0 : '0;
-      b_step1_q <= a_match[1] ? a_word_q.word.piece[1].step : '0;
+      b_time_q <= split_add(a_span, a_step, 1'b0);
       b_first_q <= a_match[0] ?
       '{time_stamp: a_word_q.word.piece[0].time_start, value: a_word_q.word.piece[0].value}
       :
       '{time_stamp: a_word_q.word.piece[1].time_start, value: a_word_q.word.piece[1].value};
-      b_last_q <= a_match[1] ?
-      '{time_stamp: a_word_q.word.piece[1].time_start, value: a_word_q.word.piece[1].value}
-      :
-      '{time_stamp: a_word_q.before0 + a_word_q.span0, value: a_word_q.word.piece[0].value};
+      b_last_time_q <= split_add(a_last_base, a_last_span, 1'b0);
+      b_last_value_q <= a_match[1] ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
       b_min_q <= a_min_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
       b_max_q <= a_max_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
       b_pos_q <= a_pos;
@@ -256,10 +271,10 @@ module mcs_agg_lane
       f_any_q <= (b_match_q != '0);
       f_count_q <= (b_match_q[0] ? CountWidth'(b_count_q[0]) : '0) +
           (b_match_q[1] ? CountWidth'(b_count_q[1]) : '0);
-      f_time_q <= b_span0_q + b_step1_q;
+      f_time_q <= split_finish(b_time_q);
       f_pair_sum_q <= PairSumWidth'(b_product_low_q) + (PairSumWidth'(b_product_high_q) <<< ValueHalf);
       f_first_q <= b_first_q;
-      f_last_q <= b_last_q;
+      f_last_q <= '{time_stamp: split_finish(b_last_time_q), value: b_last_value_q};
       f_min_q <= b_min_q;
       f_max_q <= b_max_q;
       f_pos_q <= b_pos_q;
@@ -287,7 +302,9 @@ module mcs_agg_lane
     if (!rst_ni) begin
       matched_q <= 1'b0;
       count_q <= '0;
-      time_in_range_q <= '0;
+      time_low_q <= '0;
+      time_high_q <= '0;
+      time_carry_q <= 1'b0;
       min_q <= '0;
       max_q <= '0;
       first_q <= '0;
@@ -297,7 +314,9 @@ module mcs_agg_lane
     end else if (flush || (f_valid_q && f_block_end_q && f_done)) begin
       matched_q <= 1'b0;
       count_q <= '0;
-      time_in_range_q <= '0;
+      time_low_q <= '0;
+      time_high_q <= '0;
+      time_carry_q <= 1'b0;
       min_q <= '0;
       max_q <= '0;
       first_q <= '0;
@@ -307,7 +326,8 @@ module mcs_agg_lane
     end else if (f_valid_q && !f_block_end_q && f_any_q && f_done) begin
       matched_q <= 1'b1;
       count_q <= count_q + f_count_q;
-      time_in_range_q <= time_in_range_q + f_time_q;
+      {time_carry_q, time_low_q} <= {1'b0, time_low_q} + {1'b0, f_time_q[TimeHalf-1:0]};
+      time_high_q <= time_high_q + f_time_q[TimeWidth-1:TimeHalf] + TimeHalf'(time_carry_q);
       if (min_update) begin
         min_q <= f_min_q;
       end
@@ -342,7 +362,7 @@ module mcs_agg_lane
         status: f_status_q,
         offset: f_offset_q,
         count: count_q,
-        time_in_range: time_in_range_q,
+        time_in_range: {time_high_q + TimeHalf'(time_carry_q), time_low_q},
         min_value: min_q,
         max_value: max_q,
         first_time: first_q.time_stamp,
@@ -364,7 +384,9 @@ module mcs_agg_lane
       open_q <= 1'b0;
       open_pos_q <= '0;
       open_count_q <= '0;
-      open_time_q <= '0;
+      open_time_low_q <= '0;
+      open_time_high_q <= '0;
+      open_time_carry_q <= 1'b0;
       open_min_q <= '0;
       open_max_q <= '0;
     end else if (flush) begin
@@ -375,9 +397,12 @@ module mcs_agg_lane
       end
     end else if (f_valid_q && part_fold && f_done) begin
       open_q <= 1'b1;
-      if (part_join) begin
+      if (part_join_q) begin
         open_count_q <= open_count_q + f_count_q;
-        open_time_q  <= open_time_q + f_time_q;
+        {open_time_carry_q, open_time_low_q} <= {1'b0, open_time_low_q} +
+            {1'b0, f_time_q[TimeHalf-1:0]};
+        open_time_high_q <= open_time_high_q + f_time_q[TimeWidth-1:TimeHalf] +
+            TimeHalf'(open_time_carry_q);
         if (value_key(job_i.value_int, f_min_q) < value_key(job_i.value_int, open_min_q)) begin
           open_min_q <= f_min_q;
         end
@@ -385,12 +410,40 @@ module mcs_agg_lane
           open_max_q <= f_max_q;
         end
       end else begin
-        open_pos_q   <= f_pos_q;
+        open_pos_q <= f_pos_q;
         open_count_q <= f_count_q;
-        open_time_q  <= f_time_q;
-        open_min_q   <= f_min_q;
-        open_max_q   <= f_max_q;
+        {open_time_high_q, open_time_low_q} <= f_time_q;
+        open_time_carry_q <= 1'b0;
+        open_min_q <= f_min_q;
+        open_max_q <= f_max_q;
       end
+    end
+  end
+
+  // the join compare is registered from the next open position and the next word, so the ready
+  // chain does not wait on it
+  always_comb begin
+    open_next = open_q;
+    open_pos_next = open_pos_q;
+    if (flush) begin
+      open_next = 1'b0;
+    end else if (f_valid_q && f_block_end_q) begin
+      if (part_load) begin
+        open_next = 1'b0;
+      end
+    end else if (f_valid_q && part_fold && f_done) begin
+      open_next = 1'b1;
+      open_pos_next = f_pos_q;
+    end
+  end
+
+  assign f_pos_next = f_ready ? b_pos_q : f_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_join_q <= 1'b0;
+    end else begin
+      part_join_q <= open_next && (open_pos_next == f_pos_next);
     end
   end
 
@@ -410,7 +463,7 @@ module mcs_agg_lane
         '{
           bucket: BucketIndexWidth'(open_pos_q - 1'b1),
           count: open_count_q,
-          time_in_range: open_time_q,
+          time_in_range: {open_time_high_q + TimeHalf'(open_time_carry_q), open_time_low_q},
           min_value: open_min_q,
           max_value: open_max_q
         }
@@ -445,6 +498,10 @@ module mcs_agg_lane
     part_valid_o && !part_ready_i |=> part_valid_o && $stable(
     part_o
   ));
+
+  registered_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_join_q == (open_q && (open_pos_q == f_pos_q)));
 
   part_buckets_increase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

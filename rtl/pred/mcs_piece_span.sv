@@ -14,17 +14,11 @@ module mcs_piece_span
   input  logic       out_ready_i
 );
 
-  localparam int unsigned Half = TimeWidth / 2;
+  localparam int unsigned CountHalf = SampleCountWidth / 2;
+  localparam int unsigned RowWidth = SpanPartWidth + CountHalf;
 
-  typedef logic [Half-1:0] half_t;
-
-  // a 64-bit sum formed as two 32-bit halves in consecutive stages
-  typedef struct packed {
-    half_t low;
-    logic  carry;
-    half_t upper_a;
-    half_t upper_b;
-  } split_sum_t;
+  // each 16-bit digit of the step times each byte of the count
+  typedef logic [SpanParts-1:0][1:0][RowWidth-1:0] span_rows_t;
 
   logic flush;
   logic take;
@@ -37,15 +31,20 @@ module mcs_piece_span
   // stage m: partial products of the first piece
   logic m_valid_q;
   pred_out_t m_word_q;
-  span_parts_t m_parts;
+  // one copy of the count for each digit of the step, to keep the fan-out of the products low
+  logic [SpanParts-1:0][SampleCountWidth-1:0] m_count_q;
+  span_rows_t m_rows;
 
   // stage s: lower halves of the span of the first piece, its start less one step, and the end of
   // the second
   logic s_valid_q;
   pred_out_t s_word_q;
-  span_parts_t s_parts_q;
-  logic [TimeWidth-1:0] s_even;
-  logic [TimeWidth-1:0] s_odd;
+  span_rows_t s_rows_q;
+  logic [3:0][TimeWidth-1:0] s_operand;
+  logic [TimeWidth-1:0] s_first_sum;
+  logic [TimeWidth-1:0] s_first_carry;
+  logic [TimeWidth-1:0] s_sum;
+  logic [TimeWidth-1:0] s_carry;
 
   // stage e: upper halves, lower half of the end of the first piece
   logic e_valid_q;
@@ -66,19 +65,6 @@ module mcs_piece_span
   // stage o: output
   logic o_valid_q;
   span_word_t o_word_q;
-
-  function automatic split_sum_t split_add(input logic [TimeWidth-1:0] a,
-                                           input logic [TimeWidth-1:0] b, input logic carry_in);
-    split_sum_t sum;
-    {sum.carry, sum.low} = {1'b0, a[Half-1:0]} + {1'b0, b[Half-1:0]} + (Half + 1)'(carry_in);
-    sum.upper_a = a[TimeWidth-1:Half];
-    sum.upper_b = b[TimeWidth-1:Half];
-    return sum;
-  endfunction
-
-  function automatic logic [TimeWidth-1:0] split_finish(input split_sum_t sum);
-    return {sum.upper_a + sum.upper_b + Half'(sum.carry), sum.low};
-  endfunction
 
   // handshakes
   assign flush = abort_i || job_start_i;
@@ -122,33 +108,48 @@ module mcs_piece_span
     end
   end
 
-  assign m_parts = span_parts(m_word_q.piece[0].count, m_word_q.piece[0].step);
-
-  // even and odd partial products do not overlap, so each set is placed by wiring alone
+  // count times step as 16x8 products, so no full 16x16 multiply sits in one stage
   always_comb begin
-    s_even = '0;
-    s_odd  = '0;
-    for (int unsigned i = 0; i < SpanParts; i += 2) begin
-      s_even |= TimeWidth'(s_parts_q[i]) << (i * SpanPartWidth);
-    end
-    for (int unsigned i = 1; i < SpanParts; i += 2) begin
-      s_odd |= TimeWidth'(s_parts_q[i]) << (i * SpanPartWidth);
+    for (int unsigned i = 0; i < SpanParts; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        m_rows[i][j] = RowWidth'(m_count_q[i][j*CountHalf+:CountHalf]) *
+            RowWidth'(m_word_q.piece[0].step[i*SpanPartWidth+:SpanPartWidth]);
+      end
     end
   end
+
+  // rows of one byte and one parity of digit do not overlap, so four operands are placed by
+  // wiring alone and compressed to two ahead of the lower half add
+  always_comb begin
+    s_operand = '0;
+    for (int unsigned i = 0; i < SpanParts; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        s_operand[2*j+(i%2)] |= TimeWidth'(s_rows_q[i][j]) << (i * SpanPartWidth + j * CountHalf);
+      end
+    end
+  end
+
+  assign s_first_sum = s_operand[0] ^ s_operand[1] ^ s_operand[2];
+  assign s_first_carry = ((s_operand[0] & s_operand[1]) | (s_operand[0] & s_operand[2]) |
+      (s_operand[1] & s_operand[2])) << 1;
+  assign s_sum = s_first_sum ^ s_first_carry ^ s_operand[3];
+  assign s_carry = ((s_first_sum & s_first_carry) | (s_first_sum & s_operand[3]) |
+      (s_first_carry & s_operand[3])) << 1;
 
   assign e_span0 = split_finish(e_span0_q);
 
   always_ff @(posedge clk_i) begin
     if (m_ready) begin
-      m_word_q <= in_i;
+      m_word_q  <= in_i;
+      m_count_q <= {SpanParts{in_i.piece[0].count}};
     end
     if (s_ready) begin
-      s_word_q  <= m_word_q;
-      s_parts_q <= m_parts;
+      s_word_q <= m_word_q;
+      s_rows_q <= m_rows;
     end
     if (e_ready) begin
       e_word_q <= s_word_q;
-      e_span0_q <= split_add(s_even, s_odd, 1'b0);
+      e_span0_q <= split_add(s_sum, s_carry, 1'b0);
       e_before0_q <= split_add(s_word_q.piece[0].time_start, ~s_word_q.piece[0].step, 1'b1);
       e_stop1_q <= split_add(s_word_q.piece[1].time_start, s_word_q.piece[1].step, 1'b0);
     end
@@ -157,9 +158,9 @@ module mcs_piece_span
       f_span0_q <= e_span0;
       f_before0_q <= split_finish(e_before0_q);
       f_stop1_q <= split_finish(e_stop1_q);
-      f_stop0_q.upper_a <= e_word_q.piece[0].time_start[TimeWidth-1:Half];
-      f_stop0_q.upper_b <= e_span0[TimeWidth-1:Half];
-      {f_stop0_q.carry, f_stop0_q.low} <= {1'b0, e_word_q.piece[0].time_start[Half-1:0]} +
+      f_stop0_q.upper_a <= e_word_q.piece[0].time_start[TimeWidth-1:TimeHalf];
+      f_stop0_q.upper_b <= e_span0[TimeWidth-1:TimeHalf];
+      {f_stop0_q.carry, f_stop0_q.low} <= {1'b0, e_word_q.piece[0].time_start[TimeHalf-1:0]} +
           {1'b0, e_span0_q.low};
     end
     if (o_ready) begin

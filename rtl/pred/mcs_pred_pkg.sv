@@ -33,6 +33,30 @@ package mcs_pred_pkg;
     return even + odd;
   endfunction
 
+  // a 64-bit sum formed as two 32-bit halves in consecutive stages
+  localparam int unsigned TimeHalf = TimeWidth / 2;
+
+  typedef struct packed {
+    logic [TimeHalf-1:0] low;
+    logic carry;
+    logic [TimeHalf-1:0] upper_a;
+    logic [TimeHalf-1:0] upper_b;
+  } split_sum_t;
+
+  function automatic split_sum_t split_add(input logic [TimeWidth-1:0] a,
+                                           input logic [TimeWidth-1:0] b, input logic carry_in);
+    split_sum_t sum;
+    {sum.carry, sum.low} = {1'b0, a[TimeHalf-1:0]} + {1'b0, b[TimeHalf-1:0]} +
+        (TimeHalf + 1)'(carry_in);
+    sum.upper_a = a[TimeWidth-1:TimeHalf];
+    sum.upper_b = b[TimeWidth-1:TimeHalf];
+    return sum;
+  endfunction
+
+  function automatic logic [TimeWidth-1:0] split_finish(input split_sum_t sum);
+    return {sum.upper_a + sum.upper_b + TimeHalf'(sum.carry), sum.low};
+  endfunction
+
   // predicate word with the time extent of its pieces
   typedef struct packed {
     pred_out_t word;
