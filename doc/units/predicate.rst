@@ -123,8 +123,9 @@ these steps:
    at the high bound when that bound is at or below the term edge, otherwise
    at the term edge. Without a cut the rest of the run is sent as the last
    piece.
-3. The lane requests ``(e - start - 1) / step`` for the cut edge ``e`` from
-   the divider. The piece holds ``quotient + 1`` samples, which is
+3. The lane forms ``e - start - 1`` for the cut edge ``e`` in two cycles,
+   the lower half first, and requests ``(e - start - 1) / step`` from the
+   divider. The piece holds ``quotient + 1`` samples, which is
    ``ceil((e - start) / step)`` without any risk of overflow because
    ``e > start``.
 4. The piece count is multiplied by the step in two cycles, the piece is sent,
@@ -132,7 +133,7 @@ these steps:
    bucket edge the cursor steps, and the cuts by addition below take over
    while the rest of the piece still reaches the next bucket edge.
 
-A cut takes 26 cycles when the divider is free. Edges that fall between the
+A cut takes 27 cycles when the divider is free. Edges that fall between the
 same two samples are skipped, so a run crossing
 ``k`` distinct term edges costs at most ``k`` divisions for them. A quotient
 that would leave no sample for the rest of the run can only come from an
@@ -170,10 +171,13 @@ bucket edge and no term edge comes first, the lane needs ``width / step``
 step and asks the divider again only for a new step. From then on each
 bucket edge costs one cycle: the bucket holds ``q + 1`` samples and ``o``
 becomes ``o + step - r`` when ``o < r``, and otherwise ``q`` samples with
-``o`` becoming ``o - r``. The piece is sent from ``E + o`` (none when the
-count is zero), ``E`` takes the high bound and the cursor steps. Once the rest
-no longer reaches the high bound, or a term edge lies below it, the walk
-resumes from ``E + o`` at step 1 one cycle later.
+``o`` becoming ``o - r``. The compare of ``o`` with ``r`` for the next edge
+is registered alongside ``o`` itself, from ``o + step - 2r`` or ``o - 2r``,
+so the count of a bucket does not wait on a 64-bit subtract. The piece is
+sent from ``E + o`` (none when the count is zero), ``E`` takes the high bound
+and the cursor steps. Once the rest no longer reaches the high bound, or a
+term edge lies below it, the walk resumes from ``E + o`` at step 1 one cycle
+later.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +188,7 @@ resumes from ``E + o`` at step 1 one cycle later.
      - one cycle for the cursor step, taken when a later piece starts past
        the edge
    * - inside a matching piece, the first of the piece
-     - one division, 26 cycles with the divider free
+     - one division, 27 cycles with the divider free
    * - inside a matching piece, the second for a new step
      - one more division, 21 cycles with the divider free
    * - inside a matching piece, any further one

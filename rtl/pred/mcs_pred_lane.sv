@@ -29,11 +29,13 @@ module mcs_pred_lane
   localparam int unsigned Edges = 2 * Terms;
   localparam int unsigned Samples = 2;
   localparam int unsigned RateWidth = SampleCountWidth + 1;
+  localparam int unsigned BackWidth = TimeWidth + 1;
 
   typedef enum logic [4:0] {
     PieceIdle,
     PieceScan,
     PieceCheck,
+    PieceDividend,
     PieceDivide,
     PieceWait,
     PieceMultiply,
@@ -131,10 +133,14 @@ module mcs_pred_lane
   logic [TimeWidth-1:0] piece_time_q;
   logic [SampleCountWidth-1:0] piece_left_q;
   logic [SampleCountWidth-1:0] piece_count_q;
+  logic [SpanParts-1:0][SampleCountWidth-1:0] piece_factor_q;
   logic piece_match_q;
   logic [TimeWidth-1:0] next_edge_q;
   logic next_found_q;
   logic [TimeWidth-1:0] dividend_q;
+  logic [TimeHalf-1:0] dividend_upper_q;
+  logic dividend_carry_q;
+  logic [TimeWidth-1:0] cut_end;
   span_parts_t piece_parts_q;
   logic [TimeWidth-1:0] piece_end_q;
   logic [TimeWidth-1:0] resume_time_q;
@@ -182,14 +188,20 @@ module mcs_pred_lane
   logic pair_split;
   logic [TimeWidth-1:0] cut_edge_q;
   logic [TimeWidth-1:0] cut_offset_q;
+  logic cut_offset_carry_q;
   logic rate_valid_q;
   logic [TimeWidth-1:0] rate_step_q;
   logic [RateWidth-1:0] rate_quotient_q;
   logic [TimeWidth-1:0] rate_remainder_q;
   logic [TimeWidth-1:0] rate_gap_q;
+  logic [BackWidth-1:0] rate_back_q;
   logic rate_hit;
   logic [TimeWidth-1:0] offset_less;
   logic offset_borrow;
+  logic [TimeWidth-1:0] offset_less_q;
+  logic offset_borrow_q;
+  logic [BackWidth-1:0] offset_back;
+  logic [BackWidth-1:0] offset_again;
   logic [SampleCountWidth-1:0] bucket_count;
 
   logic [Edges-1:0] scan_after;
@@ -480,8 +492,16 @@ module mcs_pred_lane
   // each further bucket of a piece holds q or q + 1 samples
   assign rate_hit = rate_valid_q && (rate_step_q == d_elem_q.step);
   assign {offset_borrow, offset_less} = {1'b0, cut_offset_q} - {1'b0, rate_remainder_q};
-  assign bucket_count = offset_borrow ? SampleCountWidth'(rate_quotient_q + 1'b1) :
+  assign bucket_count = offset_borrow_q ? SampleCountWidth'(rate_quotient_q + 1'b1) :
       SampleCountWidth'(rate_quotient_q);
+
+  // the compare of the next offset against the remainder is formed beside the offset itself, so
+  // a bucket per cycle needs no subtract ahead of its count
+  assign offset_back = {1'b0, cut_offset_q} + rate_back_q;
+  assign offset_again = {1'b0, offset_less_q} - {1'b0, rate_remainder_q};
+
+  // the piece start is subtracted in two halves, the upper one in its own state
+  assign cut_end = bucket_cut ? cursor_edge[TimeWidth-1:0] : next_edge_q;
 
   always_comb begin
     d_done = 1'b0;
@@ -560,8 +580,11 @@ module mcs_pred_lane
           end
           PieceStep: begin
             if (!piece_past_q) begin
-              piece_state_q <= (bucket_cut || term_cut_q) ? PieceDivide : PieceLast;
+              piece_state_q <= (bucket_cut || term_cut_q) ? PieceDividend : PieceLast;
             end
+          end
+          PieceDividend: begin
+            piece_state_q <= PieceDivide;
           end
           PieceDivide: begin
             if (div_req_valid_o && div_req_ready_i) begin
@@ -664,8 +687,13 @@ module mcs_pred_lane
       end
       PieceStep: begin
         bucket_cut_q <= bucket_cut;
-        dividend_q <= bucket_cut ? (cursor_edge[TimeWidth-1:0] + ~piece_time_q) :
-            (next_edge_q + ~piece_time_q);
+        {dividend_carry_q, dividend_q[TimeHalf-1:0]} <= {1'b0, cut_end[TimeHalf-1:0]} +
+            {1'b0, ~piece_time_q[TimeHalf-1:0]};
+        dividend_upper_q <= cut_end[TimeWidth-1:TimeHalf];
+      end
+      PieceDividend: begin
+        dividend_q[TimeWidth-1:TimeHalf] <= dividend_upper_q + ~piece_time_q[TimeWidth-1:TimeHalf] +
+            TimeHalf'(dividend_carry_q);
       end
       PieceWait: begin
         quotient_q  <= div_quotient_i;
@@ -673,11 +701,19 @@ module mcs_pred_lane
       end
       PieceCount: begin
         piece_count_q <= quotient_q[SampleCountWidth-1:0] + 1'b1;
-        // the first sample past the edge lies step - 1 - remainder above it
-        cut_offset_q  <= d_elem_q.step + ~remainder_q;
+        // one copy of the count for each digit of the step, to keep the fan-out of the products low
+        piece_factor_q <= {SpanParts{quotient_q[SampleCountWidth-1:0] + 1'b1}};
+        // the first sample past the edge lies step - 1 - remainder above it, summed in halves
+        {cut_offset_carry_q, cut_offset_q[TimeHalf-1:0]} <= {1'b0, d_elem_q.step[TimeHalf-1:0]} +
+            {1'b0, ~remainder_q[TimeHalf-1:0]};
       end
       PieceMultiply: begin
-        piece_parts_q <= span_parts(piece_count_q, d_elem_q.step);
+        for (int unsigned i = 0; i < SpanParts; i++) begin
+          piece_parts_q[i] <= (2 * SpanPartWidth)'(piece_factor_q[i]) *
+              (2 * SpanPartWidth)'(d_elem_q.step[i*SpanPartWidth+:SpanPartWidth]);
+        end
+        cut_offset_q[TimeWidth-1:TimeHalf] <= d_elem_q.step[TimeWidth-1:TimeHalf] +
+            ~remainder_q[TimeWidth-1:TimeHalf] + TimeHalf'(cut_offset_carry_q);
       end
       // the next piece start is summed here, so the emit cycle only moves registers
       PieceSum: begin
@@ -692,6 +728,7 @@ module mcs_pred_lane
       end
       PieceReach: begin
         dividend_q <= bucket_width;
+        {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
       end
       PieceRateWait: begin
         rate_step_q <= d_elem_q.step;
@@ -700,13 +737,21 @@ module mcs_pred_lane
       end
       PieceRateSet: begin
         rate_gap_q <= rate_step_q - rate_remainder_q;
+        rate_back_q <= {1'b0, rate_step_q} - {rate_remainder_q, 1'b0};
+        {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
       end
       PieceBucket: begin
         if (reach_q) begin
           if (out_free) begin
             cut_edge_q   <= cursor_edge[TimeWidth-1:0];
-            cut_offset_q <= offset_borrow ? (cut_offset_q + rate_gap_q) : offset_less;
             piece_left_q <= piece_left_q - bucket_count;
+            if (offset_borrow_q) begin
+              cut_offset_q <= cut_offset_q + rate_gap_q;
+              {offset_borrow_q, offset_less_q} <= offset_back;
+            end else begin
+              cut_offset_q <= offset_less_q;
+              {offset_borrow_q, offset_less_q} <= offset_again;
+            end
           end
         end else begin
           resume_time_q <= cut_edge_q + cut_offset_q;
@@ -851,6 +896,10 @@ module mcs_pred_lane
   registered_piece_compare :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceStep |-> piece_past_q == piece_past);
+
+  registered_offset_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceBucket |-> offset_borrow_q == offset_borrow && offset_less_q == offset_less);
 
   registered_reach :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
