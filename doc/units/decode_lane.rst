@@ -191,9 +191,10 @@ Check pipeline
    * - product
      - the upper bits of both sums
    * - time
-     - running timestamp, the only 64-bit sum carried from group to group
+     - lower half of the running timestamp, and the lower halves of the
+       order compares
    * - order
-     - ``TIME_ORDER``
+     - upper half of the running timestamp, ``TIME_ORDER``
    * - resolve
      - first fault in element order, element to the element queue
 
@@ -211,6 +212,14 @@ A slot whose last sample ends at ``E = t_last + step`` breaks time order when
 next bound plus the step. The first of two literal values is instead checked
 as ``t > ~step`` or ``t`` at or above the next bound, so the time stage forms
 only one sum.
+
+The running timestamp is carried from group to group in two 32-bit halves.
+The time stage adds the lower half of the product to the lower half and
+registers the carry, and the order stage adds the upper half of the product
+and that carry to the upper half in the next cycle. Each compare of the order
+stage takes its lower half from the time stage, so no 64-bit sum is carried
+from group to group. A halt can leave the two halves out of step, which does
+not matter because the next block start loads both.
 
 A stage only adds a fault to a slot that has none, so the checks of one
 element keep the specified order. The resolve stage takes the fault of the
@@ -371,8 +380,8 @@ the test.
 
 A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane``, ASAP7
 RVT SS, 2,778 ps, the project constraints) was estimated to meet the clock
-with 22 ps to spare, at 56,455 cells of which 14,243 are registers. The
-latest path runs through the 64-bit running timestamp of the time stage, and
-the latest parse path, from the pointer to the window shift, has 72 ps to
-spare. This is an estimate before placement. The element queue and the bucket queue hold about
+with 51 ps to spare, at 56,208 cells of which 14,150 are registers. The
+latest path runs from the parse pointer through the line pop to the window
+shift, and the running timestamp is not among the latest paths. This is an
+estimate before placement. The element queue and the bucket queue hold about
 3,460 of the registers.

@@ -70,13 +70,18 @@ module mcs_lane_decode
     logic [TimeWidth:0] bound;
   } product_t;
 
+  // lower timestamp half and the lower halves of the order compares
   typedef struct packed {
     slots_t slots;
     sample_t sample;
-    logic [TimeWidth-1:0] time_start;
-    logic [TimeWidth:0] total_end;
+    logic [HalfWidth-1:0] start_low;
+    logic end_carry;
+    logic [HalfWidth-1:0] product_high;
     logic total_overflow;
-    logic [TimeWidth:0] bound;
+    logic [HalfWidth:0] bound_high;
+    logic end_low_reaches;
+    logic start_low_passes;
+    logic start_low_reaches;
   } timed_t;
 
   typedef struct packed {
@@ -136,7 +141,11 @@ module mcs_lane_decode
   logic [TimeWidth-1:0] step_q;
   logic [QualityWidth-1:0] quality_q;
   logic [SampleTotalWidth-1:0] samples_q;
-  logic [TimeWidth-1:0] time_q;
+  logic [HalfWidth-1:0] time_low_q;
+  logic [HalfWidth-1:0] time_high_q;
+  logic [HalfWidth-1:0] time_end_high;
+  logic [HalfWidth:0] time_end_low;
+  logic [TimeWidth-1:0] product_time;
 
   assign flush = start_i || halt_i;
 
@@ -420,26 +429,34 @@ module mcs_lane_decode
     end
   end
 
-  // running timestamp, the one 64-bit sum carried from group to group
+  // running timestamp, carried from group to group as a lower half here and an upper half
+  // in the order stage, where it takes the carry of the lower half a cycle later
+  assign product_time = product_q.product;
+  assign time_end_low = {1'b0, time_low_q} + {1'b0, product_time[HalfWidth-1:0]};
+
   always_comb begin
     timed.slots = product_q.slots;
     timed.sample = product_q.sample;
-    timed.time_start = time_q;
-    timed.total_end = {1'b0, time_q} + {1'b0, product_q.product};
+    timed.start_low = time_low_q;
+    timed.end_carry = time_end_low[HalfWidth];
+    timed.product_high = product_time[TimeWidth-1:HalfWidth];
     timed.total_overflow = product_q.product_overflow;
-    timed.bound = product_q.bound;
+    timed.bound_high = product_q.bound[TimeWidth:HalfWidth];
+    timed.end_low_reaches = time_end_low[HalfWidth-1:0] >= product_q.bound[HalfWidth-1:0];
+    timed.start_low_passes = time_low_q > ~product_q.sample.step[HalfWidth-1:0];
+    timed.start_low_reaches = time_low_q >= limits_q.next_base[HalfWidth-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timed_valid_q <= 1'b0;
-      time_q <= '0;
+      time_low_q <= '0;
     end else begin
       timed_valid_q <= product_valid_q && !flush;
       if (start_i) begin
-        time_q <= block_i.base_time;
+        time_low_q <= block_i.base_time[HalfWidth-1:0];
       end else if (product_valid_q) begin
-        time_q <= timed.total_end[TimeWidth-1:0];
+        time_low_q <= time_end_low[HalfWidth-1:0];
       end
     end
   end
@@ -450,20 +467,37 @@ module mcs_lane_decode
     end
   end
 
-  // time order
+  // time order, with the upper timestamp half
   always_comb begin
     logic first_late;
     logic total_late;
     logic b_samples;
+    logic [HalfWidth:0] end_high;
+    logic [HalfWidth-1:0] step_inverse;
+    logic [HalfWidth-1:0] next_high;
+    logic end_reaches;
+    logic start_passes;
+    logic start_reaches;
+
+    end_high = {1'b0, time_high_q} + {1'b0, timed_q.product_high}
+               + (HalfWidth + 1)'(timed_q.end_carry);
+    step_inverse = ~timed_q.sample.step[TimeWidth-1:HalfWidth];
+    next_high = limits_q.next_base[TimeWidth-1:HalfWidth];
+    end_reaches = (end_high > timed_q.bound_high) ||
+                  (end_high == timed_q.bound_high && timed_q.end_low_reaches);
+    start_passes = (time_high_q > step_inverse) ||
+                   (time_high_q == step_inverse && timed_q.start_low_passes);
+    start_reaches = (time_high_q > next_high) ||
+                    (time_high_q == next_high && timed_q.start_low_reaches);
 
     b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta};
-    total_late = timed_q.total_overflow || timed_q.total_end[TimeWidth] ||
-                 (limits_q.next_valid && timed_q.total_end >= timed_q.bound);
+    total_late = timed_q.total_overflow || end_high[HalfWidth] ||
+                 (limits_q.next_valid && end_reaches);
 
     // the first of two literal samples ends one step after its start, which is compared
     // without forming that sum: t + step passes 2^64 - 1 exactly when t > ~step
-    first_late = (timed_q.time_start > ~timed_q.sample.step) ||
-                 (limits_q.next_valid && timed_q.time_start >= limits_q.next_base);
+    first_late = start_passes || (limits_q.next_valid && start_reaches);
+    time_end_high = end_high[HalfWidth-1:0];
 
     ordered.slots = timed_q.slots;
     if (b_samples && ordered.slots.b_fault == StatusNone &&
@@ -474,7 +508,17 @@ module mcs_lane_decode
       ordered.slots.c_fault = StatusTimeOrder;
     end
     ordered.sample = timed_q.sample;
-    ordered.time_start = timed_q.time_start;
+    ordered.time_start = {time_high_q, timed_q.start_low};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_high_q <= '0;
+    end else if (start_i) begin
+      time_high_q <= block_i.base_time[TimeWidth-1:HalfWidth];
+    end else if (timed_valid_q) begin
+      time_high_q <= time_end_high;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
