@@ -258,27 +258,27 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``7946b84``
-     - 35,159
-     - 61,688
+     - ``8239ee0``
+     - 35,407
+     - 63,183
      - 16
-     - 11,804.7
+     - 11,927.0
      - 0
      - 0
    * - ``mcs_wr_dma``
-     - ``5c02a12``
-     - 17,262
-     - 32,465
+     - ``908d827``
+     - 17,219
+     - 32,852
      - 0
-     - 3,946.8
+     - 4,010.8
      - 0
      - 0
    * - ``mcs_dir_scan``
-     - ``0f733db``
-     - 86,183
-     - 142,489
+     - ``8239ee0``
+     - 95,611
+     - 156,766
      - 4
-     - 24,565.9
+     - 25,721.6
      - 0
      - 0
    * - ``mcs_integrity``
@@ -298,31 +298,31 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_lane``
-     - ``e9d2e89``
-     - 57,647
-     - 93,152
+     - ``908d827``
+     - 56,208
+     - 90,105
      - 5
-     - 13,353.3
+     - 13,146.2
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``7946b84``
-     - 39,360
-     - 57,761
+     - ``908d827``
+     - 39,995
+     - 59,711
      - 0
-     - 6,938.1
+     - 7,215.5
      - 0
      - 0
    * - ``mcs_piece_span``
-     - ``8ece5e4``
-     - 11,005
-     - 18,628
+     - ``908d827``
+     - 11,721
+     - 19,307
      - 0
-     - 2,293.3
+     - 2,377.3
      - 0
      - 0
    * - ``mcs_result_build``
-     - ``8ece5e4``
+     - ``908d827``
      - 2,062
      - 3,783
      - 0
@@ -330,11 +330,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_agg_lane``
-     - ``f6eb266``
-     - 10,994
-     - 17,025
+     - ``908d827``
+     - 10,983
+     - 17,229
      - 0
-     - 2,132.1
+     - 2,150.9
      - 0
      - 0
    * - ``mcs_div64``
@@ -378,11 +378,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_agg``
-     - ``fdafb9f``
-     - 15,306
-     - 37,593
+     - ``b9fe9ea``
+     - 15,232
+     - 34,350
      - 48
-     - 17,746.2
+     - 17,541.4
      - 0
      - 0
    * - ``mcs_err_mgr``
@@ -416,20 +416,20 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,025.20 / 0
      - 13.55 / 0
    * - ``mcs_rd_dma``
-     - 171.34 / 0
-     - 53.58 / 0
-     - 1,062.00 / 0
-     - 15.74 / 0
+     - 407.99 / 0
+     - 58.71 / 0
+     - 1,183.98 / 0
+     - 13.99 / 0
    * - ``mcs_wr_dma``
-     - 201.81 / 0
-     - 48.34 / 0
-     - 1,000.79 / 0
-     - 18.88 / 0
+     - 164.37 / 0
+     - 48.66 / 0
+     - 1,011.76 / 0
+     - 17.97 / 0
    * - ``mcs_dir_scan``
-     - 131.48 / 0
-     - 70.85 / 0
-     - 871.65 / 0
-     - 11.93 / 0
+     - 9.94 / 0
+     - 73.74 / 0
+     - 814.26 / 0
+     - 13.56 / 0
    * - ``mcs_integrity``
      - 897.78 / 0
      - 41.55 / 0
@@ -441,30 +441,30 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 923.43 / 0
      - 17.65 / 0
    * - ``mcs_lane``
-     - 434.75 / 0
-     - 40.89 / 0
-     - 1,249.50 / 0
-     - 14.28 / 0
+     - 566.71 / 0
+     - 42.66 / 0
+     - 1,267.53 / 0
+     - 16.42 / 0
    * - ``mcs_pred_lane``
-     - 112.61 / 0
-     - 48.70 / 0
-     - 793.79 / 0
-     - 14.71 / 0
+     - 145.16 / 0
+     - 45.51 / 0
+     - 762.42 / 0
+     - 17.05 / 0
    * - ``mcs_piece_span``
-     - 599.89 / 0
-     - 45.44 / 0
-     - 899.39 / 0
-     - 15.95 / 0
+     - 687.27 / 0
+     - 35.20 / 0
+     - 925.35 / 0
+     - 17.65 / 0
    * - ``mcs_result_build``
      - 909.48 / 0
      - 54.73 / 0
      - 989.15 / 0
      - 19.07 / 0
    * - ``mcs_agg_lane``
-     - 138.47 / 0
-     - 48.82 / 0
-     - 889.00 / 0
-     - 16.09 / 0
+     - 201.65 / 0
+     - 44.89 / 0
+     - 800.67 / 0
+     - 17.84 / 0
    * - ``mcs_div64``
      - 180.89 / 0
      - 80.28 / 0
@@ -491,10 +491,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,191.85 / 0
      - 18.69 / 0
    * - ``mcs_agg``
-     - 158.27 / 0
-     - 54.71 / 0
-     - 954.80 / 0
-     - 8.46 / 0
+     - 212.66 / 0
+     - 26.08 / 0
+     - 904.35 / 0
+     - 8.22 / 0
    * - ``mcs_err_mgr``
      - 903.88 / 0
      - 45.69 / 0
@@ -592,7 +592,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
 
 The worst setup path of each unit at the slow corner is listed below. Paths
 from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
-output delay. No path of any unit fails setup or hold at either corner.
+output delay. No path of any unit fails setup or hold at either corner. The
+smallest margin is that of ``mcs_dir_scan`` on ``8239ee0``, 9.94 ps from the
+job fields into the zone evaluation (``term_empty_q``), where it had 131.48 ps
+on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
+``mcs_agg`` into its bucket table macros.
 
 .. list-table:: Worst setup path at WC
    :header-rows: 1
@@ -606,17 +610,17 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``qlog_drops_i[0]``
      - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 171.34
-     - ``job_i[1588]``
-     - ``window_end_q[64]``
+     - 407.99
+     - ``cfg_i[368]``
+     - ``sq_end_q[61]``
    * - ``mcs_wr_dma``
-     - 201.81
+     - 164.37
      - ``cfg_i[231]``
-     - ``u_ring.u_queue.g_flops.mem_q[1][301]``
+     - ``u_ring.u_queue.g_flops.mem_q[0][304]``
    * - ``mcs_dir_scan``
-     - 131.48
-     - ``job_i[776]``
-     - ``u_zone.term_empty_q[4]``
+     - 9.94
+     - ``job_i[844]``
+     - ``u_walk.u_check.u_zone.term_empty_q[5]``
    * - ``mcs_integrity``
      - 897.78
      - ``abort_i``
@@ -626,25 +630,25 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``high_q[0]``
      - ``position_q[10]``
    * - ``mcs_lane``
-     - 434.75
-     - ``u_decode.timed_q[133]``
-     - ``u_decode.ordered_q[296]``
+     - 566.71
+     - ``u_decode.time_high_q[0]``
+     - ``u_decode.ordered_q[298]``
    * - ``mcs_pred_lane``
-     - 112.61
-     - ``piece_left_q[1]``
-     - ``piece_state_q[0]``
+     - 145.16
+     - ``offset_less_q[0]``
+     - ``offset_less_q[63]``
    * - ``mcs_piece_span``
-     - 599.89
-     - ``m_word_q[70]``
-     - ``s_parts_q[63]``
+     - 687.27
+     - ``s_word_q[273]``
+     - ``e_stop1_q[96]``
    * - ``mcs_result_build``
      - 909.48
      - ``rec_ready_i``
      - ``in_ready_o``
    * - ``mcs_agg_lane``
-     - 138.47
-     - ``time_in_range_q[0]``
-     - ``time_in_range_q[62]``
+     - 201.65
+     - ``sum_q[0]``
+     - ``sum_q[59]``
    * - ``mcs_div64``
      - 180.89
      - ``divisor_q[0]``
@@ -666,9 +670,9 @@ output delay. No path of any unit fails setup or hold at either corner.
      - ``commit_i[439]``
      - ``open_q[32]``
    * - ``mcs_agg``
-     - 158.27
-     - ``addr_ahead_q[7]``
-     - ``addr_ahead_q[63]``
+     - 212.66
+     - ``time_in_range_q[0]``
+     - ``time_in_range_q[62]``
    * - ``mcs_err_mgr``
      - 903.88
      - ``cfg_i[90]``
@@ -683,11 +687,14 @@ Limitations
 
 The following checks were not run, or not run in full.
 
-* The units were run one after another on the revision of the day, while the
-  read DMA, the lanes, the predicate lanes, the dispatcher and the aggregator
-  were still being changed. Every unit was synthesized again on ``d5eef95``
-  with ``pnr-gate-UNIT``, which passed for all of them, and each netlist
-  matched the one that was laid out, so the rows also hold for that commit.
+* The units were run one after another on the revision of the day, while
+  several of them were still being changed. Every unit was synthesized again
+  on ``d5eef95`` with ``pnr-gate-UNIT``, which passed for all of them, and
+  each netlist matched the one laid out before. The units whose RTL changed
+  after that commit (``mcs_lane``, ``mcs_dir_scan``, ``mcs_agg``,
+  ``mcs_rd_dma``, ``mcs_wr_dma``, ``mcs_piece_span``, ``mcs_result_build``,
+  ``mcs_agg_lane`` and ``mcs_pred_lane``) were laid out again on the revision
+  in their row. The RTL of the other units did not change up to ``908d827``.
   Later RTL changes were not run.
 * Paths between units are not timed. Each unit sees its neighbours only
   through the port delays of the SDC, so the sum of the delays on the two
