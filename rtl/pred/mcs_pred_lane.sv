@@ -30,6 +30,7 @@ module mcs_pred_lane
   localparam int unsigned Samples = 2;
   localparam int unsigned RateWidth = SampleCountWidth + 1;
   localparam int unsigned BackWidth = TimeWidth + 1;
+  localparam int unsigned LoopSegment = 16;
 
   typedef enum logic [4:0] {
     PieceIdle,
@@ -195,6 +196,7 @@ module mcs_pred_lane
   logic [TimeWidth-1:0] rate_remainder_q;
   logic [TimeWidth-1:0] rate_gap_q;
   logic [BackWidth-1:0] rate_back_q;
+  logic [BackWidth-1:0] rate_negated_q;
   logic rate_hit;
   logic [TimeWidth-1:0] offset_less;
   logic offset_borrow;
@@ -202,6 +204,7 @@ module mcs_pred_lane
   logic offset_borrow_q;
   logic [BackWidth-1:0] offset_back;
   logic [BackWidth-1:0] offset_again;
+  logic [TimeWidth-1:0] offset_gained;
   logic [SampleCountWidth-1:0] bucket_count;
 
   logic [Edges-1:0] scan_after;
@@ -497,8 +500,33 @@ module mcs_pred_lane
 
   // the compare of the next offset against the remainder is formed beside the offset itself, so
   // a bucket per cycle needs no subtract ahead of its count
-  assign offset_back = {1'b0, cut_offset_q} + rate_back_q;
-  assign offset_again = {1'b0, offset_less_q} - {1'b0, rate_remainder_q};
+  // the bucket loop adds through carry-select adders, because a 65-bit ripple takes the whole cycle
+  mcs_carry_select #(
+    .Width  (BackWidth),
+    .Segment(LoopSegment)
+  ) u_offset_back (
+    .a_i  ({1'b0, cut_offset_q}),
+    .b_i  (rate_back_q),
+    .sum_o(offset_back)
+  );
+
+  mcs_carry_select #(
+    .Width  (BackWidth),
+    .Segment(LoopSegment)
+  ) u_offset_again (
+    .a_i  ({1'b0, offset_less_q}),
+    .b_i  (rate_negated_q),
+    .sum_o(offset_again)
+  );
+
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_offset_gain (
+    .a_i  (cut_offset_q),
+    .b_i  (rate_gap_q),
+    .sum_o(offset_gained)
+  );
 
   // the piece start is subtracted in two halves, the upper one in its own state
   assign cut_end = bucket_cut ? cursor_edge[TimeWidth-1:0] : next_edge_q;
@@ -738,6 +766,7 @@ module mcs_pred_lane
       PieceRateSet: begin
         rate_gap_q <= rate_step_q - rate_remainder_q;
         rate_back_q <= {1'b0, rate_step_q} - {rate_remainder_q, 1'b0};
+        rate_negated_q <= BackWidth'(0) - {1'b0, rate_remainder_q};
         {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
       end
       PieceBucket: begin
@@ -746,7 +775,7 @@ module mcs_pred_lane
             cut_edge_q   <= cursor_edge[TimeWidth-1:0];
             piece_left_q <= piece_left_q - bucket_count;
             if (offset_borrow_q) begin
-              cut_offset_q <= cut_offset_q + rate_gap_q;
+              cut_offset_q <= offset_gained;
               {offset_borrow_q, offset_less_q} <= offset_back;
             end else begin
               cut_offset_q <= offset_less_q;

@@ -12,5 +12,6 @@ rtl/pred/mcs_part_arbiter.sv
 rtl/prim/mcs_ram_1r1w.sv
 rtl/prim/mcs_fifo.sv
 rtl/commit/mcs_result_queue.sv
+rtl/commit/mcs_carry_select.sv
 rtl/models/fakeregfile_128x64.sv
 dv/unit/pred/tb_pred.sv
