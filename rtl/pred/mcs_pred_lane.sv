@@ -205,6 +205,16 @@ module mcs_pred_lane
   logic [BackWidth-1:0] offset_back;
   logic [BackWidth-1:0] offset_again;
   logic [TimeWidth-1:0] offset_gained;
+  logic [TimeWidth-1:0] end_even;
+  logic [TimeWidth-1:0] end_odd;
+  logic [TimeWidth-1:0] end_sum;
+  // the top carry leaves the 64-bit sum, which wraps like the plain operator
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TimeWidth-1:0] end_majority;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TimeWidth-1:0] end_carry;
+  logic [TimeWidth-1:0] piece_end;
+  logic [TimeWidth-1:0] c_last_time;
   logic [SampleCountWidth-1:0] bucket_count;
 
   logic [Edges-1:0] scan_after;
@@ -330,7 +340,14 @@ module mcs_pred_lane
     end
   end
 
-  assign a_next_time = a_elem_q.time_start + a_elem_q.step;
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_next_time (
+    .a_i  (a_elem_q.time_start),
+    .b_i  (a_elem_q.step),
+    .sum_o(a_next_time)
+  );
   assign a_parts = span_parts(a_elem_q.count - 1'b1, a_elem_q.step);
 
   always_ff @(posedge clk_i) begin
@@ -378,7 +395,7 @@ module mcs_pred_lane
       d_fixed_hit_q <= c_fixed_hit_q;
       d_match_q <= c_match;
       d_next_time_q <= c_next_time_q;
-      d_last_time_q <= c_elem_q.time_start + c_span_q;
+      d_last_time_q <= c_last_time;
       d_after_start_q <= c_after_start_q;
     end
   end
@@ -500,6 +517,31 @@ module mcs_pred_lane
 
   // the compare of the next offset against the remainder is formed beside the offset itself, so
   // a bucket per cycle needs no subtract ahead of its count
+  // the next piece start takes three operands, so they are compressed to two ahead of one add
+  assign end_even = span_even(piece_parts_q);
+  assign end_odd = span_odd(piece_parts_q);
+  assign end_sum = piece_time_q ^ end_even ^ end_odd;
+  assign end_majority = (piece_time_q & end_even) | (piece_time_q & end_odd) | (end_even & end_odd);
+  assign end_carry = {end_majority[TimeWidth-2:0], 1'b0};
+
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_piece_end (
+    .a_i  (end_sum),
+    .b_i  (end_carry),
+    .sum_o(piece_end)
+  );
+
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_last_time (
+    .a_i  (c_elem_q.time_start),
+    .b_i  (c_span_q),
+    .sum_o(c_last_time)
+  );
+
   // the bucket loop adds through carry-select adders, because a 65-bit ripple takes the whole cycle
   mcs_carry_select #(
     .Width  (BackWidth),
@@ -745,7 +787,7 @@ module mcs_pred_lane
       end
       // the next piece start is summed here, so the emit cycle only moves registers
       PieceSum: begin
-        piece_end_q <= piece_time_q + span_sum(piece_parts_q);
+        piece_end_q <= piece_end;
       end
       PieceEmit: begin
         if (out_free) begin

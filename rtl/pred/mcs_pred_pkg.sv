@@ -18,7 +18,26 @@ package mcs_pred_pkg;
     return parts;
   endfunction
 
-  // even parts do not overlap each other, nor do odd ones, so one add is left
+  // even parts do not overlap each other, nor do odd ones
+  function automatic logic [TimeWidth-1:0] span_even(input span_parts_t parts);
+    logic [TimeWidth-1:0] even;
+    even = '0;
+    for (int unsigned i = 0; i < SpanParts; i += 2) begin
+      even |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
+    end
+    return even;
+  endfunction
+
+  function automatic logic [TimeWidth-1:0] span_odd(input span_parts_t parts);
+    logic [TimeWidth-1:0] odd;
+    odd = '0;
+    for (int unsigned i = 1; i < SpanParts; i += 2) begin
+      odd |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
+    end
+    return odd;
+  endfunction
+
+  // so one add is left
   function automatic logic [TimeWidth-1:0] span_sum(input span_parts_t parts);
     logic [TimeWidth-1:0] even;
     logic [TimeWidth-1:0] odd;
