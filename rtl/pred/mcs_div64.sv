@@ -20,6 +20,7 @@ module mcs_div64
   localparam int unsigned SkipSteps = Steps - ShortSteps;
   localparam int unsigned StepWidth = $clog2(Steps);
   localparam int unsigned PartialWidth = TimeWidth + 1;
+  localparam int unsigned StepSegment = 16;
   localparam int unsigned DoubledWidth = 2 ** (OwnerWidth + 1);
 
   typedef enum logic {
@@ -33,7 +34,8 @@ module mcs_div64
   logic [OwnerWidth-1:0] priority_q;
   logic [Requesters-1:0] rsp_valid_q;
 
-  logic [TimeWidth-1:0] divisor_q;
+  logic [PartialWidth:0] divisor_negated_q;
+  logic [PartialWidth:0] start_negated;
   logic [TimeWidth-1:0] remainder_q;
   logic [TimeWidth-1:0] quotient_q;
 
@@ -84,7 +86,25 @@ module mcs_div64
 
   // one quotient bit per cycle, restoring shift and subtract
   assign partial = {remainder_q, quotient_q[TimeWidth-1]};
-  assign difference = {1'b0, partial} - {2'b00, divisor_q};
+  // the step adds the negated divisor through carry-select adders, because a 66-bit ripple
+  // subtract takes the whole cycle
+  mcs_carry_select #(
+    .Width  (PartialWidth + 1),
+    .Segment(StepSegment)
+  ) u_negate (
+    .a_i  (~{2'b00, start_divisor}),
+    .b_i  ((PartialWidth + 1)'(1)),
+    .sum_o(start_negated)
+  );
+
+  mcs_carry_select #(
+    .Width  (PartialWidth + 1),
+    .Segment(StepSegment)
+  ) u_step (
+    .a_i  ({1'b0, partial}),
+    .b_i  (divisor_negated_q),
+    .sum_o(difference)
+  );
   assign digit = !difference[PartialWidth];
   assign next_remainder = digit ? difference[TimeWidth-1:0] : partial[TimeWidth-1:0];
 
@@ -114,9 +134,9 @@ module mcs_div64
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      divisor_q   <= start_divisor;
+      divisor_negated_q <= start_negated;
       remainder_q <= start_short ? (start_dividend >> ShortSteps) : '0;
-      quotient_q  <= start_short ? (start_dividend << SkipSteps) : start_dividend;
+      quotient_q <= start_short ? (start_dividend << SkipSteps) : start_dividend;
     end else if (state_q == DivBusy) begin
       remainder_q <= next_remainder;
       quotient_q  <= {quotient_q[TimeWidth-2:0], digit};
