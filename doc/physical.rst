@@ -2,7 +2,7 @@ Mineral-CSE physical design
 ===========================
 
 The engine is laid out on ASAP7 one unit at a time. The full design
-synthesizes to about 900,000 cells, far more than a block that is placed and
+synthesizes to about 1.2 million cells, far more than a block that is placed and
 routed whole, so each unit top is taken from RTL to GDS on its own with the
 default configuration (``mcs_pkg::DefaultCfg``). Every module of the design
 lies inside one of the unit tops below, which are all instantiated by
