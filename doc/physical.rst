@@ -306,11 +306,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``908d827``
-     - 39,995
-     - 59,711
+     - ``023d66a``
+     - 40,448
+     - 60,879
      - 0
-     - 7,215.5
+     - 7,257.3
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -338,11 +338,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_div64``
-     - ``28ae690``
-     - 1,626
-     - 3,121
+     - ``622733d``
+     - 1,794
+     - 3,334
      - 0
-     - 336.7
+     - 356.9
      - 0
      - 0
    * - ``mcs_part_arbiter``
@@ -446,10 +446,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,267.53 / 0
      - 16.42 / 0
    * - ``mcs_pred_lane``
-     - 145.16 / 0
-     - 45.51 / 0
-     - 762.42 / 0
-     - 17.05 / 0
+     - 168.37 / 0
+     - 52.72 / 0
+     - 721.99 / 0
+     - 16.73 / 0
    * - ``mcs_piece_span``
      - 687.27 / 0
      - 35.20 / 0
@@ -466,10 +466,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 800.67 / 0
      - 17.84 / 0
    * - ``mcs_div64``
-     - 180.89 / 0
-     - 80.28 / 0
-     - 777.27 / 0
-     - 19.32 / 0
+     - 312.94 / 0
+     - 97.43 / 0
+     - 718.96 / 0
+     - 18.99 / 0
    * - ``mcs_part_arbiter``
      - 749.75 / 0
      - 102.98 / 0
@@ -634,9 +634,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``u_decode.time_high_q[0]``
      - ``u_decode.ordered_q[298]``
    * - ``mcs_pred_lane``
-     - 145.16
-     - ``offset_less_q[0]``
-     - ``offset_less_q[63]``
+     - 168.37
+     - ``b_parts_q[32]``
+     - ``c_span_q[62]``
    * - ``mcs_piece_span``
      - 687.27
      - ``s_word_q[273]``
@@ -650,9 +650,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``sum_q[0]``
      - ``sum_q[59]``
    * - ``mcs_div64``
-     - 180.89
-     - ``divisor_q[0]``
-     - ``remainder_q[0]``
+     - 312.94
+     - ``req_valid_i[0]``
+     - ``quotient_q[7]``
    * - ``mcs_part_arbiter``
      - 749.75
      - ``sum_valid_i``
@@ -695,7 +695,9 @@ The following checks were not run, or not run in full.
   ``mcs_rd_dma``, ``mcs_wr_dma``, ``mcs_piece_span``, ``mcs_result_build``,
   ``mcs_agg_lane`` and ``mcs_pred_lane``) were laid out again on the revision
   in their row. The RTL of the other units did not change up to ``908d827``.
-  Later RTL changes were not run.
+  After it only ``mcs_pred_lane`` and ``mcs_div64`` changed (and the
+  predicate package gained two functions that no other unit uses), and both
+  were laid out again on the revision in their row.
 * Paths between units are not timed. Each unit sees its neighbours only
   through the port delays of the SDC, so the sum of the delays on the two
   sides of a port is not checked against the period.
@@ -811,6 +813,39 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - -58 (timing of the whole), -7.4 (paths listed)
      - -370.9 / -302,580.7
      - 2,129
+   * - ``908d827``
+     - ``8239ee0``
+     - 1,174,488
+     - -6
+     - -275.3 / -791,471.7
+     - 6,782
+   * - ``a15c735``
+     - ``a15c735``
+     - 1,176,348
+     - -1
+     - -145.2 / -104,805.2
+     - 1,829
+   * - ``023d66a``
+     - ``023d66a``
+     - 1,176,501
+     - -47
+     - -370.8 / -467,717.3
+     - 2,311
+   * - ``622733d``
+     - ``ed9ffea``
+     - 1,178,927
+     - +78
+     - -222.3 / -168,151.1
+     - 2,734
+
+The last row is the release. Its layout estimate meets the clock with 78 ps to
+spare, after the bucket loop's offsets, the predicate lane's time sums and the
+divider's step were moved onto carry-select adders. The latest path of that
+run runs from ``b_parts_q`` to ``c_span_q`` in ``mcs_pred_lane``. The plain
+report, which buffers no net, still shows failing endpoints, mostly from the
+predicate lanes' ``d_last_time_q`` into the divider request and the shared
+divider's negation at its start, which the estimate and the unit layouts
+repair.
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
