@@ -27,19 +27,20 @@ Targets and sign-off
        the target by design, because a lane decodes one run or two literal
        samples per cycle.
    * - Throughput with time buckets
-     - ``make test`` (``bucket_throughput``) measures about 9.5 GB/s with
+     - ``make test`` (``bucket_throughput``) measures 9.49 GB/s with
        1,024 buckets and an edge every three runs, against 10.0 GB/s without
        buckets. The specification sets no target for this case. Each edge
        that falls inside a matching run costs one division (27 cycles when
        the divider is free) on the divider that the eight lanes share, about
        20 cycles per filled bucket in this archive.
    * - Whole-design timing
-     - ``make synth`` misses 2,778 ps by 1 ps in its layout estimate before
-       the last predicate lane change, and the plain path report, which does
-       not buffer high-fanout nets, shows a few hundred picoseconds of
-       negative slack in the decode lane's parse loop, the predicate lane and
-       the aggregate lane's value sum. Every unit laid out alone meets timing
-       at both corners. Paths between units are timed only by this estimate.
+     - ``make synth`` meets 2,778 ps with 78 ps to spare in its layout
+       estimate, but that figure has moved by tens of picoseconds from one
+       revision to the next with unrelated changes. The plain path report,
+       which buffers no net, still shows 2,734 failing endpoints (worst
+       -222 ps), mostly on the predicate lanes' divider requests and the
+       decode lane's parse loop. Every unit laid out alone meets timing at
+       both corners, and paths between units are timed only by the estimate.
    * - Layout of the whole design
      - ``make pnr`` lays out each unit top alone. The whole design is not
        placed and routed, reset recovery and removal are not checked, and

@@ -315,7 +315,7 @@ The figures below were measured with the make target named in each row.
      - 10.0 GB/s
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make test`` (``bucket_throughput``)
-     - 9.45 GB/s
+     - 9.49 GB/s
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
@@ -427,13 +427,13 @@ The uncovered points are written to ``uncovered.txt`` in the output folder.
      - Result
      - Target
    * - line coverage
-     - 692 of 713 points, 97.1%
+     - 866 of 887 points, 97.6%
      - 90%
    * - branch coverage
-     - 1,043 of 1,064 points, 98.0%
+     - 1,242 of 1,262 points, 98.4%
      - 90%
-   * - cover points of the test plan
-     - 59 of 61
+   * - cover points of the test plan (``make test``)
+     - 61 of 61
      - all
 
 Formal proofs

@@ -1,5 +1,7 @@
 # Mineral-CSE
 
+Version 1.0
+
 Mineral-CSE is a compressed time-series search engine. It evaluates range
 predicates directly on run-length-encoded historian blocks in host memory and
 writes match intervals, per-block statuses and aggregates back. It reads 32
@@ -34,7 +36,11 @@ reported and skipped and never stalls the engine.
 - In-order commit with speculative streaming of the head block, interval
   joins across blocks, rollback of flagged blocks, and skip or abort policy.
 - Aggregates (count, minimum, maximum, first, last, time in range, integer
-  sum). Time buckets are specified, and this version writes them as zero.
+  sum) and up to 1,024 fixed-width time buckets, with the head block's bucket
+  partials held apart and merged only when it commits.
+- Per-block containment: a status byte and quarantine entry for every flagged
+  block, a decode watchdog that ends a block held by memory and lets its lane
+  go on, and a fatal read timeout for a read that never returns.
 
 The documents are in `doc/`: the interface specification, the
 microarchitecture with a chapter per unit, the verification plan, the design
@@ -48,25 +54,29 @@ The test command, which CI runs:
     make lint elab test coverage formal mutants
 
 `make test` runs the model self-test, the unit testbenches and the top-level
-tests on the product configuration of eight lanes, plus a subset on one lane.
-`make model` runs the protocol model, `make synth` synthesizes the whole
-design, and `make pnr` places and routes it unit by unit. These three run
-outside CI. The tools behind each target are listed in `tools/`.
+tests on the product configuration of eight lanes, plus a subset on one lane,
+and the measurements of the targets. `make model` runs the protocol model,
+`make synth` synthesizes the whole design, `make pnr` places and routes it
+unit by unit (the design is far above 40,000 cells), and `make gate-top` runs
+a top-level test on the synthesized netlist of the one-lane configuration.
+These four run outside CI. The tools behind each target are listed in
+`tools/`.
 
 ## Measured results
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes | `make test` (`throughput`) | 10.04 to 10.23 GB/s | 10.0 GB/s |
+| Throughput, eight lanes | `make test` (`throughput`, seeds 1 to 4) | 10.03 to 10.15 GB/s | 10.0 GB/s |
+| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.49 GB/s | none |
 | Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 448 of 448 | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | 8,954 of 8,954 | 99% |
 | Decode lane rate on runs | `make test` (`unit-lane`) | 4.13 bytes per cycle | 4.0 |
-| Line and branch coverage | `make coverage` | 97.1% and 98.0% | 90% |
-| Formal proofs | `make formal` | 3 jobs pass, one bounded at 20 cycles | |
-| Mutants killed | `make mutants` | 29 of 30, one equivalent and waived | 30 |
-| Whole-design setup slack at 360 MHz | `make synth` (layout estimate) | +0.9 ps, 920,760 cells | 0 ps |
-| Units placed and routed clean | `make pnr` | 4 of 6 laid out | all |
+| Line and branch coverage | `make coverage` | 97.6% and 98.4% | 90% |
+| Cover points of the test plan | `make test` | 61 of 61 | all |
+| Formal proofs | `make formal` | 4 jobs pass, one bounded at 20 cycles | |
+| Mutants killed | `make mutants` | 32 of 34, two equivalent and waived | 30 |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +78 ps, 1,178,927 cells | no negative slack |
+| Units placed and routed clean | `make pnr` | 19 of 19 unit tops, each on its latest RTL | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from X pass | pass |
 
-The throughput margin is thin, and time buckets are written as zero in this
-version. These and every other open item are listed in the
-known issues document.
+Open items are listed in the known issues document.
