@@ -611,6 +611,10 @@ and quality equal to the header's lowest quality.
    * - 0x04
      - quality change
      - new quality code (one byte)
+   * - 0x05
+     - XOR group
+     - count (varint), then a bit stream of count codes padded with zero bits
+       to a byte boundary
    * - 0x0F
      - end marker
      - none
@@ -644,13 +648,63 @@ after which the timestamp advances by one step. A step change sets the step,
 and a quality change sets the quality of the samples that follow. Every sample
 lasts one step, the step in force when it was decoded.
 
+XOR groups
+~~~~~~~~~~
+
+An XOR group codes binary32 samples as bit patterns that are XORed into the
+current value. It is legal only in blocks whose value type is binary32. Its
+count has the limits of a literal group's count. The count is followed by a
+bit stream of exactly ``count`` codes and then by zero bits up to the next byte
+boundary. Bit ``i`` of the stream is bit ``i mod 8`` of byte ``i / 8`` after
+the count, so each byte is read from its low bit. A field of ``n`` bits that
+starts at stream bit ``p`` has the value of bit ``p + j`` in its bit ``j``.
+A code is one of three kinds, told apart by its first one or two bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields in stream order
+     - Bits
+   * - repeat
+     - 0
+     - 1
+   * - reuse
+     - 1, 0, ``len`` meaningful bits
+     - 2 + ``len``
+   * - new window
+     - 1, 1, ``lead`` (5 bits), ``len - 1`` (5 bits), ``len`` meaningful bits
+     - 12 + ``len``
+
+The window is the pair (``lead``, ``len``), with ``lead`` from 0 to 31 and
+``len`` from 1 to 32. A group starts without a window, and each new-window
+code sets it for the codes that follow in the same group. The pattern of a
+reuse or new-window code is its meaningful bits shifted left by
+``32 - lead - len``, and the pattern of a repeat code is zero. Each code
+XORs its pattern into the current value and emits one sample of the result
+at the current timestamp, after which the timestamp advances by one step.
+
+For example, a group that takes the value from 0x41200000 to 0x41280000 has
+the pattern 0x00080000, which a new-window code with ``lead`` 12 and ``len``
+1 gives. Its 13 bits, read from bit 0, are 1, 1, 0, 0, 1, 1, 0, 0, 0, 0, 0,
+0, 1, and the group is the bytes 0x05, 0x01, 0x33, 0x10.
+
+Elements of an XOR group are the following. The tag and count form the first.
+Each reuse or new-window code is an element of one sample. Consecutive repeat
+codes form one element, a run of the current value with one sample per code.
+Such a string ends before a code of another kind, after the group's last code,
+and before a repeat code whose first bit lies in a later 32-byte beat of the
+payload than the string's first bit, so no string spans two beats. An
+element's offset is that of the byte that holds its first bit.
+
 Structural checks
 ~~~~~~~~~~~~~~~~~
 
 The decoder reads the payload one element at a time. An element is a segment,
 except that each value delta of a literal group is an element of its own
-(the group's tag and count form the first element). An element's offset is
-that of its first byte.
+(the group's tag and count form the first element), and that an XOR group
+forms the elements given above. An element's offset is that of its first
+byte.
 
 The bytes of an element are examined in order. Before a byte is examined:
 
@@ -660,11 +714,21 @@ The bytes of an element are examined in order. Before a byte is examined:
 2. when it lies at or after the payload length, the block gets ``TRUNCATED``
    with the element's offset.
 
-A tag byte other than those above gives ``UNKNOWN_SEGMENT``. A varint byte
+Within an XOR group the bits of a code are examined in stream order, and
+the two rules above apply to the byte that holds each bit before that bit is
+examined. A repeat string is read code by code, so a string cut by the payload
+length gives ``TRUNCATED`` with the string's offset.
+
+A tag byte other than those above, and the tag 0x05 in a scaled-integer
+block, give ``UNKNOWN_SEGMENT``. A varint byte
 that breaks its limit (a byte with bit 7 set in the last allowed position, or
 a last allowed byte above its maximum) gives ``BAD_VARINT`` at once, and no
-later byte of the element is examined. Once all bytes of an element are read,
-these checks apply in order:
+later byte of the element is examined. ``BAD_XOR`` is found in the same way,
+at the element's offset and with no later bit examined: a reuse code in a
+group that has no window yet gives it once its second bit is read, and a
+new-window code whose ``lead + len`` is above 32 gives it once its ``len``
+field is read. Once all bytes of an element are read, these checks apply in
+order:
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +736,7 @@ these checks apply in order:
    * - Status
      - Check
    * - ``ZERO_COUNT``
-     - run or literal count is zero
+     - run, literal or XOR count is zero
    * - ``COUNT_OVERFLOW``
      - count above 65,535, or samples so far plus count above the header's
        sample count
@@ -689,6 +753,11 @@ these checks apply in order:
      - end marker reached with fewer samples than the header's count
    * - ``TRAILING_BYTES``
      - bytes follow the end marker, reported at the offset after the marker
+
+After the checks of an XOR group's last element, its pad bits are examined
+in order, and a pad bit of one gives ``BAD_XOR`` at the offset of the byte
+that holds it. The pad bits share a byte with the last code's last bit, so
+the read error and length rules never apply to them.
 
 A payload that ends without an end marker gives ``TRUNCATED`` at the offset
 equal to the payload length. The first fault found ends decoding. When no
@@ -787,6 +856,10 @@ disturbed.
    * - 0x3A
      - ``TRAILING_BYTES``
      - decoder
+   * - 0x3B
+     - ``BAD_XOR``
+     - decoder, a reuse code before the group's first window, ``lead + len``
+       above 32, or a pad bit of one
    * - 0x40
      - ``CRC_MISMATCH``
      - integrity checker

@@ -153,6 +153,7 @@
 #define MCS_ST_TIME_ORDER 0x38u
 #define MCS_ST_SAMPLE_COUNT 0x39u
 #define MCS_ST_TRAILING_BYTES 0x3Au
+#define MCS_ST_BAD_XOR 0x3Bu
 #define MCS_ST_CRC_MISMATCH 0x40u
 #define MCS_ST_WATCHDOG 0x48u
 #define MCS_ST_FLAGGED(status) ((status) >= MCS_ST_DIR_READ_ERROR)
@@ -171,6 +172,7 @@
 #define MCS_TAG_LITERAL 0x02u
 #define MCS_TAG_STEP 0x03u
 #define MCS_TAG_QUALITY 0x04u
+#define MCS_TAG_XOR 0x05u
 #define MCS_TAG_END 0x0Fu
 
 /* memory layouts, little-endian */

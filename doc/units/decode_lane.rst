@@ -227,6 +227,69 @@ earliest slot, records the block's outcome and sends nothing more for the
 block. Elements of earlier slots and groups are sent. When slot c faults,
 slot b is sent alone with a count of one.
 
+Bit-stream mode
+---------------
+
+An XOR group is parsed in two modes. The parse takes the group's tag and
+count as an element of slot a, like a literal group header, and then hands the
+group to ``mcs_lane_xor``, which reads the codes from a bit window of its own.
+The byte parse stands still until the bit decoder returns the byte position
+after the group's pad bits, and then resumes there with at most one cycle of
+predecode restart.
+
+The bit window holds at least 96 bits. It is refilled from the byte window in
+whole bytes, up to 8 bytes a cycle, through a read-ahead byte pointer of its
+own, and refill bytes are placed at the window's occupancy before the shift.
+The bit decoder keeps the consumed bit position of the payload. The byte
+window advances, and input FIFO lines are released, only by the consumed
+position rounded down to a byte, so a line is never freed while the group's
+last code, or the segment after it, still lies in it. The read-ahead pointer
+never passes the end of the two window lines.
+
+One code, or one string of repeat codes, is decoded per cycle whenever the
+window holds it. The loop that must meet the clock is the shift by the code
+length:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window bits 1:0
+     - Code
+     - Shift
+   * - x0
+     - repeat string
+     - the number of low zero bits among the window's low 32 bits, capped by
+       the codes left in the group and by the next beat boundary
+   * - 01
+     - reuse
+     - ``2 + len``, registered when the window is set
+   * - 11
+     - new window
+     - ``12 + len``, from the code's own ``len`` field
+
+The cap by the codes left uses a registered flag that says whether fewer than
+32 codes are left, so no compare with the count sits in the loop. A string
+longer than 32 codes accumulates its count across cycles and is sent once, as
+one run element with a zero pattern. The meaningful bits are placed and XORed
+into the current value one stage after the shift, and that value register is
+the only other loop. Each reuse or new-window code is sent as one sample with
+its new value.
+
+A repeat string also ends at every 32-byte beat boundary of the payload, so a
+bad beat is met in byte order and a string never spans two beats. The bit
+decoder checks each code in the order its bits are examined: a bit in a beat
+with a read error gives ``PAYLOAD_READ_ERROR``, a bit at or after the payload
+length gives ``TRUNCATED`` at the element's offset, a reuse code without a
+window or a new window with ``lead + len`` above 32 gives ``BAD_XOR``, and
+after the last code a pad bit of one gives ``BAD_XOR`` at its byte. The check
+pipeline applies ``VALUE_RANGE``, ``QUALITY_RANGE`` and ``TIME_ORDER`` to the
+elements of the group as it does to literal values.
+
+Abort, job start, reset and a taken timeout empty the bit decoder together
+with the rest of the lane. The decode watchdog still counts only cycles in
+which the lane is starved for an issued read, so a slow but legal group never
+times out.
+
 Block sequencing
 ----------------
 

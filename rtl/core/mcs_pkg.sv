@@ -224,6 +224,7 @@ package mcs_pkg;
     StatusTimeOrder = 8'h38,
     StatusSampleCount = 8'h39,
     StatusTrailingBytes = 8'h3a,
+    StatusBadXor = 8'h3b,
     StatusCrcMismatch = 8'h40,
     StatusWatchdog = 8'h48
   } status_e;
@@ -244,6 +245,7 @@ package mcs_pkg;
   localparam logic [7:0] TagLiteral = 8'h02;
   localparam logic [7:0] TagStep = 8'h03;
   localparam logic [7:0] TagQuality = 8'h04;
+  localparam logic [7:0] TagXor = 8'h05;
   localparam logic [7:0] TagEnd = 8'h0f;
 
   // descriptor enumerations
