@@ -20,6 +20,14 @@ PNR_CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/,asa
   asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
+# whole top at a reduced size, with configuration fields replaced through the
+# top parameter
+PNR_TOP_SIZES ?= lanes=1
+PNR_SYNTH_CMD_mcs_top = gatesyn $(CURDIR)/tools/synth_top.tcl
+PNR_SYNTH_ARGS_mcs_top = $(PNR_TOP_SIZES)
+PNR_GATE_TB_mcs_top = dv/gate_top/mcs_gate_top_tb.sv
+PNR_EQ_BUDGET_mcs_top ?= 7200
+
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_comma := ,
@@ -29,6 +37,9 @@ PNR_EQ_LIB_LIST := $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$
 define pnr_unit_rules
 PNR_DIR_$(1) := $(CURDIR)/$(BUILD)/pnr/$(1)
 PNR_SOURCE_$(1) := $$(PNR_DIR_$(1))/source
+PNR_SYNTH_CMD_$(1) ?= $(PNR_SYNTH) $(1)
+PNR_GATE_TB_$(1) ?= dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv
+PNR_EQ_BUDGET_$(1) ?= 1800
 PNR_RESULTS_$(1) := $$(PNR_DIR_$(1))/flow/results/asap7/$(1)/base
 PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $$(PNR_DIR_$(1))/flow \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$(1) \
@@ -48,7 +59,8 @@ pnr-synth-$(1):
 	  cp -r rtl syn $$(PNR_SOURCE_$(1))/; \
 	  { git log -1 --format='%h %s'; git status --short rtl syn; } > $$(PNR_DIR_$(1))/source.txt; \
 	fi
-	cd $$(PNR_SOURCE_$(1)) && $(PNR_SYNTH) $(1) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) > $$(PNR_DIR_$(1))/synth.log 2>&1 \
+	cd $$(PNR_SOURCE_$(1)) && $$(PNR_SYNTH_CMD_$(1)) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) $$(PNR_SYNTH_ARGS_$(1)) \
+	  > $$(PNR_DIR_$(1))/synth.log 2>&1 \
 	  || (tail -n 20 $$(PNR_DIR_$(1))/synth.log; exit 1)
 	grep -h "FLOW-040" $$(PNR_DIR_$(1))/synth.log
 
@@ -100,7 +112,7 @@ pnr-eq-$(1): pnr-layout-$(1)
 	  "clock: ['clk_i']" \
 	  "hints: ['in/stages']" \
 	  "threads: $(PNR_THREADS)" \
-	  "budget_wall_s: 1800" \
+	  "budget_wall_s: $$(PNR_EQ_BUDGET_$(1))" \
 	  "report_json: 'report.json'" \
 	  "log_file: 'eq.log'" > $$(PNR_DIR_$(1))/eq/job.yaml
 	cd $$(PNR_DIR_$(1))/eq && $(PNR_EQUIVALENCE) --config job.yaml > run.log 2>&1; \
@@ -111,10 +123,10 @@ pnr-gate-$(1): pnr-synth-$(1)
 	$(PNR_GATE_SIM) $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv $$(PNR_SOURCE_$(1))/rtl/pred/mcs_pred_pkg.sv \
 	  dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
 	  $$(wildcard $$(PNR_SOURCE_$(1))/rtl/models/*.sv) \
-	  $$(PNR_DIR_$(1))/synth/$(1).v dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv \
+	  $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_GATE_TB_$(1)) \
 	  --top $(subst mcs_,mcs_gate_,$(1))_tb > $$(PNR_DIR_$(1))/gate/sim.log 2>&1; \
 	  status=$$$$?; grep -h "checks\|unknown\|ERROR" $$(PNR_DIR_$(1))/gate/sim.log | head -n 30; \
-	  grep -q "^$(1): [0-9]* checks, 0 failed" $$(PNR_DIR_$(1))/gate/sim.log && [ $$$$status -eq 0 ]
+	  grep -q "^$(1): [1-9][0-9]* checks, 0 failed" $$(PNR_DIR_$(1))/gate/sim.log && [ $$$$status -eq 0 ]
 
 pnr-$(1): pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
 	awk '$$$$2 ~ /slack|tns/ && $$$$3 < 0 { bad = 1 } $$$$2 ~ /unrouted|drc/ && $$$$3 > 0 { bad = 1 } \
@@ -122,6 +134,9 @@ pnr-$(1): pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
 	  END { exit bad || corners != 2 || !drc }' $$(PNR_DIR_$(1))/figures.txt \
 	  || (echo "$(1): timing or routing fails, or a figure is missing"; exit 1)
 endef
-$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
+$(foreach unit,$(PNR_UNITS) mcs_top,$(eval $(call pnr_unit_rules,$(unit))))
+
+.PHONY: pnr-top
+pnr-top: pnr-mcs_top
 
 PNR_TARGETS := $(addprefix pnr-,$(PNR_UNITS))

@@ -4,7 +4,12 @@ set defines [lrange $argv 1 end]
 set platform $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 file mkdir $out
-set_thread_count 8
+# eight threads unless SYNTH_THREADS says otherwise
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 
 # slow corner cells as the layout flow reads them, macros last
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz
