@@ -13,7 +13,7 @@ UNIT_TESTS :=
 -include dv/tests.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model synth coverage cov-top mutants format
+.PHONY: all lint elab test unit top clean model synth cross-unit coverage cov-top mutants format
 
 all: lint elab test
 
@@ -65,6 +65,12 @@ synth:
 	head -n 40 $(BUILD)/synth/estimate.rpt
 	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
 
+# paths of the synthesis report that start in one unit and end in another
+cross-unit:
+	python3 tools/cross_unit.py $(BUILD)/synth/timing_ends.rpt --paths $(BUILD)/synth/cross_unit_paths.rpt \
+	  > $(BUILD)/synth/cross_unit.rpt
+	head -n 60 $(BUILD)/synth/cross_unit.rpt
+
 # coverage builds of the top-level harness and the unit testbenches
 COV_TOP_DIR = $(BUILD)/cov/top
 $(COV_TOP_DIR)/Vmcs_tb: $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
@@ -94,7 +100,8 @@ coverage:
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
 
-# place and route unit by unit, outside the per-landing checks
+# place and route unit by unit, and the whole top at a reduced size
+# (pnr-top), outside the per-landing checks
 include tools/pnr.mk
 
 # one-lane netlist of the top in the top-level harness and from an unknown
