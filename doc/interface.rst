@@ -716,8 +716,12 @@ The bytes of an element are examined in order. Before a byte is examined:
 
 Within an XOR group the bits of a code are examined in stream order, and
 the two rules above apply to the byte that holds each bit before that bit is
-examined. A repeat string is read code by code, so a string cut by the payload
-length gives ``TRUNCATED`` with the string's offset.
+examined. A repeat string is read code by code. When its next code would lie
+at or after the payload length within the same beat, the block gets
+``TRUNCATED`` with the string's offset, and the string's own checks do not
+apply. When the payload length falls on a beat boundary, the string ends there
+first and is checked, and the next code is an element of its own, which gives
+``TRUNCATED`` at the payload length.
 
 A tag byte other than those above, and the tag 0x05 in a scaled-integer
 block, give ``UNKNOWN_SEGMENT``. A varint byte
