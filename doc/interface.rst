@@ -723,9 +723,8 @@ apply. When the payload length falls on a beat boundary, the string ends there
 first and is checked, and the next code is an element of its own, which gives
 ``TRUNCATED`` at the payload length.
 
-A tag byte other than those above, and the tag 0x05 in a scaled-integer
-block, give ``UNKNOWN_SEGMENT``. A varint byte
-that breaks its limit (a byte with bit 7 set in the last allowed position, or
+A tag byte other than those above, and the tag 0x05 in a block of signed
+32-bit integers, give ``UNKNOWN_SEGMENT``. A varint byte that breaks its limit (a byte with bit 7 set in the last allowed position, or
 a last allowed byte above its maximum) gives ``BAD_VARINT`` at once, and no
 later byte of the element is examined. ``BAD_XOR`` is found in the same way,
 at the element's offset and with no later bit examined: a reuse code in a
