@@ -156,6 +156,23 @@ class Generator {
   const ArchiveSpec& spec_;
 };
 
+// values an XOR group emits, from its codes when it has any
+std::vector<uint32_t> xor_values(const Segment& segment, uint32_t value) {
+  if (segment.codes.empty()) return segment.values;
+  std::vector<uint32_t> values;
+  uint8_t lead = 0;
+  uint8_t len = 0;
+  for (const XorCode& code : segment.codes) {
+    if (code.kind == XorCode::NewWindow) {
+      lead = code.lead;
+      len = code.len;
+    }
+    value ^= xor_pattern(code, lead, code.kind == XorCode::Repeat ? len : code.len);
+    values.push_back(value);
+  }
+  return values;
+}
+
 }  // namespace
 
 std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments, uint64_t base_time,
@@ -181,6 +198,13 @@ std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments,
           time += step;
         }
         break;
+      case Segment::Xor:
+        for (uint32_t next : xor_values(segment, value)) {
+          value = next;
+          samples.push_back({time, value, quality, step});
+          time += step;
+        }
+        break;
       case Segment::Step: step = segment.step; break;
       case Segment::Quality: quality = segment.quality; break;
       case Segment::End: return samples;
@@ -201,8 +225,10 @@ Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time,
     if (segment.kind == Segment::Quality) {
       changed = true;
       current = segment.quality;
-    } else if (segment.kind == Segment::Run || segment.kind == Segment::Literal) {
-      bool emits = segment.kind == Segment::Run ? segment.count != 0 : !segment.deltas.empty();
+    } else if (segment.kind == Segment::Run || segment.kind == Segment::Literal || segment.kind == Segment::Xor) {
+      bool emits = segment.kind == Segment::Run       ? segment.count != 0
+                   : segment.kind == Segment::Literal ? !segment.deltas.empty()
+                                                      : !segment.codes.empty() || !segment.values.empty();
       if (!emits) continue;
       if (!changed) early = true;
       if (changed) lowest = std::min<int>(lowest, current);
@@ -296,6 +322,7 @@ Archive make_archive(const ArchiveSpec& spec, uint64_t seed) {
 
     archive.headers.push_back(h);
     archive.payloads.push_back(encode_segments(segments));
+    archive.xor_blocks.push_back(holds_xor(segments));
     archive.segments.push_back(std::move(segments));
 
     // next base: right after the last sample, inside its step, or after a gap
@@ -314,6 +341,19 @@ Archive make_archive(const ArchiveSpec& spec, uint64_t seed) {
   }
   archive.repack();
   return archive;
+}
+
+}  // namespace mcs
+
+namespace mcs {
+
+ArchiveSpec fuzz_corpus_spec(uint32_t blocks, bool xor_groups) {
+  ArchiveSpec spec;
+  spec.blocks = blocks;
+  spec.mean_payload_bytes = 256;
+  spec.value_int = !xor_groups;
+  spec.xor_groups = xor_groups;
+  return spec;
 }
 
 }  // namespace mcs

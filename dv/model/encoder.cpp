@@ -42,6 +42,97 @@ Segment quality_segment(uint8_t quality) {
 
 Segment end_segment() { return Segment(); }
 
+Segment xor_segment(const std::vector<uint32_t>& values) {
+  Segment segment;
+  segment.kind = Segment::Xor;
+  segment.values = values;
+  segment.count = static_cast<uint32_t>(values.size());
+  return segment;
+}
+
+Segment xor_code_segment(const std::vector<XorCode>& codes) {
+  Segment segment;
+  segment.kind = Segment::Xor;
+  segment.codes = codes;
+  segment.count = static_cast<uint32_t>(codes.size());
+  return segment;
+}
+
+bool holds_xor(const std::vector<Segment>& segments) {
+  for (const Segment& segment : segments) {
+    if (segment.kind == Segment::Xor) return true;
+  }
+  return false;
+}
+
+XorCode xor_repeat() { return XorCode(); }
+
+XorCode xor_reuse(uint8_t len, uint32_t bits) {
+  XorCode code;
+  code.kind = XorCode::Reuse;
+  code.len = len;
+  code.bits = bits;
+  return code;
+}
+
+XorCode xor_new_window(uint8_t lead, uint8_t len, uint32_t bits) {
+  XorCode code;
+  code.kind = XorCode::NewWindow;
+  code.lead = lead;
+  code.len = len;
+  code.bits = bits;
+  return code;
+}
+
+uint32_t xor_pattern(const XorCode& code, uint8_t lead, uint8_t len) {
+  if (code.kind == XorCode::Repeat || len == 0 || len > 32 || lead + len > 32) return 0;
+  uint32_t mask = len == 32 ? 0xFFFFFFFFu : (1u << len) - 1;
+  return (code.bits & mask) << (32 - lead - len);
+}
+
+// a pattern that fits the window is reused unless a new, tighter window is shorter, since a
+// reuse costs 2 + len bits against 12 + len for a new window
+std::vector<XorCode> choose_xor_codes(uint32_t start, const std::vector<uint32_t>& values) {
+  std::vector<XorCode> codes;
+  uint32_t current = start;
+  bool windowed = false;
+  unsigned window_lead = 0;
+  unsigned window_len = 0;
+  for (uint32_t value : values) {
+    uint32_t pattern = value ^ current;
+    current = value;
+    if (pattern == 0) {
+      codes.push_back(xor_repeat());
+      continue;
+    }
+    unsigned lead = static_cast<unsigned>(__builtin_clz(pattern));
+    unsigned trail = static_cast<unsigned>(__builtin_ctz(pattern));
+    unsigned len = 32 - lead - trail;
+    if (windowed && lead >= window_lead && trail >= 32 - window_lead - window_len &&
+        2 + window_len <= 12 + len) {
+      codes.push_back(xor_reuse(static_cast<uint8_t>(window_len), pattern >> (32 - window_lead - window_len)));
+      continue;
+    }
+    codes.push_back(xor_new_window(static_cast<uint8_t>(lead), static_cast<uint8_t>(len), pattern >> trail));
+    windowed = true;
+    window_lead = lead;
+    window_len = len;
+  }
+  return codes;
+}
+
+uint32_t xor_stream_bits(const std::vector<XorCode>& codes) {
+  uint32_t bits = 0;
+  for (const XorCode& code : codes) {
+    switch (code.kind) {
+      case XorCode::Repeat: bits += 1; break;
+      case XorCode::Reuse: bits += 2 + code.len; break;
+      case XorCode::NewWindow: bits += 12 + code.len; break;
+    }
+  }
+  return bits;
+}
+
 uint32_t zigzag(int32_t delta) {
   uint32_t bits = static_cast<uint32_t>(delta);
   uint32_t sign = delta < 0 ? 0xFFFFFFFFu : 0u;
@@ -62,8 +153,82 @@ void append_varint(std::vector<uint8_t>& out, uint64_t value, unsigned padding, 
   }
 }
 
+namespace {
+
+class BitWriter {
+ public:
+  explicit BitWriter(std::vector<uint8_t>& out) : out_(out) {}
+
+  void put(uint32_t value, unsigned bits) {
+    for (unsigned j = 0; j < bits; ++j) {
+      if (used_ % 8 == 0) out_.push_back(0);
+      if ((value >> j) & 1u) out_.back() |= static_cast<uint8_t>(1u << (used_ % 8));
+      ++used_;
+    }
+  }
+
+  // pad bits fill the last byte from the first unused bit
+  void pad(uint8_t bits) {
+    unsigned index = 0;
+    while (used_ % 8 != 0) {
+      if ((bits >> index) & 1u) out_.back() |= static_cast<uint8_t>(1u << (used_ % 8));
+      ++used_;
+      ++index;
+    }
+  }
+
+ private:
+  std::vector<uint8_t>& out_;
+  unsigned used_ = 0;
+};
+
+void append_xor_group(std::vector<uint8_t>& out, const Segment& segment, uint32_t& value) {
+  std::vector<XorCode> chosen;
+  const std::vector<XorCode>* codes = &segment.codes;
+  if (segment.codes.empty() && !segment.values.empty()) {
+    chosen = choose_xor_codes(value, segment.values);
+    codes = &chosen;
+  }
+  out.push_back(kTagXor);
+  append_varint(out, segment.count, segment.varint_padding, kCountBytes);
+
+  BitWriter writer(out);
+  uint8_t lead = 0;
+  uint8_t len = 0;
+  for (const XorCode& code : *codes) {
+    switch (code.kind) {
+      case XorCode::Repeat: writer.put(0, 1); break;
+      case XorCode::Reuse:
+        writer.put(1, 2);
+        writer.put(code.bits, code.len);
+        break;
+      case XorCode::NewWindow:
+        writer.put(3, 2);
+        writer.put(code.lead, 5);
+        writer.put(static_cast<uint32_t>(code.len - 1), 5);
+        writer.put(code.bits, code.len);
+        lead = code.lead;
+        len = code.len;
+        break;
+    }
+    value ^= xor_pattern(code, code.kind == XorCode::NewWindow ? code.lead : lead,
+                         code.kind == XorCode::Repeat ? len : code.len);
+  }
+  writer.pad(segment.pad_bits);
+}
+
+}  // namespace
+
+size_t segment_bytes(const Segment& segment, uint32_t start) {
+  if (segment.kind != Segment::Xor) return encode_segments({segment}).size();
+  std::vector<uint8_t> out;
+  append_xor_group(out, segment, start);
+  return out.size();
+}
+
 std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments) {
   std::vector<uint8_t> out;
+  uint32_t value = 0;
   for (const Segment& segment : segments) {
     unsigned padding = segment.varint_padding;
     switch (segment.kind) {
@@ -71,12 +236,17 @@ std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments) {
         out.push_back(kTagRun);
         append_varint(out, zigzag(segment.delta), padding, kDeltaBytes);
         append_varint(out, segment.count, padding, kCountBytes);
+        value += static_cast<uint32_t>(segment.delta);
         break;
       case Segment::Literal:
         out.push_back(kTagLiteral);
         append_varint(out, segment.count, padding, kCountBytes);
-        for (int32_t delta : segment.deltas) append_varint(out, zigzag(delta), padding, kDeltaBytes);
+        for (int32_t delta : segment.deltas) {
+          append_varint(out, zigzag(delta), padding, kDeltaBytes);
+          value += static_cast<uint32_t>(delta);
+        }
         break;
+      case Segment::Xor: append_xor_group(out, segment, value); break;
       case Segment::Step:
         out.push_back(kTagStep);
         append_varint(out, segment.step, padding, kStepBytes);

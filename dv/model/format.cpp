@@ -34,6 +34,7 @@ const char* status_name(uint8_t status) {
     case kStatusTimeOrder: return "TIME_ORDER";
     case kStatusSampleCount: return "SAMPLE_COUNT";
     case kStatusTrailingBytes: return "TRAILING_BYTES";
+    case kStatusBadXor: return "BAD_XOR";
     case kStatusCrcMismatch: return "CRC_MISMATCH";
     case kStatusWatchdog: return "WATCHDOG";
     default: return "UNDEFINED";

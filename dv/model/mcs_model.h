@@ -58,6 +58,7 @@ enum BlockStatus : uint8_t {
   kStatusTimeOrder = 0x38,
   kStatusSampleCount = 0x39,
   kStatusTrailingBytes = 0x3A,
+  kStatusBadXor = 0x3B,
   kStatusCrcMismatch = 0x40,
   kStatusWatchdog = 0x48
 };
@@ -77,6 +78,7 @@ enum SegmentTag : uint8_t {
   kTagLiteral = 0x02,
   kTagStep = 0x03,
   kTagQuality = 0x04,
+  kTagXor = 0x05,
   kTagEnd = 0x0F
 };
 
@@ -124,10 +126,29 @@ void store_u16(uint8_t* p, uint16_t value);
 void store_u32(uint8_t* p, uint32_t value);
 void store_u64(uint8_t* p, uint64_t value);
 
+// one code of an XOR group, written exactly as given; a reuse code writes len meaningful bits
+// and ignores lead, a new-window code writes lead and len - 1 in 5 bits each, then len bits
+struct XorCode {
+  enum Kind : uint8_t { Repeat, Reuse, NewWindow } kind = Repeat;
+  uint8_t lead = 0;
+  uint8_t len = 0;
+  uint32_t bits = 0;  // meaningful bits, bit 0 first in the stream
+};
+
+XorCode xor_repeat();
+XorCode xor_reuse(uint8_t len, uint32_t bits);
+XorCode xor_new_window(uint8_t lead, uint8_t len, uint32_t bits);
+// pattern of a code under a window; zero for a repeat code or a window past 32 bits
+uint32_t xor_pattern(const XorCode& code, uint8_t lead, uint8_t len);
+// codes the encoder picks to take the current value through values, see the reference model manual
+std::vector<XorCode> choose_xor_codes(uint32_t start, const std::vector<uint32_t>& values);
+uint32_t xor_stream_bits(const std::vector<XorCode>& codes);
+
 // payload encoding
-// a literal group writes count as its count field, which literal_segment sets to deltas.size()
+// a literal group writes count as its count field, which literal_segment sets to deltas.size();
+// an XOR group does the same with its codes, or with its values when it has no codes
 struct Segment {
-  enum Kind { Run, Literal, Step, Quality, End } kind = End;
+  enum Kind { Run, Literal, Step, Quality, End, Xor } kind = End;
   int32_t delta = 0;
   uint32_t count = 0;
   std::vector<int32_t> deltas;
@@ -135,6 +156,11 @@ struct Segment {
   uint8_t quality = 0;
   // extra continuation bytes on every varint of the segment, clipped to the varint limit
   uint8_t varint_padding = 0;
+  // xor group: target values, coded by choose_xor_codes from the value before the group,
+  // unless codes is not empty, which is then written as given
+  std::vector<uint32_t> values;
+  std::vector<XorCode> codes;
+  uint8_t pad_bits = 0;  // ORed into the pad bits, bit 0 into the first; extra bits are dropped
 };
 
 Segment run_segment(int32_t delta, uint32_t count);
@@ -142,10 +168,16 @@ Segment literal_segment(const std::vector<int32_t>& deltas);
 Segment step_segment(uint64_t step);
 Segment quality_segment(uint8_t quality);
 Segment end_segment();
+Segment xor_segment(const std::vector<uint32_t>& values);
+Segment xor_code_segment(const std::vector<XorCode>& codes);
+bool holds_xor(const std::vector<Segment>& segments);
 
 void append_varint(std::vector<uint8_t>& out, uint64_t value, unsigned padding = 0, unsigned max_bytes = 10);
 uint32_t zigzag(int32_t delta);
+// the value is tracked from 0 across the list, as the decoder does, for XOR groups given as values
 std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments);
+// bytes of one segment when the value before it is start
+size_t segment_bytes(const Segment& segment, uint32_t start);
 
 // directory entry
 struct Header {
@@ -190,11 +222,20 @@ struct DecodedSample {
   uint64_t step;
 };
 
+// an element that emits samples: a run, a literal value, an XOR repeat string or another XOR code
+struct DecodedElement {
+  enum Kind : uint8_t { Run, Sample } kind;
+  uint32_t offset;
+  uint32_t first;  // index of its first sample in samples
+  uint32_t count;
+};
+
 struct DecodeResult {
   uint8_t status = kStatusNone;
   uint32_t offset = 0;
   // samples of every element that passed its checks, so a flagged block keeps a prefix
   std::vector<DecodedSample> samples;
+  std::vector<DecodedElement> elements;
 };
 
 // first_bad_offset is the payload offset of the first beat that returned a read error, or kNoBadOffset
@@ -353,12 +394,16 @@ struct ArchiveSpec {
   uint64_t window_base = 0x100000;
   uint64_t directory_addr = 0x100000;  // inside the window; payloads follow the directory
   uint64_t window_slack = 0;           // window bytes beyond the last payload
+  // binary32 only: literal groups hold repeated values at times, and a group is written as an
+  // XOR group when that is shorter
+  bool xor_groups = false;
 };
 
 struct Archive {
   std::vector<Header> headers;
   std::vector<std::vector<uint8_t>> payloads;
   std::vector<std::vector<Segment>> segments;  // as encoded, before any fuzzing
+  std::vector<bool> xor_blocks;                // the block holds an XOR group, before any fuzzing
   uint64_t window_base = 0, window_size = 0, directory_addr = 0, window_slack = 0;
   bool value_int = false;
   uint32_t tag = 0;
@@ -380,14 +425,21 @@ std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments,
 Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
                        uint8_t start_quality);
 
-// fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal;
+// fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal, and in a
+// block with an XOR group also xor_control, xor_window, xor_count, xor_pad and xor_truncation;
 // crcs recomputed after the fault when recompute_crc
 struct FuzzCase {
   uint32_t block;
   std::string kind;
   std::string detail;  // what was changed, for printing misses
+  // the decoder's reading of the block alone, with its next block as the bound and no read error
+  uint8_t status = kStatusNone;
+  uint32_t offset = 0;
 };
 std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recompute_crc, uint64_t seed);
+
+// the structural fuzz corpus: integer blocks without XOR groups, or binary32 blocks with them
+ArchiveSpec fuzz_corpus_spec(uint32_t blocks, bool xor_groups);
 
 // fatal error for paths the model does not cover
 [[noreturn]] void model_fatal(const char* what);
