@@ -43,16 +43,39 @@ class Decoder {
   }
 
   // the two checks made before any byte is examined
-  bool take(uint8_t& byte) {
-    if (first_bad_ != kNoBadOffset && position_ >= first_bad_) {
+  bool readable(uint32_t offset) {
+    if (first_bad_ != kNoBadOffset && offset >= first_bad_) {
       fault(kStatusPayloadReadError, first_bad_);
       return false;
     }
-    if (position_ >= length_) {
+    if (offset >= length_) {
       fault(kStatusTruncated, element_);
       return false;
     }
+    return true;
+  }
+
+  bool take(uint8_t& byte) {
+    if (!readable(position_)) return false;
     byte = payload_[position_++];
+    return true;
+  }
+
+  // stream bits of an XOR group, as payload bit positions
+  bool bit(uint32_t& value) {
+    if (!readable(bit_ / 8)) return false;
+    value = (payload_[bit_ / 8] >> (bit_ % 8)) & 1u;
+    ++bit_;
+    return true;
+  }
+
+  bool field(unsigned width, uint32_t& value) {
+    value = 0;
+    for (unsigned j = 0; j < width; ++j) {
+      uint32_t next;
+      if (!bit(next)) return false;
+      value |= next << j;
+    }
     return true;
   }
 
@@ -93,7 +116,7 @@ class Decoder {
   }
 
   // value, quality and time checks for count samples of value_ from time_
-  bool emit(uint64_t count) {
+  bool emit(uint64_t count, DecodedElement::Kind kind) {
     uint32_t key = value_key(info_.value_int, value_);
     if (key < value_key(info_.value_int, info_.min_value) ||
         key > value_key(info_.value_int, info_.max_value)) {
@@ -109,6 +132,8 @@ class Decoder {
       fault(kStatusTimeOrder, element_);
       return false;
     }
+    result_.elements.push_back({kind, element_, static_cast<uint32_t>(result_.samples.size()),
+                                static_cast<uint32_t>(count)});
     for (uint64_t i = 0; i < count; ++i) {
       result_.samples.push_back({time_, value_, quality_, step_});
       time_ += step_;
@@ -130,7 +155,7 @@ class Decoder {
         if (!delta(value_delta) || !varint(kCountLimit, count)) return false;
         if (!count_checks(count)) return false;
         value_ += value_delta;
-        return emit(count);
+        return emit(count, DecodedElement::Run);
       }
       case kTagLiteral: {
         uint64_t count;
@@ -141,7 +166,7 @@ class Decoder {
           uint32_t sample_delta;
           if (!delta(sample_delta)) return false;
           value_ += sample_delta;
-          if (!emit(1)) return false;
+          if (!emit(1, DecodedElement::Sample)) return false;
         }
         return true;
       }
@@ -161,6 +186,16 @@ class Decoder {
         quality_ = quality;
         return true;
       }
+      case kTagXor: {
+        if (info_.value_int) {
+          fault(kStatusUnknownSegment, element_);
+          return false;
+        }
+        uint64_t count;
+        if (!varint(kCountLimit, count)) return false;
+        if (!count_checks(count)) return false;
+        return xor_group(count);
+      }
       case kTagEnd:
         if (samples_ < info_.sample_count) {
           fault(kStatusSampleCount, element_);
@@ -175,12 +210,73 @@ class Decoder {
     }
   }
 
+  bool xor_group(uint64_t count) {
+    bit_ = 8 * position_;
+    bool windowed = false;
+    uint32_t lead = 0;
+    uint32_t len = 0;
+    uint64_t done = 0;
+    while (done < count) {
+      element_ = bit_ / 8;
+      uint32_t first;
+      if (!bit(first)) return false;
+
+      // a repeat string stops before another code, after the last code and at a beat boundary
+      if (first == 0) {
+        uint64_t repeats = 1;
+        while (done + repeats < count && (bit_ / 8) / kBeatBytes == element_ / kBeatBytes) {
+          if (!readable(bit_ / 8)) return false;
+          if ((payload_[bit_ / 8] >> (bit_ % 8)) & 1u) break;
+          ++bit_;
+          ++repeats;
+        }
+        if (!emit(repeats, DecodedElement::Run)) return false;
+        done += repeats;
+        continue;
+      }
+
+      uint32_t second;
+      if (!bit(second)) return false;
+      if (second == 0 && !windowed) {
+        fault(kStatusBadXor, element_);
+        return false;
+      }
+      if (second == 1) {
+        uint32_t len_field;
+        if (!field(5, lead) || !field(5, len_field)) return false;
+        len = len_field + 1;
+        if (lead + len > 32) {
+          fault(kStatusBadXor, element_);
+          return false;
+        }
+        windowed = true;
+      }
+      uint32_t meaningful;
+      if (!field(len, meaningful)) return false;
+      value_ ^= meaningful << (32 - lead - len);
+      if (!emit(1, DecodedElement::Sample)) return false;
+      ++done;
+    }
+
+    // pad bits share the last code's byte, so neither read check applies
+    while (bit_ % 8 != 0) {
+      if ((payload_[bit_ / 8] >> (bit_ % 8)) & 1u) {
+        fault(kStatusBadXor, bit_ / 8);
+        return false;
+      }
+      ++bit_;
+    }
+    position_ = bit_ / 8;
+    return true;
+  }
+
   const uint8_t* payload_;
   uint32_t length_;
   const BlockInfo& info_;
   uint32_t first_bad_;
   DecodeResult result_;
   uint32_t position_ = 0;
+  uint32_t bit_ = 0;
   uint32_t element_ = 0;
   uint32_t value_ = 0;
   uint64_t time_ = 0;
