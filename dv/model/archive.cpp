@@ -10,7 +10,6 @@ namespace {
 
 uint64_t round_up32(uint64_t value) { return (value + 31) & ~31ull; }
 
-size_t encoded_size(const Segment& segment) { return encode_segments({segment}).size(); }
 
 uint32_t float_bits(float value) {
   uint32_t bits;
@@ -23,6 +22,26 @@ float bits_float(uint32_t bits) {
   std::memcpy(&value, &bits, sizeof(value));
   return value;
 }
+
+// values an XOR group emits, from its codes when it has any
+std::vector<uint32_t> xor_values(const Segment& segment, uint32_t value) {
+  if (segment.codes.empty()) return segment.values;
+  std::vector<uint32_t> values;
+  uint8_t lead = 0;
+  uint8_t len = 0;
+  for (const XorCode& code : segment.codes) {
+    if (code.kind == XorCode::NewWindow) {
+      lead = code.lead;
+      len = code.len;
+    }
+    value ^= xor_pattern(code, lead, code.kind == XorCode::Repeat ? len : code.len);
+    values.push_back(value);
+  }
+  return values;
+}
+
+// a sample of a literal group that keeps the previous value, when XOR groups are on
+constexpr double kHoldProbability = 0.3;
 
 // block shapes make_archive asks for
 enum class Shape { Normal, ManySamples, FullPayload };
@@ -52,6 +71,7 @@ class Generator {
   }
 
   std::vector<Segment> block(uint32_t sample_limit, size_t byte_limit, Shape shape, uint32_t& value) {
+    xor_block_ = spec_.xor_groups && !spec_.value_int && chance(spec_.xor_block_probability);
     std::vector<Segment> segments;
     size_t bytes = 1;
     uint32_t samples = 0;
@@ -60,7 +80,7 @@ class Generator {
     size_t fill_limit = shape == Shape::FullPayload ? byte_limit - 2 : byte_limit;
     auto add = [&](Segment segment) {
       if (chance(spec_.padding_probability)) segment.varint_padding = static_cast<uint8_t>(uniform(1, 9));
-      size_t size = encoded_size(segment);
+      size_t size = segment_bytes(segment, value);
       if (bytes + size > fill_limit) return false;
       bytes += size;
       segments.push_back(segment);
@@ -79,14 +99,21 @@ class Generator {
       } else if (shape == Shape::FullPayload || chance(spec_.literal_probability)) {
         uint32_t group = static_cast<uint32_t>(uniform(1, std::max<uint32_t>(1, spec_.max_literal_group)));
         group = std::min(group, left);
+        bool xor_group = xor_block_;
         std::vector<int32_t> deltas;
+        std::vector<uint32_t> values;
         uint32_t walk = value;
         for (uint32_t i = 0; i < group; ++i) {
-          uint32_t next = next_value(walk);
+          uint32_t next = xor_group && chance(kHoldProbability) ? walk : next_value(walk);
           deltas.push_back(static_cast<int32_t>(next - walk));
+          values.push_back(next);
           walk = next;
         }
         segment = literal_segment(deltas);
+        if (xor_group) {
+          Segment coded = xor_code_segment(choose_xor_codes(value, values));
+          if (segment_bytes(coded, value) < segment_bytes(segment, value)) segment = coded;
+        }
       } else {
         uint32_t count;
         if (shape == Shape::ManySamples) {
@@ -103,6 +130,9 @@ class Generator {
       if (segment.kind == Segment::Literal) {
         for (int32_t delta : segment.deltas) value += static_cast<uint32_t>(delta);
         samples += segment.count;
+      } else if (segment.kind == Segment::Xor) {
+        value = xor_values(segment, value).back();
+        samples += segment.count;
       } else if (segment.kind == Segment::Run) {
         value += static_cast<uint32_t>(segment.delta);
         samples += segment.count;
@@ -113,7 +143,7 @@ class Generator {
     if (samples == 0) {
       Segment first = run_segment(0, 1);
       segments.push_back(first);
-      bytes += encoded_size(first);
+      bytes += segment_bytes(first, value);
     }
 
     // step changes after the last sample change nothing, so they pad to an exact length
@@ -154,24 +184,8 @@ class Generator {
 
   std::mt19937_64& rng_;
   const ArchiveSpec& spec_;
+  bool xor_block_ = false;
 };
-
-// values an XOR group emits, from its codes when it has any
-std::vector<uint32_t> xor_values(const Segment& segment, uint32_t value) {
-  if (segment.codes.empty()) return segment.values;
-  std::vector<uint32_t> values;
-  uint8_t lead = 0;
-  uint8_t len = 0;
-  for (const XorCode& code : segment.codes) {
-    if (code.kind == XorCode::NewWindow) {
-      lead = code.lead;
-      len = code.len;
-    }
-    value ^= xor_pattern(code, lead, code.kind == XorCode::Repeat ? len : code.len);
-    values.push_back(value);
-  }
-  return values;
-}
 
 }  // namespace
 
@@ -353,6 +367,10 @@ ArchiveSpec fuzz_corpus_spec(uint32_t blocks, bool xor_groups) {
   spec.mean_payload_bytes = 256;
   spec.value_int = !xor_groups;
   spec.xor_groups = xor_groups;
+  if (xor_groups) {
+    spec.special_value_probability = 0.02;
+    spec.xor_block_probability = 0.5;
+  }
   return spec;
 }
 

@@ -82,6 +82,150 @@ bool time_reversal(Archive& archive, size_t k, std::mt19937_64& rng, std::string
   return true;
 }
 
+// where an XOR group of a block lies in its payload
+struct XorLayout {
+  size_t segment = 0;
+  uint32_t tag = 0;
+  uint32_t stream = 0;  // first byte of the bit stream
+  std::vector<XorCode> codes;
+  std::vector<uint32_t> starts;  // payload bit of each code
+  uint32_t end = 0;              // payload bit after the last code
+};
+
+// a random XOR group of block k, false when the block holds none or its payload no longer
+// follows from its segments
+bool xor_layout(const Archive& archive, size_t k, std::mt19937_64& rng, XorLayout& layout) {
+  if (k >= archive.xor_blocks.size() || !archive.xor_blocks[k] || k >= archive.segments.size()) return false;
+  const std::vector<Segment>& segments = archive.segments[k];
+  if (encode_segments(segments) != archive.payloads[k]) return false;
+  std::vector<size_t> groups;
+  for (size_t i = 0; i < segments.size(); ++i) {
+    if (segments[i].kind == Segment::Xor) groups.push_back(i);
+  }
+  if (groups.empty()) return false;
+  layout.segment = groups[rng() % groups.size()];
+
+  std::vector<Segment> prefix(segments.begin(), segments.begin() + layout.segment);
+  uint32_t offset = static_cast<uint32_t>(encode_segments(prefix).size());
+  std::vector<DecodedSample> samples = expand_segments(prefix, 0, 0);
+  uint32_t value = samples.empty() ? 0 : samples.back().value;
+  const Segment& group = segments[layout.segment];
+  std::vector<uint8_t> count;
+  append_varint(count, group.count, group.varint_padding, 3);
+  layout.tag = offset;
+  layout.stream = offset + 1 + static_cast<uint32_t>(count.size());
+  layout.codes = group.codes.empty() ? choose_xor_codes(value, group.values) : group.codes;
+  uint32_t bit = 8 * layout.stream;
+  for (const XorCode& code : layout.codes) {
+    layout.starts.push_back(bit);
+    bit += xor_stream_bits({code});
+  }
+  layout.end = bit;
+  return !layout.codes.empty();
+}
+
+void flip_bit(std::vector<uint8_t>& payload, uint32_t bit) {
+  payload[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+}
+
+void write_bits(std::vector<uint8_t>& payload, uint32_t bit, unsigned width, uint32_t value) {
+  for (unsigned j = 0; j < width; ++j) {
+    uint8_t mask = static_cast<uint8_t>(1u << ((bit + j) % 8));
+    if ((value >> j) & 1u) {
+      payload[(bit + j) / 8] |= mask;
+    } else {
+      payload[(bit + j) / 8] &= static_cast<uint8_t>(~mask);
+    }
+  }
+}
+
+// one XOR fault of the given kind; a kind that does not fit the group falls back to xor_control
+bool xor_fault(Archive& archive, size_t k, const XorLayout& layout, std::string& kind, std::mt19937_64& rng,
+               std::string& detail) {
+  std::vector<uint8_t>& payload = archive.payloads[k];
+  std::vector<size_t> windows;
+  for (size_t i = 0; i < layout.codes.size(); ++i) {
+    if (layout.codes[i].kind == XorCode::NewWindow) windows.push_back(i);
+  }
+  if (kind == "xor_window" && windows.empty()) kind = "xor_control";
+  if (kind == "xor_pad" && layout.end % 8 == 0) kind = "xor_control";
+
+  if (kind == "xor_control") {
+    size_t code = rng() % layout.codes.size();
+    bool second = layout.codes[code].kind != XorCode::Repeat && (rng() & 1);
+    uint32_t bit = layout.starts[code] + (second ? 1 : 0);
+    flip_bit(payload, bit);
+    detail = "code " + std::to_string(code) + (second ? " second" : " first") + " bit, byte " +
+             std::to_string(bit / 8);
+  } else if (kind == "xor_window") {
+    size_t code = windows[rng() % windows.size()];
+    const XorCode& window = layout.codes[code];
+    uint32_t fields = layout.starts[code] + 2;
+    if (rng() & 1) {
+      unsigned bit = static_cast<unsigned>(rng() % 10);
+      flip_bit(payload, fields + bit);
+      detail = "code " + std::to_string(code) + (bit < 5 ? " lead" : " len") + " bit " + std::to_string(bit % 5);
+    } else {
+      // lead + len above 32
+      uint32_t lead = window.len >= 2 || window.lead == 0 ? 31 : window.lead;
+      uint32_t len = window.len >= 2 ? window.len : 32;
+      write_bits(payload, fields, 5, lead);
+      write_bits(payload, fields + 5, 5, len - 1);
+      detail = "code " + std::to_string(code) + " window " + std::to_string(window.lead) + "/" +
+               std::to_string(window.len) + " to " + std::to_string(lead) + "/" + std::to_string(len);
+    }
+  } else if (kind == "xor_count") {
+    std::vector<Segment> segments = archive.segments[k];
+    Segment& group = segments[layout.segment];
+    if (group.codes.empty()) group.codes = layout.codes;
+    uint32_t count = group.count;
+    switch (rng() % 4) {
+      case 0: group.count = 0; break;
+      case 1: group.count = count > 1 ? 1 + static_cast<uint32_t>(rng() % (count - 1)) : count + 1; break;
+      case 2: group.count = count + 1 + static_cast<uint32_t>(rng() % 16); break;
+      default: group.count = 65536 + static_cast<uint32_t>(rng() % 1024); break;
+    }
+    payload = encode_segments(segments);
+    detail = "segment " + std::to_string(layout.segment) + " count " + std::to_string(count) + " to " +
+             std::to_string(group.count);
+  } else if (kind == "xor_pad") {
+    uint32_t pad = layout.end + static_cast<uint32_t>(rng() % (8 - layout.end % 8));
+    flip_bit(payload, pad);
+    detail = "pad bit " + std::to_string(pad % 8) + " of byte " + std::to_string(pad / 8);
+  } else {
+    uint32_t stream_bytes = (layout.end + 7) / 8 - layout.stream;
+    uint32_t length = layout.stream + static_cast<uint32_t>(rng() % stream_bytes);
+    detail = "length " + std::to_string(payload.size()) + " to " + std::to_string(length) + " in the stream at " +
+             std::to_string(layout.stream);
+    payload.resize(length);
+  }
+  return true;
+}
+
+// the decoder's reading of block k alone
+void predict(const Archive& archive, size_t k, FuzzCase& fuzz) {
+  const Header& h = archive.headers[k];
+  BlockInfo info;
+  info.base_time = h.base_time;
+  info.sample_count = h.sample_count;
+  info.min_value = h.min_value;
+  info.max_value = h.max_value;
+  info.quality_low = h.quality_low;
+  info.quality_high = h.quality_high;
+  info.value_int = archive.value_int;
+  if (k + 1 < archive.headers.size() && archive.headers[k + 1].base_time > h.base_time) {
+    info.has_next = true;
+    info.next_bound = archive.headers[k + 1].base_time;
+  }
+  uint8_t bytes[kHeaderBytes];
+  write_header(bytes, h);
+  const std::vector<uint8_t>& payload = archive.payloads[k];
+  bool crc_ok = block_crc(bytes, payload.data(), h.payload_length) == h.block_crc;
+  DecodeResult result = decode_block(payload.data(), h.payload_length, info, kNoBadOffset, crc_ok);
+  fuzz.status = result.status;
+  fuzz.offset = result.offset;
+}
+
 }  // namespace
 
 std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recompute_crc, uint64_t seed) {
@@ -107,7 +251,15 @@ std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recom
     bool applied = false;
     std::string detail;
     if (kind == "truncation" && payload.size() < 2) kind = "bit_flip";
-    if (kind == "bit_flip") {
+
+    // blocks without an XOR group draw nothing more, so their faults stay as they were
+    XorLayout layout;
+    if (k < archive.xor_blocks.size() && archive.xor_blocks[k] && (rng() & 1) && xor_layout(archive, k, rng, layout)) {
+      static const char* const kXorKinds[] = {"xor_control", "xor_window", "xor_count", "xor_pad",
+                                              "xor_truncation"};
+      kind = kXorKinds[rng() % 5];
+      applied = xor_fault(archive, k, layout, kind, rng, detail);
+    } else if (kind == "bit_flip") {
       size_t bit = rng() % (payload.size() * 8);
       payload[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
       detail = "byte " + std::to_string(bit / 8) + " bit " + std::to_string(bit % 8);
@@ -136,6 +288,7 @@ std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recom
     archive.headers[k].header_crc = before.header_crc;
     archive.headers[k].block_crc = before.block_crc;
   }
+  for (FuzzCase& fuzz : cases) predict(archive, fuzz.block, fuzz);
   return cases;
 }
 

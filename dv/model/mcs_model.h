@@ -397,6 +397,7 @@ struct ArchiveSpec {
   // binary32 only: literal groups hold repeated values at times, and a group is written as an
   // XOR group when that is shorter
   bool xor_groups = false;
+  double xor_block_probability = 1.0;  // share of blocks that may hold them, when on
 };
 
 struct Archive {
