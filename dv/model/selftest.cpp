@@ -1,5 +1,7 @@
 #include <cstdio>
 #include <cstring>
+#include <map>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -974,6 +976,406 @@ void test_buckets() {
   check_bucket(healthy, 10, 12, 2000, 7, 12, "step back with a healthy last block");
 }
 
+// xor groups
+BlockInfo float_block(uint64_t base, uint32_t samples) {
+  BlockInfo info;
+  info.base_time = base;
+  info.sample_count = samples;
+  info.min_value = 0xFFFFFFFFu;
+  info.max_value = 0x7FFFFFFFu;
+  info.quality_low = 0;
+  info.quality_high = 255;
+  return info;
+}
+
+DecodeResult decode(const std::vector<uint8_t>& payload, const BlockInfo& info, uint32_t bad = kNoBadOffset) {
+  return decode_block(payload.data(), static_cast<uint32_t>(payload.size()), info, bad, true);
+}
+
+void check_values(const DecodeResult& result, const std::vector<uint32_t>& values, const std::string& what) {
+  check_equal<size_t>(result.samples.size(), values.size(), what + " sample count");
+  for (size_t i = 0; i < values.size() && i < result.samples.size(); ++i) {
+    check_equal(result.samples[i].value, values[i], what + " value " + std::to_string(i));
+  }
+}
+
+struct ElementWant {
+  DecodedElement::Kind kind;
+  uint32_t offset, count;
+};
+
+void check_elements(const DecodeResult& result, const std::vector<ElementWant>& want, const std::string& what) {
+  check_equal<size_t>(result.elements.size(), want.size(), what + " element count");
+  uint32_t first = 0;
+  for (size_t i = 0; i < want.size() && i < result.elements.size(); ++i) {
+    const DecodedElement& got = result.elements[i];
+    check(got.kind == want[i].kind && got.offset == want[i].offset && got.count == want[i].count &&
+              got.first == first,
+          what + " element " + std::to_string(i));
+    first += want[i].count;
+  }
+}
+
+bool same_codes(const std::vector<XorCode>& got, const std::vector<XorCode>& want) {
+  if (got.size() != want.size()) return false;
+  for (size_t i = 0; i < got.size(); ++i) {
+    bool window = got[i].kind == XorCode::NewWindow;
+    if (got[i].kind != want[i].kind || got[i].len != want[i].len || got[i].bits != want[i].bits ||
+        (window && got[i].lead != want[i].lead)) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// repeat string of count codes from value 0, then the end marker
+std::vector<uint8_t> repeat_payload(uint32_t count) {
+  std::vector<uint8_t> payload = {kTagXor};
+  append_varint(payload, count);
+  payload.resize(payload.size() + (count + 7) / 8, 0x00);
+  payload.push_back(kTagEnd);
+  return payload;
+}
+
+void test_xor_codes() {
+  // the specification's example, after a run to 0x41200000
+  check(encode_segments({xor_code_segment({xor_new_window(12, 1, 1)})}) ==
+            std::vector<uint8_t>{0x05, 0x01, 0x33, 0x10},
+        "example group bytes");
+  check(same_codes(choose_xor_codes(0x41200000u, {0x41280000u}), {xor_new_window(12, 1, 1)}), "example chooser");
+  std::vector<uint8_t> example = {0x01, 0x80, 0x80, 0x80, 0x92, 0x08, 0x01, 0x05, 0x01, 0x33, 0x10, 0x0F};
+  std::vector<Segment> segments = {run_segment(0x41200000, 1), xor_segment({0x41280000u}), end_segment()};
+  check(encode_segments(segments) == example, "example payload from values");
+  DecodeResult result = decode(example, float_block(500, 2));
+  check_equal<unsigned>(result.status, kStatusOk, "example status");
+  check_values(result, {0x41200000u, 0x41280000u}, "example");
+  check_elements(result, {{DecodedElement::Run, 0, 1}, {DecodedElement::Sample, 9, 1}}, "example");
+  check_equal<uint64_t>(result.samples[1].time, 501, "example second time");
+
+  // new window, repeat, reuse, new window
+  std::vector<XorCode> codes = {xor_new_window(1, 8, 0x7F), xor_repeat(), xor_reuse(8, 0x01),
+                                xor_new_window(9, 2, 0x3)};
+  std::vector<uint8_t> kinds = {0x05, 0x04, 0x87, 0xF3, 0xA7, 0x80, 0x53, 0x18, 0x0F};
+  check(encode_segments({xor_code_segment(codes), end_segment()}) == kinds, "code kinds bytes");
+  result = decode(kinds, float_block(0, 4));
+  check_equal<unsigned>(result.status, kStatusOk, "code kinds status");
+  check_values(result, {0x3F800000u, 0x3F800000u, 0x3F000000u, 0x3F600000u}, "code kinds");
+  check_elements(result,
+                 {{DecodedElement::Sample, 2, 1}, {DecodedElement::Run, 4, 1}, {DecodedElement::Sample, 4, 1},
+                  {DecodedElement::Sample, 5, 1}},
+                 "code kinds");
+  check(same_codes(choose_xor_codes(0, {0x3F800000u, 0x3F800000u, 0x3F000000u, 0x3F600000u}),
+                   {xor_new_window(2, 7, 0x7F), xor_repeat(), xor_reuse(7, 0x01), xor_new_window(9, 2, 0x3)}),
+        "chooser on the code kinds");
+  // a fitting pattern takes a new window when 12 + len is below 2 + window len
+  check(same_codes(choose_xor_codes(0, {0xFFFFFFFFu, 0xFFFFFFFEu}),
+                   {xor_new_window(0, 32, 0xFFFFFFFFu), xor_new_window(31, 1, 1)}),
+        "chooser narrows a wide window");
+  check(same_codes(choose_xor_codes(0, {0xFFFFFFFFu, 0xFFFFFF7Fu}),
+                   {xor_new_window(0, 32, 0xFFFFFFFFu), xor_new_window(24, 1, 1)}),
+        "chooser narrows at 12 + len below 2 + 32");
+  check(same_codes(choose_xor_codes(0, {0x000007FFu, 0x000007FEu}),
+                   {xor_new_window(21, 11, 0x7FF), xor_reuse(11, 1)}),
+        "chooser reuses at equal cost");
+  check(same_codes(choose_xor_codes(0, {0x00000FFFu, 0x00000FFEu}),
+                   {xor_new_window(20, 12, 0xFFF), xor_new_window(31, 1, 1)}),
+        "chooser narrows one bit past equal cost");
+
+  // windows at their limits
+  std::vector<uint8_t> wide = {0x05, 0x02, 0x83, 0xFF, 0xFF, 0xFF, 0xFF, 0x5F, 0x00, 0x00, 0x00, 0x20, 0x0F};
+  check(encode_segments({xor_code_segment({xor_new_window(0, 32, 0xFFFFFFFFu), xor_reuse(32, 0x80000001u)}),
+                         end_segment()}) == wide,
+        "lead 0 len 32 bytes");
+  result = decode(wide, float_block(0, 2));
+  check_equal<unsigned>(result.status, kStatusOk, "lead 0 len 32 status");
+  check_values(result, {0xFFFFFFFFu, 0x7FFFFFFEu}, "lead 0 len 32");
+  std::vector<uint8_t> narrow = {0x05, 0x01, 0x7F, 0x10, 0x0F};
+  check(encode_segments({xor_code_segment({xor_new_window(31, 1, 1)}), end_segment()}) == narrow,
+        "lead 31 len 1 bytes");
+  result = decode(narrow, float_block(0, 1));
+  check_equal<unsigned>(result.status, kStatusOk, "lead 31 len 1 status");
+  check_values(result, {0x00000001u}, "lead 31 len 1");
+
+  // repeat strings, split at every beat of the payload
+  struct Strings {
+    uint32_t count;
+    std::vector<ElementWant> elements;
+  };
+  std::vector<Strings> strings = {{1, {{DecodedElement::Run, 2, 1}}},
+                                  {31, {{DecodedElement::Run, 2, 31}}},
+                                  {32, {{DecodedElement::Run, 2, 32}}},
+                                  {33, {{DecodedElement::Run, 2, 33}}},
+                                  {1000,
+                                   {{DecodedElement::Run, 3, 232},
+                                    {DecodedElement::Run, 32, 256},
+                                    {DecodedElement::Run, 64, 256},
+                                    {DecodedElement::Run, 96, 256}}}};
+  Strings longest = {65535, {{DecodedElement::Run, 4, 224}}};
+  for (uint32_t beat = 1; beat < 256; ++beat) longest.elements.push_back({DecodedElement::Run, 32 * beat, 256});
+  longest.elements.push_back({DecodedElement::Run, 8192, 31});
+  strings.push_back(longest);
+  for (const Strings& string : strings) {
+    std::string what = "string of " + std::to_string(string.count);
+    std::vector<uint8_t> payload = repeat_payload(string.count);
+    result = decode(payload, float_block(0, string.count));
+    check_equal<unsigned>(result.status, kStatusOk, what + " status");
+    check_equal<size_t>(result.samples.size(), string.count, what + " samples");
+    check_elements(result, string.elements, what);
+    check_equal<uint64_t>(result.samples.back().time, string.count - 1, what + " last time");
+  }
+  check_equal<size_t>(repeat_payload(65535).size(), 8197, "string of 65535 payload length");
+  check(encode_segments({xor_segment(std::vector<uint32_t>(65535, 0)), end_segment()}) == repeat_payload(65535),
+        "encoder repeats");
+}
+
+void test_xor_faults() {
+  std::vector<uint8_t> example = {0x01, 0x80, 0x80, 0x80, 0x92, 0x08, 0x01, 0x05, 0x01, 0x33, 0x10, 0x0F};
+  BlockInfo two = float_block(500, 2);
+  check_status(example, two, kStatusOk, 0, "example");
+
+  // pad bits, after the last element's checks
+  std::vector<uint8_t> pad = example;
+  pad[10] = 0x30;
+  check_status(pad, two, kStatusBadXor, 10, "first pad bit");
+  check_equal<size_t>(decode(pad, two).samples.size(), 2, "pad fault keeps the group's samples");
+  pad[10] = 0x90;
+  check_status(pad, two, kStatusBadXor, 10, "last pad bit");
+  BlockInfo low = two;
+  low.max_value = 0x41200000u;
+  check_status(pad, low, kStatusValueRange, 9, "value range ahead of a pad bit");
+  BlockInfo bounded = two;
+  bounded.has_next = true;
+  bounded.next_bound = 501;
+  check_status(pad, bounded, kStatusTimeOrder, 9, "time order ahead of a pad bit");
+
+  // the group's first element
+  check_status({0x01, 0x80, 0x80, 0x80, 0x92, 0x08, 0x01, 0x05, 0x00, 0x0F}, two, kStatusZeroCount, 7,
+               "zero xor count");
+  check_status(example, float_block(500, 1), kStatusCountOverflow, 7, "xor count above the header");
+  check_status({0x05, 0x80, 0x80, 0x04, 0x0F}, float_block(0, 65535), kStatusCountOverflow, 0, "xor count 65,536");
+  check_status({0x05, 0x81, 0x80, 0x80, 0x0F}, float_block(0, 1), kStatusBadVarint, 0, "xor count third byte 0x80");
+  BlockInfo integer = int_block(500, 2, -2147483647 - 1, 2147483647);
+  check_status(example, integer, kStatusUnknownSegment, 7, "xor tag in an integer block");
+  std::vector<uint8_t> quality = {0x01, 0x80, 0x80, 0x80, 0x92, 0x08, 0x01, 0x04, 0x06,
+                                  0x05, 0x01, 0x33, 0x10, 0x0F};
+  BlockInfo dull = two;
+  dull.quality_high = 5;
+  check_status(quality, dull, kStatusQualityRange, 11, "quality range on a code");
+
+  // length cuts
+  check_status(std::vector<uint8_t>(example.begin(), example.begin() + 10), two, kStatusTruncated, 9,
+               "code cut in its second byte");
+  check_status(std::vector<uint8_t>(example.begin(), example.begin() + 9), two, kStatusTruncated, 9,
+               "code cut before its first bit");
+  check_status(std::vector<uint8_t>(example.begin(), example.begin() + 11), two, kStatusTruncated, 11,
+               "group without an end marker");
+
+  // reuse before the first window, at once and with no later bit examined
+  check_status({0x05, 0x01, 0x01}, float_block(0, 1), kStatusBadXor, 2, "reuse without a window");
+  std::vector<uint8_t> late_reuse = {0x05, 0x09, 0x00, 0x01};
+  check_status(late_reuse, float_block(0, 9), kStatusBadXor, 3, "reuse without a window after a string");
+  check_equal<size_t>(decode(late_reuse, float_block(0, 9)).samples.size(), 8, "string ahead of a bad reuse");
+  check_status({0x05, 0x01, 0x7F, 0x10, 0x05, 0x01, 0x01}, float_block(0, 2), kStatusBadXor, 6,
+               "reuse after a window in an earlier group");
+
+  // lead + len above 32, found once the len field is read
+  check_status({0x05, 0x05, 0xF0, 0x0F}, float_block(0, 5), kStatusBadXor, 2, "lead 31 len 2");
+  check_status({0x05, 0x05, 0xF0}, float_block(0, 5), kStatusTruncated, 2, "window cut in its lead");
+  check_status({0x05, 0x01, 0x87}, float_block(0, 1), kStatusTruncated, 2, "window cut in its len");
+  check_status({0x05, 0x01, 0x87, 0x0F}, float_block(0, 1), kStatusBadXor, 2, "lead 1 len 32");
+  check_status({0x05, 0x01, 0x83, 0x0F, 0x00, 0x00, 0x00, 0x10, 0x0F}, float_block(0, 1), kStatusBadXor, 7,
+               "lead 0 len 32 with a pad bit");
+  check_status({0x05, 0x01, 0x83, 0x0F, 0x00, 0x00, 0x00, 0x00, 0x0F}, float_block(0, 1), kStatusOk, 0,
+               "lead 0 len 32 of zeros");
+
+  // strings, codes and beats
+  std::vector<uint8_t> split = repeat_payload(300);
+  BlockInfo three = float_block(0, 300);
+  check_status(split, three, kStatusOk, 0, "string of 300");
+  check_elements(decode(split, three), {{DecodedElement::Run, 3, 232}, {DecodedElement::Run, 32, 68}},
+                 "string of 300");
+  check_status(split, three, kStatusPayloadReadError, 32, "string before a bad beat", 32);
+  check_equal<size_t>(decode(split, three, 32).samples.size(), 232, "string before a bad beat samples");
+  check_status(std::vector<uint8_t>(split.begin(), split.begin() + 35), three, kStatusTruncated, 32,
+               "string cut inside its beat");
+  check_equal<size_t>(decode(std::vector<uint8_t>(split.begin(), split.begin() + 35), three).samples.size(), 232,
+                      "string cut inside its beat samples");
+  check_status(std::vector<uint8_t>(split.begin(), split.begin() + 20), three, kStatusTruncated, 3,
+               "string cut at the string's offset");
+  check_status(std::vector<uint8_t>(split.begin(), split.begin() + 32), three, kStatusTruncated, 32,
+               "payload ending at a beat boundary inside a group");
+  check_equal<size_t>(decode(std::vector<uint8_t>(split.begin(), split.begin() + 32), three).samples.size(), 232,
+                      "payload ending at a beat boundary samples");
+  BlockInfo bound = three;
+  bound.has_next = true;
+  bound.next_bound = 242;
+  check_status(split, bound, kStatusTimeOrder, 32, "time order on the second string");
+  check_equal<size_t>(decode(split, bound).samples.size(), 232, "time order keeps the first string");
+  BlockInfo positive = three;
+  positive.min_value = positive.max_value = 0x3F800000u;
+  check_status(split, positive, kStatusValueRange, 3, "string of the starting zero out of range");
+
+  // a window code across a beat boundary
+  std::vector<XorCode> codes(229, xor_repeat());
+  codes.push_back(xor_new_window(0, 32, 0x12345678u));
+  std::vector<uint8_t> across = encode_segments({xor_code_segment(codes), end_segment()});
+  check_equal<size_t>(across.size(), 39, "code across a beat length");
+  check_equal<unsigned>(across[1], 0xE6, "code across a beat count");
+  BlockInfo straddle = float_block(0, 230);
+  DecodeResult result = decode(across, straddle);
+  check_equal<unsigned>(result.status, kStatusOk, "code across a beat status");
+  check_elements(result, {{DecodedElement::Run, 3, 229}, {DecodedElement::Sample, 31, 1}}, "code across a beat");
+  check_equal(result.samples.back().value, 0x12345678u, "code across a beat value");
+  check_status(across, straddle, kStatusPayloadReadError, 32, "code into a bad beat", 32);
+  check_equal<size_t>(decode(across, straddle, 32).samples.size(), 229, "code into a bad beat samples");
+  check_status(std::vector<uint8_t>(across.begin(), across.begin() + 33), straddle, kStatusTruncated, 31,
+               "code cut after a beat boundary");
+  check_status(across, straddle, kStatusPayloadReadError, 0, "bad first beat", 0);
+}
+
+// round trips of random binary32 data with every special class
+void test_xor_round_trip() {
+  std::mt19937_64 rng(31);
+  static const uint32_t kSpecial[] = {0x7FC00000u, 0xFFC00001u, 0x7F800001u, 0x7F800000u, 0xFF800000u,
+                                      0x80000000u, 0x00000000u, 0x00000001u, 0x807FFFFFu, 0x00400000u};
+  unsigned failed_blocks = 0;
+  unsigned blocks = 0;
+  uint64_t xor_bytes = 0;
+  uint64_t literal_bytes = 0;
+  for (unsigned block = 0; block < 300; ++block) {
+    std::vector<Segment> segments;
+    std::vector<uint32_t> want;
+    uint32_t value = 0;
+    unsigned groups = 1 + rng() % 6;
+    for (unsigned g = 0; g < groups; ++g) {
+      if (rng() % 3 == 0) {
+        int32_t delta = static_cast<int32_t>(rng());
+        uint32_t count = 1 + rng() % 40;
+        segments.push_back(run_segment(delta, count));
+        value += static_cast<uint32_t>(delta);
+        want.insert(want.end(), count, value);
+        continue;
+      }
+      std::vector<uint32_t> values;
+      uint32_t count = 1 + rng() % (rng() % 4 == 0 ? 600 : 40);
+      uint32_t walk = value;
+      for (uint32_t i = 0; i < count; ++i) {
+        switch (rng() % 5) {
+          case 0: break;
+          case 1: walk = kSpecial[rng() % 10]; break;
+          case 2: walk ^= static_cast<uint32_t>(rng()) & (0xFFu << (rng() % 24)); break;
+          case 3: walk = static_cast<uint32_t>(rng()); break;
+          default: walk ^= 1u << (rng() % 32); break;
+        }
+        values.push_back(walk);
+      }
+      Segment group = xor_segment(values);
+      xor_bytes += segment_bytes(group, value);
+      std::vector<int32_t> deltas;
+      for (uint32_t next : values) {
+        deltas.push_back(static_cast<int32_t>(next - value));
+        value = next;
+      }
+      literal_bytes += segment_bytes(literal_segment(deltas), 0);
+      segments.push_back(group);
+      want.insert(want.end(), values.begin(), values.end());
+    }
+    segments.push_back(end_segment());
+
+    Header h = summarize_block(segments, 1000, false, 0);
+    std::vector<uint8_t> payload = encode_segments(segments);
+    BlockInfo info = {h.base_time, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high,
+                      false, false, 0};
+    DecodeResult result = decode(payload, info);
+    std::vector<DecodedSample> expanded = expand_segments(segments, 1000, 0);
+    bool same = result.status == kStatusOk && result.samples.size() == want.size() && expanded.size() == want.size();
+    for (size_t i = 0; same && i < want.size(); ++i) {
+      same = result.samples[i].value == want[i] && expanded[i].value == want[i] &&
+             result.samples[i].time == 1000 + i;
+    }
+    ++blocks;
+    if (!same) ++failed_blocks;
+  }
+  check_equal(failed_blocks, 0u, "xor round trip blocks");
+  std::printf("xor round trip: %u blocks, XOR groups %llu bytes against %llu as literal groups\n", blocks,
+              static_cast<unsigned long long>(xor_bytes), static_cast<unsigned long long>(literal_bytes));
+}
+
+// generated XOR archives, the corpus share and the XOR faults
+void test_xor_fuzz() {
+  Archive corpus = make_archive(fuzz_corpus_spec(20000, true), 1);
+  size_t holding = 0;
+  for (bool flag : corpus.xor_blocks) holding += flag ? 1 : 0;
+  std::printf("xor corpus: %zu of %zu binary32 blocks hold an XOR group\n", holding, corpus.headers.size());
+  check(!corpus.value_int && 4 * holding >= corpus.headers.size(), "a quarter of the corpus holds XOR groups");
+  Archive integer = make_archive(fuzz_corpus_spec(2000, false), 1);
+  check(integer.value_int, "integer corpus");
+  for (bool flag : integer.xor_blocks) check(!flag, "no XOR group in the integer corpus");
+
+  ArchiveSpec spec = fuzz_corpus_spec(1000, true);
+  spec.special_value_probability = 0.2;
+  Archive archive = make_archive(spec, 2);
+  Job job = match_all_job(archive);
+  Expected clean = run_archive(archive, job);
+  check_statuses(clean, std::vector<uint8_t>(spec.blocks, kStatusOk), "xor archive statuses");
+  bool same = true;
+  for (size_t k = 0; k < archive.headers.size(); ++k) {
+    const Header& h = archive.headers[k];
+    check_equal(holds_xor(archive.segments[k]), static_cast<bool>(archive.xor_blocks[k]), "xor block flag");
+    std::vector<DecodedSample> want = expand_segments(archive.segments[k], h.base_time, h.quality_low);
+    BlockInfo info = {h.base_time, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high,
+                      false, false, 0};
+    DecodeResult got = decode_block(archive.payloads[k].data(), h.payload_length, info, kNoBadOffset, true);
+    same = same && got.samples.size() == want.size();
+    for (size_t i = 0; same && i < want.size(); ++i) same = got.samples[i].value == want[i].value;
+  }
+  check(same, "xor archive decode matches segments");
+
+  for (int recompute = 0; recompute < 2; ++recompute) {
+    Archive fuzzed = make_archive(spec, 3);
+    std::vector<FuzzCase> cases = fuzz_archive(fuzzed, 0.5, recompute != 0, 4);
+    Expected result = run_archive(fuzzed, match_all_job(fuzzed));
+    std::map<std::string, std::map<uint8_t, unsigned>> kinds;
+    unsigned flagged = 0;
+    unsigned xor_cases = 0;
+    unsigned agreed = 0;
+    for (const FuzzCase& fuzz : cases) {
+      uint8_t status = result.status[fuzz.block];
+      flagged += status_flags(status) ? 1 : 0;
+      ++kinds[fuzz.kind][status];
+      if (fuzz.kind.compare(0, 4, "xor_") != 0) continue;
+      ++xor_cases;
+      check(fuzzed.xor_blocks[fuzz.block], "xor fault in a block with an XOR group");
+      bool agree = fuzz.status == status && fuzz.offset == result.offset[fuzz.block];
+      agreed += agree ? 1 : 0;
+      if (!agree && recompute) {
+        std::printf("FAIL %s %s: predicted %s at %u, reference %s at %u\n", fuzz.kind.c_str(), fuzz.detail.c_str(),
+                    status_name(fuzz.status), fuzz.offset, status_name(status), result.offset[fuzz.block]);
+      }
+    }
+    std::printf("xor fuzz %s crcs: %u of %zu faults flagged, %u XOR faults", recompute ? "recomputed" : "stale",
+                flagged, cases.size(), xor_cases);
+    if (recompute) std::printf(", %u predictions agree", agreed);
+    std::printf("\n");
+    // the stale crc of a shortened payload fails the header crc, which the decoder never sees
+    if (recompute) check_equal(agreed, xor_cases, "xor fault predictions agree with the reference");
+    if (!recompute) check_equal<size_t>(flagged, cases.size(), "stale crcs flag every xor fault");
+    if (recompute) {
+      for (const char* kind : {"xor_control", "xor_window", "xor_count", "xor_pad", "xor_truncation"}) {
+        check(kinds.count(kind) != 0, std::string("fault kind ") + kind);
+      }
+      check(kinds["xor_pad"][kStatusBadXor] > 0, "xor_pad gives BAD_XOR");
+      check(kinds["xor_window"][kStatusBadXor] > 0, "xor_window gives BAD_XOR");
+      check(kinds["xor_truncation"][kStatusTruncated] > 0, "xor_truncation gives TRUNCATED");
+      for (const auto& kind : kinds) {
+        std::printf("  %s:", kind.first.c_str());
+        for (const auto& status : kind.second) std::printf(" %s %u", status_name(status.first), status.second);
+        std::printf("\n");
+      }
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -987,6 +1389,10 @@ int main() {
   test_descriptor();
   test_zone_soundness();
   test_round_trip();
+  test_xor_codes();
+  test_xor_faults();
+  test_xor_round_trip();
+  test_xor_fuzz();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
