@@ -133,10 +133,53 @@ that follow from it.
      - non-minimal varints
    * - ``large_block_probability``
      - a block of exactly 65,535 samples or exactly 65,536 payload bytes
+   * - ``xor_groups``, ``xor_block_probability``
+     - XOR groups in binary32 archives, in the given share of blocks (off by
+       default)
 
 Most blocks start exactly where the previous block's last sample ends, so
 matching runs join across blocks. Others start inside that sample's step or
 after a short gap.
+
+With ``xor_groups`` set, a block that may hold XOR groups draws the samples
+of its literal groups with a 30% chance of repeating the previous value, and
+writes each group as an XOR group when that is shorter than the literal
+group. Every other archive is drawn exactly as before the feature existed,
+with the same random sequence, so a seed gives the same archive and the same
+faults. ``Archive::xor_blocks`` flags the blocks that hold an XOR group.
+
+``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus: integer
+blocks of about 256 payload bytes, or with XOR groups binary32 blocks of the
+same size, half of which may hold XOR groups, with 2% special values. In the
+20,000-block corpus of seed 1, 9,906 blocks hold an XOR group.
+
+XOR groups
+----------
+
+An XOR group is a ``Segment`` of kind ``Xor``. It holds either target values,
+which the encoder codes from the value before the group, or explicit codes
+(``XorCode``: kind, ``lead``, ``len`` and meaningful bits) that are written
+exactly as given, so a test can build any bit stream, a faulty one included.
+A reuse code writes ``len`` meaningful bits of its own and ignores ``lead``.
+The count field is ``count``, which ``xor_segment`` and
+``xor_code_segment`` set to the number of values or codes, and ``pad_bits``
+is ORed into the pad bits, bit 0 into the first.
+
+``choose_xor_codes`` picks one code per value. A zero pattern gives a repeat
+code. A pattern whose set bits lie inside the current window gives a reuse
+code, unless a new window cut to the pattern (``lead`` its leading zeros,
+``len`` up to its lowest set bit) is shorter, which is the case when its
+``len`` is more than 10 below that of the current window. Every other pattern
+gives that new window. Ties go to the reuse code.
+
+The decoder reads a group bit by bit, applying the read error and length
+rules to the byte of every bit before it is examined. ``DecodeResult``
+lists the elements that emitted samples in ``elements``, each with its kind
+(``Run`` or ``Sample``), offset, first sample and count. A repeat string is
+one ``Run`` element, cut at the group's last code, before another kind of
+code and at every 32-byte beat of the payload. Every other code is one
+``Sample`` element. Within an XOR group these are the elements the decode
+lane sends, and a fault drops the samples of the element it is found in.
 
 Fuzzer
 ------
@@ -161,10 +204,30 @@ sealed over the block as it was before the fault.
    * - ``time_reversal``
      - base moved so that the samples reach the next block, or behind the
        previous block
+   * - ``xor_control``
+     - first or second bit of one code inverted
+   * - ``xor_window``
+     - one ``lead`` or ``len`` bit of a new-window code inverted, or the
+       window set so that ``lead + len`` is above 32
+   * - ``xor_count``
+     - the group's count set to zero, lowered, raised or above 65,535
+   * - ``xor_pad``
+     - one pad bit set
+   * - ``xor_truncation``
+     - payload cut inside the group's bit stream
+
+A block that holds an XOR group takes one of the XOR kinds with probability
+one half. Blocks without one draw exactly the random numbers they drew before,
+so integer archives and archives without XOR groups get the same faults as
+ever.
 
 The expected status of a fuzzed block comes from ``run_reference``, never
 from the fuzzer. A bit flip with recomputed CRCs often leaves a valid block,
-and the reference then predicts ``OK``.
+and the reference then predicts ``OK``. Each ``FuzzCase`` also carries the
+decoder's reading of its block alone (``status``, ``offset``), with the next
+block's base as the bound and no read error, for printing. It ignores the
+directory pass, so it differs from the reference where a stale header CRC
+or a moved base flags the block first.
 
 Readings of the specification
 -----------------------------
@@ -203,6 +266,13 @@ below and says so at that place in the source.
      - not written
    * - bucket fields of a descriptor whose bucket count is zero
      - ignored, and no bucket entry is expected
+   * - "scaled-integer block" in the XOR group rule
+     - a block of a job whose value type is signed 32-bit integer
+   * - payload length at a beat boundary inside a repeat string
+     - the string ends at the boundary and is checked, and the next element
+       gets ``TRUNCATED`` at its own offset, the payload length
+   * - repeat string before a code of another kind or a read-error beat
+     - the string's checks come before any fault of the next code
 
 Self-test
 ---------
@@ -222,5 +292,20 @@ time stepping back across an ``ORDER`` block before a CRC-flagged block
 that reaches a bucket already filled, and a time in range that wraps modulo
 2^64. It then round-trips generated
 archives through the encoder and the decoder, including blocks at both size
-limits, and checks that stale CRCs catch every fuzzed block. It ends with
+limits, and checks that stale CRCs catch every fuzzed block.
+
+The XOR cases hold hand-written bytes and offsets: the example of the
+interface specification (0x05, 0x01, 0x33, 0x10), a group of every code
+kind, windows of ``lead`` 0 and ``len`` 32 and of ``lead`` 31 and ``len`` 1,
+the chooser at and past its cost tie, repeat strings of 1, 31, 32, 33, 1,000
+and 65,535 codes with their beat splits, and every XOR fault with its
+status and offset. The faults are a reuse code before the first window,
+``lead + len`` above 32 with the following bits cut off, pad bits after a
+``VALUE_RANGE`` or ``TIME_ORDER`` of the last code, zero and excess counts,
+the XOR tag in an integer block, codes cut by the length and strings cut
+inside and at the end of a beat, and read errors met by a string and by a
+code across a beat boundary. Random binary32 groups with NaNs, both zeros,
+infinities and subnormals are encoded and decoded again, and a fuzzed XOR
+archive must give the same status and offset from the fuzzer's prediction
+as from the reference for every XOR fault. It ends with
 ``model-selftest: N checks, M failed`` and exits non-zero on any failure.
