@@ -150,8 +150,9 @@ faults. ``Archive::xor_blocks`` flags the blocks that hold an XOR group.
 
 ``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus: integer
 blocks of about 256 payload bytes, or with XOR groups binary32 blocks of the
-same size, half of which may hold XOR groups, with 2% special values. In the
-20,000-block corpus of seed 1, 9,906 blocks hold an XOR group.
+same size, half of which may hold XOR groups, with 2% special values.
+``make_archive`` with seed 1 gives 9,906 blocks with an XOR group out of
+20,000.
 
 XOR groups
 ----------
