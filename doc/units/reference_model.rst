@@ -144,9 +144,9 @@ after a short gap.
 With ``xor_groups`` set, a block that may hold XOR groups draws the samples
 of its literal groups with a 30% chance of repeating the previous value, and
 writes each group as an XOR group when that is shorter than the literal
-group. Every other archive is drawn exactly as before the feature existed,
-with the same random sequence, so a seed gives the same archive and the same
-faults. ``Archive::xor_blocks`` flags the blocks that hold an XOR group.
+group. The option draws random numbers only when it is set, so the seed of
+an archive without it gives the same blocks and faults as in release 1.0.
+``Archive::xor_blocks`` flags the blocks that hold an XOR group.
 
 ``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus: integer
 blocks of about 256 payload bytes, or with XOR groups binary32 blocks of the
@@ -218,9 +218,8 @@ sealed over the block as it was before the fault.
      - payload cut inside the group's bit stream
 
 A block that holds an XOR group takes one of the XOR kinds with probability
-one half. Blocks without one draw exactly the random numbers they drew before,
-so integer archives and archives without XOR groups get the same faults as
-ever.
+one half. Blocks without one draw no extra random number, so integer
+archives and archives without XOR groups get the faults of release 1.0.
 
 The expected status of a fuzzed block comes from ``run_reference``, never
 from the fuzzer. A bit flip with recomputed CRCs often leaves a valid block,
