@@ -86,6 +86,7 @@ module mcs_lane
   logic parse_pop;
   logic discard_pop;
   logic [1:0] window_valid;
+  logic [1:0] window_lasts;
   logic window_last;
   logic [1:0] window_read_error;
   logic [1:0] window_filler;
@@ -97,6 +98,20 @@ module mcs_lane
   group_t group;
   logic [OffsetWidth-1:0] consumed;
   logic parse_issue;
+  logic parse_group_valid;
+  group_t parse_group;
+  logic [OffsetWidth-1:0] line_base;
+  logic xor_enter;
+  logic [LiteralCountWidth-1:0] xor_count;
+  logic xor_pop;
+  logic xor_resume;
+  logic [WindowIndexWidth:0] xor_resume_pointer;
+  logic xor_group_valid;
+  group_t xor_group;
+  logic xor_active;
+  logic xor_waiting;
+  logic [OffsetWidth-1:0] xor_offset;
+  logic [OffsetWidth-1:0] next_offset;
 
   logic decode_elem_valid;
   elem_t decode_elem;
@@ -199,12 +214,13 @@ module mcs_lane
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (flush),
+    .value_int_i (value_int_q),
     .beat_valid_i(beat_valid_i),
     .beat_i      (beat_i),
     .line_free_o (line_free_o),
     .pop_i       (window_pop),
     .valid_o     (window_valid),
-    .last_o      (window_last),
+    .last_o      (window_lasts),
     .read_error_o(window_read_error),
     .filler_o    (window_filler),
     .data_o      (window_data),
@@ -213,7 +229,8 @@ module mcs_lane
     .last_held_o (window_last_held)
   );
 
-  assign window_pop = parse_pop || discard_pop;
+  assign window_last = window_lasts[0];
+  assign window_pop = parse_pop || xor_pop || discard_pop;
 
   // parse and decode
   assign credit = 32'(elem_level) + 32'(in_flight) < ElemDepth;
@@ -230,12 +247,48 @@ module mcs_lane
     .window_read_error_i(window_read_error),
     .window_data_i      (window_data),
     .window_position_i  (window_position),
+    .bit_pop_i          (xor_pop),
+    .resume_i           (xor_resume),
+    .resume_pointer_i   (xor_resume_pointer),
     .pop_o              (parse_pop),
-    .group_valid_o      (group_valid),
-    .group_o            (group),
+    .group_valid_o      (parse_group_valid),
+    .group_o            (parse_group),
     .consumed_o         (consumed),
+    .line_base_o        (line_base),
+    .xor_start_o        (xor_enter),
+    .xor_count_o        (xor_count),
     .issue_o            (parse_issue)
   );
+
+  // bit-stream mode for the codes of an xor group
+  mcs_lane_xor u_xor (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .start_i            (start),
+    .length_i           (block.payload_length),
+    .halt_i             (halt),
+    .credit_i           (credit),
+    .enter_i            (xor_enter),
+    .count_i            (xor_count),
+    .enter_offset_i     (consumed),
+    .line_base_i        (line_base),
+    .window_valid_i     (window_valid),
+    .window_last_i      (window_lasts),
+    .window_read_error_i(window_read_error),
+    .window_data_i      (window_data),
+    .pop_o              (xor_pop),
+    .resume_o           (xor_resume),
+    .resume_pointer_o   (xor_resume_pointer),
+    .group_valid_o      (xor_group_valid),
+    .group_o            (xor_group),
+    .active_o           (xor_active),
+    .waiting_o          (xor_waiting),
+    .element_offset_o   (xor_offset)
+  );
+
+  assign group_valid = parse_group_valid || xor_group_valid;
+  assign group = xor_group_valid ? xor_group : parse_group;
+  assign next_offset = xor_active ? xor_offset : consumed;
 
   mcs_lane_decode u_decode (
     .clk_i           (clk_i),
@@ -295,7 +348,7 @@ module mcs_lane
             phase_q <= PhaseFinish;
             timed_out_q <= 1'b1;
             end_status_q <= keep_fault ? outcome_status : StatusWatchdog;
-            end_offset_q <= keep_fault ? outcome_offset : consumed;
+            end_offset_q <= keep_fault ? outcome_offset : next_offset;
           end else if (outcome_valid) begin
             phase_q <= PhaseFinish;
             end_status_q <= outcome_status;
@@ -307,7 +360,7 @@ module mcs_lane
             timed_out_q <= 1'b1;
             if (!keep_fault) begin
               end_status_q <= StatusWatchdog;
-              end_offset_q <= consumed;
+              end_offset_q <= next_offset;
             end
           end
           if (end_push) begin
@@ -428,10 +481,12 @@ module mcs_lane
   assign block_start_o = start;
   assign block_number_o = next_number_q;
 
-  // the decoding block needs a beat that has not reached the lane
+  // the decoding block needs a beat that has not reached the lane, which in bit-stream
+  // mode is once the bit decoder has taken every byte the window holds
   assign starved_o = (phase_q != PhaseIdle) && !flush && !lines_done_q && !window_last_held &&
                      window_empty && !window_valid[1] &&
-                     ((phase_q == PhaseDecode) || !window_valid[0]);
+                     ((phase_q == PhaseDecode && (!xor_active || xor_waiting)) ||
+                      !window_valid[0]);
 
   assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
                            block.block_crc, block.header_state, elem_push_data[BucketBits-1:0]};
@@ -445,6 +500,12 @@ module mcs_lane
 
   elem_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);
+
+  one_group_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(parse_group_valid && xor_group_valid));
+
+  bit_pops_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xor_pop |-> !parse_pop && !discard_pop);
 
   one_elem_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(decode_elem_valid && end_push));
@@ -478,5 +539,10 @@ module mcs_lane
   no_filler_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     parse_issue |-> !window_filler[0] && (window_last || !window_filler[1]));
+
+  no_filler_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xor_group_valid |-> !$past(
+    window_filler[0]
+  ));
 
 endmodule

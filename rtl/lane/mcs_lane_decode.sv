@@ -183,6 +183,7 @@ module mcs_lane_decode
     logic b_run;
     logic b_delta;
     logic b_end;
+    logic b_code;
     logic [LiteralCountWidth-1:0] counted;
     logic [SampleTotalWidth-1:0] total;
     logic count_fault;
@@ -191,14 +192,15 @@ module mcs_lane_decode
     slots = fields_q.slots;
     a_step = slots.a_valid && slots.a_kind == KindStep;
     a_quality = slots.a_valid && slots.a_kind == KindQuality;
-    a_literal = slots.a_valid && slots.a_kind == KindLiteral;
+    a_literal = slots.a_valid && slots.a_kind inside {KindLiteral, KindXor};
+    b_code = slots.b_valid && slots.b_kind inside {SlotCode, SlotRepeat};
     b_run = slots.b_valid && slots.b_kind == SlotRun;
     b_delta = slots.b_valid && slots.b_kind == SlotDelta;
     b_end = slots.b_valid && slots.b_kind == SlotEnd;
 
     state.sample.step = a_step ? fields_q.step : step_q;
     state.sample.quality = a_quality ? fields_q.quality : quality_q;
-    state.sample.b_value = value_q + fields_q.b_delta;
+    state.sample.b_value = b_code ? value_q ^ fields_q.b_delta : value_q + fields_q.b_delta;
     state.sample.c_value = value_q + fields_q.b_delta + fields_q.c_delta;
 
     // literal samples are counted against the header with the group count
@@ -228,8 +230,10 @@ module mcs_lane_decode
     end
     state.slots = slots;
 
-    if (b_run) begin
+    if (b_run || (b_code && slots.b_kind == SlotRepeat)) begin
       state.sample.count = SampleCountWidth'(fields_q.run_count);
+    end else if (b_code) begin
+      state.sample.count = SampleCountWidth'(1);
     end else if (b_delta) begin
       state.sample.count = slots.c_valid ? SampleCountWidth'(2) : SampleCountWidth'(1);
     end else begin
@@ -256,13 +260,14 @@ module mcs_lane_decode
         quality_q <= state.sample.quality;
         if (fields_q.slots.c_valid) begin
           value_q <= state.sample.c_value;
-        end else if (fields_q.slots.b_valid && fields_q.slots.b_kind inside {SlotRun, SlotDelta}) begin
+        end else if (fields_q.slots.b_valid &&
+                     fields_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat}) begin
           value_q <= state.sample.b_value;
         end
-        if ((fields_q.slots.a_valid && fields_q.slots.a_kind == KindLiteral) ||
+        if ((fields_q.slots.a_valid && fields_q.slots.a_kind inside {KindLiteral, KindXor}) ||
             (fields_q.slots.b_valid && fields_q.slots.b_kind == SlotRun)) begin
           samples_q <= samples_q + SampleTotalWidth'(
-              (fields_q.slots.a_valid && fields_q.slots.a_kind == KindLiteral)
+              (fields_q.slots.a_valid && fields_q.slots.a_kind inside {KindLiteral, KindXor})
               ? fields_q.literal_count : fields_q.run_count);
         end
       end
@@ -290,7 +295,7 @@ module mcs_lane_decode
     high_key = limits_q.high_key;
     b_key = value_key(limits_q.value_int, state_q.sample.b_value);
     c_key = value_key(limits_q.value_int, state_q.sample.c_value);
-    samples = slots.b_valid && slots.b_kind inside {SlotRun, SlotDelta};
+    samples = slots.b_valid && slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
     quality_fault = (state_q.sample.quality < limits_q.quality_low) ||
                     (state_q.sample.quality > limits_q.quality_high);
 
@@ -490,7 +495,7 @@ module mcs_lane_decode
     start_reaches = (time_high_q > next_high) ||
                     (time_high_q == next_high && timed_q.start_low_reaches);
 
-    b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta};
+    b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
     total_late = timed_q.total_overflow || end_high[HalfWidth] ||
                  (limits_q.next_valid && end_reaches);
 
@@ -542,7 +547,7 @@ module mcs_lane_decode
     logic [OffsetWidth-1:0] offset;
     logic found;
 
-    b_samples = ordered_q.slots.b_valid && ordered_q.slots.b_kind inside {SlotRun, SlotDelta};
+    b_samples = ordered_q.slots.b_valid && ordered_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
     found = 1'b1;
     status = StatusNone;
     offset = '0;
@@ -573,7 +578,7 @@ module mcs_lane_decode
     elem_valid_o = ordered_valid_q && !outcome_q && b_samples && ordered_q.slots.b_fault == StatusNone &&
                    !(ordered_q.slots.a_valid && ordered_q.slots.a_fault != StatusNone);
     elem_o = '0;
-    elem_o.kind = (ordered_q.slots.b_kind == SlotRun) ? ElemRun : ElemSamples;
+    elem_o.kind = (ordered_q.slots.b_kind inside {SlotRun, SlotRepeat}) ? ElemRun : ElemSamples;
     elem_o.count = ordered_q.sample.count;
     if (ordered_q.slots.b_kind == SlotDelta && !(ordered_q.slots.c_valid && ordered_q.slots.c_fault == StatusNone)) begin
       elem_o.count = SampleCountWidth'(1);

@@ -21,6 +21,8 @@ module mcs_lane_extract
     logic [StepMaxBytes-1:0][7:0] a_bytes;
     logic [RunBytes-1:0][7:0] b_bytes;
     logic [DeltaMaxBytes-1:0][7:0] c_bytes;
+    logic [ValueWidth-1:0] pattern;
+    logic [RepeatCountWidth-1:0] repeat_count;
   } aligned_t;
 
   logic aligned_valid_q;
@@ -36,6 +38,14 @@ module mcs_lane_extract
     aligned.a_bytes = padded[1+:StepMaxBytes];
     aligned.b_bytes = padded[group_i.b_start+:RunBytes];
     aligned.c_bytes = padded[group_i.c_start+:DeltaMaxBytes];
+
+    // xor pattern, the meaningful bits placed below the lead
+    aligned.pattern = (group_i.code.bits << (SpanWidth'(ValueWidth) - group_i.code.length)) >>
+                      group_i.code.lead;
+    if (group_i.b_kind == SlotRepeat) begin
+      aligned.pattern = '0;
+    end
+    aligned.repeat_count = group_i.code.count;
 
     aligned.slots.a_valid = group_i.a_valid;
     aligned.slots.a_kind = group_i.a_kind;
@@ -92,6 +102,10 @@ module mcs_lane_extract
       ValueWidth'(varint_value(
         (aligned_q.slots.b_kind == SlotRun) ? delta_bytes : b_bytes, DeltaMaxBytes))
     );
+    if (aligned_q.slots.b_kind inside {SlotCode, SlotRepeat}) begin
+      fields.run_count = LiteralCountWidth'(aligned_q.repeat_count);
+      fields.b_delta   = aligned_q.pattern;
+    end
     fields.c_delta = unzigzag(ValueWidth'(varint_value(c_bytes, DeltaMaxBytes)));
   end
 

@@ -2,22 +2,28 @@ module mcs_lane_parse
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic                             start_i,
-  input  logic      [OffsetWidth-1:0]      length_i,
-  input  logic                             halt_i,
-  input  logic                             credit_i,
-  input  logic      [            1:0]      window_valid_i,
-  input  logic                             window_head_last_i,
-  input  logic      [            1:0]      window_read_error_i,
-  input  logic      [WindowBytes-1:0][7:0] window_data_i,
-  input  position_t [WindowBytes-1:0]      window_position_i,
-  output logic                             pop_o,
-  output logic                             group_valid_o,
-  output group_t                           group_o,
-  output logic      [OffsetWidth-1:0]      consumed_o,
-  output logic                             issue_o
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   start_i,
+  input  logic      [      OffsetWidth-1:0]      length_i,
+  input  logic                                   halt_i,
+  input  logic                                   credit_i,
+  input  logic      [                  1:0]      window_valid_i,
+  input  logic                                   window_head_last_i,
+  input  logic      [                  1:0]      window_read_error_i,
+  input  logic      [      WindowBytes-1:0][7:0] window_data_i,
+  input  position_t [      WindowBytes-1:0]      window_position_i,
+  input  logic                                   bit_pop_i,
+  input  logic                                   resume_i,
+  input  logic      [   WindowIndexWidth:0]      resume_pointer_i,
+  output logic                                   pop_o,
+  output logic                                   group_valid_o,
+  output group_t                                 group_o,
+  output logic      [      OffsetWidth-1:0]      consumed_o,
+  output logic      [      OffsetWidth-1:0]      line_base_o,
+  output logic                                   xor_start_o,
+  output logic      [LiteralCountWidth-1:0]      xor_count_o,
+  output logic                                   issue_o
 );
 
   localparam int unsigned LocalWidth = WindowIndexWidth + 1;
@@ -30,6 +36,8 @@ module mcs_lane_parse
   logic [OffsetWidth-1:0] length_left_q;
   logic [LiteralCountWidth-1:0] literal_left_q;
   logic literal_fresh_q;
+  logic bit_mode_q;
+  logic enter_bits;
 
   logic window_ready;
   logic issue;
@@ -88,7 +96,7 @@ module mcs_lane_parse
   end
 
   assign window_ready = window_valid_i[0] && (window_valid_i[1] || window_head_last_i);
-  assign issue = running_q && window_ready && credit_i && !halt_i;
+  assign issue = running_q && window_ready && credit_i && !halt_i && !bit_mode_q;
 
   // limits inside the window, where the second line belongs to the block unless the first is last
   assign length_limit = (length_left_q > OffsetWidth'(NoLimit)) ? NoLimit
@@ -140,7 +148,7 @@ module mcs_lane_parse
       c_want = literal_pair;
       c_length = first.pair_length - 4'(first.delta_length);
       c_bad = first.pair_bad;
-    end else if (first.tag_kind inside {KindStep, KindQuality, KindLiteral}) begin
+    end else if (first.tag_kind inside {KindStep, KindQuality, KindLiteral, KindXor}) begin
       group.a_valid = 1'b1;
       group.a_kind = first.tag_kind;
       a_length = first.tag_length;
@@ -155,7 +163,7 @@ module mcs_lane_parse
         c_want = literal_count >= LiteralCountWidth'(2);
         c_length = second.pair_length - 4'(second.delta_length);
         c_bad = second.pair_bad;
-      end else begin
+      end else if (first.tag_kind != KindXor) begin
         b_want = second.tag_kind inside {KindRun, KindEnd, KindUnknown};
         group.b_kind = (second.tag_kind == KindRun) ? SlotRun
                      : (second.tag_kind == KindEnd) ? SlotEnd : SlotUnknown;
@@ -199,6 +207,8 @@ module mcs_lane_parse
   assign terminal = (group.a_fault != StatusNone) || (group.b_fault != StatusNone) ||
                     (group.c_fault != StatusNone) || (group.b_valid && group.b_kind == SlotEnd);
   assign next_pointer = group.c_valid ? c_stop : group.b_valid ? b_stop : a_stop;
+  // an xor header hands the parse to the bit decoder until the group's byte boundary
+  assign enter_bits = issue && !terminal && !in_literal && first.tag_kind == KindXor;
   assign pop_o = issue && !terminal && !window_head_last_i && next_pointer >= LineLocal;
 
   // only used when the group is clean, so the wanted slots stand in for the valid ones.
@@ -226,9 +236,12 @@ module mcs_lane_parse
       length_left_q <= '0;
       literal_left_q <= '0;
       literal_fresh_q <= 1'b0;
+      bit_mode_q <= 1'b0;
       group_valid_o <= 1'b0;
+      xor_start_o <= 1'b0;
     end else begin
       group_valid_o <= issue;
+      xor_start_o   <= enter_bits;
       if (start_i) begin
         running_q <= 1'b1;
         pointer_q <= '0;
@@ -236,8 +249,19 @@ module mcs_lane_parse
         length_left_q <= length_i;
         literal_left_q <= '0;
         literal_fresh_q <= 1'b0;
+        bit_mode_q <= 1'b0;
       end else if (halt_i) begin
-        running_q <= 1'b0;
+        running_q  <= 1'b0;
+        bit_mode_q <= 1'b0;
+      end else if (bit_mode_q) begin
+        if (bit_pop_i) begin
+          line_base_q   <= line_base_q + OffsetWidth'(LineBytes);
+          length_left_q <= length_left_q - OffsetWidth'(LineBytes);
+        end
+        if (resume_i) begin
+          pointer_q  <= WindowIndexWidth'(resume_pointer_i);
+          bit_mode_q <= 1'b0;
+        end
       end else if (issue) begin
         if (terminal) begin
           running_q <= 1'b0;
@@ -245,6 +269,7 @@ module mcs_lane_parse
           pointer_q <= WindowIndexWidth'(pop_o ? next_pointer - LineLocal : next_pointer);
           literal_left_q <= literal_next;
           literal_fresh_q <= literal_fresh_next;
+          bit_mode_q <= enter_bits;
           if (pop_o) begin
             line_base_q   <= line_base_q + OffsetWidth'(LineBytes);
             length_left_q <= length_left_q - OffsetWidth'(LineBytes);
@@ -258,9 +283,13 @@ module mcs_lane_parse
     if (issue) begin
       group_o <= group;
     end
+    if (enter_bits) begin
+      xor_count_o <= literal_count;
+    end
   end
 
   assign consumed_o = line_base_q + OffsetWidth'(pointer_q);
+  assign line_base_o = line_base_q;
   assign issue_o = issue;
 
   // pointer stays inside the window, groups never outrun the block
@@ -271,6 +300,14 @@ module mcs_lane_parse
   clean_group_inside_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && !terminal |-> next_pointer <= length_limit);
+
+  bit_mode_stands_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bit_mode_q |-> !issue && !pop_o);
+
+  resume_inside_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bit_mode_q && resume_i |-> resume_pointer_i < (WindowIndexWidth + 1)'(LineBytes) ||
+    (window_head_last_i && resume_pointer_i == (WindowIndexWidth + 1)'(LineBytes)));
 
   no_start_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q || halt_i);

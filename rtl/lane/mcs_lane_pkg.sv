@@ -31,16 +31,36 @@ package mcs_lane_pkg;
     KindStep,
     KindQuality,
     KindEnd,
-    KindUnknown
+    KindUnknown,
+    KindXor
   } tag_kind_e;
 
   // what the second slot of a group holds
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SlotRun,
     SlotDelta,
     SlotEnd,
-    SlotUnknown
+    SlotUnknown,
+    SlotCode,
+    SlotRepeat
   } slot_kind_e;
+
+  // xor groups
+  localparam int unsigned BitWindowBits = 96;
+  localparam int unsigned FetchBytes = 8;
+  localparam int unsigned BitPositionWidth = OffsetWidth + 3;
+  localparam int unsigned LeadWidth = 5;
+  localparam int unsigned SpanWidth = 6;
+  localparam int unsigned RepeatCountWidth = 9;
+  localparam int unsigned LongestCode = 12 + ValueWidth;
+
+  // a code as the bit decoder reads it, placed later in the align stage
+  typedef struct packed {
+    logic [ValueWidth-1:0] bits;
+    logic [LeadWidth-1:0] lead;
+    logic [SpanWidth-1:0] length;
+    logic [RepeatCountWidth-1:0] count;
+  } code_t;
 
   // element lengths that a byte position would start, under both readings
   typedef struct packed {
@@ -77,6 +97,7 @@ package mcs_lane_pkg;
     logic [OffsetWidth-1:0] offset;
     logic [OffsetWidth-1:0] bad_offset;
     logic [SliceBytes-1:0][7:0] slice;
+    code_t code;
   } group_t;
 
   // slots as they travel down the check pipeline, with their payload offsets
@@ -109,6 +130,7 @@ package mcs_lane_pkg;
     logic [3:0] length;
     logic bad;
   } extent_t;
+
 
   // bytes examined by a varint and whether one of them broke the limit
   function automatic extent_t varint_extent(input logic [StepMaxBytes-1:0][7:0] bytes,

@@ -2,6 +2,7 @@ module mcs_lane_predecode
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
+  input logic value_int_i,
   input logic [SpanBytes-1:0][7:0] span_i,
   output position_t [LineBytes-1:0] position_o
 );
@@ -64,6 +65,16 @@ module mcs_lane_predecode
         TagQuality: begin
           position_o[i].tag_kind   = KindQuality;
           position_o[i].tag_length = 4'd2;
+        end
+        TagXor: begin
+          if (value_int_i) begin
+            position_o[i].tag_kind   = KindUnknown;
+            position_o[i].tag_length = 4'd1;
+          end else begin
+            position_o[i].tag_kind   = KindXor;
+            position_o[i].tag_length = 4'(1) + count_extent[i+1].length;
+            position_o[i].tag_bad    = count_extent[i+1].bad;
+          end
         end
         TagEnd: begin
           position_o[i].tag_kind   = KindEnd;

@@ -7,12 +7,13 @@ module mcs_lane_window
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  logic                              flush_i,
+  input  logic                              value_int_i,
   input  logic                              beat_valid_i,
   input  lane_beat_t                        beat_i,
   output logic                              line_free_o,
   input  logic                              pop_i,
   output logic       [            1:0]      valid_o,
-  output logic                              last_o,
+  output logic       [            1:0]      last_o,
   output logic       [            1:0]      read_error_o,
   output logic       [            1:0]      filler_o,
   output logic       [WindowBytes-1:0][7:0] data_o,
@@ -113,8 +114,9 @@ module mcs_lane_window
   end
 
   mcs_lane_predecode u_predecode (
-    .span_i    (span),
-    .position_o(predecoded.position)
+    .value_int_i(value_int_i),
+    .span_i     (span),
+    .position_o (predecoded.position)
   );
 
   assign predecoded.data = pending_q.data;
@@ -174,6 +176,7 @@ module mcs_lane_window
   end
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    assign last_o[slot] = window_q[slot].last;
     assign read_error_o[slot] = window_q[slot].read_error;
     assign filler_o[slot] = window_q[slot].filler;
     assign data_o[slot*LineBytes+:LineBytes] = window_q[slot].data;
@@ -181,7 +184,6 @@ module mcs_lane_window
   end
 
   assign valid_o = window_valid_q;
-  assign last_o  = window_q[0].last;
 
   // last lines held anywhere from the input fifo to the window
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -20,6 +20,7 @@ constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint64_t kTimeMax = ~0ull;
 constexpr uint32_t kNumbers = 8;
 constexpr uint64_t kStarveLimit = 3000;
+constexpr uint64_t kXorGroupCycles = 4;
 
 enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2 };
 
@@ -27,7 +28,9 @@ enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2 };
 // hold waits for its successor in predecode, so the lane parses every group that starts two
 // lines before the hold and none after. held_found is the model's result with a read error
 // two lines before the hold, which the lane always reaches, and held_reach has it one line
-// before, which the lane may or may not reach.
+// before, which the lane may or may not reach. The bit decoder of an XOR group reads on to
+// the hold itself, so a block with XOR groups may also end as held_far, with the read error
+// at the hold.
 struct BlockCase {
   std::string label;
   std::vector<uint8_t> payload;
@@ -39,9 +42,11 @@ struct BlockCase {
   uint16_t bucket_pos = 0;
   uint64_t bucket_edge = 0;
   bool bucket_edge_top = false;
+  bool bits = false;
   mcs::DecodeResult expect;
   mcs::DecodeResult held_found;
   mcs::DecodeResult held_reach;
+  mcs::DecodeResult held_far;
 };
 
 struct Traffic {
@@ -74,6 +79,7 @@ void settle(BlockCase& block) {
                                          hold >= 2 * kBeatBytes ? hold - 2 * kBeatBytes : 0, true);
     block.held_reach = mcs::decode_block(block.payload.data(), length, block.info,
                                          hold >= kBeatBytes ? hold - kBeatBytes : 0, true);
+    block.held_far = mcs::decode_block(block.payload.data(), length, block.info, hold, true);
   }
 }
 
@@ -312,6 +318,7 @@ class Bench {
       if (line_freed) ++lines_;
       if (beat_sent) {
         --lines_;
+        if (lines_ == 0) ++fifo_full_;
         ++beat_index;
         if (beat_last) {
           int delay = traffic.verdict_delay_max ? static_cast<int>(rng_() % (traffic.verdict_delay_max + 1)) : 0;
@@ -467,11 +474,12 @@ class Bench {
           if (held) {
             // the parse waits in the second line before the hold
             const uint32_t hold = kBeatBytes * static_cast<uint32_t>(block.hold_beat);
+            const uint32_t reach = block.bits ? hold : hold - kBeatBytes;
             const bool inside = hold < 2 * kBeatBytes
                                     ? e.offset == 0
-                                    : (e.offset >= hold - 2 * kBeatBytes && e.offset < hold - kBeatBytes);
+                                    : (e.offset >= hold - 2 * kBeatBytes && e.offset < reach);
             check(inside, block.label + ": watchdog offset " + std::to_string(e.offset) +
-                              " outside the second line before the hold at " + std::to_string(hold));
+                              " outside the lines before the hold at " + std::to_string(hold));
             check(is_read_error(block.held_found),
                   block.label + ": watchdog end after a fault the lane had reached");
           } else {
@@ -481,8 +489,13 @@ class Bench {
           return true;
         }
         // a held block ends with the fault it can reach, or with the one at the hold if it got there
-        const mcs::DecodeResult& want =
-            !held ? block.expect : is_read_error(block.held_found) ? block.held_reach : block.held_found;
+        const mcs::DecodeResult* pick = &block.expect;
+        if (held) {
+          pick = !is_read_error(block.held_found) ? &block.held_found
+                 : (!is_read_error(block.held_reach) || !block.bits) ? &block.held_reach
+                                                                     : &block.held_far;
+        }
+        const mcs::DecodeResult& want = *pick;
         if (held) check(timed_out, block.label + ": held block ended without a timeout");
         if (!timed_out) check(skip_count_[index] == 0, block.label + ": skip without a timeout");
         if (timed_out && skip_count_[index] == 1) ++kept_faults_;
@@ -543,6 +556,7 @@ class Bench {
   uint64_t kept_faults() const { return kept_faults_; }
   uint64_t skips() const { return skips_; }
   uint64_t wrong_timeouts() const { return wrong_timeouts_; }
+  uint64_t fifo_full() const { return fifo_full_; }
 
  private:
   Vtb_lane* top_;
@@ -558,6 +572,7 @@ class Bench {
   uint64_t skips_ = 0;
   uint64_t fillers_ = 0;
   uint64_t wrong_timeouts_ = 0;
+  uint64_t fifo_full_ = 0;
   std::vector<bool> timeout_sent_;
   std::vector<int> skip_count_;
   std::vector<bool> skipped_;
@@ -687,7 +702,7 @@ mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uin
 
 // random blocks with every segment type, fuzzed payloads and headers, bad beats and crc verdicts
 std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool value_int, double fault_rate,
-                                     int timeout_percent, int hold_percent = 0) {
+                                     int timeout_percent, int hold_percent = 0, bool xor_groups = false) {
   std::vector<BlockCase> blocks;
   uint64_t archive_seed = rng();
   while (blocks.size() < wanted) {
@@ -708,6 +723,7 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
     spec.quality_low = static_cast<uint8_t>(rng() % 100);
     spec.quality_high = static_cast<uint8_t>(spec.quality_low + rng() % 100);
     spec.first_base_time = (rng() % 16 == 0) ? (kTimeMax - (1ull << 30)) : 1000 + rng() % 100000;
+    spec.xor_groups = xor_groups;
     mcs::Archive archive = mcs::make_archive(spec, archive_seed++);
     if (fault_rate > 0) mcs::fuzz_archive(archive, fault_rate, rng() & 1, rng());
 
@@ -719,6 +735,7 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
       block.label = "random " + std::to_string(blocks.size());
       block.payload = archive.payloads[k];
       block.info = info_for(h, value_int, has_next, next_bound);
+      block.bits = k < archive.xor_blocks.size() && archive.xor_blocks[k];
 
       // header and beat faults on top of the payload fuzzing
       if (static_cast<double>(rng() % 1000) < fault_rate * 1000.0) {
@@ -805,6 +822,188 @@ std::vector<BlockCase> garbage_blocks(std::mt19937_64& rng, size_t wanted, bool 
   return blocks;
 }
 
+// XOR codes: repeat strings of any length, new windows and reuses. The first code that is not a
+// repeat opens a window unless reuse_first asks for the BAD_XOR case.
+struct CodeMix {
+  int repeat_percent = 30;
+  int long_string_percent = 3;
+  int fresh_percent = 25;
+  bool reuse_first = false;
+  bool wide_window = false;
+};
+
+std::vector<mcs::XorCode> random_codes(std::mt19937_64& rng, size_t wanted, const CodeMix& mix) {
+  std::vector<mcs::XorCode> codes;
+  bool window = false;
+  while (codes.size() < wanted) {
+    const int roll = static_cast<int>(rng() % 100);
+    if (roll < mix.repeat_percent) {
+      size_t string = 1 + rng() % 4;
+      if (static_cast<int>(rng() % 100) < mix.long_string_percent) string = 20 + rng() % 400;
+      for (size_t i = 0; i < string && codes.size() < wanted; ++i) codes.push_back(mcs::xor_repeat());
+      continue;
+    }
+    const uint32_t bits = static_cast<uint32_t>(rng());
+    if ((!window && !mix.reuse_first) || static_cast<int>(rng() % 100) < mix.fresh_percent) {
+      const uint8_t len = static_cast<uint8_t>(1 + rng() % 32);
+      uint8_t lead = static_cast<uint8_t>(rng() % (33 - len));
+      if (mix.wide_window && rng() % 4 == 0) lead = static_cast<uint8_t>(33 - len + rng() % (len < 2 ? 1 : len - 1));
+      if (lead > 31) lead = 31;
+      codes.push_back(mcs::xor_new_window(lead, len, bits));
+      window = true;
+    } else {
+      // a reuse code writes the window's len bits; the encoder takes len from the code
+      uint8_t len = 1 + rng() % 32;
+      for (auto it = codes.rbegin(); it != codes.rend(); ++it) {
+        if (it->kind == mcs::XorCode::NewWindow) {
+          len = it->len;
+          break;
+        }
+      }
+      codes.push_back(mcs::xor_reuse(len, bits));
+    }
+  }
+  return codes;
+}
+
+// filler of exactly n bytes (n >= 2) made of step changes to 1, each 2 to 11 bytes long
+void pad_with_steps(std::vector<mcs::Segment>& segments, uint32_t n) {
+  while (n > 0) {
+    uint32_t take = std::min<uint32_t>(n, 11);
+    if (n - take == 1) take -= 2;
+    mcs::Segment step = mcs::step_segment(1);
+    step.varint_padding = static_cast<uint8_t>(take - 2);
+    segments.push_back(step);
+    n -= take;
+  }
+}
+
+struct XorShape {
+  int xor_percent = 40;
+  size_t max_codes = 200;
+  CodeMix codes;
+  int pad_fault_percent = 0;
+  bool beat_ends = false;  // every group ends in the last three bytes of a beat, then a short segment
+};
+
+// binary32 block mixing XOR groups with the byte-coded segments
+std::vector<mcs::Segment> xor_segments(std::mt19937_64& rng, const XorShape& shape, uint32_t samples_wanted,
+                                       uint8_t quality_low, uint8_t quality_high) {
+  std::vector<mcs::Segment> segments;
+  uint32_t samples = 0;
+  uint32_t value = 0;
+  while (samples < samples_wanted) {
+    const int roll = static_cast<int>(rng() % 100);
+    if (roll < shape.xor_percent || shape.beat_ends) {
+      const size_t wanted = 1 + rng() % shape.max_codes;
+      mcs::Segment group = mcs::xor_code_segment(random_codes(rng, wanted, shape.codes));
+      if (static_cast<int>(rng() % 100) < shape.pad_fault_percent) group.pad_bits = static_cast<uint8_t>(1u << (rng() % 8));
+      if (shape.beat_ends) {
+        const uint32_t at = static_cast<uint32_t>(mcs::encode_segments(segments).size());
+        const uint32_t length = static_cast<uint32_t>(mcs::segment_bytes(group, value));
+        const uint32_t end_in_beat = kBeatBytes - 1 - static_cast<uint32_t>(rng() % 3);
+        uint32_t gap = (end_in_beat + 1 + 4 * kBeatBytes - (at + length) % kBeatBytes) % kBeatBytes;
+        if (gap == 1) gap += kBeatBytes;
+        if (gap) pad_with_steps(segments, gap);
+      }
+      segments.push_back(group);
+      samples += group.count;
+      if (shape.beat_ends) {
+        // a short segment right after the group's byte boundary
+        if (rng() % 2) {
+          segments.push_back(mcs::quality_segment(static_cast<uint8_t>(quality_low + rng() % (quality_high - quality_low + 1))));
+        } else {
+          segments.push_back(mcs::run_segment(static_cast<int32_t>(rng() % 5) - 2, 1));
+          ++samples;
+        }
+      }
+    } else if (roll < shape.xor_percent + 25) {
+      mcs::Segment run = mcs::run_segment(static_cast<int32_t>(rng() % 9) - 4, 1 + static_cast<uint32_t>(rng() % 20));
+      samples += run.count;
+      segments.push_back(run);
+    } else if (roll < shape.xor_percent + 40) {
+      std::vector<int32_t> deltas;
+      const size_t n = 1 + rng() % 10;
+      for (size_t i = 0; i < n; ++i) deltas.push_back(static_cast<int32_t>(rng()));
+      samples += static_cast<uint32_t>(n);
+      segments.push_back(mcs::literal_segment(deltas));
+    } else if (roll < shape.xor_percent + 50) {
+      segments.push_back(mcs::step_segment(1 + rng() % 3000));
+    } else {
+      segments.push_back(mcs::quality_segment(static_cast<uint8_t>(quality_low + rng() % (quality_high - quality_low + 1))));
+    }
+  }
+  segments.push_back(mcs::end_segment());
+  return segments;
+}
+
+std::vector<BlockCase> xor_blocks(std::mt19937_64& rng, size_t wanted, const XorShape& shape, double fault_rate,
+                                  int timeout_percent, int hold_percent, uint32_t samples_max = 600) {
+  std::vector<BlockCase> blocks;
+  uint64_t base = (rng() % 16 == 0) ? (kTimeMax - (1ull << 24)) : 1000 + rng() % 100000;
+  for (size_t k = 0; k < wanted; ++k) {
+    BlockCase block;
+    block.label = "xor " + std::to_string(k);
+    const uint8_t quality_low = static_cast<uint8_t>(rng() % 100);
+    const uint8_t quality_high = static_cast<uint8_t>(quality_low + rng() % 100);
+    const uint32_t samples = 1 + static_cast<uint32_t>(rng() % samples_max);
+    std::vector<mcs::Segment> segments = xor_segments(rng, shape, samples, quality_low, quality_high);
+    block.payload = mcs::encode_segments(segments);
+    block.bits = mcs::holds_xor(segments);
+    mcs::Header h = mcs::summarize_block(segments, base, false, quality_low);
+    const std::vector<mcs::DecodedSample> all = mcs::expand_segments(segments, base, quality_low);
+    const uint64_t end = all.empty() ? base + 1 : all.back().time + all.back().step;
+    const bool has_next = end > base && end < kTimeMax - 4096 && rng() % 4 != 0;
+    block.info = info_for(h, false, has_next, has_next ? end + rng() % 3 : 0);
+    block.info.sample_count = std::min<uint32_t>(65535, block.info.sample_count);
+
+    if (static_cast<double>(rng() % 1000) < fault_rate * 1000.0) {
+      switch (rng() % 8) {
+        case 0:
+          block.info.sample_count = std::max<uint32_t>(1, block.info.sample_count - 1 - rng() % 3);
+          break;
+        case 1:
+          block.info.max_value = block.info.min_value;
+          break;
+        case 2:
+          block.info.quality_high = block.info.quality_low;
+          break;
+        case 3:
+          block.info.has_next = true;
+          block.info.next_bound = base + 1 + rng() % 256;
+          break;
+        case 4:
+          block.bad_beat = static_cast<int>(rng() % ((block.payload.size() + 31) / 32));
+          break;
+        case 5:
+          block.payload.resize(1 + rng() % block.payload.size());
+          break;
+        default: {
+          // flip bits anywhere, which often lands in a code stream
+          for (int i = 0; i < 1 + static_cast<int>(rng() % 3); ++i) {
+            block.payload[rng() % block.payload.size()] ^= static_cast<uint8_t>(1u << (rng() % 8));
+          }
+          break;
+        }
+      }
+    }
+    block.crc_ok = rng() % 10 != 0;
+    block.timeout = static_cast<int>(rng() % 100) < timeout_percent;
+    if (static_cast<int>(rng() % 100) < hold_percent) {
+      block.timeout = false;
+      block.bad_beat = -1;
+      block.hold_beat = static_cast<int>(rng() % ((block.payload.size() + 31) / 32));
+    }
+    block.bucket_pos = static_cast<uint16_t>(rng() % 2048);
+    block.bucket_edge = rng();
+    block.bucket_edge_top = rng() & 1;
+    settle(block);
+    blocks.push_back(block);
+    base = (end > base && end < kTimeMax - (1ull << 20)) ? end + rng() % 50 : 1000 + rng() % 1000;
+  }
+  return blocks;
+}
+
 uint64_t arg_value(VerilatedContext& context, const char* name, uint64_t fallback) {
   std::string key = std::string(name) + "=";
   const char* arg = context.commandArgsPlusMatch(key.c_str());
@@ -882,6 +1081,103 @@ int main(int argc, char** argv) {
     uint64_t before = bench.failed();
     bench.run(blocks, mix.traffic);
     std::printf("lane: mix '%s', %zu blocks, %llu failures\n", mix.name, blocks.size(),
+                static_cast<unsigned long long>(bench.failed() - before));
+  }
+
+  // xor groups, worked out by hand: the example of the format, a pad bit of one, a reuse code
+  // without a window and a window past 32 bits
+  {
+    bench.job_start(false);
+    const uint64_t t0 = 7000;
+    mcs::BlockInfo info = plain_info(t0, 1, 0x00080000u, 0x00080000u);
+    info.value_int = false;
+    const std::vector<Directed> cases = {
+        {"xor example", {0x05, 0x01, 0x33, 0x10, 0x0f}, info, mcs::kStatusOk, 0, {{t0, 0x00080000u, 0, 1}}},
+        {"xor pad bit", {0x05, 0x01, 0x33, 0x30, 0x0f}, info, mcs::kStatusBadXor, 3, {{t0, 0x00080000u, 0, 1}}},
+        {"xor reuse first", {0x05, 0x01, 0x01, 0x0f}, info, mcs::kStatusBadXor, 2, {}},
+        {"xor wide window", {0x05, 0x01, 0xff, 0x00, 0x0f}, info, mcs::kStatusBadXor, 2, {}},
+        {"xor cut", {0x05, 0x01, 0x33}, info, mcs::kStatusTruncated, 2, {}},
+        {"xor zero count", {0x05, 0x00, 0x0f}, info, mcs::kStatusZeroCount, 0, {}},
+    };
+    std::vector<BlockCase> blocks;
+    for (const Directed& d : cases) {
+      BlockCase block;
+      block.label = d.label;
+      block.payload = d.payload;
+      block.info = d.info;
+      block.bits = true;
+      settle(block);
+      bool model_agrees = block.expect.status == d.status && block.expect.offset == d.offset &&
+                          block.expect.samples.size() == d.samples.size();
+      for (size_t i = 0; model_agrees && i < d.samples.size(); ++i) {
+        model_agrees = block.expect.samples[i].value == d.samples[i].value &&
+                       block.expect.samples[i].time == d.samples[i].time;
+      }
+      bench.check(model_agrees, "model disagrees with the hand-worked case " + d.label);
+      blocks.push_back(block);
+    }
+    uint64_t before = bench.failed();
+    bench.run(blocks, Traffic());
+    std::printf("lane: xor hand-worked, %zu blocks, %llu failures\n", blocks.size(),
+                static_cast<unsigned long long>(bench.failed() - before));
+  }
+
+  // xor mixes in binary32 blocks
+  {
+    struct XorMix {
+      const char* name;
+      XorShape shape;
+      double fault_rate;
+      Traffic traffic;
+      int timeout_percent;
+      int hold_percent;
+      uint32_t samples_max;
+    };
+    XorShape plain;
+    XorShape strings;
+    strings.codes.long_string_percent = 25;
+    strings.codes.repeat_percent = 50;
+    XorShape broken;
+    broken.codes.wide_window = true;
+    broken.pad_fault_percent = 6;
+    XorShape reuse_first = broken;
+    reuse_first.codes.reuse_first = true;
+    XorShape beat_ends;
+    beat_ends.beat_ends = true;
+    beat_ends.max_codes = 120;
+    const std::vector<XorMix> xor_mixes = {
+        {"xor clean", plain, 0.0, {0, 100, 0, false, 300}, 0, 0, 600},
+        {"xor strings, backpressure", strings, 0.0, {20, 40, 8, true, 300}, 0, 0, 2000},
+        {"xor faults", broken, 0.5, {10, 70, 10, true, 300}, 0, 0, 600},
+        {"xor reuse first", reuse_first, 0.3, {10, 90, 3, false, 300}, 0, 0, 300},
+        {"xor timeouts", plain, 0.2, {15, 60, 10, true, 60, 2, 20}, 40, 0, 600},
+        {"xor memory holds", strings, 0.3, {10, 80, 10, true, 300, 3, 5}, 0, 50, 1500},
+        {"xor beat ends, fifo full", beat_ends, 0.0, {0, 30, 4, true, 300, 3, 0}, 0, 0, 4000},
+    };
+    for (const XorMix& mix : xor_mixes) {
+      bench.job_start(false);
+      const size_t count = mix.samples_max > 1000 ? random_count / 20 : random_count / 5;
+      std::vector<BlockCase> blocks = xor_blocks(bench.rng(), count, mix.shape, mix.fault_rate,
+                                                 mix.timeout_percent, mix.hold_percent, mix.samples_max);
+      uint64_t before = bench.failed();
+      uint64_t full_before = bench.fifo_full();
+      bench.run(blocks, mix.traffic);
+      std::printf("lane: mix '%s', %zu blocks, %llu beats into a full fifo, %llu failures\n", mix.name,
+                  blocks.size(), static_cast<unsigned long long>(bench.fifo_full() - full_before),
+                  static_cast<unsigned long long>(bench.failed() - before));
+      if (mix.shape.beat_ends) bench.check(bench.fifo_full() > full_before, "input fifo filled in the beat-end mix");
+    }
+  }
+
+  // the model's own float archives with XOR groups, and its fuzzer's faults
+  {
+    bench.job_start(false);
+    std::vector<BlockCase> blocks = random_blocks(bench.rng(), random_count / 5, false, 0.5, 0, 0, true);
+    size_t with_bits = 0;
+    for (const BlockCase& b : blocks) with_bits += b.bits;
+    uint64_t before = bench.failed();
+    bench.run(blocks, {10, 70, 10, true, 300});
+    std::printf("lane: mix 'xor fuzzer', %zu blocks, %zu with XOR groups, %llu failures\n", blocks.size(), with_bits,
                 static_cast<unsigned long long>(bench.failed() - before));
   }
 
@@ -1008,6 +1304,73 @@ int main(int argc, char** argv) {
                 mean_group, static_cast<unsigned long long>(ideal));
     // a group of n values takes ceil(n / 2) cycles, plus the gap between blocks
     bench.check(cycles <= ideal + 20 * blocks.size(), "two literal values per cycle");
+  }
+
+  // xor groups only: one code, or up to 32 repeat codes of a string, per cycle
+  {
+    bench.job_start(false);
+    XorShape shape;
+    shape.xor_percent = 100;
+    shape.max_codes = 1500;
+    shape.codes.repeat_percent = 30;
+    shape.codes.long_string_percent = 2;
+    std::vector<BlockCase> blocks = xor_blocks(bench.rng(), 6, shape, 0.0, 0, 0, 6000);
+    uint64_t samples = 0;
+    uint64_t bytes = 0;
+    uint64_t ideal = 0;
+    uint64_t groups = 0;
+    for (BlockCase& block : blocks) {
+      block.info.has_next = false;
+      block.crc_ok = true;
+      settle(block);
+      bench.check(block.expect.status == mcs::kStatusOk, "xor rate payload decodes clean in the model");
+      samples += block.expect.samples.size();
+      bytes += block.payload.size();
+      for (const mcs::DecodedElement& e : block.expect.elements) {
+        ideal += e.kind == mcs::DecodedElement::Run ? (e.count + 31) / 32 : 1;
+      }
+    }
+    for (const BlockCase& block : blocks) {
+      // count the groups from the payload: the model's elements do not hold headers
+      size_t at = 0;
+      while (at < block.payload.size() && block.payload[at] == mcs::kTagXor) {
+        ++groups;
+        uint32_t count = 0;
+        unsigned shift = 0;
+        ++at;
+        while (block.payload[at] & 0x80) {
+          count |= (block.payload[at++] & 0x7fu) << shift;
+          shift += 7;
+        }
+        count |= static_cast<uint32_t>(block.payload[at++]) << shift;
+        // skip the stream by decoding its code lengths
+        uint64_t bit = 0;
+        auto get = [&](uint64_t b) { return (block.payload[at + b / 8] >> (b % 8)) & 1u; };
+        uint32_t window_len = 0;
+        for (uint32_t c = 0; c < count; ++c) {
+          if (!get(bit)) {
+            bit += 1;
+          } else if (!get(bit + 1)) {
+            bit += 2 + window_len;
+          } else {
+            uint32_t len = 1;
+            for (int j = 0; j < 5; ++j) len += get(bit + 7 + j) << j;
+            window_len = len;
+            bit += 12 + len;
+          }
+        }
+        at += (bit + 7) / 8;
+      }
+    }
+    uint64_t cycles = bench.run(blocks, Traffic());
+    std::printf("lane: %llu xor samples in %llu cycles, %.3f samples per cycle, %.3f bytes per cycle "
+                "(%llu groups, %llu codes and string parts, %.1f bits per sample)\n",
+                static_cast<unsigned long long>(samples), static_cast<unsigned long long>(cycles),
+                static_cast<double>(samples) / static_cast<double>(cycles),
+                static_cast<double>(bytes) / static_cast<double>(cycles), static_cast<unsigned long long>(groups),
+                static_cast<unsigned long long>(ideal), 8.0 * static_cast<double>(bytes) / static_cast<double>(samples));
+    // a group costs its header, two cycles to fill the bit window and one for its pad bits
+    bench.check(cycles <= ideal + kXorGroupCycles * groups + 20 * blocks.size(), "one xor code per cycle");
   }
 
   bench.check(bench.watchdogs() > 0 && bench.kept_faults() > 0 && bench.skips() > 0 &&
