@@ -68,10 +68,12 @@ module mcs_lane_xor
   logic [OccupancyWidth-1:0] free;
   logic [FetchCountWidth-1:0] room;
   logic [FetchCountWidth-1:0] take;
+  logic [OccupancyWidth-1:0] filled;
   logic [BitWindowBits-1:0] placed;
   logic [AheadWidth-1:0] read_index;
   logic [FetchBytes-1:0][7:0] read_bytes;
   logic [FetchCountWidth-1:0] read_count;
+  logic [FetchBytes-1:0][7:0] first_bytes;
 
   logic [ValueWidth-1:0] stops;
   logic [ZeroWidth-1:0] zeros;
@@ -91,6 +93,7 @@ module mcs_lane_xor
   logic bad_xor;
   status_e fault;
   logic last_code;
+  logic ended_by_one;
   logic at_boundary;
   logic string_ends;
   logic [RepeatCountWidth-1:0] string_total;
@@ -125,6 +128,8 @@ module mcs_lane_xor
   assign free = OccupancyWidth'(BitWindowBits) - occupancy_q;
   assign room = (free >= OccupancyWidth'(8 * FetchBytes)) ? FetchCountWidth'(FetchBytes)
                                                           : FetchCountWidth'(free[OccupancyWidth-1:3]);
+  // a code past the last line's end is cut by the length and shifts in zeros
+  assign filled = occupancy_q + OccupancyWidth'(8 * take);
   assign take = (phase_q != BitCodes) ? '0 : (fetch_count_q < room) ? fetch_count_q : room;
 
   always_comb begin
@@ -148,6 +153,13 @@ module mcs_lane_xor
       read_count = FetchCountWidth'(FetchBytes);
     end else begin
       read_count = FetchCountWidth'(data_end - read_index);
+    end
+  end
+
+  // the first bytes of a group go straight into the bit window
+  always_comb begin
+    for (int unsigned k = 0; k < FetchBytes; k++) begin
+      first_bytes[k] = (FetchCountWidth'(k) < read_count) ? read_bytes[k] : 8'h00;
     end
   end
 
@@ -200,9 +212,15 @@ module mcs_lane_xor
     end
   end
 
+  // a string that a one ends is only complete once that one is read
+  assign ended_by_one = bits_q[zeros] && !last_code && !at_boundary;
+
   always_comb begin
     bad_xor  = 1'b0;
     examined = span;
+    if (repeat_code && ended_by_one) begin
+      examined = span + SpanWidth'(1);
+    end
     if (reuse_code && !have_window_q) begin
       bad_xor  = 1'b1;
       examined = SpanWidth'(2);
@@ -323,10 +341,10 @@ module mcs_lane_xor
       end else if (enter_i) begin
         phase_q <= (count_i == '0) ? BitPad : BitCodes;
         position_q <= {enter_offset_i, 3'b000};
-        bits_q <= '0;
-        occupancy_q <= '0;
-        fetch_count_q <= read_count;
-        ahead_q <= read_index;
+        bits_q <= BitWindowBits'(first_bytes);
+        occupancy_q <= OccupancyWidth'(8 * read_count);
+        fetch_count_q <= '0;
+        ahead_q <= read_index + AheadWidth'(read_count);
         left_q <= count_i;
         few_left_q <= count_i < LiteralCountWidth'(ValueWidth);
         have_window_q <= 1'b0;
@@ -335,7 +353,7 @@ module mcs_lane_xor
       end else if (phase_q != BitIdle) begin
         position_q <= position_q + BitPositionWidth'(shift);
         bits_q <= (bits_q | placed) >> shift;
-        occupancy_q <= occupancy_q + OccupancyWidth'(8 * take) - OccupancyWidth'(shift);
+        occupancy_q <= (filled > OccupancyWidth'(shift)) ? filled - OccupancyWidth'(shift) : '0;
         fetch_count_q <= read_count;
         ahead_q <= read_index - (pop_o ? LineLocal : '0);
         if (step) begin

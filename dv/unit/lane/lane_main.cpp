@@ -1084,13 +1084,27 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(bench.failed() - before));
   }
 
-  // xor groups, worked out by hand: the example of the format, a pad bit of one, a reuse code
-  // without a window and a window past 32 bits
+  // xor groups, worked out by hand: the example of the format, a pad bit of one behind a value
+  // out of range, a reuse code without a window, a window past 32 bits, bad counts and strings
+  // cut by the payload length inside a beat and at its end. A clean block follows each.
   {
     bench.job_start(false);
     const uint64_t t0 = 7000;
     mcs::BlockInfo info = plain_info(t0, 1, 0x00080000u, 0x00080000u);
     info.value_int = false;
+    mcs::BlockInfo one = info;
+    one.min_value = one.max_value = 0x3f800000u;
+    mcs::BlockInfo strings = info;
+    strings.sample_count = 300;
+    strings.min_value = strings.max_value = 0;
+    mcs::BlockInfo strings_one = strings;
+    strings_one.min_value = strings_one.max_value = 0x3f800000u;
+    std::vector<uint8_t> beat_string = {0x05, 0xfa, 0x01};
+    beat_string.resize(32, 0x00);
+    std::vector<uint8_t> short_string = {0x05, 0xfa, 0x01};
+    short_string.resize(20, 0x00);
+    std::vector<mcs::DecodedSample> beat_samples;
+    for (uint64_t i = 0; i < 232; ++i) beat_samples.push_back({t0 + i, 0, 0, 1});
     const std::vector<Directed> cases = {
         {"xor example", {0x05, 0x01, 0x33, 0x10, 0x0f}, info, mcs::kStatusOk, 0, {{t0, 0x00080000u, 0, 1}}},
         {"xor pad bit", {0x05, 0x01, 0x33, 0x30, 0x0f}, info, mcs::kStatusBadXor, 3, {{t0, 0x00080000u, 0, 1}}},
@@ -1098,6 +1112,11 @@ int main(int argc, char** argv) {
         {"xor wide window", {0x05, 0x01, 0xff, 0x00, 0x0f}, info, mcs::kStatusBadXor, 2, {}},
         {"xor cut", {0x05, 0x01, 0x33}, info, mcs::kStatusTruncated, 2, {}},
         {"xor zero count", {0x05, 0x00, 0x0f}, info, mcs::kStatusZeroCount, 0, {}},
+        {"xor count above header", {0x05, 0x02, 0x33, 0x10, 0x0f}, info, mcs::kStatusCountOverflow, 0, {}},
+        {"xor pad behind range", {0x05, 0x01, 0x07, 0x90, 0x0f}, one, mcs::kStatusValueRange, 2, {}},
+        {"xor string to beat end, range", beat_string, strings_one, mcs::kStatusValueRange, 3, {}},
+        {"xor string to beat end", beat_string, strings, mcs::kStatusTruncated, 32, beat_samples},
+        {"xor string cut in beat", short_string, strings_one, mcs::kStatusTruncated, 3, {}},
     };
     std::vector<BlockCase> blocks;
     for (const Directed& d : cases) {
@@ -1114,7 +1133,35 @@ int main(int argc, char** argv) {
                        block.expect.samples[i].time == d.samples[i].time;
       }
       bench.check(model_agrees, "model disagrees with the hand-worked case " + d.label);
+      block.expect.status = d.status;
+      block.expect.offset = d.offset;
+      block.expect.samples = d.samples;
       blocks.push_back(block);
+      BlockCase clean = block;
+      clean.label = "clean after " + d.label;
+      clean.payload = cases[0].payload;
+      clean.info = cases[0].info;
+      settle(clean);
+      blocks.push_back(clean);
+    }
+    {
+      // a read error in the middle of a long group, then a clean block
+      std::mt19937_64 local(seed);
+      std::vector<mcs::Segment> segments = {mcs::xor_code_segment(random_codes(local, 900, CodeMix())),
+                                            mcs::end_segment()};
+      BlockCase block;
+      block.label = "xor read error mid-group";
+      block.payload = mcs::encode_segments(segments);
+      block.info = info_for(mcs::summarize_block(segments, t0, false, 0), false, false, 0);
+      block.bad_beat = 3;
+      block.bits = true;
+      settle(block);
+      bench.check(block.expect.status == mcs::kStatusPayloadReadError && block.expect.offset == 96,
+                  "model finds the read error in the middle of the group");
+      blocks.push_back(block);
+      BlockCase clean = blocks[1];
+      settle(clean);
+      blocks.push_back(clean);
     }
     uint64_t before = bench.failed();
     bench.run(blocks, Traffic());
