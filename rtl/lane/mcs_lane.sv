@@ -219,6 +219,7 @@ module mcs_lane
     .beat_i      (beat_i),
     .line_free_o (line_free_o),
     .pop_i       (window_pop),
+    .drop_i      (discard_pop),
     .valid_o     (window_valid),
     .last_o      (window_lasts),
     .read_error_o(window_read_error),

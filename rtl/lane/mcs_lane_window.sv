@@ -12,6 +12,7 @@ module mcs_lane_window
   input  lane_beat_t                        beat_i,
   output logic                              line_free_o,
   input  logic                              pop_i,
+  input  logic                              drop_i,
   output logic       [            1:0]      valid_o,
   output logic       [            1:0]      last_o,
   output logic       [            1:0]      read_error_o,
@@ -193,7 +194,7 @@ module mcs_lane_window
       lasts_q <= '0;
     end else begin
       lasts_q <= lasts_q + LastCountWidth'(input_push && beat_i.last)
-                 - LastCountWidth'(pop_i && window_q[0].last);
+                 - LastCountWidth'(drop_i && window_q[0].last);
     end
   end
 
@@ -222,6 +223,10 @@ module mcs_lane_window
 
   input_not_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni) input_push |-> input_ready);
+
+  // only the discard drops a block's last line, so the count leaves the parse loop out
+  last_dropped_by_discard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i && window_q[0].last |-> drop_i);
 
   pop_needs_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> window_valid_q[0]);

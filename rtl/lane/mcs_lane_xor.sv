@@ -84,6 +84,7 @@ module mcs_lane_xor
   logic [SpanWidth-1:0] span;
   logic [SpanWidth-1:0] shift;
   logic ready;
+  logic advance;
   logic step;
   logic pad_go;
 
@@ -197,10 +198,12 @@ module mcs_lane_xor
     end
   end
 
-  assign ready  = (occupancy_q >= OccupancyWidth'(LongestCode)) || exhausted;
-  assign step   = (phase_q == BitCodes) && ready && credit_i && !halt_i;
+  assign ready = (occupancy_q >= OccupancyWidth'(LongestCode)) || exhausted;
+  // a halt takes priority at the registers, which keeps the timeout port off the shift
+  assign advance = (phase_q == BitCodes) && ready && credit_i;
+  assign step = advance && !halt_i;
   assign pad_go = (phase_q == BitPad) && credit_i && !halt_i;
-  assign shift  = step ? span : '0;
+  assign shift = advance ? span : '0;
 
   // faults, in the order the bits are examined
   always_comb begin
