@@ -702,7 +702,8 @@ mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uin
 
 // random blocks with every segment type, fuzzed payloads and headers, bad beats and crc verdicts
 std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool value_int, double fault_rate,
-                                     int timeout_percent, int hold_percent = 0, bool xor_groups = false) {
+                                     int timeout_percent, int hold_percent = 0, bool xor_groups = false,
+                                     size_t* xor_faults = nullptr) {
   std::vector<BlockCase> blocks;
   uint64_t archive_seed = rng();
   while (blocks.size() < wanted) {
@@ -725,7 +726,11 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
     spec.first_base_time = (rng() % 16 == 0) ? (kTimeMax - (1ull << 30)) : 1000 + rng() % 100000;
     spec.xor_groups = xor_groups;
     mcs::Archive archive = mcs::make_archive(spec, archive_seed++);
-    if (fault_rate > 0) mcs::fuzz_archive(archive, fault_rate, rng() & 1, rng());
+    if (fault_rate > 0) {
+      for (const mcs::FuzzCase& fault : mcs::fuzz_archive(archive, fault_rate, rng() & 1, rng())) {
+        if (xor_faults && fault.kind.rfind("xor_", 0) == 0) ++*xor_faults;
+      }
+    }
 
     for (size_t k = 0; k < archive.headers.size() && blocks.size() < wanted; ++k) {
       const mcs::Header& h = archive.headers[k];
@@ -1219,13 +1224,16 @@ int main(int argc, char** argv) {
   // the model's own float archives with XOR groups, and its fuzzer's faults
   {
     bench.job_start(false);
-    std::vector<BlockCase> blocks = random_blocks(bench.rng(), random_count / 5, false, 0.5, 0, 0, true);
+    size_t xor_faults = 0;
+    std::vector<BlockCase> blocks =
+        random_blocks(bench.rng(), random_count / 2, false, 0.5, 0, 0, true, &xor_faults);
     size_t with_bits = 0;
     for (const BlockCase& b : blocks) with_bits += b.bits;
     uint64_t before = bench.failed();
     bench.run(blocks, {10, 70, 10, true, 300});
-    std::printf("lane: mix 'xor fuzzer', %zu blocks, %zu with XOR groups, %llu failures\n", blocks.size(), with_bits,
-                static_cast<unsigned long long>(bench.failed() - before));
+    std::printf("lane: mix 'xor fuzzer', %zu blocks, %zu with XOR groups, %zu XOR faults drawn, %llu failures\n",
+                blocks.size(), with_bits, xor_faults, static_cast<unsigned long long>(bench.failed() - before));
+    bench.check(with_bits > 0 && xor_faults > 0, "the model's archives hold XOR groups and XOR faults");
   }
 
   // broken payloads in bulk, every structural check at many offsets
