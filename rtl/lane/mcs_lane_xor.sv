@@ -129,7 +129,6 @@ module mcs_lane_xor
   assign free = OccupancyWidth'(BitWindowBits) - occupancy_q;
   assign room = (free >= OccupancyWidth'(8 * FetchBytes)) ? FetchCountWidth'(FetchBytes)
                                                           : FetchCountWidth'(free[OccupancyWidth-1:3]);
-  // a code past the last line's end is cut by the length and shifts in zeros
   assign filled = occupancy_q + OccupancyWidth'(8 * take);
   assign take = (phase_q != BitCodes) ? '0 : (fetch_count_q < room) ? fetch_count_q : room;
 
@@ -356,6 +355,7 @@ module mcs_lane_xor
       end else if (phase_q != BitIdle) begin
         position_q <= position_q + BitPositionWidth'(shift);
         bits_q <= (bits_q | placed) >> shift;
+        // a code cut past the last line's end shifts in zeros and empties the window
         occupancy_q <= (filled > OccupancyWidth'(shift)) ? filled - OccupancyWidth'(shift) : '0;
         fetch_count_q <= read_count;
         ahead_q <= read_index - (pop_o ? LineLocal : '0);
