@@ -5,8 +5,10 @@ Decode lane
 and checks every structural rule of the payload as it goes. It holds at most
 three blocks, the one being decoded and two filling. The lane retires
 one run, or one or two literal samples, per cycle, and a segment that emits
-no sample retires in the same cycle as the element after it. Every element
-carries its block's ``bucket_pos`` and ``bucket_edge``.
+no sample retires in the same cycle as the element after it. The codes of an
+XOR group are read by a bit decoder of their own at one code, or one string
+of up to 32 repeat codes, per cycle. Every element carries its block's
+``bucket_pos`` and ``bucket_edge``.
 
 .. list-table::
    :header-rows: 1
@@ -69,6 +71,9 @@ Structure
      - element lengths for the 32 positions of one line
    * - ``mcs_lane_parse``
      - parse loop, structural faults found from lengths and limits
+   * - ``mcs_lane_xor``
+     - bit window, read-ahead, XOR codes and repeat strings, pad check, line
+       release in bit-stream mode
    * - ``mcs_lane_extract``
      - field values of each retired element
    * - ``mcs_lane_decode``
@@ -93,7 +98,9 @@ Lines leave the input FIFO in order into a pending register. A line is
 predecoded once the first 16 bytes of its successor are known, or at once
 when it is the last line of its block, in which case zeros stand in for the
 successor. Bytes past the payload length are never trusted, because the parse
-checks every element against the length.
+checks every element against the length. The tag 0x05 is predecoded as an
+unknown tag of one byte in a job of scaled integers, from the job's value
+type.
 
 For each of the 32 byte positions of a line, predecode gives:
 
@@ -103,10 +110,12 @@ For each of the 32 byte positions of a line, predecode gives:
    * - Field
      - Meaning
    * - tag kind
-     - run, literal group, step, quality, end or unknown, if a tag is here
+     - run, literal group, step, quality, XOR group, end or unknown, if a tag
+       is here
    * - tag length
      - bytes examined by the segment that a tag here starts, up to and
-       including a byte that breaks a varint limit
+       including a byte that breaks a varint limit, which for an XOR group is
+       the tag and its count
    * - tag bad
      - one of those bytes breaks a varint limit
    * - delta length, delta bad
@@ -134,15 +143,16 @@ of up to three slots:
    * - Slot
      - Contents
    * - a
-     - a step change, quality change or literal group header, when the pointer
-       is at one
+     - a step change, quality change, literal group header or XOR group
+       header, when the pointer is at one
    * - b
      - the element after slot a, or at the pointer: a run, an end marker, an
        unknown tag or a literal value
    * - c
      - a second literal value, when the group still owes one
 
-The loop-carried work is the pointer plus the length at the pointer, then
+An XOR group header in slot a ends the group, with slots b and c empty. The
+loop-carried work is the pointer plus the length at the pointer, then
 the length at that position. Two step or quality changes in a row therefore
 take one cycle each. A literal group header is always followed in its group
 by its first one or two values.
@@ -204,8 +214,15 @@ plus step, because one 64-bit carry chain after the limb registers does not
 meet the clock.
 
 A literal group counts all its samples against the header's sample count
-when the header is checked. The sample count runs over 22 bits, so counts up
-to the 21-bit varint range compare exactly.
+when the header is checked, and so does an XOR group. The sample count runs
+over 22 bits, so counts up to the 21-bit varint range compare exactly.
+
+An XOR code reaches the align stage as the 32 bits after its header with its
+``lead`` and ``len``. The align stage places them, shifting left by
+``32 - len`` and then right by ``lead``, and the state stage XORs the pattern
+into the running value where a literal delta is added. A repeat string
+travels as a run with a zero pattern, so its ``TIME_ORDER`` check uses the
+product of its count and the step.
 
 A slot whose last sample ends at ``E = t_last + step`` breaks time order when
 ``E`` passes 2^64 - 1 or, with a next bound, when ``E`` is at or above the
@@ -230,25 +247,43 @@ slot b is sent alone with a count of one.
 Bit-stream mode
 ---------------
 
-An XOR group is parsed in two modes. The parse takes the group's tag and
-count as an element of slot a, like a literal group header, and then hands the
-group to ``mcs_lane_xor``, which reads the codes from a bit window of its own.
-The byte parse stands still until the bit decoder returns the byte position
-after the group's pad bits, and then resumes there with at most one cycle of
-predecode restart.
+The parse takes an XOR group's tag and count as slot a and registers the
+count, read from the same bytes as a literal count. In the next cycle
+``mcs_lane_xor`` starts at the byte after the count, and the parse stands
+still until the bit decoder hands back a byte pointer. The group's first
+eight bytes go straight into the bit window in that cycle.
 
-The bit window holds at least 96 bits. It is refilled from the byte window in
-whole bytes, up to 8 bytes a cycle, through a read-ahead byte pointer of its
-own, and refill bytes are placed at the window's occupancy before the shift.
-The bit decoder keeps the consumed bit position of the payload. The byte
-window advances, and input FIFO lines are released, only by the consumed
-position rounded down to a byte, so a line is never freed while the group's
-last code, or the segment after it, still lies in it. The read-ahead pointer
-never passes the end of the two window lines.
+.. list-table::
+   :header-rows: 1
 
-One code, or one string of repeat codes, is decoded per cycle whenever the
-window holds it. The loop that must meet the clock is the shift by the code
-length:
+   * - Register
+     - Contents
+   * - position
+     - consumed bit position in the payload, 20 bits
+   * - bit window, occupancy
+     - 96 bits from the consumed position, and how many of them hold
+       payload bits
+   * - fetch, fetch count, read-ahead
+     - up to eight bytes read from the byte window at the read-ahead pointer
+   * - codes left, fewer-than-32 flag
+     - codes the group still owes
+   * - window
+     - the group's ``lead``, ``len`` and ``2 + len``, and whether it has one
+   * - string
+     - count and offset of a repeat string that has not ended
+
+In every cycle the bit window takes as many fetched bytes as fit, up to
+eight, and places them at its occupancy before the shift. The fetch register
+is then read again at the new read-ahead pointer from the two window lines as
+they stand before that cycle's pop. The read-ahead never passes the end of
+the block's last line, and never the end of the first line while the second
+is missing.
+
+A code is decoded when the bit window holds at least 44 bits, the longest
+code, or when every byte up to the end of the block's last line has been
+taken. Bits past that end read as zeros, and a code that reaches them is cut
+by the length check. The loop that must meet the clock is the shift by the
+code length:
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +293,9 @@ length:
      - Shift
    * - x0
      - repeat string
-     - the number of low zero bits among the window's low 32 bits, capped by
-       the codes left in the group and by the next beat boundary
+     - the number of low zero bits among the window's low 32 bits, with a one
+       forced at the codes left when fewer than 32 are left, and at the next
+       beat boundary when it lies within 32 bits
    * - 01
      - reuse
      - ``2 + len``, registered when the window is set
@@ -267,28 +303,42 @@ length:
      - new window
      - ``12 + len``, from the code's own ``len`` field
 
-The cap by the codes left uses a registered flag that says whether fewer than
-32 codes are left, so no compare with the count sits in the loop. A string
-longer than 32 codes accumulates its count across cycles and is sent once, as
-one run element with a zero pattern. The meaningful bits are placed and XORed
-into the current value one stage after the shift, and that value register is
-the only other loop. Each reuse or new-window code is sent as one sample with
-its new value.
+The forced ones come from registers (the codes left, the flag and the lower
+eight bits of the position), so no compare with the count sits in the loop.
+A string whose 32 low bits are all zero, and whose bit 32 is zero too,
+continues in the next cycle and accumulates its count. A string ends at a
+one, at the group's last code or at a beat boundary, so it never spans two
+beats and holds at most 256 codes. It is then sent once, as one run element.
+Each reuse or new-window code is sent as one sample.
 
-A repeat string also ends at every 32-byte beat boundary of the payload, so a
-bad beat is met in byte order and a string never spans two beats. The bit
-decoder checks each code in the order its bits are examined: a bit in a beat
-with a read error gives ``PAYLOAD_READ_ERROR``, a bit at or after the payload
-length gives ``TRUNCATED`` at the element's offset, a reuse code without a
-window or a new window with ``lead + len`` above 32 gives ``BAD_XOR``, and
-after the last code a pad bit of one gives ``BAD_XOR`` at its byte. The check
-pipeline applies ``VALUE_RANGE``, ``QUALITY_RANGE`` and ``TIME_ORDER`` to the
-elements of the group as it does to literal values.
+The bits of a code are checked as they are examined. A code that reaches the
+first byte of a window line with a read error gives ``PAYLOAD_READ_ERROR`` at
+that line's offset, one that reaches the payload length gives ``TRUNCATED``
+at the element's offset, and a reuse code without a window or a new window
+with ``lead + len`` above 32 then gives ``BAD_XOR``. A string ended by a one
+counts that one as examined, so a string whose next code starts at or after
+the payload length gives ``TRUNCATED`` at the string's offset and skips its
+own checks. A fault stops the bit decoder.
 
-Abort, job start, reset and a taken timeout empty the bit decoder together
-with the rest of the lane. The decode watchdog still counts only cycles in
-which the lane is starved for an issued read, so a slow but legal group never
-times out.
+After the last code, one cycle checks the pad bits up to the byte boundary,
+which always lie in the window because it is refilled in whole bytes. A pad
+bit of one is sent as a ``BAD_XOR`` element of its own behind the last code,
+so the last code's range and time checks come first. Otherwise the parse
+resumes at the byte after the pad, once that byte lies in the first window
+line, or at the end of that line when it is the block's last.
+
+While a group decodes, a window line is dropped only when the consumed
+position, rounded down to a byte, has left it, and never when it is the
+block's last line. Once an outcome is recorded, at a block start, and on
+abort, job start, reset or a taken timeout, the bit decoder returns to idle
+and the parse leaves bit-stream mode, and the discard drops the remaining
+lines as in byte mode. The next group sets every register of the bit decoder
+afresh.
+
+A group costs its header cycle, the cycle in which it is handed over and the
+pad cycle, plus one refill cycle when its first code leaves fewer than 44
+bits of the first 64. A group of ``n`` codes without long strings therefore
+takes about ``n + 3`` cycles.
 
 Block sequencing
 ----------------
@@ -330,6 +380,13 @@ while discarding it holds none. A line in the pending register does not count,
 because it cannot be predecoded before its successor arrives. The parse of a
 block whose beats stop after line ``n`` therefore waits in line ``n - 1``.
 
+In bit-stream mode the bit decoder can still work from the first line when
+the second is missing, so ``starved_o`` is high only once it also cannot
+decode its next code and holds no fetched byte. It waits in line ``n - 1``
+as well, or at the first byte of line ``n`` when it has consumed line
+``n - 1`` entirely. A group that decodes slowly while its beats are present
+is never starved, so the decode watchdog never times it out.
+
 Timeout and abort
 -----------------
 
@@ -338,7 +395,8 @@ block's number and the block's end element has not been sent. A pulse for any
 other number, or one that comes later, changes nothing. A taken timeout ends
 the block at once. While the block decodes, or while its end element waits
 for the verdict, the end element carries ``WATCHDOG`` at the offset of the
-first element not yet parsed. A fault that the resolve stage has already
+first element not yet parsed, which in bit-stream mode is that of the open
+repeat string or of the byte that holds the consumed position. A fault that the resolve stage has already
 recorded keeps its code and offset instead, and a fault still in the check
 pipeline is lost. In the next cycle ``skip_valid_o`` pulses with the block's
 number. The lane then drops the block's remaining lines, which the read DMA
@@ -374,7 +432,10 @@ unless the skip came in or after the cycle of the last beat. The model is run
 with a read error at ``32 * (h - 2)``, whose fault the lane must reach and
 keep, and at ``32 * (h - 1)``, whose fault the lane may or may not reach.
 When neither gives a fault other than ``PAYLOAD_READ_ERROR``, the block must
-end with ``WATCHDOG`` at an offset in line ``h - 2``. The harness checks
+end with ``WATCHDOG`` at an offset in line ``h - 2``. A block with XOR groups
+may also end with the model's result for a read error at ``32 * h``, or with
+``WATCHDOG`` at an offset in line ``h - 2`` or ``h - 1``, because the bit
+decoder reads on to the end of the last line it holds. The harness checks
 ``starved_o`` only after the last beat of the most recently started block,
 where it must be low, and checks every ``block_start_o`` number.
 
@@ -412,6 +473,28 @@ where it must be low, and checks every ``block_start_o`` number.
    * - literal rate
      - six blocks of literal groups of 1 to 63 values. The cycles may exceed
        the sum of half of each group, rounded up, only by 20 per block
+   * - XOR, worked by hand
+     - 12 binary32 payloads, each followed by a clean block: the format's
+       example, a pad bit of one, a pad bit of one behind a value out of
+       range, a reuse code without a window, a window past 32 bits, a cut
+       code, XOR counts of zero and above the header's, a string to the end
+       of a beat-long payload with and without a range fault, a string cut
+       inside a beat, and a read error in the middle of a 900-code group
+   * - XOR mixes
+     - 380 binary32 blocks in seven mixes of XOR groups of up to 200 codes
+       among the byte-coded segments: strings of up to 400 repeats, faults
+       from the harness (bit flips, cuts, header limits, bad beats), windows
+       past 32 bits, reuse codes without a window, pad bits of one, timeouts,
+       held payloads, and groups that end in the last three bytes of a beat
+       before a short segment, with ready at 30 % so that beats reach a full
+       input FIFO
+   * - XOR fuzzer
+     - 200 binary32 blocks from the model's archive generator with XOR groups,
+       half of them faulted by the model's fuzzer, including its XOR faults
+   * - XOR rate
+     - six blocks of XOR groups of 1 to 1,500 codes, 30 % repeat codes, no
+       backpressure. The cycles may exceed the codes plus the 32-code parts
+       of each repeat string only by 4 per group and 20 per block
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
@@ -430,21 +513,41 @@ clean block's end element waits for its verdict.
      - 4.129 to 4.179 bytes per cycle, target 4.0
    * - literal rate, mean group 31 to 33 values
      - 1.952 to 1.957 values per cycle, 99 to 101 cycles over the ideal
+   * - XOR rate, 22 to 35 groups, 6.2 to 7.2 bits per sample
+     - 2.30 to 2.75 samples per cycle, 177 to 226 cycles over one code or
+       32-code string part per cycle, within 4 per group and 20 per block
+   * - XOR fuzzer mix
+     - 167 to 197 blocks with XOR groups, 41 to 59 XOR faults
+   * - beats sent into a full input FIFO in the beat-end mix
+     - 1,453 to 2,223
    * - blocks ended by ``WATCHDOG``, faults kept at a timeout, payload skips
-     - 63 to 77, 6 to 13, 73 to 87 per seed
+     - 79 to 91, 6 to 14, 88 to 103 per seed
    * - timeouts for other block numbers, all without effect
-     - 358 to 3,763 per seed
+     - 767 to 4,218 per seed
    * - coverage of the lane by ``dv/coverage.py``, seed 1
-     - lines 97.0 % (128 of 132 points), branches 98.0 % (194 of 198)
+     - lines 97.8 % (175 of 179 points), branches 98.6 % (282 of 286), every
+       point of ``mcs_lane_xor`` covered
+
+Each seed was run as ``make unit-lane SEED=N``, and the coverage with the
+testbench built by ``make cov-unit-lane``.
+Five mutants drawn on the bit decoder's lines (``dv/mutants/draw.py --units
+lane --match`` with its identifiers, seed 2) were each killed by the unit
+testbench (``dv/mutants/run.py --only M45,M46,M47,M48,M49``).
 
 The same rate run with 40 blocks of about 2 KiB gave 4.04 bytes per cycle
 for seed 1, which shows the cost of the gap between blocks. It is not part of
 the test.
 
-A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane``, ASAP7
-RVT SS, 2,778 ps, the project constraints) was estimated to meet the clock
-with 51 ps to spare, at 56,208 cells of which 14,150 are registers. The
-latest path runs from the parse pointer through the line pop to the window
-shift, and the running timestamp is not among the latest paths. This is an
-estimate before placement. The element queue and the bucket queue hold about
-3,460 of the registers.
+A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane
+PNR_REVISION=``, ASAP7 RVT SS, 2,778 ps, the project constraints) gives
+61,403 cells, of which 14,862 are registers. Its path report with ideal
+clocks and wires by fan-out has no failing path, with a worst slack of 69 ps
+from the bit decoder's position through the fault compares to its element
+register. The estimate of the layout meets the clock with 45 ps to spare on
+that path, and the parse pointer loop follows with 49 ps. The bit window loop
+is not among the ten latest paths of the report, so it has more than 91 ps.
+The timeout port reaches the bit decoder only at its register enables, and
+the count of last lines held is updated only by the discard, which alone
+drops a block's last line, so neither lies on the shift or the parse pointer.
+These are estimates before placement. The element queue and the bucket queue
+hold about 3,460 of the registers.
