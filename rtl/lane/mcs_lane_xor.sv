@@ -95,6 +95,7 @@ module mcs_lane_xor
   status_e fault;
   logic last_code;
   logic ended_by_one;
+  logic [ValueWidth:0] string_stop;
   logic at_boundary;
   logic string_ends;
   logic [RepeatCountWidth-1:0] string_total;
@@ -215,7 +216,8 @@ module mcs_lane_xor
   end
 
   // a string that a one ends is only complete once that one is read
-  assign ended_by_one = bits_q[zeros] && !last_code && !at_boundary;
+  assign string_stop  = bits_q[ValueWidth:0];
+  assign ended_by_one = string_stop[zeros] && !last_code && !at_boundary;
 
   always_comb begin
     bad_xor  = 1'b0;
