@@ -30,7 +30,7 @@ module mcs_lane_xor
   localparam int unsigned AheadWidth = WindowIndexWidth + 1;
   localparam int unsigned FetchCountWidth = $clog2(FetchBytes + 1);
   localparam int unsigned ZeroWidth = $clog2(ValueWidth + 1);
-  localparam int unsigned ReadBytes = WindowBytes + FetchBytes;
+  localparam int unsigned ReadBytes = (1 << AheadWidth) + FetchBytes;
   localparam logic [AheadWidth-1:0] LineLocal = AheadWidth'(LineBytes);
   localparam logic [AheadWidth-1:0] WindowLocal = AheadWidth'(WindowBytes);
   localparam logic [BitPositionWidth-1:0] NoLimit = '1;
@@ -95,7 +95,7 @@ module mcs_lane_xor
   status_e fault;
   logic last_code;
   logic ended_by_one;
-  logic [ValueWidth:0] string_stop;
+  logic [(1<<ZeroWidth)-1:0] string_stop;
   logic at_boundary;
   logic string_ends;
   logic [RepeatCountWidth-1:0] string_total;
@@ -146,7 +146,7 @@ module mcs_lane_xor
 
   always_comb begin
     logic [ReadBytes-1:0][7:0] padded;
-    padded = {(FetchBytes * 8)'(0), window_data_i};
+    padded = {((ReadBytes - WindowBytes) * 8)'(0), window_data_i};
     read_bytes = padded[read_index+:FetchBytes];
     if (read_index >= data_end) begin
       read_count = '0;
@@ -216,7 +216,7 @@ module mcs_lane_xor
   end
 
   // a string that a one ends is only complete once that one is read
-  assign string_stop  = bits_q[ValueWidth:0];
+  assign string_stop  = (1 << ZeroWidth)'(bits_q[ValueWidth:0]);
   assign ended_by_one = string_stop[zeros] && !last_code && !at_boundary;
 
   always_comb begin
