@@ -110,7 +110,7 @@ module mcs_agg
   assign partial = record_partial(commit_i.record);
 
   mcs_bucket_ring #(
-    .Depth(MaxBuckets)
+    .Depth(Cfg.max_buckets)
   ) u_ring (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -126,7 +126,7 @@ module mcs_agg
   );
 
   mcs_bucket_table #(
-    .Depth(MaxBuckets)
+    .Depth(Cfg.max_buckets)
   ) u_table (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
