@@ -397,4 +397,70 @@ module mcs_agg
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !commit_ready_o |-> ring_full && bucket_offered);
 
+  // partials pushed, committed and handed to the table in this job, with a sum over their
+  // contents, decoded from the stream apart from the design and kept out of synthesis
+`ifndef SYNTHESIS
+  logic seen_push;
+  logic seen_end;
+  logic seen_ok;
+  logic [31:0] open_count_q;
+  logic [31:0] committed_count_q;
+  logic [31:0] table_count_q;
+  logic [63:0] open_sum_q;
+  logic [63:0] committed_sum_q;
+  logic [63:0] table_sum_q;
+
+  assign seen_push = commit_valid_i && commit_ready_o && commit_i.kind == CommitRecord &&
+      commit_i.record.kind == RecordBucket;
+  assign seen_end = commit_valid_i && commit_ready_o && commit_i.kind == CommitEnd;
+  assign seen_ok = commit_i.summary.status == StatusOk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_count_q <= '0;
+      committed_count_q <= '0;
+      table_count_q <= '0;
+      open_sum_q <= '0;
+      committed_sum_q <= '0;
+      table_sum_q <= '0;
+    end else if (job_start_i) begin
+      open_count_q <= '0;
+      committed_count_q <= '0;
+      table_count_q <= '0;
+      open_sum_q <= '0;
+      committed_sum_q <= '0;
+      table_sum_q <= '0;
+    end else begin
+      if (seen_push) begin
+        open_count_q <= open_count_q + 1'b1;
+        open_sum_q <= open_sum_q + (commit_i.record.start_time ^ commit_i.record.end_time ^
+            64'({commit_i.record.count, commit_i.record.bucket}));
+      end
+      if (seen_end) begin
+        open_count_q <= '0;
+        open_sum_q   <= '0;
+      end
+      if (seen_end && seen_ok) begin
+        committed_count_q <= committed_count_q + open_count_q;
+        committed_sum_q   <= committed_sum_q + open_sum_q;
+      end
+      if (part_valid) begin
+        table_count_q <= table_count_q + 1'b1;
+        table_sum_q <= table_sum_q + (part.time_in_range ^ {part.max_value, part.min_value} ^
+            64'({part.count, part.bucket}));
+      end
+    end
+  end
+
+  // no partial of an open, flagged or aborted block enters the table
+  table_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    part_valid |-> table_count_q < committed_count_q);
+
+  // once the ring is drained, every committed partial has entered the table exactly once
+  table_takes_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    ring_drained |-> table_count_q == committed_count_q && table_sum_q == committed_sum_q);
+`endif
+
 endmodule

@@ -123,6 +123,12 @@ module mcs_bucket_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     rewind_i |=> write_q == mark_q);
 
+  rewind_keeps_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    rewind_i |=> mark_q == $past(
+    mark_q
+  ));
+
   commit_takes_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     commit_i |=> write_q == mark_q);

@@ -328,6 +328,11 @@ module mcs_bucket_table
   out_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_read_q |-> out_push_ready);
 
+  no_write_without_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i) write_valid_q |-> $past(
+    part_valid_i, 2
+  ));
+
   beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
