@@ -2,7 +2,7 @@ FORMAL_SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := $(FORMAL_DIR)/src
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv $(wildcard rtl/commit/*.sv) \
+FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv rtl/prim/mcs_ram_1r1w.sv $(wildcard rtl/commit/*.sv) \
   $(wildcard formal/*.sv)
 
 .PHONY: formal

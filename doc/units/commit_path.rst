@@ -309,9 +309,10 @@ job sum. The wide sums use ``mcs_carry_select``.
 Partial ring
 ~~~~~~~~~~~~
 
-The ring holds 1,024 ``bucket_partial_t`` entries in ``mcs_ram_1r1w``. Its
-write pointer, commit mark and read pointer are 11 bits wide, one bit more
-than the index, so a full ring differs from an empty one.
+The ring holds ``Cfg.max_buckets`` (1,024) ``bucket_partial_t`` entries in
+``mcs_ram_1r1w``, and the bucket table has the same depth. Its write pointer,
+commit mark and read pointer are 11 bits wide, one bit more than the index, so
+a full ring differs from an empty one.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +432,60 @@ the ring like a flag, so the table and the aggregates hold exactly the
 blocks that committed ``OK``. Partials committed before the abort still
 drain and are written out.
 
+Commit proof
+~~~~~~~~~~~~
+
+The wrapper ``fv_bucket`` in ``formal`` builds the aggregator with
+``max_buckets`` of 8, so the ring and the table have eight entries, and
+proves with PDR, without a depth bound, that partials of a block that is not
+committed never reach the table and that each committed partial reaches it
+once. The commit stream is free within these rules:
+
+* blocks are framed by ``CommitStart`` and ``CommitEnd``, and the status at
+  ``CommitEnd`` is ``OK`` or any other code, so aborts are included,
+* a bucket record's bucket is below ``bucket_count``, which is at most 8,
+* ``finish_i`` comes once, between blocks, and no beat follows it,
+* a new job starts only while ``finish_done_o`` is high.
+
+The number of partials in a block is not limited, so the stream also fills
+the ring and meets the hold-back of ``commit_ready_o``, which legal streams
+never reach. One partial, chosen by the solver, carries a one in the low bit
+of its time in range and every other partial a zero. The ring and the table
+only move partials, so this watched partial stands for any partial. Ghost
+state records whether its block committed or was rewound and counts its
+arrivals at the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked at
+   * - the watched partial enters the table only after its block committed,
+       so never when the block ended flagged or aborted
+     - ring output
+   * - it enters at most once, at most 10 cycles after the cycle in which
+       its ``CommitEnd`` is taken, and before ``finish_done_o`` rises
+     - ring output
+   * - every partial that enters the table is written two cycles later, and
+       the watched one to its own bucket, with no other write
+     - table write port
+
+Ten cycles is the three-cycle path of the drain plus seven partials ahead in
+a ring of eight. A cover run reaches each case: a rewound watched partial
+at ``finish_done_o``, a committed one written before it, the ten-cycle bound
+exactly, a held-back bucket record, and a second job after a committed
+partial. The RAMs and data-only flops start at zero in the proof, so stale
+entries are reached only through the second job.
+
+A simulation cannot choose a partial freely, so the concurrent assertions at
+the end of ``mcs_agg`` check the two properties on counts. The number of
+partials of blocks that ended ``OK`` and a sum over their contents are taken
+from the commit stream with a decode of their own, and the same count and
+sum are kept of the partials that leave the ring. A partial may leave the
+ring only while fewer have left than were committed, and whenever the ring
+is drained both counts and both sums must be equal. The table checks that it
+writes only for a partial that entered it two cycles before.
+
 Verification
 ------------
 
@@ -507,6 +562,11 @@ with immediate assertions. Data-only flops start at zero in the proofs.
        and summary are queued leaves the dispatch-order queue within seven
        cycles in which the commit stream and the status port are ready
      - bounded, 20 cycles from reset (BMC)
+   * - ``fv_bucket``
+     - a partial of a block that is not committed never enters the bucket
+       table, and a committed one is written to it once, with a ring and a
+       table of eight entries
+     - unbounded (PDR)
 
 The same properties run in simulation as concurrent assertions in the RTL.
 Under line coverage (``make cov-unit-reorder``, seed 1) the testbench reaches
@@ -514,10 +574,10 @@ every line of the five units, the partial ring and the bucket table except
 the default branches of the state machines and of the commit kind decode,
 which no legal encoding reaches. The reorder unit's abort of a streaming
 block is reached only six times in that run.
-The proofs do not cover the merge or the aggregator, and the bucket walk runs
-with a bucket count of zero.
+The aggregator's commit proof is described with the aggregator. The proofs
+do not cover the merge, and the bucket walk runs with a bucket count of zero.
 
-The bucket path is checked by concurrent assertions in simulation only:
+The bucket path has these concurrent assertions, which run in simulation:
 
 .. list-table::
    :header-rows: 1
@@ -533,18 +593,20 @@ The bucket path is checked by concurrent assertions in simulation only:
    * - ``mcs_bucket_ring``
      - occupancy at most 1,024, read pointer <= mark <= write pointer
        modulo the ring, no push into a full ring, one event per cycle, write
-       pointer equal to the mark after every ``CommitEnd``, no drain at the
-       mark, every drain delivered two cycles later
+       pointer equal to the mark after every ``CommitEnd``, mark kept by a
+       rewind, no drain at the mark, every drain delivered two cycles later
    * - ``mcs_bucket_table``
      - no partial during the write-out, a partial holds samples, each stage
        follows the one before, written bit set after a write, a forwarded
        entry is the one of the matching stage and the fold stage wins, no
-       count overflow, output queue room for every read, write-out beats
-       held while not taken
+       count overflow, no write without a partial two cycles before, output
+       queue room for every read, write-out beats held while not taken
    * - ``mcs_agg``
      - partial buckets below ``bucket_count`` and increasing within a block,
        ring and pipeline empty once the write-out starts, ``commit_ready_o``
-       low only for a bucket record at a full ring
+       low only for a bucket record at a full ring, no partial into the table
+       beyond those of blocks that ended ``OK``, and counts and content sums
+       equal whenever the ring is drained
 
 Each unit was also synthesized on its own at the slow corner with the unit
 layout constraints (30 percent of the cycle for input and output delay). The
