@@ -439,36 +439,99 @@ The uncovered points are written to ``uncovered.txt`` in the output folder.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys jobs in ``formal/`` on reduced sizes (two
-lanes, queues of four entries, sequence numbers modulo 8). Each property is
-also a concurrent assertion in the RTL and runs in every simulation.
+``make formal`` runs the SymbiYosys jobs in ``formal/`` on reduced sizes, set
+through ``mcs_cfg_t`` and module parameters without changes to the logic.
+Each property also runs in every simulation as a concurrent assertion in the
+RTL. The times are wall-clock seconds of one ``make formal`` on the shared
+build machine at a load of about 10 on eight cores, 317 s in all. The two
+``bucket`` tasks run side by side.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Property
-     - Kind
+     - Size
+     - Result
+     - Time (s)
    * - ``dispatch``
      - every candidate leaves as exactly one dispatch-order entry, in order and
        numbered, the offer goes to one lane on all three ports, and a lane
        holds at most three blocks
-     - unbounded proof
+     - two lanes, queue of four, numbering modulo 8, bucket count 0
+     - unbounded proof (PDR)
+     - 22
    * - ``reorder_prove``
      - one status per dispatch-order entry in queue order, none lost when
        idle, every streamed block framed by start and end, and no queue read
        under abort
-     - unbounded proof
+     - two lanes, queues of four, numbering modulo 8
+     - unbounded proof (PDR)
+     - 10
    * - ``reorder_bmc``
      - credits are returned only for blocks a lane holds, and a head block
        whose records and summary are present commits within 7 ready cycles
-     - bounded, 20 cycles from reset
+     - two lanes, queues of four, numbering modulo 8
+     - bounded, 20 cycles from reset (BMC)
+     - 144
+   * - ``bucket_prove``
+     - a bucket partial of a block that ends flagged or aborted never enters
+       the bucket table, and each partial of a block that ends ``OK`` enters
+       it exactly once, at most 10 cycles after its ``CommitEnd`` and before
+       the write-out, and is written to its bucket two cycles later
+     - ring and table of eight entries, bucket counts up to 8, any number of
+       blocks and of partials per block
+     - unbounded proof (PDR)
+     - 134
+   * - ``bucket_cover``
+     - each case of ``bucket_prove`` is reached, as are the full-ring
+       hold-back and a second job
+     - as ``bucket_prove``
+     - all five covers reached within 24 cycles
+     - 20
    * - ``flush`` (``dv/unit/pred/equiv``)
      - the interval builder and a copy with mutant M07's flush give the same
        outputs, under the interface rules that ``abort`` stays high until the
        next ``job_start`` and that a ``job_start`` without an abort finds the
        builder idle
+     - full size
      - unbounded proof by induction, with a cover run
+     - 14
+
+A PDR run of the two ``reorder_bmc`` properties did not finish within
+900 s, so they stay bounded.
+
+In simulation the bucket properties are kept as counts and content sums of
+the committed partials and of the partials that leave the ring, because a
+simulation cannot choose one partial freely (Commit path, Aggregator).
+
+The bucket proof was checked against seven one-line faults, each applied to
+a copy of the sources in the build folder. Each made ``bucket_prove`` fail
+within 2 to 6 seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failing property
+   * - the ring ignores a rewind
+     - entry only after commit
+   * - the ring drains up to the write pointer instead of the mark
+     - entry only after commit
+   * - the read pointer steps by two
+     - entry only after commit
+   * - the ring's output valid holds itself
+     - at most one entry
+   * - the ring drops the read of every odd entry
+     - the 10-cycle bound
+   * - the table drops a partial that matches the fold stage
+     - written two cycles later
+   * - the aggregator commits every block not ended ``ABORTED``
+     - entry only after commit
+
+The last fault in a copy of the tree also fails the simulation assertion
+``table_after_commit`` in ``make unit-agg``, and an ignored rewind fails the
+ring's assertion ``rewind_drops_block`` there.
 
 Mutants
 -------
