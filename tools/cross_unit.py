@@ -6,7 +6,7 @@ import collections
 import re
 import sys
 
-ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+), from (\S+)")
+ENDPOINT = re.compile(r"^(?:(max|min) )?Endpoint (\S+), slack (\S+), from (\S+)")
 LANE_UNIT = re.compile(r"^(g_lane\[[0-9]+\]\.[A-Za-z0-9_]+)\.")
 TOP_UNIT = re.compile(r"^([A-Za-z0-9_]+)\.")
 
@@ -33,7 +33,9 @@ def kind_of(unit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("report", help="endpoint report (timing_ends.rpt)")
+    parser.add_argument("report", help="endpoint report (timing_ends.rpt, or the routed design's ends file)")
+    parser.add_argument("--delay", choices=("max", "min"), default="max",
+                        help="paths of this check where the report holds both")
     parser.add_argument("--paths", help="write every crossing path to this file")
     parser.add_argument("--families", type=int, default=40, help="path families to print")
     args = parser.parse_args()
@@ -46,8 +48,11 @@ def main():
             match = ENDPOINT.match(line)
             if not match:
                 continue
+            if (match.group(1) or "max") != args.delay:
+                continue
             endpoints += 1
-            end, slack, start = match.group(1), float(match.group(2)), match.group(3)
+            end, slack, start = (match.group(2).replace("\\", ""), float(match.group(3)),
+                                 match.group(4).replace("\\", ""))
             if re.search(r"/(SETN|RESETN)$", end):
                 async_pins += 1
                 continue

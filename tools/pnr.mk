@@ -47,7 +47,7 @@ PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-dire
   OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_THREADS) \
   -o $$(PNR_RESULTS_$(1))/1_2_yosys.v -o $$(PNR_RESULTS_$(1))/1_2_yosys.sdc
 
-.PHONY: pnr-$(1) pnr-synth-$(1) pnr-layout-$(1) pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
+.PHONY: pnr-$(1) pnr-ends-$(1) pnr-synth-$(1) pnr-layout-$(1) pnr-signoff-$(1) pnr-eq-$(1) pnr-gate-$(1)
 
 pnr-synth-$(1):
 	rm -rf $$(PNR_SOURCE_$(1))
@@ -91,6 +91,21 @@ pnr-signoff-$(1): pnr-layout-$(1)
 	  $$(PNR_DIR_$(1))/flow/logs/asap7/$(1)/base/5_2_route.log | tail -n 1 > $$(PNR_DIR_$(1))/signoff_drc.txt
 	cat $$(PNR_DIR_$(1))/signoff_*.txt > $$(PNR_DIR_$(1))/figures.txt
 	cat $$(PNR_DIR_$(1))/figures.txt
+
+# worst path to every endpoint of the routed design at both corners, and the
+# paths among them that cross from one unit into another
+pnr-ends-$(1):
+	for corner in $(PNR_CORNERS); do \
+	  $$(PNR_FLOW_$(1)) CORNERS= CORNER=$$$$corner RUN_SCRIPT=$(CURDIR)/syn/pnr/ends.tcl \
+	    RUN_LOG_NAME_STEM=ends_$$$$corner PNR_ENDS_FILE=$$(PNR_DIR_$(1))/ends_$$$$corner.txt run \
+	    > $$(PNR_DIR_$(1))/ends_$$$$corner.log 2>&1 \
+	    || { tail -n 20 $$(PNR_DIR_$(1))/ends_$$$$corner.log; exit 1; }; \
+	  python3 tools/cross_unit.py --delay max $$(PNR_DIR_$(1))/ends_$$$$corner.txt \
+	    > $$(PNR_DIR_$(1))/cross_unit_$$$${corner}_setup.rpt || exit 1; \
+	  python3 tools/cross_unit.py --delay min $$(PNR_DIR_$(1))/ends_$$$$corner.txt \
+	    > $$(PNR_DIR_$(1))/cross_unit_$$$${corner}_hold.rpt || exit 1; \
+	done
+	head -n 12 $$(PNR_DIR_$(1))/cross_unit_*.rpt
 
 # the checker refuses inputs in its own folder, so they sit one folder below
 pnr-eq-$(1): pnr-layout-$(1)
