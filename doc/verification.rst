@@ -272,6 +272,45 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - back-to-back random bucket jobs over fuzzed archives (seeds 1 to 4)
    * - ``bucket_throughput``
      - the throughput archive with 1,024 buckets and an edge every few runs
+   * - ``xor_mixed``
+     - XOR groups between runs, literal groups, step and quality changes, the specification's worked example, a group of eight repeat codes ending on a byte boundary, a block ending in an XOR group, value, time and quality terms with buckets
+   * - ``xor_repeat_strings``
+     - repeat strings of 1, 31, 32, 33, 1,000 and 65,535 codes, strings split by beat boundaries, and strings that end at the count followed by 0 to 7 zero pad bits
+   * - ``xor_windows``
+     - windows with lead 0 and len 32, lead 31 and len 1, every lead with the widest len, chains of reuse codes, NaNs, both zeros, infinities and subnormals under both NaN policies
+   * - ``xor_faults``, ``xor_faults_abort``
+     - every XOR fault in its own block between good blocks, under the skip policy and, one job each, under the abort policy (list below)
+   * - ``xor_beat_end``
+     - 1,700 groups whose last byte is byte 30 or 31 of a beat, each followed by a short segment, 240 blocks with write backpressure, slow B responses and random read backpressure
+   * - ``xor_watchdog_slow``
+     - a 65,535-sample block of one-bit reuse codes and a block of 65,535 repeat codes under a ``WATCHDOG`` of 712 cycles, both ending ``OK``
+   * - ``xor_abort``, ``xor_job_start``
+     - host aborts at three depths into a job of long XOR groups, and aborts with a second job queued whose first group opens with a reuse code
+   * - ``xor_reset``
+     - reset while the lanes decode XOR groups, three times, each followed by a clean job
+   * - ``xor_random_jobs``
+     - the random jobs with most archives binary32 and their literal groups coded as XOR groups where shorter (seeds 1 to 4)
+   * - ``xor_rate``
+     - the XOR decode rate (a measurement)
+
+The XOR fault blocks hold a zero count, a count above the header's samples, a
+count of 65,536, a count varint that breaks its limit, a new-window code whose
+first bit is each bit of the last payload byte, a reuse code cut from each bit
+of the byte before the last, a repeat string cut by the payload length, three
+windows with ``lead + len`` of 33, a reuse code before the first window (first
+in its group, after repeat codes, and first in a second group), pad bits of one
+in three positions, a SLVERR beat in the middle of a group and in the middle of
+a repeat string, a value above the header's maximum, and a repeat string that
+reaches the next block's base. A scaled-integer job holds a block with tag
+0x05. For every fault the test first checks that the model reports the status
+and offset that the stimulus was built to give, then compares the design with
+the model.
+
+``xor_watchdog_slow`` uses the smallest ``WATCHDOG`` that a healthy block passes
+under the memory model: the read latency of 200 cycles plus 512 cycles of beats
+of the other fifteen bursts that may be sent first. Decoding the two large
+blocks takes far longer than that, so the test fails if decode work is counted
+as wait time.
 
 Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
 origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
@@ -295,10 +334,27 @@ consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
 payload bytes read reach 8% of the archive.
 
 ``fuzz_corpus`` lets the model's fuzzer put one fault (bit flip, truncation,
-bad count or time reversal) into half of the blocks and recompute their CRCs.
-The detection figure is the share of faulty blocks whose status equals the
-model's, and every miss is printed. ``make test`` runs both the 1,000-block
+bad count or time reversal, and in blocks with XOR groups also faults of their
+codes, windows, counts, pad bits and length) into half of the blocks and
+recompute their CRCs. The corpus is two jobs of the given block count, one of
+scaled-integer blocks and one of binary32 blocks of which at least a quarter
+must hold XOR groups. The detection figure is the share of faulty blocks whose
+status equals the model's, over both jobs and over the blocks with XOR groups
+alone, and every miss is printed. ``make test`` runs both the 1,000-block
 corpus and the full corpus of 20,000 blocks.
+
+The ``throughput`` archive holds runs, literal groups, step changes and quality
+changes and no XOR group, which the test checks and prints.
+
+``xor_rate`` builds 2,000 binary32 blocks of 500 to 1,500 samples each. The
+values move in steps of 1/16 and 40% of samples repeat the one before. 90% of
+the data segments are XOR groups of up to 400 codes, and the rest are runs and
+literal groups, with 2% step and 2% quality changes. It runs one value term and
+one time term that every zone map admits, under a fixed read latency of 200
+cycles. The figure is the number of samples over the cycles from the doorbell
+handshake to the rising edge of ``irq_o``. The test prints the code length
+distribution and the share of repeat codes, and fails below 7.0 samples per
+cycle.
 
 The figures below were measured with the make target named in each row.
 
@@ -333,6 +389,10 @@ The figures below were measured with the make target named in each row.
      - ``make test`` (``unit-lane``)
      - 4.13 bytes per cycle
      - 4.0 bytes per cycle
+   * - XOR decode rate, eight lanes
+     - ``make test`` (``xor_rate``)
+     - not yet measured on a design that decodes XOR groups
+     - 7.0 samples per cycle
 
 Cover points
 ------------
@@ -378,6 +438,14 @@ reached listed in the log.
      - each block status seen in a compared status array
    * - ``completion_code_*``
      - each completion code seen in a compared completion entry
+   * - ``xor_code_repeat``, ``xor_code_reuse``, ``xor_code_window``
+     - a code of that kind in the stimulus of an XOR test
+   * - ``xor_repeat_end_code``, ``xor_repeat_end_count``, ``xor_repeat_end_beat``
+     - a repeat string ended by a code of another kind, by the group's count, or by a beat boundary
+   * - ``xor_repeat_over_32``
+     - a repeat string of more than 32 codes in one element
+   * - ``xor_fault_*``
+     - an XOR fault whose status the model and the design both give, one point per fault kind
 
 The watchdog tests reach ``status_WATCHDOG``.
 

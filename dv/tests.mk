@@ -95,7 +95,21 @@ TOP_TESTS := \
   bucket_random_dense:4 \
   bucket_watchdog_partial \
   bucket_ring_exact \
-  bucket_abort_streaming
+  bucket_abort_streaming \
+  xor_mixed \
+  xor_repeat_strings \
+  xor_windows \
+  xor_faults \
+  xor_faults_abort \
+  xor_beat_end \
+  xor_watchdog_slow \
+  xor_abort \
+  xor_job_start \
+  xor_reset \
+  xor_random_jobs:1 \
+  xor_random_jobs:2 \
+  xor_random_jobs:3 \
+  xor_random_jobs:4
 
 # further seeds and sizes of the measurements, run by make test only
 # (an entry name:seed:+name=value passes the plusarg to the test)
@@ -104,7 +118,8 @@ TOP_TESTS_MEASURE := \
   throughput:2 \
   throughput:3 \
   throughput:4 \
-  fuzz_corpus:1:+blocks=20000
+  fuzz_corpus:1:+blocks=20000 \
+  xor_rate
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)

@@ -19,6 +19,13 @@ const char* const kPoints[] = {
     "qlog_drop",              "completion_ring_full",   "abort_directory_pass",
     "abort_query_phase",      "abort_ignored",          "irq_timeout_set",
     "irq_count_set",
+    "xor_code_repeat",        "xor_code_reuse",         "xor_code_window",
+    "xor_repeat_end_code",    "xor_repeat_end_count",   "xor_repeat_end_beat",
+    "xor_repeat_over_32",     "xor_fault_integer_tag",  "xor_fault_zero_count",
+    "xor_fault_count_overflow", "xor_fault_count_varint", "xor_fault_truncated_code",
+    "xor_fault_truncated_string", "xor_fault_lead_len",  "xor_fault_reuse_first",
+    "xor_fault_pad_bit",      "xor_fault_read_error_group", "xor_fault_read_error_string",
+    "xor_fault_string_next_base", "xor_fault_value_range",
 };
 
 std::map<std::string, uint64_t>& counts() {

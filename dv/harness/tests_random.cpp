@@ -10,7 +10,9 @@ namespace {
 
 constexpr double kClockGhz = 0.36;
 
-mcs::ArchiveSpec random_spec(Random& random, uint64_t base) {
+// with xor_groups set, extra draws make most archives binary32 with XOR groups, and the draws
+// without it are those of the first random jobs
+mcs::ArchiveSpec random_spec(Random& random, uint64_t base, bool xor_groups) {
   mcs::ArchiveSpec spec;
   spec.blocks = random.range(4, 24);
   spec.value_int = random.chance(0.5);
@@ -24,6 +26,11 @@ mcs::ArchiveSpec random_spec(Random& random, uint64_t base) {
   spec.long_gap_probability = random.below(20) / 100.0;
   spec.window_base = spec.directory_addr = base;
   spec.window_slack = random.chance(0.5) ? 32 * random.below(8) : 0;
+  if (xor_groups) {
+    spec.value_int = random.chance(0.25);
+    spec.special_value_probability = spec.value_int ? 0.0 : random.below(10) / 100.0;
+    spec.xor_groups = !spec.value_int;
+  }
   return spec;
 }
 
@@ -119,20 +126,27 @@ void random_buckets(Random& random, mcs::Job& job, const mcs::Archive& archive) 
   job.bucket_width = width;
 }
 
-}  // namespace
-
-TB_TEST(random_jobs) {
+void random_job_rounds(Bench& bench, bool xor_groups) {
   Host host(bench);
   start(bench, host);
   random_traffic(bench, 0.1 + bench.random.below(40) / 100.0);
   bench.axi.options.read_latency = bench.random.range(20, 400);
   bench.set_watchdog(40000);
 
-  uint16_t job_id = 0x2000;
+  uint16_t job_id = xor_groups ? 0x2400 : 0x2000;
+  unsigned xor_blocks = 0;
+  unsigned float_blocks = 0;
   for (unsigned round = 0; round < 2; ++round) {
     for (unsigned i = 0; i < 3; ++i) {
-      mcs::ArchiveSpec spec = random_spec(bench.random, 0x1000000 * (1 + i));
+      mcs::ArchiveSpec spec = random_spec(bench.random, 0x1000000 * (1 + i), xor_groups);
       mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
+      if (xor_groups) {
+        unsigned holding = unsigned(std::count(archive.xor_blocks.begin(), archive.xor_blocks.end(), true));
+        std::printf("archive %u: %s, %u of %zu blocks with XOR groups\n", i,
+                    spec.value_int ? "integer" : "binary32", holding, archive.headers.size());
+        xor_blocks += holding;
+        float_blocks += spec.value_int ? 0 : unsigned(archive.headers.size());
+      }
       if (bench.random.chance(0.4)) {
         mcs::fuzz_archive(archive, 0.15, bench.random.chance(0.7), bench.random.next());
       }
@@ -158,7 +172,46 @@ TB_TEST(random_jobs) {
     }
   }
   for (const JobRun& run : host.runs) std::printf("%s\n", describe(run.completion).c_str());
+  if (xor_groups) {
+    std::printf("%u of %u binary32 blocks with XOR groups\n", xor_blocks, float_blocks);
+    bench.checks.check(xor_blocks > 0, "the random archives hold XOR groups");
+  }
 }
+
+}  // namespace
+
+TB_TEST(random_jobs) { random_job_rounds(bench, false); }
+
+TB_TEST(xor_random_jobs) { random_job_rounds(bench, true); }
+
+namespace {
+
+// detection over one fuzzed archive: faulty blocks, of them with XOR groups, and those detected
+struct Detection {
+  unsigned faulty = 0, detected = 0, xor_faulty = 0, xor_detected = 0;
+};
+
+void count_detection(Bench& bench, const JobRun& run, const mcs::Archive& archive,
+                     const std::vector<mcs::FuzzCase>& cases, Detection& detection) {
+  for (const mcs::FuzzCase& fault : cases) {
+    uint8_t want = run.expected.status[fault.block];
+    if (!mcs::status_flags(want)) continue;
+    bool holds_xor = fault.block < archive.xor_blocks.size() && archive.xor_blocks[fault.block];
+    ++detection.faulty;
+    detection.xor_faulty += holds_xor;
+    uint8_t got = bench.memory.read_u8(run.job.status_addr + fault.block);
+    if (got == want) {
+      ++detection.detected;
+      detection.xor_detected += holds_xor;
+    } else {
+      std::printf("miss: job %u block %u %s%s: %s, expected %s (%s)\n", run.job.job_id,
+                  fault.block, fault.kind.c_str(), holds_xor ? " xor" : "",
+                  mcs::status_name(got), mcs::status_name(want), fault.detail.c_str());
+    }
+  }
+}
+
+}  // namespace
 
 TB_TEST(fuzz_corpus) {
   uint32_t blocks = uint32_t(bench.plusarg("blocks", 1000));
@@ -169,41 +222,53 @@ TB_TEST(fuzz_corpus) {
   start(bench, host);
   bench.set_watchdog(40000);
 
-  mcs::ArchiveSpec spec;
-  spec.blocks = blocks;
-  spec.mean_payload_bytes = 256;
-  spec.value_int = true;
+  // integer blocks, then binary32 blocks with XOR groups in a job of their own
+  mcs::ArchiveSpec spec = mcs::fuzz_corpus_spec(blocks, false);
   mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
   std::vector<mcs::FuzzCase> cases = mcs::fuzz_archive(archive, 0.5, true, bench.random.next());
   archive.store(bench.memory);
 
+  mcs::ArchiveSpec float_spec = mcs::fuzz_corpus_spec(blocks, true);
+  float_spec.window_base = float_spec.directory_addr = 0x50000000;
+  mcs::Archive floats = mcs::make_archive(float_spec, bench.random.next());
+  unsigned xor_blocks = unsigned(std::count(floats.xor_blocks.begin(), floats.xor_blocks.end(), true));
+  std::vector<mcs::FuzzCase> float_cases = mcs::fuzz_archive(floats, 0.5, true, bench.random.next());
+  floats.store(bench.memory);
+
+  Detection detection;
   mcs::Job job = job_for(archive, 0x2100);
   JobRun& run = host.submit(job);
   host.wait_done(run, 40000000);
   std::printf("%s\n", describe(run.completion).c_str());
   host.check(run);
+  count_detection(bench, run, archive, cases, detection);
+
+  mcs::Job float_job = job_for(floats, 0x2101);
+  JobRun& float_run = host.submit(float_job);
+  host.wait_done(float_run, 40000000);
+  std::printf("%s\n", describe(float_run.completion).c_str());
+  host.check(float_run);
+  count_detection(bench, float_run, floats, float_cases, detection);
 
   // detection: the share of faulty blocks whose status equals the model's
-  unsigned faulty = 0;
-  unsigned detected = 0;
-  for (const mcs::FuzzCase& fault : cases) {
-    uint8_t want = run.expected.status[fault.block];
-    if (!mcs::status_flags(want)) continue;
-    ++faulty;
-    uint8_t got = bench.memory.read_u8(run.job.status_addr + fault.block);
-    if (got == want) {
-      ++detected;
-    } else {
-      std::printf("miss: block %u %s: %s, expected %s\n", fault.block, fault.kind.c_str(),
-                  mcs::status_name(got), mcs::status_name(want));
-    }
-  }
-  double share = faulty ? 100.0 * detected / faulty : 0.0;
+  double share = detection.faulty ? 100.0 * detection.detected / detection.faulty : 0.0;
+  double xor_share =
+      detection.xor_faulty ? 100.0 * detection.xor_detected / detection.xor_faulty : 0.0;
+  std::printf("binary32 blocks with XOR groups: %u of %u\n", xor_blocks, blocks);
   std::printf("structural detection: %u of %u faulty blocks (%.2f%%), %zu faults injected in %u "
               "blocks\n",
-              detected, faulty, share, cases.size(), blocks);
-  bench.checks.check(faulty > 0, "the corpus has faulty blocks");
+              detection.detected, detection.faulty, share, cases.size() + float_cases.size(),
+              2 * blocks);
+  std::printf("structural detection, blocks with XOR groups: %u of %u faulty blocks (%.2f%%)\n",
+              detection.xor_detected, detection.xor_faulty, xor_share);
+  bench.checks.check(detection.faulty > 0, "the corpus has faulty blocks");
+  bench.checks.check(4 * xor_blocks >= blocks,
+                     format("%u of %u binary32 blocks with XOR groups, under a quarter", xor_blocks,
+                            blocks));
+  bench.checks.check(detection.xor_faulty > 0, "the corpus has faulty blocks with XOR groups");
   bench.checks.check(share >= 99.0, format("structural detection %.2f%% below 99%%", share));
+  bench.checks.check(xor_share >= 99.0,
+                     format("structural detection on XOR blocks %.2f%% below 99%%", xor_share));
 }
 
 TB_TEST(throughput) {
@@ -224,6 +289,18 @@ TB_TEST(throughput) {
   spec.value_int = true;
   mcs::Archive archive = store_archive(bench, spec, bench.random.next());
   uint64_t archive_bytes = archive_payload_bytes(archive);
+  uint64_t kinds[6] = {};
+  for (const std::vector<mcs::Segment>& segments : archive.segments) {
+    for (const mcs::Segment& segment : segments) ++kinds[segment.kind];
+  }
+  std::printf("throughput archive: runs and literal groups only, %llu runs, %llu literal groups, "
+              "%llu step and %llu quality changes, %llu XOR groups\n",
+              (unsigned long long)kinds[mcs::Segment::Run],
+              (unsigned long long)kinds[mcs::Segment::Literal],
+              (unsigned long long)kinds[mcs::Segment::Step],
+              (unsigned long long)kinds[mcs::Segment::Quality],
+              (unsigned long long)kinds[mcs::Segment::Xor]);
+  bench.checks.equal(kinds[mcs::Segment::Xor], 0, "XOR groups in the throughput archive");
 
   // a value term and a time term that every zone map admits
   mcs::Job job = job_for(archive, 0x2200);

@@ -473,10 +473,10 @@ FaultArchive build_faults(Bench& bench) {
     huge.count = 65536;
     add(Builder(4).run(f(20.0f), 5).codes(huge).end(), mcs::kStatusCountOverflow,
         "xor_fault_count_overflow", group_offset(0));
-    add(Builder(4).run(f(20.0f), 5).raw({kTagXor, 0x81, 0x80, 0x80, 0x00}).end(),
+    add(Builder(4).run(f(20.0f), 5).raw({mcs::kTagXor, 0x81, 0x80, 0x80, 0x00}).end(),
         mcs::kStatusBadVarint, "xor_fault_count_varint", [](FaultArchive& archive, uint32_t block) {
           const std::vector<uint8_t>& payload = archive.archive.payloads[block];
-          const uint8_t bad[] = {kTagXor, 0x81, 0x80, 0x80};
+          const uint8_t bad[] = {mcs::kTagXor, 0x81, 0x80, 0x80};
           return uint32_t(std::search(payload.begin(), payload.end(), bad, bad + 4) -
                           payload.begin());
         });
@@ -537,7 +537,7 @@ FaultArchive build_faults(Bench& bench) {
     bad.raw_len = true;
     group.codes.push_back(bad);
     group.codes.push_back(repeat_code());
-    add(Builder(6).run(f(20.0f), 2).codes(group).end(), kStatusBadXor, "xor_fault_lead_len",
+    add(Builder(6).run(f(20.0f), 2).codes(group).end(), mcs::kStatusBadXor, "xor_fault_lead_len",
         [](FaultArchive& archive, uint32_t block) {
           return archive.blocks[block].codes[archive.blocks[block].codes.size() - 2].bit / 8;
         });
@@ -547,20 +547,20 @@ FaultArchive build_faults(Bench& bench) {
   {
     XorGroup first;
     first.codes = {reuse_code(3, 5), repeat_code()};
-    add(Builder(6).run(f(20.0f), 2).codes(first).end(), kStatusBadXor, "xor_fault_reuse_first",
+    add(Builder(6).run(f(20.0f), 2).codes(first).end(), mcs::kStatusBadXor, "xor_fault_reuse_first",
         [](FaultArchive& archive, uint32_t block) {
           return archive.blocks[block].codes.front().bit / 8;
         });
     XorGroup later;
     later.codes = {repeat_code(), repeat_code(), repeat_code(), reuse_code(3, 5)};
-    add(Builder(6).run(f(20.0f), 2).codes(later).end(), kStatusBadXor, "xor_fault_reuse_first",
+    add(Builder(6).run(f(20.0f), 2).codes(later).end(), mcs::kStatusBadXor, "xor_fault_reuse_first",
         [](FaultArchive& archive, uint32_t block) {
           return archive.blocks[block].codes.back().bit / 8;
         });
     XorGroup windowed = XorWriter(f(20.0f)).group({f(20.5f), f(20.25f)});
     XorGroup second;
     second.codes = {reuse_code(windowed.codes[0].len, 1)};
-    add(Builder(6).run(f(20.0f), 2).codes(windowed).codes(second).end(), kStatusBadXor,
+    add(Builder(6).run(f(20.0f), 2).codes(windowed).codes(second).end(), mcs::kStatusBadXor,
         "xor_fault_reuse_first", [](FaultArchive& archive, uint32_t block) {
           return archive.blocks[block].codes.back().bit / 8;
         });
@@ -576,7 +576,7 @@ FaultArchive build_faults(Bench& bench) {
     for (const XorCode& code : filled.codes) bits += code_bits(code);
     for (; bits % 8 != 1; ++bits) filled.codes.push_back(repeat_code());
     filled.pad = pad;
-    add(Builder(6).run(f(20.0f), 2).codes(filled).run(f(20.0f), 1).end(), kStatusBadXor,
+    add(Builder(6).run(f(20.0f), 2).codes(filled).run(f(20.0f), 1).end(), mcs::kStatusBadXor,
         "xor_fault_pad_bit", [](FaultArchive& archive, uint32_t block) {
           return archive.blocks[block].groups[0].end_offset - 1;
         });
@@ -652,7 +652,7 @@ FaultArchive build_faults(Bench& bench) {
 
   // tag 0x05 in a scaled-integer block
   std::vector<XorPlan> integer_plans = {
-      Builder(2).run(40, 3).end(), Builder(2).run(41, 2).raw({kTagXor, 0x01, 0x33, 0x10}).end(),
+      Builder(2).run(40, 3).end(), Builder(2).run(41, 2).raw({mcs::kTagXor, 0x01, 0x33, 0x10}).end(),
       Builder(2).run(42, 3).end()};
   chain_plans(integer_plans, 200000000, 0);
   std::vector<EncodedBlock> integer_blocks;
@@ -852,7 +852,7 @@ TB_TEST(xor_watchdog_slow) {
   bench.set_watchdog(400000);
 
   std::vector<XorPlan> plans;
-  plans.push_back(Builder(3).run(f(1.0f), 2).end());
+  plans.push_back(Builder(3).run(0, 2).end());
   {
     XorGroup group;
     group.codes.push_back(window_code(31, 1, 1));
@@ -864,7 +864,7 @@ TB_TEST(xor_watchdog_slow) {
     group.codes.assign(mcs::kMaxSamples, repeat_code());
     plans.push_back(Builder(5).codes(group).end());
   }
-  plans.push_back(Builder(3).run(f(1.0f), 2).end());
+  plans.push_back(Builder(3).run(0, 2).end());
   chain_plans(plans, 500000000, 0);
 
   std::vector<EncodedBlock> blocks;
@@ -978,7 +978,7 @@ TB_TEST(xor_job_start) {
     std::printf("%s\n%s\n", describe(run.completion).c_str(), describe(next.completion).c_str());
     check_cut_short(bench, host, run, mcs::kJobAborted);
     check_run(host, next);
-    bench.checks.equal(next.expected.status[0], kStatusBadXor,
+    bench.checks.equal(next.expected.status[0], mcs::kStatusBadXor,
                        "model status of the reuse-first block (test construction)");
   }
   bench.axi.on_read = nullptr;

@@ -171,7 +171,7 @@ EncodedBlock encode_plan(const XorPlan& plan, bool value_int) {
     const XorGroup& group = part.group;
     GroupSite site;
     site.offset = uint32_t(out.size());
-    out.push_back(kTagXor);
+    out.push_back(mcs::kTagXor);
     uint64_t count = group.count < 0 ? group.codes.size() : uint64_t(group.count);
     mcs::append_varint(out, count, group.count_padding, 3);
     BitWriter writer(out);

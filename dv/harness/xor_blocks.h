@@ -8,9 +8,6 @@
 
 namespace tb {
 
-constexpr uint8_t kTagXor = 0x05;
-constexpr uint8_t kStatusBadXor = 0x3B;
-
 struct XorCode {
   enum Kind : uint8_t { Repeat, Reuse, Window } kind = Repeat;
   uint8_t lead = 0;
