@@ -937,7 +937,7 @@ TB_TEST(xor_job_start) {
   {
     XorGroup reuse_first;
     reuse_first.codes = {reuse_code(1, 1), repeat_code()};
-    next_plans.push_back(Builder(2).codes(reuse_first).end());
+    next_plans.push_back(Builder(2).run(f(3.0f), 1).codes(reuse_first).end());
     next_plans.push_back(Builder(2).group({f(3.0f), f(3.0f), f(3.5f)}).end());
     XorGroup repeats;
     repeats.codes.assign(500, repeat_code());
