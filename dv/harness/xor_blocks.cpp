@@ -135,6 +135,8 @@ EncodedBlock encode_plan(const XorPlan& plan, bool value_int) {
     }
   };
 
+  // codes of the group in which tracking stopped, which the header's count must still cover
+  uint64_t untracked = 0;
   uint32_t group_index = 0;
   for (const Piece& part : plan.pieces) {
     if (part.kind == Piece::Raw) {
@@ -181,6 +183,8 @@ EncodedBlock encode_plan(const XorPlan& plan, bool value_int) {
     uint8_t len = 0;
     bool string_open = false;
     RepeatString string{RepeatString::Code, 0, 0, group_index, 0};
+    uint64_t coded = 0;
+    bool tracked_group = tracking;
     for (const XorCode& code : group.codes) {
       uint32_t at = writer.position();
       block.codes.push_back({at, code_bits(code), code.kind, group_index});
@@ -222,8 +226,10 @@ EncodedBlock encode_plan(const XorPlan& plan, bool value_int) {
       if (tracking) {
         value ^= code_pattern(code, lead, len);
         emit(1);
+        ++coded;
       }
     }
+    if (tracked_group && !tracking && count > coded) untracked = count - coded;
     if (string_open) {
       string.end = RepeatString::Count;
       block.strings.push_back(string);
@@ -251,7 +257,7 @@ EncodedBlock encode_plan(const XorPlan& plan, bool value_int) {
   header.value_type = value_int ? 1 : 0;
   header.quality_low = uint8_t(lowest);
   header.quality_high = uint8_t(lowest);
-  header.sample_count = uint32_t(block.samples.size());
+  header.sample_count = uint32_t(std::min<uint64_t>(block.samples.size() + untracked, mcs::kMaxSamples));
   for (size_t i = 0; i < block.samples.size(); ++i) {
     mcs::DecodedSample& sample = block.samples[i];
     if (early[i]) sample.quality = uint8_t(lowest);
