@@ -285,7 +285,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``xor_watchdog_slow``
      - a 65,535-sample block of one-bit reuse codes and a block of 65,535 repeat codes under a ``WATCHDOG`` of 712 cycles, both ending ``OK``
    * - ``xor_abort``, ``xor_job_start``
-     - host aborts at three depths into a job of long XOR groups, and aborts with a second job queued whose first group opens with a reuse code
+     - host aborts at three depths into a job of long XOR groups, after 2, 40 and 150 payload reads, and aborts with a second job queued whose first group opens with a reuse code
    * - ``xor_reset``
      - reset while the lanes decode XOR groups, three times, each followed by a clean job
    * - ``xor_random_jobs``
@@ -347,9 +347,9 @@ The ``throughput`` archive holds runs, literal groups, step changes and quality
 changes and no XOR group, which the test checks and prints.
 
 ``xor_rate`` builds 2,000 binary32 blocks of 500 to 1,500 samples each. The
-values move in steps of 1/16 and 40% of samples repeat the one before. 90% of
-the data segments are XOR groups of up to 400 codes, and the rest are runs and
-literal groups, with 2% step and 2% quality changes. It runs one value term and
+values move in steps of 1/16 and 40% of samples repeat the one before. XOR
+groups of up to 400 codes make 90% of the segments, runs 4%, literal groups 2%,
+and step and quality changes 2% each. It runs one value term and
 one time term that every zone map admits, under a fixed read latency of 200
 cycles. The figure is the number of samples over the cycles from the doorbell
 handshake to the rising edge of ``irq_o``. The test prints the code length
@@ -377,9 +377,9 @@ The figures below were measured with the make target named in each row.
      - ``make test`` (``pruning_measure``)
      - 6.07% of the archive
      - under 8%
-   * - structural detection, 1,000 blocks
+   * - structural detection, 1,000 blocks per job
      - ``make test`` (``fuzz_corpus``)
-     - 448 of 448 faulty blocks
+     - 903 of 903 faulty blocks, 212 of 212 with XOR groups
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:1:+blocks=20000``)
@@ -391,7 +391,7 @@ The figures below were measured with the make target named in each row.
      - 4.0 bytes per cycle
    * - XOR decode rate, eight lanes
      - ``make test`` (``xor_rate``)
-     - not yet measured on a design that decodes XOR groups
+     - 8.50 samples per cycle, with codes of 7.5 bits on average and 40% of them repeat codes
      - 7.0 samples per cycle
 
 Cover points

@@ -902,7 +902,7 @@ TB_TEST(xor_abort) {
   };
 
   uint16_t job_id = 0x5701;
-  for (uint64_t depth : {2u, 7u, 15u}) {
+  for (uint64_t depth : {2u, 40u, 150u}) {
     mcs::Job job = job_for(archive, job_id++);
     middle_value_term(job, archive);
     JobRun& run = host.submit(job);
@@ -960,7 +960,7 @@ TB_TEST(xor_job_start) {
   };
 
   uint16_t job_id = 0x5801;
-  for (uint64_t depth : {4u, 11u}) {
+  for (uint64_t depth : {4u, 150u}) {
     mcs::Job first = job_for(archive, job_id++);
     middle_value_term(first, archive);
     mcs::Job second = job_for(next_archive, job_id++);
@@ -997,7 +997,7 @@ TB_TEST(xor_reset) {
 
   for (unsigned round = 0; round < 3; ++round) {
     // reset while the lanes are inside bit-stream groups
-    unsigned depth = 4 + 5 * round;
+    unsigned depth = 4 + 48 * round;
     {
       Layout layout;
       layout.job_area = 0x40000000 + 0x2000000 * uint64_t(round);
