@@ -336,9 +336,9 @@ payload bytes read reach 8% of the archive.
 ``fuzz_corpus`` lets the model's fuzzer put one fault (bit flip, truncation,
 bad count or time reversal, and in blocks with XOR groups also faults of their
 codes, windows, counts, pad bits and length) into half of the blocks and
-recompute their CRCs. The corpus is two jobs of the given block count, one of
-scaled-integer blocks and one of binary32 blocks of which at least a quarter
-must hold XOR groups. The detection figure is the share of faulty blocks whose
+recompute their CRCs. The corpus is split into two jobs, the first half of
+the blocks scaled-integer and the second half binary32, of which at least a
+quarter must hold XOR groups. The detection figure is the share of faulty blocks whose
 status equals the model's, over both jobs and over the blocks with XOR groups
 alone, and every miss is printed. ``make test`` runs both the 1,000-block
 corpus and the full corpus of 20,000 blocks.
@@ -377,9 +377,9 @@ The figures below were measured with the make target named in each row.
      - ``make test`` (``pruning_measure``)
      - 6.07% of the archive
      - under 8%
-   * - structural detection, 1,000 blocks per job
+   * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
-     - 903 of 903 faulty blocks, 212 of 212 with XOR groups
+     - 464 of 464 faulty blocks, 116 of 116 with XOR groups
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:1:+blocks=20000``)

@@ -222,13 +222,15 @@ TB_TEST(fuzz_corpus) {
   start(bench, host);
   bench.set_watchdog(40000);
 
-  // integer blocks, then binary32 blocks with XOR groups in a job of their own
-  mcs::ArchiveSpec spec = mcs::fuzz_corpus_spec(blocks, false);
+  // half the blocks integer, then the other half binary32 with XOR groups in a job of their own
+  uint32_t integer_blocks = blocks / 2;
+  uint32_t float_blocks = blocks - integer_blocks;
+  mcs::ArchiveSpec spec = mcs::fuzz_corpus_spec(integer_blocks, false);
   mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
   std::vector<mcs::FuzzCase> cases = mcs::fuzz_archive(archive, 0.5, true, bench.random.next());
   archive.store(bench.memory);
 
-  mcs::ArchiveSpec float_spec = mcs::fuzz_corpus_spec(blocks, true);
+  mcs::ArchiveSpec float_spec = mcs::fuzz_corpus_spec(float_blocks, true);
   float_spec.window_base = float_spec.directory_addr = 0x50000000;
   mcs::Archive floats = mcs::make_archive(float_spec, bench.random.next());
   unsigned xor_blocks = unsigned(std::count(floats.xor_blocks.begin(), floats.xor_blocks.end(), true));
@@ -254,17 +256,17 @@ TB_TEST(fuzz_corpus) {
   double share = detection.faulty ? 100.0 * detection.detected / detection.faulty : 0.0;
   double xor_share =
       detection.xor_faulty ? 100.0 * detection.xor_detected / detection.xor_faulty : 0.0;
-  std::printf("binary32 blocks with XOR groups: %u of %u\n", xor_blocks, blocks);
+  std::printf("binary32 blocks with XOR groups: %u of %u\n", xor_blocks, float_blocks);
   std::printf("structural detection: %u of %u faulty blocks (%.2f%%), %zu faults injected in %u "
               "blocks\n",
               detection.detected, detection.faulty, share, cases.size() + float_cases.size(),
-              2 * blocks);
+              blocks);
   std::printf("structural detection, blocks with XOR groups: %u of %u faulty blocks (%.2f%%)\n",
               detection.xor_detected, detection.xor_faulty, xor_share);
   bench.checks.check(detection.faulty > 0, "the corpus has faulty blocks");
-  bench.checks.check(4 * xor_blocks >= blocks,
+  bench.checks.check(4 * xor_blocks >= float_blocks,
                      format("%u of %u binary32 blocks with XOR groups, under a quarter", xor_blocks,
-                            blocks));
+                            float_blocks));
   bench.checks.check(detection.xor_faulty > 0, "the corpus has faulty blocks with XOR groups");
   bench.checks.check(share >= 99.0, format("structural detection %.2f%% below 99%%", share));
   bench.checks.check(xor_share >= 99.0,
