@@ -30,7 +30,7 @@ module mcs_lane_xor
   localparam int unsigned AheadWidth = WindowIndexWidth + 1;
   localparam int unsigned FetchCountWidth = $clog2(FetchBytes + 1);
   localparam int unsigned ZeroWidth = $clog2(ValueWidth + 1);
-  localparam int unsigned ReadBytes = WindowBytes + FetchBytes;
+  localparam int unsigned ReadBytes = (1 << AheadWidth) + FetchBytes;
   localparam logic [AheadWidth-1:0] LineLocal = AheadWidth'(LineBytes);
   localparam logic [AheadWidth-1:0] WindowLocal = AheadWidth'(WindowBytes);
   localparam logic [BitPositionWidth-1:0] NoLimit = '1;
@@ -84,6 +84,7 @@ module mcs_lane_xor
   logic [SpanWidth-1:0] span;
   logic [SpanWidth-1:0] shift;
   logic ready;
+  logic advance;
   logic step;
   logic pad_go;
 
@@ -94,6 +95,7 @@ module mcs_lane_xor
   status_e fault;
   logic last_code;
   logic ended_by_one;
+  logic [(1<<ZeroWidth)-1:0] string_stop;
   logic at_boundary;
   logic string_ends;
   logic [RepeatCountWidth-1:0] string_total;
@@ -128,7 +130,6 @@ module mcs_lane_xor
   assign free = OccupancyWidth'(BitWindowBits) - occupancy_q;
   assign room = (free >= OccupancyWidth'(8 * FetchBytes)) ? FetchCountWidth'(FetchBytes)
                                                           : FetchCountWidth'(free[OccupancyWidth-1:3]);
-  // a code past the last line's end is cut by the length and shifts in zeros
   assign filled = occupancy_q + OccupancyWidth'(8 * take);
   assign take = (phase_q != BitCodes) ? '0 : (fetch_count_q < room) ? fetch_count_q : room;
 
@@ -145,7 +146,7 @@ module mcs_lane_xor
 
   always_comb begin
     logic [ReadBytes-1:0][7:0] padded;
-    padded = {(FetchBytes * 8)'(0), window_data_i};
+    padded = {((ReadBytes - WindowBytes) * 8)'(0), window_data_i};
     read_bytes = padded[read_index+:FetchBytes];
     if (read_index >= data_end) begin
       read_count = '0;
@@ -197,10 +198,12 @@ module mcs_lane_xor
     end
   end
 
-  assign ready  = (occupancy_q >= OccupancyWidth'(LongestCode)) || exhausted;
-  assign step   = (phase_q == BitCodes) && ready && credit_i && !halt_i;
+  assign ready = (occupancy_q >= OccupancyWidth'(LongestCode)) || exhausted;
+  // a halt takes priority at the registers, which keeps the timeout port off the shift
+  assign advance = (phase_q == BitCodes) && ready && credit_i;
+  assign step = advance && !halt_i;
   assign pad_go = (phase_q == BitPad) && credit_i && !halt_i;
-  assign shift  = step ? span : '0;
+  assign shift = advance ? span : '0;
 
   // faults, in the order the bits are examined
   always_comb begin
@@ -213,7 +216,8 @@ module mcs_lane_xor
   end
 
   // a string that a one ends is only complete once that one is read
-  assign ended_by_one = bits_q[zeros] && !last_code && !at_boundary;
+  assign string_stop  = (1 << ZeroWidth)'(bits_q[ValueWidth:0]);
+  assign ended_by_one = string_stop[zeros] && !last_code && !at_boundary;
 
   always_comb begin
     bad_xor  = 1'b0;
@@ -353,6 +357,7 @@ module mcs_lane_xor
       end else if (phase_q != BitIdle) begin
         position_q <= position_q + BitPositionWidth'(shift);
         bits_q <= (bits_q | placed) >> shift;
+        // a code cut past the last line's end shifts in zeros and empties the window
         occupancy_q <= (filled > OccupancyWidth'(shift)) ? filled - OccupancyWidth'(shift) : '0;
         fetch_count_q <= read_count;
         ahead_q <= read_index - (pop_o ? LineLocal : '0);
