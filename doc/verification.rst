@@ -383,7 +383,7 @@ The figures below were measured with the make target named in each row.
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:1:+blocks=20000``)
-     - 8,954 of 8,954 faulty blocks
+     - 9,052 of 9,052 faulty blocks, 2,311 of 2,311 with XOR groups
      - 99%
    * - decode lane rate on runs
      - ``make test`` (``unit-lane``)
