@@ -285,7 +285,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``xor_watchdog_slow``
      - a 65,535-sample block of one-bit reuse codes and a block of 65,535 repeat codes under a ``WATCHDOG`` of 712 cycles, both ending ``OK``
    * - ``xor_abort``, ``xor_job_start``
-     - host aborts at three depths into a job of long XOR groups, after 2, 40 and 150 payload reads, and aborts with a second job queued whose first group opens with a reuse code
+     - host aborts at three depths into a job of long XOR groups, after the first payload reads and once 3 and 12 candidates have their status, and aborts with a second job queued whose first group opens with a reuse code
    * - ``xor_reset``
      - reset while the lanes decode XOR groups, three times, each followed by a clean job
    * - ``xor_random_jobs``

@@ -902,17 +902,27 @@ TB_TEST(xor_abort) {
   };
 
   uint16_t job_id = 0x5701;
-  for (uint64_t depth : {2u, 40u, 150u}) {
+  // after the first payload reads, then once 3 and 12 candidates have their status
+  for (unsigned depth : {0u, 3u, 12u}) {
     mcs::Job job = job_for(archive, job_id++);
     middle_value_term(job, archive);
     JobRun& run = host.submit(job);
     uint64_t start_reads = payload_reads;
-    bench.wait([&] { return payload_reads >= start_reads + depth; }, 400000, "payload reads");
-    bench.tick(uint32_t(bench.random.range(50, 400)));
+    auto statuses = [&] {
+      unsigned written = 0;
+      for (uint32_t k = 0; k < run.job.block_count; ++k) {
+        uint64_t addr = run.job.status_addr + k;
+        written += bench.writes.status_writes(addr) != 0 &&
+                   bench.memory.read_u8(addr) != mcs::kStatusPruned;
+      }
+      return written;
+    };
+    bench.wait([&] { return payload_reads >= start_reads + 2 && statuses() >= depth; }, 400000,
+               "payload reads and status bytes");
+    bench.tick(uint32_t(bench.random.range(20, 200)));
     bench.write(reg::kAbort, kAbortRequest | run.sq_index);
     host.wait_done(run);
-    std::printf("abort after %llu payload reads: %s\n", (unsigned long long)depth,
-                describe(run.completion).c_str());
+    std::printf("abort after %u status bytes: %s\n", depth, describe(run.completion).c_str());
     bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code after abort");
     check_cut_short(bench, host, run, mcs::kJobAborted);
   }
