@@ -312,7 +312,12 @@ when its last beat arrives. Under the abort policy the job then ends with
 ``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts
 the engine instead, so a late payload below that limit is contained by the decode
 watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
-already decoding.
+already decoding. A nonzero ``WATCHDOG`` must be larger than the longest time
+that the memory takes from the AR handshake of a read to its last beat,
+including the time that read spends behind the other 15 reads, or a healthy
+block can time out. With the 200-cycle memory of the testbench the smallest
+such value is 712 cycles (200 cycles of latency and 512 beats of the other
+reads).
 
 Job descriptor
 --------------
