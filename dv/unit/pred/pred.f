@@ -4,6 +4,8 @@ rtl/pred/mcs_float_key.sv
 rtl/pred/mcs_div64.sv
 rtl/pred/mcs_pred_setup.sv
 rtl/pred/mcs_bucket_cursor.sv
+rtl/pred/mcs_pred_eval.sv
+rtl/pred/mcs_piece_walk.sv
 rtl/pred/mcs_pred_lane.sv
 rtl/pred/mcs_piece_span.sv
 rtl/pred/mcs_result_build.sv
