@@ -18,6 +18,8 @@ module mcs_div64
   localparam int unsigned Steps = TimeWidth;
   localparam int unsigned ShortSteps = SampleCountWidth + 1;
   localparam int unsigned SkipSteps = Steps - ShortSteps;
+  localparam int unsigned SmallSteps = 8;
+  localparam int unsigned SmallSkipSteps = Steps - SmallSteps;
   localparam int unsigned StepWidth = $clog2(Steps);
   localparam int unsigned PartialWidth = TimeWidth + 1;
   localparam int unsigned StepSegment = 16;
@@ -47,6 +49,7 @@ module mcs_div64
   logic [TimeWidth-1:0] start_dividend;
   logic [TimeWidth-1:0] start_divisor;
   logic start_short;
+  logic start_small;
 
   logic [PartialWidth-1:0] partial;
   logic [PartialWidth:0] difference;
@@ -71,11 +74,19 @@ module mcs_div64
   end
 
   assign start = (state_q == DivIdle) && grant_found;
-  assign start_dividend = dividend_i[grant_index];
-  assign start_divisor = divisor_i[grant_index];
+  // with one requester the one-bit index could pass the end of the operand array, so it is not used
+  if (Requesters == 1) begin : g_single
+    assign start_dividend = dividend_i[0];
+    assign start_divisor  = divisor_i[0];
+  end else begin : g_shared
+    assign start_dividend = dividend_i[grant_index];
+    assign start_divisor  = divisor_i[grant_index];
+  end
 
-  // a quotient below 2^17 has zero digits above, so those steps are skipped
+  // a quotient below 2^17 has zero digits above, so those steps are skipped, and most cuts of
+  // the lanes give a quotient below 2^8, which skips further
   assign start_short = (start_dividend >> ShortSteps) < start_divisor;
+  assign start_small = (start_dividend >> SmallSteps) < start_divisor;
 
   always_comb begin
     grant = '0;
@@ -119,7 +130,13 @@ module mcs_div64
       rsp_valid_q <= '0;
       if (start) begin
         state_q <= DivBusy;
-        step_q <= start_short ? StepWidth'(SkipSteps) : '0;
+        if (start_small) begin
+          step_q <= StepWidth'(SmallSkipSteps);
+        end else if (start_short) begin
+          step_q <= StepWidth'(SkipSteps);
+        end else begin
+          step_q <= '0;
+        end
         owner_q <= grant_index;
         priority_q <= (grant_index == OwnerWidth'(Requesters - 1)) ? '0 : grant_index + 1'b1;
       end else if (state_q == DivBusy) begin
@@ -135,8 +152,16 @@ module mcs_div64
   always_ff @(posedge clk_i) begin
     if (start) begin
       divisor_negated_q <= start_negated;
-      remainder_q <= start_short ? (start_dividend >> ShortSteps) : '0;
-      quotient_q <= start_short ? (start_dividend << SkipSteps) : start_dividend;
+      if (start_small) begin
+        remainder_q <= start_dividend >> SmallSteps;
+        quotient_q  <= start_dividend << SmallSkipSteps;
+      end else if (start_short) begin
+        remainder_q <= start_dividend >> ShortSteps;
+        quotient_q  <= start_dividend << SkipSteps;
+      end else begin
+        remainder_q <= '0;
+        quotient_q  <= start_dividend;
+      end
     end else if (state_q == DivBusy) begin
       remainder_q <= next_remainder;
       quotient_q  <= {quotient_q[TimeWidth-2:0], digit};
@@ -167,6 +192,6 @@ module mcs_div64
   busy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
     state_q == DivBusy
-  ) |-> ##[ShortSteps:Steps] (state_q == DivIdle));
+  ) |-> ##[SmallSteps:Steps] (state_q == DivIdle));
 
 endmodule
