@@ -503,18 +503,47 @@ module mcs_top
   end
 
   // shared divider
-  mcs_div64 #(
+  logic divider_req_valid;
+  logic [TimeWidth-1:0] divider_dividend;
+  logic [TimeWidth-1:0] divider_divisor;
+  logic divider_req_ready;
+  logic divider_rsp_valid;
+  logic [TimeWidth-1:0] divider_quotient;
+  logic [TimeWidth-1:0] divider_remainder;
+
+  mcs_div_port #(
     .Requesters(Lanes)
+  ) u_div_port (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .req_valid_i    (div_req_valid),
+    .dividend_i     (div_dividend),
+    .divisor_i      (div_divisor),
+    .req_ready_o    (div_req_ready),
+    .rsp_valid_o    (div_rsp_valid),
+    .quotient_o     (div_quotient),
+    .remainder_o    (div_remainder),
+    .div_req_valid_o(divider_req_valid),
+    .div_dividend_o (divider_dividend),
+    .div_divisor_o  (divider_divisor),
+    .div_req_ready_i(divider_req_ready),
+    .div_rsp_valid_i(divider_rsp_valid),
+    .div_quotient_i (divider_quotient),
+    .div_remainder_i(divider_remainder)
+  );
+
+  mcs_div64 #(
+    .Requesters(1)
   ) u_div64 (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
-    .req_valid_i(div_req_valid),
-    .dividend_i (div_dividend),
-    .divisor_i  (div_divisor),
-    .req_ready_o(div_req_ready),
-    .rsp_valid_o(div_rsp_valid),
-    .quotient_o (div_quotient),
-    .remainder_o(div_remainder)
+    .req_valid_i(divider_req_valid),
+    .dividend_i (divider_dividend),
+    .divisor_i  (divider_divisor),
+    .req_ready_o(divider_req_ready),
+    .rsp_valid_o(divider_rsp_valid),
+    .quotient_o (divider_quotient),
+    .remainder_o(divider_remainder)
   );
 
   // reorder and merge

@@ -1,6 +1,7 @@
 rtl/pred/mcs_pred_pkg.sv
 rtl/pred/mcs_float_key.sv
 rtl/pred/mcs_div64.sv
+rtl/pred/mcs_div_port.sv
 rtl/pred/mcs_pred_setup.sv
 rtl/pred/mcs_bucket_cursor.sv
 rtl/pred/mcs_pred_eval.sv

@@ -3,3 +3,8 @@ div64_TOP := tb_div64
 div64_FILES := dv/unit/div64/div64.f
 div64_CPP := dv/unit/div64/div64_main.cpp
 div64_ARGS := +divisions=20000
+UNIT_TESTS += div_port
+div_port_TOP := tb_div_port
+div_port_FILES := dv/unit/div64/div_port.f
+div_port_CPP := dv/unit/div64/div_port_main.cpp
+div_port_ARGS := +divisions=20000
