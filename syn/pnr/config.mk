@@ -47,6 +47,7 @@ die_edge_mcs_reorder = 192
 die_edge_mcs_merge = 72
 die_edge_mcs_agg_lane = 76
 die_edge_mcs_div64 = 32
+die_edge_mcs_div_port = 40
 die_edge_mcs_part_arbiter = 16
 # the synchronizer needs only room for the supply mesh
 die_edge_mcs_rst_sync = 10
