@@ -28,7 +28,8 @@ lies inside one of the unit tops below, which are all instantiated by
    * - ``mcs_lane``
      - decode lane (window, predecode, parse, decode, extract)
    * - ``mcs_pred_lane``
-     - predicate lane (term setup, float key)
+     - predicate lane (term setup, evaluation pipeline, piece walk, bucket
+       cursor, float key)
    * - ``mcs_piece_span``
      - piece spans of a lane slice
    * - ``mcs_result_build``
@@ -37,6 +38,9 @@ lies inside one of the unit tops below, which are all instantiated by
      - aggregate lane
    * - ``mcs_div64``
      - shared 64-bit divider
+   * - ``mcs_div_port``
+     - divider port (registered requests and grant, held division, registered
+       response)
    * - ``mcs_part_arbiter``
      - order of interval records and bucket partials into the result queue
    * - ``mcs_result_queue``
@@ -167,6 +171,9 @@ and placed by the flow with a halo of 2 um.
    * - ``mcs_div64``
      - 1,178
      - 32 x 32 um
+   * - ``mcs_div_port``
+     - 1,437
+     - 40 x 40 um
    * - ``mcs_part_arbiter``
      - 488
      - 16 x 16 um
@@ -229,7 +236,11 @@ Results
 
 Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
 given in its row, which was the latest commit when its run started, with the
-default ``PNR_THREADS`` of 4. The synthesized cell count comes from
+default ``PNR_THREADS`` of 4. The rows of ``mcs_pred_lane``, ``mcs_div64`` and
+``mcs_div_port`` were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT``
+from the working tree on the revision in the row. For ``mcs_pred_lane`` that
+tree also held the divider changes of the next commits, which lie outside the
+unit. The synthesized cell count comes from
 ``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
 and include buffers and hold cells but no tap, fill or decap cells. The cell
 area also includes the macros. Slack is the worst slack in picoseconds, so a
@@ -306,11 +317,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``023d66a``
+     - ``9f3ee29``
      - 40,448
-     - 60,879
+     - 59,353
      - 0
-     - 7,257.3
+     - 7,137.1
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -338,11 +349,19 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_div64``
-     - ``622733d``
-     - 1,794
-     - 3,334
+     - ``c506fcf``
+     - 1,954
+     - 3,490
      - 0
-     - 356.9
+     - 370.7
+     - 0
+     - 0
+   * - ``mcs_div_port``
+     - ``c506fcf``
+     - 1,327
+     - 3,216
+     - 0
+     - 344.3
      - 0
      - 0
    * - ``mcs_part_arbiter``
@@ -446,10 +465,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,267.53 / 0
      - 16.42 / 0
    * - ``mcs_pred_lane``
-     - 168.37 / 0
-     - 52.72 / 0
-     - 721.99 / 0
-     - 16.73 / 0
+     - 173.20 / 0
+     - 40.89 / 0
+     - 702.29 / 0
+     - 13.81 / 0
    * - ``mcs_piece_span``
      - 687.27 / 0
      - 35.20 / 0
@@ -466,10 +485,15 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 800.67 / 0
      - 17.84 / 0
    * - ``mcs_div64``
-     - 312.94 / 0
-     - 97.43 / 0
-     - 718.96 / 0
-     - 18.99 / 0
+     - 340.92 / 0
+     - 94.98 / 0
+     - 829.44 / 0
+     - 19.88 / 0
+   * - ``mcs_div_port``
+     - 1,514.06 / 0
+     - 51.88 / 0
+     - 1,710.86 / 0
+     - 17.09 / 0
    * - ``mcs_part_arbiter``
      - 749.75 / 0
      - 102.98 / 0
@@ -561,6 +585,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - equivalent
      - 48 checks, 0 failed
      - pass
+   * - ``mcs_div_port``
+     - equivalent
+     - 72 checks, 0 failed
+     - pass
    * - ``mcs_part_arbiter``
      - equivalent
      - 72 checks, 0 failed
@@ -634,9 +662,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``u_decode.time_high_q[0]``
      - ``u_decode.ordered_q[298]``
    * - ``mcs_pred_lane``
-     - 168.37
-     - ``b_parts_q[32]``
-     - ``c_span_q[62]``
+     - 173.20
+     - ``u_eval.b_parts_q[16]``
+     - ``u_eval.c_span_q[62]``
    * - ``mcs_piece_span``
      - 687.27
      - ``s_word_q[273]``
@@ -650,9 +678,13 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``sum_q[0]``
      - ``sum_q[59]``
    * - ``mcs_div64``
-     - 312.94
-     - ``req_valid_i[0]``
-     - ``quotient_q[7]``
+     - 340.92
+     - ``req_valid_i[5]``
+     - ``step_q[5]``
+   * - ``mcs_div_port``
+     - 1,514.06
+     - ``req_valid_i[3]``
+     - ``held_dividend_q[49]``
    * - ``mcs_part_arbiter``
      - 749.75
      - ``sum_valid_i``
@@ -697,7 +729,13 @@ The following checks were not run, or not run in full.
   in their row. The RTL of the other units did not change up to ``908d827``.
   After it only ``mcs_pred_lane`` and ``mcs_div64`` changed (and the
   predicate package gained two functions that no other unit uses), and both
-  were laid out again on the revision in their row.
+  were laid out again. The predicate lane was then split into
+  ``mcs_pred_eval`` and ``mcs_piece_walk``, the divider gained its 8-step
+  division and ``mcs_div_port`` was added, and these three unit tops were
+  laid out again on the revision in their row.
+* ``mcs_top`` connects ``mcs_div64`` with one requester, the divider port,
+  while its unit layout uses the default of eight requesters, whose grant
+  and operand multiplexer the top no longer uses.
 * Paths between units are not timed. Each unit sees its neighbours only
   through the port delays of the SDC, so the sum of the delays on the two
   sides of a port is not checked against the period.

@@ -6,9 +6,26 @@ Every lane slice has one ``mcs_pred_lane``. It takes the decode lane's
 ``pred_out_t`` words in time order to the interval builder and the aggregate
 lane. A run whose samples all see the same term results passes as one piece.
 A run that a time-term edge crosses is cut into pieces at the edges, and the
-cut positions come from the ``mcs_div64`` shared by all lanes. The lane also
-keeps the bucket cursor of the current block, cuts matching pieces at bucket
-edges and tags every piece with its bucket position.
+cut positions come from the ``mcs_div64`` shared by all lanes, reached through
+the divider port ``mcs_div_port``. The lane also keeps the bucket cursor of
+the current block, cuts matching pieces at bucket edges and tags every piece
+with its bucket position.
+
+``mcs_pred_lane`` contains three modules and no logic of its own beyond the
+flush that an abort or a job start raises:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mcs_pred_setup``
+     - registered term bounds, edges and their sort, product masks
+   * - ``mcs_pred_eval``
+     - pipeline stages A to C and the element handshake
+   * - ``mcs_piece_walk``
+     - stage D with the split decision, the piece walk and its divisions, the
+       bucket cursor with the cuts by addition, and the output word
 
 Job setup
 ---------
@@ -57,7 +74,10 @@ Pipeline
 
 The lane is a four-stage elastic pipeline followed by a registered output.
 Each stage holds one element and advances when the stage after it is empty or
-advancing, so elements without a split pass at one per cycle.
+advancing, so elements without a split pass at one per cycle. Stages A to C
+lie in ``mcs_pred_eval`` and hand stage C's element, match bits, term hits,
+second sample time, ``t_last`` and edge compares to ``mcs_piece_walk``, which
+holds stage D and returns its ready.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +153,8 @@ these steps:
    bucket edge the cursor steps, and the cuts by addition below take over
    while the rest of the piece still reaches the next bucket edge.
 
-A cut takes 27 cycles when the divider is free. Edges that fall between the
+A cut takes 22 cycles when the divider is free and the quotient is below
+2^8, and 31 cycles for a larger quotient. Edges that fall between the
 same two samples are skipped, so a run crossing
 ``k`` distinct term edges costs at most ``k`` divisions for them. A quotient
 that would leave no sample for the rest of the run can only come from an
@@ -188,9 +209,10 @@ later.
      - one cycle for the cursor step, taken when a later piece starts past
        the edge
    * - inside a matching piece, the first of the piece
-     - one division, 27 cycles with the divider free
+     - one division, 22 cycles with the divider free and a quotient below 2^8
    * - inside a matching piece, the second for a new step
-     - one more division, 21 cycles with the divider free
+     - one more division, 16 cycles with the divider free and a quotient
+       below 2^8
    * - inside a matching piece, any further one
      - one cycle
 
@@ -211,19 +233,58 @@ then.
 Shared divider
 --------------
 
+The eight lanes reach the divider through ``mcs_div_port``, which registers
+their requests and grant and holds one division for ``mcs_div64``. In
+``mcs_top`` the divider has the port as its only requester.
+
+The port registers the lanes' ``req_valid_i`` every cycle. From the registered
+requests it grants one lane, round-robin from the lane after the last one
+granted, and the registered grant is that lane's ``req_ready_o``. The lane's
+operands are taken in the cycle of the grant through a multiplexer selected by
+the registered grant, and are held until the divider takes them. A grant is
+given only when the held division is empty or is taken by the divider in the
+same cycle, so the next division waits in the port while the divider works and
+starts in the divider's first idle cycle. A lane that withdrew its request
+after an abort can still receive a grant, which then transfers nothing. The
+port registers the divider's response with the lane that owns it, so the lane
+sees its ``rsp_valid_o`` pulse one cycle after the divider's. A waiting lane
+sees at most seven other grants before its own.
+
 ``mcs_div64`` divides one 64-bit unsigned pair at a time by restoring shift
 and subtract, one quotient bit per cycle. A grant is given only while the
 divider is idle, round-robin from the requester after the last one granted,
 so a waiting requester sees at most ``Requesters - 1`` other grants before its
 own. When the dividend shifted right by 17 is below the divisor, the quotient
 is below 2^17 and its upper 47 digits are zero, so the divider starts with the
-partial remainder already shifted in and runs 17 steps instead of 64. The
-lanes only ask for such quotients, because a piece holds at most 65,535
-samples. The response pulses on ``rsp_valid_o`` of the owner 18 cycles after
-the grant for a short quotient and 65 cycles after it otherwise, and
-``quotient_o`` and ``remainder_o`` hold the result until the next division
-ends. A zero divisor gives an all-ones quotient and the dividend as
-remainder.
+partial remainder already shifted in and runs 17 steps instead of 64. When the
+dividend shifted right by 8 is below the divisor, it runs 8 steps. The lanes
+only ask for quotients below 2^17, because a piece holds at most 65,535
+samples, and a cut with fewer than 256 samples before its edge gives a
+quotient below 2^8. ``quotient_o`` and ``remainder_o`` hold the result until
+the next division ends. A zero divisor gives an all-ones quotient and the
+dividend as remainder.
+
+.. list-table:: Latency in cycles with the divider free
+   :header-rows: 1
+
+   * - Quotient
+     - ``mcs_div64``, grant to response
+     - ``mcs_div_port``, request to grant
+     - ``mcs_div_port``, grant to response
+   * - below 2^8
+     - 9
+     - 2
+     - 11
+   * - below 2^17
+     - 18
+     - 2
+     - 20
+   * - any other
+     - 65
+     - 2
+     - 67
+
+Both modules share the ports below on the requester side.
 
 .. list-table::
    :header-rows: 1
@@ -246,6 +307,25 @@ remainder.
    * - ``quotient_o``, ``remainder_o``
      - out
      - shared result, valid with the pulse
+
+``mcs_div_port`` drives the divider through the ports below, which connect
+to a ``mcs_div64`` with one requester.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``div_req_valid_o``, ``div_dividend_o``, ``div_divisor_o``
+     - out
+     - the held division, all three from registers
+   * - ``div_req_ready_i``
+     - in
+     - the divider takes the held division
+   * - ``div_rsp_valid_i``, ``div_quotient_i``, ``div_remainder_i``
+     - in
+     - the divider's result, registered once more on its way to the lanes
 
 Predicate lane ports
 --------------------
@@ -290,6 +370,18 @@ gaps between requests, and a reset in mid-division. It checks that no
 waiting requester sees more than three other grants before its own, that
 every response comes within 66 cycles of its grant, and within 18 cycles for
 a quotient below 2^17.
+
+The same folder holds the testbench of the divider port (``make
+unit-div_port``), which drives eight requesters into ``mcs_div_port`` and a
+``mcs_div64`` with one requester and takes the expected values from C++ in the
+same way. It adds quotients on both sides of 2^8, a run of divisions from one
+requester alone, requests withdrawn before their grant as an abort does, and
+a batch of 800 divisions from all requesters with quotients from 2^8 to 2^12.
+It checks the grant and response rules above, the latencies of the table for
+every division that found the divider free, that a transfer waits no more
+than one full division of another requester (132 cycles), and that the batch
+takes no more than 18 cycles per division plus 24, so the divider never idles
+while a division waits.
 
 ``dv/unit/pred`` runs the predicate lane, the divider, the piece span stage,
 the interval builder, the aggregate lane, the partial arbiter and the result
@@ -339,14 +431,20 @@ the run going.
      - Checks
      - Failed
    * - ``make unit-div64``
-     - seed 1, 20,000 random divisions, 14,738 of them with a quotient below
+     - seed 1, 20,000 random divisions, 14,906 of them with a quotient below
        2^17
-     - 1,416,761
+     - 1,175,519
+     - 0
+   * - ``make unit-div_port``
+     - seed 1, 20,000 random divisions, 2,109 requests withdrawn, 329
+       divisions with the divider free (183 with a quotient below 2^8), 800
+       divisions in 14,404 cycles
+     - 586,118
      - 0
    * - ``make unit-pred``
-     - seed 1, 400 random jobs and 18 directed bucket jobs, 77 aborted,
-       20,802 partials compared
-     - 250,935
+     - seed 1, 426 jobs (400 of them random), 79 aborted, 26,268 partials
+       compared
+     - 294,431
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each
