@@ -448,5 +448,5 @@ the run going.
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each
-     - 740,241 to 977,788 per seed
+     - 802,531 to 1,008,795 per seed
      - 0
