@@ -19,7 +19,7 @@ def load(table):
 def copy_tree(root, destination):
     if os.path.exists(destination):
         shutil.rmtree(destination)
-    ignore = shutil.ignore_patterns("build", ".git")
+    ignore = shutil.ignore_patterns("build", "build-*", ".git")
     shutil.copytree(root, destination, ignore=ignore)
 
 
