@@ -8,4 +8,5 @@ rtl/core/mcs_pkg.sv
 -f rtl/commit/commit.f
 -f rtl/err/err.f
 -f rtl/wr_dma/wr_dma.f
+rtl/core/mcs_lane_slice.sv
 rtl/core/mcs_top.sv

@@ -88,9 +88,6 @@ module mcs_top
   logic dispatch_idle;
 
   // lane slices
-  logic [Lanes-1:0] elem_valid;
-  elem_t [Lanes-1:0] elem;
-  logic [Lanes-1:0] elem_ready;
   logic [Lanes-1:0] lane_busy;
   logic [Lanes-1:0] lane_block_start;
   logic [Lanes-1:0][PayloadPosWidth-1:0] lane_block_number;
@@ -99,17 +96,6 @@ module mcs_top
   logic [Lanes-1:0][PayloadPosWidth-1:0] lane_timeout_number;
   logic [Lanes-1:0] lane_skip_valid;
   payload_skip_t [Lanes-1:0] lane_skip;
-  logic [Lanes-1:0] pred_valid;
-  pred_out_t [Lanes-1:0] pred_out;
-  logic [Lanes-1:0] pred_ready;
-  logic [Lanes-1:0] build_ready;
-  logic [Lanes-1:0] agg_lane_ready;
-  logic [Lanes-1:0] record_push_valid;
-  record_t [Lanes-1:0] record_push;
-  logic [Lanes-1:0] record_push_ready;
-  logic [Lanes-1:0] summary_push_valid;
-  summary_t [Lanes-1:0] summary_push;
-  logic [Lanes-1:0] summary_push_ready;
   logic [Lanes-1:0] queue_record_valid;
   record_t [Lanes-1:0] queue_record;
   logic [Lanes-1:0] queue_record_pop;
@@ -117,10 +103,6 @@ module mcs_top
   summary_t [Lanes-1:0] queue_summary;
   logic [Lanes-1:0] queue_summary_pop;
   logic [Lanes-1:0][7:0] queue_level;
-  // the watchdog no longer looks at result queue stalls
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Lanes-1:0] queue_stall;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // shared divider
   logic [Lanes-1:0] div_req_valid;
@@ -354,9 +336,9 @@ module mcs_top
 
   // lane slices
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    mcs_lane #(
+    mcs_lane_slice #(
       .Cfg(Cfg)
-    ) u_lane (
+    ) u_slice (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_i           (job),
@@ -372,133 +354,26 @@ module mcs_top
       .line_free_o     (line_free[lane]),
       .verdict_valid_i (verdict_valid[lane]),
       .verdict_ok_i    (verdict_ok[lane]),
-      .elem_valid_o    (elem_valid[lane]),
-      .elem_o          (elem[lane]),
-      .elem_ready_i    (elem_ready[lane]),
       .busy_o          (lane_busy[lane]),
       .block_start_o   (lane_block_start[lane]),
       .block_number_o  (lane_block_number[lane]),
       .starved_o       (lane_starved[lane]),
       .skip_valid_o    (lane_skip_valid[lane]),
-      .skip_o          (lane_skip[lane])
-    );
-
-    mcs_pred_lane #(
-      .Cfg(Cfg)
-    ) u_pred_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .job_i          (job),
-      .job_start_i    (job_start),
-      .abort_i        (abort),
-      .elem_valid_i   (elem_valid[lane]),
-      .elem_i         (elem[lane]),
-      .elem_ready_o   (elem_ready[lane]),
-      .div_req_valid_o(div_req_valid[lane]),
-      .div_dividend_o (div_dividend[lane]),
-      .div_divisor_o  (div_divisor[lane]),
-      .div_req_ready_i(div_req_ready[lane]),
-      .div_rsp_valid_i(div_rsp_valid[lane]),
-      .div_quotient_i (div_quotient),
-      .div_remainder_i(div_remainder),
-      .out_valid_o    (pred_valid[lane]),
-      .out_o          (pred_out[lane]),
-      .out_ready_i    (pred_ready[lane])
-    );
-
-    logic span_valid;
-    mcs_pred_pkg::span_word_t span_word;
-    logic part_valid;
-    record_t part;
-    logic part_ready;
-    logic build_valid;
-    record_t build_record;
-    logic build_record_ready;
-
-    mcs_piece_span u_piece_span (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job_start_i(job_start),
-      .abort_i    (abort),
-      .in_valid_i (pred_valid[lane]),
-      .in_i       (pred_out[lane]),
-      .in_ready_o (pred_ready[lane]),
-      .out_valid_o(span_valid),
-      .out_o      (span_word),
-      .out_ready_i(build_ready[lane] & agg_lane_ready[lane])
-    );
-
-    mcs_result_build #(
-      .Cfg(Cfg)
-    ) u_result_build (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .job_start_i(job_start),
-      .abort_i    (abort),
-      .in_valid_i (span_valid & agg_lane_ready[lane]),
-      .in_i       (span_word),
-      .in_ready_o (build_ready[lane]),
-      .rec_valid_o(build_valid),
-      .rec_o      (build_record),
-      .rec_ready_i(build_record_ready)
-    );
-
-    mcs_agg_lane #(
-      .Cfg(Cfg)
-    ) u_agg_lane (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .job_i       (job),
-      .job_start_i (job_start),
-      .abort_i     (abort),
-      .in_valid_i  (span_valid & build_ready[lane]),
-      .in_i        (span_word),
-      .in_ready_o  (agg_lane_ready[lane]),
-      .sum_valid_o (summary_push_valid[lane]),
-      .sum_o       (summary_push[lane]),
-      .sum_ready_i (summary_push_ready[lane]),
-      .part_valid_o(part_valid),
-      .part_o      (part),
-      .part_ready_i(part_ready)
-    );
-
-    mcs_part_arbiter u_part_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .flush_i     (abort | job_start),
-      .rec_valid_i (build_valid),
-      .rec_i       (build_record),
-      .rec_ready_o (build_record_ready),
-      .part_valid_i(part_valid),
-      .part_i      (part),
-      .part_ready_o(part_ready),
-      .sum_valid_i (summary_push_valid[lane]),
-      .sum_ready_i (summary_push_ready[lane]),
-      .push_valid_o(record_push_valid[lane]),
-      .push_o      (record_push[lane]),
-      .push_ready_i(record_push_ready[lane])
-    );
-
-    mcs_result_queue #(
-      .Cfg(Cfg)
-    ) u_result_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .flush_i         (abort | job_start),
-      .rec_valid_i     (record_push_valid[lane]),
-      .rec_i           (record_push[lane]),
-      .rec_ready_o     (record_push_ready[lane]),
-      .sum_valid_i     (summary_push_valid[lane]),
-      .sum_i           (summary_push[lane]),
-      .sum_ready_o     (summary_push_ready[lane]),
+      .skip_o          (lane_skip[lane]),
+      .div_req_valid_o (div_req_valid[lane]),
+      .div_dividend_o  (div_dividend[lane]),
+      .div_divisor_o   (div_divisor[lane]),
+      .div_req_ready_i (div_req_ready[lane]),
+      .div_rsp_valid_i (div_rsp_valid[lane]),
+      .div_quotient_i  (div_quotient),
+      .div_remainder_i (div_remainder),
       .head_rec_valid_o(queue_record_valid[lane]),
       .head_rec_o      (queue_record[lane]),
       .head_rec_pop_i  (queue_record_pop[lane]),
       .head_sum_valid_o(queue_summary_valid[lane]),
       .head_sum_o      (queue_summary[lane]),
       .head_sum_pop_i  (queue_summary_pop[lane]),
-      .level_o         (queue_level[lane]),
-      .stall_o         (queue_stall[lane])
+      .level_o         (queue_level[lane])
     );
   end
 

@@ -1,0 +1,408 @@
+module mcs_lane_slice
+  import mcs_pkg::*;
+  import mcs_pred_pkg::*;
+#(
+  parameter mcs_cfg_t Cfg = DefaultCfg,
+  localparam int unsigned QueueLevelWidth = 8
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  job_t                                job_i,
+  input  logic                                job_start_i,
+  input  logic                                abort_i,
+  input  logic                                timeout_i,
+  input  logic          [PayloadPosWidth-1:0] timeout_number_i,
+  input  logic                                block_valid_i,
+  input  block_t                              block_i,
+  output logic                                block_ready_o,
+  input  logic                                beat_valid_i,
+  input  lane_beat_t                          beat_i,
+  output logic                                line_free_o,
+  input  logic                                verdict_valid_i,
+  input  logic                                verdict_ok_i,
+  output logic                                busy_o,
+  output logic                                block_start_o,
+  output logic          [PayloadPosWidth-1:0] block_number_o,
+  output logic                                starved_o,
+  output logic                                skip_valid_o,
+  output payload_skip_t                       skip_o,
+  output logic                                div_req_valid_o,
+  output logic          [      TimeWidth-1:0] div_dividend_o,
+  output logic          [      TimeWidth-1:0] div_divisor_o,
+  input  logic                                div_req_ready_i,
+  input  logic                                div_rsp_valid_i,
+  input  logic          [      TimeWidth-1:0] div_quotient_i,
+  input  logic          [      TimeWidth-1:0] div_remainder_i,
+  output logic                                head_rec_valid_o,
+  output record_t                             head_rec_o,
+  input  logic                                head_rec_pop_i,
+  output logic                                head_sum_valid_o,
+  output summary_t                            head_sum_o,
+  input  logic                                head_sum_pop_i,
+  output logic          [QueueLevelWidth-1:0] level_o
+);
+
+  localparam int unsigned PartCountWidth = 2;
+
+  logic flush;
+
+  // decode lane to predicate lane
+  logic elem_valid;
+  elem_t elem;
+  logic elem_ready;
+  logic pred_elem_valid;
+  elem_t pred_elem;
+  logic pred_elem_ready;
+
+  // predicate lane to span stage
+  logic pred_valid;
+  pred_out_t pred_out;
+  logic pred_ready;
+  logic span_in_valid;
+  pred_out_t span_in;
+  logic span_in_ready;
+
+  // span stage fork
+  logic span_valid;
+  span_word_t span_word;
+  logic span_ready;
+  logic build_fork_ready;
+  logic agg_fork_ready;
+  logic build_in_valid;
+  span_word_t build_in;
+  logic build_ready;
+  logic agg_in_valid;
+  span_word_t agg_in;
+  logic agg_lane_ready;
+
+  // records and partials to the arbiter
+  logic build_valid;
+  record_t build_record;
+  logic build_record_ready;
+  logic rec_valid;
+  record_t rec;
+  logic rec_ready;
+  logic agg_part_valid;
+  record_t agg_part;
+  logic agg_part_ready;
+  logic part_valid;
+  record_t part;
+  logic part_ready;
+
+  // summaries and the partials ahead of them
+  logic agg_sum_valid;
+  summary_t summary_push;
+  logic agg_sum_ready;
+  logic summary_push_valid;
+  logic summary_push_ready;
+  logic part_enter;
+  logic part_leave;
+  logic [PartCountWidth-1:0] part_older_q;
+  logic [PartCountWidth-1:0] part_younger_q;
+
+  logic record_push_valid;
+  record_t record_push;
+  logic record_push_ready;
+
+  assign flush = abort_i || job_start_i;
+
+  // decode lane
+  mcs_lane #(
+    .Cfg(Cfg)
+  ) u_lane (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .job_i           (job_i),
+    .job_start_i     (job_start_i),
+    .abort_i         (abort_i),
+    .timeout_i       (timeout_i),
+    .timeout_number_i(timeout_number_i),
+    .block_valid_i   (block_valid_i),
+    .block_i         (block_i),
+    .block_ready_o   (block_ready_o),
+    .beat_valid_i    (beat_valid_i),
+    .beat_i          (beat_i),
+    .line_free_o     (line_free_o),
+    .verdict_valid_i (verdict_valid_i),
+    .verdict_ok_i    (verdict_ok_i),
+    .elem_valid_o    (elem_valid),
+    .elem_o          (elem),
+    .elem_ready_i    (elem_ready),
+    .busy_o          (busy_o),
+    .block_start_o   (block_start_o),
+    .block_number_o  (block_number_o),
+    .starved_o       (starved_o),
+    .skip_valid_o    (skip_valid_o),
+    .skip_o          (skip_o)
+  );
+
+  mcs_skid #(
+    .data_t(elem_t)
+  ) u_elem_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (elem_valid),
+    .in_i       (elem),
+    .in_ready_o (elem_ready),
+    .out_valid_o(pred_elem_valid),
+    .out_o      (pred_elem),
+    .out_ready_i(pred_elem_ready)
+  );
+
+  // predicate lane
+  mcs_pred_lane #(
+    .Cfg(Cfg)
+  ) u_pred_lane (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .job_i          (job_i),
+    .job_start_i    (job_start_i),
+    .abort_i        (abort_i),
+    .elem_valid_i   (pred_elem_valid),
+    .elem_i         (pred_elem),
+    .elem_ready_o   (pred_elem_ready),
+    .div_req_valid_o(div_req_valid_o),
+    .div_dividend_o (div_dividend_o),
+    .div_divisor_o  (div_divisor_o),
+    .div_req_ready_i(div_req_ready_i),
+    .div_rsp_valid_i(div_rsp_valid_i),
+    .div_quotient_i (div_quotient_i),
+    .div_remainder_i(div_remainder_i),
+    .out_valid_o    (pred_valid),
+    .out_o          (pred_out),
+    .out_ready_i    (pred_ready)
+  );
+
+  mcs_skid #(
+    .data_t(pred_out_t)
+  ) u_pred_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (pred_valid),
+    .in_i       (pred_out),
+    .in_ready_o (pred_ready),
+    .out_valid_o(span_in_valid),
+    .out_o      (span_in),
+    .out_ready_i(span_in_ready)
+  );
+
+  // span stage
+  mcs_piece_span u_piece_span (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_i),
+    .in_valid_i (span_in_valid),
+    .in_i       (span_in),
+    .in_ready_o (span_in_ready),
+    .out_valid_o(span_valid),
+    .out_o      (span_word),
+    .out_ready_i(span_ready)
+  );
+
+  // Each branch offers the word only while the other branch's skid has room. Both readies are
+  // flops, so neither valid waits on a unit in the same cycle, and a skid's ready falls only
+  // after it takes a word, so a branch offer is held until taken.
+  assign span_ready = build_fork_ready && agg_fork_ready;
+
+  mcs_skid #(
+    .data_t(span_word_t)
+  ) u_build_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (span_valid && agg_fork_ready),
+    .in_i       (span_word),
+    .in_ready_o (build_fork_ready),
+    .out_valid_o(build_in_valid),
+    .out_o      (build_in),
+    .out_ready_i(build_ready)
+  );
+
+  mcs_skid #(
+    .data_t(span_word_t)
+  ) u_agg_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (span_valid && build_fork_ready),
+    .in_i       (span_word),
+    .in_ready_o (agg_fork_ready),
+    .out_valid_o(agg_in_valid),
+    .out_o      (agg_in),
+    .out_ready_i(agg_lane_ready)
+  );
+
+  // interval builder
+  mcs_result_build #(
+    .Cfg(Cfg)
+  ) u_result_build (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .job_start_i(job_start_i),
+    .abort_i    (abort_i),
+    .in_valid_i (build_in_valid),
+    .in_i       (build_in),
+    .in_ready_o (build_ready),
+    .rec_valid_o(build_valid),
+    .rec_o      (build_record),
+    .rec_ready_i(build_record_ready)
+  );
+
+  mcs_skid #(
+    .data_t(record_t)
+  ) u_record_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (build_valid),
+    .in_i       (build_record),
+    .in_ready_o (build_record_ready),
+    .out_valid_o(rec_valid),
+    .out_o      (rec),
+    .out_ready_i(rec_ready)
+  );
+
+  // aggregate lane
+  mcs_agg_lane #(
+    .Cfg(Cfg)
+  ) u_agg_lane (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_i       (job_i),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_i),
+    .in_valid_i  (agg_in_valid),
+    .in_i        (agg_in),
+    .in_ready_o  (agg_lane_ready),
+    .sum_valid_o (agg_sum_valid),
+    .sum_o       (summary_push),
+    .sum_ready_i (agg_sum_ready),
+    .part_valid_o(agg_part_valid),
+    .part_o      (agg_part),
+    .part_ready_i(agg_part_ready)
+  );
+
+  mcs_skid #(
+    .data_t(record_t)
+  ) u_part_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush),
+    .in_valid_i (agg_part_valid),
+    .in_i       (agg_part),
+    .in_ready_o (agg_part_ready),
+    .out_valid_o(part_valid),
+    .out_o      (part),
+    .out_ready_i(part_ready)
+  );
+
+  // The arbiter orders partials by the summary, which the aggregate lane loads once its last
+  // partial has left. That partial may still sit in the skid, so the summary is held back
+  // until every partial taken before it has gone to the arbiter. Partials that leave the lane
+  // while a summary waits belong to the next block and are counted apart.
+  assign part_enter = agg_part_valid && agg_part_ready;
+  assign part_leave = part_valid && part_ready;
+  assign summary_push_valid = agg_sum_valid && (part_older_q == '0);
+  assign agg_sum_ready = summary_push_ready && (part_older_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_older_q   <= '0;
+      part_younger_q <= '0;
+    end else if (flush) begin
+      part_older_q   <= '0;
+      part_younger_q <= '0;
+    end else if (summary_push_valid && summary_push_ready) begin
+      part_older_q   <= part_younger_q + PartCountWidth'(part_enter);
+      part_younger_q <= '0;
+    end else begin
+      part_older_q <= part_older_q - PartCountWidth'(part_leave) +
+          PartCountWidth'(part_enter && !agg_sum_valid);
+      part_younger_q <= part_younger_q + PartCountWidth'(part_enter && agg_sum_valid);
+    end
+  end
+
+  // partial arbiter and result queue
+  mcs_part_arbiter u_part_arbiter (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .rec_valid_i (rec_valid),
+    .rec_i       (rec),
+    .rec_ready_o (rec_ready),
+    .part_valid_i(part_valid),
+    .part_i      (part),
+    .part_ready_o(part_ready),
+    .sum_valid_i (summary_push_valid),
+    .sum_ready_i (summary_push_ready),
+    .push_valid_o(record_push_valid),
+    .push_o      (record_push),
+    .push_ready_i(record_push_ready)
+  );
+
+  mcs_result_queue #(
+    .Cfg(Cfg)
+  ) u_result_queue (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .flush_i         (flush),
+    .rec_valid_i     (record_push_valid),
+    .rec_i           (record_push),
+    .rec_ready_o     (record_push_ready),
+    .sum_valid_i     (summary_push_valid),
+    .sum_i           (summary_push),
+    .sum_ready_o     (summary_push_ready),
+    .head_rec_valid_o(head_rec_valid_o),
+    .head_rec_o      (head_rec_o),
+    .head_rec_pop_i  (head_rec_pop_i),
+    .head_sum_valid_o(head_sum_valid_o),
+    .head_sum_o      (head_sum_o),
+    .head_sum_pop_i  (head_sum_pop_i),
+    .level_o         (level_o),
+    // verilator lint_off PINCONNECTEMPTY
+    // the watchdog no longer looks at result queue stalls
+    .stall_o         ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // fork
+  fork_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    span_valid && !span_ready |=> span_valid && $stable(
+    span_word
+  ));
+
+  fork_branches_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    span_valid && span_ready |-> build_fork_ready && agg_fork_ready);
+
+  // records to the queue
+  record_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    record_push_valid && !record_push_ready |=> record_push_valid);
+
+  // summary ordering
+  summary_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    summary_push_valid && !summary_push_ready |=> summary_push_valid && $stable(
+    summary_push
+  ));
+
+  partials_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_valid == ((part_older_q != '0) || (part_younger_q != '0)));
+
+  partials_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(part_older_q) + 32'(part_younger_q) <= 32'd2);
+
+  younger_only_behind_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_younger_q != '0 |-> agg_sum_valid);
+
+  older_partial_leaves_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_leave |-> part_older_q != '0);
+
+endmodule
