@@ -59,6 +59,7 @@ report_tns > $out/tns.rpt
 # lanes and macro tiles merge); asynchronous set and clear pins are kept apart
 # because layout builds a tree for the reset
 proc unit_of {name} {
+  if {[regexp {^(g_lane\[[0-9]+\]\.u_slice\.[A-Za-z0-9_]+)\.} $name -> unit]} { return $unit }
   if {[regexp {^(g_lane\[[0-9]+\]\.[A-Za-z0-9_]+)\.} $name -> unit]} { return $unit }
   if {[regexp {^([A-Za-z0-9_]+)\.} $name -> unit]} { return $unit }
   if {[string match {*/*} $name]} { return mcs_top }
