@@ -104,6 +104,10 @@ TOP_TESTS_MEASURE := \
   throughput:2 \
   throughput:3 \
   throughput:4 \
+  throughput:5 \
+  throughput:6 \
+  throughput:7 \
+  throughput:8 \
   fuzz_corpus:1:+blocks=20000
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
