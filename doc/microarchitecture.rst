@@ -2,9 +2,10 @@ Mineral-CSE microarchitecture
 =============================
 
 The engine is one clock domain. ``mcs_top`` instantiates one module per unit
-and connects them by name. The lane slice (decoder, predicate lane, interval
-builder, aggregate lane and result queue) is replicated ``Cfg.lanes`` times,
-and nothing else is. Widths and record layouts are in ``mcs_pkg``.
+and connects them by name. The lane slice (``mcs_lane_slice``: decoder,
+predicate lane, span stage, interval builder, aggregate lane, partial arbiter
+and result queue) is replicated ``Cfg.lanes`` times, and nothing else is.
+Widths and record layouts are in ``mcs_pkg``.
 
 .. code-block:: text
 
@@ -208,6 +209,113 @@ Result queue
 ``mcs_fifo`` and the summaries in a four-entry ``mcs_fifo``. ``level`` is the
 record count. ``stall`` is high while the record FIFO is full. It is flushed
 on ``abort`` and on ``job_start``.
+
+Lane slice
+~~~~~~~~~~
+
+``mcs_lane_slice`` connects the units of one lane, and ``mcs_top``
+instantiates it once per lane as ``g_lane[i].u_slice``. The shared divider
+stays in ``mcs_top``, so its request and response wires pass through the
+slice's ports as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Unit
+   * - ``timeout_i``, ``timeout_number_i``, ``block_*``, ``beat_*``,
+       ``line_free_o``, ``verdict_*``, ``busy_o``, ``block_start_o``,
+       ``block_number_o``, ``starved_o``, ``skip_*``
+     - ``mcs_lane``
+   * - ``div_*``
+     - ``mcs_pred_lane``
+   * - ``head_rec_*``, ``head_sum_*``, ``level_o``
+     - ``mcs_result_queue``
+
+Each stream between two units of the slice passes through an ``mcs_skid``
+buffer of two entries. Its ``in_ready`` is the inverse of the spare entry's
+valid flop, and its output comes straight from the main entry, so a valid or
+ready crosses at most one unit between flops. The buffer takes a word in
+every cycle in which its output moves, so the slice still carries one element
+per cycle. The spare entry fills only in a cycle where the output stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From
+     - To
+     - Buffer
+     - Added latency
+   * - elements
+     - ``mcs_lane``
+     - ``mcs_pred_lane``
+     - ``u_elem_skid``
+     - 1 cycle
+   * - predicate words
+     - ``mcs_pred_lane``
+     - ``mcs_piece_span``
+     - ``u_pred_skid``
+     - 1 cycle
+   * - span words
+     - ``mcs_piece_span``
+     - ``mcs_result_build``
+     - ``u_build_skid``
+     - 1 cycle
+   * - span words
+     - ``mcs_piece_span``
+     - ``mcs_agg_lane``
+     - ``u_agg_skid``
+     - 1 cycle
+   * - records
+     - ``mcs_result_build``
+     - ``mcs_part_arbiter``
+     - ``u_record_skid``
+     - 1 cycle
+   * - partials
+     - ``mcs_agg_lane``
+     - ``mcs_part_arbiter``
+     - ``u_part_skid``
+     - 1 cycle
+   * - records and partials
+     - ``mcs_part_arbiter``
+     - ``mcs_result_queue``
+     - none
+     - none
+   * - summaries
+     - ``mcs_agg_lane``
+     - ``mcs_result_queue``
+     - none
+     - none
+
+An element therefore reaches the result queue four cycles later than in a
+slice without buffers as a record or a partial, and three cycles later as a
+summary, which may in addition wait for a partial as described below. The
+last two streams need no buffer because the result queue's ``rec_ready_o``
+and ``sum_ready_o`` are compares of its FIFO levels. The arbiter is the only
+logic between that level and the record and partial buffers, and it forms
+``push_valid_o`` from the buffers' output flops.
+
+The span word forks to the two span buffers. It is taken when both have
+room, and each buffer is offered the word only while the other has room, so
+both take it in the same cycle. Both conditions are flops, and a buffer's
+ready falls only after it takes a word, so an offer to one branch is held
+until it is taken.
+
+The arbiter places a partial by the summary, which the aggregate lane loads
+once its last partial of the block has left (see `Partials`_). With the
+partial buffer in between, that partial may still be waiting when the summary
+is loaded, so the slice holds the summary back from the queue and the
+arbiter until every partial that left the aggregate lane before the summary
+was loaded has gone to the arbiter. Two counters of up to two partials each
+track the buffer: partials ahead of the waiting summary, and partials that
+left the aggregate lane while a summary was waiting, which belong to the next
+block. When the summary enters the queue, the second count becomes the
+first.
+
+``abort`` and ``job_start`` clear every buffer and both counters. A word
+offered to a buffer in such a cycle is taken if the buffer has room and is
+dropped.
 
 Reorder
 ~~~~~~~

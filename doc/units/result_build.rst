@@ -9,10 +9,13 @@ slice's result queue, the records and partials through ``mcs_part_arbiter``.
 
 Both need the time extent of each piece, so one ``mcs_piece_span`` per slice
 computes it once and hands every word to the two units together as a
-``span_word_t``. The top level offers a word to each unit only while the other
-is ready, and neither ``in_ready_o`` depends on its own ``in_valid_i``, so the
-fork cannot lock up. A full result queue stalls the last stage of a unit and,
-through the fork, the span stage and the predicate lane.
+``span_word_t``. The lane slice forks the word into two skid buffers, one in
+front of each unit, and the span stage sees the word taken when both buffers
+have room. The records and partials reach the arbiter through a skid buffer
+each. A full result queue stalls the last stage of a unit, then its buffers
+fill and the stall reaches the span stage and the predicate lane. The
+buffers and the fork are described with the lane slice in the
+microarchitecture chapter.
 
 Piece span
 ----------
@@ -193,8 +196,10 @@ has not, in three bits that an assertion keeps from wrapping.
    * - ``RecordInterval``
      - no partial is taken in the same cycle
 
-A waiting summary belongs to a block whose partials have all left, because
-the aggregate lane loads it only then. The rules therefore keep every partial
+A waiting summary belongs to a block whose partials have all been taken,
+because the aggregate lane loads it only once its partial register is empty,
+and the lane slice offers it to the arbiter and the queue only once the
+partial buffer holds no partial that left before it. The rules therefore keep every partial
 of block ``k`` after the ``RecordBlockEnd`` of block ``k - 1`` and before that
 of block ``k``. Intervals and partials of one block may interleave. A block
 end waits for its summary, and the summary FIFO drains through block ends
@@ -205,7 +210,8 @@ Abort and job start
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
 block accumulators, the open partial, the arbiter's count and the output
-registers of all units. Words offered while ``abort_i`` is high are taken and
+registers of all units, and the lane slice clears its skid buffers in the
+same cycle. Words offered to a unit while ``abort_i`` is high are taken and
 dropped.
 
 Assumptions
