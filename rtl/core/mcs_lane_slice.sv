@@ -42,8 +42,6 @@ module mcs_lane_slice
   output logic          [QueueLevelWidth-1:0] level_o
 );
 
-  localparam int unsigned PartCountWidth = 2;
-
   logic flush;
 
   // decode lane to predicate lane
@@ -97,8 +95,8 @@ module mcs_lane_slice
   logic summary_push_ready;
   logic part_enter;
   logic part_leave;
-  logic [PartCountWidth-1:0] part_older_q;
-  logic [PartCountWidth-1:0] part_younger_q;
+  logic part_older_q;
+  logic part_younger_q;
 
   logic record_push_valid;
   record_t record_push;
@@ -204,7 +202,7 @@ module mcs_lane_slice
 
   // Each branch offers the word only while the other branch's skid has room. Both readies are
   // flops, so neither valid waits on a unit in the same cycle, and a skid's ready falls only
-  // after it takes a word, so a branch offer is held until taken.
+  // after it catches a word, so a branch offer is held until taken.
   assign span_ready = build_fork_ready && agg_fork_ready;
 
   mcs_skid #(
@@ -300,28 +298,27 @@ module mcs_lane_slice
   );
 
   // The arbiter orders partials by the summary, which the aggregate lane loads once its last
-  // partial has left. That partial may still sit in the skid, so the summary is held back
-  // until every partial taken before it has gone to the arbiter. Partials that leave the lane
-  // while a summary waits belong to the next block and are counted apart.
+  // partial has left. That partial may still sit in the skid spare, so the summary is held back
+  // until it has gone to the arbiter. A partial caught in the spare while a summary waits
+  // belongs to the next block and is marked apart.
   assign part_enter = agg_part_valid && agg_part_ready;
   assign part_leave = part_valid && part_ready;
-  assign summary_push_valid = agg_sum_valid && (part_older_q == '0);
-  assign agg_sum_ready = summary_push_ready && (part_older_q == '0);
+  assign summary_push_valid = agg_sum_valid && !part_older_q;
+  assign agg_sum_ready = summary_push_ready && !part_older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      part_older_q   <= '0;
-      part_younger_q <= '0;
+      part_older_q   <= 1'b0;
+      part_younger_q <= 1'b0;
     end else if (flush) begin
-      part_older_q   <= '0;
-      part_younger_q <= '0;
+      part_older_q   <= 1'b0;
+      part_younger_q <= 1'b0;
     end else if (summary_push_valid && summary_push_ready) begin
-      part_older_q   <= part_younger_q + PartCountWidth'(part_enter);
-      part_younger_q <= '0;
+      part_older_q   <= part_younger_q || part_enter;
+      part_younger_q <= 1'b0;
     end else begin
-      part_older_q <= part_older_q - PartCountWidth'(part_leave) +
-          PartCountWidth'(part_enter && !agg_sum_valid);
-      part_younger_q <= part_younger_q + PartCountWidth'(part_enter && agg_sum_valid);
+      part_older_q   <= (part_older_q || (part_enter && !agg_sum_valid)) && !part_leave;
+      part_younger_q <= part_younger_q || (part_enter && agg_sum_valid && !part_leave);
     end
   end
 
@@ -391,18 +388,18 @@ module mcs_lane_slice
     summary_push
   ));
 
-  partials_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    part_valid == ((part_older_q != '0) || (part_younger_q != '0)));
+  spare_partial_marked_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(part_older_q && part_younger_q));
 
-  partials_bounded :
+  marked_partial_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(part_older_q) + 32'(part_younger_q) <= 32'd2);
+    part_older_q || part_younger_q |-> part_valid);
 
   younger_only_behind_summary :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part_younger_q != '0 |-> agg_sum_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_younger_q |-> agg_sum_valid);
 
   older_partial_leaves_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) part_leave |-> part_older_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    part_leave |-> part_older_q || (part_enter && !agg_sum_valid));
 
 endmodule

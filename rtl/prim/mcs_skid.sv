@@ -13,46 +13,38 @@ module mcs_skid #(
 );
 
   logic  take;
-  logic  out_free;
-  logic  main_load;
+  logic  catch;
 
-  // main entry drives the output, the spare catches the word taken in a stalled cycle
-  logic  main_valid_q;
-  data_t main_q;
+  // the spare holds the word taken in a cycle where the output stalled
   logic  spare_valid_q;
   data_t spare_q;
 
+  // A word passes straight through while the spare is empty, so the buffer adds no latency. Only
+  // the ready is cut, and the sender's valid and data come from its own output register.
   assign in_ready_o = !spare_valid_q;
   assign take = in_valid_i && in_ready_o;
-  assign out_free = !main_valid_q || out_ready_i;
-  assign main_load = out_free && (spare_valid_q || take);
+  assign catch = take && !out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
     end else if (flush_i) begin
-      main_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
-    end else if (out_free) begin
-      main_valid_q  <= spare_valid_q || take;
-      spare_valid_q <= 1'b0;
-    end else if (take) begin
+    end else if (catch) begin
       spare_valid_q <= 1'b1;
+    end else if (out_ready_i) begin
+      spare_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (main_load) begin
-      main_q <= spare_valid_q ? spare_q : in_i;
-    end
-    if (take && !out_free) begin
+    if (catch) begin
       spare_q <= in_i;
     end
   end
 
-  assign out_valid_o = main_valid_q;
-  assign out_o = main_q;
+  assign out_valid_o = spare_valid_q || in_valid_i;
+  assign out_o = spare_valid_q ? spare_q : in_i;
 
   // handshake checks, kept from synthesis front ends that take no implication
 `ifndef SYNTHESIS
@@ -68,8 +60,12 @@ module mcs_skid #(
     out_o
   ));
 
-  spare_behind_main :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_q |-> main_valid_q);
+  spare_only_on_stall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) $rose(
+    spare_valid_q
+  ) |-> $past(
+    in_valid_i && !out_ready_i
+  ));
 `endif
 
 endmodule
