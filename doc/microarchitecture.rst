@@ -233,11 +233,14 @@ slice's ports as they are.
      - ``mcs_result_queue``
 
 Each stream between two units of the slice passes through an ``mcs_skid``
-buffer of two entries. Its ``in_ready`` is the inverse of the spare entry's
-valid flop, and its output comes straight from the main entry, so a valid or
-ready crosses at most one unit between flops. The buffer takes a word in
-every cycle in which its output moves, so the slice still carries one element
-per cycle. The spare entry fills only in a cycle where the output stalls.
+buffer. Its ``in_ready`` is the inverse of the valid flop of its one spare
+entry, so no ready crosses a unit boundary without a flop. A word passes
+straight through while the spare is empty, and the spare catches it only in
+a cycle where the receiver stalls. Every sender of the slice drives its valid
+and payload from an output register, so a valid also crosses at most one
+unit between flops, and the buffer adds no latency. The spare and the
+receiver's input stage together hold two words, so the slice still carries
+one element per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -251,71 +254,69 @@ per cycle. The spare entry fills only in a cycle where the output stalls.
      - ``mcs_lane``
      - ``mcs_pred_lane``
      - ``u_elem_skid``
-     - 1 cycle
+     - none
    * - predicate words
      - ``mcs_pred_lane``
      - ``mcs_piece_span``
      - ``u_pred_skid``
-     - 1 cycle
+     - none
    * - span words
      - ``mcs_piece_span``
      - ``mcs_result_build``
      - ``u_build_skid``
-     - 1 cycle
+     - none
    * - span words
      - ``mcs_piece_span``
      - ``mcs_agg_lane``
      - ``u_agg_skid``
-     - 1 cycle
+     - none
    * - records
      - ``mcs_result_build``
      - ``mcs_part_arbiter``
      - ``u_record_skid``
-     - 1 cycle
+     - none
    * - partials
      - ``mcs_agg_lane``
      - ``mcs_part_arbiter``
      - ``u_part_skid``
-     - 1 cycle
+     - none
    * - records and partials
      - ``mcs_part_arbiter``
      - ``mcs_result_queue``
-     - none
+     - no buffer
      - none
    * - summaries
      - ``mcs_agg_lane``
      - ``mcs_result_queue``
-     - none
-     - none
+     - no buffer
+     - none, but may wait for a partial as described below
 
-An element therefore reaches the result queue four cycles later than in a
-slice without buffers as a record or a partial, and three cycles later as a
-summary, which may in addition wait for a partial as described below. The
+The buffers pass words straight through because a lane's credit returns
+only when its block commits, so latency in the slice lengthens the credit
+round trip. A buffer that also registers its output adds a cycle per
+boundary, four from element to record, and lowered the ``throughput`` test
+on seeds 1 to 4 by 0.07 to 0.13 GB/s, to below 10.0 GB/s on two of them. The
 last two streams need no buffer because the result queue's ``rec_ready_o``
 and ``sum_ready_o`` are compares of its FIFO levels. The arbiter is the only
-logic between that level and the record and partial buffers, and it forms
-``push_valid_o`` from the buffers' output flops.
+logic between that level and the record and partial buffers.
 
 The span word forks to the two span buffers. It is taken when both have
 room, and each buffer is offered the word only while the other has room, so
 both take it in the same cycle. Both conditions are flops, and a buffer's
-ready falls only after it takes a word, so an offer to one branch is held
+ready falls only after it catches a word, so an offer to one branch is held
 until it is taken.
 
 The arbiter places a partial by the summary, which the aggregate lane loads
-once its last partial of the block has left (see `Partials`_). With the
-partial buffer in between, that partial may still be waiting when the summary
-is loaded, so the slice holds the summary back from the queue and the
-arbiter until every partial that left the aggregate lane before the summary
-was loaded has gone to the arbiter. Two counters of up to two partials each
-track the buffer: partials ahead of the waiting summary, and partials that
-left the aggregate lane while a summary was waiting, which belong to the next
-block. When the summary enters the queue, the second count becomes the
-first.
+once its last partial of the block has left (see `Partials`_). That partial
+may still wait in the spare of the partial buffer when the summary is
+loaded, so the slice holds the summary back from the queue and the arbiter
+until it has gone to the arbiter. A flag marks a partial in the spare as
+ahead of the waiting summary, and a second flag marks one caught while a
+summary waits, which belongs to the next block. When the summary enters the
+queue, the second flag becomes the first.
 
-``abort`` and ``job_start`` clear every buffer and both counters. A word
-offered to a buffer in such a cycle is taken if the buffer has room and is
-dropped.
+``abort`` and ``job_start`` clear every spare and both flags. A word offered
+to a buffer in such a cycle and taken by it is dropped.
 
 Reorder
 ~~~~~~~

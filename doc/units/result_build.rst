@@ -12,9 +12,9 @@ computes it once and hands every word to the two units together as a
 ``span_word_t``. The lane slice forks the word into two skid buffers, one in
 front of each unit, and the span stage sees the word taken when both buffers
 have room. The records and partials reach the arbiter through a skid buffer
-each. A full result queue stalls the last stage of a unit, then its buffers
-fill and the stall reaches the span stage and the predicate lane. The
-buffers and the fork are described with the lane slice in the
+each. A full result queue stalls the last stage of a unit, then the spares of
+its buffers fill and the stall reaches the span stage and the predicate lane.
+The buffers and the fork are described with the lane slice in the
 microarchitecture chapter.
 
 Piece span
@@ -199,20 +199,21 @@ has not, in three bits that an assertion keeps from wrapping.
 A waiting summary belongs to a block whose partials have all been taken,
 because the aggregate lane loads it only once its partial register is empty,
 and the lane slice offers it to the arbiter and the queue only once the
-partial buffer holds no partial that left before it. The rules therefore keep every partial
-of block ``k`` after the ``RecordBlockEnd`` of block ``k - 1`` and before that
-of block ``k``. Intervals and partials of one block may interleave. A block
-end waits for its summary, and the summary FIFO drains through block ends
-already in the record FIFO, so the two waits cannot form a cycle.
+partial buffer holds no partial that left before it. The rules therefore keep
+every partial of block ``k`` after the ``RecordBlockEnd`` of block ``k - 1``
+and before that of block ``k``. Intervals and partials of one block may
+interleave. A block end waits for its summary, and the summary FIFO drains
+through block ends already in the record FIFO, so the two waits cannot form a
+cycle.
 
 Abort and job start
 -------------------
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
 block accumulators, the open partial, the arbiter's count and the output
-registers of all units, and the lane slice clears its skid buffers in the
-same cycle. Words offered to a unit while ``abort_i`` is high are taken and
-dropped.
+registers of all units, and the lane slice clears the spares of its skid
+buffers in the same cycle. Words offered to a unit while ``abort_i`` is high
+are taken and dropped.
 
 Assumptions
 -----------
