@@ -235,12 +235,12 @@ slice's ports as they are.
 Each stream between two units of the slice passes through an ``mcs_skid``
 buffer. Its ``in_ready`` is the inverse of the valid flop of its one spare
 entry, so no ready crosses a unit boundary without a flop. A word passes
-straight through while the spare is empty, and the spare catches it only in
-a cycle where the receiver stalls. Every sender of the slice drives its valid
-and payload from an output register, so a valid also crosses at most one
-unit between flops, and the buffer adds no latency. The spare and the
-receiver's input stage together hold two words, so the slice still carries
-one element per cycle.
+straight through while the spare is empty, and the spare catches it only in a
+cycle where the receiver stalls. Every sender of the slice drives its valid
+and payload from flops (or a FIFO read of flops), so a valid also crosses at
+most one unit between flops, and the buffer adds no latency. The spare and the
+receiver's input stage together hold two words, so the slice still carries one
+element per cycle.
 
 .. list-table::
    :header-rows: 1
