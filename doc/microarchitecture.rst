@@ -2,9 +2,10 @@ Mineral-CSE microarchitecture
 =============================
 
 The engine is one clock domain. ``mcs_top`` instantiates one module per unit
-and connects them by name. The lane slice (decoder, predicate lane, interval
-builder, aggregate lane and result queue) is replicated ``Cfg.lanes`` times,
-and nothing else is. Widths and record layouts are in ``mcs_pkg``.
+and connects them by name. The lane slice (``mcs_lane_slice``: decoder,
+predicate lane, span stage, interval builder, aggregate lane, partial arbiter
+and result queue) is replicated ``Cfg.lanes`` times, and nothing else is.
+Widths and record layouts are in ``mcs_pkg``.
 
 .. code-block:: text
 
@@ -208,6 +209,114 @@ Result queue
 ``mcs_fifo`` and the summaries in a four-entry ``mcs_fifo``. ``level`` is the
 record count. ``stall`` is high while the record FIFO is full. It is flushed
 on ``abort`` and on ``job_start``.
+
+Lane slice
+~~~~~~~~~~
+
+``mcs_lane_slice`` connects the units of one lane, and ``mcs_top``
+instantiates it once per lane as ``g_lane[i].u_slice``. The shared divider
+stays in ``mcs_top``, so its request and response wires pass through the
+slice's ports as they are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Unit
+   * - ``timeout_i``, ``timeout_number_i``, ``block_*``, ``beat_*``,
+       ``line_free_o``, ``verdict_*``, ``busy_o``, ``block_start_o``,
+       ``block_number_o``, ``starved_o``, ``skip_*``
+     - ``mcs_lane``
+   * - ``div_*``
+     - ``mcs_pred_lane``
+   * - ``head_rec_*``, ``head_sum_*``, ``level_o``
+     - ``mcs_result_queue``
+
+Each stream between two units of the slice passes through an ``mcs_skid``
+buffer. Its ``in_ready`` is the inverse of the valid flop of its one spare
+entry, so no ready crosses a unit boundary without a flop. A word passes
+straight through while the spare is empty, and the spare catches it only in a
+cycle where the receiver stalls. Every sender of the slice drives its valid
+and payload from flops (or a FIFO read of flops), so a valid also crosses at
+most one unit between flops, and the buffer adds no latency. The spare and the
+receiver's input stage together hold two words, so the slice still carries one
+element per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From
+     - To
+     - Buffer
+     - Added latency
+   * - elements
+     - ``mcs_lane``
+     - ``mcs_pred_lane``
+     - ``u_elem_skid``
+     - none
+   * - predicate words
+     - ``mcs_pred_lane``
+     - ``mcs_piece_span``
+     - ``u_pred_skid``
+     - none
+   * - span words
+     - ``mcs_piece_span``
+     - ``mcs_result_build``
+     - ``u_build_skid``
+     - none
+   * - span words
+     - ``mcs_piece_span``
+     - ``mcs_agg_lane``
+     - ``u_agg_skid``
+     - none
+   * - records
+     - ``mcs_result_build``
+     - ``mcs_part_arbiter``
+     - ``u_record_skid``
+     - none
+   * - partials
+     - ``mcs_agg_lane``
+     - ``mcs_part_arbiter``
+     - ``u_part_skid``
+     - none
+   * - records and partials
+     - ``mcs_part_arbiter``
+     - ``mcs_result_queue``
+     - no buffer
+     - none
+   * - summaries
+     - ``mcs_agg_lane``
+     - ``mcs_result_queue``
+     - no buffer
+     - none, but may wait for a partial as described below
+
+The buffers pass words straight through because a lane's credit returns
+only when its block commits, so latency in the slice lengthens the credit
+round trip. A buffer that also registers its output adds a cycle per
+boundary, four from element to record, and lowered the ``throughput`` test
+on seeds 1 to 4 by 0.07 to 0.13 GB/s, to below 10.0 GB/s on two of them. The
+last two streams need no buffer because the result queue's ``rec_ready_o``
+and ``sum_ready_o`` are compares of its FIFO levels. The arbiter is the only
+logic between that level and the record and partial buffers.
+
+The span word forks to the two span buffers. It is taken when both have
+room, and each buffer is offered the word only while the other has room, so
+both take it in the same cycle. Both conditions are flops, and a buffer's
+ready falls only after it catches a word, so an offer to one branch is held
+until it is taken.
+
+The arbiter places a partial by the summary, which the aggregate lane loads
+once its last partial of the block has left (see `Partials`_). That partial
+may still wait in the spare of the partial buffer when the summary is
+loaded, so the slice holds the summary back from the queue and the arbiter
+until it has gone to the arbiter. A flag marks a partial in the spare as
+ahead of the waiting summary, and a second flag marks one caught while a
+summary waits, which belongs to the next block. When the summary enters the
+queue, the second flag becomes the first.
+
+``abort`` and ``job_start`` clear every spare and both flags. A word offered
+to a buffer in such a cycle and taken by it is dropped.
 
 Reorder
 ~~~~~~~
