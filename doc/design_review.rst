@@ -8,7 +8,11 @@ keeps each failing case, its severity, the fix or the reason for none, and the
 test or run that covers it. Test names are those of the verification plan.
 The time bucket design and the decode watchdog, which changed the
 architecture after the first release, were reviewed the same way from the
-requirements and the design documents before their RTL was written.
+requirements and the design documents before their RTL was written. XOR
+groups were reviewed twice: the plan of the feature before its specification
+was written (rows X-1 to X-5), and the specification with the decode lane's
+bit-stream mode by a reviewer who worked from the requirements and the
+documents alone (rows XR-1 to XR-5).
 
 First review
 ------------
@@ -326,3 +330,112 @@ Review of time buckets and the decode watchdog
      - minor
      - Chapters updated, and the read timeout counts from the AR handshake.
      - ``watchdog_read_timeout``, ``dropped_read``, ``unit-rd_dma``
+
+Review of XOR groups
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X-1
+     - An encoder that codes every float group as XOR wherever it is shorter
+       turns two-sample literal groups into one-code-per-cycle groups of about
+       22 bits, and eight lanes fall toward 22 bytes per cycle on the
+       throughput archive.
+     - major
+     - The throughput archive keeps runs and literal groups only, as the
+       target's conditions describe. XOR content has its own figure in
+       samples per cycle.
+     - ``throughput`` (seeds 1 to 8, prints its segment mix and checks that
+       it holds no XOR group), ``xor_rate``
+   * - X-2
+     - A 96-bit zero count, a compare with the samples left, a length select
+       and a 96-bit shift in one cycle come to about 3.1 ns.
+     - major
+     - The zero count looks at the window's low 32 bits only, ``2 + len`` is
+       registered with the window, a registered flag says whether fewer than
+       32 codes are left, and refill bytes are placed at the occupancy before
+       the shift.
+     - ``make pnr-synth-mcs_lane`` and ``make pnr-mcs_lane`` (physical
+       design, decode lane)
+   * - X-3
+     - A group of 65,535 repeat codes or a block of 65,535 three-bit reuse
+       codes keeps a lane busy for thousands of cycles, and a watchdog that
+       counts busy cycles flags a legal block.
+     - major
+     - The watchdog keeps counting only cycles in which the lane is starved
+       for an issued read, in bit mode as in byte mode.
+     - ``xor_watchdog_slow``
+   * - X-4
+     - The bit window's refill runs ahead into the next line, the line that
+       holds the group's last code is released, and the end marker is
+       overwritten by a new burst before byte mode resumes.
+     - major
+     - The bit window reads ahead through a pointer of its own, and the byte
+       window and line release follow the consumed bit position rounded down
+       to a byte.
+     - ``xor_beat_end``, ``unit-lane`` (beat-end mix with a full input FIFO)
+   * - X-5
+     - A repeat string from byte 100 to 300 that crosses a bad beat is checked
+       only when it closes, so the model and the lane disagree between
+       ``TIME_ORDER`` and ``PAYLOAD_READ_ERROR``.
+     - minor
+     - A repeat string also ends at every beat boundary of the payload.
+     - ``xor_faults``, ``xor_faults_abort``, ``unit-lane``
+   * - XR-1
+     - A read error in the middle of a long group, or a zero or oversized XOR
+       count found in the check pipeline after the group was handed over,
+       leaves the bit decoder waiting for bytes that the discard may not
+       release, so the block never ends and the job hangs.
+     - major
+     - A recorded fault and every block start return the bit decoder to
+       idle, and the release rule of bit mode holds only while a group
+       decodes without fault. The normal discard then drops the lines.
+     - ``unit-lane`` (directed cases, each followed by a clean block in the
+       same lane), ``xor_faults``
+   * - XR-2
+     - The rate plan compared the lanes with their own input limit, but the
+       read port limits first. Codes averaging 32 bits or more with no
+       repeats cap eight lanes below 7.0 samples per cycle, and each group
+       costs a few cycles to enter and leave.
+     - major
+     - The rate figure is measured on a stated archive. The test prints its
+       code length distribution and repeat fraction, and the verification
+       plan gives the port bound and the cost of a group.
+     - ``xor_rate``
+   * - XR-3
+     - A pad bit of one found in the same cycle as the last code took that
+       code's place, so ``BAD_XOR`` hid a ``VALUE_RANGE`` that the
+       specification reports first (payload ``05 01 07 90 0F`` with minimum
+       and maximum 1.0).
+     - minor
+     - The pad fault travels as its own element behind the last code, after
+       that code's checks.
+     - ``unit-lane`` (directed case), ``xor_faults``
+   * - XR-4
+     - The specification did not say when a repeat string cut by the payload
+       length is complete, so two readings gave ``TRUNCATED`` at the string's
+       offset or at the payload length.
+     - minor
+     - A string cut inside a beat gives ``TRUNCATED`` at its own offset
+       without its checks. At a beat boundary the string ends first, and the
+       next code gives ``TRUNCATED`` at the payload length. The lane limits
+       its zero count by the payload length.
+     - ``model-selftest``, ``unit-lane`` (strings cut inside a beat and at its
+       end), ``xor_faults``
+   * - XR-5
+     - The byte-mode tables had no XOR tag, so the specification's own
+       example decoded as ``UNKNOWN_SEGMENT``, and repeat strings checked as
+       literal values would miss a timestamp that passes 2^64 only through
+       count times step.
+     - minor
+     - The predecode knows the XOR tag and its header length, an XOR header
+       ends its parse group, and repeat strings take the run path of the
+       check pipeline.
+     - ``xor_mixed``, ``xor_repeat_strings``, ``unit-lane``
