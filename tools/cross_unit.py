@@ -7,13 +7,14 @@ import re
 import sys
 
 ENDPOINT = re.compile(r"^(?:(max|min) )?Endpoint (\S+), slack (\S+), from (\S+)")
+SLICE_UNIT = re.compile(r"^(g_lane\[[0-9]+\]\.u_slice\.[A-Za-z0-9_]+)\.")
 LANE_UNIT = re.compile(r"^(g_lane\[[0-9]+\]\.[A-Za-z0-9_]+)\.")
 TOP_UNIT = re.compile(r"^([A-Za-z0-9_]+)\.")
 
 
 # same unit naming as the synthesis script
 def unit_of(name):
-    match = LANE_UNIT.match(name) or TOP_UNIT.match(name)
+    match = SLICE_UNIT.match(name) or LANE_UNIT.match(name) or TOP_UNIT.match(name)
     if match:
         return match.group(1)
     if "/" in name:
