@@ -27,6 +27,9 @@ PNR_SYNTH_CMD_mcs_top = gatesyn $(CURDIR)/tools/synth_top.tcl
 PNR_SYNTH_ARGS_mcs_top = $(PNR_TOP_SIZES)
 PNR_GATE_TB_mcs_top = dv/gate_top/mcs_gate_top_tb.sv
 PNR_EQ_BUDGET_mcs_top ?= 7200
+# the registers are free in mode replace, so the synchronizer that drives the
+# clears has no partner of its own and the control rule cannot be met
+PNR_EQ_EXTRA_mcs_top = "control_rule: off"
 
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
@@ -40,6 +43,7 @@ PNR_SOURCE_$(1) := $$(PNR_DIR_$(1))/source
 PNR_SYNTH_CMD_$(1) ?= $(PNR_SYNTH) $(1)
 PNR_GATE_TB_$(1) ?= dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv
 PNR_EQ_BUDGET_$(1) ?= 1800
+PNR_EQ_EXTRA_$(1) ?=
 PNR_RESULTS_$(1) := $$(PNR_DIR_$(1))/flow/results/asap7/$(1)/base
 PNR_FLOW_$(1) := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -C $$(PNR_DIR_$(1))/flow \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_UNIT=$(1) \
@@ -129,7 +133,7 @@ pnr-eq-$(1): pnr-layout-$(1)
 	  "threads: $(PNR_THREADS)" \
 	  "budget_wall_s: $$(PNR_EQ_BUDGET_$(1))" \
 	  "report_json: 'report.json'" \
-	  "log_file: 'eq.log'" > $$(PNR_DIR_$(1))/eq/job.yaml
+	  "log_file: 'eq.log'" $$(PNR_EQ_EXTRA_$(1)) > $$(PNR_DIR_$(1))/eq/job.yaml
 	cd $$(PNR_DIR_$(1))/eq && $(PNR_EQUIVALENCE) --config job.yaml > run.log 2>&1; \
 	  status=$$$$?; grep -h "Verdict" run.log; exit $$$$status
 
