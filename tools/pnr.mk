@@ -96,8 +96,9 @@ pnr-signoff-$(1): pnr-layout-$(1)
 	cat $$(PNR_DIR_$(1))/signoff_*.txt > $$(PNR_DIR_$(1))/figures.txt
 	cat $$(PNR_DIR_$(1))/figures.txt
 
-# worst path to every endpoint of the routed design at both corners, and the
-# paths among them that cross from one unit into another
+# worst path to every endpoint of the routed design at both corners, the
+# paths among them that cross from one unit into another, and the loads of
+# the reset net behind the synchronizer
 pnr-ends-$(1):
 	for corner in $(PNR_CORNERS); do \
 	  $$(PNR_FLOW_$(1)) CORNERS= CORNER=$$$$corner RUN_SCRIPT=$(CURDIR)/syn/pnr/ends.tcl \
@@ -110,6 +111,10 @@ pnr-ends-$(1):
 	    > $$(PNR_DIR_$(1))/cross_unit_$$$${corner}_hold.rpt || exit 1; \
 	done
 	head -n 12 $$(PNR_DIR_$(1))/cross_unit_*.rpt
+	$$(PNR_FLOW_$(1)) CORNERS= CORNER=WC RUN_SCRIPT=$(CURDIR)/syn/pnr/reset_net.tcl RUN_LOG_NAME_STEM=reset_net \
+	  PNR_RESET_NET_FILE=$$(PNR_DIR_$(1))/reset_net.txt run > $$(PNR_DIR_$(1))/reset_net.log 2>&1 \
+	  || { tail -n 20 $$(PNR_DIR_$(1))/reset_net.log; exit 1; }
+	grep -v "^cell" $$(PNR_DIR_$(1))/reset_net.txt
 
 # the checker refuses inputs in its own folder, so they sit one folder below
 pnr-eq-$(1): pnr-layout-$(1)
