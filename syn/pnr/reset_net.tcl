@@ -7,7 +7,8 @@ set block [ord::get_db_block]
 set source ""
 foreach inst [$block getInsts] {
   set name [string map {\\ ""} [$inst getName]]
-  if {[string first {u_rst_sync.sync_q[1]} $name] == 0} {
+  # tie cells of the register carry its name too
+  if {[string first {u_rst_sync.sync_q[1]} $name] == 0 && [string match DFF* [[$inst getMaster] getName]]} {
     set source $inst
   }
 }
