@@ -61,7 +61,9 @@ The FIFOs, RAM wrappers and carry-select adders of ``rtl/prim`` and
 
 Every unit uses the same layout configuration (``syn/pnr/config.mk``) and the
 project constraints (``syn/constraints.sdc``), which are not relaxed for
-layout. Paths between units are not timed by this flow (see `Limitations`_).
+layout. Paths between units are timed in a layout of the whole top with one
+lane (see `Whole top`_) and listed from the whole-design synthesis (see
+`Paths between units`_).
 
 Flow
 ----
@@ -240,7 +242,10 @@ default ``PNR_THREADS`` of 4. The rows of ``mcs_pred_lane``, ``mcs_div64`` and
 ``mcs_div_port`` were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT``
 from the working tree on the revision in the row. For ``mcs_pred_lane`` that
 tree also held the divider changes of the next commits, which lie outside the
-unit. The synthesized cell count comes from
+unit. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
+(``mcs_lane_xor``), run with ``make PNR_THREADS=2 pnr-mcs_lane`` on the
+revision in the row, whose lane RTL is that of the merged design in
+`Whole top`_. The synthesized cell count comes from
 ``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
 and include buffers and hold cells but no tap, fill or decap cells. The cell
 area also includes the macros. Slack is the worst slack in picoseconds, so a
@@ -309,11 +314,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_lane``
-     - ``908d827``
-     - 56,208
-     - 90,105
+     - ``e962a13``
+     - 61,403
+     - 98,053
      - 5
-     - 13,146.2
+     - 14,055.6
      - 0
      - 0
    * - ``mcs_pred_lane``
@@ -460,10 +465,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 923.43 / 0
      - 17.65 / 0
    * - ``mcs_lane``
-     - 566.71 / 0
-     - 42.66 / 0
-     - 1,267.53 / 0
-     - 16.42 / 0
+     - 430.98 / 0
+     - 45.22 / 0
+     - 1,211.11 / 0
+     - 12.44 / 0
    * - ``mcs_pred_lane``
      - 173.20 / 0
      - 40.89 / 0
@@ -658,9 +663,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``high_q[0]``
      - ``position_q[10]``
    * - ``mcs_lane``
-     - 566.71
-     - ``u_decode.time_high_q[0]``
-     - ``u_decode.ordered_q[298]``
+     - 430.98
+     - ``u_xor.position_q[6]``
+     - ``u_xor.phase_q[0]``
    * - ``mcs_pred_lane``
      - 173.20
      - ``u_eval.b_parts_q[16]``
@@ -714,6 +719,116 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``sync_q[1]``
      - ``rst_no``
 
+Whole top
+---------
+
+``make pnr-top`` (the rules of ``pnr-mcs_top``) lays out ``mcs_top`` whole
+with the steps, layout configuration, constraints and pass criteria of a
+unit, so the paths between units are timed after routing with extracted
+parasitics at both corners. The eight-lane design is far too large for one
+layout, so the top is synthesized with one lane. Every other field of
+``DefaultCfg`` keeps its value, and the front end, both DMA engines, the
+scanner, the dispatcher, the commit path, the aggregator, the error manager
+and the shared divider are laid out at full size with one lane slice. Each
+kind of unit boundary of the eight-lane design is therefore present once.
+Smaller directory and queue sizes were not needed. ``PNR_TOP_SIZES``
+(``lanes=1`` unless set) replaces fields of ``DefaultCfg`` through the ``Cfg``
+parameter of ``mcs_top``, so the RTL is not changed. The die is sized by the
+40% utilization of the unit flow, and the flow places the 76 macros (74
+``fakeregfile_128x64`` and 2 ``fakeram7_256x256``).
+
+At the top, ``rst_ni`` reaches the registers through ``mcs_rst_sync``, so
+reset recovery and removal are timed at every asynchronous set and clear pin
+(the false path covers only the port). The reset test runs the testbench of
+the gate-level top test (``dv/gate_top``) on the synthesized netlist.
+
+The equivalence check of the top runs without the control rule, because the
+checker cannot pair a register that drives clears when registers are compared
+free, as they are for every unit. It then ends with exit code 2 on the
+synchronizer (``u_rst_sync.sync_q[1]``), as it did on the release RTL after
+32 minutes, and it did the same on a two-register test design. Glitches on
+the reset net are therefore not checked by the proof. The reset net of the
+routed top was checked apart: from the synchronizer to every clear and set
+pin it passes only through buffers and inverters (see `Limitations`_).
+
+Each figure below comes from one run of ``make pnr-top`` on the revision in
+the column heading, and the second column names the step that produced it.
+The release RTL was run with ``PNR_THREADS=2`` and the merged RTL with 4.
+Utilization is the cell area, macros included, over the core area.
+
+.. list-table:: Whole top, one lane
+   :header-rows: 1
+
+   * - Figure
+     - Step
+     - Release RTL (``196715c``)
+     - Merged RTL (``987e912``)
+   * - synthesized cells (registers)
+     - ``pnr-synth-mcs_top``
+     - 322,462 (79,987)
+     - 337,766 (83,333)
+   * - synthesized area, layout estimate
+     - ``pnr-synth-mcs_top``
+     - 75,321.2 um2, met by 30 ps
+     - 77,305.6 um2, met by 13 ps
+   * - routed cells, macros
+     - ``pnr-signoff-mcs_top``
+     - 459,736, 76
+     - 481,711, 76
+   * - cell area, die, utilization
+     - ``pnr-signoff-mcs_top``
+     - 85,994.4 um2, 430.8 x 430.8 um, 47.2%
+     - 88,203.7 um2, 435.8 x 435.8 um, 47.4%
+   * - unrouted nets, router DRC
+     - ``pnr-signoff-mcs_top``
+     - 0, 0
+     - 0, 0
+   * - WC setup slack / TNS (ps)
+     - ``pnr-signoff-mcs_top``
+     - 163.14 / 0
+     - 146.83 / 0
+   * - WC hold slack / TNS (ps)
+     - ``pnr-signoff-mcs_top``
+     - 59.68 / 0
+     - 48.53 / 0
+   * - BC setup slack / TNS (ps)
+     - ``pnr-signoff-mcs_top``
+     - 1,158.45 / 0
+     - 1,095.46 / 0
+   * - BC hold slack / TNS (ps)
+     - ``pnr-signoff-mcs_top``
+     - 9.65 / 0
+     - 4.94 / 0
+   * - equivalence of the routed netlist
+     - ``pnr-eq-mcs_top``
+     - no answer (exit 2, control rule, before it was turned off)
+     - equivalent, without the control rule (283 s, 9.5 GB)
+   * - gate-level reset test
+     - ``pnr-gate-mcs_top``
+     - 312 checks, 0 failed
+     - 312 checks, 0 failed
+   * - all criteria
+     - ``pnr-top``
+     - fails on the equivalence check alone
+     - pass
+   * - run time to sign-off, peak memory
+     - ``pnr-top``
+     - 31 min, 5.3 GB (detailed routing)
+     - 16 min, 5.6 GB (detailed routing)
+
+On the merged RTL the clock tree has a latency of 445 to 558 ps with 113 ps
+of skew (387 to 504 ps and 117 ps on the release RTL). Hold repair inserted
+73,293 buffers after the clock tree, 55,925 more in the hook and 8,252 after
+global routing. The worst setup path at WC lies inside the predicate lane's
+piece walk, from ``rate_step_q`` to ``rate_back_q``. The worst hold path at
+BC runs inside ``mcs_agg`` into a bucket table macro (4.94 ps), and the worst
+one between units from ``u_integrity.beat_q`` into an input FIFO macro of the
+lane (6.74 ps). Reset recovery has at least 1,453.86 ps of slack at WC and
+removal at least 37.84 ps at BC.
+
+``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
+at both corners and lists those that cross units (see `Paths between units`_).
+
 Limitations
 -----------
 
@@ -736,11 +851,25 @@ The following checks were not run, or not run in full.
 * ``mcs_top`` connects ``mcs_div64`` with one requester, the divider port,
   while its unit layout uses the default of eight requesters, whose grant
   and operand multiplexer the top no longer uses.
-* Paths between units are not timed. Each unit sees its neighbours only
-  through the port delays of the SDC, so the sum of the delays on the two
-  sides of a port is not checked against the period.
-* Reset recovery and removal are not checked, because ``rst_ni`` is a false
-  path at the unit ports.
+* In the unit layouts each unit sees its neighbours only through the port
+  delays of the SDC. Paths between units are timed after routing only in the
+  one-lane layout of the whole top (`Whole top`_). The paths that exist only
+  with several lanes (the other seven lane slices into the divider port, the
+  dispatcher, the integrity checker, the reorder stage and the error manager)
+  are timed only by the eight-lane synthesis (`Paths between units`_), and
+  the wires between the shared units and the lanes are longer in an
+  eight-lane die than in the one-lane layout.
+* Reset recovery and removal are not checked in the unit layouts, because
+  ``rst_ni`` is a false path at the unit ports. They are checked in the whole
+  top.
+* The equivalence check of the whole top runs without the control rule, so
+  the proof does not look for glitches on the clock and reset nets. The reset
+  net of the routed top was traced instead (``pnr-ends-mcs_top``): on the
+  merged RTL the synchronizer output reaches 7,924 clear and 8 set pins
+  through 411 buffers and inverters and nothing else, and its one further load
+  is an AND gate of a data path.
+* The equivalence check of the release-RTL layout of the whole top was not
+  run again without the control rule, so only the merged RTL has a proof.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
@@ -753,7 +882,7 @@ The following checks were not run, or not run in full.
   abstract views of the macros.
 * The power grid over and around the macros was not analysed for voltage
   drop.
-* ``mcs_lane`` (about 58,000 cells) and ``mcs_dir_scan`` (about 86,000) are
+* ``mcs_lane`` (about 61,000 cells) and ``mcs_dir_scan`` (about 86,000) are
   more than the 40,000 cells up to which a block is normally laid out whole.
   They were laid out whole because each is a single unit with no smaller top.
 
@@ -875,15 +1004,30 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - +78
      - -222.3 / -168,151.1
      - 2,734
+   * - ``196715c``
+     - ``ed9ffea``
+     - 1,178,927
+     - +78
+     - -222.3 / -168,151.1
+     - 2,734
+   * - ``987e912``
+     - ``2005d97``
+     - 1,221,540
+     - +3
+     - -387.0 / -531,168.3
+     - 4,304
 
-The last row is the release. Its layout estimate meets the clock with 78 ps to
-spare, after the bucket loop's offsets, the predicate lane's time sums and the
+The row of ``622733d`` is the release, and ``196715c`` repeats it. The
+release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
 divider's step were moved onto carry-select adders. The latest path of that
 run runs from ``b_parts_q`` to ``c_span_q`` in ``mcs_pred_lane``. The plain
 report, which buffers no net, still shows failing endpoints, mostly from the
 predicate lanes' ``d_last_time_q`` into the divider request and the shared
 divider's negation at its start, which the estimate and the unit layouts
-repair.
+repair. The last row is the design with the registered lane slice, the
+divider port and the XOR mode of the decode lane. Its estimate meets the
+clock by 3 ps, and its plain report fails only inside units (see `Paths
+between units`_).
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
@@ -1291,6 +1435,197 @@ lanes are laid out with the rest of the design.
      - 0
      - ``m_axi_req_o[90]``
      - ``u_wr_dma.u_track.g_flops.read_index_q[2]``
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A path between units starts at a register or macro of one unit instance and
+ends at one of another, with no register between them. The units of each lane
+count apart. Inside the lane slice the skid stages (``u_elem_skid``,
+``u_pred_skid``, ``u_build_skid``, ``u_agg_skid``, ``u_record_skid`` and
+``u_part_skid``) count as instances of their own, and so do the registers of
+the slice itself. ``make cross-unit`` lists, from the plain path report of
+``make synth``, every endpoint whose worst path crosses units, and
+``pnr-ends-mcs_top`` does the same for the routed one-lane top at both corners,
+for setup and for hold. Only the worst path to each endpoint is reported, so
+a crossing path to an endpoint whose worst path stays inside one unit is not
+listed. Ports and the asynchronous set and clear pins are left out.
+
+``make synth`` was run on the release RTL (``196715c``, whose RTL differs from
+that of ``622733d`` only in two unused package constants, and which gave the
+same figures) and on the merged RTL (``987e912``, RTL of ``2005d97``), each
+with ``SYNTH_THREADS=4``. The runs took 7 min 12 s and 6 min 28 s, with a
+peak memory of 5.4 GB and 7.6 GB.
+
+.. list-table:: Endpoints whose worst path crosses units
+   :header-rows: 1
+
+   * - Run
+     - Endpoints
+     - Crossing
+     - Failing
+     - Worst crossing slack (ps)
+   * - ``make synth``, release RTL
+     - 285,832
+     - 113,739
+     - 17
+     - -186.6
+   * - ``make synth``, merged RTL
+     - 304,588
+     - 76,252
+     - 0
+     - +125.6
+   * - routed top, WC setup, release RTL
+     - 87,774
+     - 31,941
+     - 0
+     - +253.0
+   * - routed top, WC setup, merged RTL
+     - 90,805
+     - 38,219
+     - 0
+     - +257.5
+   * - routed top, BC hold, release RTL
+     - 87,774
+     - 8,555
+     - 0
+     - +9.7
+   * - routed top, BC hold, merged RTL
+     - 90,805
+     - 9,457
+     - 0
+     - +6.7
+
+On the release RTL every failing crossing ran from the piece state of a
+predicate lane into the negated divisor of the shared divider
+(``divisor_negated_q``), at -186.6 ps on 17 endpoints. The same piece state
+also reached the state of the other lanes through the divider's grant (+750.7
+ps). With the divider port, which registers the requests, the grant and the
+operands, neither path remains. The lanes reach the port with +1,180.3 ps and
+the port's held operands reach the divider with +269.7 ps.
+
+The table below lists every pair of units on the merged RTL whose worst
+crossing in the plain report has less than 800 ps of slack, with the worst
+crossing of the same pair in the routed one-lane top. A dash means that no
+endpoint of the routed top has its worst path in that pair. Every other pair
+has more than 800 ps in the plain report.
+
+.. list-table:: Crossings on the merged RTL with the least slack (ps)
+   :header-rows: 1
+
+   * - Start unit
+     - End unit
+     - Paths
+     - Plain report
+     - Routed WC setup
+     - Routed BC hold
+   * - ``mcs_pred_lane`` (lane 4)
+     - ``mcs_pred_lane`` (other lanes)
+     - 4,138
+     - 125.6
+     - -
+     - -
+   * - ``mcs_front_end``
+     - ``mcs_agg_lane``
+     - 76
+     - 179.2
+     - 789.0
+     - -
+   * - ``mcs_dir_scan``
+     - ``mcs_rd_dma``
+     - 1
+     - 201.1
+     - -
+     - 24.4
+   * - ``mcs_front_end``
+     - ``mcs_dir_scan``
+     - 5,294
+     - 202.5
+     - 257.5
+     - 18.3
+   * - ``mcs_reorder``
+     - ``mcs_merge``
+     - 532
+     - 235.6
+     - 727.0
+     - 17.1
+   * - ``mcs_div_port``
+     - ``mcs_div64``
+     - 126
+     - 269.7
+     - 485.4
+     - 20.7
+   * - ``mcs_err_mgr``
+     - ``mcs_wr_dma``
+     - 649
+     - 298.6
+     - 267.5
+     - 18.2
+   * - ``mcs_front_end``
+     - ``mcs_rd_dma``
+     - 263
+     - 370.2
+     - 392.9
+     - 18.9
+   * - ``mcs_front_end``
+     - ``mcs_wr_dma``
+     - 786
+     - 510.8
+     - 771.1
+     - 17.6
+   * - ``mcs_err_mgr``
+     - ``mcs_front_end``
+     - 8
+     - 522.5
+     - -
+     - 19.0
+   * - ``mcs_reorder``
+     - ``mcs_result_queue`` (every lane)
+     - 280
+     - 754.7
+     - -
+     - -
+
+These crossings are safe for the reasons below, and none needs an RTL change.
+
+* The predicate lanes each compute the same term edges from the job
+  (``u_setup.edge_o``). Synthesis keeps one copy of these equal registers, in
+  lane 4, and drives all eight lanes from it, so the path is an artefact of
+  register merging and not of the RTL. It meets the clock even unbuffered.
+  In an eight-lane layout the merged register has to reach every lane, which
+  layout can repair by cloning, or synthesis can be told to keep the copies
+  apart.
+* The paths from ``mcs_front_end`` start at the job and configuration
+  registers (``job_q``, ``sq_base_q``, ``ql_size_q``), which are written
+  before a job starts and held while it runs. They are timed as single-cycle
+  paths all the same, and meet in both views. The path into the zone
+  evaluation of ``mcs_dir_scan`` is the worst crossing of the routed top.
+* ``mcs_reorder`` to ``mcs_merge`` and ``mcs_err_mgr`` to ``mcs_wr_dma`` and
+  ``mcs_front_end`` run between two shared units that the one-lane layout
+  holds at full size, so the routed figures apply to the eight-lane design.
+* ``mcs_div_port`` to ``mcs_div64`` starts at the port's held operands and
+  is the divider's first step.
+* ``mcs_reorder`` to the result queues fans out to every lane. The one-lane
+  layout has a single queue, so only the plain report times the eight-lane
+  fan-out, with 754.7 ps to spare.
+
+In the routed top the hold margin of every crossing is at least 6.7 ps at BC
+(``u_integrity.beat_q`` into an input FIFO macro of the decode lane), against
+the 20 ps margin that the repair aims for. The repair aims at the parasitics
+before detailed routing.
+
+The plain report of the merged RTL still fails 4,304 endpoints, all inside
+units: 3,783 in the decode lanes (worst -387.0, from the parse pointer
+``u_parse.pointer_q`` to ``u_parse.length_left_q`` in lane 0, and -242.0 from
+``u_xor.position_q`` to ``u_xor.group_o`` in lane 1), 360 in the predicate
+lanes (-261.8), 125 in the aggregate lanes (-187.4), 22 in the piece spans,
+8 in ``mcs_wr_dma``, 4 in ``mcs_dir_scan`` and 2 in ``mcs_agg``. The layout
+estimate of the same run meets the clock by 3 ps, its worst path inside the
+predicate lane's piece walk (``cut_offset_q`` to ``out_q``). The estimate
+lists only the four worst paths of each kind, all in the predicate lanes
+between +2.9 and +22.4 ps, so the decode lane's worst path in the estimate
+has at least 22.4 ps of slack. The unit layout of ``mcs_lane`` meets setup
+at WC with 430.98 ps.
 
 Gate-level top test
 -------------------
