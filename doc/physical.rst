@@ -729,8 +729,8 @@ parasitics at both corners. The eight-lane design is far too large for one
 layout, so the top is synthesized with one lane. Every other field of
 ``DefaultCfg`` keeps its value, and the front end, both DMA engines, the
 scanner, the dispatcher, the commit path, the aggregator, the error manager
-and the shared divider are laid out at full size with one lane slice. Each
-kind of unit boundary of the eight-lane design is therefore present once.
+and the shared divider are laid out at full size with one lane slice, so
+every unit boundary of a lane slice and of the shared units is present once.
 Smaller directory and queue sizes were not needed. ``PNR_TOP_SIZES``
 (``lanes=1`` unless set) replaces fields of ``DefaultCfg`` through the ``Cfg``
 parameter of ``mcs_top``, so the RTL is not changed. The die is sized by the
@@ -744,16 +744,21 @@ the gate-level top test (``dv/gate_top``) on the synthesized netlist.
 
 The equivalence check of the top runs without the control rule, because the
 checker cannot pair a register that drives clears when registers are compared
-free, as they are for every unit. It then ends with exit code 2 on the
-synchronizer (``u_rst_sync.sync_q[1]``), as it did on the release RTL after
-32 minutes, and it did the same on a two-register test design. Glitches on
+free, as they are for every unit. With the rule the check ends with exit
+code 2 on the synchronizer (``u_rst_sync.sync_q[1]``), as it did on the
+release RTL after 32 minutes and on a two-register test design. Glitches on
 the reset net are therefore not checked by the proof. The reset net of the
 routed top was checked apart: from the synchronizer to every clear and set
 pin it passes only through buffers and inverters (see `Limitations`_).
 
-Each figure below comes from one run of ``make pnr-top`` on the revision in
-the column heading, and the second column names the step that produced it.
-The release RTL was run with ``PNR_THREADS=2`` and the merged RTL with 4.
+The figures below come from ``make pnr-top`` on the revision in the column
+heading, and the second column names the step that produced each. The
+release RTL was run with ``PNR_THREADS=2`` and stopped at the equivalence
+check, which still held the control rule, so its reset test was run with
+``make pnr-gate-mcs_top``. The merged RTL was run with ``PNR_THREADS=4``. Its
+equivalence job still held the rule and was stopped, and the equivalence
+check, the reset test and the final check were run again with ``make -o
+pnr-synth-mcs_top -o pnr-layout-mcs_top -o pnr-signoff-mcs_top pnr-top``.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -809,7 +814,7 @@ Utilization is the cell area, macros included, over the core area.
      - 312 checks, 0 failed
    * - all criteria
      - ``pnr-top``
-     - fails on the equivalence check alone
+     - not reached (the other criteria hold)
      - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
