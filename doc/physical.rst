@@ -753,12 +753,12 @@ pin it passes only through buffers and inverters (see `Limitations`_).
 
 The figures below come from ``make pnr-top`` on the revision in the column
 heading, and the second column names the step that produced each. The
-release RTL was run with ``PNR_THREADS=2`` and stopped at the equivalence
-check, which still held the control rule, so its reset test was run with
-``make pnr-gate-mcs_top``. The merged RTL was run with ``PNR_THREADS=4``. Its
-equivalence job still held the rule and was stopped, and the equivalence
-check, the reset test and the final check were run again with ``make -o
-pnr-synth-mcs_top -o pnr-layout-mcs_top -o pnr-signoff-mcs_top pnr-top``.
+release RTL was run with ``PNR_THREADS=2`` and the merged RTL with 4. In both
+runs the equivalence job still held the control rule. The release run ended
+there, and the merged run was stopped there. On both layouts the
+equivalence check, the reset test and the final check were then run with
+``make -o pnr-synth-mcs_top -o pnr-layout-mcs_top -o pnr-signoff-mcs_top
+pnr-top`` and ``PNR_THREADS=4``.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -806,7 +806,7 @@ Utilization is the cell area, macros included, over the core area.
      - 4.94 / 0
    * - equivalence of the routed netlist
      - ``pnr-eq-mcs_top``
-     - no answer (exit 2, control rule, before it was turned off)
+     - equivalent, without the control rule (214 s, 8.9 GB)
      - equivalent, without the control rule (283 s, 9.5 GB)
    * - gate-level reset test
      - ``pnr-gate-mcs_top``
@@ -814,7 +814,7 @@ Utilization is the cell area, macros included, over the core area.
      - 312 checks, 0 failed
    * - all criteria
      - ``pnr-top``
-     - not reached (the other criteria hold)
+     - pass
      - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
@@ -873,8 +873,6 @@ The following checks were not run, or not run in full.
   merged RTL the synchronizer output reaches 7,924 clear and 8 set pins
   through 411 buffers and inverters and nothing else, and its one further load
   is an AND gate of a data path.
-* The equivalence check of the release-RTL layout of the whole top was not
-  run again without the control rule, so only the merged RTL has a proof.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
