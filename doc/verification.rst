@@ -356,6 +356,13 @@ handshake to the rising edge of ``irq_o``. The test prints the code length
 distribution and the share of repeat codes, and fails below 7.0 samples per
 cycle.
 
+The read port bounds this figure. At the 10.0 GB/s that ``throughput``
+reaches, about 27 payload bytes arrive per cycle, so 7.0 samples per cycle
+needs no more than about 31 bits per sample, counting tags, counts and pad
+bits. Each group also holds its lane for about three cycles beyond its codes
+(header, handover to the bit decoder and pad check), so archives of short
+groups or long codes stay below the figure.
+
 The figures below were measured with the make target named in each row.
 
 .. list-table::
@@ -470,8 +477,16 @@ parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
      - builds and runs one top-level test
    * - ``make top TB_LANES=1 BUILD=build/lanes1``
      - builds the harness with one lane
+   * - ``make top TB_QUEUE_DEPTH=8 BUILD=build/queue8``
+     - builds the harness with result queues of eight records
    * - ``make print-TOP_TESTS``
      - lists the top-level tests of the suite
+
+Besides the eight-lane build, the suite runs a subset on one lane
+(``TOP_TESTS_ONE_LANE``) and two dense bucket jobs on result queues of eight
+records (``TOP_TESTS_SMALL_QUEUE``). The product's queues of 128 records never
+fill in these jobs, so only the small queues reach the lane slice's hold of a
+block summary behind a bucket partial that is still between two slice units.
 
 A test prints ``NAME: N checks, M failed`` as its last line and exits with
 zero only when every check passed and at least one check ran. A test that

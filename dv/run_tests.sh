@@ -61,11 +61,12 @@ done
 
 # top-level tests, built once per lane count and run in parallel
 run_top() {
-  # prefix, build folder, lane count, tests, measurement runs (started first, longer limit)
-  local prefix=$1 build=$2 lanes=$3 tests=$4 measures=${5:-} entry log status limit
+  # prefix, build folder, lane count, tests, measurement runs (started first, longer limit),
+  # further make settings of the build
+  local prefix=$1 build=$2 lanes=$3 tests=$4 measures=${5:-} settings=${6:-} entry log status limit
   local bin="$build/top/Vmcs_tb"
   local file=${prefix//\//-}
-  if make --no-print-directory BUILD="$build" TB_LANES="$lanes" top \
+  if make --no-print-directory BUILD="$build" TB_LANES="$lanes" $settings top \
     > "$logs/${file}top-build.log" 2>&1; then
     export bin run_opts logs per_test_limit measure_limit file measures
     printf '%s\n' $measures $tests | xargs -P "$jobs" -I{} bash -c '
@@ -105,6 +106,7 @@ run_top() {
 run_opts=$(make_var SIM_RUN_OPTS)
 run_top "" "$out" 8 "$(make_var TOP_TESTS)" "$(make_var TOP_TESTS_MEASURE)"
 run_top "lanes1/" "$out/lanes1" 1 "$(make_var TOP_TESTS_ONE_LANE)"
+run_top "queue8/" "$out/queue8" 8 "$(make_var TOP_TESTS_SMALL_QUEUE)" "" "TB_QUEUE_DEPTH=8"
 
 # measured figures, with the run that gave each, also kept in figures.txt
 {

@@ -3,6 +3,10 @@ ifndef MODEL_SRCS
 endif
 
 TB_LANES ?= 8
+# a result queue depth other than the product's, for builds that reach queue-full paths
+TB_QUEUE_DEPTH ?=
+TB_DEFINES := -CFLAGS -DMCS_TB_LANES=$(TB_LANES) +define+MCS_TB_LANES=$(TB_LANES) \
+  $(if $(TB_QUEUE_DEPTH),+define+MCS_TB_QUEUE_DEPTH=$(TB_QUEUE_DEPTH))
 TOP_RTL_F ?= $(SIM_F)
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vmcs_tb
@@ -19,6 +23,12 @@ TOP_TESTS_ONE_LANE := \
   payload_read_error \
   random_jobs:1 \
   random_jobs:2
+
+# dense bucket jobs on result queues of eight records, where the aggregate lane's
+# summary can overtake a bucket partial still held between the slice units
+TOP_TESTS_SMALL_QUEUE := \
+  bucket_random_dense:1 \
+  bucket_random_dense:2
 
 # name, or name:seed for a test run on more than one seed
 TOP_TESTS := \
@@ -127,8 +137,7 @@ TOP_TESTS_MEASURE := \
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)
-	$(SIM_VERILATE) $(SIM_OPTS) -CFLAGS -DMCS_TB_LANES=$(TB_LANES) \
-	  +define+MCS_TB_LANES=$(TB_LANES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
+	$(SIM_VERILATE) $(SIM_OPTS) $(TB_DEFINES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
 	  $(TOP_CPP) $(MODEL_SRCS) --Mdir $(TOP_DIR) -o Vmcs_tb > $(TOP_DIR)/build.log 2>&1 \
 	  || (tail -n 40 $(TOP_DIR)/build.log; exit 1)
 

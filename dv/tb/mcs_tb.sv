@@ -71,6 +71,9 @@ module mcs_tb
     mcs_cfg_t cfg;
     cfg = DefaultCfg;
     cfg.lanes = `MCS_TB_LANES;
+`ifdef MCS_TB_QUEUE_DEPTH
+    cfg.result_queue_depth = `MCS_TB_QUEUE_DEPTH;
+`endif
     return cfg;
   endfunction
 
