@@ -17,7 +17,7 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make test`` measures 10.03 to 10.15 GB/s on seeds 1 to 4 against the
+     - ``make test`` measures 10.03 to 10.15 GB/s on seeds 1 to 8 against the
        10.0 GB/s target, so the margin is under 2%. Lanes wait for a lane
        credit (three per lane, returned at commit) for 2 to 3% of cycles and
        for a candidate for about 0.6%. A candidate walk of 16 entries removed
@@ -30,9 +30,18 @@ Targets and sign-off
      - ``make test`` (``bucket_throughput``) measures 9.49 GB/s with
        1,024 buckets and an edge every three runs, against 10.0 GB/s without
        buckets. The specification sets no target for this case. Each edge
-       that falls inside a matching run costs one division (27 cycles when
-       the divider is free) on the divider that the eight lanes share, about
-       20 cycles per filled bucket in this archive.
+       that falls inside a matching run costs one division on the divider
+       that the eight lanes share. The registered divider port adds four
+       cycles to each division, and a quotient below 2^8 now takes 8 steps
+       instead of 18, so a cut with the divider free takes 22 cycles instead
+       of 27.
+   * - XOR decode rate
+     - ``make test`` (``xor_rate``) measures 8.50 samples per cycle on an
+       archive whose codes average 7.5 bits, 40% of them repeat codes. The
+       read port bounds the figure at about 31 bits per sample, and each
+       group holds its lane for about three cycles beyond its codes, so
+       archives of long codes or short groups stay below 7.0 samples per
+       cycle.
    * - Whole-design timing
      - ``make synth`` meets 2,778 ps with 78 ps to spare in its layout
        estimate, but that figure has moved by tens of picoseconds from one
@@ -65,15 +74,21 @@ Verification
      - Reason and effect
    * - Decode watchdog position
      - The top-level watchdog tests hold a block's whole payload, so the
-       decode position they check is always 0. A timeout part way through a
+       decode position they check is always 0. In bit-stream mode the bit
+       decoder reads to the end of the last line it holds, so a held block
+       that ends in an XOR group can report ``WATCHDOG`` one line later than
+       a block in byte mode, and ``unit-lane`` accepts either line for such
+       blocks. A timeout part way through a
        payload is tested only in ``unit-lane``. A line waits in predecode
        until the next line arrives, so the reported position can lie up to a
        line before the first missing byte, and a fault still in the check
        pipeline when the timeout comes is reported as ``WATCHDOG``.
    * - Partial ring hold-back
-     - No legal commit stream fills the aggregator's partial ring while a
-       bucket record waits, so the path that holds ``commit_ready`` low for a
-       bucket record is checked by an assertion and never exercised.
+     - No legal commit stream in simulation fills the aggregator's partial
+       ring while a bucket record waits, so the path that holds
+       ``commit_ready`` low for a bucket record is exercised only by the
+       ``bucket`` proof of ``make formal``, whose stimulus has no limit on
+       partials per block.
    * - Candidate-pass recheck
      - The candidate pass checks ``ORDER`` and ``LAYOUT`` only against entry
        ``k - 1`` when it was re-read in the same read. A header changed and
@@ -82,10 +97,13 @@ Verification
        ``HEADER_CHANGED``. Host memory must not change during a job.
    * - Formal depth
      - Two reorder properties (credits only for held blocks, commit within a
-       bound) are checked to 20 cycles from reset, not proved. The proofs run
-       at two lanes, queues of four and numbering modulo 8. The merge,
-       aggregator and bucket walk have no formal proof, and the dispatcher
-       proof runs with a bucket count of zero.
+       bound) are checked to 20 cycles from reset, not proved, because a
+       PDR run of them did not finish in 900 s. The proofs run at two lanes,
+       queues of four and numbering modulo 8. The bucket commit is proved
+       without a bound at 8 buckets, starting from zeroed RAMs, so stale RAM
+       contents are reached only through a second job. The merge and the
+       bucket walk have no formal proof, and the dispatcher proof runs with
+       a bucket count of zero.
    * - Mutant waivers
      - Two survivors are waived as equivalent, the most the rules allow. M25
        is waived by a written argument without a tool proof. M07 is proved
@@ -107,16 +125,32 @@ Verification
        dropped or written after the abort, and the speculative writes and
        dropped records together must not exceed the head block's records.
    * - Seeds
-     - Most top-level tests run on seed 1 only. Random jobs run on eight
-       seeds, the throughput measurement and dense bucket jobs on four, and
-       reset under traffic on three.
+     - Most top-level tests run on seed 1 only. Random jobs and the
+       throughput measurement run on eight seeds, random jobs with XOR groups
+       and dense bucket jobs on four, and reset under traffic on three.
    * - Read DMA skip window
      - The read DMA's skip lookup takes the four payloads from a lane's
        oldest undrained one as not yet drained, which holds because a lane
        holds at most three blocks. A ``job_start`` with a skipped payload
        still queued is caught by an assertion, not handled.
-   * - Combinational ready chain
-     - The ready from the result queue runs back through the partial
-       arbiter, the aggregate lane, the piece span stage and the predicate
-       lane to the decode lane in one cycle. It meets timing in every unit
-       layout, but only the whole-design estimate times it end to end.
+   * - Lane slice boundaries
+     - The skid buffers between the slice units register every ready, while
+       valid and data pass a 2:1 multiplexer from the sending unit's flops.
+       The partial arbiter and the aggregate lane's summary reach the result
+       queue without a buffer, because the queue's readies come from a level
+       compare with only the arbiter's multiplexer behind them. The hold that
+       keeps a block summary behind a bucket partial still between two units
+       is reached only with result queues of eight records
+       (``TOP_TESTS_SMALL_QUEUE``), never with the product's 128. The lane
+       slice has no unit testbench of its own, and ``unit-pred`` still wires
+       the predicate lane to the piece span stage without the buffers.
+   * - Bit-stream decoder
+     - A halt of the lane returns the bit decoder's phase, fetch count and
+       repeat string to idle and leaves its other registers to be loaded
+       when the next group enters. In the one cycle in which a group is
+       handed to the bit decoder, ``starved_o`` follows the byte-mode rule
+       and can be high although the lane holds the group's bytes.
+   * - Divider layout
+     - ``make pnr`` lays out ``mcs_div64`` as a unit top with its default of
+       eight requesters, while ``mcs_top`` now gives it the single requester
+       of the divider port.

@@ -241,7 +241,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``fuzz_corpus``
      - structural detection on a fuzzed archive with CRCs recomputed
    * - ``throughput``
-     - the throughput target (seeds 1 to 4)
+     - the throughput target (seeds 1 to 8)
    * - ``pruning_measure``
      - the pruning target
    * - ``bucket_edge_run``
@@ -373,7 +373,7 @@ The figures below were measured with the make target named in each row.
      - Result
      - Target
    * - throughput, eight lanes
-     - ``make test`` (``throughput``, seeds 1 to 4)
+     - ``make test`` (``throughput``, seeds 1 to 8)
      - 10.03 to 10.15 GB/s
      - 10.0 GB/s
    * - throughput with 1,024 buckets and an edge every three runs
