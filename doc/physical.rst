@@ -1624,10 +1624,12 @@ units: 3,783 in the decode lanes (worst -387.0, from the parse pointer
 lanes (-261.8), 125 in the aggregate lanes (-187.4), 22 in the piece spans,
 8 in ``mcs_wr_dma``, 4 in ``mcs_dir_scan`` and 2 in ``mcs_agg``. The layout
 estimate of the same run meets the clock by 3 ps, its worst path inside the
-predicate lane's piece walk (``cut_offset_q`` to ``out_q``). The estimate
-lists only the four worst paths of each kind, all in the predicate lanes
-between +2.9 and +22.4 ps, so the decode lane's worst path in the estimate
-has at least 22.4 ps of slack. The unit layout of ``mcs_lane`` meets setup
+predicate lane's piece walk (``cut_offset_q`` to ``out_q``). On the merged
+RTL no module is built apart (the release run built ``mcs_lane``,
+``mcs_piece_span`` and ``mcs_crc32c`` apart), so the estimate gives no path
+of the decode lane alone. It lists the four worst paths of each kind, all in
+the predicate lanes between +2.9 and +22.4 ps, so the decode lane's worst
+path in the estimate has at least 22.4 ps of slack. The unit layout of ``mcs_lane`` meets setup
 at WC with 430.98 ps.
 
 Gate-level top test
