@@ -43,20 +43,35 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` meets 2,778 ps with 78 ps to spare in its layout
-       estimate, but that figure has moved by tens of picoseconds from one
-       revision to the next with unrelated changes. The plain path report,
-       which buffers no net, still shows 2,734 failing endpoints (worst
-       -222 ps), mostly on the predicate lanes' divider requests and the
-       decode lane's parse loop. Every unit laid out alone meets timing at
-       both corners, and paths between units are timed only by the estimate.
+     - ``make synth`` meets 2,778 ps with 3 ps to spare in its layout estimate
+       at 1,221,540 cells, down from 78 ps at release 1.0, and that figure
+       moves by tens of picoseconds from one revision to the next with
+       unrelated changes (the predicate lane's split alone, which leaves its
+       unit netlist unchanged, gave 2 ps). The latest path runs in the
+       predicate lane's piece walk, from ``cut_offset_q`` to ``out_q``. No path between units
+       fails in the plain path report, which buffers no net, but 4,304
+       endpoints inside units still fail there (worst -387 ps). Of these,
+       3,783 are in the decode lanes (the parse pointer loop and the bit
+       decoder) and 360 in the predicate lanes' piece walk, with the rest in
+       the aggregate lane, span stage, write DMA, scanner and aggregator. The
+       same lane synthesized alone (``make pnr-synth-mcs_lane``) has no
+       failing path in its plain report (+69 ps) and routes with +431 ps at
+       the slow corner, so the whole-design figure comes from the larger
+       synthesis rather than from one loop, and two RTL changes to the lane
+       did not remove it.
    * - Layout of the whole design
-     - ``make pnr`` lays out each unit top alone. The whole design is not
-       placed and routed, reset recovery and removal are not checked, and
-       there is no DRC or LVS beyond the router's and no voltage-drop
-       analysis around the macros. The tightest unit margins are the
-       scanner's setup (9.9 ps at the slow corner) and the aggregator's hold
-       (8.2 ps at the fast corner).
+     - ``make pnr-top`` lays out the whole top with one lane and every other
+       size at its product value, which meets timing at both corners with
+       0 router DRC. Paths that exist only with several lanes (seven more
+       slices into the divider port, the dispatcher, the reorder stage and
+       the error manager) are timed only by synthesis. The equivalence check
+       of the top runs without the checker's control rule, which gives no
+       answer on the reset synchronizer, so glitches on the reset net are not
+       proved. The reset net was traced apart and reaches every clear and set
+       pin through buffers and inverters only. The thinnest hold margins are
+       4.94 ps inside the aggregator and 6.7 ps between units, at the fast
+       corner. There is no DRC or LVS beyond the router's and no
+       voltage-drop analysis around the macros.
    * - Gate-level top test
      - ``make gate-top`` runs the one-lane configuration, because the
        eight-lane netlist of over a million cells is too slow to build and

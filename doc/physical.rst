@@ -245,7 +245,10 @@ tree also held the divider changes of the next commits, which lie outside the
 unit. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
 (``mcs_lane_xor``), run with ``make PNR_THREADS=2 pnr-mcs_lane`` on the
 revision in the row, whose lane RTL is that of the merged design in
-`Whole top`_. The synthesized cell count comes from
+`Whole top`_. The row of ``mcs_agg`` was run again with ``make
+PNR_THREADS=2 pnr-mcs_agg`` on ``990cd43``, after its ring and table took
+their depth from the configured bucket count, and every figure equals that
+of ``b9fe9ea``. The synthesized cell count comes from
 ``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
 and include buffers and hold cells but no tap, fill or decap cells. The cell
 area also includes the macros. Slack is the worst slack in picoseconds, so a
@@ -402,7 +405,7 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_agg``
-     - ``b9fe9ea``
+     - ``990cd43``
      - 15,232
      - 34,350
      - 48

@@ -1,6 +1,6 @@
 # Mineral-CSE
 
-Version 1.0
+Version 1.1
 
 Mineral-CSE is a compressed time-series search engine. It evaluates range
 predicates directly on run-length-encoded historian blocks in host memory and
@@ -32,7 +32,13 @@ reported and skipped and never stalls the engine.
   payloads.
 - CRC-32C at 32 bytes per cycle, decode lanes that check every structural
   rule, a predicate of up to eight range terms in up to eight products,
-  float total order with a NaN policy, and run splitting at time edges.
+  float total order with a NaN policy, and run splitting at time edges on a
+  shared divider behind a registered request port.
+- XOR-coded float segments: each lane reads XOR groups through a bit window
+  of its own, one code or a string of up to 32 repeat codes per cycle, and
+  checks their windows, pad bits and lengths as it goes.
+- Lane slices whose units meet at registered ready paths, so no handshake
+  passes through more than one unit between registers.
 - In-order commit with speculative streaming of the head block, interval
   joins across blocks, rollback of flagged blocks, and skip or abort policy.
 - Aggregates (count, minimum, maximum, first, last, time in range, integer
@@ -54,12 +60,15 @@ The test command, which CI runs:
     make lint elab test coverage formal mutants
 
 `make test` runs the model self-test, the unit testbenches and the top-level
-tests on the product configuration of eight lanes, plus a subset on one lane,
-and the measurements of the targets. `make model` runs the protocol model,
-`make synth` synthesizes the whole design, `make pnr` places and routes it
-unit by unit (the design is far above 40,000 cells), and `make gate-top` runs
+tests on the product configuration of eight lanes, plus a subset on one lane
+and two jobs on small result queues, and the measurements of the targets.
+`make model` runs the protocol model, `make synth` synthesizes the whole
+design and `make cross-unit` lists its paths between units, `make pnr` places
+and routes it unit by unit (the design is far above 40,000 cells), `make
+pnr-top` places and routes the whole top with one lane and every other size
+at its product value, and `make gate-top` runs
 a top-level test on the synthesized netlist of the one-lane configuration.
-These four run outside CI. The tools behind each target are listed in
+These run outside CI. The tools behind each target are listed in
 `tools/`.
 
 ## Measured results
