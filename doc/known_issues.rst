@@ -54,11 +54,15 @@ Targets and sign-off
        3,783 are in the decode lanes (the parse pointer loop and the bit
        decoder) and 360 in the predicate lanes' piece walk, with the rest in
        the aggregate lane, span stage, write DMA, scanner and aggregator. The
-       same lane synthesized alone (``make pnr-synth-mcs_lane``) has no
-       failing path in its plain report (+69 ps) and routes with +431 ps at
-       the slow corner, so the whole-design figure comes from the larger
-       synthesis rather than from one loop, and two RTL changes to the lane
-       did not remove it.
+       lane's failing paths start at the parse pointer or at the bit
+       decoder's position and end at registers that load when the parse
+       drops a line or issues a group (the window, line base, remaining
+       length and literal count), so they pass enables of several thousand
+       loads, which the plain report does not buffer. The same lane
+       synthesized alone (``make pnr-synth-mcs_lane``) has no failing path in
+       its plain report (+69 ps) and routes with +431 ps at the slow corner.
+       Two RTL changes to the lane's paths did not clear the whole-design
+       report, whose best lane figure is -387 ps.
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value, which meets timing at both corners with
