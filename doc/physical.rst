@@ -1698,8 +1698,8 @@ test prints how many samples showed it unknown.
      - ``irq_o``
      -
 
-The figures below were measured on commit ``28ae690`` with ``make
-BUILD=build/gtop GATE_TOP_REVISION=28ae690 gate-top``.
+The figures below were measured on commit ``990cd43`` with ``make
+BUILD=build/gtop JOBS=4 gate-top``.
 
 .. list-table::
    :header-rows: 1
@@ -1707,17 +1707,15 @@ BUILD=build/gtop GATE_TOP_REVISION=28ae690 gate-top``.
    * - Figure
      - Result
    * - one-lane netlist
-     - 315,429 cells (79,577 registers), 74,300.6 um2, layout estimate met
-       with 21 ps to spare
+     - 337,766 cells (83,333 registers), 77,305.6 um2, layout estimate met
+       with 13 ps to spare
    * - ``basic_job`` on the netlist (seed 1)
      - 6,542 checks, 0 failed
    * - reset from an unknown state
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
    * - run time of ``make gate-top``
-     - 1 min 34 s on 8 cores (synthesis 51 s, harness build 38 s, the two
-       runs 4 s); 1 min 20 s on ``5c02a12`` and 1 min 4 s on ``7946b84``, where
-       it also passed, and 2 min 24 s and 2 min 56 s on earlier revisions
-       while the machine ran other jobs
+     - 2 min 19 s on 4 threads while the machine ran the test suite; 1 min
+       34 s on 8 cores on ``28ae690`` at release 1.0
 
 The other seven entries of the harness's one-lane list (``structural_codes``,
 ``directory_codes``, ``interval_multi_block``, ``host_abort``,

@@ -510,13 +510,13 @@ The uncovered points are written to ``uncovered.txt`` in the output folder.
      - Result
      - Target
    * - line coverage
-     - 866 of 887 points, 97.6%
+     - 943 of 963 points, 97.9%
      - 90%
    * - branch coverage
-     - 1,242 of 1,262 points, 98.4%
+     - 1,356 of 1,374 points, 98.7%
      - 90%
    * - cover points of the test plan (``make test``)
-     - 61 of 61
+     - 82 of 82
      - all
 
 Formal proofs
@@ -635,6 +635,10 @@ buckets (``draw.py --match``), in the aggregator, the bucket table and the
 predicate lane. Rows whose lines were edited away by later design work were
 dropped and replaced by rows drawn from the same units, nine so far. One
 bucket row was dropped because its line, a register that was always true
-where it was read, was removed from the design. The table holds 34 rows. Two
+where it was read, was removed from the design. Five more (M45 to M49) were
+drawn on the lines of the lane's bit-stream decoder with ``draw.py --units
+lane --match`` and committed before they were run. When the predicate lane
+was split into its evaluation pipeline and piece walk, M15, M42 and M44
+followed their lines into the new files. The table holds 39 rows. Two
 survivors are waived as equivalent: M25 by argument, and M07 by the
 ``flush`` proof of ``make formal``.

@@ -75,17 +75,19 @@ These run outside CI. The tools behind each target are listed in
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes | `make test` (`throughput`, seeds 1 to 4) | 10.03 to 10.15 GB/s | 10.0 GB/s |
+| Throughput, eight lanes | `make test` (`throughput`, seeds 1 to 8) | 10.03 to 10.15 GB/s, lowest on seed 1 | 10.0 GB/s |
 | Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.49 GB/s | none |
+| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.50 samples per cycle | 7.0 |
 | Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% | under 8% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | 8,954 of 8,954 | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | 9,052 of 9,052, and 2,311 of 2,311 in blocks with XOR groups | 99% |
 | Decode lane rate on runs | `make test` (`unit-lane`) | 4.13 bytes per cycle | 4.0 |
-| Line and branch coverage | `make coverage` | 97.6% and 98.4% | 90% |
-| Cover points of the test plan | `make test` | 61 of 61 | all |
-| Formal proofs | `make formal` | 4 jobs pass, one bounded at 20 cycles | |
-| Mutants killed | `make mutants` | 32 of 34, two equivalent and waived | 30 |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +78 ps, 1,178,927 cells | no negative slack |
-| Units placed and routed clean | `make pnr` | 19 of 19 unit tops, each on its latest RTL | all |
+| Line and branch coverage | `make coverage` | 97.9% and 98.7% | 90% |
+| Cover points of the test plan | `make test` | 82 of 82 | all |
+| Formal proofs | `make formal` | 7 jobs pass, the bucket commit without a bound, two reorder properties bounded at 20 cycles | |
+| Mutants killed | `make mutants` | 37 of 39, two equivalent and waived | 30 |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +3 ps, 1,221,540 cells | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 4.94 ps), equivalent | all |
+| Units placed and routed clean | `make pnr` | 20 of 20 unit tops, each on its latest RTL | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from X pass | pass |
 
 Open items are listed in the known issues document.
