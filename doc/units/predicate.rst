@@ -219,6 +219,14 @@ later.
 An element that crosses no edge passes at the full rate of one run or two
 literal samples per cycle.
 
+The 64-bit and 65-bit sums and differences on the single-cycle paths are
+built from carry-select adders with 16-bit segments. These are the span sum
+of stage B, the next piece start, the bucket start ``E + o``, the offset
+updates of the bucket loop with their compare against ``r``, and the
+differences ``step - r``, ``step - 2r`` and ``-r`` formed when a new step is
+set. A difference ``a - b`` is taken as the complement of ``~a + b``, which
+needs no carry in.
+
 Abort and job start
 -------------------
 

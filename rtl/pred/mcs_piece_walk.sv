@@ -171,6 +171,11 @@ module mcs_piece_walk
   logic [TimeWidth-1:0] end_carry;
   logic [TimeWidth-1:0] piece_end;
   logic [SampleCountWidth-1:0] bucket_count;
+  logic [TimeWidth-1:0] bucket_start;
+  logic [TimeWidth-1:0] gap_inverse;
+  logic [BackWidth-1:0] back_inverse;
+  logic [BackWidth-1:0] less_inverse;
+  logic [BackWidth-1:0] negated_inverse;
 
   logic [Edges-1:0] scan_after;
   logic [Edges-1:0] scan_first;
@@ -347,7 +352,16 @@ module mcs_piece_walk
 
   // each further bucket of a piece holds q or q + 1 samples
   assign rate_hit = rate_valid_q && (rate_step_q == d_elem_q.step);
-  assign {offset_borrow, offset_less} = {1'b0, cut_offset_q} - {1'b0, rate_remainder_q};
+  mcs_carry_select #(
+    .Width  (BackWidth),
+    .Segment(LoopSegment)
+  ) u_offset_less (
+    .a_i  (~{1'b0, cut_offset_q}),
+    .b_i  ({1'b0, rate_remainder_q}),
+    .sum_o(less_inverse)
+  );
+
+  assign {offset_borrow, offset_less} = ~less_inverse;
   assign bucket_count = offset_borrow_q ? SampleCountWidth'(rate_quotient_q + 1'b1) :
       SampleCountWidth'(rate_quotient_q);
 
@@ -395,6 +409,44 @@ module mcs_piece_walk
     .a_i  (cut_offset_q),
     .b_i  (rate_gap_q),
     .sum_o(offset_gained)
+  );
+
+  // bucket start, shared by the output word and the resume time
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_bucket_start (
+    .a_i  (cut_edge_q),
+    .b_i  (cut_offset_q),
+    .sum_o(bucket_start)
+  );
+
+  // the rate differences are formed as ~(~a + b), which equals a - b and needs no carry in
+  mcs_carry_select #(
+    .Width  (BackWidth),
+    .Segment(LoopSegment)
+  ) u_rate_negated (
+    .a_i  ('1),
+    .b_i  ({1'b0, rate_remainder_q}),
+    .sum_o(negated_inverse)
+  );
+
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_rate_gap (
+    .a_i  (~rate_step_q),
+    .b_i  (rate_remainder_q),
+    .sum_o(gap_inverse)
+  );
+
+  mcs_carry_select #(
+    .Width  (BackWidth),
+    .Segment(LoopSegment)
+  ) u_rate_back (
+    .a_i  (~{1'b0, rate_step_q}),
+    .b_i  ({rate_remainder_q, 1'b0}),
+    .sum_o(back_inverse)
   );
 
   // the piece start is subtracted in two halves, the upper one in its own state
@@ -633,9 +685,9 @@ module mcs_piece_walk
         rate_remainder_q <= div_remainder_i;
       end
       PieceRateSet: begin
-        rate_gap_q <= rate_step_q - rate_remainder_q;
-        rate_back_q <= {1'b0, rate_step_q} - {rate_remainder_q, 1'b0};
-        rate_negated_q <= BackWidth'(0) - {1'b0, rate_remainder_q};
+        rate_gap_q <= ~gap_inverse;
+        rate_back_q <= ~back_inverse;
+        rate_negated_q <= ~negated_inverse;
         {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
       end
       PieceBucket: begin
@@ -652,7 +704,7 @@ module mcs_piece_walk
             end
           end
         end else begin
-          resume_time_q <= cut_edge_q + cut_offset_q;
+          resume_time_q <= bucket_start;
         end
       end
       PieceResume: begin
@@ -685,7 +737,7 @@ module mcs_piece_walk
       PieceBucket: begin
         out_next.piece[0].valid = 1'b1;
         out_next.piece[0].match = 1'b1;
-        out_next.piece[0].time_start = cut_edge_q + cut_offset_q;
+        out_next.piece[0].time_start = bucket_start;
         out_next.piece[0].step = d_elem_q.step;
         out_next.piece[0].count = bucket_count;
         out_next.piece[0].value = d_elem_q.value0;

@@ -68,6 +68,7 @@ module mcs_pred_eval
   logic [Edges-1:0] b_after_start;
   logic [Edges-1:0] b_after_next;
   logic [Samples-1:0][Terms-1:0] b_time_hit;
+  logic [TimeWidth-1:0] b_span;
 
   // stage c: last sample time, predicate
   logic c_valid_q;
@@ -183,6 +184,16 @@ module mcs_pred_eval
     assign b_after_next[k]  = term_edge_i[k] > b_next_time_q;
   end
 
+  // span sum
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_span (
+    .a_i  (span_even(b_parts_q)),
+    .b_i  (span_odd(b_parts_q)),
+    .sum_o(b_span)
+  );
+
   assign b_time_hit[0] = time_hits(b_after_start, time_term_i, high_is_max_i);
   assign b_time_hit[1] = time_hits(b_after_next, time_term_i, high_is_max_i);
 
@@ -193,7 +204,7 @@ module mcs_pred_eval
       c_hit_q[0] <= b_fixed_hit_q[0] | b_time_hit[0];
       c_hit_q[1] <= b_fixed_hit_q[1] | b_time_hit[1];
       c_next_time_q <= b_next_time_q;
-      c_span_q <= span_sum(b_parts_q);
+      c_span_q <= b_span;
       c_after_start_q <= b_after_start & term_edge_valid_i;
     end
   end
