@@ -37,21 +37,6 @@ package mcs_pred_pkg;
     return odd;
   endfunction
 
-  // so one add is left
-  function automatic logic [TimeWidth-1:0] span_sum(input span_parts_t parts);
-    logic [TimeWidth-1:0] even;
-    logic [TimeWidth-1:0] odd;
-    even = '0;
-    odd  = '0;
-    for (int unsigned i = 0; i < SpanParts; i += 2) begin
-      even |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
-    end
-    for (int unsigned i = 1; i < SpanParts; i += 2) begin
-      odd |= TimeWidth'(parts[i]) << (i * SpanPartWidth);
-    end
-    return even + odd;
-  endfunction
-
   // a 64-bit sum formed as two 32-bit halves in consecutive stages
   localparam int unsigned TimeHalf = TimeWidth / 2;
 
