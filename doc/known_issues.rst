@@ -43,26 +43,23 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` meets 2,778 ps with 3 ps to spare in its layout estimate
-       at 1,221,540 cells, down from 78 ps at release 1.0, and that figure
-       moves by tens of picoseconds from one revision to the next with
-       unrelated changes (the predicate lane's split alone, which leaves its
-       unit netlist unchanged, gave 2 ps). The latest path runs in the
-       predicate lane's piece walk, from ``cut_offset_q`` to ``out_q``. No path between units
-       fails in the plain path report, which buffers no net, but 4,304
-       endpoints inside units still fail there (worst -387 ps). Of these,
-       3,783 are in the decode lanes (the parse pointer loop and the bit
-       decoder) and 360 in the predicate lanes' piece walk, with the rest in
-       the aggregate lane, span stage, write DMA, scanner and aggregator. The
-       lane's failing paths start at the parse pointer or at the bit
-       decoder's position and end at registers that load when the parse
-       drops a line or issues a group (the window, line base, remaining
-       length and literal count), so they pass enables of several thousand
-       loads, which the plain report does not buffer. The same lane
-       synthesized alone (``make pnr-synth-mcs_lane``) has no failing path in
-       its plain report (+69 ps) and routes with +431 ps at the slow corner.
-       Two RTL changes to the lane's paths did not clear the whole-design
-       report, whose best lane figure is -387 ps.
+     - ``make synth`` meets 2,778 ps with 78 ps to spare in its layout
+       estimate at 1,229,401 cells, but that figure moves by tens of
+       picoseconds from one revision to the next with unrelated changes (it
+       read 3 ps on the revision before the predicate lane's last adders were
+       changed). No path between units fails in the plain path report, which
+       buffers no net, but 1,995 endpoints inside units still fail there
+       (worst -272.1 ps): 1,823 in the decode lanes, 113 in the predicate
+       lanes' span multiply and 59 in the aggregate lanes. The lane's failing
+       paths start at the bit decoder's position or the parse pointer and end
+       at registers that load when the parse drops a line or issues a group
+       (the window, line base, remaining length, literal count and the bit
+       decoder's group register), so they pass enables of many loads, which
+       the plain report does not buffer. The same lane synthesized alone
+       (``make pnr-synth-mcs_lane``) has no failing path in its plain report
+       (+69 ps) and routes with +431 ps at the slow corner. Two RTL changes
+       to the lane's paths did not clear the whole-design report, whose best
+       lane figure is -272.1 ps, and -168.5 ps on the parse pointer loop.
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value, which meets timing at both corners with

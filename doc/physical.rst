@@ -238,11 +238,12 @@ Results
 
 Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
 given in its row, which was the latest commit when its run started, with the
-default ``PNR_THREADS`` of 4. The rows of ``mcs_pred_lane``, ``mcs_div64`` and
+default ``PNR_THREADS`` of 4. The rows of ``mcs_div64`` and
 ``mcs_div_port`` were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT``
-from the working tree on the revision in the row. For ``mcs_pred_lane`` that
-tree also held the divider changes of the next commits, which lie outside the
-unit. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
+from the working tree on the revision in the row. The row of
+``mcs_pred_lane`` was run with ``make PNR_THREADS=2 pnr-mcs_pred_lane`` on
+``49874f0``, after its remaining long adds moved onto carry-select adders, and
+its worst path comes from ``pnr-ends-mcs_pred_lane``. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
 (``mcs_lane_xor``), run with ``make PNR_THREADS=2 pnr-mcs_lane`` on the
 revision in the row, whose lane RTL is that of the merged design in
 `Whole top`_. The row of ``mcs_agg`` was run again with ``make
@@ -325,11 +326,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``9f3ee29``
-     - 40,448
-     - 59,353
+     - ``49874f0``
+     - 40,937
+     - 60,107
      - 0
-     - 7,137.1
+     - 7,198.5
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -473,10 +474,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,211.11 / 0
      - 12.44 / 0
    * - ``mcs_pred_lane``
-     - 173.20 / 0
-     - 40.89 / 0
-     - 702.29 / 0
-     - 13.81 / 0
+     - 228.62 / 0
+     - 37.82 / 0
+     - 760.13 / 0
+     - 16.04 / 0
    * - ``mcs_piece_span``
      - 687.27 / 0
      - 35.20 / 0
@@ -670,9 +671,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``u_xor.position_q[6]``
      - ``u_xor.phase_q[0]``
    * - ``mcs_pred_lane``
-     - 173.20
-     - ``u_eval.b_parts_q[16]``
-     - ``u_eval.c_span_q[62]``
+     - 228.62
+     - ``u_walk.piece_left_q[0]``
+     - ``u_walk.piece_state_q[0]``
    * - ``mcs_piece_span``
      - 687.27
      - ``s_word_q[273]``
@@ -1022,6 +1023,12 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - +3
      - -387.0 / -531,168.3
      - 4,304
+   * - ``49874f0``
+     - ``49874f0``
+     - 1,229,401
+     - +78
+     - -272.1 / -88,722.7
+     - 1,995
 
 The row of ``622733d`` is the release, and ``196715c`` repeats it. The
 release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
@@ -1030,10 +1037,21 @@ run runs from ``b_parts_q`` to ``c_span_q`` in ``mcs_pred_lane``. The plain
 report, which buffers no net, still shows failing endpoints, mostly from the
 predicate lanes' ``d_last_time_q`` into the divider request and the shared
 divider's negation at its start, which the estimate and the unit layouts
-repair. The last row is the design with the registered lane slice, the
-divider port and the XOR mode of the decode lane. Its estimate meets the
+repair. The row of ``987e912`` is the design with the registered lane slice,
+the divider port and the XOR mode of the decode lane. Its estimate meets the
 clock by 3 ps, and its plain report fails only inside units (see `Paths
-between units`_).
+between units`_). The last row adds carry-select adders for the predicate
+lane's remaining long adds and subtracts (rate gap and back, offset compare,
+cut end and span sum). Its estimate meets the clock by 78 ps, with the latest
+path from a predicate lane's edge setup into the bucket cursor of another
+lane, whose registers synthesis merged. Its plain report fails on 1,995
+endpoints, all inside units: 1,823 in the decode lanes (worst -272.1 ps, from
+the bit decoder's position into its group register, and -168.5 ps on the
+parse pointer loop), 113 in the predicate lanes (-202.6 ps, the span
+multiply) and 59 in the aggregate lanes (-89.1 ps). The lane decoder's RTL
+did not change between the last two rows, so its move from -387.0 ps is a
+swing of the synthesis. ``make synth`` took about 7 minutes with
+``SYNTH_THREADS=4``.
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
@@ -1481,6 +1499,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 76,252
      - 0
      - +125.6
+   * - ``make synth``, ``49874f0``
+     - 304,586
+     - 77,982
+     - 0
+     - +137.1
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
