@@ -69,9 +69,9 @@ Targets and sign-off
        of the top runs without the checker's control rule, which gives no
        answer on the reset synchronizer, so glitches on the reset net are not
        proved. The reset net was traced apart and reaches every clear and set
-       pin through buffers and inverters only. The thinnest hold margins are
-       4.94 ps inside the aggregator and 6.7 ps between units, at the fast
-       corner. There is no DRC or LVS beyond the router's and no
+       pin through buffers and inverters only. The thinnest hold margin at the fast
+       corner is 8.37 ps on the latest layout, and was 4.94 ps inside the
+       aggregator and 6.7 ps between units on the revision before. There is no DRC or LVS beyond the router's and no
        voltage-drop analysis around the macros.
    * - Gate-level top test
      - ``make gate-top`` runs the one-lane configuration, because the

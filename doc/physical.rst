@@ -762,7 +762,9 @@ runs the equivalence job still held the control rule. The release run ended
 there, and the merged run was stopped there. On both layouts the
 equivalence check, the reset test and the final check were then run with
 ``make -o pnr-synth-mcs_top -o pnr-layout-mcs_top -o pnr-signoff-mcs_top
-pnr-top`` and ``PNR_THREADS=4``.
+pnr-top`` and ``PNR_THREADS=4``. The latest RTL, with the predicate lane's last
+carry-select adders, was run once with ``make PNR_THREADS=4 pnr-top``, which
+passed every step in one pass.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -772,58 +774,72 @@ Utilization is the cell area, macros included, over the core area.
      - Step
      - Release RTL (``196715c``)
      - Merged RTL (``987e912``)
+     - Latest RTL (``ee01483``)
    * - synthesized cells (registers)
      - ``pnr-synth-mcs_top``
      - 322,462 (79,987)
      - 337,766 (83,333)
+     - 336,752 (83,333)
    * - synthesized area, layout estimate
      - ``pnr-synth-mcs_top``
      - 75,321.2 um2, met by 30 ps
      - 77,305.6 um2, met by 13 ps
+     - 77,367.3 um2, met by 34 ps
    * - routed cells, macros
      - ``pnr-signoff-mcs_top``
      - 459,736, 76
      - 481,711, 76
+     - 478,678, 76
    * - cell area, die, utilization
      - ``pnr-signoff-mcs_top``
      - 85,994.4 um2, 430.8 x 430.8 um, 47.2%
      - 88,203.7 um2, 435.8 x 435.8 um, 47.4%
+     - 88,223.3 um2, 436.0 x 436.0 um, 47.3%
    * - unrouted nets, router DRC
      - ``pnr-signoff-mcs_top``
+     - 0, 0
      - 0, 0
      - 0, 0
    * - WC setup slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 163.14 / 0
      - 146.83 / 0
+     - 288.53 / 0
    * - WC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 59.68 / 0
      - 48.53 / 0
+     - 54.03 / 0
    * - BC setup slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 1,158.45 / 0
      - 1,095.46 / 0
+     - 1,122.66 / 0
    * - BC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 9.65 / 0
      - 4.94 / 0
+     - 8.37 / 0
    * - equivalence of the routed netlist
      - ``pnr-eq-mcs_top``
      - equivalent, without the control rule (214 s, 8.9 GB)
      - equivalent, without the control rule (283 s, 9.5 GB)
+     - equivalent, without the control rule
    * - gate-level reset test
      - ``pnr-gate-mcs_top``
+     - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
    * - all criteria
      - ``pnr-top``
      - pass
      - pass
+     - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
      - 31 min, 5.3 GB (detailed routing)
      - 16 min, 5.6 GB (detailed routing)
+     - 19 min 39 s for the whole target, equivalence included
 
 On the merged RTL the clock tree has a latency of 445 to 558 ps with 113 ps
 of skew (387 to 504 ps and 117 ps on the release RTL). Hold repair inserted

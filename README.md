@@ -86,7 +86,7 @@ These run outside CI. The tools behind each target are listed in
 | Formal proofs | `make formal` | 7 jobs pass, the bucket commit without a bound, two reorder properties bounded at 20 cycles | |
 | Mutants killed | `make mutants` | 37 of 39, two equivalent and waived | 30 |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +78 ps, 1,229,401 cells | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 4.94 ps), equivalent with the checker's control rule off | all |
+| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 8.37 ps), equivalent with the checker's control rule off | all |
 | Units placed and routed clean | `make pnr` | 20 of 20 unit tops, each on its latest RTL | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from X pass | pass |
 
