@@ -620,6 +620,9 @@ and quality equal to the header's lowest quality.
      - XOR group
      - count (varint), then a bit stream of count codes padded with zero bits
        to a byte boundary
+   * - 0x06
+     - linear segment
+     - slope (zigzag varint), count (varint)
    * - 0x0F
      - end marker
      - none
@@ -635,7 +638,7 @@ shift. Non-minimal encodings are allowed. The limits are:
    * - Varint
      - Longest
      - Last byte when longest
-   * - value delta
+   * - value delta or slope
      - 5 bytes
      - at most 0x0F
    * - count
@@ -652,6 +655,28 @@ added to the current value and emits one sample at the current timestamp,
 after which the timestamp advances by one step. A step change sets the step,
 and a quality change sets the quality of the samples that follow. Every sample
 lasts one step, the step in force when it was decoded.
+
+Linear segments
+~~~~~~~~~~~~~~~
+
+A linear segment codes samples that lie on a straight line of integer slope.
+It is legal only in blocks whose value type is signed 32-bit integer. Its slope
+``s`` is a signed 32-bit number coded like a value delta, and its count ``n``
+has the limits of a run's count. With current value ``v`` and current
+timestamp ``t``, sample ``k`` (``k`` from 1 to ``n``) has the value
+``v + k * s`` at timestamp ``t + (k - 1) * step``. The values are exact
+integers in signed arithmetic, without the 32-bit wrap of value deltas. After
+the segment the current value is ``v + n * s`` and the timestamp has advanced
+by ``n * step``. A zero slope is legal and gives the same samples as a run
+with a zero delta. The segment is one element at the offset of its tag.
+
+For example, a block with base timestamp ``T`` and step 1 that starts with
+the bytes 0x06, 0x32, 0x04, 0x06, 0x3B, 0x03 holds a rising segment of slope
+25 and count 4, then a falling segment of slope -30 and count 3. Its samples
+are 25, 50, 75 and 100 at ``T`` to ``T + 3``, and 70, 40 and 10 at ``T + 4``
+to ``T + 6``. With a single value term [40, 80] the matching samples are 50,
+75, 70 and 40, which give the intervals ``T + 1`` to ``T + 3`` and ``T + 4``
+to ``T + 6``, a matching sample count of 4 and a sum of 235.
 
 XOR groups
 ~~~~~~~~~~
@@ -728,8 +753,9 @@ apply. When the payload length falls on a beat boundary, the string ends there
 first and is checked, and the next code is an element of its own, which gives
 ``TRUNCATED`` at the payload length.
 
-A tag byte other than those above, and the tag 0x05 in a block of signed
-32-bit integers, give ``UNKNOWN_SEGMENT``. A varint byte that breaks its limit (a byte with bit 7 set in the last allowed position, or
+A tag byte other than those above, the tag 0x05 in a block of signed
+32-bit integers, and the tag 0x06 in a binary32 block give
+``UNKNOWN_SEGMENT``. A varint byte that breaks its limit (a byte with bit 7 set in the last allowed position, or
 a last allowed byte above its maximum) gives ``BAD_VARINT`` at once, and no
 later byte of the element is examined. ``BAD_XOR`` is found in the same way,
 at the element's offset and with no later bit examined: a reuse code in a
@@ -744,14 +770,17 @@ order:
    * - Status
      - Check
    * - ``ZERO_COUNT``
-     - run, literal or XOR count is zero
+     - run, literal, XOR or linear count is zero
    * - ``COUNT_OVERFLOW``
      - count above 65,535, or samples so far plus count above the header's
        sample count
    * - ``ZERO_STEP``
      - step change to zero
    * - ``VALUE_RANGE``
-     - an emitted value outside [minimum, maximum] in the job's value order
+     - an emitted value outside [minimum, maximum] in the job's value order.
+       For a linear segment the first and the last sample are compared as
+       exact integers, which covers every sample because the samples are
+       monotonic
    * - ``QUALITY_RANGE``
      - an emitted sample's quality outside [lowest, highest]
    * - ``TIME_ORDER``
@@ -1002,7 +1031,10 @@ that share the minimum or maximum key, are taken in block order and then in
 time order within a block. Without a match every field but the flags is
 zero. The sum overflow bit is set when the exact sum leaves the signed 64-bit
 range. With the specification's limits of 65,536 blocks and 65,535 samples per
-block the bit cannot be set.
+block the bit cannot be set. Samples of a linear segment count one by one like
+any others, so a matching stretch of ``n`` consecutive samples of one segment
+from value ``a`` to value ``b`` adds ``n * (a + b) / 2`` to the sum, which is
+always an integer.
 
 Bucket ``b`` covers the timestamps from ``origin + b * width`` to
 ``origin + (b + 1) * width - 1``. Both bounds are exact integers, so a bucket

@@ -189,6 +189,54 @@ which serves the lanes round-robin. The edges of a term ``[low, high]`` are
 pieces at bucket edges and tags every piece with its bucket position (see
 `Time buckets`_).
 
+Linear segments
+~~~~~~~~~~~~~~~
+
+A linear segment leaves the decode lane as one ``ElemLinear`` element with
+``value0`` the first sample, ``value1`` the last sample, ``slope``, ``count``,
+``time_start`` and ``step``. The lane parses it on the run path and forms
+``count * slope`` in a pipelined multiply ahead of the current-value register,
+so that loop stays one add. Its range-check stage also compares both ends
+with the job's value edges and sets ``crossing`` when an edge ``B`` lies in
+``(first, last]`` or ``(last, first]``.
+
+At ``job_start`` the predicate lane's setup stage forms the value edges of an
+integer job: the low bound and the high bound plus one of every value term
+whose range is not empty, as 33-bit signed numbers, so that a high bound of
+2^31 - 1 gives an edge that no sample reaches. The distinct edges are sorted
+ascending, at most 16, and the decode lane takes them from the setup stage.
+A binary32 job has no value edges.
+
+``mcs_ramp_split`` is the first stage of the predicate lane. Every element
+other than ``ElemLinear`` passes through it unchanged as an ``split_word_t``
+with no piece. A linear element that crosses no edge leaves as one word with
+one piece, in the cycle it arrives when the splitter's queue is empty. A
+crossing element issues one division per crossed edge into its own pipelined
+``mcs_cross_div``, which accepts one division per cycle, and waits in an
+in-order queue at least as deep as the divider's latency while later
+elements enter behind it. For a rising segment each edge with
+``first < B <= last`` cuts before sample ``k`` with
+``k - 1 = ceil((B - first) / s)``, and for a falling segment each edge with
+``last < B <= first`` cuts before sample ``k`` with
+``k - 1 = floor((first - B) / |s|) + 1``. The dividend is below 2^33, the
+divisor below 2^32 and the quotient below 2^16. Two edges can fall between
+the same two samples, so only cuts whose index rises above the previous cut
+are kept, and no piece of zero samples is ever sent. Each piece carries its
+count, first and last value, their sum ``a + b`` and its first timestamp, and
+a word carries up to two pieces, so a segment that crosses ``c`` edges leaves
+in ``max(1, c)`` cycles. Abort, ``job_start`` and a lane flush empty the
+queue and drop the divisions in flight.
+
+The evaluation stage tests the value terms of a piece once, at its first
+value, because no value term changes inside a piece. The piece walk treats a
+linear piece like a run piece: a time-term edge or bucket edge inside it is
+found with the shared divider, and the values on each side of that cut are
+formed with a multiply by the slope. Such a piece travels in a word of its
+own. The aggregate lane takes up to two linear pieces per word, and each adds
+count ``n``, minimum and maximum of ``a`` and ``b``, first ``a``, last ``b``,
+``n * (a + b) / 2`` to the sum and ``n * step`` to the time in range.
+``n * (a + b)`` is even and below 2^50 in magnitude.
+
 Interval builder and aggregate lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -28,7 +28,8 @@ module fv_bucket
     write_outstanding: 256,
     terms: 8,
     products: 8,
-    max_buckets: Buckets
+    max_buckets: Buckets,
+    lane_blocks: 4
   };
   // three cycles through the drain, and one for each of up to seven entries ahead
   localparam int unsigned ArrivalBound = Buckets + 2;

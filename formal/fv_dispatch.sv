@@ -27,7 +27,8 @@ module fv_dispatch
     write_outstanding: 256,
     terms: 8,
     products: 8,
-    max_buckets: 1024
+    max_buckets: 1024,
+    lane_blocks: 4
   };
   // candidates are numbered modulo 8, more than can be between the ports and the queue output
   localparam int unsigned CountWidth = 3;

@@ -28,7 +28,8 @@ module fv_reorder
     write_outstanding: 256,
     terms: 8,
     products: 8,
-    max_buckets: 1024
+    max_buckets: 1024,
+    lane_blocks: 4
   };
   // fetch and start, three records, the block end and the commit end
   localparam int unsigned CommitBound = QueueDepth + 2;

@@ -12,6 +12,7 @@ package mcs_pkg;
     int unsigned terms;
     int unsigned products;
     int unsigned max_buckets;
+    int unsigned lane_blocks;
   } mcs_cfg_t;
 
   localparam mcs_cfg_t DefaultCfg = '{
@@ -24,7 +25,8 @@ package mcs_pkg;
     write_outstanding: 256,
     terms: 8,
     products: 8,
-    max_buckets: 1024
+    max_buckets: 1024,
+    lane_blocks: 4
   };
 
   // fixed widths
@@ -42,6 +44,8 @@ package mcs_pkg;
   localparam int unsigned LaneIdWidth = 3;
   localparam int unsigned MaxTerms = 8;
   localparam int unsigned MaxProducts = 8;
+  localparam int unsigned MaxValueEdges = 2 * MaxTerms;
+  localparam int unsigned ValueEdgeWidth = ValueWidth + 1;
   localparam int unsigned MaxBlocks = 65536;
   localparam int unsigned BlockIndexWidth = 16;
   localparam int unsigned BlockCountWidth = 17;
@@ -52,7 +56,7 @@ package mcs_pkg;
   localparam int unsigned BucketIndexWidth = 10;
   localparam int unsigned BucketCountWidth = 11;
   localparam int unsigned BucketEdgeWidth = 65;
-  localparam int unsigned PayloadPosWidth = 3;
+  localparam int unsigned PayloadPosWidth = 4;
   localparam int unsigned RingEntries = 64;
   localparam int unsigned RingIndexWidth = 6;
   localparam int unsigned RingPtrWidth = 7;
@@ -246,6 +250,7 @@ package mcs_pkg;
   localparam logic [7:0] TagStep = 8'h03;
   localparam logic [7:0] TagQuality = 8'h04;
   localparam logic [7:0] TagXor = 8'h05;
+  localparam logic [7:0] TagLinear = 8'h06;
   localparam logic [7:0] TagEnd = 8'h0f;
 
   // descriptor enumerations
@@ -450,14 +455,22 @@ package mcs_pkg;
   typedef enum logic [1:0] {
     ElemRun = 2'd0,
     ElemSamples = 2'd1,
-    ElemEnd = 2'd2
+    ElemEnd = 2'd2,
+    ElemLinear = 2'd3
   } elem_kind_e;
 
+  // job value edges: low bound and high bound plus one of every integer value term, signed
+  typedef logic signed [ValueEdgeWidth-1:0] value_edge_t;
+
+  // a linear element keeps its first sample in value0, its last in value1, and marks
+  // crossing when a value edge lies above the lower end and at or below the upper end
   typedef struct packed {
     elem_kind_e kind;
     logic [SampleCountWidth-1:0] count;
     logic [ValueWidth-1:0] value0;
     logic [ValueWidth-1:0] value1;
+    logic [ValueWidth-1:0] slope;
+    logic crossing;
     logic [TimeWidth-1:0] time_start;
     logic [TimeWidth-1:0] step;
     logic [QualityWidth-1:0] quality;
@@ -467,7 +480,8 @@ package mcs_pkg;
     logic [BucketEdgeWidth-1:0] bucket_edge;
   } elem_t;
 
-  // predicate output, one run piece or up to two samples
+  // predicate output, one run or linear piece or up to two samples; a linear piece holds its
+  // first sample in value, its last in value_last and their signed sum in value_sum
   typedef struct packed {
     logic valid;
     logic match;
@@ -475,6 +489,9 @@ package mcs_pkg;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
     logic [ValueWidth-1:0] value;
+    logic linear;
+    logic [ValueWidth-1:0] value_last;
+    logic [ValueWidth:0] value_sum;
     logic [BucketCountWidth-1:0] bucket_pos;
   } piece_t;
 

@@ -36,7 +36,7 @@ module mcs_lane
   // room for every group in the decode pipeline plus three
   localparam int unsigned ElemDepth = 13;
   localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
-  localparam int unsigned BlockDepth = 3;
+  localparam int unsigned BlockDepth = Cfg.lane_blocks;
   localparam int unsigned VerdictDepth = BlockDepth + 1;
   localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
 

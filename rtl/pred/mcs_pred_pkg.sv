@@ -61,6 +61,25 @@ package mcs_pred_pkg;
     return {sum.upper_a + sum.upper_b + TimeHalf'(sum.carry), sum.low};
   endfunction
 
+  // linear pieces from the ramp splitter; within a piece every value term is constant
+  typedef struct packed {
+    logic [SampleCountWidth-1:0] count;
+    logic [ValueWidth-1:0] first;
+    logic [ValueWidth-1:0] last;
+    logic [ValueWidth:0] sum;
+    logic [TimeWidth-1:0] time_start;
+  } ramp_piece_t;
+
+  // splitter output: any element unchanged with no piece, or a linear element's common fields
+  // (step, quality, slope, status, offset, bucket) with one or two of its pieces in order
+  typedef struct packed {
+    elem_t elem;
+    logic [1:0] piece_valid;
+    ramp_piece_t [1:0] piece;
+    logic first_word;
+    logic last_word;
+  } split_word_t;
+
   // predicate word with the time extent of its pieces
   typedef struct packed {
     pred_out_t word;

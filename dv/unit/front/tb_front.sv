@@ -128,7 +128,8 @@ module tb_front
     write_outstanding: DefaultCfg.write_outstanding,
     terms: DefaultCfg.terms,
     products: DefaultCfg.products,
-    max_buckets: DefaultCfg.max_buckets
+    max_buckets: DefaultCfg.max_buckets,
+    lane_blocks: DefaultCfg.lane_blocks
   };
 
   axil_req_t axil_req;
