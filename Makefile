@@ -11,6 +11,7 @@ UNIT_TESTS :=
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/model/model.mk
 -include dv/tests.mk
+-include dv/credit_compare.mk
 -include formal/formal.mk
 
 .PHONY: all lint elab test unit top clean model synth cross-unit coverage cov-top mutants format

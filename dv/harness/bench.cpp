@@ -53,6 +53,9 @@ uint64_t Bench::plusarg(const char* name, uint64_t fallback) const {
 }
 
 bool Bench::irq() const { return dut_->irq_o; }
+uint32_t Bench::lanes_busy() const { return dut_->probe_lane_busy_o; }
+uint32_t Bench::lanes_full() const { return dut_->probe_lane_full_o; }
+bool Bench::credit_wait() const { return dut_->probe_credit_wait_o; }
 
 void Bench::check_reset_outputs() {
   const Vmcs_tb& dut = *dut_;

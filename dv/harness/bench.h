@@ -44,6 +44,10 @@ class Bench {
   // value of +name=value on the command line, or the fallback
   uint64_t plusarg(const char* name, uint64_t fallback) const;
   bool irq() const;
+  // lane occupancy seen inside the top-level wrapper, for the measurements only
+  uint32_t lanes_busy() const;
+  uint32_t lanes_full() const;
+  bool credit_wait() const;
   bool in_reset() const { return !rst_n_; }
 
   Checks checks;

@@ -64,7 +64,12 @@ module mcs_tb
   input  logic                  axi_r_valid_i,
   output logic                  axi_r_ready_o,
 
-  output logic irq_o
+  output logic irq_o,
+
+  // observation of lane occupancy for the measurements, zero on a netlist
+  output logic [MaxLanes-1:0] probe_lane_busy_o,
+  output logic [MaxLanes-1:0] probe_lane_full_o,
+  output logic                probe_credit_wait_o
 );
 
   function automatic mcs_cfg_t tb_cfg();
@@ -158,7 +163,23 @@ module mcs_tb
     .m_axi_rsp_i(axi_rsp),
     .irq_o(irq_o)
   );
+
+  assign probe_lane_busy_o = '0;
+  assign probe_lane_full_o = '0;
+  assign probe_credit_wait_o = 1'b0;
 `else
+  // a lane is full when it holds every block its credits allow, and the dispatcher waits for a
+  // credit when it holds a candidate that no lane can take
+  always_comb begin
+    probe_lane_busy_o = '0;
+    probe_lane_full_o = '0;
+    for (int unsigned lane = 0; lane < TbCfg.lanes; lane++) begin
+      probe_lane_busy_o[lane] = u_top.lane_busy[lane];
+      probe_lane_full_o[lane] = u_top.u_dispatch.credit_q[lane] == '0;
+    end
+    probe_credit_wait_o = u_top.u_dispatch.hold_valid_q && !(|u_top.u_dispatch.eligible);
+  end
+
   mcs_top #(
     .Cfg(TbCfg),
     .axil_req_t(axil_req_t),
