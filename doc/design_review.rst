@@ -12,7 +12,10 @@ requirements and the design documents before their RTL was written. XOR
 groups were reviewed twice: the plan of the feature before its specification
 was written (rows X-1 to X-5), and the specification with the decode lane's
 bit-stream mode by a reviewer who worked from the requirements and the
-documents alone (rows XR-1 to XR-5).
+documents alone (rows XR-1 to XR-5). Linear segments were reviewed the same
+two ways: the plan of the feature (rows L-1 to L-4) and then the
+specification and microarchitecture by a reviewer who worked from the
+requirements and the documents alone (rows LR-1 to LR-7).
 
 First review
 ------------
@@ -439,3 +442,118 @@ Review of XOR groups
        ends its parse group, and repeat strings take the run path of the
        check pipeline.
      - ``xor_mixed``, ``xor_repeat_strings``, ``unit-lane``
+
+Review of linear segments
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - Predicate [900, 1000] or [1100, 1200] has edges 900, 1001, 1100 and
+       1201. A segment from 550 with slope 300 and count 2 has samples 850
+       and 1150, and three edges cut before sample 2. The two empty pieces
+       between them evaluate as matching and end at 850, which enters the
+       job and bucket minimum although 850 does not match.
+     - major
+     - The splitter keeps only cuts whose index rises and never emits a
+       piece of zero samples.
+     - ``linear_bands``, ``unit-ramp_split``, ``make formal``
+       (``ramp_split``)
+   * - L-2
+     - A crossing divider of about 11 cycles on every element adds four or
+       more cycles between element and record, which cost 0.07 to 0.13 GB/s
+       on the throughput archive at three credits and put two seeds below
+       10.0 GB/s.
+     - major
+     - The lane marks crossing elements, divisions issue as such an element
+       enters the splitter, and an element that crosses nothing passes at
+       once when the queue is empty. Each lane gets a fourth credit.
+     - ``throughput`` (eight seeds), ``credit-compare``,
+       ``linear_throughput``, ``unit-ramp_split`` (zero added latency)
+   * - L-3
+     - At 4 bytes per segment and one crossing in sixteen, each lane needs 17
+       piece cycles per 64 bytes, 92 % occupancy against about 88 % for the
+       1.0 lanes.
+     - major
+     - The splitter's word carries two pieces, so a segment with one
+       crossing costs one cycle, and the aggregate lane takes two linear
+       pieces per word.
+     - ``linear_throughput`` (pieces per cycle, lane busy fractions),
+       ``unit-ramp_split`` (``max(1, c)`` cycles), ``unit-agg_lane``
+   * - L-4
+     - Forming ``a + b`` (1.1 ns) and the 16 x 34 multiply (over 1.5 ns) in
+       one aggregate stage leaves no room for the flops in 2,778 ps.
+     - minor
+     - The splitter forms ``a + b`` and carries it with the piece.
+     - ``make synth`` and ``make pnr`` (``mcs_agg_lane``)
+   * - LR-1
+     - With ``WATCHDOG`` at 712, a non-head lane whose result queue is full
+       holds a crossing element and the block end of block B1 in the
+       splitter queue. The timeout of its next block emptied the queue, B1
+       never got a block end, and the reorder stage waited forever.
+     - critical
+     - Only abort and ``job_start`` empty the splitter. A timeout leaves as
+       the in-order ``WATCHDOG`` end element, as before.
+     - ``linear_watchdog``
+   * - LR-2
+     - Stages after the splitter assumed that the second piece of a word holds
+       one sample. Value 0, slope 1, count 8 at ``T`` to ``T + 7`` under the
+       term [3, 100] gives the word {1, 2} and {3 to 8}, whose interval ended
+       at ``T + 3`` with a sum of 3 instead of ``T + 8`` and 33.
+     - major
+     - The second piece gets its own count and span in the evaluation,
+       span and aggregate stages.
+     - ``unit-pred``, ``unit-agg_lane``, ``linear_crossings``
+   * - LR-3
+     - The splitter cannot see time or bucket edges. Origin 0, width 4,
+       value 0, slope 1, count 8 at 0 to 7 under [1, 4] or [5, 8] gives the
+       word {1 to 4} and {5 to 8}, and both pieces went to bucket 0.
+     - major
+     - The piece walk splits a two-piece word when a piece holds a time or
+       bucket edge, a bucket edge falls between the pieces, or the second
+       piece starts at or above a time term's high bound.
+     - ``unit-pred``, ``linear_cut_coincide``
+   * - LR-4
+     - Edges taken in ascending order give falling cut indices on a falling
+       segment. Value 110, slope -10, count 10 under [40, 80] kept only the
+       cut at ``k = 8`` and lost five matching samples.
+     - major
+     - A falling segment takes its edges in descending order.
+     - ``unit-ramp_split``, ``linear_crossings``
+   * - LR-5
+     - The linear rate condition allows a segment to cross both edges of the
+       value range, which costs two cycles, about 6 % more lane work at a
+       margin of 0.3 %.
+     - major
+     - The measurement's archive has every crossing segment cross exactly
+       one edge, counted as the crossing mark counts, and prints the count of
+       segments with two crossings. Dense crossings have their own run
+       without a target.
+     - ``linear_throughput``, ``linear_dense``
+   * - LR-6
+     - The splitter queue's latency was not budgeted. Once a crossing enters,
+       the elements behind it wait for the divider, and a queue of 16 full
+       elements (5,632 bits) would map to a RAM macro.
+     - major
+     - The crossing divider retires two quotient bits per stage, the queue
+       is at least as deep as its latency and stays in flops, and no
+       division issues without a reserved result slot. Issuing divisions
+       from the decode lane was not adopted, because the fourth credit
+       absorbs the latency and the decode lane keeps its loops. The linear
+       rate run measures the effect.
+     - ``linear_throughput``, ``unit-ramp_split``
+   * - LR-7
+     - The unit chapters still described three blocks per lane and had no
+       linear segments, and the predecode had no rule for tag 0x06 in a
+       binary32 block.
+     - minor
+     - The chapters were brought to four credits and linear segments, and
+       tag 0x06 in a binary32 block is a one-byte unknown segment.
+     - ``linear_faults``, ``unit-lane``

@@ -198,44 +198,57 @@ A linear segment leaves the decode lane as one ``ElemLinear`` element with
 ``count * slope`` in a pipelined multiply ahead of the current-value register,
 so that loop stays one add. Its range-check stage also compares both ends
 with the job's value edges and sets ``crossing`` when an edge ``B`` lies in
-``(first, last]`` or ``(last, first]``.
+``(first, last]`` or ``(last, first]``. A segment that faults sends no
+``ElemLinear`` element, because its fault ends the block.
 
 At ``job_start`` the predicate lane's setup stage forms the value edges of an
-integer job: the low bound and the high bound plus one of every value term
-whose range is not empty, as 33-bit signed numbers, so that a high bound of
-2^31 - 1 gives an edge that no sample reaches. The distinct edges are sorted
-ascending, at most 16, and the decode lane takes them from the setup stage.
-A binary32 job has no value edges.
+integer job. Each value term whose range is not empty gives its low bound and
+its high bound plus one, both taken from the low 32 bits of the descriptor
+field, sign-extended to 33 bits, so that a high bound of 2^31 - 1 gives an
+edge that no sample reaches. The distinct edges are sorted ascending, at most
+16, and the decode lane takes them from the setup stage. A binary32 job has no
+value edges.
 
 ``mcs_ramp_split`` is the first stage of the predicate lane. Every element
-other than ``ElemLinear`` passes through it unchanged as an ``split_word_t``
-with no piece. A linear element that crosses no edge leaves as one word with
-one piece, in the cycle it arrives when the splitter's queue is empty. A
-crossing element issues one division per crossed edge into its own pipelined
-``mcs_cross_div``, which accepts one division per cycle, and waits in an
-in-order queue at least as deep as the divider's latency while later
-elements enter behind it. For a rising segment each edge with
-``first < B <= last`` cuts before sample ``k`` with
-``k - 1 = ceil((B - first) / s)``, and for a falling segment each edge with
-``last < B <= first`` cuts before sample ``k`` with
-``k - 1 = floor((first - B) / |s|) + 1``. The dividend is below 2^33, the
-divisor below 2^32 and the quotient below 2^16. Two edges can fall between
-the same two samples, so only cuts whose index rises above the previous cut
-are kept, and no piece of zero samples is ever sent. Each piece carries its
-count, first and last value, their sum ``a + b`` and its first timestamp, and
-a word carries up to two pieces, so a segment that crosses ``c`` edges leaves
-in ``max(1, c)`` cycles. Abort, ``job_start`` and a lane flush empty the
-queue and drop the divisions in flight.
+other than ``ElemLinear`` passes through it unchanged as a ``split_word_t``
+with no piece. A linear element whose ``crossing`` is clear leaves as one word
+with one piece, in the cycle it arrives when the splitter's queue is empty.
+The splitter repeats the edge compares itself and uses the mark only to take
+this bypass. A crossing element issues one division per crossed edge into its
+own pipelined ``mcs_cross_div``, which accepts one division per cycle, and
+waits in an in-order queue at least as deep as the divider's latency while
+later elements enter behind it. A division is issued only against a reserved
+result slot. For a rising segment each edge with ``first < B <= last``, taken
+in ascending order, cuts before sample ``k`` with
+``k - 1 = ceil((B - first) / s)``. For a falling segment each edge with
+``last < B <= first``, taken in descending order, cuts before sample ``k``
+with ``k - 1 = floor((first - B) / |s|) + 1``. Cut indices then never fall.
+The dividend is below 2^33, the divisor below 2^32 and the quotient below
+2^16. Two edges can fall between the same two samples, so only cuts whose
+index rises above the previous cut are kept, and no piece of zero samples is
+ever sent. Each piece carries its count, first and last value, their sum
+``a + b`` and its first timestamp, and a word carries up to two pieces in
+sample order, so a segment that crosses ``c`` edges leaves in at most
+``max(1, c)`` cycles. Abort and ``job_start`` empty the queue and clear every
+divider stage. A decode watchdog timeout does not, because the block's end
+element must still reach the reorder stage behind the elements queued ahead
+of it.
 
 The evaluation stage tests the value terms of a piece once, at its first
-value, because no value term changes inside a piece. The piece walk treats a
-linear piece like a run piece: a time-term edge or bucket edge inside it is
-found with the shared divider, and the values on each side of that cut are
-formed with a multiply by the slope. Such a piece travels in a word of its
-own. The aggregate lane takes up to two linear pieces per word, and each adds
-count ``n``, minimum and maximum of ``a`` and ``b``, first ``a``, last ``b``,
-``n * (a + b) / 2`` to the sum and ``n * step`` to the time in range.
-``n * (a + b)`` is even and below 2^50 in magnitude.
+value, because no value term changes inside a piece. Every stage after the
+splitter treats the second piece of a word as a full piece with a count and a
+span of its own. The piece walk treats a linear piece like a run piece. It
+splits a two-piece word into two words when either piece holds a time-term
+edge or a bucket edge, when a bucket edge falls between the two pieces, or
+when the second piece starts at or above a time term's high bound. A
+time-term edge or bucket edge inside a piece is found with the shared
+divider, and the values on each side of that cut are formed with a multiply
+by the slope, so each part carries its own first value, last value and
+``a + b``. The aggregate lane takes up to two linear pieces per word. Each
+adds count ``n``, the minimum and maximum of ``a`` and ``b``, first ``a``,
+last ``b``, ``(n * (a + b)) / 2`` to the sum and ``n * step`` to the time in
+range. ``n * (a + b)`` is even and below 2^48 in magnitude, and the product
+is formed before the halving.
 
 Interval builder and aggregate lane
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
