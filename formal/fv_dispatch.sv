@@ -166,9 +166,9 @@ module fv_dispatch
       assert (abort_seen_q || !idle ||
               (lane_taken_q == integ_taken_q && lane_taken_q == pay_taken_q));
 
-      // three credits per lane
+      // Cfg.lane_blocks credits per lane
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        assert (held_q[lane] <= CountWidth'(3));
+        assert (held_q[lane] <= CountWidth'(Cfg.lane_blocks));
       end
     end
   end

@@ -268,8 +268,8 @@ module fv_reorder
       assume (!policy_seen_q || abort_i);
       assume (!job_start || (!abort_i && !order_push_i));
 
-      // a lane holds two blocks, and pushes only for blocks it holds
-      assume (!order_push_i || order_final_i || held_q[order_lane_i] < CountWidth'(2));
+      // a lane holds Cfg.lane_blocks blocks, and pushes only for blocks it holds
+      assume (!order_push_i || order_final_i || held_q[order_lane_i] < CountWidth'(Cfg.lane_blocks));
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assume (!rec_push_i[lane] || (rec_ready[lane] && !abort_i && !job_start));
         assume (!rec_push_i[lane] || (assigned_q[lane] != ended_q[lane]));

@@ -33,11 +33,15 @@ module mcs_dispatch
   output logic                                                idle_o
 );
 
-  localparam int unsigned CreditWidth = 2;
-  localparam logic [CreditWidth-1:0] LaneCredits = 2'd3;
-  localparam int unsigned LengthSlots = 4;
-  localparam int unsigned LengthIndexWidth = $clog2(LengthSlots);
-  localparam int unsigned BytesWidth = PayloadLengthWidth + 1;
+  // one credit per block a lane can hold, returned when the block commits
+  localparam int unsigned CreditWidth = $clog2(Cfg.lane_blocks + 1);
+  localparam logic [CreditWidth-1:0] LaneCredits = CreditWidth'(Cfg.lane_blocks);
+  // a payload length per credit, in a ring whose index wraps by itself
+  localparam int unsigned LengthIndexWidth = (Cfg.lane_blocks > 1) ? $clog2(Cfg.lane_blocks) : 1;
+  localparam int unsigned LengthSlots = 2 ** LengthIndexWidth;
+  // the payload bytes of every block a lane holds, each at most MaxPayloadBytes
+  localparam int unsigned MaxPayloadBytes = 65536;
+  localparam int unsigned BytesWidth = $clog2(Cfg.lane_blocks * MaxPayloadBytes + 1);
   localparam int unsigned KeyWidth = BytesWidth + QueueLevelWidth;
   localparam int unsigned EdgeWidth = BucketEdgeWidth;
   localparam logic [EdgeWidth-1:0] TimeEnd = {1'b1, {TimeWidth{1'b0}}};
@@ -427,7 +431,7 @@ module mcs_dispatch
 
     bytes_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bytes_q[lane] <= BytesWidth'(LaneCredits) * BytesWidth'(MaxBlocks));
+      32'(bytes_q[lane]) <= Cfg.lane_blocks * MaxPayloadBytes);
 
     lane_offer_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)

@@ -358,7 +358,7 @@ module mcs_rd_dma
   );
 
   mcs_rd_skip #(
-    .Lanes(Lanes)
+    .Cfg(Cfg)
   ) u_skip (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

@@ -1,7 +1,8 @@
 module mcs_rd_skip
   import mcs_pkg::*;
 #(
-  parameter  int unsigned Lanes     = 8,
+  parameter  mcs_cfg_t    Cfg       = DefaultCfg,
+  localparam int unsigned Lanes     = Cfg.lanes,
   localparam int unsigned Positions = 2 ** PayloadPosWidth
 ) (
   input  logic                                           clk_i,
@@ -14,7 +15,8 @@ module mcs_rd_skip
   output logic          [Lanes-1:0][      Positions-1:0] skipped_o
 );
 
-  localparam int unsigned Window = Positions / 2;
+  // the blocks a lane can hold and one more
+  localparam int unsigned Window = Cfg.lane_blocks + 1;
 
   typedef logic [PayloadPosWidth-1:0] pos_t;
 
@@ -22,8 +24,11 @@ module mcs_rd_skip
   logic [Lanes-1:0][Positions-1:0] skipped_q;
   logic [Lanes-1:0] skip_taken;
 
-  // A lane holds at most three blocks, so its payloads that have not granted their last beat
-  // lie in the four positions from next_q on, and the four before it have drained.
+  // A lane holds at most Cfg.lane_blocks blocks (four in the product), so its payloads that
+  // have not granted their last beat lie in the Window positions (five) from next_q on. A skip
+  // names the lane's decoding block, which is at most Cfg.lane_blocks payloads behind next_q
+  // once drained, and those positions lie outside the window because the positions count
+  // modulo 2 ** PayloadPosWidth (16), at least Window + Cfg.lane_blocks.
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     pos_t offset;
 
@@ -58,6 +63,12 @@ module mcs_rd_skip
   assign skipped_o = skipped_q;
 
   // checks
+`ifndef SYNTHESIS
+  initial
+    assert (Window + Cfg.lane_blocks <= Positions)
+    else $fatal(1, "payload positions too few for the skip window and the drained payloads");
+`endif
+
   for (genvar l = 0; l < Lanes; l++) begin : g_check
     payloads_done_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

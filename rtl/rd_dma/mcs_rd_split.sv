@@ -91,7 +91,7 @@ module mcs_rd_split
     end
   end
 
-  // payload numbers modulo 8 from the flush at job start
+  // payload numbers modulo 2 ** PayloadPosWidth (16) from the flush at job start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_pos_q <= '0;

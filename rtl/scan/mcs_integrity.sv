@@ -19,8 +19,9 @@ module mcs_integrity
   output logic        [Lanes-1:0] verdict_ok_o
 );
 
-  // one entry per lane credit, so a block held by memory never blocks the dispatcher
-  localparam int unsigned InfoDepth = 3;
+  // one entry per lane credit (Cfg.lane_blocks), so a block held by memory never blocks the
+  // dispatcher
+  localparam int unsigned InfoDepth = Cfg.lane_blocks;
   localparam int unsigned TailWidth = $clog2(BeatBytes);
   localparam int unsigned ByteCountWidth = TailWidth + 1;
 

@@ -12,6 +12,9 @@
 
 namespace {
 
+// block info entries a lane keeps, one per lane credit of the dispatcher
+constexpr size_t kLaneBlocks = 4;
+
 int g_checks = 0, g_failed = 0;
 uint64_t g_cycle = 0;
 
@@ -103,11 +106,12 @@ int main(int argc, char** argv) {
   std::deque<ExpectedBeat> expected_beats;
   uint64_t last_progress = 0;
   int verdicts_seen = 0;
+  uint64_t full_lane_cycles = 0;
   while (verdicts_seen < 8 * kBlocksPerLane && g_cycle - last_progress < 2000) {
-    // block info, three per lane at most in flight, one per lane credit
+    // block info, kLaneBlocks per lane at most in flight, one per lane credit
     uint8_t valid = 0;
     for (int l = 0; l < 8; ++l) {
-      if (!to_give[l].empty() && in_flight[l].size() < 3 && rng() % 2) {
+      if (!to_give[l].empty() && in_flight[l].size() < kLaneBlocks && rng() % 2) {
         valid |= 1u << l;
         const Block& block = to_give[l].front();
         uint32_t* lengths = top.block_length_i.data();
@@ -127,6 +131,7 @@ int main(int argc, char** argv) {
     std::vector<int> ready_lanes;
     for (int l = 0; l < 8; ++l) if (!in_flight[l].empty()) ready_lanes.push_back(l);
     top.drain_valid_i = 0;
+    int popped_lane = -1;
     if (!ready_lanes.empty() && rng() % 4 != 0) {
       int l = ready_lanes[rng() % ready_lanes.size()];
       Block& block = in_flight[l].front();
@@ -154,12 +159,19 @@ int main(int argc, char** argv) {
       if (++block.next_beat == beats) {
         verdicts[l].push_back(block.expect_ok);
         in_flight[l].pop_front();
+        popped_lane = l;
       }
     }
 
     top.clk_i = 0;
     top.eval();
     for (int l = 0; l < 8; ++l) {
+      // a lane with a credit left finds room for its block info; the checker still holds the
+      // info of a block whose last beat drains in this cycle
+      const size_t held = in_flight[l].size() + (popped_lane == l ? 1 : 0);
+      check(held >= kLaneBlocks || (top.block_ready_o >> l & 1),
+            "no room for the block info of a lane credit", l, (long long)held);
+      if (held == kLaneBlocks) ++full_lane_cycles;
       if ((valid >> l & 1) && (top.block_ready_o >> l & 1)) {
         in_flight[l].push_back(to_give[l].front());
         to_give[l].pop_front();
@@ -200,7 +212,9 @@ int main(int argc, char** argv) {
   check(verdicts_seen == 8 * kBlocksPerLane, "every block has a verdict", verdicts_seen);
   check(fillers_planned > 0 && filler_beats_seen > 0, "skipped blocks drained fillers", fillers_planned,
         filler_beats_seen);
-  std::printf("integrity: %d blocks with fillers, %d filler beats\n", fillers_planned, filler_beats_seen);
+  check(full_lane_cycles > 0, "a lane held the block info of all its credits", (long long)full_lane_cycles);
+  std::printf("integrity: %d blocks with fillers, %d filler beats, %llu lane cycles with %zu blocks held\n",
+              fillers_planned, filler_beats_seen, (unsigned long long)full_lane_cycles, kLaneBlocks);
   std::printf("integrity: %d checks, %d failed\n", g_checks, g_failed);
   top.final();
   return g_failed == 0 ? 0 : 1;

@@ -24,7 +24,11 @@ constexpr int kLaneLines = 128;
 constexpr uint64_t kSqRingBytes = 64 * 256;
 constexpr uint64_t kProgressLimit = 5000;
 constexpr double kTargetBeatsPerCycle = 27.8 / 32.0;
-constexpr int kPositions = 8;
+// payload positions count modulo 16, and a skip names one of the five positions from a
+// lane's oldest undrained payload: the four blocks a lane holds and one more
+constexpr int kPositions = 16;
+constexpr int kLaneBlocks = 4;
+constexpr int kSkipWindow = kLaneBlocks + 1;
 // beats granted by the drain arbiter leave three cycles later, and a skip takes effect for
 // beats granted after its own cycle
 constexpr uint64_t kGrantToDrain = 3;
@@ -397,13 +401,19 @@ class Bench {
       if (settings_.skip_permille > 0 && skip_request_[l].empty() && !aborted_ && lane_open(l) > 0 &&
           static_cast<int>(rng_() % 1000) < settings_.skip_permille) {
         const uint64_t done = last_cycles_[l].size();
-        const uint64_t target = (done > 0 && percent() < 25) ? done - 1 : done;
+        const int pick = percent();
+        uint64_t target = done;
+        if (done > 0 && pick < 25) {
+          target = done - 1 - rng_() % std::min<uint64_t>(done, kLaneBlocks);
+        } else if (pick < 40) {
+          target = done + rng_() % static_cast<uint64_t>(lane_open(l));
+        }
         skip_request_[l].push_back(static_cast<int>(target % kPositions));
       }
       const bool skip = !skip_request_[l].empty();
       put(top_->skip_valid_i, l, 1, skip);
       if (skip) {
-        put(top_->skip_pos_i, 3 * l, 3, skip_request_[l].front());
+        put(top_->skip_pos_i, 4 * l, 4, skip_request_[l].front());
         skips_[l].push_back({skip_request_[l].front(), cycle_});
         skip_request_[l].pop_front();
         ++stats_.skips_sent;
@@ -412,7 +422,8 @@ class Bench {
   }
 
   // A skip of position p in cycle t refers to the payload numbered from the count of payloads
-  // whose last beat was granted by cycle t, if p is one of the four positions from there on.
+  // whose last beat was granted by cycle t, if p is one of the kSkipWindow positions from there
+  // on.
   // Beats of that payload granted after cycle t leave as fillers.
   void resolve_skips() {
     for (int l = 0; l < kLanes; ++l) {
@@ -425,7 +436,7 @@ class Bench {
           ++done;
         }
         const int offset = (skip.pos - static_cast<int>(done % kPositions) + kPositions) % kPositions;
-        if (offset >= kPositions / 2) {
+        if (offset >= kSkipWindow) {
           continue;
         }
         const uint64_t index = done + offset;
@@ -903,7 +914,7 @@ void test_watchdog(Bench& bench) {
 void test_random_skips(Bench& bench, int jobs) {
   Settings settings;
   settings.error_permille = 8;
-  settings.lane_payloads = 3;
+  settings.lane_payloads = kLaneBlocks;
   settings.skip_permille = 3;
   settings.bus.ar_ready_percent = 100;
   bench.configure(settings);
@@ -1097,6 +1108,85 @@ void test_skip_late_beats(Bench& bench) {
               bench.fillers(lane));
 }
 
+// A lane holds four payloads that memory holds, after 14 drained ones, so that the positions
+// wrap past 15: the skip window covers the four held payloads and the one after them. Skips of
+// the fourth and the fifth position are taken, the fifth before its payload arrives. Skips of
+// the sixth position and of two drained payloads are ignored.
+void test_skip_four_held(Bench& bench) {
+  const int lane = 4;
+  const uint64_t held = kWindowBase + 0xb0000;
+  const uint64_t drained_first = 14;
+  bench.configure(skip_settings(100));
+  bench.job_start();
+  for (uint64_t i = 0; i < drained_first; ++i) {
+    bench.add_payload(lane, kWindowBase + 0xa0000 + 0x400 * i, 64);
+  }
+  bench.run_to_idle(10'000);
+  bench.check(bench.payload_count(lane) == drained_first &&
+                  bench.drained(lane, drained_first - 1) == 2,
+              "payloads drained before the held ones", bench.payload_count(lane));
+
+  const uint64_t ar_before = bench.ar_count();
+  bench.slave().hold(held, held + 0x4000, 0);
+  // 4, 6, 8 and 10 beats, all within the lane's line credit
+  uint64_t beats[kLaneBlocks + 2];
+  for (int i = 0; i < kLaneBlocks; ++i) {
+    const uint32_t length = 100 + 64 * i;
+    beats[i] = (length + kBeatBytes - 1) / kBeatBytes;
+    bench.add_payload(lane, held + 0x1000 * i, length);
+  }
+  bench.run(300);
+  bench.check(bench.payload_count(lane) == drained_first + kLaneBlocks, "four payloads held",
+              bench.payload_count(lane));
+  bench.check(bench.ar_count() - ar_before == kLaneBlocks, "every held payload read",
+              bench.ar_count() - ar_before);
+  bench.check(bench.drained(lane, drained_first) == 0, "held payload not drained",
+              bench.drained(lane, drained_first));
+  bench.check(bench.top()->mem_wait_o == (1u << lane), "memory wait of the held lane only",
+              bench.top()->mem_wait_o);
+
+  // positions 14, 15, 0 and 1 are held, 2 is the next payload, 13 and 10 have drained
+  auto position = [](uint64_t index) { return static_cast<int>(index % kPositions); };
+  const uint64_t fourth = drained_first + 3;
+  const uint64_t fifth = drained_first + 4;
+  const uint64_t sixth = drained_first + 5;
+  bench.skip(lane, position(fourth));
+  bench.skip(lane, position(fifth));
+  bench.skip(lane, position(sixth));
+  bench.skip(lane, position(drained_first - 1));
+  bench.skip(lane, position(drained_first - kLaneBlocks));
+  bench.run(50);
+  bench.slave().release();
+  bench.run(300);
+  bench.check(bench.drained(lane, fourth) == beats[3], "fourth payload completed by fillers",
+              bench.drained(lane, fourth));
+  bench.check(bench.fillers(lane) == beats[3], "fillers for the fourth payload only",
+              bench.fillers(lane));
+
+  // the fifth payload arrives after its skip and is not read, the sixth reads normally
+  beats[4] = 7;
+  beats[5] = 9;
+  bench.add_payload(lane, kWindowBase + 0xc0000, 200);
+  bench.add_payload(lane, kWindowBase + 0xc1000, 280);
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(bench.skipped(lane, fourth) && bench.skipped(lane, fifth), "fourth and fifth skipped");
+  bench.check(!bench.skipped(lane, sixth) && !bench.skipped(lane, drained_first - 1) &&
+                  !bench.skipped(lane, drained_first - kLaneBlocks) &&
+                  !bench.skipped(lane, drained_first),
+              "skips outside the window ignored");
+  bench.check(bench.drained(lane, fifth) == beats[4] && bench.drained(lane, sixth) == beats[5],
+              "fifth and sixth payloads drained", bench.drained(lane, sixth));
+  bench.check(bench.fillers(lane) == beats[3] + beats[4], "fillers for the fourth and fifth",
+              bench.fillers(lane));
+  bench.check(bench.ar_count() - ar_before == kLaneBlocks + 1, "fifth payload not read",
+              bench.ar_count() - ar_before);
+  std::printf("skip with four payloads held: %llu reads, %llu fillers\n",
+              static_cast<unsigned long long>(bench.ar_count() - ar_before),
+              static_cast<unsigned long long>(bench.fillers(lane)));
+}
+
 void test_reset_in_traffic(Bench& bench) {
   Settings settings;
   settings.error_permille = 8;
@@ -1147,6 +1237,7 @@ int main(int argc, char** argv) {
   test_skip_drained(bench);
   test_skip_abort(bench);
   test_skip_late_beats(bench);
+  test_skip_four_held(bench);
   test_watchdog(bench);
 
 #if VM_COVERAGE

@@ -39,7 +39,7 @@ module tb_rd_dma
   output logic [      Lanes-1:0]                pay_ready_o,
   input  logic [      Lanes-1:0]                line_free_i,
   input  logic [      Lanes-1:0]                skip_valid_i,
-  input  logic [      Lanes-1:0][          2:0] skip_pos_i,
+  input  logic [      Lanes-1:0][PayloadPosWidth-1:0] skip_pos_i,
   output logic [      Lanes-1:0]                mem_wait_o,
   output logic                                  drain_valid_o,
   output logic [LaneIdWidth-1:0]                drain_lane_o,

@@ -13,7 +13,7 @@
 namespace {
 
 constexpr int kLanes = 8;
-constexpr int kLaneCredits = 3;
+constexpr int kLaneCredits = 4;
 constexpr int kSeqModulo = 128;
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint8_t kStatusNone = 0x00;
@@ -110,6 +110,8 @@ struct Job {
   int res_rate = 80;
   int status_rate = 70;
   int push_rate = 80;
+  // the stand-in lanes push nothing until every lane has held all its credits for a while
+  bool fill = false;
   std::vector<Block> blocks;
 };
 
@@ -159,6 +161,8 @@ class Bench {
     uint64_t written_buckets = 0;
     uint64_t bucket_jobs[3] = {};  // counts of 1, 1,024 and others
     uint64_t fine_width_jobs = 0;
+    uint64_t fill_jobs = 0;
+    uint64_t all_full_cycles = 0;  // every lane holding kLaneCredits blocks
   };
 
   const Tally& tally() const { return tally_; }
@@ -190,6 +194,7 @@ class Bench {
   bool chance(int percent) { return random(0, 99) < percent; }
 
   Job make_job(int number);
+  Job make_fill_job(int number);
   uint32_t pick_value();
   void run_job(Job& job);
 
@@ -245,6 +250,8 @@ class Bench {
   int last_position_ = -1;
   Block* rec_offer_ = nullptr;
   Block* sum_offer_ = nullptr;
+  bool fill_held_ = false;
+  int full_run_ = 0;
 };
 
 // values that tie or sit at the edges of both orders
@@ -441,6 +448,35 @@ Job Bench::make_job(int number) {
   return job;
 }
 
+// Every lane fills all its credits: more candidates than credits, ports always ready, and
+// the stand-in lanes hold their records until each lane has held kLaneCredits blocks for
+// kFillHold cycles. Most payloads have the largest length, so a full lane holds 4 x 65,536
+// bytes. The dispatcher must offer nothing while every lane is full.
+constexpr int kFillHold = 50;
+
+Job Bench::make_fill_job(int number) {
+  Job job = make_job(number);
+  job.fill = true;
+  job.host_abort_cycle = -1;
+  job.reset_cycle = -1;
+  job.abort_on_error = false;
+  job.cand_rate = 100;
+  job.ready_rate = 100;
+  job.push_rate = random(60, 100);
+  while (job.blocks.size() < static_cast<size_t>(kLanes * kLaneCredits + 16)) {
+    job.blocks.push_back(job.blocks.back());
+    job.blocks.back().index = static_cast<uint16_t>(job.blocks.back().index + 1);
+  }
+  for (Block& block : job.blocks) {
+    block.final_status = kStatusNone;
+    block.summary.status = kStatusOk;
+    block.summary.offset = 0;
+    block.length = chance(80) ? 65536 : static_cast<uint32_t>(random(1, 65536));
+  }
+  ++tally_.fill_jobs;
+  return job;
+}
+
 void Bench::idle_inputs() {
   top_->job_start_i = 0;
   top_->abort_i = 0;
@@ -552,7 +588,7 @@ void Bench::drive() {
   // stand-in lanes, each works through its own blocks in order and offers only into room
   rec_offer_ = nullptr;
   sum_offer_ = nullptr;
-  if (!abort_) {
+  if (!abort_ && !fill_held_) {
     std::vector<Block*> record_work;
     std::vector<Block*> summary_work;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -686,6 +722,25 @@ void Bench::observe() {
     view.level[lane] = static_cast<uint8_t>(top_->queue_level_o >> (8 * lane));
   }
   history_.push_back(view);
+
+  // every lane holding all its credits, so no offer may start
+  bool all_full = true;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    check(lane_outstanding_[lane] <= kLaneCredits, "lane holds more blocks than credits", lane);
+    all_full = all_full && lane_outstanding_[lane] == kLaneCredits;
+  }
+  if (all_full) {
+    ++tally_.all_full_cycles;
+    if (offer_ == nullptr) {
+      check((top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o) == 0,
+            "offer while every lane holds all its credits");
+    }
+  }
+  full_run_ = all_full ? full_run_ + 1 : 0;
+  if (fill_held_ && full_run_ >= kFillHold) {
+    fill_held_ = false;
+    last_progress_ = cycle_;
+  }
 
   // the dispatcher applies a credit one cycle after it arrives
   for (const auto& returned : returned_) {
@@ -896,6 +951,8 @@ void Bench::run_job(Job& job) {
   last_position_ = -1;
   rec_offer_ = nullptr;
   sum_offer_ = nullptr;
+  fill_held_ = job.fill;
+  full_run_ = 0;
 
   // query phase
   while (true) {
@@ -907,7 +964,8 @@ void Bench::run_job(Job& job) {
     }
     tick();
     if (cycle_ - last_progress_ > kWatchdogCycles) {
-      check(false, "no progress in the query phase", status_cursor_);
+      check(false, fill_held_ ? "lanes never all held their credits" : "no progress in the query phase",
+            status_cursor_);
       return;
     }
     if (job.reset_cycle >= 0 && job_cycle_ == static_cast<uint64_t>(job.reset_cycle)) {
@@ -1191,7 +1249,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   bench.reset();
   for (int number = 0; number < jobs; ++number) {
-    Job job = bench.make_job(number);
+    Job job = (number % 15 == 1) ? bench.make_fill_job(number) : bench.make_job(number);
     bench.run_job(job);
   }
 
@@ -1231,6 +1289,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(tally.partials),
               static_cast<unsigned long long>(tally.bucket_beats),
               static_cast<unsigned long long>(tally.written_buckets));
+  std::printf("fill jobs %llu, cycles with every lane holding %d blocks %llu\n",
+              static_cast<unsigned long long>(tally.fill_jobs), kLaneCredits,
+              static_cast<unsigned long long>(tally.all_full_cycles));
+  bench.check(jobs < 2 || (tally.fill_jobs > 0 && tally.all_full_cycles >= kFillHold),
+              "every lane held all its credits", tally.all_full_cycles);
   std::printf("reorder: %llu checks, %llu failed\n",
               static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));
