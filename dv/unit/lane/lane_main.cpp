@@ -18,7 +18,7 @@ constexpr uint32_t kBeatBytes = 32;
 constexpr int kFifoLines = 128;
 constexpr uint64_t kWatchdogCycles = 20000;
 constexpr uint64_t kTimeMax = ~0ull;
-constexpr uint32_t kNumbers = 8;
+constexpr uint32_t kNumbers = 16;  // block numbers count modulo 2^PayloadPosWidth
 constexpr uint64_t kStarveLimit = 3000;
 constexpr uint64_t kXorGroupCycles = 4;
 
