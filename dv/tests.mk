@@ -5,8 +5,11 @@ endif
 TB_LANES ?= 8
 # a result queue depth other than the product's, for builds that reach queue-full paths
 TB_QUEUE_DEPTH ?=
+# blocks per lane (lane credits) other than the product's four, for make credit-compare
+TB_LANE_BLOCKS ?=
 TB_DEFINES := -CFLAGS -DMCS_TB_LANES=$(TB_LANES) +define+MCS_TB_LANES=$(TB_LANES) \
-  $(if $(TB_QUEUE_DEPTH),+define+MCS_TB_QUEUE_DEPTH=$(TB_QUEUE_DEPTH))
+  $(if $(TB_QUEUE_DEPTH),+define+MCS_TB_QUEUE_DEPTH=$(TB_QUEUE_DEPTH)) \
+  $(if $(TB_LANE_BLOCKS),+define+MCS_TB_LANE_BLOCKS=$(TB_LANE_BLOCKS))
 TOP_RTL_F ?= $(SIM_F)
 TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vmcs_tb

@@ -79,6 +79,9 @@ module mcs_tb
 `ifdef MCS_TB_QUEUE_DEPTH
     cfg.result_queue_depth = `MCS_TB_QUEUE_DEPTH;
 `endif
+`ifdef MCS_TB_LANE_BLOCKS
+    cfg.lane_blocks = `MCS_TB_LANE_BLOCKS;
+`endif
     return cfg;
   endfunction
 
