@@ -172,6 +172,7 @@
 #define MCS_TAG_STEP 0x03u
 #define MCS_TAG_QUALITY 0x04u
 #define MCS_TAG_XOR 0x05u
+#define MCS_TAG_LINEAR 0x06u
 #define MCS_TAG_END 0x0Fu
 
 /* memory layouts, little-endian */

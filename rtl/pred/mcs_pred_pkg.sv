@@ -85,6 +85,8 @@ package mcs_pred_pkg;
     pred_out_t word;
     logic [TimeWidth-1:0] span0;
     logic [TimeWidth-1:0] before0;
+    logic [TimeWidth-1:0] span1;
+    logic [TimeWidth-1:0] before1;
     logic [TimeWidth-1:0] stop0;
     logic [TimeWidth-1:0] stop1;
   } span_word_t;
