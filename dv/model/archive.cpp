@@ -70,8 +70,34 @@ class Generator {
     return float_bits(value);
   }
 
+  // a straight line from value with noise up to the deviation, kept inside the 32-bit range
+  std::vector<int32_t> ramp(uint32_t value, uint32_t left) {
+    double mean = std::max(1.0, 8.0 * spec_.mean_run_bytes);
+    std::geometric_distribution<uint32_t> ramp_length(1.0 / mean);
+    int64_t count = std::min<int64_t>(2 + ramp_length(rng_), left);
+    int64_t start = static_cast<int32_t>(value);
+    int64_t slope = static_cast<int64_t>(uniform(0, (1ull << uniform(0, delta_bits())) - 1));
+    if (chance(0.5)) slope = -slope;
+    int64_t end = start + count * slope;
+    if (end < INT32_MIN || end > INT32_MAX) slope = -slope;
+    end = start + count * slope;
+    if (end < INT32_MIN || end > INT32_MAX) slope = 0;
+    bool noisy = chance(0.5);
+    int64_t deviation = spec_.linear_deviation;
+
+    std::vector<int32_t> signal;
+    for (int64_t k = 1; k <= count; ++k) {
+      int64_t sample = start + k * slope;
+      if (noisy) sample += static_cast<int64_t>(uniform(0, 2 * deviation)) - deviation;
+      sample = std::min<int64_t>(INT32_MAX, std::max<int64_t>(INT32_MIN, sample));
+      signal.push_back(static_cast<int32_t>(sample));
+    }
+    return signal;
+  }
+
   std::vector<Segment> block(uint32_t sample_limit, size_t byte_limit, Shape shape, uint32_t& value) {
     xor_block_ = spec_.xor_groups && !spec_.value_int && chance(spec_.xor_block_probability);
+    linear_block_ = spec_.linear_segments && spec_.value_int && chance(spec_.linear_block_probability);
     std::vector<Segment> segments;
     size_t bytes = 1;
     uint32_t samples = 0;
@@ -87,15 +113,34 @@ class Generator {
       return true;
     };
 
+    auto advance = [&](const Segment& segment) {
+      if (segment.kind == Segment::Literal) {
+        for (int32_t delta : segment.deltas) value += static_cast<uint32_t>(delta);
+        samples += segment.count;
+      } else if (segment.kind == Segment::Xor) {
+        value = xor_values(segment, value).back();
+        samples += segment.count;
+      } else if (segment.kind == Segment::Run) {
+        value += static_cast<uint32_t>(segment.delta);
+        samples += segment.count;
+      } else if (segment.kind == Segment::Linear) {
+        value += static_cast<uint32_t>(segment.slope) * segment.count;
+        samples += segment.count;
+      }
+    };
+
     if (chance(0.5)) add(quality_segment(random_quality()));
     while (samples < sample_limit) {
       uint32_t left = sample_limit - samples;
       Segment segment;
+      std::vector<int32_t> signal;
       double pick = uniform_real();
       if (pick < spec_.step_change_probability) {
         segment = step_segment(random_step());
       } else if (pick < spec_.step_change_probability + spec_.quality_change_probability) {
         segment = quality_segment(random_quality());
+      } else if (linear_block_ && shape != Shape::FullPayload && chance(spec_.linear_probability)) {
+        signal = ramp(value, left);
       } else if (shape == Shape::FullPayload || chance(spec_.literal_probability)) {
         uint32_t group = static_cast<uint32_t>(uniform(1, std::max<uint32_t>(1, spec_.max_literal_group)));
         group = std::min(group, left);
@@ -126,17 +171,22 @@ class Generator {
         count = std::min(count, left);
         segment = run_segment(static_cast<int32_t>(next_value(value) - value), count);
       }
-      if (!add(segment)) break;
-      if (segment.kind == Segment::Literal) {
-        for (int32_t delta : segment.deltas) value += static_cast<uint32_t>(delta);
-        samples += segment.count;
-      } else if (segment.kind == Segment::Xor) {
-        value = xor_values(segment, value).back();
-        samples += segment.count;
-      } else if (segment.kind == Segment::Run) {
-        value += static_cast<uint32_t>(segment.delta);
-        samples += segment.count;
+
+      // in a linear block every stretch of samples goes through the swinging-door encoder
+      if (linear_block_ && signal.empty()) signal = stretch_signal(segment, value);
+      if (signal.empty()) {
+        if (!add(segment)) break;
+        advance(segment);
+        continue;
       }
+      bool full = false;
+      for (const Segment& coded : swinging_door_segments(static_cast<int32_t>(value), signal,
+                                                         spec_.linear_deviation)) {
+        full = !add(coded);
+        if (full) break;
+        advance(coded);
+      }
+      if (full) break;
     }
 
     // every block holds at least one sample
@@ -182,9 +232,25 @@ class Generator {
     return static_cast<unsigned>(std::min(31.0, std::max(1.0, bits)));
   }
 
+  // samples of a run or literal group, empty for any other segment
+  static std::vector<int32_t> stretch_signal(const Segment& segment, uint32_t value) {
+    std::vector<int32_t> signal;
+    if (segment.kind == Segment::Run) {
+      value += static_cast<uint32_t>(segment.delta);
+      signal.assign(segment.count, static_cast<int32_t>(value));
+    } else if (segment.kind == Segment::Literal) {
+      for (int32_t delta : segment.deltas) {
+        value += static_cast<uint32_t>(delta);
+        signal.push_back(static_cast<int32_t>(value));
+      }
+    }
+    return signal;
+  }
+
   std::mt19937_64& rng_;
   const ArchiveSpec& spec_;
   bool xor_block_ = false;
+  bool linear_block_ = false;
 };
 
 }  // namespace
@@ -219,6 +285,13 @@ std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments,
           time += step;
         }
         break;
+      case Segment::Linear:
+        for (uint32_t k = 1; k <= segment.count; ++k) {
+          samples.push_back({time, value + static_cast<uint32_t>(segment.slope) * k, quality, step});
+          time += step;
+        }
+        value += static_cast<uint32_t>(segment.slope) * segment.count;
+        break;
       case Segment::Step: step = segment.step; break;
       case Segment::Quality: quality = segment.quality; break;
       case Segment::End: return samples;
@@ -239,9 +312,10 @@ Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time,
     if (segment.kind == Segment::Quality) {
       changed = true;
       current = segment.quality;
-    } else if (segment.kind == Segment::Run || segment.kind == Segment::Literal || segment.kind == Segment::Xor) {
-      bool emits = segment.kind == Segment::Run       ? segment.count != 0
-                   : segment.kind == Segment::Literal ? !segment.deltas.empty()
+    } else if (segment.kind == Segment::Run || segment.kind == Segment::Literal || segment.kind == Segment::Xor ||
+               segment.kind == Segment::Linear) {
+      bool emits = segment.kind == Segment::Run || segment.kind == Segment::Linear ? segment.count != 0
+                   : segment.kind == Segment::Literal                              ? !segment.deltas.empty()
                                                       : !segment.codes.empty() || !segment.values.empty();
       if (!emits) continue;
       if (!changed) early = true;
@@ -337,6 +411,7 @@ Archive make_archive(const ArchiveSpec& spec, uint64_t seed) {
     archive.headers.push_back(h);
     archive.payloads.push_back(encode_segments(segments));
     archive.xor_blocks.push_back(holds_xor(segments));
+    archive.linear_blocks.push_back(holds_linear(segments));
     archive.segments.push_back(std::move(segments));
 
     // next base: right after the last sample, inside its step, or after a gap
@@ -370,6 +445,9 @@ ArchiveSpec fuzz_corpus_spec(uint32_t blocks, bool xor_groups) {
   if (xor_groups) {
     spec.special_value_probability = 0.02;
     spec.xor_block_probability = 0.5;
+  } else {
+    spec.linear_segments = true;
+    spec.linear_block_probability = 0.5;
   }
   return spec;
 }

@@ -115,14 +115,8 @@ class Decoder {
     return true;
   }
 
-  // value, quality and time checks for count samples of value_ from time_
-  bool emit(uint64_t count, DecodedElement::Kind kind) {
-    uint32_t key = value_key(info_.value_int, value_);
-    if (key < value_key(info_.value_int, info_.min_value) ||
-        key > value_key(info_.value_int, info_.max_value)) {
-      fault(kStatusValueRange, element_);
-      return false;
-    }
+  // quality and time checks for count samples from time_
+  bool sample_checks(uint64_t count) {
     if (quality_ < info_.quality_low || quality_ > info_.quality_high) {
       fault(kStatusQualityRange, element_);
       return false;
@@ -132,12 +126,48 @@ class Decoder {
       fault(kStatusTimeOrder, element_);
       return false;
     }
+    return true;
+  }
+
+  // count samples of value_ from time_
+  bool emit(uint64_t count, DecodedElement::Kind kind) {
+    uint32_t key = value_key(info_.value_int, value_);
+    if (key < value_key(info_.value_int, info_.min_value) ||
+        key > value_key(info_.value_int, info_.max_value)) {
+      fault(kStatusValueRange, element_);
+      return false;
+    }
+    if (!sample_checks(count)) return false;
     result_.elements.push_back({kind, element_, static_cast<uint32_t>(result_.samples.size()),
                                 static_cast<uint32_t>(count)});
     for (uint64_t i = 0; i < count; ++i) {
       result_.samples.push_back({time_, value_, quality_, step_});
       time_ += step_;
     }
+    samples_ += count;
+    return true;
+  }
+
+  // samples v + k * s for k from 1 to count, range checked on the exact first and last
+  bool emit_linear(int32_t slope, uint64_t count) {
+    int64_t start = static_cast<int32_t>(value_);
+    int64_t first = start + slope;
+    int64_t last = start + static_cast<int64_t>(count) * slope;
+    int64_t low = static_cast<int32_t>(info_.min_value);
+    int64_t high = static_cast<int32_t>(info_.max_value);
+    if (first < low || first > high || last < low || last > high) {
+      fault(kStatusValueRange, element_);
+      return false;
+    }
+    if (!sample_checks(count)) return false;
+    result_.elements.push_back({DecodedElement::Linear, element_, static_cast<uint32_t>(result_.samples.size()),
+                                static_cast<uint32_t>(count)});
+    for (uint64_t k = 1; k <= count; ++k) {
+      uint32_t value = static_cast<uint32_t>(start + static_cast<int64_t>(k) * slope);
+      result_.samples.push_back({time_, value, quality_, step_});
+      time_ += step_;
+    }
+    value_ = static_cast<uint32_t>(last);
     samples_ += count;
     return true;
   }
@@ -195,6 +225,17 @@ class Decoder {
         if (!varint(kCountLimit, count)) return false;
         if (!count_checks(count)) return false;
         return xor_group(count);
+      }
+      case kTagLinear: {
+        if (!info_.value_int) {
+          fault(kStatusUnknownSegment, element_);
+          return false;
+        }
+        uint32_t slope;
+        uint64_t count;
+        if (!delta(slope) || !varint(kCountLimit, count)) return false;
+        if (!count_checks(count)) return false;
+        return emit_linear(static_cast<int32_t>(slope), count);
       }
       case kTagEnd:
         if (samples_ < info_.sample_count) {

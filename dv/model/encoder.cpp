@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "mcs_model.h"
 
 namespace mcs {
@@ -7,6 +9,9 @@ namespace {
 constexpr unsigned kDeltaBytes = 5;
 constexpr unsigned kCountBytes = 3;
 constexpr unsigned kStepBytes = 10;
+constexpr uint32_t kMaxCount = 65535;
+constexpr int64_t kIntMin = INT32_MIN;
+constexpr int64_t kIntMax = INT32_MAX;
 
 }  // namespace
 
@@ -61,6 +66,21 @@ Segment xor_code_segment(const std::vector<XorCode>& codes) {
 bool holds_xor(const std::vector<Segment>& segments) {
   for (const Segment& segment : segments) {
     if (segment.kind == Segment::Xor) return true;
+  }
+  return false;
+}
+
+Segment linear_segment(int32_t slope, uint32_t count) {
+  Segment segment;
+  segment.kind = Segment::Linear;
+  segment.slope = slope;
+  segment.count = count;
+  return segment;
+}
+
+bool holds_linear(const std::vector<Segment>& segments) {
+  for (const Segment& segment : segments) {
+    if (segment.kind == Segment::Linear) return true;
   }
   return false;
 }
@@ -247,6 +267,12 @@ std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments) {
         }
         break;
       case Segment::Xor: append_xor_group(out, segment, value); break;
+      case Segment::Linear:
+        out.push_back(kTagLinear);
+        append_varint(out, zigzag(segment.slope), padding, kDeltaBytes);
+        append_varint(out, segment.count, padding, kCountBytes);
+        value += static_cast<uint32_t>(segment.slope) * segment.count;
+        break;
       case Segment::Step:
         out.push_back(kTagStep);
         append_varint(out, segment.step, padding, kStepBytes);
@@ -261,6 +287,113 @@ std::vector<uint8_t> encode_segments(const std::vector<Segment>& segments) {
     }
   }
   return out;
+}
+
+namespace {
+
+int64_t floor_div(int64_t dividend, int64_t divisor) {
+  int64_t quotient = dividend / divisor;
+  if (dividend % divisor != 0 && (dividend < 0) != (divisor < 0)) --quotient;
+  return quotient;
+}
+
+int64_t ceil_div(int64_t dividend, int64_t divisor) { return -floor_div(-dividend, divisor); }
+
+// samples coded exactly: runs of two or more equal values, literal groups for the rest
+std::vector<Segment> exact_segments(int32_t start, const int32_t* signal, size_t count) {
+  std::vector<Segment> segments;
+  std::vector<int32_t> deltas;
+  uint32_t value = static_cast<uint32_t>(start);
+  auto flush = [&]() {
+    if (!deltas.empty()) segments.push_back(literal_segment(deltas));
+    deltas.clear();
+  };
+
+  size_t i = 0;
+  while (i < count) {
+    size_t run = 1;
+    while (i + run < count && run < kMaxCount && signal[i + run] == signal[i]) ++run;
+    int32_t delta = static_cast<int32_t>(static_cast<uint32_t>(signal[i]) - value);
+    value = static_cast<uint32_t>(signal[i]);
+    if (run >= 2) {
+      flush();
+      segments.push_back(run_segment(delta, static_cast<uint32_t>(run)));
+    } else {
+      deltas.push_back(delta);
+      if (deltas.size() == kMaxCount) flush();
+    }
+    i += run;
+  }
+  flush();
+  return segments;
+}
+
+size_t exact_bytes(int32_t start, const int32_t* signal, size_t count) {
+  size_t bytes = 0;
+  for (const Segment& segment : exact_segments(start, signal, count)) bytes += segment_bytes(segment, 0);
+  return bytes;
+}
+
+}  // namespace
+
+// every line is anchored at the current value, so the door is the range of integer slopes that keep
+// each sample so far within deviation, and it only narrows as the line grows
+std::vector<Segment> swinging_door_segments(int32_t start, const std::vector<int32_t>& signal,
+                                            uint32_t deviation) {
+  std::vector<Segment> segments;
+  std::vector<int32_t> pending;
+  int32_t pending_start = start;
+  int64_t value = start;
+  auto flush = [&]() {
+    std::vector<Segment> exact = exact_segments(pending_start, pending.data(), pending.size());
+    segments.insert(segments.end(), exact.begin(), exact.end());
+    pending.clear();
+  };
+
+  size_t position = 0;
+  while (position < signal.size()) {
+    // widest door
+    int64_t low = kIntMin;
+    int64_t high = kIntMax;
+    size_t length = 0;
+    for (size_t k = 1; position + k <= signal.size() && k <= kMaxCount; ++k) {
+      int64_t sample = signal[position + k - 1];
+      int64_t top = std::min(kIntMax, sample + static_cast<int64_t>(deviation));
+      int64_t bottom = std::max(kIntMin, sample - static_cast<int64_t>(deviation));
+      int64_t next_low = std::max(low, ceil_div(bottom - value, static_cast<int64_t>(k)));
+      int64_t next_high = std::min(high, floor_div(top - value, static_cast<int64_t>(k)));
+      if (next_low > next_high) break;
+      low = next_low;
+      high = next_high;
+      length = k;
+    }
+
+    // slope that ends nearest the signal, kept only when shorter than the exact code
+    if (length > 0) {
+      int64_t span = static_cast<int64_t>(length);
+      int64_t rise = signal[position + length - 1] - value;
+      int64_t slope = std::clamp(floor_div(2 * rise + span, 2 * span), low, high);
+      Segment line = linear_segment(static_cast<int32_t>(slope), static_cast<uint32_t>(length));
+      if (segment_bytes(line, 0) < exact_bytes(static_cast<int32_t>(value), &signal[position], length)) {
+        flush();
+        segments.push_back(line);
+        value += span * slope;
+        pending_start = static_cast<int32_t>(value);
+        position += length;
+        continue;
+      }
+    }
+
+    // no line pays, so the equal samples here go out exactly
+    size_t run = 1;
+    while (position + run < signal.size() && run < kMaxCount && signal[position + run] == signal[position]) ++run;
+    if (pending.empty()) pending_start = static_cast<int32_t>(value);
+    pending.insert(pending.end(), signal.begin() + position, signal.begin() + position + run);
+    value = signal[position];
+    position += run;
+  }
+  flush();
+  return segments;
 }
 
 }  // namespace mcs

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdio>
 #include <numeric>
 
 #include "mcs_model.h"
@@ -202,6 +203,97 @@ bool xor_fault(Archive& archive, size_t k, const XorLayout& layout, std::string&
   return true;
 }
 
+// where a linear segment of a block lies in its payload
+struct LinearLayout {
+  size_t segment = 0;
+  uint32_t tag = 0;
+  int64_t start = 0;  // current value before the segment
+};
+
+bool linear_layout(const Archive& archive, size_t k, std::mt19937_64& rng, LinearLayout& layout) {
+  if (k >= archive.linear_blocks.size() || !archive.linear_blocks[k] || k >= archive.segments.size()) return false;
+  const std::vector<Segment>& segments = archive.segments[k];
+  if (encode_segments(segments) != archive.payloads[k]) return false;
+  std::vector<size_t> lines;
+  for (size_t i = 0; i < segments.size(); ++i) {
+    if (segments[i].kind == Segment::Linear) lines.push_back(i);
+  }
+  if (lines.empty()) return false;
+  layout.segment = lines[rng() % lines.size()];
+
+  std::vector<Segment> prefix(segments.begin(), segments.begin() + layout.segment);
+  layout.tag = static_cast<uint32_t>(encode_segments(prefix).size());
+  std::vector<DecodedSample> samples = expand_segments(prefix, 0, 0);
+  layout.start = samples.empty() ? 0 : static_cast<int32_t>(samples.back().value);
+  return true;
+}
+
+// slope whose last sample leaves the header range, above or below; false when no 32-bit slope does
+bool slope_out_of_range(const Header& h, int64_t start, uint32_t count, bool above, std::mt19937_64& rng,
+                        int32_t& slope) {
+  int64_t n = count;
+  int64_t extra = static_cast<int64_t>(rng() % 4);
+  int64_t chosen;
+  if (above) {
+    int64_t room = static_cast<int32_t>(h.max_value) - start;
+    chosen = (room >= 0 ? room / n : -((-room + n - 1) / n)) + 1 + extra;
+  } else {
+    int64_t room = start - static_cast<int32_t>(h.min_value);
+    chosen = -((room >= 0 ? room / n : -((-room + n - 1) / n)) + 1 + extra);
+  }
+  if (chosen < INT32_MIN || chosen > INT32_MAX) return false;
+  slope = static_cast<int32_t>(chosen);
+  return true;
+}
+
+// one linear fault of the given kind; a range fault that no slope reaches falls back to linear_slope
+void linear_fault(Archive& archive, size_t k, const LinearLayout& layout, std::string& kind, std::mt19937_64& rng,
+                  std::string& detail) {
+  std::vector<Segment> segments = archive.segments[k];
+  Segment& line = segments[layout.segment];
+  std::string where = "segment " + std::to_string(layout.segment) + " at byte " + std::to_string(layout.tag);
+
+  if (kind == "linear_range") {
+    bool above = (rng() & 1) != 0;
+    int32_t slope;
+    if (slope_out_of_range(archive.headers[k], layout.start, line.count, above, rng, slope) ||
+        slope_out_of_range(archive.headers[k], layout.start, line.count, !above, rng, slope)) {
+      detail = where + " slope " + std::to_string(line.slope) + " to " + std::to_string(slope);
+      line.slope = slope;
+      archive.payloads[k] = encode_segments(segments);
+      return;
+    }
+    kind = "linear_slope";
+  }
+
+  if (kind == "linear_slope") {
+    int64_t change = rng() & 1 ? 1 + static_cast<int64_t>(rng() % 4) : 1 + static_cast<int64_t>(rng() % 0x7FFFFFFF);
+    if (rng() & 1) change = -change;
+    int64_t slope = static_cast<int64_t>(line.slope) + change;
+    if (slope < INT32_MIN || slope > INT32_MAX) slope = static_cast<int64_t>(line.slope) - change;
+    detail = where + " slope " + std::to_string(line.slope) + " to " + std::to_string(slope);
+    line.slope = static_cast<int32_t>(slope);
+    archive.payloads[k] = encode_segments(segments);
+  } else if (kind == "linear_count") {
+    uint32_t count = line.count;
+    switch (rng() % 3) {
+      case 0: line.count = 0; break;
+      case 1: line.count = count + 1 + static_cast<uint32_t>(rng() % 16); break;
+      default: line.count = count > 1 ? 1 + static_cast<uint32_t>(rng() % (count - 1)) : count + 1; break;
+    }
+    detail = where + " count " + std::to_string(count) + " to " + std::to_string(line.count);
+    archive.payloads[k] = encode_segments(segments);
+  } else {
+    // an unknown tag, the XOR tag, or a run or literal group that reads the slope and count as its own
+    static const uint8_t kTags[] = {0x00, 0x07, 0x08, 0x0E, 0x10, 0x16, 0x86, 0xFF, kTagXor, kTagRun, kTagLiteral};
+    uint8_t tag = kTags[rng() % sizeof(kTags)];
+    archive.payloads[k][layout.tag] = tag;
+    char text[8];
+    std::snprintf(text, sizeof(text), "0x%02X", tag);
+    detail = where + " tag to " + text;
+  }
+}
+
 // the decoder's reading of block k alone
 void predict(const Archive& archive, size_t k, FuzzCase& fuzz) {
   const Header& h = archive.headers[k];
@@ -254,11 +346,18 @@ std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recom
 
     // blocks without an XOR group draw nothing more, so their faults stay as they were
     XorLayout layout;
+    LinearLayout linear;
     if (k < archive.xor_blocks.size() && archive.xor_blocks[k] && (rng() & 1) && xor_layout(archive, k, rng, layout)) {
       static const char* const kXorKinds[] = {"xor_control", "xor_window", "xor_count", "xor_pad",
                                               "xor_truncation"};
       kind = kXorKinds[rng() % 5];
       applied = xor_fault(archive, k, layout, kind, rng, detail);
+    } else if (k < archive.linear_blocks.size() && archive.linear_blocks[k] && (rng() & 1) &&
+               linear_layout(archive, k, rng, linear)) {
+      static const char* const kLinearKinds[] = {"linear_slope", "linear_count", "linear_tag", "linear_range"};
+      kind = kLinearKinds[rng() % 4];
+      linear_fault(archive, k, linear, kind, rng, detail);
+      applied = true;
     } else if (kind == "bit_flip") {
       size_t bit = rng() % (payload.size() * 8);
       payload[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));

@@ -79,6 +79,7 @@ enum SegmentTag : uint8_t {
   kTagStep = 0x03,
   kTagQuality = 0x04,
   kTagXor = 0x05,
+  kTagLinear = 0x06,
   kTagEnd = 0x0F
 };
 
@@ -148,8 +149,9 @@ uint32_t xor_stream_bits(const std::vector<XorCode>& codes);
 // a literal group writes count as its count field, which literal_segment sets to deltas.size();
 // an XOR group does the same with its codes, or with its values when it has no codes
 struct Segment {
-  enum Kind { Run, Literal, Step, Quality, End, Xor } kind = End;
+  enum Kind { Run, Literal, Step, Quality, End, Xor, Linear } kind = End;
   int32_t delta = 0;
+  int32_t slope = 0;  // linear segment, with count
   uint32_t count = 0;
   std::vector<int32_t> deltas;
   uint64_t step = 0;
@@ -171,6 +173,13 @@ Segment end_segment();
 Segment xor_segment(const std::vector<uint32_t>& values);
 Segment xor_code_segment(const std::vector<XorCode>& codes);
 bool holds_xor(const std::vector<Segment>& segments);
+Segment linear_segment(int32_t slope, uint32_t count);
+bool holds_linear(const std::vector<Segment>& segments);
+
+// swinging-door encoder: codes signal from the current value start as linear segments, runs and literal
+// groups, with every sample within deviation of the signal; no end marker
+std::vector<Segment> swinging_door_segments(int32_t start, const std::vector<int32_t>& signal,
+                                            uint32_t deviation);
 
 void append_varint(std::vector<uint8_t>& out, uint64_t value, unsigned padding = 0, unsigned max_bytes = 10);
 uint32_t zigzag(int32_t delta);
@@ -222,9 +231,10 @@ struct DecodedSample {
   uint64_t step;
 };
 
-// an element that emits samples: a run, a literal value, an XOR repeat string or another XOR code
+// an element that emits samples: a run, a literal value, an XOR repeat string, another XOR code or a
+// linear segment
 struct DecodedElement {
-  enum Kind : uint8_t { Run, Sample } kind;
+  enum Kind : uint8_t { Run, Sample, Linear } kind;
   uint32_t offset;
   uint32_t first;  // index of its first sample in samples
   uint32_t count;
@@ -398,6 +408,11 @@ struct ArchiveSpec {
   // XOR group when that is shorter
   bool xor_groups = false;
   double xor_block_probability = 1.0;  // share of blocks that may hold them, when on
+  // integer only: signal stretches coded by the swinging-door encoder, some of them ramps
+  bool linear_segments = false;
+  double linear_block_probability = 1.0;  // share of blocks that may hold them, when on
+  uint32_t linear_deviation = 2;
+  double linear_probability = 0.5;  // share of stretches generated as ramps
 };
 
 struct Archive {
@@ -405,6 +420,7 @@ struct Archive {
   std::vector<std::vector<uint8_t>> payloads;
   std::vector<std::vector<Segment>> segments;  // as encoded, before any fuzzing
   std::vector<bool> xor_blocks;                // the block holds an XOR group, before any fuzzing
+  std::vector<bool> linear_blocks;             // the block holds a linear segment, before any fuzzing
   uint64_t window_base = 0, window_size = 0, directory_addr = 0, window_slack = 0;
   bool value_int = false;
   uint32_t tag = 0;
@@ -426,8 +442,9 @@ std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments,
 Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
                        uint8_t start_quality);
 
-// fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal, and in a
-// block with an XOR group also xor_control, xor_window, xor_count, xor_pad and xor_truncation;
+// fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal, in a block
+// with an XOR group also xor_control, xor_window, xor_count, xor_pad and xor_truncation, and in a
+// block with a linear segment also linear_slope, linear_count, linear_tag and linear_range;
 // crcs recomputed after the fault when recompute_crc
 struct FuzzCase {
   uint32_t block;
@@ -439,7 +456,7 @@ struct FuzzCase {
 };
 std::vector<FuzzCase> fuzz_archive(Archive& archive, double fraction, bool recompute_crc, uint64_t seed);
 
-// the structural fuzz corpus: integer blocks without XOR groups, or binary32 blocks with them
+// the structural fuzz corpus: integer blocks with linear segments, or binary32 blocks with XOR groups
 ArchiveSpec fuzz_corpus_spec(uint32_t blocks, bool xor_groups);
 
 // fatal error for paths the model does not cover

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <map>
@@ -1376,6 +1377,592 @@ void test_xor_fuzz() {
   }
 }
 
+// linear segments
+constexpr int32_t kIntMin = -2147483647 - 1;
+constexpr int32_t kIntMax = 2147483647;
+
+uint32_t image_crc(const Archive& archive) {
+  uint32_t state = 0xFFFFFFFFu;
+  for (size_t k = 0; k < archive.headers.size(); ++k) {
+    uint8_t bytes[kHeaderBytes];
+    write_header(bytes, archive.headers[k]);
+    state = crc32c_update(state, bytes, kHeaderBytes);
+    state = crc32c_update(state, archive.payloads[k].data(), archive.payloads[k].size());
+  }
+  return state ^ 0xFFFFFFFFu;
+}
+
+std::vector<uint8_t> with_end(std::vector<Segment> segments) {
+  segments.push_back(end_segment());
+  return encode_segments(segments);
+}
+
+void test_linear_example() {
+  std::vector<Segment> segments = {linear_segment(25, 4), linear_segment(-30, 3), end_segment()};
+  std::vector<uint8_t> bytes = {0x06, 0x32, 0x04, 0x06, 0x3B, 0x03, 0x0F};
+  check(encode_segments(segments) == bytes, "linear example bytes");
+  check_equal<size_t>(segment_bytes(segments[0], 0), 3, "linear example segment bytes");
+
+  BlockInfo info = int_block(1000, 7, 10, 100);
+  DecodeResult result = decode(bytes, info);
+  check_equal<unsigned>(result.status, kStatusOk, "linear example status");
+  check_values(result, {25, 50, 75, 100, 70, 40, 10}, "linear example");
+  for (size_t i = 0; i < result.samples.size(); ++i) {
+    check_equal<uint64_t>(result.samples[i].time, 1000 + i, "linear example time " + std::to_string(i));
+  }
+  check_elements(result, {{DecodedElement::Linear, 0, 4}, {DecodedElement::Linear, 3, 3}}, "linear example");
+
+  std::vector<DecodedSample> expanded = expand_segments(segments, 1000, 0);
+  bool same = expanded.size() == result.samples.size();
+  for (size_t i = 0; same && i < expanded.size(); ++i) {
+    same = expanded[i].value == result.samples[i].value && expanded[i].time == result.samples[i].time;
+  }
+  check(same, "linear example expands as it decodes");
+  Header h = summarize_block(segments, 1000, true, 0);
+  check_equal<uint32_t>(h.sample_count, 7, "linear example header count");
+  check_equal<uint32_t>(h.min_value, 10, "linear example header minimum");
+  check_equal<uint32_t>(h.max_value, 100, "linear example header maximum");
+  check(holds_linear(segments) && !holds_linear({run_segment(1, 2), end_segment()}), "holds_linear");
+
+  Archive archive = hand_archive(true, {{1000, segments}});
+  Job job = match_all_job(archive);
+  job.term_count = 1;
+  job.terms[0] = value_term(40, 80);
+  job.products[0].use_mask = 1;
+  Expected expected = run_archive(archive, job);
+  check_statuses(expected, {kStatusOk}, "linear example");
+  check_intervals(expected, {{1001, 1003, 0, 0, 2}, {1004, 1006, 0, 0, 2}}, "linear example");
+  const Aggregates& a = expected.aggregates;
+  check_equal<uint64_t>(a.count, 4, "linear example count");
+  check_equal<int64_t>(a.sum, 235, "linear example sum");
+  check_equal<uint64_t>(a.time_in_range, 4, "linear example time in range");
+  check_equal<uint32_t>(a.min_value, 40, "linear example minimum");
+  check_equal<uint32_t>(a.max_value, 75, "linear example maximum");
+  check_equal<uint32_t>(a.first_value, 50, "linear example first value");
+  check_equal<uint32_t>(a.last_value, 40, "linear example last value");
+  check_equal<uint64_t>(a.first_time, 1001, "linear example first time");
+  check_equal<uint64_t>(a.last_time, 1005, "linear example last time");
+}
+
+void test_linear_decode() {
+  const uint32_t umin = static_cast<uint32_t>(kIntMin);
+
+  // slope extremes, and the current value after a segment
+  BlockInfo full = int_block(0, 1, kIntMin, kIntMax);
+  std::vector<uint8_t> lowest = {0x06, 0xFF, 0xFF, 0xFF, 0xFF, 0x0F, 0x01, 0x0F};
+  check(with_end({linear_segment(kIntMin, 1)}) == lowest, "slope minimum bytes");
+  check_status(lowest, full, kStatusOk, 0, "slope minimum");
+  check_values(decode(lowest, full), {umin}, "slope minimum");
+  check_status(with_end({linear_segment(kIntMax, 1)}), full, kStatusOk, 0, "slope maximum");
+  full.sample_count = 3;
+  DecodeResult rising = decode(with_end({run_segment(kIntMin, 1), linear_segment(kIntMax, 2)}), full);
+  check_equal<unsigned>(rising.status, kStatusOk, "slope maximum from the minimum");
+  check_values(rising, {umin, 0xFFFFFFFFu, 0x7FFFFFFEu}, "slope maximum from the minimum");
+  full.sample_count = 4;
+  DecodeResult after = decode(with_end({run_segment(kIntMax, 1), linear_segment(kIntMin, 1), run_segment(-5, 2)}),
+                              full);
+  check_equal<unsigned>(after.status, kStatusOk, "run after a linear segment");
+  check_values(after, {0x7FFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFAu, 0xFFFFFFFAu}, "run after a linear segment");
+  BlockInfo wide = int_block(0, 65535, -65535, 0);
+  DecodeResult longest = decode(with_end({linear_segment(-1, 65535)}), wide);
+  check_equal<unsigned>(longest.status, kStatusOk, "65,535 samples of slope -1");
+  check(longest.samples.size() == 65535 && longest.samples.back().value == static_cast<uint32_t>(-65535) &&
+            longest.samples.back().time == 65534,
+        "65,535 samples of slope -1 end");
+  check_elements(longest, {{DecodedElement::Linear, 0, 65535}}, "one element for 65,535 samples");
+  BlockInfo flat = int_block(0, 3, 7, 7);
+  check_status(with_end({run_segment(7, 1), linear_segment(0, 2)}), flat, kStatusOk, 0, "zero slope");
+  Segment padded = linear_segment(-3, 2);
+  padded.varint_padding = 9;
+  std::vector<uint8_t> padded_bytes = with_end({padded});
+  check_equal<size_t>(padded_bytes.size(), 10, "linear varints padded to their limits");
+  check_status(padded_bytes, int_block(0, 2, -6, -3), kStatusOk, 0, "padded linear segment");
+
+  // exact values beyond 32 bits
+  full.sample_count = 2;
+  check_status(with_end({linear_segment(kIntMax, 2)}), full, kStatusValueRange, 0, "v + n * s above 2^31 - 1");
+  check_status(with_end({run_segment(kIntMin, 1), linear_segment(-1, 1)}), full, kStatusValueRange, 7,
+               "v + s below -2^31");
+  full.sample_count = 3;
+  check_status(with_end({run_segment(-2, 1), linear_segment(kIntMin, 2)}), full, kStatusValueRange, 3,
+               "v + n * s below -2^31 with the first in range");
+
+  // range on the first and on the last sample
+  check_status(with_end({linear_segment(1, 5)}), int_block(0, 5, 2, 10), kStatusValueRange, 0, "first below minimum");
+  check_status(with_end({linear_segment(1, 5)}), int_block(0, 5, 0, 4), kStatusValueRange, 0, "last above maximum");
+  check_status(with_end({run_segment(3, 2), linear_segment(-1, 4)}), int_block(0, 6, 0, 3), kStatusValueRange, 3,
+               "falling below minimum");
+  check_status(with_end({run_segment(3, 2), linear_segment(-1, 3)}), int_block(0, 5, 0, 3), kStatusOk, 0,
+               "falling to the minimum");
+
+  // tags, varints and counts
+  BlockInfo one = int_block(1000, 1, kIntMin, kIntMax);
+  check_status({0x06, 0x02, 0x01, 0x0F}, float_block(0, 1), kStatusUnknownSegment, 0, "linear tag in a binary32 block");
+  check_status({0x01, 0x00, 0x01, 0x06, 0x02, 0x01, 0x0F}, float_block(0, 2), kStatusUnknownSegment, 3,
+               "linear tag after a run in a binary32 block");
+  check_status({0x06, 0x80, 0x80, 0x80, 0x80, 0x10, 0x01, 0x0F}, one, kStatusBadVarint, 0, "slope fifth byte 0x10");
+  check_status({0x01, 0x00, 0x01, 0x06, 0x80, 0x80, 0x80, 0x80, 0x80, 0x01, 0x0F}, int_block(0, 2, 0, 0),
+               kStatusBadVarint, 3, "slope fifth byte 0x80");
+  check_status({0x06, 0x02, 0x81, 0x80, 0x80, 0x0F}, one, kStatusBadVarint, 0, "linear count third byte 0x80");
+  check_status({0x06, 0x00, 0x00, 0x0F}, one, kStatusZeroCount, 0, "zero linear count");
+  check_status({0x06, 0x02, 0x02, 0x0F}, one, kStatusCountOverflow, 0, "linear count above the header");
+  check_status({0x06, 0x00, 0x80, 0x80, 0x04, 0x0F}, int_block(0, 65535, 0, 0), kStatusCountOverflow, 0,
+               "linear count 65,536");
+  check_status({0x06, 0x80}, one, kStatusTruncated, 0, "truncated inside the slope");
+  check_status({0x01, 0x00, 0x01, 0x06, 0x02}, int_block(0, 2, 0, 1), kStatusTruncated, 3,
+               "truncated before the count");
+  check_status({0x06, 0x02, 0x01}, one, kStatusTruncated, 3, "no end marker after a linear segment");
+
+  // quality and time
+  BlockInfo quality = int_block(0, 1, 0, 1);
+  quality.quality_high = 5;
+  check_status({0x04, 0x06, 0x06, 0x02, 0x01, 0x0F}, quality, kStatusQualityRange, 2, "linear quality above highest");
+  BlockInfo bounded = int_block(1000, 4, 0, 4);
+  bounded.has_next = true;
+  bounded.next_bound = 1003;
+  check_status(with_end({run_segment(0, 1), linear_segment(1, 3)}), bounded, kStatusTimeOrder, 3,
+               "linear sample at the next bound");
+  bounded.next_bound = 1004;
+  check_status(with_end({run_segment(0, 1), linear_segment(1, 3)}), bounded, kStatusOk, 0,
+               "linear sample below the next bound");
+  BlockInfo late = int_block(0xFFFFFFFFFFFFFFFCull, 4, 0, 4);
+  check_status(with_end({linear_segment(1, 4)}), late, kStatusTimeOrder, 0, "linear end time beyond 2^64 - 1");
+  late.base_time = 0xFFFFFFFFFFFFFFFBull;
+  check_status(with_end({linear_segment(1, 4)}), late, kStatusOk, 0, "linear end time exactly 2^64 - 1");
+  BlockInfo stepped = int_block(100, 3, 0, 9);
+  DecodeResult steps = decode(with_end({step_segment(10), linear_segment(3, 3)}), stepped);
+  check(steps.status == kStatusOk && steps.samples.size() == 3 && steps.samples[2].time == 120 &&
+            steps.samples[2].value == 9 && steps.samples[2].step == 10,
+        "linear samples one step apart");
+
+  // a segment across the first beat boundary, offsets of elements
+  std::vector<uint8_t> crossing = {0x02, 0x1C};
+  crossing.resize(30, 0x00);
+  std::vector<uint8_t> tail = {0x06, 0x02, 0x01, 0x0F};
+  crossing.insert(crossing.end(), tail.begin(), tail.end());
+  BlockInfo beats = int_block(0, 29, 0, 1);
+  check_status(crossing, beats, kStatusOk, 0, "linear segment across a beat");
+  check_status(crossing, beats, kStatusPayloadReadError, 32, "read error inside a linear segment", 32);
+  DecodeResult elements = decode({0x01, 0x00, 0x02, 0x06, 0x02, 0x03, 0x02, 0x01, 0x02, 0x0F}, int_block(0, 6, 0, 4));
+  check_elements(elements, {{DecodedElement::Run, 0, 2}, {DecodedElement::Linear, 3, 3}, {DecodedElement::Sample, 8, 1}},
+                 "linear element offsets");
+  check_values(elements, {0, 0, 1, 2, 3, 4}, "linear element values");
+}
+
+// random segment lists against an independent walk in 64-bit integers
+void test_linear_round_trip() {
+  std::mt19937_64 rng(41);
+  unsigned failed = 0;
+  unsigned blocks = 0;
+  for (unsigned block = 0; block < 400; ++block) {
+    std::vector<Segment> segments;
+    std::vector<int64_t> want;
+    int64_t value = 0;
+    unsigned pieces = 1 + rng() % 8;
+    for (unsigned p = 0; p < pieces; ++p) {
+      if (rng() % 3 == 0) {
+        int64_t target = static_cast<int32_t>(rng());
+        uint32_t count = 1 + rng() % 20;
+        segments.push_back(run_segment(static_cast<int32_t>(static_cast<uint32_t>(target - value)), count));
+        value = target;
+        want.insert(want.end(), count, value);
+        continue;
+      }
+      uint32_t count = 1 + static_cast<uint32_t>(rng() % (rng() % 4 == 0 ? 3000 : 40));
+      int64_t limit = (int64_t(1) << (rng() % 32)) - 1;
+      int64_t slope = static_cast<int64_t>(rng() % (limit + 1));
+      if (rng() & 1) slope = -slope - (limit == kIntMax && (rng() & 1) ? 1 : 0);
+      int64_t end = value + slope * count;
+      if (end < kIntMin || end > kIntMax) slope = -slope;
+      end = value + slope * count;
+      if (end < kIntMin || end > kIntMax) slope = (kIntMax - value) / count;
+      if (slope < kIntMin || slope > kIntMax) slope = 0;
+      Segment line = linear_segment(static_cast<int32_t>(slope), count);
+      if (rng() % 5 == 0) line.varint_padding = static_cast<uint8_t>(1 + rng() % 4);
+      segments.push_back(line);
+      for (uint32_t k = 1; k <= count; ++k) want.push_back(value + slope * k);
+      value += slope * count;
+    }
+    segments.push_back(end_segment());
+
+    Header h = summarize_block(segments, 5000, true, 0);
+    std::vector<uint8_t> payload = encode_segments(segments);
+    BlockInfo info = {h.base_time, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high,
+                      true, false, 0};
+    DecodeResult result = decode(payload, info);
+    std::vector<DecodedSample> expanded = expand_segments(segments, 5000, 0);
+    bool same = result.status == kStatusOk && result.samples.size() == want.size() && expanded.size() == want.size();
+    for (size_t i = 0; same && i < want.size(); ++i) {
+      uint32_t bits = static_cast<uint32_t>(want[i]);
+      same = result.samples[i].value == bits && expanded[i].value == bits && result.samples[i].time == 5000 + i;
+    }
+    ++blocks;
+    if (!same) ++failed;
+  }
+  check_equal(failed, 0u, "linear round trip blocks");
+}
+
+// count and sum of a value term over linear segments, worked out piece by piece in closed form
+void test_linear_sums() {
+  std::mt19937_64 rng(43);
+  unsigned failed = 0;
+  for (unsigned trial = 0; trial < 300; ++trial) {
+    std::vector<Segment> segments;
+    std::vector<int64_t> starts;
+    int64_t value = static_cast<int64_t>(rng() % 2001) - 1000;
+    segments.push_back(run_segment(static_cast<int32_t>(value), 1));
+    unsigned lines = 1 + rng() % 6;
+    for (unsigned l = 0; l < lines; ++l) {
+      int64_t slope = static_cast<int64_t>(rng() % 2001) - 1000;
+      uint32_t count = 1 + static_cast<uint32_t>(rng() % 500);
+      starts.push_back(value);
+      segments.push_back(linear_segment(static_cast<int32_t>(slope), count));
+      value += slope * count;
+    }
+    segments.push_back(end_segment());
+    int64_t low = static_cast<int64_t>(rng() % 400001) - 200000;
+    int64_t high = low + static_cast<int64_t>(rng() % 200000);
+
+    uint64_t count = 0;
+    int64_t sum = 0;
+    bool even = true;
+    int64_t first_value = segments[0].delta;
+    if (first_value >= low && first_value <= high) {
+      count = 1;
+      sum = first_value;
+    }
+    for (size_t l = 0; l < starts.size(); ++l) {
+      const Segment& line = segments[l + 1];
+      int64_t v = starts[l];
+      int64_t s = line.slope;
+      int64_t n = line.count;
+      int64_t k_low = 1;
+      int64_t k_high = n;
+      if (s > 0) {
+        k_low = std::max<int64_t>(k_low, low - v <= 0 ? 1 : (low - v + s - 1) / s);
+        k_high = std::min<int64_t>(k_high, high - v < 0 ? 0 : (high - v) / s);
+      } else if (s < 0) {
+        k_low = std::max<int64_t>(k_low, v - high <= 0 ? 1 : (v - high - s - 1) / -s);
+        k_high = std::min<int64_t>(k_high, v - low < 0 ? 0 : (v - low) / -s);
+      } else if (v < low || v > high) {
+        k_high = 0;
+      }
+      if (k_low > k_high) continue;
+      int64_t pieces = k_high - k_low + 1;
+      int64_t a = v + k_low * s;
+      int64_t b = v + k_high * s;
+      even = even && (pieces * (a + b)) % 2 == 0;
+      count += static_cast<uint64_t>(pieces);
+      sum += pieces * (a + b) / 2;
+    }
+
+    Archive archive = hand_archive(true, {{100, segments}});
+    Job job = match_all_job(archive);
+    job.term_count = 1;
+    job.terms[0] = value_term(static_cast<uint32_t>(low), static_cast<uint32_t>(high));
+    job.products[0].use_mask = 1;
+    Expected expected = run_archive(archive, job);
+    bool pruned = expected.status.size() == 1 && expected.status[0] == kStatusPruned;
+    bool same = even && expected.aggregates.count == count && expected.aggregates.sum == sum &&
+                expected.aggregates.time_in_range == count && (pruned ? count == 0 : expected.status[0] == kStatusOk);
+    if (!same && failed < 5) {
+      std::printf("  linear sum trial %u: got count %llu sum %lld, closed form %llu and %lld\n", trial,
+                  static_cast<unsigned long long>(expected.aggregates.count),
+                  static_cast<long long>(expected.aggregates.sum), static_cast<unsigned long long>(count),
+                  static_cast<long long>(sum));
+    }
+    if (!same) ++failed;
+  }
+  check_equal(failed, 0u, "linear stretches sum to n * (a + b) / 2");
+}
+
+bool within(const std::vector<Segment>& segments, int32_t start, const std::vector<int32_t>& signal,
+            uint32_t deviation) {
+  std::vector<Segment> block = {run_segment(start, 1)};
+  block.insert(block.end(), segments.begin(), segments.end());
+  block.push_back(end_segment());
+  std::vector<DecodedSample> samples = expand_segments(block, 0, 0);
+  if (samples.size() != signal.size() + 1) return false;
+  for (size_t i = 0; i < signal.size(); ++i) {
+    int64_t error = static_cast<int64_t>(static_cast<int32_t>(samples[i + 1].value)) - signal[i];
+    if (error > static_cast<int64_t>(deviation) || -error > static_cast<int64_t>(deviation)) return false;
+  }
+  for (const Segment& segment : segments) {
+    if (segment.count == 0 || segment.count > 65535) return false;
+  }
+
+  // the block must also decode cleanly with its exact 32-bit values
+  Header h = summarize_block(block, 0, true, 0);
+  BlockInfo info = {0, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high, true, false, 0};
+  std::vector<uint8_t> payload = encode_segments(block);
+  return decode_block(payload.data(), static_cast<uint32_t>(payload.size()), info, kNoBadOffset, true).status ==
+         kStatusOk;
+}
+
+size_t count_kind(const std::vector<Segment>& segments, Segment::Kind kind) {
+  size_t count = 0;
+  for (const Segment& segment : segments) count += segment.kind == kind ? 1 : 0;
+  return count;
+}
+
+void test_swinging_door() {
+  // an exact ramp is one segment
+  std::vector<int32_t> ramp;
+  for (int k = 1; k <= 100; ++k) ramp.push_back(10 + 7 * k);
+  std::vector<Segment> exact = swinging_door_segments(10, ramp, 0);
+  check(exact.size() == 1 && exact[0].kind == Segment::Linear && exact[0].slope == 7 && exact[0].count == 100,
+        "exact ramp gives one linear segment");
+  check(within(exact, 10, ramp, 0), "exact ramp within deviation 0");
+
+  // a bend gives two lines
+  std::vector<int32_t> bend = ramp;
+  for (int k = 1; k <= 50; ++k) bend.push_back(710 - 11 * k);
+  std::vector<Segment> two = swinging_door_segments(10, bend, 0);
+  check(two.size() == 2 && two[0].slope == 7 && two[1].slope == -11 && two[1].count == 50, "bend gives two lines");
+
+  // ties go to the exact code
+  std::vector<int32_t> constant(5000, 42);
+  std::vector<Segment> flat = swinging_door_segments(40, constant, 2);
+  check(flat.size() == 1 && flat[0].kind == Segment::Run && flat[0].count == 5000 && flat[0].delta == 2,
+        "constant signal gives a run");
+  check(swinging_door_segments(0, {}, 2).empty(), "empty signal");
+
+  // the 32-bit edges
+  std::vector<int32_t> top(300, kIntMax);
+  for (int k = 0; k < 300; k += 2) top[k] = kIntMax - 3;
+  check(within(swinging_door_segments(kIntMax - 1, top, 2), kIntMax - 1, top, 2), "signal at the maximum");
+  std::vector<int32_t> jump = {kIntMax, kIntMin, kIntMax, kIntMin + 1, kIntMin + 2, kIntMin + 3};
+  check(within(swinging_door_segments(kIntMin, jump, 1), kIntMin, jump, 1), "full-range jumps");
+
+  // noisy ramps, walks and mixes
+  std::mt19937_64 rng(47);
+  unsigned failed = 0;
+  uint64_t lines = 0;
+  uint64_t ramp_signals = 0;
+  uint64_t ramp_lines = 0;
+  uint64_t door_bytes = 0;
+  uint64_t exact_bytes = 0;
+  for (unsigned trial = 0; trial < 600; ++trial) {
+    uint32_t deviation = static_cast<uint32_t>(rng() % 5);
+    if (trial % 50 == 0) deviation = 1000000;
+    int32_t start = static_cast<int32_t>(rng());
+    std::vector<int32_t> signal;
+    int64_t value = start;
+    bool ramps_only = trial % 2 == 0;
+    unsigned stretches = 1 + rng() % 5;
+    for (unsigned p = 0; p < stretches; ++p) {
+      unsigned length = 1 + rng() % 200;
+      int64_t slope = static_cast<int64_t>(rng() % 2001) - 1000;
+      unsigned kind = ramps_only ? 0 : rng() % 3;
+      for (unsigned k = 1; k <= length; ++k) {
+        if (kind == 0) {
+          value += slope;
+        } else if (kind == 1) {
+          value += static_cast<int64_t>(rng() % 200001) - 100000;
+        }
+        int64_t noise = deviation ? static_cast<int64_t>(rng() % (2 * std::min<uint32_t>(deviation, 8) + 1)) -
+                                        std::min<uint32_t>(deviation, 8)
+                                  : 0;
+        int64_t sample = std::min<int64_t>(kIntMax, std::max<int64_t>(kIntMin, value + noise));
+        value = std::min<int64_t>(kIntMax, std::max<int64_t>(kIntMin, value));
+        signal.push_back(static_cast<int32_t>(sample));
+      }
+    }
+    std::vector<Segment> segments = swinging_door_segments(start, signal, deviation);
+    if (!within(segments, start, signal, deviation)) ++failed;
+    size_t linear = count_kind(segments, Segment::Linear);
+    lines += linear;
+    if (ramps_only && signal.size() >= 20) {
+      ++ramp_signals;
+      ramp_lines += linear > 0 ? 1 : 0;
+    }
+    for (const Segment& segment : segments) door_bytes += segment_bytes(segment, 0);
+    std::vector<int32_t> deltas;
+    uint32_t previous = static_cast<uint32_t>(start);
+    for (int32_t sample : signal) {
+      deltas.push_back(static_cast<int32_t>(static_cast<uint32_t>(sample) - previous));
+      previous = static_cast<uint32_t>(sample);
+    }
+    exact_bytes += segment_bytes(literal_segment(deltas), 0);
+  }
+  check_equal(failed, 0u, "swinging door within its deviation");
+  check(ramp_lines == ramp_signals && lines > 0, "every ramp signal gets a linear segment");
+  check(door_bytes < exact_bytes, "swinging door shorter than literal groups");
+  std::printf("swinging door: %llu linear segments, %llu bytes against %llu as literal groups\n",
+              static_cast<unsigned long long>(lines), static_cast<unsigned long long>(door_bytes),
+              static_cast<unsigned long long>(exact_bytes));
+}
+
+// generated archives: unchanged without the option, the corpus share with it
+void test_linear_archives() {
+  // image crcs of archives from before linear segments existed
+  struct Golden {
+    uint64_t seed;
+    uint32_t binary32, integer, xor_groups, large, fuzzed, xor_fuzzed;
+  };
+  const Golden golden[] = {
+      {1u, 0xFD13C5A5u, 0xFCDF3139u, 0x0C73ACD1u, 0x02BA2540u, 0xBA3197DEu, 0x9B0FBB98u},
+      {2u, 0x5D3039EEu, 0x6B537240u, 0xC4544B58u, 0x880FAC32u, 0x0F5CC6C7u, 0x1E676D29u},
+      {3u, 0xFFA087AFu, 0x61D3E37Cu, 0xC0ECAC91u, 0x43B825A7u, 0x3DB2D18Cu, 0x031A72D7u},
+  };
+  for (const Golden& g : golden) {
+    ArchiveSpec binary32;
+    binary32.blocks = 64;
+    ArchiveSpec integer = binary32;
+    integer.value_int = true;
+    integer.padding_probability = 0.2;
+    integer.long_gap_probability = 0.1;
+    ArchiveSpec xor_groups = binary32;
+    xor_groups.xor_groups = true;
+    xor_groups.special_value_probability = 0.05;
+    ArchiveSpec large = integer;
+    large.large_block_probability = 0.3;
+    large.blocks = 8;
+    std::string seed = " seed " + std::to_string(g.seed);
+    check_equal(image_crc(make_archive(binary32, g.seed)), g.binary32, "unchanged binary32 archive" + seed);
+    check_equal(image_crc(make_archive(integer, g.seed)), g.integer, "unchanged integer archive" + seed);
+    check_equal(image_crc(make_archive(xor_groups, g.seed)), g.xor_groups, "unchanged XOR archive" + seed);
+    check_equal(image_crc(make_archive(large, g.seed)), g.large, "unchanged large archive" + seed);
+    Archive fuzzed = make_archive(integer, g.seed);
+    fuzz_archive(fuzzed, 0.4, g.seed & 1, g.seed + 10);
+    check_equal(image_crc(fuzzed), g.fuzzed, "unchanged fuzzed integer archive" + seed);
+    Archive xor_fuzzed = make_archive(xor_groups, g.seed);
+    fuzz_archive(xor_fuzzed, 0.4, true, g.seed + 20);
+    check_equal(image_crc(xor_fuzzed), g.xor_fuzzed, "unchanged fuzzed XOR archive" + seed);
+    Archive plain = make_archive(integer, g.seed);
+    for (bool flag : plain.linear_blocks) check(!flag, "no linear segment without the option" + seed);
+  }
+
+  ArchiveSpec floats;
+  floats.blocks = 50;
+  floats.linear_segments = true;
+  Archive float_archive = make_archive(floats, 5);
+  check_equal(image_crc(float_archive), image_crc(make_archive(ArchiveSpec{floats.blocks}, 5)),
+              "linear option ignored in binary32 archives");
+  for (bool flag : float_archive.linear_blocks) check(!flag, "no linear segment in a binary32 archive");
+
+  Archive corpus = make_archive(fuzz_corpus_spec(20000, false), 1);
+  size_t holding = 0;
+  for (bool flag : corpus.linear_blocks) holding += flag ? 1 : 0;
+  std::printf("linear corpus: %zu of %zu integer blocks hold a linear segment\n", holding, corpus.headers.size());
+  check(corpus.value_int && 4 * holding >= corpus.headers.size(), "a quarter of the corpus holds linear segments");
+
+  ArchiveSpec spec = fuzz_corpus_spec(1000, false);
+  spec.padding_probability = 0.1;
+  spec.large_block_probability = 0.01;
+  Archive archive = make_archive(spec, 2);
+  Expected clean = run_archive(archive, match_all_job(archive));
+  check_statuses(clean, std::vector<uint8_t>(spec.blocks, kStatusOk), "linear archive statuses");
+  bool same = true;
+  uint64_t samples = 0;
+  uint64_t linear_samples = 0;
+  for (size_t k = 0; k < archive.headers.size(); ++k) {
+    const Header& h = archive.headers[k];
+    check_equal(holds_linear(archive.segments[k]), static_cast<bool>(archive.linear_blocks[k]), "linear block flag");
+    std::vector<DecodedSample> want = expand_segments(archive.segments[k], h.base_time, h.quality_low);
+    BlockInfo info = {h.base_time, h.sample_count, h.min_value, h.max_value, h.quality_low, h.quality_high,
+                      true, false, 0};
+    DecodeResult got = decode_block(archive.payloads[k].data(), h.payload_length, info, kNoBadOffset, true);
+    same = same && got.samples.size() == want.size();
+    for (size_t i = 0; same && i < want.size(); ++i) {
+      same = got.samples[i].value == want[i].value && got.samples[i].time == want[i].time;
+    }
+    for (const DecodedElement& element : got.elements) {
+      if (element.kind == DecodedElement::Linear) linear_samples += element.count;
+    }
+    samples += got.samples.size();
+  }
+  check(same, "linear archive decode matches segments");
+  check_equal<uint64_t>(clean.aggregates.count, samples, "linear archive every sample matches");
+  std::printf("linear archive: %llu of %llu samples in linear segments\n",
+              static_cast<unsigned long long>(linear_samples), static_cast<unsigned long long>(samples));
+}
+
+// the linear faults against the reference, and their rules
+void test_linear_fuzz() {
+  ArchiveSpec spec = fuzz_corpus_spec(1000, false);
+  for (int recompute = 0; recompute < 2; ++recompute) {
+    Archive fuzzed = make_archive(spec, 3);
+    std::vector<FuzzCase> cases = fuzz_archive(fuzzed, 0.5, recompute != 0, 5);
+    Expected result = run_archive(fuzzed, match_all_job(fuzzed));
+    std::map<std::string, std::map<uint8_t, unsigned>> kinds;
+    unsigned flagged = 0;
+    unsigned linear_cases = 0;
+    unsigned agreed = 0;
+    unsigned broken = 0;
+    for (const FuzzCase& fuzz : cases) {
+      uint8_t status = result.status[fuzz.block];
+      uint32_t offset = result.offset[fuzz.block];
+      flagged += status_flags(status) ? 1 : 0;
+      ++kinds[fuzz.kind][status];
+      if (fuzz.kind.compare(0, 7, "linear_") != 0) continue;
+      ++linear_cases;
+      check(fuzzed.linear_blocks[fuzz.block], "linear fault in a block with a linear segment");
+      bool agree = fuzz.status == status && fuzz.offset == offset;
+      agreed += agree ? 1 : 0;
+      if (!recompute) continue;
+      if (!agree) {
+        std::printf("FAIL %s %s: predicted %s at %u, reference %s at %u\n", fuzz.kind.c_str(), fuzz.detail.c_str(),
+                    status_name(fuzz.status), fuzz.offset, status_name(status), offset);
+      }
+
+      // rules that follow from the specification alone
+      unsigned segment = 0;
+      unsigned tag = 0;
+      long long from = 0;
+      long long to = 0;
+      bool ruled = true;
+      if (fuzz.kind == "linear_range") {
+        ruled = status == kStatusValueRange && std::sscanf(fuzz.detail.c_str(), "segment %u at byte %u", &segment, &tag) == 2 &&
+                offset == tag;
+      } else if (fuzz.kind == "linear_count" &&
+                 std::sscanf(fuzz.detail.c_str(), "segment %u at byte %u count %lld to %lld", &segment, &tag, &from,
+                             &to) == 4) {
+        // samples ahead of the segment decide whether a larger count overflows at once
+        const std::vector<Segment>& before = fuzzed.segments[fuzz.block];
+        std::vector<Segment> prefix(before.begin(), before.begin() + std::min<size_t>(segment, before.size()));
+        uint64_t ahead = expand_segments(prefix, 0, 0).size();
+        uint64_t header = fuzzed.headers[fuzz.block].sample_count;
+        if (to == 0) {
+          ruled = status == kStatusZeroCount && offset == tag;
+        } else if (to > from && ahead + static_cast<uint64_t>(to) > header) {
+          ruled = status == kStatusCountOverflow && offset == tag;
+        } else {
+          ruled = status_flags(status) && offset >= tag;
+        }
+      } else if (fuzz.kind == "linear_tag" &&
+                 std::sscanf(fuzz.detail.c_str(), "segment %u at byte %u tag to 0x%llx", &segment, &tag, &to) == 3) {
+        if (to != kTagRun && to != kTagLiteral) ruled = status == kStatusUnknownSegment && offset == tag;
+      }
+      if (!ruled) {
+        ++broken;
+        std::printf("FAIL %s %s: reference %s at %u\n", fuzz.kind.c_str(), fuzz.detail.c_str(), status_name(status),
+                    offset);
+      }
+    }
+    std::printf("linear fuzz %s crcs: %u of %zu faults flagged, %u linear faults", recompute ? "recomputed" : "stale",
+                flagged, cases.size(), linear_cases);
+    if (recompute) std::printf(", %u predictions agree", agreed);
+    std::printf("\n");
+    if (!recompute) check_equal<size_t>(flagged, cases.size(), "stale crcs flag every linear fault");
+    if (recompute) {
+      check_equal(agreed, linear_cases, "linear fault predictions agree with the reference");
+      check_equal(broken, 0u, "linear faults give their specified codes");
+      for (const char* kind : {"linear_slope", "linear_count", "linear_tag", "linear_range"}) {
+        check(kinds.count(kind) != 0, std::string("fault kind ") + kind);
+      }
+      check(kinds["linear_count"][kStatusZeroCount] > 0, "linear_count gives ZERO_COUNT");
+      check(kinds["linear_count"][kStatusCountOverflow] > 0, "linear_count gives COUNT_OVERFLOW");
+      check(kinds["linear_tag"][kStatusUnknownSegment] > 0, "linear_tag gives UNKNOWN_SEGMENT");
+      for (const auto& kind : kinds) {
+        std::printf("  %s:", kind.first.c_str());
+        for (const auto& status : kind.second) std::printf(" %s %u", status_name(status.first), status.second);
+        std::printf("\n");
+      }
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1393,6 +1980,13 @@ int main() {
   test_xor_faults();
   test_xor_round_trip();
   test_xor_fuzz();
+  test_linear_example();
+  test_linear_decode();
+  test_linear_round_trip();
+  test_linear_sums();
+  test_swinging_door();
+  test_linear_archives();
+  test_linear_fuzz();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
