@@ -10,6 +10,8 @@ module mcs_lane
   input  logic                                rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input  job_t                                job_i,
+  input  value_edge_t   [  MaxValueEdges-1:0] value_edge_i,
+  input  logic          [  MaxValueEdges-1:0] value_edge_valid_i,
   input  logic                                job_start_i,
   input  logic                                abort_i,
   input  logic                                timeout_i,
@@ -292,20 +294,22 @@ module mcs_lane
   assign next_offset = xor_active ? xor_offset : consumed;
 
   mcs_lane_decode u_decode (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .start_i         (start),
-    .halt_i          (halt),
-    .block_i         (block),
-    .value_int_i     (value_int_q),
-    .group_valid_i   (group_valid),
-    .group_i         (group),
-    .elem_valid_o    (decode_elem_valid),
-    .elem_o          (decode_elem),
-    .outcome_valid_o (outcome_valid),
-    .outcome_status_o(outcome_status),
-    .outcome_offset_o(outcome_offset),
-    .in_flight_o     (in_flight)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .start_i           (start),
+    .halt_i            (halt),
+    .block_i           (block),
+    .value_int_i       (value_int_q),
+    .group_valid_i     (group_valid),
+    .group_i           (group),
+    .value_edge_i      (value_edge_i),
+    .value_edge_valid_i(value_edge_valid_i),
+    .elem_valid_o      (decode_elem_valid),
+    .elem_o            (decode_elem),
+    .outcome_valid_o   (outcome_valid),
+    .outcome_status_o  (outcome_status),
+    .outcome_offset_o  (outcome_offset),
+    .in_flight_o       (in_flight)
   );
 
   // block sequencing
@@ -384,7 +388,7 @@ module mcs_lane
     end
   end
 
-  // block numbers modulo 8, counted as blocks start, which is the order they were taken in
+  // block numbers, counted as blocks start, which is the order they were taken in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_number_q <= '0;

@@ -2,20 +2,22 @@ module mcs_lane_decode
   import mcs_pkg::*;
   import mcs_lane_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      start_i,
-  input  logic                      halt_i,
-  input  block_t                    block_i,
-  input  logic                      value_int_i,
-  input  logic                      group_valid_i,
-  input  group_t                    group_i,
-  output logic                      elem_valid_o,
-  output elem_t                     elem_o,
-  output logic                      outcome_valid_o,
-  output status_e                   outcome_status_o,
-  output logic    [OffsetWidth-1:0] outcome_offset_o,
-  output logic    [            3:0] in_flight_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            start_i,
+  input  logic                            halt_i,
+  input  block_t                          block_i,
+  input  logic                            value_int_i,
+  input  logic                            group_valid_i,
+  input  group_t                          group_i,
+  input  value_edge_t [MaxValueEdges-1:0] value_edge_i,
+  input  logic        [MaxValueEdges-1:0] value_edge_valid_i,
+  output logic                            elem_valid_o,
+  output elem_t                           elem_o,
+  output logic                            outcome_valid_o,
+  output status_e                         outcome_status_o,
+  output logic        [  OffsetWidth-1:0] outcome_offset_o,
+  output logic        [              3:0] in_flight_o
 );
 
   localparam int unsigned SampleTotalWidth = LiteralCountWidth + 1;
@@ -27,33 +29,51 @@ module mcs_lane_decode
 
   // what a group's samples carry from the state stage to the element
   typedef struct packed {
-    logic [ValueWidth-1:0] b_value;
-    logic [ValueWidth-1:0] c_value;
     logic [QualityWidth-1:0] quality;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
+    logic [ValueWidth-1:0] slope;
+    logic code;
   } sample_t;
+
+  // sample values once the running value has been applied
+  typedef struct packed {
+    logic [ValueWidth-1:0] b_value;
+    logic [ValueWidth-1:0] c_value;
+    logic crossing;
+  } values_t;
 
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    logic [ValueWidth-1:0] b_delta;
+    logic [ValueWidth-1:0] c_delta;
+    logic [Nibbles-1:0][SlopePartialWidth-1:0] slope_partial;
   } state_t;
 
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    logic [ValueWidth-1:0] b_delta;
+    logic [ValueWidth-1:0] addend;
+    logic [SlopeProductWidth-1:0] slope_product;
     logic [Limbs-1:0][Nibbles-1:0][19:0] partial;
   } partial_t;
 
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    values_t values;
+    logic first_fits;
+    logic last_fits;
     logic [Limbs-1:0][31:0] limb;
   } limb_t;
 
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    values_t values;
+    logic [MaxValueEdges-1:0] edge_hit;
     logic [LowWidth-1:0] low;
     logic carry;
     logic [HighWidth-1:0] even_high;
@@ -65,6 +85,7 @@ module mcs_lane_decode
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    values_t values;
     logic [TimeWidth-1:0] product;
     logic product_overflow;
     logic [TimeWidth:0] bound;
@@ -74,6 +95,7 @@ module mcs_lane_decode
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    values_t values;
     logic [HalfWidth-1:0] start_low;
     logic end_carry;
     logic [HalfWidth-1:0] product_high;
@@ -87,6 +109,7 @@ module mcs_lane_decode
   typedef struct packed {
     slots_t slots;
     sample_t sample;
+    values_t values;
     logic [TimeWidth-1:0] time_start;
   } ordered_t;
 
@@ -138,6 +161,7 @@ module mcs_lane_decode
   ordered_t ordered;
 
   logic [ValueWidth-1:0] value_q;
+  logic [ValueWidth-1:0] value_next;
   logic [TimeWidth-1:0] step_q;
   logic [QualityWidth-1:0] quality_q;
   logic [SampleTotalWidth-1:0] samples_q;
@@ -175,18 +199,20 @@ module mcs_lane_decode
     .fields_o       (fields_q)
   );
 
-  // running value, step, quality and sample count
+  // step, quality and sample count, and count times slope as four nibble products
   always_comb begin
     logic a_step;
     logic a_quality;
     logic a_literal;
     logic b_run;
+    logic b_linear;
     logic b_delta;
     logic b_end;
     logic b_code;
     logic [LiteralCountWidth-1:0] counted;
     logic [SampleTotalWidth-1:0] total;
     logic count_fault;
+    logic [SlopePartialWidth-1:0] slope_wide;
     slots_t slots;
 
     slots = fields_q.slots;
@@ -195,13 +221,16 @@ module mcs_lane_decode
     a_literal = slots.a_valid && slots.a_kind inside {KindLiteral, KindXor};
     b_code = slots.b_valid && slots.b_kind inside {SlotCode, SlotRepeat};
     b_run = slots.b_valid && slots.b_kind == SlotRun;
+    b_linear = slots.b_valid && slots.b_kind == SlotLinear;
     b_delta = slots.b_valid && slots.b_kind == SlotDelta;
     b_end = slots.b_valid && slots.b_kind == SlotEnd;
 
     state.sample.step = a_step ? fields_q.step : step_q;
     state.sample.quality = a_quality ? fields_q.quality : quality_q;
-    state.sample.b_value = b_code ? value_q ^ fields_q.b_delta : value_q + fields_q.b_delta;
-    state.sample.c_value = value_q + fields_q.b_delta + fields_q.c_delta;
+    state.sample.slope = b_linear ? fields_q.b_delta : '0;
+    state.sample.code = b_code;
+    state.b_delta = fields_q.b_delta;
+    state.c_delta = fields_q.c_delta;
 
     // literal samples are counted against the header with the group count
     counted = a_literal ? fields_q.literal_count : fields_q.run_count;
@@ -218,9 +247,9 @@ module mcs_lane_decode
       end
     end
     if (slots.b_fault == StatusNone) begin
-      if (b_run && counted == '0) begin
+      if ((b_run || b_linear) && counted == '0) begin
         slots.b_fault = StatusZeroCount;
-      end else if (b_run && count_fault) begin
+      end else if ((b_run || b_linear) && count_fault) begin
         slots.b_fault = StatusCountOverflow;
       end else if (b_end && samples_q < SampleTotalWidth'(limits_q.sample_count)) begin
         slots.b_fault = StatusSampleCount;
@@ -230,7 +259,7 @@ module mcs_lane_decode
     end
     state.slots = slots;
 
-    if (b_run || (b_code && slots.b_kind == SlotRepeat)) begin
+    if (b_run || b_linear || (b_code && slots.b_kind == SlotRepeat)) begin
       state.sample.count = SampleCountWidth'(fields_q.run_count);
     end else if (b_code) begin
       state.sample.count = SampleCountWidth'(1);
@@ -239,33 +268,31 @@ module mcs_lane_decode
     end else begin
       state.sample.count = '0;
     end
+
+    // a count above 65,535 has faulted, so its upper bits never matter
+    slope_wide = SlopePartialWidth'(signed'(fields_q.b_delta));
+    for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
+      state.slope_partial[nibble] = slope_wide * SlopePartialWidth'(fields_q.run_count[4*nibble+:4]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_valid_q <= 1'b0;
-      value_q <= '0;
       step_q <= '0;
       quality_q <= '0;
       samples_q <= '0;
     end else begin
       state_valid_q <= fields_valid_q && !flush;
       if (start_i) begin
-        value_q <= '0;
         step_q <= TimeWidth'(1);
         quality_q <= block_i.quality_low;
         samples_q <= '0;
       end else if (fields_valid_q) begin
         step_q <= state.sample.step;
         quality_q <= state.sample.quality;
-        if (fields_q.slots.c_valid) begin
-          value_q <= state.sample.c_value;
-        end else if (fields_q.slots.b_valid &&
-                     fields_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat}) begin
-          value_q <= state.sample.b_value;
-        end
         if ((fields_q.slots.a_valid && fields_q.slots.a_kind inside {KindLiteral, KindXor}) ||
-            (fields_q.slots.b_valid && fields_q.slots.b_kind == SlotRun)) begin
+            (fields_q.slots.b_valid && fields_q.slots.b_kind inside {SlotRun, SlotLinear})) begin
           samples_q <= samples_q + SampleTotalWidth'(
               (fields_q.slots.a_valid && fields_q.slots.a_kind inside {KindLiteral, KindXor})
               ? fields_q.literal_count : fields_q.run_count);
@@ -280,42 +307,25 @@ module mcs_lane_decode
     end
   end
 
-  // range checks, and count times step as nibble by limb partial products
+  // count times slope, the running value's addend, and count times step as nibble by limb
+  // partial products
   always_comb begin
-    logic [ValueWidth-1:0] low_key;
-    logic [ValueWidth-1:0] high_key;
-    logic [ValueWidth-1:0] b_key;
-    logic [ValueWidth-1:0] c_key;
-    logic samples;
-    logic quality_fault;
-    slots_t slots;
+    logic [SlopeProductWidth-1:0] slope_product;
+    logic b_linear;
 
-    slots = state_q.slots;
-    low_key = limits_q.low_key;
-    high_key = limits_q.high_key;
-    b_key = value_key(limits_q.value_int, state_q.sample.b_value);
-    c_key = value_key(limits_q.value_int, state_q.sample.c_value);
-    samples = slots.b_valid && slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
-    quality_fault = (state_q.sample.quality < limits_q.quality_low) ||
-                    (state_q.sample.quality > limits_q.quality_high);
-
-    if (slots.b_fault == StatusNone && samples) begin
-      if (b_key < low_key || b_key > high_key) begin
-        slots.b_fault = StatusValueRange;
-      end else if (quality_fault) begin
-        slots.b_fault = StatusQualityRange;
-      end
-    end
-    if (slots.c_valid && slots.c_fault == StatusNone) begin
-      if (c_key < low_key || c_key > high_key) begin
-        slots.c_fault = StatusValueRange;
-      end else if (quality_fault) begin
-        slots.c_fault = StatusQualityRange;
-      end
+    b_linear = state_q.slots.b_valid && state_q.slots.b_kind == SlotLinear;
+    slope_product = '0;
+    for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
+      slope_product = slope_product + (SlopeProductWidth'(signed'(state_q.slope_partial[nibble]))
+                                       << (4 * nibble));
     end
 
-    partial.slots  = slots;
+    partial.slots = state_q.slots;
     partial.sample = state_q.sample;
+    partial.b_delta = state_q.b_delta;
+    partial.slope_product = slope_product;
+    partial.addend = state_q.slots.c_valid ? state_q.b_delta + state_q.c_delta
+                   : b_linear ? slope_product[ValueWidth-1:0] : state_q.b_delta;
     for (int unsigned index = 0; index < Limbs; index++) begin
       for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
         partial.partial[index][nibble] = 20'(state_q.sample.count[4*nibble+:4]) *
@@ -338,24 +348,47 @@ module mcs_lane_decode
     end
   end
 
-  // limb products
+  // running value, exact ends of a linear segment, and limb products
   always_comb begin
-    limb.slots  = partial_q.slots;
+    logic [ValueWidth:0] first;
+    logic [ExactWidth-1:0] last;
+    logic b_linear;
+
+    b_linear = partial_q.slots.b_valid && partial_q.slots.b_kind == SlotLinear;
+    first = {value_q[ValueWidth-1], value_q} + {partial_q.b_delta[ValueWidth-1], partial_q.b_delta};
+    last = ExactWidth'(signed'(value_q)) + ExactWidth'(signed'(partial_q.slope_product));
+
+    value_next = partial_q.sample.code ? value_q ^ partial_q.b_delta : value_q + partial_q.addend;
+
+    limb.slots = partial_q.slots;
     limb.sample = partial_q.sample;
+    limb.values.b_value = partial_q.sample.code ? value_next : first[ValueWidth-1:0];
+    limb.values.c_value = b_linear ? last[ValueWidth-1:0] : value_next;
+    limb.values.crossing = 1'b0;
+    limb.first_fits = !b_linear || (first[ValueWidth] == first[ValueWidth-1]);
+    limb.last_fits = !b_linear || (last[ExactWidth-1:ValueWidth-1] == '0) ||
+                     (last[ExactWidth-1:ValueWidth-1] == '1);
     for (int unsigned index = 0; index < Limbs; index++) begin
       limb.limb[index] = '0;
       for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
         limb.limb[index] = limb.limb[index] + (32'(partial_q.partial[index][nibble]) << (4 * nibble));
       end
     end
-
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limb_valid_q <= 1'b0;
+      value_q <= '0;
     end else begin
       limb_valid_q <= partial_valid_q && !flush;
+      if (start_i) begin
+        value_q <= '0;
+      end else if (partial_valid_q && partial_q.slots.b_valid && slot_samples(
+          partial_q.slots.b_kind
+        )) begin
+        value_q <= value_next;
+      end
     end
   end
 
@@ -365,10 +398,58 @@ module mcs_lane_decode
     end
   end
 
-  // product of count and step and the next bound plus step, lower bits first
+  // range checks, value edges inside a linear segment, and count times step, lower bits first
   always_comb begin
     logic [WideWidth-1:0] even;
     logic [WideWidth-1:0] odd;
+    logic [ValueWidth-1:0] low_key;
+    logic [ValueWidth-1:0] high_key;
+    logic [ValueWidth-1:0] b_key;
+    logic [ValueWidth-1:0] c_key;
+    logic b_linear;
+    logic b_outside;
+    logic c_outside;
+    logic quality_fault;
+    logic rising;
+    value_edge_t lower;
+    value_edge_t upper;
+    slots_t slots;
+
+    slots = limb_q.slots;
+    low_key = limits_q.low_key;
+    high_key = limits_q.high_key;
+    b_key = value_key(limits_q.value_int, limb_q.values.b_value);
+    c_key = value_key(limits_q.value_int, limb_q.values.c_value);
+    b_linear = slots.b_valid && slots.b_kind == SlotLinear;
+    b_outside = b_key < low_key || b_key > high_key || !limb_q.first_fits;
+    c_outside = c_key < low_key || c_key > high_key || !limb_q.last_fits;
+    quality_fault = (limb_q.sample.quality < limits_q.quality_low) ||
+                    (limb_q.sample.quality > limits_q.quality_high);
+
+    // a linear segment is checked at both ends, which covers every sample between them
+    if (slots.b_fault == StatusNone && slots.b_valid && slot_samples(slots.b_kind)) begin
+      if (b_outside || (b_linear && c_outside)) begin
+        slots.b_fault = StatusValueRange;
+      end else if (quality_fault) begin
+        slots.b_fault = StatusQualityRange;
+      end
+    end
+    if (slots.c_valid && slots.c_fault == StatusNone) begin
+      if (c_outside) begin
+        slots.c_fault = StatusValueRange;
+      end else if (quality_fault) begin
+        slots.c_fault = StatusQualityRange;
+      end
+    end
+
+    // the segment rises with a positive slope, and a zero slope has no edge inside
+    rising = !limb_q.sample.slope[ValueWidth-1];
+    lower  = value_edge_t'(signed'(rising ? limb_q.values.b_value : limb_q.values.c_value));
+    upper  = value_edge_t'(signed'(rising ? limb_q.values.c_value : limb_q.values.b_value));
+    for (int unsigned index = 0; index < MaxValueEdges; index++) begin
+      split.edge_hit[index] = b_linear && value_edge_valid_i[index] &&
+                              lower < value_edge_i[index] && value_edge_i[index] <= upper;
+    end
 
     // even limbs do not overlap each other, nor do odd ones, so two operands are left
     even = '0;
@@ -380,8 +461,9 @@ module mcs_lane_decode
       odd = odd | (WideWidth'(limb_q.limb[index]) << (16 * index));
     end
 
-    split.slots = limb_q.slots;
+    split.slots = slots;
     split.sample = limb_q.sample;
+    split.values = limb_q.values;
     {split.carry, split.low} = {1'b0, even[LowWidth-1:0]} + {1'b0, odd[LowWidth-1:0]};
     split.even_high = even[WideWidth-1:LowWidth];
     split.odd_high = odd[WideWidth-1:LowWidth];
@@ -403,7 +485,7 @@ module mcs_lane_decode
     end
   end
 
-  // upper bits of both sums
+  // upper bits of both sums, and the crossing mark
   always_comb begin
     logic [HighWidth-1:0] high;
     logic [  HalfWidth:0] bound_high;
@@ -415,6 +497,8 @@ module mcs_lane_decode
 
     product.slots = split_q.slots;
     product.sample = split_q.sample;
+    product.values = split_q.values;
+    product.values.crossing = |split_q.edge_hit;
     product.product = {high[TimeWidth-LowWidth-1:0], split_q.low};
     product.product_overflow = high[HighWidth-1:TimeWidth-LowWidth] != '0;
     product.bound = {bound_high, split_q.bound_low};
@@ -442,6 +526,7 @@ module mcs_lane_decode
   always_comb begin
     timed.slots = product_q.slots;
     timed.sample = product_q.sample;
+    timed.values = product_q.values;
     timed.start_low = time_low_q;
     timed.end_carry = time_end_low[HalfWidth];
     timed.product_high = product_time[TimeWidth-1:HalfWidth];
@@ -495,7 +580,7 @@ module mcs_lane_decode
     start_reaches = (time_high_q > next_high) ||
                     (time_high_q == next_high && timed_q.start_low_reaches);
 
-    b_samples = timed_q.slots.b_valid && timed_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
+    b_samples = timed_q.slots.b_valid && slot_samples(timed_q.slots.b_kind);
     total_late = timed_q.total_overflow || end_high[HalfWidth] ||
                  (limits_q.next_valid && end_reaches);
 
@@ -513,6 +598,7 @@ module mcs_lane_decode
       ordered.slots.c_fault = StatusTimeOrder;
     end
     ordered.sample = timed_q.sample;
+    ordered.values = timed_q.values;
     ordered.time_start = {time_high_q, timed_q.start_low};
   end
 
@@ -547,7 +633,7 @@ module mcs_lane_decode
     logic [OffsetWidth-1:0] offset;
     logic found;
 
-    b_samples = ordered_q.slots.b_valid && ordered_q.slots.b_kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat};
+    b_samples = ordered_q.slots.b_valid && slot_samples(ordered_q.slots.b_kind);
     found = 1'b1;
     status = StatusNone;
     offset = '0;
@@ -578,13 +664,16 @@ module mcs_lane_decode
     elem_valid_o = ordered_valid_q && !outcome_q && b_samples && ordered_q.slots.b_fault == StatusNone &&
                    !(ordered_q.slots.a_valid && ordered_q.slots.a_fault != StatusNone);
     elem_o = '0;
-    elem_o.kind = (ordered_q.slots.b_kind inside {SlotRun, SlotRepeat}) ? ElemRun : ElemSamples;
+    elem_o.kind = (ordered_q.slots.b_kind inside {SlotRun, SlotRepeat}) ? ElemRun
+                : (ordered_q.slots.b_kind == SlotLinear) ? ElemLinear : ElemSamples;
     elem_o.count = ordered_q.sample.count;
     if (ordered_q.slots.b_kind == SlotDelta && !(ordered_q.slots.c_valid && ordered_q.slots.c_fault == StatusNone)) begin
       elem_o.count = SampleCountWidth'(1);
     end
-    elem_o.value0 = ordered_q.sample.b_value;
-    elem_o.value1 = ordered_q.sample.c_value;
+    elem_o.value0 = ordered_q.values.b_value;
+    elem_o.value1 = ordered_q.values.c_value;
+    elem_o.slope = ordered_q.sample.slope;
+    elem_o.crossing = ordered_q.values.crossing;
     elem_o.time_start = ordered_q.time_start;
     elem_o.step = ordered_q.sample.step;
     elem_o.quality = ordered_q.sample.quality;
@@ -627,6 +716,38 @@ module mcs_lane_decode
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ordered_valid_q && ordered_q.slots.c_valid |-> ordered_q.slots.b_valid &&
                                                  ordered_q.slots.b_kind == SlotDelta);
+
+  // linear elements: the last value lies count - 1 slopes past the first, and only they
+  // carry a slope or a crossing mark
+  linear_ends_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.kind == ElemLinear |->
+    elem_o.value1 == elem_o.value0 + ValueWidth'(elem_o.count - 1'b1) * elem_o.slope);
+
+  linear_has_samples :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.kind == ElemLinear |-> elem_o.count != '0 && limits_q.value_int);
+
+  crossing_only_linear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.kind != ElemLinear |-> !elem_o.crossing && elem_o.slope == '0);
+
+  crossing_needs_slope :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.crossing |-> elem_o.value0 != elem_o.value1);
+
+  linear_inside_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.kind == ElemLinear |->
+    value_key(
+    1'b1, elem_o.value0
+  ) >= limits_q.low_key && value_key(
+    1'b1, elem_o.value0
+  ) <= limits_q.high_key && value_key(
+    1'b1, elem_o.value1
+  ) >= limits_q.low_key && value_key(
+    1'b1, elem_o.value1
+  ) <= limits_q.high_key);
 
   groups_stop_at_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) outcome_q && !start_i |=> outcome_q);

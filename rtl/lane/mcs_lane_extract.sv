@@ -100,7 +100,8 @@ module mcs_lane_extract
     fields.run_count = LiteralCountWidth'(varint_value(count_bytes, CountMaxBytes));
     fields.b_delta = unzigzag(
       ValueWidth'(varint_value(
-        (aligned_q.slots.b_kind == SlotRun) ? delta_bytes : b_bytes, DeltaMaxBytes))
+        (aligned_q.slots.b_kind inside {SlotRun, SlotLinear}) ? delta_bytes : b_bytes,
+        DeltaMaxBytes))
     );
     if (aligned_q.slots.b_kind inside {SlotCode, SlotRepeat}) begin
       fields.run_count = LiteralCountWidth'(aligned_q.repeat_count);

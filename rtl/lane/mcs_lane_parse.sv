@@ -164,16 +164,14 @@ module mcs_lane_parse
         c_length = second.pair_length - 4'(second.delta_length);
         c_bad = second.pair_bad;
       end else if (first.tag_kind != KindXor) begin
-        b_want = second.tag_kind inside {KindRun, KindEnd, KindUnknown};
-        group.b_kind = (second.tag_kind == KindRun) ? SlotRun
-                     : (second.tag_kind == KindEnd) ? SlotEnd : SlotUnknown;
+        b_want = second.tag_kind inside {KindRun, KindLinear, KindEnd, KindUnknown};
+        group.b_kind = tag_slot(second.tag_kind);
         b_length = second.tag_length;
         b_bad = second.tag_bad;
       end
     end else begin
       b_want = 1'b1;
-      group.b_kind = (first.tag_kind == KindRun) ? SlotRun
-                   : (first.tag_kind == KindEnd) ? SlotEnd : SlotUnknown;
+      group.b_kind = tag_slot(first.tag_kind);
       b_length = first.tag_length;
       b_bad = first.tag_bad;
     end
@@ -308,6 +306,12 @@ module mcs_lane_parse
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bit_mode_q && resume_i |-> resume_pointer_i < (WindowIndexWidth + 1)'(LineBytes) ||
     (window_head_last_i && resume_pointer_i == (WindowIndexWidth + 1)'(LineBytes)));
+
+  // a linear segment at the pointer never waits while the parse can issue
+  linear_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    running_q && window_ready && credit_i && !halt_i && !bit_mode_q && !in_literal &&
+    first.tag_kind == KindLinear |-> issue && group.b_valid && group.b_kind == SlotLinear);
 
   no_start_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q || halt_i);

@@ -32,7 +32,8 @@ package mcs_lane_pkg;
     KindQuality,
     KindEnd,
     KindUnknown,
-    KindXor
+    KindXor,
+    KindLinear
   } tag_kind_e;
 
   // what the second slot of a group holds
@@ -42,7 +43,8 @@ package mcs_lane_pkg;
     SlotEnd,
     SlotUnknown,
     SlotCode,
-    SlotRepeat
+    SlotRepeat,
+    SlotLinear
   } slot_kind_e;
 
   // xor groups
@@ -172,6 +174,26 @@ package mcs_lane_pkg;
   endfunction
 
   localparam int unsigned WideWidth = TimeWidth + SampleCountWidth;
+
+  // count times slope, and the exact last value of a linear segment
+  localparam int unsigned SlopePartialWidth = ValueWidth + 4;
+  localparam int unsigned SlopeProductWidth = ValueWidth + SampleCountWidth;
+  localparam int unsigned ExactWidth = SlopeProductWidth + 1;
+
+  // the second slot of a tag at the pointer
+  function automatic slot_kind_e tag_slot(input tag_kind_e kind);
+    unique case (kind)
+      KindRun: return SlotRun;
+      KindLinear: return SlotLinear;
+      KindEnd: return SlotEnd;
+      default: return SlotUnknown;
+    endcase
+  endfunction
+
+  // slots that emit samples and change the running value
+  function automatic logic slot_samples(input slot_kind_e kind);
+    return kind inside {SlotRun, SlotDelta, SlotCode, SlotRepeat, SlotLinear};
+  endfunction
 
   function automatic logic [ValueWidth-1:0] unzigzag(input logic [ValueWidth-1:0] coded);
     return (coded >> 1) ^ {ValueWidth{coded[0]}};

@@ -35,21 +35,37 @@ module mcs_lane_predecode
       extent_t run_count;
       extent_t second;
       logic [3:0] delta_end;
+      logic [3:0] run_length;
+      logic run_bad;
 
       run_delta = delta_extent[i+1];
       delta_end = 4'(1) + run_delta.length;
       run_count = count_extent[i+32'(delta_end)];
 
+      // a run and a linear segment share their shape
+      if (run_delta.bad) begin
+        run_length = delta_end;
+        run_bad = 1'b1;
+      end else begin
+        run_length = delta_end + run_count.length;
+        run_bad = run_count.bad;
+      end
+
       position_o[i].tag_bad = 1'b0;
       unique case (span_i[i])
         TagRun: begin
           position_o[i].tag_kind = KindRun;
-          if (run_delta.bad) begin
-            position_o[i].tag_length = delta_end;
-            position_o[i].tag_bad = 1'b1;
+          position_o[i].tag_length = run_length;
+          position_o[i].tag_bad = run_bad;
+        end
+        TagLinear: begin
+          if (value_int_i) begin
+            position_o[i].tag_kind   = KindLinear;
+            position_o[i].tag_length = run_length;
+            position_o[i].tag_bad    = run_bad;
           end else begin
-            position_o[i].tag_length = delta_end + run_count.length;
-            position_o[i].tag_bad = run_count.bad;
+            position_o[i].tag_kind   = KindUnknown;
+            position_o[i].tag_length = 4'd1;
           end
         end
         TagLiteral: begin
