@@ -22,7 +22,41 @@ constexpr uint32_t kNumbers = 16;  // block numbers count modulo 2^PayloadPosWid
 constexpr uint64_t kStarveLimit = 3000;
 constexpr uint64_t kXorGroupCycles = 4;
 
-enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2 };
+enum ElemKind : uint8_t { kElemRun = 0, kElemSamples = 1, kElemEnd = 2, kElemLinear = 3 };
+
+constexpr int kValueEdges = 16;
+constexpr int kEdgeBits = 33;
+
+// the job's value edges as the predicate lane's setup stage hands them over; the lane must
+// not depend on their order or on the values of invalid entries
+struct EdgeSet {
+  int64_t value[kValueEdges] = {};
+  bool valid[kValueEdges] = {};
+};
+
+// an edge b marks a linear element when min(first, last) < b <= max(first, last)
+bool crosses(const EdgeSet& edges, int32_t first, int32_t last) {
+  const int64_t low = std::min<int64_t>(first, last);
+  const int64_t high = std::max<int64_t>(first, last);
+  for (int i = 0; i < kValueEdges; ++i) {
+    if (edges.valid[i] && low < edges.value[i] && edges.value[i] <= high) return true;
+  }
+  return false;
+}
+
+// edge values in a random order, with invalid entries of random values among them
+EdgeSet shuffled_edges(std::mt19937_64& rng, std::vector<int64_t> values) {
+  EdgeSet set;
+  std::vector<int> slots(kValueEdges);
+  for (int i = 0; i < kValueEdges; ++i) slots[i] = i;
+  std::shuffle(slots.begin(), slots.end(), rng);
+  for (int i = 0; i < kValueEdges; ++i) set.value[i] = static_cast<int32_t>(rng());
+  for (size_t i = 0; i < values.size() && i < static_cast<size_t>(kValueEdges); ++i) {
+    set.value[slots[i]] = values[i];
+    set.valid[slots[i]] = true;
+  }
+  return set;
+}
 
 // A held block gets no beat from hold_beat on until the lane skips it. The line before the
 // hold waits for its successor in predecode, so the lane parses every group that starts two
@@ -47,6 +81,8 @@ struct BlockCase {
   mcs::DecodeResult held_found;
   mcs::DecodeResult held_reach;
   mcs::DecodeResult held_far;
+  // crossing marks of the block's linear elements worked out by hand, when not empty
+  std::vector<bool> crossings;
 };
 
 struct Traffic {
@@ -124,6 +160,7 @@ class Bench {
 
   void reset(int cycles) {
     idle_inputs();
+    set_edges(edges_);
     top_->rst_ni = 0;
     for (int i = 0; i < cycles; ++i) clock();
     top_->rst_ni = 1;
@@ -132,8 +169,27 @@ class Bench {
     numbered_ = 0;
   }
 
-  void job_start(bool value_int) {
+  // the edges stay on the port for the whole job
+  void set_edges(const EdgeSet& edges) {
+    edges_ = edges;
+    for (int w = 0; w < 17; ++w) top_->value_edge_i[w] = 0;
+    uint32_t valid = 0;
+    for (int i = 0; i < kValueEdges; ++i) {
+      const uint64_t bits = static_cast<uint64_t>(edges.value[i]) & ((1ull << kEdgeBits) - 1);
+      for (int b = 0; b < kEdgeBits; ++b) {
+        if ((bits >> b) & 1) {
+          const int at = i * kEdgeBits + b;
+          top_->value_edge_i[at / 32] |= 1u << (at % 32);
+        }
+      }
+      if (edges.valid[i]) valid |= 1u << i;
+    }
+    top_->value_edge_valid_i = valid;
+  }
+
+  void job_start(bool value_int, const EdgeSet& edges = EdgeSet()) {
     idle_inputs();
+    set_edges(edges);
     top_->value_int_i = value_int;
     top_->job_start_i = 1;
     clock();
@@ -371,6 +427,8 @@ class Bench {
     uint8_t kind;
     uint32_t count;
     uint32_t value0, value1;
+    uint32_t slope;
+    bool crossing;
     uint64_t time_start, step;
     uint8_t quality, status;
     uint32_t offset;
@@ -385,6 +443,8 @@ class Bench {
     e.count = top_->elem_count_o;
     e.value0 = top_->elem_value0_o;
     e.value1 = top_->elem_value1_o;
+    e.slope = top_->elem_slope_o;
+    e.crossing = top_->elem_crossing_o;
     e.time_start = top_->elem_time_start_o;
     e.step = top_->elem_step_o;
     e.quality = top_->elem_quality_o;
@@ -448,7 +508,14 @@ class Bench {
     check(e.bucket_pos == block.bucket_pos && e.bucket_edge == block.bucket_edge &&
               e.bucket_edge_top == block.bucket_edge_top,
           block.label + ": element without its block's bucket fields");
+    if (e.kind != kElemLinear) {
+      check(!e.crossing && e.slope == 0, block.label + ": slope or crossing on an element that is not linear");
+    }
+    if (cursor == 0) marks_.clear();
     switch (e.kind) {
+      case kElemLinear:
+        consume_linear(block, e, cursor);
+        return false;
       case kElemRun:
         check(e.count >= 1, block.label + ": run of zero samples");
         for (uint32_t i = 0; i < e.count; ++i) {
@@ -503,6 +570,9 @@ class Bench {
         std::snprintf(text, sizeof(text), "%s (block %zu): end 0x%02x at %u, want 0x%02x at %u",
                       block.label.c_str(), index, e.status, e.offset, want.status, want.offset);
         check(e.status == want.status && e.offset == want.offset, text);
+        if (!block.crossings.empty()) {
+          check(marks_ == block.crossings, block.label + ": crossing marks differ from the hand-worked ones");
+        }
         check(cursor == want.samples.size(),
               block.label + ": " + std::to_string(cursor) + " samples, want " + std::to_string(want.samples.size()));
         ++status_seen_[e.status];
@@ -511,6 +581,51 @@ class Bench {
       default:
         check(false, "unknown element kind");
         return false;
+    }
+  }
+
+  // A linear element against the model's samples: the first and last values, the slope as
+  // the first value less the value before it, every sample in between, and the crossing mark
+  // against the job's edges. The model must hold a linear element of the same samples.
+  void consume_linear(const BlockCase& block, const Elem& e, size_t& cursor) {
+    ++linear_elements_;
+    const std::vector<mcs::DecodedSample>& want = block.expect.samples;
+    if (!check(e.count >= 1 && cursor + e.count <= want.size(),
+               block.label + ": linear element of " + std::to_string(e.count) + " samples at sample " +
+                   std::to_string(cursor) + " of " + std::to_string(want.size()))) {
+      cursor += e.count;
+      return;
+    }
+    bool model_linear = false;
+    for (const mcs::DecodedElement& element : block.expect.elements) {
+      if (element.first == cursor) {
+        model_linear = element.kind == mcs::DecodedElement::Linear && element.count == e.count;
+        break;
+      }
+    }
+    check(model_linear, block.label + ": no linear element of the model at sample " + std::to_string(cursor));
+    const int32_t before = cursor ? static_cast<int32_t>(want[cursor - 1].value) : 0;
+    const int32_t first = static_cast<int32_t>(want[cursor].value);
+    const int32_t last = static_cast<int32_t>(want[cursor + e.count - 1].value);
+    const uint32_t slope = static_cast<uint32_t>(static_cast<int64_t>(first) - before);
+    char text[256];
+    std::snprintf(text, sizeof(text), "%s: linear element at sample %zu got 0x%08x..0x%08x slope 0x%08x, want "
+                  "0x%08x..0x%08x slope 0x%08x", block.label.c_str(), cursor, e.value0, e.value1, e.slope,
+                  static_cast<uint32_t>(first), static_cast<uint32_t>(last), slope);
+    check(e.value0 == static_cast<uint32_t>(first) && e.value1 == static_cast<uint32_t>(last) && e.slope == slope,
+          text);
+    const bool mark = crosses(edges_, first, last);
+    check(e.crossing == mark, block.label + ": crossing mark " + std::to_string(e.crossing) + " at sample " +
+                                  std::to_string(cursor) + ", want " + std::to_string(mark));
+    marks_.push_back(e.crossing);
+    crossing_marks_ += e.crossing;
+    for (uint32_t k = 0; k < e.count; ++k) {
+      const uint32_t value = e.value0 + k * e.slope;
+      if (!sample_matches(block, cursor, e.time_start + k * e.step, value, e.quality, e.step)) {
+        cursor += e.count - k;
+        return;
+      }
+      ++cursor;
     }
   }
 
@@ -557,6 +672,9 @@ class Bench {
   uint64_t skips() const { return skips_; }
   uint64_t wrong_timeouts() const { return wrong_timeouts_; }
   uint64_t fifo_full() const { return fifo_full_; }
+  uint64_t linear_elements() const { return linear_elements_; }
+  uint64_t crossing_marks() const { return crossing_marks_; }
+  const EdgeSet& edges() const { return edges_; }
 
  private:
   Vtb_lane* top_;
@@ -573,6 +691,10 @@ class Bench {
   uint64_t fillers_ = 0;
   uint64_t wrong_timeouts_ = 0;
   uint64_t fifo_full_ = 0;
+  uint64_t linear_elements_ = 0;
+  uint64_t crossing_marks_ = 0;
+  EdgeSet edges_;
+  std::vector<bool> marks_;
   std::vector<bool> timeout_sent_;
   std::vector<int> skip_count_;
   std::vector<bool> skipped_;
@@ -685,6 +807,315 @@ std::vector<Directed> directed_cases() {
   return cases;
 }
 
+// payload bytes written directly, independent of the model's encoder
+void put_varint(std::vector<uint8_t>& out, uint64_t value) {
+  while (value >= 0x80) {
+    out.push_back(static_cast<uint8_t>(0x80 | (value & 0x7f)));
+    value >>= 7;
+  }
+  out.push_back(static_cast<uint8_t>(value));
+}
+
+uint32_t zigzag_of(int32_t delta) {
+  return (static_cast<uint32_t>(delta) << 1) ^ static_cast<uint32_t>(delta >> 31);
+}
+
+// a block written segment by segment, with its samples expanded in exact arithmetic
+struct LineBlock {
+  std::vector<uint8_t> payload;
+  std::vector<mcs::DecodedSample> samples;
+  std::vector<uint32_t> offsets;  // of each linear segment
+  int64_t value = 0;
+  uint64_t time;
+  uint64_t step = 1;
+  uint8_t quality = 0;
+
+  explicit LineBlock(uint64_t base, uint8_t quality_low = 0) : time(base), quality(quality_low) {}
+
+  LineBlock& line(int32_t slope, uint32_t count) {
+    offsets.push_back(static_cast<uint32_t>(payload.size()));
+    payload.push_back(0x06);
+    put_varint(payload, zigzag_of(slope));
+    put_varint(payload, count);
+    for (uint32_t k = 1; k <= count; ++k) {
+      samples.push_back({time, static_cast<uint32_t>(value + static_cast<int64_t>(k) * slope), quality, step});
+      time += step;
+    }
+    value += static_cast<int64_t>(count) * slope;
+    return *this;
+  }
+  LineBlock& run(int32_t delta, uint32_t count) {
+    payload.push_back(0x01);
+    put_varint(payload, zigzag_of(delta));
+    put_varint(payload, count);
+    value = static_cast<int32_t>(static_cast<uint32_t>(value) + static_cast<uint32_t>(delta));
+    for (uint32_t k = 0; k < count; ++k) {
+      samples.push_back({time, static_cast<uint32_t>(value), quality, step});
+      time += step;
+    }
+    return *this;
+  }
+  LineBlock& set_step(uint64_t new_step) {
+    payload.push_back(0x03);
+    put_varint(payload, new_step);
+    step = new_step;
+    return *this;
+  }
+  LineBlock& set_quality(uint8_t new_quality) {
+    payload.push_back(0x04);
+    payload.push_back(new_quality);
+    quality = new_quality;
+    return *this;
+  }
+  LineBlock& raw(const std::vector<uint8_t>& bytes) {
+    payload.insert(payload.end(), bytes.begin(), bytes.end());
+    return *this;
+  }
+  LineBlock& end() {
+    payload.push_back(0x0f);
+    return *this;
+  }
+  // the samples before sample n, for a case that faults there
+  std::vector<mcs::DecodedSample> first(size_t n) const {
+    return std::vector<mcs::DecodedSample>(samples.begin(), samples.begin() + std::min(n, samples.size()));
+  }
+};
+
+// header limits that hold exactly the block's samples
+mcs::BlockInfo tight_info(const LineBlock& block, uint64_t base) {
+  mcs::BlockInfo info = plain_info(base, static_cast<uint32_t>(block.samples.size()), 0, 0);
+  if (!block.samples.empty()) {
+    int32_t low = INT32_MAX;
+    int32_t high = INT32_MIN;
+    for (const mcs::DecodedSample& sample : block.samples) {
+      low = std::min(low, static_cast<int32_t>(sample.value));
+      high = std::max(high, static_cast<int32_t>(sample.value));
+    }
+    info.min_value = static_cast<uint32_t>(low);
+    info.max_value = static_cast<uint32_t>(high);
+  }
+  return info;
+}
+
+struct LinearDirected {
+  Directed d;
+  std::vector<bool> crossings;
+  int bad_beat = -1;
+};
+
+// linear segments worked out by hand. The edges of the job are 40, 81, 5, -3, 10, 2^31 - 1
+// and 2^31, with invalid entries between them.
+std::vector<int64_t> directed_edges() { return {40, 81, 5, -3, 10, 2147483647ll, 2147483648ll}; }
+
+std::vector<LinearDirected> linear_cases() {
+  std::vector<LinearDirected> cases;
+  const uint64_t t0 = 9000;
+  const uint32_t full_low = 0x80000000u;
+  const uint32_t full_high = 0x7fffffffu;
+
+  // the format's example: 25, 50, 75, 100, then 70, 40, 10; both cross 40
+  {
+    std::vector<mcs::DecodedSample> samples;
+    const uint32_t values[] = {25, 50, 75, 100, 70, 40, 10};
+    for (uint64_t i = 0; i < 7; ++i) samples.push_back({t0 + i, values[i], 0, 1});
+    cases.push_back({{"linear example", {0x06, 0x32, 0x04, 0x06, 0x3b, 0x03, 0x0f}, plain_info(t0, 7, 10, 100),
+                      mcs::kStatusOk, 0, samples},
+                     {true, true}});
+  }
+  // slope +1 from 1 to 5 crosses 5, slope -1 from 4 to 0 does not
+  {
+    LineBlock b(t0);
+    b.line(1, 5).line(-1, 5).end();
+    cases.push_back({{"linear slope +1 and -1", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples},
+                     {true, false}});
+  }
+  // slope -1 below zero crosses -3 only
+  {
+    LineBlock b(t0);
+    b.line(-1, 5).end();
+    cases.push_back({{"linear slope -1", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples}, {true}});
+  }
+  // zero slope never crosses, even at an edge
+  {
+    LineBlock b(t0);
+    b.run(40, 1).line(0, 3).end();
+    cases.push_back({{"linear zero slope", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples}, {false}});
+  }
+  // an edge at the first value does not cross, one at the last value does: 5 to 9, a single
+  // sample at 10, 13 to 40, then 33 down to 5
+  {
+    LineBlock b(t0);
+    b.run(4, 1).line(1, 5).line(1, 1).line(3, 10).line(-7, 5).end();
+    cases.push_back({{"linear ends on edges", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples},
+                     {false, false, true, true}});
+  }
+  // slopes of 2^31 - 1, -2^31 and -(2^31 - 1) down to -2^31, each one sample, then
+  // -1,073,741,823 and 1, which cross -3
+  {
+    LineBlock b(t0);
+    b.line(INT32_MAX, 1).line(INT32_MIN, 1).line(-INT32_MAX, 1).run(2, 1).line(1073741823, 2).end();
+    cases.push_back({{"linear slope extremes", b.payload, plain_info(t0, 6, full_low, full_high), mcs::kStatusOk, 0,
+                      b.samples},
+                     {false, false, false, true}});
+  }
+  // a 33-bit edge of 2^31 is never reached, 2^31 - 1 is
+  {
+    LineBlock b(t0);
+    b.run(INT32_MAX - 100, 1).line(10, 10).end();
+    cases.push_back({{"linear to the largest value", b.payload, plain_info(t0, 11, full_low, full_high),
+                      mcs::kStatusOk, 0, b.samples},
+                     {true}});
+  }
+  // 65,535 samples of slope 1, and of slope -32,768 down to -2,147,450,880
+  {
+    LineBlock b(t0);
+    b.line(1, 65535).end();
+    cases.push_back({{"linear count 65,535", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples}, {true}});
+  }
+  {
+    LineBlock b(t0);
+    b.line(-32768, 65535).end();
+    cases.push_back({{"linear count 65,535 steep", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples},
+                     {false}});
+  }
+  // first and last exactly at the header's minimum and maximum, rising and falling
+  {
+    LineBlock b(t0);
+    b.line(2, 5).end();
+    cases.push_back({{"linear at min and max", b.payload, plain_info(t0, 5, 2, 10), mcs::kStatusOk, 0, b.samples},
+                     {true}});
+    cases.push_back({{"linear first below min", b.payload, plain_info(t0, 5, 3, 10), mcs::kStatusValueRange, 0, {}},
+                     {}});
+    cases.push_back({{"linear last above max", b.payload, plain_info(t0, 5, 2, 9), mcs::kStatusValueRange, 0, {}},
+                     {}});
+  }
+  {
+    LineBlock b(t0);
+    b.run(12, 1).line(-2, 5).end();
+    cases.push_back({{"linear falling at max and min", b.payload, plain_info(t0, 6, 2, 12), mcs::kStatusOk, 0,
+                      b.samples},
+                     {true}});
+    cases.push_back({{"linear falling last below min", b.payload, plain_info(t0, 6, 3, 12),
+                      mcs::kStatusValueRange, 3, b.first(1)},
+                     {}});
+  }
+  {
+    LineBlock b(t0);
+    b.line(-1, 5).end();
+    cases.push_back({{"linear falling first above max", b.payload, plain_info(t0, 5, 0xfffffffbu, 0xfffffffeu),
+                      mcs::kStatusValueRange, 0, {}},
+                     {}});
+  }
+  // exact values beyond 32 bits, whose low 32 bits lie inside the full range
+  {
+    LineBlock b(t0);
+    b.line(1 << 30, 4).end();
+    cases.push_back({{"linear last at 2^32", b.payload, plain_info(t0, 4, full_low, full_high),
+                      mcs::kStatusValueRange, 0, {}},
+                     {}});
+  }
+  {
+    LineBlock b(t0);
+    b.run(INT32_MAX, 1).line(1, 1).end();
+    cases.push_back({{"linear first at 2^31", b.payload, plain_info(t0, 2, full_low, full_high),
+                      mcs::kStatusValueRange, 7, b.first(1)},
+                     {}});
+  }
+  {
+    LineBlock b(t0);
+    b.run(INT32_MIN, 1).line(INT32_MIN, 65534).end();
+    cases.push_back({{"linear last at -2^47", b.payload, plain_info(t0, 65535, full_low, full_high),
+                      mcs::kStatusValueRange, 7, b.first(1)},
+                     {}});
+  }
+  {
+    LineBlock b(t0);
+    b.run(INT32_MAX, 1).line(INT32_MAX, 65534).end();
+    cases.push_back({{"linear last near 2^47", b.payload, plain_info(t0, 65535, full_low, full_high),
+                      mcs::kStatusValueRange, 7, b.first(1)},
+                     {}});
+  }
+  {
+    // from -2^31 up to -65,536
+    LineBlock b(t0);
+    b.run(INT32_MIN, 1).line(32768, 65534).end();
+    cases.push_back({{"linear from the smallest value", b.payload, plain_info(t0, 65535, full_low, full_high),
+                      mcs::kStatusOk, 0, b.samples},
+                     {false}});
+  }
+
+  // every fault on a linear segment behind a run of one sample, so at offset 3
+  const std::vector<uint8_t> lead = {0x01, 0x00, 0x01};
+  auto behind = [&](const std::vector<uint8_t>& tail) {
+    std::vector<uint8_t> bytes = lead;
+    bytes.insert(bytes.end(), tail.begin(), tail.end());
+    return bytes;
+  };
+  const std::vector<mcs::DecodedSample> one = {{t0, 0, 0, 1}};
+  cases.push_back({{"linear cut after the slope", behind({0x06, 0x02}), plain_info(t0, 2, 0, 9),
+                    mcs::kStatusTruncated, 3, one},
+                   {}});
+  cases.push_back({{"linear cut in the slope", behind({0x06, 0x82}), plain_info(t0, 2, 0, 9), mcs::kStatusTruncated,
+                    3, one},
+                   {}});
+  cases.push_back({{"linear cut in the count", behind({0x06, 0x02, 0x81}), plain_info(t0, 2, 0, 9),
+                    mcs::kStatusTruncated, 3, one},
+                   {}});
+  cases.push_back({{"linear fifth slope byte above 0x0f", behind({0x06, 0x80, 0x80, 0x80, 0x80, 0x10, 0x01, 0x0f}),
+                    plain_info(t0, 2, 0, 9), mcs::kStatusBadVarint, 3, one},
+                   {}});
+  cases.push_back({{"linear fifth slope byte with bit 7", behind({0x06, 0x80, 0x80, 0x80, 0x80, 0x81, 0x01, 0x0f}),
+                    plain_info(t0, 2, 0, 9), mcs::kStatusBadVarint, 3, one},
+                   {}});
+  cases.push_back({{"linear third count byte with bit 7", behind({0x06, 0x02, 0x80, 0x80, 0x80, 0x0f}),
+                    plain_info(t0, 2, 0, 9), mcs::kStatusBadVarint, 3, one},
+                   {}});
+  cases.push_back({{"linear zero count", behind({0x06, 0x02, 0x00, 0x0f}), plain_info(t0, 2, 0, 9),
+                    mcs::kStatusZeroCount, 3, one},
+                   {}});
+  cases.push_back({{"linear count above header", behind({0x06, 0x02, 0x03, 0x0f}), plain_info(t0, 3, 0, 9),
+                    mcs::kStatusCountOverflow, 3, one},
+                   {}});
+  cases.push_back({{"linear count of 65,536", behind({0x06, 0x00, 0x80, 0x80, 0x04, 0x0f}),
+                    plain_info(t0, 65535, 0, 9), mcs::kStatusCountOverflow, 3, one},
+                   {}});
+  cases.push_back({{"linear value range", behind({0x06, 0x02, 0x0a, 0x0f}), plain_info(t0, 11, 0, 9),
+                    mcs::kStatusValueRange, 3, one},
+                   {}});
+  {
+    Directed d{"linear quality range", behind({0x04, 0x09, 0x06, 0x02, 0x01, 0x0f}), plain_info(t0, 2, 0, 9),
+               mcs::kStatusQualityRange, 5, one};
+    d.info.quality_high = 8;
+    cases.push_back({d, {}});
+  }
+  {
+    Directed d{"linear at next base", behind({0x06, 0x02, 0x03, 0x0f}), plain_info(t0, 4, 0, 9),
+               mcs::kStatusTimeOrder, 3, one};
+    d.info.has_next = true;
+    d.info.next_bound = t0 + 3;
+    cases.push_back({d, {}});
+  }
+  {
+    // the last sample at 2^64 - 1 ends past the largest timestamp
+    Directed d{"linear past the last timestamp", behind({0x06, 0x02, 0x02, 0x0f}), plain_info(kTimeMax - 2, 3, 0, 9),
+               mcs::kStatusTimeOrder, 3, {{kTimeMax - 2, 0, 0, 1}}};
+    cases.push_back({d, {}});
+  }
+  {
+    // ten runs fill the first 30 bytes, and the segment at 30 reaches into the second beat
+    LineBlock b(t0);
+    for (int i = 0; i < 10; ++i) b.run(0, 1);
+    b.line(-100, 5).end();
+    cases.push_back({{"linear across a beat", b.payload, tight_info(b, t0), mcs::kStatusOk, 0, b.samples},
+                     {false}});
+    cases.push_back({{"linear across a bad beat", b.payload, tight_info(b, t0), mcs::kStatusPayloadReadError, 32,
+                      b.first(10)},
+                     {},
+                     1});
+  }
+  return cases;
+}
+
 // header limits for a block, taken from its own samples
 mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uint64_t next_bound) {
   mcs::BlockInfo info;
@@ -703,7 +1134,8 @@ mcs::BlockInfo info_for(const mcs::Header& h, bool value_int, bool has_next, uin
 // random blocks with every segment type, fuzzed payloads and headers, bad beats and crc verdicts
 std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool value_int, double fault_rate,
                                      int timeout_percent, int hold_percent = 0, bool xor_groups = false,
-                                     size_t* xor_faults = nullptr) {
+                                     size_t* xor_faults = nullptr, bool linear = false,
+                                     size_t* linear_faults = nullptr) {
   std::vector<BlockCase> blocks;
   uint64_t archive_seed = rng();
   while (blocks.size() < wanted) {
@@ -725,10 +1157,14 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
     spec.quality_high = static_cast<uint8_t>(spec.quality_low + rng() % 100);
     spec.first_base_time = (rng() % 16 == 0) ? (kTimeMax - (1ull << 30)) : 1000 + rng() % 100000;
     spec.xor_groups = xor_groups;
+    spec.linear_segments = linear;
+    spec.linear_block_probability = 0.7;
+    spec.linear_deviation = static_cast<uint32_t>(rng() % 4);
     mcs::Archive archive = mcs::make_archive(spec, archive_seed++);
     if (fault_rate > 0) {
       for (const mcs::FuzzCase& fault : mcs::fuzz_archive(archive, fault_rate, rng() & 1, rng())) {
         if (xor_faults && fault.kind.rfind("xor_", 0) == 0) ++*xor_faults;
+        if (linear_faults && fault.kind.rfind("linear_", 0) == 0) ++*linear_faults;
       }
     }
 
@@ -791,7 +1227,7 @@ std::vector<BlockCase> random_blocks(std::mt19937_64& rng, size_t wanted, bool v
 
 // short payloads of tags and varint-like bytes, most of them broken somewhere
 std::vector<BlockCase> garbage_blocks(std::mt19937_64& rng, size_t wanted, bool value_int) {
-  static const uint8_t kTags[] = {0x01, 0x02, 0x03, 0x04, 0x0f, 0x00, 0x05, 0xff};
+  static const uint8_t kTags[] = {0x01, 0x02, 0x03, 0x04, 0x0f, 0x06, 0x00, 0x05, 0xff};
   std::vector<BlockCase> blocks;
   uint64_t base = 1000 + rng() % 1000;
   for (size_t k = 0; k < wanted; ++k) {
@@ -801,8 +1237,8 @@ std::vector<BlockCase> garbage_blocks(std::mt19937_64& rng, size_t wanted, bool 
     for (size_t i = 0; i < length; ++i) {
       uint8_t byte;
       switch (rng() % 5) {
-        case 0: byte = kTags[rng() % 5]; break;
-        case 1: byte = (rng() % 8) ? kTags[rng() % 5] : kTags[rng() % 8]; break;
+        case 0: byte = kTags[rng() % 6]; break;
+        case 1: byte = (rng() % 8) ? kTags[rng() % 6] : kTags[rng() % 9]; break;
         case 2: byte = static_cast<uint8_t>(0x80 | (rng() & 0x7f)); break;
         default: byte = static_cast<uint8_t>(rng() % 4); break;
       }
@@ -1009,6 +1445,78 @@ std::vector<BlockCase> xor_blocks(std::mt19937_64& rng, size_t wanted, const Xor
   return blocks;
 }
 
+// edges drawn from the blocks' own samples so that segments cross them, with the extremes
+// of the 33-bit range now and then
+EdgeSet edges_from(std::mt19937_64& rng, const std::vector<BlockCase>& blocks) {
+  std::vector<int64_t> values;
+  const size_t wanted = rng() % (kValueEdges + 1);
+  for (size_t tries = 0; values.size() < wanted && tries < 200; ++tries) {
+    const BlockCase& block = blocks[rng() % blocks.size()];
+    int64_t value;
+    switch (rng() % 8) {
+      case 0: value = (rng() & 1) ? 2147483648ll : -2147483648ll; break;
+      case 1: value = static_cast<int32_t>(rng()); break;
+      default:
+        if (block.expect.samples.empty()) continue;
+        value = static_cast<int32_t>(block.expect.samples[rng() % block.expect.samples.size()].value) +
+                static_cast<int64_t>(rng() % 3);
+        break;
+    }
+    if (std::find(values.begin(), values.end(), value) == values.end()) values.push_back(value);
+  }
+  return shuffled_edges(rng, values);
+}
+
+// a stream of linear segments with a few step and quality changes, at most 65,535 samples
+std::vector<BlockCase> linear_rate_blocks(std::mt19937_64& rng, size_t count, uint32_t bytes_wanted,
+                                          uint64_t& segments, uint64_t& unpaired) {
+  std::vector<BlockCase> blocks;
+  uint64_t base = 100000;
+  for (size_t k = 0; k < count; ++k) {
+    LineBlock b(base, 10);
+    bool change_before = false;
+    while (b.payload.size() < bytes_wanted && b.samples.size() < 65000) {
+      const int roll = static_cast<int>(rng() % 100);
+      if (roll < 2 || roll >= 97) {
+        if (change_before) ++unpaired;
+        if (roll < 2) {
+          b.set_step(1 + rng() % 1000);
+        } else {
+          b.set_quality(static_cast<uint8_t>(10 + rng() % 5));
+        }
+        change_before = true;
+        continue;
+      }
+      // two-byte slopes mostly, kept within a million of zero
+      int32_t slope = static_cast<int32_t>(64 + rng() % 8000);
+      if (b.value > 0 || (b.value > -1000000 && (rng() & 1))) slope = -slope;
+      b.line(slope, 1 + static_cast<uint32_t>(rng() % 16));
+      ++segments;
+      change_before = false;
+    }
+    if (change_before) ++unpaired;
+    b.end();
+    BlockCase block;
+    block.label = "linear rate " + std::to_string(k);
+    block.payload = b.payload;
+    block.info = tight_info(b, base);
+    block.info.quality_low = 10;
+    block.info.quality_high = 14;
+    block.info.has_next = k + 1 < count;
+    block.info.next_bound = b.time + 1;
+    settle(block);
+    // the model's decode must agree with the samples expanded here
+    bool same = block.expect.status == mcs::kStatusOk && block.expect.samples.size() == b.samples.size();
+    for (size_t i = 0; same && i < b.samples.size(); ++i) {
+      same = block.expect.samples[i].value == b.samples[i].value && block.expect.samples[i].time == b.samples[i].time;
+    }
+    if (!same) block.label += " (model disagrees)";
+    blocks.push_back(block);
+    base = b.time + 1;
+  }
+  return blocks;
+}
+
 uint64_t arg_value(VerilatedContext& context, const char* name, uint64_t fallback) {
   std::string key = std::string(name) + "=";
   const char* arg = context.commandArgsPlusMatch(key.c_str());
@@ -1060,6 +1568,62 @@ int main(int argc, char** argv) {
     bench.run(verdicts, Traffic());
   }
 
+  // linear segments worked out by hand, each against the model, under a job with edges
+  {
+    bench.job_start(true, shuffled_edges(bench.rng(), directed_edges()));
+    std::vector<BlockCase> blocks;
+    for (const LinearDirected& c : linear_cases()) {
+      const Directed& d = c.d;
+      BlockCase block;
+      block.label = d.label;
+      block.payload = d.payload;
+      block.info = d.info;
+      block.bad_beat = c.bad_beat;
+      block.crossings = c.crossings;
+      settle(block);
+      bool model_agrees = block.expect.status == d.status && block.expect.offset == d.offset &&
+                          block.expect.samples.size() == d.samples.size();
+      for (size_t i = 0; model_agrees && i < d.samples.size(); ++i) {
+        const mcs::DecodedSample& a = block.expect.samples[i];
+        const mcs::DecodedSample& b = d.samples[i];
+        model_agrees = a.time == b.time && a.value == b.value && a.quality == b.quality && a.step == b.step;
+      }
+      bench.check(model_agrees, "model disagrees with the hand-worked case " + d.label);
+      block.expect.status = d.status;
+      block.expect.offset = d.offset;
+      block.expect.samples = d.samples;
+      blocks.push_back(block);
+    }
+    const uint64_t before = bench.failed();
+    const uint64_t marks = bench.crossing_marks();
+    bench.run(blocks, Traffic());
+    std::printf("lane: linear hand-worked, %zu blocks, %llu crossing marks, %llu failures\n", blocks.size(),
+                static_cast<unsigned long long>(bench.crossing_marks() - marks),
+                static_cast<unsigned long long>(bench.failed() - before));
+
+    // tag 0x06 in binary32 blocks is an unknown segment of one byte
+    EdgeSet none;
+    bench.job_start(false, none);
+    std::vector<BlockCase> floats;
+    const std::vector<std::pair<std::vector<uint8_t>, uint32_t>> payloads = {
+        {{0x06, 0x02, 0x01, 0x0f}, 0}, {{0x01, 0x00, 0x01, 0x06, 0x02, 0x01, 0x0f}, 3}};
+    for (const auto& payload : payloads) {
+      BlockCase block;
+      block.label = "linear tag in binary32 at " + std::to_string(payload.second);
+      block.payload = payload.first;
+      block.info = plain_info(9000, 2, 0, 0);
+      block.info.value_int = false;
+      settle(block);
+      bench.check(block.expect.status == mcs::kStatusUnknownSegment && block.expect.offset == payload.second,
+                  "model finds tag 0x06 unknown in a binary32 block");
+      block.expect.status = mcs::kStatusUnknownSegment;
+      block.expect.offset = payload.second;
+      block.expect.samples.assign(payload.second ? 1 : 0, {9000, 0, 0, 1});
+      floats.push_back(block);
+    }
+    bench.run(floats, Traffic());
+  }
+
   // random blocks under random beat gaps, backpressure, verdict delays, timeouts and payloads
   // that memory holds until the lane skips them
   const struct {
@@ -1080,14 +1644,25 @@ int main(int argc, char** argv) {
       {"memory holds, clean", false, 0.0, {5, 90, 4, false, 300, 3, 0}, 0, 40},
   };
   for (const auto& mix : mixes) {
-    bench.job_start(mix.value_int);
-    std::vector<BlockCase> blocks = random_blocks(bench.rng(), random_count / 5, mix.value_int, mix.fault_rate,
-                                                  mix.timeout_percent, mix.hold_percent);
+    size_t linear_faults = 0;
+    std::vector<BlockCase> blocks =
+        random_blocks(bench.rng(), random_count / 5, mix.value_int, mix.fault_rate, mix.timeout_percent,
+                      mix.hold_percent, false, nullptr, mix.value_int, &linear_faults);
+    bench.job_start(mix.value_int, mix.value_int ? edges_from(bench.rng(), blocks) : EdgeSet());
     uint64_t before = bench.failed();
+    uint64_t linear_before = bench.linear_elements();
+    uint64_t marks_before = bench.crossing_marks();
     bench.run(blocks, mix.traffic);
-    std::printf("lane: mix '%s', %zu blocks, %llu failures\n", mix.name, blocks.size(),
+    std::printf("lane: mix '%s', %zu blocks, %llu linear elements, %llu crossing marks, %zu linear faults drawn, "
+                "%llu failures\n",
+                mix.name, blocks.size(), static_cast<unsigned long long>(bench.linear_elements() - linear_before),
+                static_cast<unsigned long long>(bench.crossing_marks() - marks_before), linear_faults,
                 static_cast<unsigned long long>(bench.failed() - before));
+    if (mix.value_int) {
+      bench.check(bench.linear_elements() > linear_before, std::string("linear elements in the mix ") + mix.name);
+    }
   }
+  bench.check(bench.crossing_marks() > 0, "crossing marks in the integer mixes");
 
   // xor groups, worked out by hand: the example of the format, a pad bit of one behind a value
   // out of range, a reuse code without a window, a window past 32 bits, bad counts and strings
@@ -1317,6 +1892,27 @@ int main(int argc, char** argv) {
     bench.check(rate >= 4.0, "sustained rate of at least 4 bytes per cycle");
   }
 
+  // linear segments only, with a few changes: one segment per cycle, as runs
+  {
+    uint64_t segments = 0;
+    uint64_t unpaired = 0;
+    std::vector<BlockCase> blocks = linear_rate_blocks(bench.rng(), 6, 12000, segments, unpaired);
+    bench.job_start(true, edges_from(bench.rng(), blocks));
+    uint64_t bytes = 0;
+    for (const BlockCase& block : blocks) {
+      bench.check(block.label.find("disagrees") == std::string::npos, block.label + ": model decode");
+      bytes += block.payload.size();
+    }
+    uint64_t cycles = bench.run(blocks, Traffic());
+    double rate = static_cast<double>(bytes) / static_cast<double>(cycles);
+    std::printf("lane: %llu linear segments, %llu payload bytes in %llu cycles, %.3f segments and %.3f bytes per "
+                "cycle (%llu changes alone, %zu blocks)\n",
+                static_cast<unsigned long long>(segments), static_cast<unsigned long long>(bytes),
+                static_cast<unsigned long long>(cycles), static_cast<double>(segments) / static_cast<double>(cycles),
+                rate, static_cast<unsigned long long>(unpaired), blocks.size());
+    bench.check(cycles <= segments + unpaired + 20 * blocks.size(), "one linear segment per cycle");
+  }
+
   // literal groups only: two values per cycle, a header rides with its first values
   {
     bench.job_start(true);
@@ -1428,6 +2024,7 @@ int main(int argc, char** argv) {
     bench.check(cycles <= ideal + kXorGroupCycles * groups + 20 * blocks.size(), "one xor code per cycle");
   }
 
+  bench.check(bench.status_seen(mcs::kStatusUnknownSegment) > 0, "unknown segments seen");
   bench.check(bench.watchdogs() > 0 && bench.kept_faults() > 0 && bench.skips() > 0 &&
                   bench.wrong_timeouts() > 0,
               "watchdog ends, kept faults, skips and stray timeouts all occurred");
