@@ -1,0 +1,154 @@
+module mcs_cross_div #(
+  parameter type tag_t = logic,
+  parameter int unsigned DividendWidth = 33,
+  parameter int unsigned DivisorWidth = 32,
+  parameter int unsigned QuotientWidth = 16,
+  localparam int unsigned Stages = QuotientWidth / 2
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     flush_i,
+  input  logic                     req_valid_i,
+  input  logic [DividendWidth-1:0] dividend_i,
+  input  logic [ DivisorWidth-1:0] divisor_i,
+  input  tag_t                     tag_i,
+  output logic                     rsp_valid_o,
+  output logic [QuotientWidth-1:0] quotient_o,
+  output logic [ DivisorWidth-1:0] remainder_o,
+  output logic [ DivisorWidth-1:0] divisor_o,
+  output tag_t                     tag_o
+);
+
+  // the first step sees only the dividend bits above the low QuotientWidth - 2
+  localparam int unsigned HeadWidth = DividendWidth - QuotientWidth + 2;
+  localparam int unsigned TrialWidth = DivisorWidth + 3;
+  localparam int unsigned HeadTrialWidth = HeadWidth + 3;
+
+  typedef struct packed {
+    logic [DivisorWidth-1:0] remainder;
+    logic [QuotientWidth-1:0] low;
+    logic [QuotientWidth-1:0] quotient;
+    logic [DivisorWidth-1:0] divisor;
+    logic [DivisorWidth+1:0] divisor3;
+    tag_t tag;
+  } stage_t;
+
+  logic [Stages-1:0] valid_q;
+  stage_t stage_q[Stages];
+
+  // first radix-4 step on a narrow partial remainder; a divisor of HeadWidth bits or more
+  // exceeds it, so three times the divisor is formed only over the low bits
+  logic head_big;
+  logic [HeadWidth-1:0] head_partial;
+  logic [HeadTrialWidth-1:0] head_divisor;
+  logic [2:0][HeadTrialWidth-1:0] head_trial;
+  logic [1:0] head_digit;
+  logic [HeadWidth-1:0] head_remainder;
+  stage_t head;
+
+  assign head_big = (divisor_i >> HeadWidth) != '0;
+  assign head_partial = dividend_i[DividendWidth-1-:HeadWidth];
+  assign head_divisor = HeadTrialWidth'(divisor_i[HeadWidth-1:0]);
+
+  always_comb begin
+    head_trial[0] = HeadTrialWidth'(head_partial) - head_divisor;
+    head_trial[1] = HeadTrialWidth'(head_partial) - (head_divisor << 1);
+    head_trial[2] = HeadTrialWidth'(head_partial) - head_divisor - (head_divisor << 1);
+    if (head_big || head_trial[0][HeadTrialWidth-1]) begin
+      head_digit = 2'd0;
+      head_remainder = head_partial;
+    end else if (head_trial[1][HeadTrialWidth-1]) begin
+      head_digit = 2'd1;
+      head_remainder = head_trial[0][HeadWidth-1:0];
+    end else if (head_trial[2][HeadTrialWidth-1]) begin
+      head_digit = 2'd2;
+      head_remainder = head_trial[1][HeadWidth-1:0];
+    end else begin
+      head_digit = 2'd3;
+      head_remainder = head_trial[2][HeadWidth-1:0];
+    end
+  end
+
+  always_comb begin
+    head = '0;
+    head.remainder = DivisorWidth'(head_remainder);
+    head.low = QuotientWidth'(dividend_i);
+    head.quotient = QuotientWidth'(head_digit);
+    head.divisor = divisor_i;
+    head.divisor3 = (DivisorWidth + 2)'(divisor_i) + ((DivisorWidth + 2)'(divisor_i) << 1);
+    head.tag = tag_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], req_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      stage_q[0] <= head;
+    end
+  end
+
+  // later radix-4 steps, each with three trial subtractions in parallel
+  for (genvar s = 1; s < Stages; s++) begin : g_stage
+    localparam int unsigned Bit = QuotientWidth - 2 * s - 2;
+
+    logic [TrialWidth-1:0] partial;
+    logic [2:0][TrialWidth-1:0] trial;
+    logic [1:0] digit;
+    logic [DivisorWidth-1:0] remainder;
+    stage_t next;
+
+    assign partial = TrialWidth'({stage_q[s-1].remainder, stage_q[s-1].low[Bit+:2]});
+
+    always_comb begin
+      trial[0] = partial - TrialWidth'(stage_q[s-1].divisor);
+      trial[1] = partial - (TrialWidth'(stage_q[s-1].divisor) << 1);
+      trial[2] = partial - TrialWidth'(stage_q[s-1].divisor3);
+      if (trial[0][TrialWidth-1]) begin
+        digit = 2'd0;
+        remainder = partial[DivisorWidth-1:0];
+      end else if (trial[1][TrialWidth-1]) begin
+        digit = 2'd1;
+        remainder = trial[0][DivisorWidth-1:0];
+      end else if (trial[2][TrialWidth-1]) begin
+        digit = 2'd2;
+        remainder = trial[1][DivisorWidth-1:0];
+      end else begin
+        digit = 2'd3;
+        remainder = trial[2][DivisorWidth-1:0];
+      end
+    end
+
+    always_comb begin
+      next = stage_q[s-1];
+      next.remainder = remainder;
+      next.quotient = {stage_q[s-1].quotient[QuotientWidth-3:0], digit};
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[s-1]) begin
+        stage_q[s] <= next;
+      end
+    end
+  end
+
+  assign rsp_valid_o = valid_q[Stages-1];
+  assign quotient_o = stage_q[Stages-1].quotient;
+  assign remainder_o = stage_q[Stages-1].remainder;
+  assign divisor_o = stage_q[Stages-1].divisor;
+  assign tag_o = stage_q[Stages-1].tag;
+
+`ifndef SYNTHESIS
+  initial
+    assert (QuotientWidth % 2 == 0 && Stages >= 2 && HeadWidth <= DivisorWidth + 1)
+    else $fatal(1, "crossing divider needs an even quotient width of at least four bits");
+`endif
+
+endmodule

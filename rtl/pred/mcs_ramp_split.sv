@@ -1,0 +1,640 @@
+module mcs_ramp_split
+  import mcs_pkg::*;
+  import mcs_pred_pkg::*;
+#(
+  parameter int unsigned ValueBits  = ValueWidth,
+  parameter int unsigned CountBits  = SampleCountWidth,
+  parameter int unsigned QueueDepth = 16,
+  parameter int unsigned CutDepth   = 16
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            flush_i,
+  input  value_edge_t [MaxValueEdges-1:0] value_edge_i,
+  input  logic        [MaxValueEdges-1:0] value_edge_valid_i,
+  input  logic                            elem_valid_i,
+  input  elem_t                           elem_i,
+  output logic                            elem_ready_o,
+  output logic                            word_valid_o,
+  output split_word_t                     word_o,
+  input  logic                            word_ready_i
+);
+
+  localparam int unsigned Edges = MaxValueEdges;
+  localparam int unsigned EdgeIndexWidth = $clog2(Edges);
+  localparam int unsigned EdgeCountWidth = $clog2(Edges + 1);
+  localparam int unsigned EdgeBits = ValueBits + 1;
+  localparam int unsigned WideBits = ValueBits + 2;
+  localparam int unsigned IndexBits = CountBits + 1;
+  localparam int unsigned CreditWidth = $clog2(CutDepth + 1);
+  localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
+
+  typedef logic signed [EdgeBits-1:0] edge_value_t;
+  typedef logic signed [WideBits-1:0] wide_value_t;
+  typedef logic [IndexBits-1:0] index_t;
+  typedef logic [ValueBits-1:0] value_t;
+
+  typedef struct packed {
+    logic [EdgeIndexWidth-1:0] edge_index;
+    logic falling;
+    logic last;
+    logic [TimeWidth-1:0] time_start;
+    logic [TimeWidth-1:0] step;
+  } cut_tag_t;
+
+  typedef struct packed {
+    elem_t elem;
+    logic  split;
+  } entry_t;
+
+  localparam int unsigned EntryBits = $bits(entry_t);
+  localparam int unsigned EntryLowBits = EntryBits / 2;
+
+  typedef logic [EntryLowBits-1:0] entry_low_t;
+  typedef logic [EntryBits-EntryLowBits-1:0] entry_high_t;
+
+  // a cut falls before sample index, between the values before and after
+  typedef struct packed {
+    index_t index;
+    value_t value_before;
+    value_t value_after;
+    logic [TimeWidth-1:0] time_after;
+    logic last;
+  } cut_t;
+
+  function automatic edge_value_t sample_value(input logic [ValueWidth-1:0] value);
+    return edge_value_t'($signed(value[ValueBits-1:0]));
+  endfunction
+
+  function automatic wide_value_t wide(input edge_value_t value);
+    return wide_value_t'(value);
+  endfunction
+
+  function automatic logic [EdgeCountWidth-1:0] ones(input logic [Edges-1:0] bits);
+    logic [EdgeCountWidth-1:0] count;
+    count = '0;
+    for (int unsigned j = 0; j < Edges; j++) begin
+      count += EdgeCountWidth'(bits[j]);
+    end
+    return count;
+  endfunction
+
+  function automatic ramp_piece_t make_piece(input logic [CountBits-1:0] count, input value_t first,
+                                             input value_t last, input edge_value_t sum,
+                                             input logic [TimeWidth-1:0] time_start);
+    ramp_piece_t piece;
+    piece.count = SampleCountWidth'(count);
+    piece.first = ValueWidth'($signed(first));
+    piece.last = ValueWidth'($signed(last));
+    piece.sum = (ValueWidth + 1)'(sum);
+    piece.time_start = time_start;
+    return piece;
+  endfunction
+
+  function automatic edge_value_t value_sum(input value_t first, input value_t last);
+    return edge_value_t'($signed(first)) + edge_value_t'($signed(last));
+  endfunction
+
+  // an element with no cut leaves whole, a linear one as a single piece
+  function automatic split_word_t whole_word(input elem_t elem);
+    split_word_t word;
+    edge_value_t sum;
+    sum = value_sum(elem.value0[ValueBits-1:0], elem.value1[ValueBits-1:0]);
+    word = '0;
+    word.elem = elem;
+    word.first_word = 1'b1;
+    word.last_word = 1'b1;
+    if (elem.kind == ElemLinear) begin
+      word.piece_valid = 2'b01;
+      word.piece[0] = make_piece(
+        elem.count[CountBits-1:0],
+        elem.value0[ValueBits-1:0],
+        elem.value1[ValueBits-1:0],
+        sum,
+        elem.time_start
+      );
+    end
+    return word;
+  endfunction
+
+  edge_value_t [Edges-1:0] edge_value;
+
+  for (genvar j = 0; j < Edges; j++) begin : g_edge
+    assign edge_value[j] = edge_value_t'(value_edge_i[j]);
+  end
+
+  // arrival
+  logic take;
+  logic in_plain;
+  logic in_split;
+  logic in_falling;
+  edge_value_t in_first;
+  edge_value_t in_last;
+  logic [Edges-1:0] below_first;
+  logic [Edges-1:0] below_last;
+  logic [Edges-1:0] crossed;
+  logic [EdgeCountWidth-1:0] below_first_count;
+  logic [EdgeCountWidth-1:0] cut_count;
+  value_t in_magnitude;
+
+  entry_t in_entry;
+  logic queue_empty;
+  logic out_free;
+  logic bypass_valid;
+  logic direct;
+  logic into_out;
+  logic into_queue;
+  split_word_t bypass_word;
+
+  // issue
+  logic [EdgeCountWidth-1:0] issue_left_q;
+  logic [EdgeIndexWidth-1:0] issue_index_q;
+  logic issue_falling_q;
+  edge_value_t issue_first_q;
+  value_t issue_divisor_q;
+  logic [TimeWidth-1:0] issue_time_q;
+  logic [TimeWidth-1:0] issue_step_q;
+  logic issue_go;
+  logic credit_ok;
+  logic [CreditWidth-1:0] credit_q;
+  wide_value_t issue_edge;
+  wide_value_t issue_first;
+  logic [ValueBits:0] issue_dividend;
+
+  logic div_valid_q;
+  logic [ValueBits:0] div_dividend_q;
+  value_t div_divisor_q;
+  cut_tag_t div_tag_q;
+
+  // division results and the values at each cut
+  logic rsp_valid;
+  logic [CountBits-1:0] rsp_quotient;
+  value_t rsp_remainder;
+  value_t rsp_divisor;
+  cut_tag_t rsp_tag;
+  wide_value_t rsp_edge;
+  wide_value_t rsp_remainder_wide;
+  value_t rsp_before;
+
+  logic p1_valid_q;
+  index_t p1_index_q;
+  value_t p1_before_q;
+  logic p1_falling_q;
+  value_t p1_divisor_q;
+  span_parts_t p1_parts_q;
+  logic [TimeWidth-1:0] p1_time_q;
+  logic p1_last_q;
+
+  value_t p2_after;
+  logic [TimeWidth-1:0] p2_even;
+  logic [TimeWidth-1:0] p2_odd;
+  logic [TimeWidth-1:0] p2_save;
+  logic [TimeWidth-1:0] p2_carry;
+  logic [TimeWidth-1:0] p2_time;
+  cut_t p2_cut;
+  logic cut_push_ready;
+
+  // queue head and assembly
+  logic queue_push_ready;
+  logic [QueueLevelWidth-1:0] queue_level;
+  logic head_valid;
+  entry_t head;
+  entry_low_t head_low;
+  entry_high_t head_high;
+  logic high_push_ready;
+  logic high_valid;
+  logic [QueueLevelWidth-1:0] high_level;
+  logic [CreditWidth-1:0] cut_level;
+  logic queue_pop;
+  logic cut_valid;
+  cut_t cut;
+  logic cut_pop;
+
+  logic fresh_q;
+  logic emitted_q;
+  index_t start_index_q;
+  value_t start_value_q;
+  logic [TimeWidth-1:0] start_time_q;
+  index_t start_index;
+  value_t start_value;
+  logic [TimeWidth-1:0] start_time;
+  index_t head_count;
+  logic keep;
+  index_t final_index;
+  value_t final_first;
+  logic [TimeWidth-1:0] final_time;
+  edge_value_t final_sum;
+  edge_value_t after_sum;
+  edge_value_t start_sum;
+  edge_value_t cut_sum;
+  ramp_piece_t cut_piece;
+  ramp_piece_t final_piece;
+  split_word_t head_word;
+  logic head_word_valid;
+  logic head_skip;
+  logic out_load_head;
+
+  logic out_valid_q;
+  split_word_t out_q;
+
+  // edge compares at arrival; valid edges come first and ascend, so both masks are prefixes
+  assign in_first = sample_value(elem_i.value0);
+  assign in_last = sample_value(elem_i.value1);
+  assign in_falling = elem_i.slope[ValueBits-1];
+  assign in_magnitude = in_falling ? -elem_i.slope[ValueBits-1:0] : elem_i.slope[ValueBits-1:0];
+
+  for (genvar j = 0; j < Edges; j++) begin : g_compare
+    assign below_first[j] = value_edge_valid_i[j] && (edge_value[j] <= in_first);
+    assign below_last[j]  = value_edge_valid_i[j] && (edge_value[j] <= in_last);
+  end
+
+  assign crossed = below_first ^ below_last;
+  assign below_first_count = ones(below_first);
+  assign cut_count = ones(crossed);
+
+  // the decode lane's crossing flag picks the path, so the pass-through waits on no compare
+  assign in_plain = !(elem_i.kind == ElemLinear && elem_i.crossing);
+  assign in_split = !in_plain && (crossed != '0);
+
+  assign in_entry = '{elem: elem_i, split: in_split};
+  assign queue_empty = (queue_level == '0);
+  assign out_free = !out_valid_q || word_ready_i;
+  assign bypass_valid = elem_valid_i && queue_empty && !out_valid_q && in_plain;
+  assign bypass_word = whole_word(elem_i);
+
+  assign credit_ok = (credit_q != CreditWidth'(CutDepth));
+  assign issue_go = (issue_left_q != '0) && credit_ok;
+  assign elem_ready_o = queue_push_ready &&
+      ((issue_left_q == '0) || ((issue_left_q == EdgeCountWidth'(1)) && credit_ok));
+
+  assign take = elem_valid_i && elem_ready_o && !flush_i;
+  assign direct = take && bypass_valid && word_ready_i;
+  assign into_out = take && queue_empty && in_plain && !direct && out_free;
+  assign into_queue = take && !direct && !into_out;
+
+  // queue of every element behind a split one, in two halves so that each fifo stays in flops
+  mcs_fifo #(
+    .data_t(entry_low_t),
+    .Depth (QueueDepth)
+  ) u_queue_low (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .push_valid_i(into_queue),
+    .push_data_i (in_entry[EntryLowBits-1:0]),
+    .push_ready_o(queue_push_ready),
+    .pop_valid_o (head_valid),
+    .pop_data_o  (head_low),
+    .pop_ready_i (queue_pop),
+    .level_o     (queue_level)
+  );
+
+  mcs_fifo #(
+    .data_t(entry_high_t),
+    .Depth (QueueDepth)
+  ) u_queue_high (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .push_valid_i(into_queue),
+    .push_data_i (in_entry[EntryBits-1:EntryLowBits]),
+    .push_ready_o(high_push_ready),
+    .pop_valid_o (high_valid),
+    .pop_data_o  (head_high),
+    .pop_ready_i (queue_pop),
+    .level_o     (high_level)
+  );
+
+  assign head = {head_high, head_low};
+
+  // issue, one division per cycle in cut order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_left_q <= '0;
+      issue_index_q <= '0;
+      issue_falling_q <= 1'b0;
+    end else if (flush_i) begin
+      issue_left_q <= '0;
+    end else if (take && in_split) begin
+      issue_left_q <= cut_count;
+      issue_index_q <= in_falling ? EdgeIndexWidth'(below_first_count - 1'b1)
+                                  : EdgeIndexWidth'(below_first_count);
+      issue_falling_q <= in_falling;
+    end else if (issue_go) begin
+      issue_left_q  <= issue_left_q - 1'b1;
+      issue_index_q <= issue_falling_q ? issue_index_q - 1'b1 : issue_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && in_split) begin
+      issue_first_q <= in_first;
+      issue_divisor_q <= in_magnitude;
+      issue_time_q <= elem_i.time_start;
+      issue_step_q <= elem_i.step;
+    end
+  end
+
+  // rising: edge - first - 1, falling: first - edge
+  assign issue_edge = wide(edge_value[issue_index_q]);
+  assign issue_first = wide(issue_first_q);
+  assign issue_dividend = (ValueBits + 1)'(issue_falling_q ? issue_first - issue_edge :
+                                                             issue_edge + ~issue_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      div_valid_q <= 1'b0;
+    end else begin
+      div_valid_q <= issue_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_go) begin
+      div_dividend_q <= issue_dividend;
+      div_divisor_q <= issue_divisor_q;
+      div_tag_q <= '{
+        edge_index: issue_index_q,
+        falling: issue_falling_q,
+        last: (issue_left_q == EdgeCountWidth'(1)),
+        time_start: issue_time_q,
+        step: issue_step_q
+      };
+    end
+  end
+
+  mcs_cross_div #(
+    .tag_t        (cut_tag_t),
+    .DividendWidth(ValueBits + 1),
+    .DivisorWidth (ValueBits),
+    .QuotientWidth(CountBits)
+  ) u_div (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .req_valid_i(div_valid_q),
+    .dividend_i (div_dividend_q),
+    .divisor_i  (div_divisor_q),
+    .tag_i      (div_tag_q),
+    .rsp_valid_o(rsp_valid),
+    .quotient_o (rsp_quotient),
+    .remainder_o(rsp_remainder),
+    .divisor_o  (rsp_divisor),
+    .tag_o      (rsp_tag)
+  );
+
+  // value before the cut: edge - 1 - remainder rising, edge + remainder falling
+  assign rsp_edge = wide(edge_value[rsp_tag.edge_index]);
+  assign rsp_remainder_wide = wide_value_t'(rsp_remainder);
+  assign rsp_before = ValueBits'(rsp_tag.falling ? rsp_edge + rsp_remainder_wide :
+                                                   rsp_edge + ~rsp_remainder_wide);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid) begin
+      p1_index_q <= index_t'(rsp_quotient) + index_t'(2);
+      p1_before_q <= rsp_before;
+      p1_falling_q <= rsp_tag.falling;
+      p1_divisor_q <= rsp_divisor;
+      p1_parts_q <= span_parts(SampleCountWidth'(rsp_quotient + 1'b1), rsp_tag.step);
+      p1_time_q <= rsp_tag.time_start;
+      p1_last_q <= rsp_tag.last;
+    end
+  end
+
+  // time after the cut: start plus both halves of the partial products, saved carries first
+  assign p2_after = p1_falling_q ? p1_before_q - p1_divisor_q : p1_before_q + p1_divisor_q;
+  assign p2_even  = span_even(p1_parts_q);
+  assign p2_odd   = span_odd(p1_parts_q);
+  assign p2_save  = p2_even ^ p2_odd ^ p1_time_q;
+  assign p2_carry = ((p2_even & p2_odd) | (p2_even & p1_time_q) | (p2_odd & p1_time_q)) << 1;
+
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(16)
+  ) u_time_add (
+    .a_i  (p2_save),
+    .b_i  (p2_carry),
+    .sum_o(p2_time)
+  );
+
+  assign p2_cut = '{
+      index: p1_index_q,
+      value_before: p1_before_q,
+      value_after: p2_after,
+      time_after: p2_time,
+      last: p1_last_q
+    };
+
+  mcs_fifo #(
+    .data_t(cut_t),
+    .Depth (CutDepth)
+  ) u_cuts (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .push_valid_i(p1_valid_q),
+    .push_data_i (p2_cut),
+    .push_ready_o(cut_push_ready),
+    .pop_valid_o (cut_valid),
+    .pop_data_o  (cut),
+    .pop_ready_i (cut_pop),
+    .level_o     (cut_level)
+  );
+
+  // cuts that do not rise above the last one kept, or that leave no sample after them, are
+  // dropped, so no piece is empty even when two edges fall between the same samples
+  assign head_count = index_t'(head.elem.count[CountBits-1:0]);
+  assign start_index = fresh_q ? index_t'(1) : start_index_q;
+  assign start_value = fresh_q ? head.elem.value0[ValueBits-1:0] : start_value_q;
+  assign start_time = fresh_q ? head.elem.time_start : start_time_q;
+  assign keep = (cut.index > start_index) && (cut.index <= head_count);
+
+  assign final_index = keep ? cut.index : start_index;
+  assign final_first = keep ? cut.value_after : start_value;
+  assign final_time = keep ? cut.time_after : start_time;
+  assign after_sum = value_sum(cut.value_after, head.elem.value1[ValueBits-1:0]);
+  assign start_sum = value_sum(start_value, head.elem.value1[ValueBits-1:0]);
+  assign final_sum = keep ? after_sum : start_sum;
+  assign cut_sum = value_sum(start_value, cut.value_before);
+
+  assign cut_piece = make_piece(
+    CountBits'(cut.index - start_index), start_value, cut.value_before, cut_sum, start_time
+  );
+  assign final_piece = make_piece(
+    CountBits'(head_count + index_t'(1) - final_index),
+    final_first,
+    head.elem.value1[ValueBits-1:0],
+    final_sum,
+    final_time
+  );
+
+  always_comb begin
+    if (head.split) begin
+      head_word = '0;
+      head_word.elem = head.elem;
+      head_word.piece_valid = {keep && cut.last, keep || cut.last};
+      head_word.piece[0] = keep ? cut_piece : final_piece;
+      head_word.piece[1] = final_piece;
+      head_word.first_word = !emitted_q;
+      head_word.last_word = cut.last;
+    end else begin
+      head_word = whole_word(head.elem);
+    end
+  end
+
+  assign head_word_valid = head_valid && (!head.split || (cut_valid && (keep || cut.last)));
+  assign head_skip = head_valid && head.split && cut_valid && !keep && !cut.last;
+  assign out_load_head = head_word_valid && out_free;
+  assign cut_pop = head_skip || (out_load_head && head.split);
+  assign queue_pop = out_load_head && (!head.split || cut.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q   <= 1'b1;
+      emitted_q <= 1'b0;
+    end else if (flush_i) begin
+      fresh_q   <= 1'b1;
+      emitted_q <= 1'b0;
+    end else if (cut_pop) begin
+      fresh_q   <= cut.last;
+      emitted_q <= !cut.last && (emitted_q || keep);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_pop) begin
+      start_index_q <= final_index;
+      start_value_q <= final_first;
+      start_time_q  <= final_time;
+    end
+  end
+
+  // division credits, so the cut fifo never overflows while the divider cannot stall
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (flush_i) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_q + CreditWidth'(issue_go) - CreditWidth'(cut_pop);
+    end
+  end
+
+  // output word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      out_valid_q <= 1'b0;
+    end else if (into_out || out_load_head) begin
+      out_valid_q <= 1'b1;
+    end else if (word_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (into_out) begin
+      out_q <= bypass_word;
+    end else if (out_load_head) begin
+      out_q <= head_word;
+    end
+  end
+
+  assign word_valid_o = !flush_i && (out_valid_q || bypass_valid);
+  assign word_o = out_valid_q ? out_q : bypass_word;
+
+`ifndef SYNTHESIS
+  logic word_taken;
+  logic word_held;
+  logic [CountBits:0] sent_q;
+  logic [CountBits:0] word_samples;
+
+  assign word_taken = word_valid_o && word_ready_i;
+  assign word_held = word_valid_o && !word_ready_i;
+  assign word_samples = (word_o.piece_valid[0] ? (CountBits + 1)'(word_o.piece[0].count) : '0) +
+      (word_o.piece_valid[1] ? (CountBits + 1)'(word_o.piece[1].count) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (flush_i) begin
+      sent_q <= '0;
+    end else if (word_taken) begin
+      sent_q <= word_o.last_word ? '0 : sent_q + word_samples;
+    end
+  end
+`endif
+
+  // queue, credit, handshake and tiling checks
+  queue_halves_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    high_valid == head_valid && high_level == queue_level && high_push_ready == queue_push_ready);
+
+  queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) into_queue |-> queue_push_ready);
+
+  cuts_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> cut_push_ready);
+
+  credit_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
+
+  word_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    word_held |=> word_valid_o && $stable(
+    word_o
+  ));
+
+  empty_queue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> elem_ready_o);
+
+  pieces_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_valid_o |-> word_o.piece_valid != 2'b10);
+
+  no_empty_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_valid_o |-> (!word_o.piece_valid[0] || word_o.piece[0].count != '0) &&
+      (!word_o.piece_valid[1] || word_o.piece[1].count != '0));
+
+  pieces_tile_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    word_taken && word_o.last_word && word_o.elem.kind == ElemLinear |->
+      sent_q + word_samples == (CountBits + 1)'(word_o.elem.count));
+
+  first_word_opens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    word_taken |-> word_o.first_word == (sent_q == '0));
+
+  crossing_flag_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && elem_i.kind == ElemLinear |-> elem_i.crossing == (crossed != '0));
+
+  queue_fills :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) queue_level == QueueLevelWidth'(QueueDepth));
+
+  two_piece_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    word_valid_o && word_ready_i && word_o.piece_valid == 2'b11);
+
+  repeated_cut_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cut_pop && !keep && cut.index == start_index);
+
+  flush_in_flight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && credit_q != cut_level);
+
+endmodule
