@@ -5,31 +5,33 @@ module mcs_pred_setup
   parameter int unsigned Products = MaxProducts,
   localparam int unsigned Edges = 2 * Terms
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
   // only the predicate fields of the job are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  job_t                                  job_i,
+  input  job_t                                              job_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                                  job_start_i,
-  output logic                                  ready_o,
-  output logic                                  value_int_o,
-  output logic                                  nan_fails_o,
-  output logic [   Terms-1:0]                   value_term_o,
-  output logic [   Terms-1:0]                   time_term_o,
-  output logic [   Terms-1:0]                   quality_term_o,
-  output logic [   Terms-1:0][  ValueWidth-1:0] value_low_o,
-  output logic [   Terms-1:0][  ValueWidth-1:0] value_high_o,
-  output logic [   Terms-1:0][QualityWidth-1:0] quality_low_o,
-  output logic [   Terms-1:0][QualityWidth-1:0] quality_high_o,
-  output logic [   Terms-1:0]                   high_is_max_o,
-  output logic [   Edges-1:0][   TimeWidth-1:0] edge_o,
-  output logic [   Edges-1:0]                   edge_valid_o,
-  output logic [   Edges-1:0][   TimeWidth-1:0] sorted_edge_o,
-  output logic [   Edges-1:0]                   sorted_valid_o,
-  output logic [Products-1:0]                   product_used_o,
-  output logic [Products-1:0][       Terms-1:0] product_use_o,
-  output logic [Products-1:0][       Terms-1:0] product_negate_o
+  input  logic                                              job_start_i,
+  output logic                                              ready_o,
+  output logic                                              value_int_o,
+  output logic                                              nan_fails_o,
+  output logic        [        Terms-1:0]                   value_term_o,
+  output logic        [        Terms-1:0]                   time_term_o,
+  output logic        [        Terms-1:0]                   quality_term_o,
+  output logic        [        Terms-1:0][  ValueWidth-1:0] value_low_o,
+  output logic        [        Terms-1:0][  ValueWidth-1:0] value_high_o,
+  output logic        [        Terms-1:0][QualityWidth-1:0] quality_low_o,
+  output logic        [        Terms-1:0][QualityWidth-1:0] quality_high_o,
+  output logic        [        Terms-1:0]                   high_is_max_o,
+  output logic        [        Edges-1:0][   TimeWidth-1:0] edge_o,
+  output logic        [        Edges-1:0]                   edge_valid_o,
+  output logic        [        Edges-1:0][   TimeWidth-1:0] sorted_edge_o,
+  output logic        [        Edges-1:0]                   sorted_valid_o,
+  output logic        [     Products-1:0]                   product_used_o,
+  output logic        [     Products-1:0][       Terms-1:0] product_use_o,
+  output logic        [     Products-1:0][       Terms-1:0] product_negate_o,
+  output value_edge_t [MaxValueEdges-1:0]                   value_edge_o,
+  output logic        [MaxValueEdges-1:0]                   value_edge_valid_o
 );
 
   localparam int unsigned PassWidth = $clog2(Edges + 1);
@@ -46,9 +48,25 @@ module mcs_pred_setup
   logic [Edges-1:0][TimeWidth-1:0] sort_edge_q;
   logic [Edges-1:0] sort_valid_q;
 
+  logic compact_q;
+  value_edge_t [Edges-1:0] value_edge_q;
+  logic [Edges-1:0] value_valid_q;
+  logic [Edges-1:0] value_keep;
+  logic [Edges-1:0][PassWidth-1:0] value_place;
+  value_edge_t [Edges-1:0] value_packed;
+  logic [Edges-1:0] value_packed_valid;
+
   // invalid edges sort to the top
   function automatic logic swap(input logic lower_valid, input logic [TimeWidth-1:0] lower_edge,
                                 input logic upper_valid, input logic [TimeWidth-1:0] upper_edge);
+    if (!lower_valid) begin
+      return upper_valid;
+    end
+    return upper_valid && (upper_edge < lower_edge);
+  endfunction
+
+  function automatic logic value_swap(input logic lower_valid, input value_edge_t lower_edge,
+                                      input logic upper_valid, input value_edge_t upper_edge);
     if (!lower_valid) begin
       return upper_valid;
     end
@@ -175,7 +193,106 @@ module mcs_pred_setup
     end
   end
 
-  assign ready_o = (passes_left_q == '0) && !bump_q;
+  // value edges of an integer job: low and high + 1 of every value term that is not empty,
+  // sorted with the time edges and then packed without repeats in one more cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compact_q <= 1'b0;
+      value_valid_q <= '0;
+    end else if (job_start_i) begin
+      compact_q <= 1'b0;
+      for (int unsigned t = 0; t < Terms; t++) begin
+        value_valid_q[2*t] <= job_i.value_int && term_used[t] && (job_i.terms[t].kind == TermValue);
+        value_valid_q[2*t+1] <= job_i.value_int && term_used[t] &&
+            (job_i.terms[t].kind == TermValue);
+      end
+    end else if (bump_q) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        if ($signed(value_edge_q[2*t]) > $signed(value_edge_q[2*t+1])) begin
+          value_valid_q[2*t]   <= 1'b0;
+          value_valid_q[2*t+1] <= 1'b0;
+        end
+      end
+    end else if (passes_left_q != '0) begin
+      compact_q <= (passes_left_q == PassWidth'(1));
+      for (int unsigned k = 0; k + 1 < Edges; k++) begin
+        if (k[0] == odd_pass_q && value_swap(
+            value_valid_q[k], value_edge_q[k], value_valid_q[k+1], value_edge_q[k+1]
+          )) begin
+          value_valid_q[k]   <= value_valid_q[k+1];
+          value_valid_q[k+1] <= value_valid_q[k];
+        end
+      end
+    end else if (compact_q) begin
+      compact_q <= 1'b0;
+      value_valid_q <= value_packed_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        value_edge_q[2*t]   <= value_edge_t'($signed(job_i.terms[t].low[ValueWidth-1:0]));
+        value_edge_q[2*t+1] <= value_edge_t'($signed(job_i.terms[t].high[ValueWidth-1:0]));
+      end
+    end else if (bump_q) begin
+      for (int unsigned t = 0; t < Terms; t++) begin
+        value_edge_q[2*t+1] <= value_edge_q[2*t+1] + 1'b1;
+      end
+    end else if (passes_left_q != '0) begin
+      for (int unsigned k = 0; k + 1 < Edges; k++) begin
+        if (k[0] == odd_pass_q && value_swap(
+            value_valid_q[k], value_edge_q[k], value_valid_q[k+1], value_edge_q[k+1]
+          )) begin
+          value_edge_q[k]   <= value_edge_q[k+1];
+          value_edge_q[k+1] <= value_edge_q[k];
+        end
+      end
+    end else if (compact_q) begin
+      value_edge_q <= value_packed;
+    end
+  end
+
+  // repeats sit next to each other once sorted; each kept edge moves down past the repeats below
+  always_comb begin
+    logic [PassWidth-1:0] place;
+    place = '0;
+    value_keep = value_valid_q;
+    for (int unsigned k = 1; k < Edges; k++) begin
+      if (value_valid_q[k-1] && (value_edge_q[k] == value_edge_q[k-1])) begin
+        value_keep[k] = 1'b0;
+      end
+    end
+    for (int unsigned k = 0; k < Edges; k++) begin
+      value_place[k] = place;
+      place += PassWidth'(value_keep[k]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < Edges; j++) begin
+      value_packed[j] = '0;
+      value_packed_valid[j] = 1'b0;
+      for (int unsigned k = j; k < Edges; k++) begin
+        if (value_keep[k] && value_place[k] == PassWidth'(j)) begin
+          value_packed[j] = value_packed[j] | value_edge_q[k];
+          value_packed_valid[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < MaxValueEdges; j++) begin : g_value_edge
+    if (j < Edges) begin : g_used
+      assign value_edge_o[j] = value_edge_q[j];
+      assign value_edge_valid_o[j] = value_valid_q[j];
+    end else begin : g_unused
+      assign value_edge_o[j] = '0;
+      assign value_edge_valid_o[j] = 1'b0;
+    end
+  end
+
+  assign ready_o = (passes_left_q == '0) && !bump_q && !compact_q;
   assign sorted_edge_o = sort_edge_q;
   assign sorted_valid_o = sort_valid_q;
 
@@ -187,6 +304,16 @@ module mcs_pred_setup
     edges_ascending :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_o && sort_valid_q[k+1] |-> sort_edge_q[k] <= sort_edge_q[k+1]);
+  end
+
+  value_edges_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_o |-> ((value_valid_q >> 1) & ~value_valid_q) == '0);
+
+  for (genvar k = 0; k + 1 < Edges; k++) begin : g_value_sorted
+    value_edges_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_o && value_valid_q[k+1] |-> value_edge_q[k] < value_edge_q[k+1]);
   end
 
 `ifndef SYNTHESIS
