@@ -1,0 +1,10 @@
+UNIT_TESTS += ramp_split
+ramp_split_TOP := tb_ramp_split
+ramp_split_FILES := dv/unit/ramp_split/ramp_split.f
+ramp_split_CPP := dv/unit/ramp_split/ramp_split_main.cpp
+ramp_split_ARGS := +jobs=200
+UNIT_TESTS += value_edges
+value_edges_TOP := tb_value_edges
+value_edges_FILES := dv/unit/ramp_split/value_edges.f
+value_edges_CPP := dv/unit/ramp_split/value_edges_main.cpp
+value_edges_ARGS := +jobs=20000
