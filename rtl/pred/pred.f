@@ -3,6 +3,8 @@ rtl/pred/mcs_float_key.sv
 rtl/pred/mcs_div64.sv
 rtl/pred/mcs_div_port.sv
 rtl/pred/mcs_pred_setup.sv
+rtl/pred/mcs_cross_div.sv
+rtl/pred/mcs_ramp_split.sv
 rtl/pred/mcs_bucket_cursor.sv
 rtl/pred/mcs_pred_eval.sv
 rtl/pred/mcs_piece_walk.sv
