@@ -136,6 +136,15 @@ that follow from it.
    * - ``xor_groups``, ``xor_block_probability``
      - XOR groups in binary32 archives, in the given share of blocks (off by
        default)
+   * - ``linear_segments``, ``linear_block_probability``
+     - swinging-door coding in integer archives, in the given share of blocks
+       (off by default)
+   * - ``linear_deviation``
+     - largest difference between a coded sample and the generated signal,
+       2 by default
+   * - ``linear_probability``
+     - share of signal stretches generated as ramps in those blocks, 0.5 by
+       default
 
 Most blocks start exactly where the previous block's last sample ends, so
 matching runs join across blocks. Others start inside that sample's step or
@@ -148,11 +157,27 @@ group. The option draws random numbers only when it is set, so the seed of
 an archive without it gives the same blocks and faults as in release 1.0.
 ``Archive::xor_blocks`` flags the blocks that hold an XOR group.
 
-``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus: integer
-blocks of about 256 payload bytes, or with XOR groups binary32 blocks of the
-same size, half of which may hold XOR groups, with 2% special values.
-``make_archive`` with seed 1 gives 9,906 blocks with an XOR group out of
-20,000.
+With ``linear_segments`` set, a block that may hold linear segments draws
+ramps besides runs and literal groups. A ramp is a line of random integer
+slope from the current value, at least two samples long and about
+``8 * mean_run_bytes`` samples on average, and in half of the ramps every
+sample is moved by a random amount of at most ``linear_deviation``. A line
+that would leave the 32-bit range is turned back, or made flat when that
+does not help either. Blocks of exactly 65,536 payload bytes draw no ramps.
+Every stretch of samples in such a block, ramps, runs and literal groups
+alike, is coded by ``swinging_door_segments`` from the current value, so the
+block's samples are those of the coded segments and differ from the
+generated signal by at most the deviation. The option is ignored in binary32
+archives and draws random numbers only when it is set, so archives without
+it are byte for byte those made before linear segments existed.
+``Archive::linear_blocks`` flags the blocks that hold a linear segment.
+
+``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus. Its
+integer half has blocks of about 256 payload bytes, half of which may hold
+linear segments. Its binary32 half has blocks of the same size, half of
+which may hold XOR groups, with 2% special values. ``make_archive`` with
+seed 1 gives 9,906 blocks with an XOR group out of 20,000 binary32 blocks,
+and 9,987 blocks with a linear segment out of 20,000 integer blocks.
 
 XOR groups
 ----------
@@ -181,6 +206,58 @@ one ``Run`` element, cut at the group's last code, before another kind of
 code and at every 32-byte beat of the payload. Every other code is one
 ``Sample`` element. Within an XOR group these are the elements the decode
 lane sends, and a fault drops the samples of the element it is found in.
+
+Linear segments
+---------------
+
+A linear segment is a ``Segment`` of kind ``Linear`` with the fields
+``slope`` and ``count``, built by ``linear_segment``. The encoder writes the
+slope as a zigzag varint with the limits of a value delta and the count with
+those of a run's count, and ``varint_padding`` pads both. ``holds_linear``
+tells whether a segment list holds one.
+
+The decoder reads the slope and the count, applies the count checks, and
+then works out the first sample ``v + s`` and the last sample ``v + n * s``
+in 64-bit signed arithmetic, with ``v`` the current value taken as a signed
+32-bit number. Both are compared with the header's minimum and maximum taken
+as signed numbers, and ``VALUE_RANGE`` is reported at the tag when either
+lies outside, so a line that leaves the 32-bit range is caught even where its
+wrapped values would pass. The quality and time checks follow as for a run.
+Only then are the samples emitted one by one, each with its own value, and
+the current value becomes the last sample. The segment is one element of
+kind ``Linear`` at the offset of its tag. Tag 0x06 in a binary32 block gives
+``UNKNOWN_SEGMENT`` at the tag before any byte after it is read.
+
+The reference run scans the decoded samples exactly as it scans runs and
+literal groups, so every cut, interval, aggregate and bucket of a linear
+segment comes from a full decode and never from the closed forms that the
+engine uses. ``expand_segments`` and ``summarize_block`` give the same
+samples from the segment list without decoding.
+
+Swinging-door encoder
+~~~~~~~~~~~~~~~~~~~~~
+
+``swinging_door_segments`` codes a signal from a given current value as
+linear segments, runs and literal groups, without an end marker. Every line
+starts at the current value, because a linear segment's samples are
+``v + k * s``. For a line of ``k`` samples the slopes that keep sample ``j``
+within the deviation ``d`` of signal value ``x_j`` form the integer interval
+from ``ceil((x_j - d - v) / j)`` to ``floor((x_j + d - v) / j)``, with
+``x_j - d`` and ``x_j + d`` first clipped to the 32-bit range. The door is
+the intersection of these intervals over ``j`` from 1 to ``k``. The encoder
+grows the line one sample at a time until the door closes or the line
+reaches 65,535 samples, and takes from the last open door the slope nearest
+to ``(x_k - v) / k``, so the line ends as close to the signal as it can.
+
+The line is written when its bytes are fewer than those of the same samples
+coded exactly, on their own, as runs of two or more equal values and literal
+groups for the rest. The current value then becomes the line's last value,
+which can differ from the signal by up to the deviation. Otherwise the
+samples from the current position up to the next change of value are set
+aside for exact coding, and the search starts again after them. Samples set
+aside between two lines are coded together. Ties go to the exact code, so a
+constant signal gives a run, and a signal that no line fits is coded exactly
+as before.
 
 Fuzzer
 ------
@@ -216,10 +293,25 @@ sealed over the block as it was before the fault.
      - one pad bit set
    * - ``xor_truncation``
      - payload cut inside the group's bit stream
+   * - ``linear_slope``
+     - one slope changed by 1 to 4 or by up to 2^31 - 1, either way
+   * - ``linear_count``
+     - one linear count set to zero, lowered or raised by 1 to 16
+   * - ``linear_tag``
+     - one linear tag set to an unknown tag, the XOR tag, a run or a literal
+       group
+   * - ``linear_range``
+     - one slope set so that the last sample lies just outside the header's
+       range, above or below
 
 A block that holds an XOR group takes one of the XOR kinds with probability
-one half. Blocks without one draw no extra random number, so integer
-archives and archives without XOR groups get the faults of release 1.0.
+one half, and so does a block that holds a linear segment with the linear
+kinds. The slope, count and range faults re-encode the segment list, so the
+rest of the payload keeps its meaning. When no 32-bit slope takes the last
+sample outside the range, ``linear_range`` falls back to ``linear_slope``.
+The detail of every linear fault names the segment and the offset of its
+tag. Blocks without an XOR group or a linear segment draw no extra random
+number, so archives without them get the faults of release 1.0.
 
 The expected status of a fuzzed block comes from ``run_reference``, never
 from the fuzzer. A bit flip with recomputed CRCs often leaves a valid block,
@@ -273,6 +365,14 @@ below and says so at that place in the source.
        gets ``TRUNCATED`` at its own offset, the payload length
    * - repeat string before a code of another kind or a read-error beat
      - the string's checks come before any fault of the next code
+   * - current value ``v`` of a linear segment
+     - the 32-bit current value taken as a signed number
+   * - header range of a linear segment's exact end values
+     - minimum and maximum taken as signed 32-bit numbers, as the job's value
+       order for integers gives them
+   * - tag 0x06 in a binary32 block
+     - ``UNKNOWN_SEGMENT`` at the tag, no later byte examined, as for any
+       other unknown tag
 
 Self-test
 ---------
@@ -307,5 +407,28 @@ inside and at the end of a beat, and read errors met by a string and by a
 code across a beat boundary. Random binary32 groups with NaNs, both zeros,
 infinities and subnormals are encoded and decoded again, and a fuzzed XOR
 archive must give the same status and offset from the fuzzer's prediction
-as from the reference for every XOR fault. It ends with
-``model-selftest: N checks, M failed`` and exits non-zero on any failure.
+as from the reference for every XOR fault.
+
+The linear cases start with the example of the interface specification
+(0x06, 0x32, 0x04, 0x06, 0x3B, 0x03 and the end marker), its samples,
+elements, intervals, a count of 4 and a sum of 235 under the value term
+[40, 80]. Directed payloads cover the slope extremes, a line of 65,535
+samples, a zero slope, padded varints, end values beyond the 32-bit range
+in both directions, the first and the last sample outside the header range,
+and every decoder status a linear segment can give, each with its offset.
+Four hundred random segment lists are decoded and expanded against a walk in
+64-bit integers. For 300 random blocks of lines and one value term, the
+count and sum of the reference equal the closed form, in which each matching
+stretch of ``n`` samples from ``a`` to ``b`` adds ``n * (a + b) / 2``. The
+swinging-door encoder must keep 600 random signals within their deviation,
+give every ramp signal a linear segment and code the whole set in fewer
+bytes than literal groups. Archives of six specifications without the option
+must keep the image CRCs they had before linear segments, fuzzed or not. At
+least a quarter of the corpus's integer blocks must hold a linear segment,
+and in a fuzzed corpus with recomputed CRCs every linear fault must get the
+decoder's predicted status and offset from the reference. A range fault must
+give ``VALUE_RANGE`` at its tag, a zero count ``ZERO_COUNT``, a count past
+the header's ``COUNT_OVERFLOW``, and an unknown or XOR tag
+``UNKNOWN_SEGMENT``. The cases of the design review of linear segments close
+the list. The self-test ends with ``model-selftest: N checks, M failed`` and
+exits non-zero on any failure.

@@ -1963,6 +1963,64 @@ void test_linear_fuzz() {
   }
 }
 
+// cases from the design review of linear segments
+void test_linear_review_cases() {
+  Archive falling = hand_archive(true, {{2000, {run_segment(110, 1), linear_segment(-10, 10), end_segment()}}});
+  Job job = match_all_job(falling);
+  job.term_count = 1;
+  job.terms[0] = value_term(40, 80);
+  job.products[0].use_mask = 1;
+  Expected expected = run_archive(falling, job);
+  check_intervals(expected, {{2003, 2008, 0, 0, 5}}, "falling segment across two edges");
+  check_equal<uint64_t>(expected.aggregates.count, 5, "falling segment count");
+  check_equal<int64_t>(expected.aggregates.sum, 300, "falling segment sum");
+  check_equal<uint32_t>(expected.aggregates.first_value, 80, "falling segment first value");
+  check_equal<uint32_t>(expected.aggregates.last_value, 40, "falling segment last value");
+
+  Archive rising = hand_archive(true, {{3000, {linear_segment(1, 8), end_segment()}}});
+  job = match_all_job(rising);
+  job.term_count = 1;
+  job.terms[0] = value_term(3, 100);
+  job.products[0].use_mask = 1;
+  expected = run_archive(rising, job);
+  check_intervals(expected, {{3002, 3008, 0, 0, 6}}, "second piece of a word");
+  check_equal<uint64_t>(expected.aggregates.count, 6, "second piece count");
+  check_equal<int64_t>(expected.aggregates.sum, 33, "second piece sum");
+  check_equal<uint64_t>(expected.aggregates.last_time, 3007, "second piece last time");
+
+  Archive pair = hand_archive(true, {{0, {linear_segment(1, 8), end_segment()}}});
+  job = match_all_job(pair);
+  job.term_count = 2;
+  job.terms[0] = value_term(1, 4);
+  job.terms[1] = value_term(5, 8);
+  job.product_count = 2;
+  job.products[0].use_mask = 1;
+  job.products[1].use_mask = 2;
+  job.bucket_count = 3;
+  job.bucket_origin = 0;
+  job.bucket_width = 4;
+  expected = run_archive(pair, job);
+  check_intervals(expected, {{0, 8, 0, 0, 8}}, "bucket edge between pieces");
+  check_bucket(expected, 0, 4, 4, 1, 4, "bucket edge between pieces");
+  check_bucket(expected, 1, 4, 4, 5, 8, "bucket edge between pieces");
+  check_empty_buckets(expected, 2, 3, "bucket edge between pieces");
+  check_equal<int64_t>(expected.aggregates.sum, 36, "bucket edge between pieces sum");
+
+  Archive bands = hand_archive(true, {{500, {run_segment(550, 1), linear_segment(300, 2), end_segment()}}});
+  job = match_all_job(bands);
+  job.term_count = 2;
+  job.terms[0] = value_term(900, 1000);
+  job.terms[1] = value_term(1100, 1200);
+  job.product_count = 2;
+  job.products[0].use_mask = 1;
+  job.products[1].use_mask = 2;
+  expected = run_archive(bands, job);
+  check_intervals(expected, {{502, 503, 0, 0, 1}}, "three edges between two samples");
+  check_equal<uint64_t>(expected.aggregates.count, 1, "three edges count");
+  check_equal<uint32_t>(expected.aggregates.min_value, 1150, "three edges minimum");
+  check_equal<int64_t>(expected.aggregates.sum, 1150, "three edges sum");
+}
+
 }  // namespace
 
 int main() {
@@ -1987,6 +2045,7 @@ int main() {
   test_swinging_door();
   test_linear_archives();
   test_linear_fuzz();
+  test_linear_review_cases();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
