@@ -26,18 +26,27 @@ module mcs_agg_lane
   input  logic       part_ready_i
 );
 
+  localparam int unsigned Pieces = 2;
   localparam int unsigned CountWidth = SampleCountWidth + 1;
-  localparam int unsigned ProductWidth = ValueWidth + CountWidth;
-  localparam int unsigned PairSumWidth = ProductWidth + 1;
-  localparam int unsigned ValueHalf = ValueWidth / 2;
-  localparam int unsigned HalfProductWidth = ValueHalf + SampleCountWidth + 1;
-  localparam int unsigned LowSumWidth = HalfProductWidth + 1;
+  localparam int unsigned TermWidth = ValueWidth + 1;
+  localparam int unsigned DigitWidth = 16;
+  localparam int unsigned LowProductWidth = 2 * DigitWidth;
+  localparam int unsigned HighDigitWidth = TermWidth - DigitWidth;
+  localparam int unsigned HighProductWidth = HighDigitWidth + CountWidth;
+  localparam int unsigned PairTotalWidth = TermWidth + CountWidth + 1;
+  localparam int unsigned PairSumWidth = PairTotalWidth - 1;
   localparam int unsigned SumWidth = 64;
+  localparam int unsigned SumHalf = SumWidth / 2;
+  localparam int unsigned SumGuard = 2;
+  localparam int unsigned SumHighWidth = SumHalf + SumGuard;
 
   typedef struct packed {
     logic [TimeWidth-1:0]  time_stamp;
     logic [ValueWidth-1:0] value;
   } sample_t;
+
+  logic value_int_q;
+  logic [BucketCountWidth-1:0] bucket_count_q;
 
   logic flush;
   logic take;
@@ -47,34 +56,45 @@ module mcs_agg_lane
   logic f_done;
   logic sum_free;
 
-  // stage a: products, pair order, last sample
+  // stage a: partial products, pair order, last sample
   logic a_valid_q;
   // the piece ends serve the interval builder
   /* verilator lint_off UNUSEDSIGNAL */
   span_word_t a_word_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] a_match;
-  logic [1:0][ValueWidth-1:0] a_key;
-  logic signed [LowSumWidth-1:0] a_product_low;
-  logic signed [HalfProductWidth-1:0] a_product_high;
+  logic [Pieces-1:0] a_match;
+  logic [Pieces-1:0][TermWidth-1:0] a_term_q;
+  logic [Pieces-1:0][SampleCountWidth-1:0] a_count_q;
+  logic [Pieces-1:0] a_linear;
+  logic [Pieces-1:0][ValueWidth-1:0] a_first;
+  logic [Pieces-1:0][ValueWidth-1:0] a_end;
+  logic [Pieces-1:0][ValueWidth-1:0] a_last;
+  logic [Pieces-1:0] a_falling;
+  logic [Pieces-1:0] a_rising;
+  logic [Pieces-1:0][ValueWidth-1:0] a_low;
+  logic [Pieces-1:0][ValueWidth-1:0] a_high;
+  logic [1:0][1:0] a_cross_lower;
+  logic [1:0][1:0] a_cross_higher;
+  logic [Pieces-1:0][LowProductWidth-1:0] a_product_low;
+  logic [Pieces-1:0][HighProductWidth-1:0] a_product_high;
   logic a_min_second;
   logic a_max_second;
   logic [BucketCountWidth-1:0] a_pos;
-  logic [TimeWidth-1:0] a_span;
-  logic [TimeWidth-1:0] a_step;
+  logic a_in_range;
+  logic [TimeWidth-1:0] a_span0;
+  logic [TimeWidth-1:0] a_span1;
   logic [TimeWidth-1:0] a_last_base;
   logic [TimeWidth-1:0] a_last_span;
-  logic a_in_range;
 
   // stage b: pair totals
   logic b_valid_q;
   logic b_block_end_q;
   status_e b_status_q;
   logic [PayloadLengthWidth-1:0] b_offset_q;
-  logic [1:0] b_match_q;
-  logic signed [LowSumWidth-1:0] b_product_low_q;
-  logic signed [HalfProductWidth-1:0] b_product_high_q;
-  logic [1:0][SampleCountWidth-1:0] b_count_q;
+  logic b_any_q;
+  logic [Pieces-1:0][LowProductWidth-1:0] b_product_low_q;
+  logic [Pieces-1:0][HighProductWidth-1:0] b_product_high_q;
+  logic [Pieces-1:0][SampleCountWidth-1:0] b_count_q;
   split_sum_t b_time_q;
   sample_t b_first_q;
   split_sum_t b_last_time_q;
@@ -83,6 +103,7 @@ module mcs_agg_lane
   logic [ValueWidth-1:0] b_max_q;
   logic [BucketCountWidth-1:0] b_pos_q;
   logic b_in_range_q;
+  logic signed [PairTotalWidth-1:0] b_pair_total;
 
   // stage f: block accumulators
   logic f_valid_q;
@@ -92,7 +113,7 @@ module mcs_agg_lane
   logic f_any_q;
   logic [CountWidth-1:0] f_count_q;
   logic [TimeWidth-1:0] f_time_q;
-  logic signed [PairSumWidth-1:0] f_pair_sum_q;
+  logic signed [PairTotalWidth-1:0] f_pair_total_q;
   sample_t f_first_q;
   sample_t f_last_q;
   logic [ValueWidth-1:0] f_min_q;
@@ -111,12 +132,14 @@ module mcs_agg_lane
   logic [ValueWidth-1:0] max_q;
   sample_t first_q;
   sample_t last_q;
-  logic [SumWidth-1:0] sum_q;
-  logic overflow_q;
+  // running sum in halves like the times, with guard bits above the upper half
+  logic [SumHalf-1:0] sum_low_q;
+  logic [SumHighWidth-1:0] sum_high_q;
+  logic sum_carry_q;
 
-  logic [SumWidth-1:0] sum_addend;
-  logic [SumWidth-1:0] sum_next;
-  logic sum_overflows;
+  logic [PairSumWidth-1:0] pair_sum;
+  logic [SumHighWidth-1:0] sum_high_addend;
+  logic [SumHighWidth-1:0] sum_high_total;
   logic min_update;
   logic max_update;
 
@@ -144,6 +167,18 @@ module mcs_agg_lane
   record_t part_q;
   logic pushed_q;
   logic [BucketIndexWidth-1:0] pushed_bucket_q;
+
+  // the job is stable from job_start on, and no word reaches stage a before the cycle after it, so
+  // these copies take the input delay off the key compares
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_int_q <= 1'b0;
+      bucket_count_q <= '0;
+    end else begin
+      value_int_q <= job_i.value_int;
+      bucket_count_q <= job_i.bucket_count;
+    end
+  end
 
   // handshakes
   assign flush = abort_i || job_start_i;
@@ -196,46 +231,83 @@ module mcs_agg_lane
     end
   end
 
-  // stage a
-  for (genvar i = 0; i < 2; i++) begin : g_piece
-    assign a_match[i] = a_word_q.word.piece[i].valid && a_word_q.word.piece[i].match;
-    assign a_key[i]   = value_key(job_i.value_int, a_word_q.word.piece[i].value);
-  end
-
-  // the matching pieces of one word share a bucket position
-  assign a_pos = a_match[0] ? a_word_q.word.piece[0].bucket_pos : a_word_q.word.piece[1].bucket_pos;
-  assign a_in_range = (a_pos != '0) && (a_pos <= job_i.bucket_count);
-
-  // value times count as two 16x16 products, the second value joining the lower one as one more
-  // row of its adder tree, so the next stage adds two operands
-  assign a_product_low = $signed(
-    {1'b0, a_match[0] ? a_word_q.word.piece[0].value[ValueHalf-1:0] : ValueHalf'(0)}
-  ) * $signed(
-    {1'b0, a_word_q.word.piece[0].count}
-  ) + (a_match[1] ? LowSumWidth'($signed(
-    a_word_q.word.piece[1].value
-  )) : '0);
-  assign a_product_high = $signed(
-    a_match[0] ? a_word_q.word.piece[0].value[ValueWidth-1:ValueHalf] : ValueHalf'(0)
-  ) * $signed(
-    {1'b0, a_word_q.word.piece[0].count}
-  );
-
-  // time in range and the last sample time, each added in halves over stages a and b
-  assign a_span = a_match[0] ? a_word_q.span0 : '0;
-  assign a_step = a_match[1] ? a_word_q.word.piece[1].step : '0;
-  assign a_last_base = a_match[1] ? a_word_q.word.piece[1].time_start : a_word_q.before0;
-  assign a_last_span = a_match[1] ? '0 : a_word_q.span0;
-
-  // on equal keys the earlier sample, piece 0, is kept
-  assign a_min_second = a_match[1] && (!a_match[0] || (a_key[1] < a_key[0]));
-  assign a_max_second = a_match[1] && (!a_match[0] || (a_key[1] > a_key[0]));
-
   always_ff @(posedge clk_i) begin
     if (a_ready) begin
       a_word_q <= in_i;
     end
   end
+
+  // multiplier operands are chosen as the word enters, so the products start from flops
+  for (genvar i = 0; i < Pieces; i++) begin : g_operand
+    always_ff @(posedge clk_i) begin
+      if (a_ready) begin
+        // twice the piece sum is count times (first + last), so a run or sample doubles its value
+        a_term_q[i] <= in_i.word.piece[i].linear ? in_i.word.piece[i].value_sum :
+            {in_i.word.piece[i].value, 1'b0};
+        a_count_q[i] <= (in_i.word.piece[i].valid && in_i.word.piece[i].match) ?
+            in_i.word.piece[i].count : '0;
+      end
+    end
+  end
+
+  // stage a, per piece
+  for (genvar i = 0; i < Pieces; i++) begin : g_piece
+    logic [ValueWidth-1:0] first_key;
+    logic [ValueWidth-1:0] last_key;
+
+    assign a_match[i] = a_word_q.word.piece[i].valid && a_word_q.word.piece[i].match;
+    assign a_linear[i] = a_word_q.word.piece[i].linear;
+    assign a_first[i] = a_word_q.word.piece[i].value;
+    assign a_end[i] = a_word_q.word.piece[i].value_last;
+    assign a_last[i] = a_linear[i] ? a_end[i] : a_first[i];
+
+    // a rising piece has its minimum first and its maximum last, a falling one the reverse
+    assign first_key = value_key(value_int_q, a_first[i]);
+    assign last_key = value_key(value_int_q, a_end[i]);
+    assign a_falling[i] = a_linear[i] && (last_key < first_key);
+    assign a_rising[i] = a_linear[i] && (last_key > first_key);
+    assign a_low[i] = a_falling[i] ? a_end[i] : a_first[i];
+    assign a_high[i] = a_rising[i] ? a_end[i] : a_first[i];
+
+    // count times the term as two products on 16-bit digits, the upper digit signed
+    assign a_product_low[i] = LowProductWidth'(a_count_q[i]) *
+        LowProductWidth'(a_term_q[i][DigitWidth-1:0]);
+    assign a_product_high[i] = $signed(
+      {1'b0, a_count_q[i]}
+    ) * $signed(
+      a_term_q[i][TermWidth-1:DigitWidth]
+    );
+  end
+
+  // every end of piece 1 against every end of piece 0, in parallel with the choice of ends
+  always_comb begin
+    logic [1:0][ValueWidth-1:0] later_key;
+    logic [1:0][ValueWidth-1:0] earlier_key;
+    later_key[0]   = value_key(value_int_q, a_first[1]);
+    later_key[1]   = value_key(value_int_q, a_end[1]);
+    earlier_key[0] = value_key(value_int_q, a_first[0]);
+    earlier_key[1] = value_key(value_int_q, a_end[0]);
+    for (int unsigned j = 0; j < 2; j++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        a_cross_lower[j][k]  = later_key[j] < earlier_key[k];
+        a_cross_higher[j][k] = later_key[j] > earlier_key[k];
+      end
+    end
+  end
+
+  // on equal keys the earlier sample, piece 0, is kept
+  assign a_min_second = a_match[1] && (!a_match[0] || a_cross_lower[a_falling[1]][a_falling[0]]);
+  assign a_max_second = a_match[1] && (!a_match[0] || a_cross_higher[a_rising[1]][a_rising[0]]);
+
+  // the matching pieces of one word share a bucket position
+  assign a_pos = a_match[0] ? a_word_q.word.piece[0].bucket_pos : a_word_q.word.piece[1].bucket_pos;
+  assign a_in_range = (a_pos != '0) && (a_pos <= bucket_count_q);
+
+  // time in range and the last sample time, each added in halves over stages a and b
+  assign a_span0 = a_match[0] ? a_word_q.span0 : '0;
+  assign a_span1 = a_match[1] ? a_word_q.span1 : '0;
+  assign a_last_base = a_match[1] ? a_word_q.before1 : a_word_q.before0;
+  assign a_last_span = a_match[1] ? a_word_q.span1 : a_word_q.span0;
 
   // unmatched pieces are zeroed here so that stage b is a plain add
   always_ff @(posedge clk_i) begin
@@ -243,36 +315,41 @@ module mcs_agg_lane
       b_block_end_q <= a_word_q.word.block_end;
       b_status_q <= a_word_q.word.status;
       b_offset_q <= a_word_q.word.offset;
-      b_match_q <= a_match;
+      b_any_q <= (a_match != '0);
       b_product_low_q <= a_product_low;
       b_product_high_q <= a_product_high;
-      b_count_q[0] <= a_word_q.word.piece[0].count;
-      b_count_q[1] <= a_word_q.word.piece[1].count;
-      b_time_q <= split_add(a_span, a_step, 1'b0);
+      b_count_q <= a_count_q;
+      b_time_q <= split_add(a_span0, a_span1, 1'b0);
       b_first_q <= a_match[0] ?
       '{time_stamp: a_word_q.word.piece[0].time_start, value: a_word_q.word.piece[0].value}
       :
       '{time_stamp: a_word_q.word.piece[1].time_start, value: a_word_q.word.piece[1].value};
       b_last_time_q <= split_add(a_last_base, a_last_span, 1'b0);
-      b_last_value_q <= a_match[1] ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
-      b_min_q <= a_min_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
-      b_max_q <= a_max_second ? a_word_q.word.piece[1].value : a_word_q.word.piece[0].value;
+      b_last_value_q <= a_match[1] ? a_last[1] : a_last[0];
+      b_min_q <= a_min_second ? a_low[1] : a_low[0];
+      b_max_q <= a_max_second ? a_high[1] : a_high[0];
       b_pos_q <= a_pos;
       b_in_range_q <= a_in_range;
     end
   end
 
   // stage b
+  assign b_pair_total = PairTotalWidth'(b_product_low_q[0]) + PairTotalWidth'(b_product_low_q[1]) +
+      ((PairTotalWidth'($signed(
+    b_product_high_q[0]
+  )) + PairTotalWidth'($signed(
+    b_product_high_q[1]
+  ))) <<< DigitWidth);
+
   always_ff @(posedge clk_i) begin
     if (f_ready) begin
       f_block_end_q <= b_block_end_q;
       f_status_q <= b_status_q;
       f_offset_q <= b_offset_q;
-      f_any_q <= (b_match_q != '0);
-      f_count_q <= (b_match_q[0] ? CountWidth'(b_count_q[0]) : '0) +
-          (b_match_q[1] ? CountWidth'(b_count_q[1]) : '0);
+      f_any_q <= b_any_q;
+      f_count_q <= CountWidth'(b_count_q[0]) + CountWidth'(b_count_q[1]);
       f_time_q <= split_finish(b_time_q);
-      f_pair_sum_q <= PairSumWidth'(b_product_low_q) + (PairSumWidth'(b_product_high_q) <<< ValueHalf);
+      f_pair_total_q <= b_pair_total;
       f_first_q <= b_first_q;
       f_last_q <= '{time_stamp: split_finish(b_last_time_q), value: b_last_value_q};
       f_min_q <= b_min_q;
@@ -283,19 +360,18 @@ module mcs_agg_lane
   end
 
   // stage f
-  assign sum_addend = SumWidth'(f_pair_sum_q);
-  assign sum_next = sum_q + sum_addend;
-  assign sum_overflows = (sum_q[SumWidth-1] == sum_addend[SumWidth-1]) &&
-      (sum_next[SumWidth-1] != sum_q[SumWidth-1]);
+  assign pair_sum = f_pair_total_q[PairTotalWidth-1:1];
+  assign sum_high_addend = SumHighWidth'($signed(pair_sum[PairSumWidth-1:SumHalf]));
+  assign sum_high_total = sum_high_q + SumHighWidth'(sum_carry_q);
   assign min_update = f_any_q && (!matched_q || (value_key(
-    job_i.value_int, f_min_q
+    value_int_q, f_min_q
   ) < value_key(
-    job_i.value_int, min_q
+    value_int_q, min_q
   )));
   assign max_update = f_any_q && (!matched_q || (value_key(
-    job_i.value_int, f_max_q
+    value_int_q, f_max_q
   ) > value_key(
-    job_i.value_int, max_q
+    value_int_q, max_q
   )));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,8 +385,9 @@ module mcs_agg_lane
       max_q <= '0;
       first_q <= '0;
       last_q <= '0;
-      sum_q <= '0;
-      overflow_q <= 1'b0;
+      sum_low_q <= '0;
+      sum_high_q <= '0;
+      sum_carry_q <= 1'b0;
     end else if (flush || (f_valid_q && f_block_end_q && f_done)) begin
       matched_q <= 1'b0;
       count_q <= '0;
@@ -321,8 +398,9 @@ module mcs_agg_lane
       max_q <= '0;
       first_q <= '0;
       last_q <= '0;
-      sum_q <= '0;
-      overflow_q <= 1'b0;
+      sum_low_q <= '0;
+      sum_high_q <= '0;
+      sum_carry_q <= 1'b0;
     end else if (f_valid_q && !f_block_end_q && f_any_q && f_done) begin
       matched_q <= 1'b1;
       count_q <= count_q + f_count_q;
@@ -338,9 +416,9 @@ module mcs_agg_lane
         first_q <= f_first_q;
       end
       last_q <= f_last_q;
-      if (job_i.value_int) begin
-        sum_q <= sum_next;
-        overflow_q <= overflow_q || sum_overflows;
+      if (value_int_q) begin
+        {sum_carry_q, sum_low_q} <= {1'b0, sum_low_q} + {1'b0, pair_sum[SumHalf-1:0]};
+        sum_high_q <= sum_high_q + sum_high_addend + SumHighWidth'(sum_carry_q);
       end
     end
   end
@@ -369,8 +447,11 @@ module mcs_agg_lane
         first_value: first_q.value,
         last_time: last_q.time_stamp,
         last_value: last_q.value,
-        sum: sum_q,
-        sum_overflow: overflow_q
+        sum: {sum_high_total[SumHalf-1:0], sum_low_q},
+        sum_overflow:
+        !(
+        (&sum_high_total[SumHighWidth-1:SumHalf-1]) || (~|sum_high_total[SumHighWidth-1:SumHalf-1])
+        )
       };
     end
   end
@@ -403,10 +484,10 @@ module mcs_agg_lane
             {1'b0, f_time_q[TimeHalf-1:0]};
         open_time_high_q <= open_time_high_q + f_time_q[TimeWidth-1:TimeHalf] +
             TimeHalf'(open_time_carry_q);
-        if (value_key(job_i.value_int, f_min_q) < value_key(job_i.value_int, open_min_q)) begin
+        if (value_key(value_int_q, f_min_q) < value_key(value_int_q, open_min_q)) begin
           open_min_q <= f_min_q;
         end
-        if (value_key(job_i.value_int, f_max_q) > value_key(job_i.value_int, open_max_q)) begin
+        if (value_key(value_int_q, f_max_q) > value_key(value_int_q, open_max_q)) begin
           open_max_q <= f_max_q;
         end
       end else begin
@@ -524,5 +605,85 @@ module mcs_agg_lane
   float_sum_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sum_valid_o && !job_i.value_int |-> sum_o.sum == '0 && !sum_o.sum_overflow);
+
+  job_copies_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q |-> value_int_q == job_i.value_int && bucket_count_q == job_i.bucket_count);
+
+  // word shape
+  pieces_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q |-> (!a_word_q.word.piece[0].valid || a_word_q.word.piece[0].count != '0) &&
+    (!a_word_q.word.piece[1].valid || a_word_q.word.piece[1].count != '0));
+
+  pair_shares_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q && a_match[0] && a_match[1] |->
+    a_word_q.word.piece[0].bucket_pos == a_word_q.word.piece[1].bucket_pos);
+
+  // spans from the span stage
+  first_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q && a_match[0] |->
+    a_word_q.span0 == TimeWidth'(a_word_q.word.piece[0].count) * a_word_q.word.piece[0].step &&
+    a_word_q.before0 == a_word_q.word.piece[0].time_start - a_word_q.word.piece[0].step);
+
+  second_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q && a_match[1] |->
+    a_word_q.span1 == TimeWidth'(a_word_q.word.piece[1].count) * a_word_q.word.piece[1].step &&
+    a_word_q.before1 == a_word_q.word.piece[1].time_start - a_word_q.word.piece[1].step);
+
+  end_word_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_valid_q && a_word_q.word.block_end |-> a_match == '0);
+
+  // linear pieces
+  for (genvar i = 0; i < Pieces; i++) begin : g_linear_checks
+    linear_integer_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_match[i] && a_word_q.word.piece[i].linear |-> job_i.value_int);
+
+    linear_sum_of_ends :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_word_q.word.piece[i].valid && a_word_q.word.piece[i].linear |->
+      $signed(
+      a_word_q.word.piece[i].value_sum
+    ) == $signed(
+      a_word_q.word.piece[i].value
+    ) + $signed(
+      a_word_q.word.piece[i].value_last
+    ));
+
+    linear_single_flat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_word_q.word.piece[i].valid && a_word_q.word.piece[i].linear &&
+      a_word_q.word.piece[i].count == SampleCountWidth'(1) |->
+      a_word_q.word.piece[i].value_last == a_word_q.word.piece[i].value);
+
+    extremes_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_match[i] && a_word_q.word.piece[i].linear |->
+      $signed(
+      a_low[i]
+    ) <= $signed(
+      a_high[i]
+    ));
+
+    product_split_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q |-> PairTotalWidth'(a_product_low[i]) +
+      (PairTotalWidth'($signed(
+      a_product_high[i]
+    )) <<< DigitWidth) == PairTotalWidth'($signed(
+      {1'b0, a_count_q[i]}
+    ) * $signed(
+      a_term_q[i]
+    )));
+  end
+
+  pair_total_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && f_any_q |-> !f_pair_total_q[0]);
 
 endmodule

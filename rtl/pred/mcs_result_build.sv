@@ -225,6 +225,15 @@ module mcs_result_build
   one_close_per_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> walk_closes <= 2'd1);
 
+  // a linear piece may take the second slot, so its end must cover all of its samples
+  piece_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && !in_i.word.block_end |->
+    (!in_i.word.piece[0].valid || in_i.stop0 == in_i.word.piece[0].time_start +
+        TimeWidth'(in_i.word.piece[0].count) * in_i.word.piece[0].step) &&
+    (!in_i.word.piece[1].valid || in_i.stop1 == in_i.word.piece[1].time_start +
+        TimeWidth'(in_i.word.piece[1].count) * in_i.word.piece[1].step));
+
   interval_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_o && rec_o.kind == RecordInterval |-> rec_o.count != '0);
