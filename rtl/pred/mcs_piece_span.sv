@@ -20,6 +20,9 @@ module mcs_piece_span
   // each 16-bit digit of the step times each byte of the count
   typedef logic [SpanParts-1:0][1:0][RowWidth-1:0] span_rows_t;
 
+  // both pieces of a word can hold many samples, a linear second piece included
+  localparam int unsigned Pieces = 2;
+
   logic flush;
   logic take;
   logic m_ready;
@@ -28,39 +31,36 @@ module mcs_piece_span
   logic f_ready;
   logic o_ready;
 
-  // stage m: partial products of the first piece
+  // stage m: partial products of both pieces
   logic m_valid_q;
   pred_out_t m_word_q;
   // one copy of the count for each digit of the step, to keep the fan-out of the products low
-  logic [SpanParts-1:0][SampleCountWidth-1:0] m_count_q;
-  span_rows_t m_rows;
+  logic [Pieces-1:0][SpanParts-1:0][SampleCountWidth-1:0] m_count_q;
+  span_rows_t [Pieces-1:0] m_rows;
 
-  // stage s: lower halves of the span of the first piece, its start less one step, and the end of
-  // the second
+  // stage s: lower halves of the spans and of the starts less one step
   logic s_valid_q;
   pred_out_t s_word_q;
-  span_rows_t s_rows_q;
-  logic [3:0][TimeWidth-1:0] s_operand;
-  logic [TimeWidth-1:0] s_first_sum;
-  logic [TimeWidth-1:0] s_first_carry;
-  logic [TimeWidth-1:0] s_sum;
-  logic [TimeWidth-1:0] s_carry;
+  span_rows_t [Pieces-1:0] s_rows_q;
+  logic [Pieces-1:0][3:0][TimeWidth-1:0] s_operand;
+  logic [Pieces-1:0][TimeWidth-1:0] s_first_sum;
+  logic [Pieces-1:0][TimeWidth-1:0] s_first_carry;
+  logic [Pieces-1:0][TimeWidth-1:0] s_sum;
+  logic [Pieces-1:0][TimeWidth-1:0] s_carry;
 
-  // stage e: upper halves, lower half of the end of the first piece
+  // stage e: upper halves, lower halves of the piece ends
   logic e_valid_q;
   pred_out_t e_word_q;
-  split_sum_t e_span0_q;
-  split_sum_t e_before0_q;
-  split_sum_t e_stop1_q;
-  logic [TimeWidth-1:0] e_span0;
+  split_sum_t [Pieces-1:0] e_span_q;
+  split_sum_t [Pieces-1:0] e_before_q;
+  logic [Pieces-1:0][TimeWidth-1:0] e_span;
 
-  // stage f: upper half of the end of the first piece
+  // stage f: upper halves of the piece ends
   logic f_valid_q;
   pred_out_t f_word_q;
-  logic [TimeWidth-1:0] f_span0_q;
-  logic [TimeWidth-1:0] f_before0_q;
-  logic [TimeWidth-1:0] f_stop1_q;
-  split_sum_t f_stop0_q;
+  logic [Pieces-1:0][TimeWidth-1:0] f_span_q;
+  logic [Pieces-1:0][TimeWidth-1:0] f_before_q;
+  split_sum_t [Pieces-1:0] f_stop_q;
 
   // stage o: output
   logic o_valid_q;
@@ -110,10 +110,12 @@ module mcs_piece_span
 
   // count times step as 16x8 products, so no full 16x16 multiply sits in one stage
   always_comb begin
-    for (int unsigned i = 0; i < SpanParts; i++) begin
-      for (int unsigned j = 0; j < 2; j++) begin
-        m_rows[i][j] = RowWidth'(m_count_q[i][j*CountHalf+:CountHalf]) *
-            RowWidth'(m_word_q.piece[0].step[i*SpanPartWidth+:SpanPartWidth]);
+    for (int unsigned p = 0; p < Pieces; p++) begin
+      for (int unsigned i = 0; i < SpanParts; i++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          m_rows[p][i][j] = RowWidth'(m_count_q[p][i][j*CountHalf+:CountHalf]) *
+              RowWidth'(m_word_q.piece[p].step[i*SpanPartWidth+:SpanPartWidth]);
+        end
       end
     end
   end
@@ -122,26 +124,33 @@ module mcs_piece_span
   // wiring alone and compressed to two ahead of the lower half add
   always_comb begin
     s_operand = '0;
-    for (int unsigned i = 0; i < SpanParts; i++) begin
-      for (int unsigned j = 0; j < 2; j++) begin
-        s_operand[2*j+(i%2)] |= TimeWidth'(s_rows_q[i][j]) << (i * SpanPartWidth + j * CountHalf);
+    for (int unsigned p = 0; p < Pieces; p++) begin
+      for (int unsigned i = 0; i < SpanParts; i++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          s_operand[p][2*j+(i%2)] |=
+              TimeWidth'(s_rows_q[p][i][j]) << (i * SpanPartWidth + j * CountHalf);
+        end
       end
     end
   end
 
-  assign s_first_sum = s_operand[0] ^ s_operand[1] ^ s_operand[2];
-  assign s_first_carry = ((s_operand[0] & s_operand[1]) | (s_operand[0] & s_operand[2]) |
-      (s_operand[1] & s_operand[2])) << 1;
-  assign s_sum = s_first_sum ^ s_first_carry ^ s_operand[3];
-  assign s_carry = ((s_first_sum & s_first_carry) | (s_first_sum & s_operand[3]) |
-      (s_first_carry & s_operand[3])) << 1;
+  for (genvar p = 0; p < Pieces; p++) begin : g_piece
+    assign s_first_sum[p] = s_operand[p][0] ^ s_operand[p][1] ^ s_operand[p][2];
+    assign s_first_carry[p] = ((s_operand[p][0] & s_operand[p][1]) |
+        (s_operand[p][0] & s_operand[p][2]) | (s_operand[p][1] & s_operand[p][2])) << 1;
+    assign s_sum[p] = s_first_sum[p] ^ s_first_carry[p] ^ s_operand[p][3];
+    assign s_carry[p] = ((s_first_sum[p] & s_first_carry[p]) | (s_first_sum[p] & s_operand[p][3]) |
+        (s_first_carry[p] & s_operand[p][3])) << 1;
 
-  assign e_span0 = split_finish(e_span0_q);
+    assign e_span[p] = split_finish(e_span_q[p]);
+  end
 
   always_ff @(posedge clk_i) begin
     if (m_ready) begin
-      m_word_q  <= in_i;
-      m_count_q <= {SpanParts{in_i.piece[0].count}};
+      m_word_q <= in_i;
+      for (int unsigned p = 0; p < Pieces; p++) begin
+        m_count_q[p] <= {SpanParts{in_i.piece[p].count}};
+      end
     end
     if (s_ready) begin
       s_word_q <= m_word_q;
@@ -149,27 +158,31 @@ module mcs_piece_span
     end
     if (e_ready) begin
       e_word_q <= s_word_q;
-      e_span0_q <= split_add(s_sum, s_carry, 1'b0);
-      e_before0_q <= split_add(s_word_q.piece[0].time_start, ~s_word_q.piece[0].step, 1'b1);
-      e_stop1_q <= split_add(s_word_q.piece[1].time_start, s_word_q.piece[1].step, 1'b0);
+      for (int unsigned p = 0; p < Pieces; p++) begin
+        e_span_q[p]   <= split_add(s_sum[p], s_carry[p], 1'b0);
+        e_before_q[p] <= split_add(s_word_q.piece[p].time_start, ~s_word_q.piece[p].step, 1'b1);
+      end
     end
     if (f_ready) begin
       f_word_q <= e_word_q;
-      f_span0_q <= e_span0;
-      f_before0_q <= split_finish(e_before0_q);
-      f_stop1_q <= split_finish(e_stop1_q);
-      f_stop0_q.upper_a <= e_word_q.piece[0].time_start[TimeWidth-1:TimeHalf];
-      f_stop0_q.upper_b <= e_span0[TimeWidth-1:TimeHalf];
-      {f_stop0_q.carry, f_stop0_q.low} <= {1'b0, e_word_q.piece[0].time_start[TimeHalf-1:0]} +
-          {1'b0, e_span0_q.low};
+      for (int unsigned p = 0; p < Pieces; p++) begin
+        f_span_q[p] <= e_span[p];
+        f_before_q[p] <= split_finish(e_before_q[p]);
+        f_stop_q[p].upper_a <= e_word_q.piece[p].time_start[TimeWidth-1:TimeHalf];
+        f_stop_q[p].upper_b <= e_span[p][TimeWidth-1:TimeHalf];
+        {f_stop_q[p].carry, f_stop_q[p].low} <=
+            {1'b0, e_word_q.piece[p].time_start[TimeHalf-1:0]} + {1'b0, e_span_q[p].low};
+      end
     end
     if (o_ready) begin
       o_word_q <= '{
         word: f_word_q,
-        span0: f_span0_q,
-        before0: f_before0_q,
-        stop0: split_finish(f_stop0_q),
-        stop1: f_stop1_q
+        span0: f_span_q[0],
+        before0: f_before_q[0],
+        span1: f_span_q[1],
+        before1: f_before_q[1],
+        stop0: split_finish(f_stop_q[0]),
+        stop1: split_finish(f_stop_q[1])
       };
     end
   end
@@ -185,7 +198,18 @@ module mcs_piece_span
 
   second_piece_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && in_i.piece[1].valid |-> in_i.piece[1].count == SampleCountWidth'(1));
+    in_valid_i && in_i.piece[1].valid && !in_i.piece[1].linear |->
+        in_i.piece[1].count == SampleCountWidth'(1));
+
+  pieces_share_a_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_i.piece[1].valid |-> in_i.piece[0].valid &&
+        in_i.piece[0].linear == in_i.piece[1].linear);
+
+  linear_pieces_adjoin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    o_valid_q && o_word_q.word.piece[1].valid && o_word_q.word.piece[1].linear |->
+        o_word_q.stop0 == o_word_q.word.piece[1].time_start);
 
   end_word_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

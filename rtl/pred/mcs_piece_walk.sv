@@ -7,42 +7,43 @@ module mcs_piece_walk
   localparam int unsigned Edges    = 2 * Terms,
   localparam int unsigned Samples  = 2
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  job_t                                     job_i,
-  input  logic                                     job_start_i,
-  input  logic                                     flush_i,
-  input  logic      [    Terms-1:0]                time_term_i,
-  input  logic      [    Terms-1:0]                high_is_max_i,
-  input  logic      [    Edges-1:0][TimeWidth-1:0] term_edge_i,
-  input  logic      [    Edges-1:0][TimeWidth-1:0] sorted_edge_i,
-  input  logic      [    Edges-1:0]                sorted_valid_i,
-  input  logic      [ Products-1:0]                product_used_i,
-  input  logic      [ Products-1:0][    Terms-1:0] product_use_i,
-  input  logic      [ Products-1:0][    Terms-1:0] product_negate_i,
-  input  logic                                     c_valid_i,
-  input  elem_t                                    c_elem_i,
-  input  logic      [    Terms-1:0]                c_fixed_hit_i,
-  input  logic      [  Samples-1:0]                c_match_i,
-  input  logic      [TimeWidth-1:0]                c_next_time_i,
-  input  logic      [TimeWidth-1:0]                c_last_time_i,
-  input  logic      [    Edges-1:0]                c_after_start_i,
-  output logic                                     d_ready_o,
-  output logic                                     div_req_valid_o,
-  output logic      [TimeWidth-1:0]                div_dividend_o,
-  output logic      [TimeWidth-1:0]                div_divisor_o,
-  input  logic                                     div_req_ready_i,
-  input  logic                                     div_rsp_valid_i,
-  input  logic      [TimeWidth-1:0]                div_quotient_i,
-  input  logic      [TimeWidth-1:0]                div_remainder_i,
-  output logic                                     out_valid_o,
-  output pred_out_t                                out_o,
-  input  logic                                     out_ready_i
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  job_t                                       job_i,
+  input  logic                                       job_start_i,
+  input  logic                                       flush_i,
+  input  logic        [    Terms-1:0]                time_term_i,
+  input  logic        [    Terms-1:0]                high_is_max_i,
+  input  logic        [    Edges-1:0][TimeWidth-1:0] term_edge_i,
+  input  logic        [    Edges-1:0][TimeWidth-1:0] sorted_edge_i,
+  input  logic        [    Edges-1:0]                sorted_valid_i,
+  input  logic        [ Products-1:0]                product_used_i,
+  input  logic        [ Products-1:0][    Terms-1:0] product_use_i,
+  input  logic        [ Products-1:0][    Terms-1:0] product_negate_i,
+  input  logic                                       c_valid_i,
+  input  elem_t                                      c_elem_i,
+  input  ramp_piece_t [          1:0]                c_piece_i,
+  input  logic                                       c_second_piece_i,
+  input  logic        [  Samples-1:0][    Terms-1:0] c_fixed_hit_i,
+  input  logic        [  Samples-1:0]                c_match_i,
+  input  logic        [TimeWidth-1:0]                c_next_time_i,
+  input  logic        [TimeWidth-1:0]                c_last_time_i,
+  input  logic        [    Edges-1:0]                c_after_start_i,
+  output logic                                       d_ready_o,
+  output logic                                       div_req_valid_o,
+  output logic        [TimeWidth-1:0]                div_dividend_o,
+  output logic        [TimeWidth-1:0]                div_divisor_o,
+  input  logic                                       div_req_ready_i,
+  input  logic                                       div_rsp_valid_i,
+  input  logic        [TimeWidth-1:0]                div_quotient_i,
+  input  logic        [TimeWidth-1:0]                div_remainder_i,
+  output logic                                       out_valid_o,
+  output pred_out_t                                  out_o,
+  input  logic                                       out_ready_i
 );
 
-  localparam int unsigned RateWidth = SampleCountWidth + 1;
-  localparam int unsigned BackWidth = TimeWidth + 1;
   localparam int unsigned LoopSegment = 16;
+  localparam int unsigned SlopeHalf = ValueWidth / 2;
 
   typedef enum logic [4:0] {
     PieceIdle,
@@ -74,24 +75,28 @@ module mcs_piece_walk
 
   // stage d: split decision and piece walk
   logic d_valid_q;
-  // quality was consumed in stage a
-  /* verilator lint_off UNUSEDSIGNAL */
   elem_t d_elem_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [Terms-1:0] d_fixed_hit_q;
+  ramp_piece_t [1:0] d_piece_q;
+  logic d_second_piece_q;
+  logic [Samples-1:0][Terms-1:0] d_fixed_hit_q;
   logic [Samples-1:0] d_match_q;
   logic [TimeWidth-1:0] d_next_time_q;
   logic [TimeWidth-1:0] d_last_time_q;
   logic [Edges-1:0] d_after_start_q;
   logic [Edges-1:0] d_before_last;
+  logic d_linear;
   logic d_split;
+  logic d_word_match;
 
   piece_state_e piece_state_q;
   logic [TimeWidth-1:0] piece_time_q;
+  logic [TimeWidth-1:0] piece_last_q;
   logic [SampleCountWidth-1:0] piece_left_q;
   logic [SampleCountWidth-1:0] piece_count_q;
   logic [SpanParts-1:0][SampleCountWidth-1:0] piece_factor_q;
   logic piece_match_q;
+  logic piece_index_q;
+  logic piece_second_q;
   logic [TimeWidth-1:0] next_edge_q;
   logic next_found_q;
   logic [TimeWidth-1:0] dividend_q;
@@ -100,67 +105,43 @@ module mcs_piece_walk
   logic [TimeWidth-1:0] cut_end;
   span_parts_t piece_parts_q;
   logic [TimeWidth-1:0] piece_end_q;
-  logic [TimeWidth-1:0] resume_time_q;
   logic discard_q;
   logic term_cut_q;
   logic bucket_cut_q;
+  logic [TimeWidth-1:0] quotient_q;
+  logic [TimeWidth-1:0] remainder_q;
+  logic [TimeWidth-1:0] first_last_inverse;
+
+  // values of a linear piece on both sides of a cut
+  logic [ValueWidth-1:0] piece_value_q;
+  logic [ValueWidth-1:0] value_low_q;
+  logic [SlopeHalf-1:0] value_high_q;
+  logic [ValueWidth-1:0] value_span_q;
+  logic [ValueWidth-1:0] value_last_q;
+  logic [ValueWidth-1:0] word_last;
+  logic [ValueWidth-1:0] sum_last;
 
   // bucket cursor and cuts by addition
-  logic first_pending_q;
-  logic cursor_load;
   logic cursor_step;
   logic [BucketCountWidth-1:0] cursor_pos;
-  logic [BucketEdgeWidth-1:0] cursor_edge;
+  logic [TimeWidth-1:0] cursor_edge;
   logic [TimeWidth-1:0] bucket_width;
-  logic [BucketEdgeWidth-1:0] cursor_next_edge;
-  logic [BucketEdgeWidth-1:0] entry_edge;
-  logic entry_start_past;
-  logic entry_second_past;
-  logic start_past;
-  logic start_past_next;
-  logic second_past;
-  logic second_past_next;
-  logic last_past;
-  logic piece_past;
-  logic piece_past_next;
-  logic edge_first;
-  logic reach_next;
-  logic stepped_q;
-  logic start_edge_q;
-  logic start_next_q;
-  logic second_edge_q;
-  logic second_next_q;
-  logic piece_edge_q;
-  logic piece_next_q;
-  logic reach_next_q;
   logic start_past_q;
   logic second_past_q;
   logic piece_past_q;
+  logic word_past;
+  logic last_past;
+  logic edge_first;
   logic reach_q;
-  logic [TimeWidth-1:0] quotient_q;
-  logic [TimeWidth-1:0] remainder_q;
+  logic rate_hit;
+  logic [SampleCountWidth-1:0] bucket_count;
+  logic [TimeWidth-1:0] bucket_start;
+  logic [TimeWidth-1:0] resume_time;
   logic bucket_cut;
   logic need_step;
   logic to_walk;
   logic pair_split;
-  logic [TimeWidth-1:0] cut_edge_q;
-  logic [TimeWidth-1:0] cut_offset_q;
-  logic cut_offset_carry_q;
-  logic rate_valid_q;
-  logic [TimeWidth-1:0] rate_step_q;
-  logic [RateWidth-1:0] rate_quotient_q;
-  logic [TimeWidth-1:0] rate_remainder_q;
-  logic [TimeWidth-1:0] rate_gap_q;
-  logic [BackWidth-1:0] rate_back_q;
-  logic [BackWidth-1:0] rate_negated_q;
-  logic rate_hit;
-  logic [TimeWidth-1:0] offset_less;
-  logic offset_borrow;
-  logic [TimeWidth-1:0] offset_less_q;
-  logic offset_borrow_q;
-  logic [BackWidth-1:0] offset_back;
-  logic [BackWidth-1:0] offset_again;
-  logic [TimeWidth-1:0] offset_gained;
+
   logic [TimeWidth-1:0] end_even;
   logic [TimeWidth-1:0] end_odd;
   logic [TimeWidth-1:0] end_sum;
@@ -170,12 +151,6 @@ module mcs_piece_walk
   // verilator lint_on UNUSEDSIGNAL
   logic [TimeWidth-1:0] end_carry;
   logic [TimeWidth-1:0] piece_end;
-  logic [SampleCountWidth-1:0] bucket_count;
-  logic [TimeWidth-1:0] bucket_start;
-  logic [TimeWidth-1:0] gap_inverse;
-  logic [BackWidth-1:0] back_inverse;
-  logic [BackWidth-1:0] less_inverse;
-  logic [BackWidth-1:0] negated_inverse;
 
   logic [Edges-1:0] scan_after;
   logic [Edges-1:0] scan_first;
@@ -184,10 +159,6 @@ module mcs_piece_walk
   logic [Edges-1:0] piece_after_q;
   logic [Terms-1:0] piece_hit;
   logic quotient_fits;
-
-  logic out_valid_q;
-  pred_out_t out_q;
-  pred_out_t out_next;
 
   function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
                                     input logic [Products-1:0][Terms-1:0] use_mask,
@@ -212,8 +183,7 @@ module mcs_piece_walk
   endfunction
 
   // handshakes
-  assign out_free = !out_valid_q || out_ready_i;
-  assign d_ready  = !d_valid_q || d_done;
+  assign d_ready = !d_valid_q || d_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,6 +198,8 @@ module mcs_piece_walk
   always_ff @(posedge clk_i) begin
     if (d_ready) begin
       d_elem_q <= c_elem_i;
+      d_piece_q <= c_piece_i;
+      d_second_piece_q <= c_second_piece_i;
       d_fixed_hit_q <= c_fixed_hit_i;
       d_match_q <= c_match_i;
       d_next_time_q <= c_next_time_i;
@@ -236,8 +208,11 @@ module mcs_piece_walk
     end
   end
 
-  // stage d: a run with an edge strictly inside goes to the piece walk
-  assign d_split = (d_elem_q.kind == ElemRun) && ((d_after_start_q & d_before_last) != '0);
+  // stage d: a run or linear word with an edge strictly inside goes to the piece walk
+  assign d_linear = (d_elem_q.kind == ElemLinear);
+  assign d_split = ((d_elem_q.kind == ElemRun) || d_linear) &&
+      ((d_after_start_q & d_before_last) != '0);
+  assign d_word_match = d_match_q[0] || (d_second_piece_q && d_match_q[1]);
 
   for (genvar k = 0; k < Edges; k++) begin : g_edge
     assign d_before_last[k] = term_edge_i[k] <= d_last_time_q;
@@ -261,112 +236,80 @@ module mcs_piece_walk
     end
   end
 
-  assign piece_hit = d_fixed_hit_q | time_hits(piece_after_q, time_term_i, high_is_max_i);
+  assign piece_hit = d_fixed_hit_q[piece_index_q] | time_hits(
+    piece_after_q, time_term_i, high_is_max_i
+  );
   assign quotient_fits = quotient_q < TimeWidth'(piece_left_q - 1'b1);
 
-  // bucket cursor, loaded by the first element of each block
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_pending_q <= 1'b1;
-    end else if (flush_i) begin
-      first_pending_q <= 1'b1;
-    end else if (d_ready && c_valid_i) begin
-      first_pending_q <= (c_elem_i.kind == ElemEnd);
-    end
-  end
-
-  assign cursor_load = d_ready && c_valid_i && first_pending_q && !flush_i;
-
-  mcs_bucket_cursor u_cursor (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .job_i      (job_i),
-    .job_start_i(job_start_i),
-    .load_i     (cursor_load),
-    .load_pos_i (c_elem_i.bucket_pos),
-    .load_edge_i(c_elem_i.bucket_edge),
-    .step_i     (cursor_step && !flush_i),
-    .pos_o      (cursor_pos),
-    .edge_o     (cursor_edge),
-    .next_edge_o(cursor_next_edge),
-    .width_o    (bucket_width)
+  // last sample of the first of two pieces, one step before the second starts
+  mcs_carry_select #(
+    .Width  (TimeWidth),
+    .Segment(LoopSegment)
+  ) u_first_last (
+    .a_i  (~d_piece_q[1].time_start),
+    .b_i  (d_elem_q.step),
+    .sum_o(first_last_inverse)
   );
 
-  // edge compares against the high bound and the one after it
-  assign entry_edge = first_pending_q ? c_elem_i.bucket_edge : cursor_edge;
-  assign entry_start_past = {1'b0, c_elem_i.time_start} >= entry_edge;
-  assign entry_second_past = {1'b0, c_next_time_i} >= entry_edge;
-  assign start_past = {1'b0, d_elem_q.time_start} >= cursor_edge;
-  assign start_past_next = {1'b0, d_elem_q.time_start} >= cursor_next_edge;
-  assign second_past = {1'b0, d_next_time_q} >= cursor_edge;
-  assign second_past_next = {1'b0, d_next_time_q} >= cursor_next_edge;
-  assign last_past = {1'b0, d_last_time_q} >= cursor_edge;
-  assign piece_past = {1'b0, piece_time_q} >= cursor_edge;
-  assign piece_past_next = {1'b0, piece_time_q} >= cursor_next_edge;
-  assign edge_first = !term_cut_q || ({1'b0, next_edge_q} >= cursor_edge);
-  assign reach_next = ({1'b0, d_last_time_q} >= cursor_next_edge) &&
-      (!term_cut_q || ({1'b0, next_edge_q} >= cursor_next_edge));
+  mcs_bucket_cut u_bucket (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .job_i          (job_i),
+    .job_start_i    (job_start_i),
+    .flush_i        (flush_i),
+    .c_valid_i      (c_valid_i),
+    .c_kind_i       (c_elem_i.kind),
+    .c_time_start_i (c_elem_i.time_start),
+    .c_bucket_pos_i (c_elem_i.bucket_pos),
+    .c_bucket_edge_i(c_elem_i.bucket_edge),
+    .c_next_time_i  (c_next_time_i),
+    .d_ready_i      (d_ready),
+    .d_valid_i      (d_valid_q),
+    .d_time_start_i (d_elem_q.time_start),
+    .d_next_time_i  (d_next_time_q),
+    .d_last_time_i  (d_last_time_q),
+    .step_i         (d_elem_q.step),
+    .piece_time_i   (piece_time_q),
+    .piece_last_i   (piece_last_q),
+    .next_edge_i    (next_edge_q),
+    .term_cut_i     (term_cut_q),
+    .remainder_i    (remainder_q),
+    .div_quotient_i (div_quotient_i[SampleCountWidth:0]),
+    .div_remainder_i(div_remainder_i),
+    .advance_i      (cursor_step),
+    .piece_step_i   (piece_state_q == PieceStep),
+    .count_i        (piece_state_q == PieceCount),
+    .multiply_i     (piece_state_q == PieceMultiply),
+    .emit_i         ((piece_state_q == PieceEmit) && out_free),
+    .reach_i        (piece_state_q == PieceReach),
+    .rate_wait_i    (piece_state_q == PieceRateWait),
+    .rate_set_i     (piece_state_q == PieceRateSet),
+    .bucket_i       (piece_state_q == PieceBucket),
+    .bucket_take_i  (out_free),
+    .pos_o          (cursor_pos),
+    .edge_o         (cursor_edge),
+    .width_o        (bucket_width),
+    .start_past_o   (start_past_q),
+    .second_past_o  (second_past_q),
+    .piece_past_o   (piece_past_q),
+    .word_past_o    (word_past),
+    .last_past_o    (last_past),
+    .edge_first_o   (edge_first),
+    .reach_o        (reach_q),
+    .rate_hit_o     (rate_hit),
+    .count_o        (bucket_count),
+    .start_o        (bucket_start),
+    .resume_time_o  (resume_time)
+  );
+
   assign bucket_cut = piece_match_q && last_past && edge_first;
 
-  // the compares that decide a cursor step are registered against both bounds, and the
-  // bound the cursor holds now picks one, so no step waits on a 64-bit compare
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stepped_q <= 1'b0;
-      start_edge_q <= 1'b0;
-      start_next_q <= 1'b0;
-      second_edge_q <= 1'b0;
-      second_next_q <= 1'b0;
-      piece_edge_q <= 1'b0;
-      piece_next_q <= 1'b0;
-      reach_next_q <= 1'b0;
-    end else begin
-      stepped_q <= cursor_step && !flush_i;
-      if (d_ready) begin
-        start_edge_q  <= entry_start_past;
-        start_next_q  <= entry_start_past;
-        second_edge_q <= entry_second_past;
-        second_next_q <= entry_second_past;
-      end else begin
-        start_edge_q  <= start_past;
-        start_next_q  <= start_past_next;
-        second_edge_q <= second_past;
-        second_next_q <= second_past_next;
-      end
-      piece_edge_q <= piece_past;
-      piece_next_q <= piece_past_next;
-      reach_next_q <= reach_next;
-    end
-  end
-
-  assign start_past_q = stepped_q ? start_next_q : start_edge_q;
-  assign second_past_q = stepped_q ? second_next_q : second_edge_q;
-  assign piece_past_q = stepped_q ? piece_next_q : piece_edge_q;
-  // every path into the bucket state has already seen the piece reach the edge
-  assign reach_q = !stepped_q || reach_next_q;
-
   assign need_step = (d_elem_q.kind != ElemEnd) && (d_elem_q.count != '0) && start_past_q;
-  assign to_walk = (d_elem_q.kind == ElemRun) && (d_split || (d_match_q[0] && last_past));
-  assign pair_split = (d_elem_q.kind == ElemSamples) && (d_elem_q.count > SampleCountWidth'(1)) &&
-      second_past_q;
+  assign to_walk = ((d_elem_q.kind == ElemRun) || d_linear) &&
+      (d_split || (d_word_match && word_past));
+  assign pair_split = (((d_elem_q.kind == ElemSamples) && (d_elem_q.count > SampleCountWidth'(1))) ||
+                       d_second_piece_q) && second_past_q;
 
-  // each further bucket of a piece holds q or q + 1 samples
-  assign rate_hit = rate_valid_q && (rate_step_q == d_elem_q.step);
-  mcs_carry_select #(
-    .Width  (BackWidth),
-    .Segment(LoopSegment)
-  ) u_offset_less (
-    .a_i  (~{1'b0, cut_offset_q}),
-    .b_i  ({1'b0, rate_remainder_q}),
-    .sum_o(less_inverse)
-  );
-
-  assign {offset_borrow, offset_less} = ~less_inverse;
-  assign bucket_count = offset_borrow_q ? SampleCountWidth'(rate_quotient_q + 1'b1) :
-      SampleCountWidth'(rate_quotient_q);
-
-  // the compare of the next offset against the remainder is formed beside the offset itself, so
-  // a bucket per cycle needs no subtract ahead of its count
   // the next piece start takes three operands, so they are compressed to two ahead of one add
   assign end_even = span_even(piece_parts_q);
   assign end_odd = span_odd(piece_parts_q);
@@ -383,74 +326,12 @@ module mcs_piece_walk
     .sum_o(piece_end)
   );
 
-  // the bucket loop adds through carry-select adders, because a 65-bit ripple takes the whole cycle
-  mcs_carry_select #(
-    .Width  (BackWidth),
-    .Segment(LoopSegment)
-  ) u_offset_back (
-    .a_i  ({1'b0, cut_offset_q}),
-    .b_i  (rate_back_q),
-    .sum_o(offset_back)
-  );
-
-  mcs_carry_select #(
-    .Width  (BackWidth),
-    .Segment(LoopSegment)
-  ) u_offset_again (
-    .a_i  ({1'b0, offset_less_q}),
-    .b_i  (rate_negated_q),
-    .sum_o(offset_again)
-  );
-
-  mcs_carry_select #(
-    .Width  (TimeWidth),
-    .Segment(LoopSegment)
-  ) u_offset_gain (
-    .a_i  (cut_offset_q),
-    .b_i  (rate_gap_q),
-    .sum_o(offset_gained)
-  );
-
-  // bucket start, shared by the output word and the resume time
-  mcs_carry_select #(
-    .Width  (TimeWidth),
-    .Segment(LoopSegment)
-  ) u_bucket_start (
-    .a_i  (cut_edge_q),
-    .b_i  (cut_offset_q),
-    .sum_o(bucket_start)
-  );
-
-  // the rate differences are formed as ~(~a + b), which equals a - b and needs no carry in
-  mcs_carry_select #(
-    .Width  (BackWidth),
-    .Segment(LoopSegment)
-  ) u_rate_negated (
-    .a_i  ('1),
-    .b_i  ({1'b0, rate_remainder_q}),
-    .sum_o(negated_inverse)
-  );
-
-  mcs_carry_select #(
-    .Width  (TimeWidth),
-    .Segment(LoopSegment)
-  ) u_rate_gap (
-    .a_i  (~rate_step_q),
-    .b_i  (rate_remainder_q),
-    .sum_o(gap_inverse)
-  );
-
-  mcs_carry_select #(
-    .Width  (BackWidth),
-    .Segment(LoopSegment)
-  ) u_rate_back (
-    .a_i  (~{1'b0, rate_step_q}),
-    .b_i  ({rate_remainder_q, 1'b0}),
-    .sum_o(back_inverse)
-  );
-
   // the piece start is subtracted in two halves, the upper one in its own state
-  assign cut_end = bucket_cut ? cursor_edge[TimeWidth-1:0] : next_edge_q;
+  assign cut_end   = bucket_cut ? cursor_edge : next_edge_q;
+
+  // the last value of a piece sent whole is the one the splitter gave it
+  assign word_last = piece_index_q ? d_piece_q[1].last : d_piece_q[0].last;
+  assign sum_last  = (piece_state_q == PieceEmit) ? value_last_q : word_last;
 
   always_comb begin
     d_done = 1'b0;
@@ -490,7 +371,7 @@ module mcs_piece_walk
       end
       PieceLast: begin
         out_load = out_free;
-        d_done   = out_free;
+        d_done   = out_free && !piece_second_q;
       end
       default: begin
       end
@@ -501,7 +382,6 @@ module mcs_piece_walk
     if (!rst_ni) begin
       piece_state_q <= PieceIdle;
       discard_q <= 1'b0;
-      rate_valid_q <= 1'b0;
     end else begin
       if (flush_i) begin
         piece_state_q <= PieceIdle;
@@ -559,8 +439,9 @@ module mcs_piece_walk
               piece_state_q <= bucket_cut_q ? PieceReach : PieceScan;
             end
           end
+          // further bucket edges of a linear piece are cut by division one at a time
           PieceReach: begin
-            if (!(last_past && edge_first)) begin
+            if (!(last_past && edge_first) || d_linear) begin
               piece_state_q <= PieceScan;
             end else if (rate_hit) begin
               piece_state_q <= PieceBucket;
@@ -591,7 +472,7 @@ module mcs_piece_walk
           end
           PieceLast: begin
             if (out_free) begin
-              piece_state_q <= PieceIdle;
+              piece_state_q <= piece_second_q ? PieceScan : PieceIdle;
             end
           end
           default: begin
@@ -607,21 +488,18 @@ module mcs_piece_walk
                               !div_rsp_valid_i) || (div_req_valid_o && div_req_ready_i))) begin
         discard_q <= 1'b1;
       end
-
-      // width over step, kept for as long as the step repeats
-      if (job_start_i) begin
-        rate_valid_q <= 1'b0;
-      end else if ((piece_state_q == PieceRateSet) && !flush_i) begin
-        rate_valid_q <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     unique case (piece_state_q)
       PieceIdle: begin
-        piece_time_q <= d_elem_q.time_start;
-        piece_left_q <= d_elem_q.count;
+        piece_time_q   <= d_elem_q.time_start;
+        piece_left_q   <= d_elem_q.count;
+        piece_last_q   <= d_second_piece_q ? ~first_last_inverse : d_last_time_q;
+        piece_value_q  <= d_elem_q.value0;
+        piece_index_q  <= 1'b0;
+        piece_second_q <= d_second_piece_q;
       end
       PieceScan: begin
         next_edge_q   <= scan_edge;
@@ -632,7 +510,7 @@ module mcs_piece_walk
       // the edge compare and the product terms take a cycle each
       PieceCheck: begin
         piece_match_q <= evaluate(piece_hit, product_used_i, product_use_i, product_negate_i);
-        term_cut_q <= next_found_q && (next_edge_q <= d_last_time_q);
+        term_cut_q <= next_found_q && (next_edge_q <= piece_last_q);
       end
       PieceStep: begin
         bucket_cut_q <= bucket_cut;
@@ -648,67 +526,58 @@ module mcs_piece_walk
         quotient_q  <= div_quotient_i;
         remainder_q <= div_remainder_i;
       end
+      // the quotient is the piece count less one, so the value span starts from it as the two
+      // halves of a 16 x 32 product, wrapping to 32 bits like the samples
       PieceCount: begin
         piece_count_q <= quotient_q[SampleCountWidth-1:0] + 1'b1;
         // one copy of the count for each digit of the step, to keep the fan-out of the products low
         piece_factor_q <= {SpanParts{quotient_q[SampleCountWidth-1:0] + 1'b1}};
-        // the first sample past the edge lies step - 1 - remainder above it, summed in halves
-        {cut_offset_carry_q, cut_offset_q[TimeHalf-1:0]} <= {1'b0, d_elem_q.step[TimeHalf-1:0]} +
-            {1'b0, ~remainder_q[TimeHalf-1:0]};
+        value_low_q <= ValueWidth'(quotient_q[SampleCountWidth-1:0]) *
+            ValueWidth'(d_elem_q.slope[SlopeHalf-1:0]);
+        value_high_q <= quotient_q[SlopeHalf-1:0] * d_elem_q.slope[ValueWidth-1:SlopeHalf];
       end
       PieceMultiply: begin
         for (int unsigned i = 0; i < SpanParts; i++) begin
           piece_parts_q[i] <= (2 * SpanPartWidth)'(piece_factor_q[i]) *
               (2 * SpanPartWidth)'(d_elem_q.step[i*SpanPartWidth+:SpanPartWidth]);
         end
-        cut_offset_q[TimeWidth-1:TimeHalf] <= d_elem_q.step[TimeWidth-1:TimeHalf] +
-            ~remainder_q[TimeWidth-1:TimeHalf] + TimeHalf'(cut_offset_carry_q);
+        value_span_q <= value_low_q + {value_high_q, SlopeHalf'(0)};
       end
       // the next piece start is summed here, so the emit cycle only moves registers
       PieceSum: begin
-        piece_end_q <= piece_end;
+        piece_end_q  <= piece_end;
+        value_last_q <= piece_value_q + value_span_q;
       end
       PieceEmit: begin
         if (out_free) begin
           piece_time_q <= piece_end_q;
           piece_left_q <= piece_left_q - piece_count_q;
-          cut_edge_q   <= cursor_edge[TimeWidth-1:0];
+          if (d_linear) begin
+            piece_value_q <= value_last_q + d_elem_q.slope;
+          end
         end
       end
       PieceReach: begin
         dividend_q <= bucket_width;
-        {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
-      end
-      PieceRateWait: begin
-        rate_step_q <= d_elem_q.step;
-        rate_quotient_q <= div_quotient_i[RateWidth-1:0];
-        rate_remainder_q <= div_remainder_i;
-      end
-      PieceRateSet: begin
-        rate_gap_q <= ~gap_inverse;
-        rate_back_q <= ~back_inverse;
-        rate_negated_q <= ~negated_inverse;
-        {offset_borrow_q, offset_less_q} <= {offset_borrow, offset_less};
       end
       PieceBucket: begin
-        if (reach_q) begin
-          if (out_free) begin
-            cut_edge_q   <= cursor_edge[TimeWidth-1:0];
-            piece_left_q <= piece_left_q - bucket_count;
-            if (offset_borrow_q) begin
-              cut_offset_q <= offset_gained;
-              {offset_borrow_q, offset_less_q} <= offset_back;
-            end else begin
-              cut_offset_q <= offset_less_q;
-              {offset_borrow_q, offset_less_q} <= offset_again;
-            end
-          end
-        end else begin
-          resume_time_q <= bucket_start;
+        if (reach_q && out_free) begin
+          piece_left_q <= piece_left_q - bucket_count;
         end
       end
       PieceResume: begin
-        piece_time_q <= resume_time_q;
+        piece_time_q <= resume_time;
+      end
+      // the second piece of a linear word is walked after the first
+      PieceLast: begin
+        if (out_free && piece_second_q) begin
+          piece_time_q   <= d_piece_q[1].time_start;
+          piece_left_q   <= d_piece_q[1].count;
+          piece_last_q   <= d_last_time_q;
+          piece_value_q  <= d_piece_q[1].first;
+          piece_index_q  <= 1'b1;
+          piece_second_q <= 1'b0;
+        end
       end
       default: begin
       end
@@ -721,96 +590,35 @@ module mcs_piece_walk
   assign div_divisor_o = d_elem_q.step;
 
   // output word
-  always_comb begin
-    out_next = '0;
-    out_next.piece[0].bucket_pos = cursor_pos;
-    out_next.piece[1].bucket_pos = cursor_pos;
-    unique case (piece_state_q)
-      PieceEmit, PieceLast: begin
-        out_next.piece[0].valid = 1'b1;
-        out_next.piece[0].match = piece_match_q;
-        out_next.piece[0].time_start = piece_time_q;
-        out_next.piece[0].step = d_elem_q.step;
-        out_next.piece[0].count = (piece_state_q == PieceEmit) ? piece_count_q : piece_left_q;
-        out_next.piece[0].value = d_elem_q.value0;
-      end
-      PieceBucket: begin
-        out_next.piece[0].valid = 1'b1;
-        out_next.piece[0].match = 1'b1;
-        out_next.piece[0].time_start = bucket_start;
-        out_next.piece[0].step = d_elem_q.step;
-        out_next.piece[0].count = bucket_count;
-        out_next.piece[0].value = d_elem_q.value0;
-      end
-      PieceSecond: begin
-        out_next.piece[0].valid = 1'b1;
-        out_next.piece[0].match = d_match_q[1];
-        out_next.piece[0].time_start = d_next_time_q;
-        out_next.piece[0].step = d_elem_q.step;
-        out_next.piece[0].count = SampleCountWidth'(1);
-        out_next.piece[0].value = d_elem_q.value1;
-      end
-      default: begin
-        unique case (d_elem_q.kind)
-          ElemRun: begin
-            out_next.piece[0].valid = (d_elem_q.count != '0);
-            out_next.piece[0].match = d_match_q[0];
-            out_next.piece[0].time_start = d_elem_q.time_start;
-            out_next.piece[0].step = d_elem_q.step;
-            out_next.piece[0].count = d_elem_q.count;
-            out_next.piece[0].value = d_elem_q.value0;
-          end
-          ElemSamples: begin
-            out_next.piece[0].valid = (d_elem_q.count != '0);
-            out_next.piece[0].match = d_match_q[0];
-            out_next.piece[0].time_start = d_elem_q.time_start;
-            out_next.piece[0].step = d_elem_q.step;
-            out_next.piece[0].count = SampleCountWidth'(1);
-            out_next.piece[0].value = d_elem_q.value0;
-            out_next.piece[1].valid = (d_elem_q.count > SampleCountWidth'(1)) && !pair_split;
-            out_next.piece[1].match = d_match_q[1];
-            out_next.piece[1].time_start = d_next_time_q;
-            out_next.piece[1].step = d_elem_q.step;
-            out_next.piece[1].count = SampleCountWidth'(1);
-            out_next.piece[1].value = d_elem_q.value1;
-          end
-          ElemEnd: begin
-            out_next.block_end = 1'b1;
-            out_next.status = d_elem_q.status;
-            out_next.offset = d_elem_q.offset;
-          end
-          default: begin
-          end
-        endcase
-      end
-    endcase
-  end
+  mcs_piece_word u_word (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .flush_i       (flush_i),
+    .load_i        (out_load),
+    .free_o        (out_free),
+    .walk_i        ((piece_state_q == PieceEmit) || (piece_state_q == PieceLast)),
+    .bucket_i      (piece_state_q == PieceBucket),
+    .second_i      (piece_state_q == PieceSecond),
+    .elem_i        (d_elem_q),
+    .piece_i       (d_piece_q),
+    .second_piece_i(d_second_piece_q),
+    .match_i       (d_match_q),
+    .next_time_i   (d_next_time_q),
+    .pair_split_i  (pair_split),
+    .walk_match_i  (piece_match_q),
+    .walk_time_i   (piece_time_q),
+    .walk_count_i  ((piece_state_q == PieceEmit) ? piece_count_q : piece_left_q),
+    .walk_value_i  (piece_value_q),
+    .walk_last_i   (sum_last),
+    .bucket_start_i(bucket_start),
+    .bucket_count_i(bucket_count),
+    .pos_i         (cursor_pos),
+    .out_valid_o   (out_valid_o),
+    .out_o         (out_o),
+    .out_ready_i   (out_ready_i)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (flush_i) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= out_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_q <= out_next;
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_o = out_q;
   assign d_ready_o = d_ready;
-
-  out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-    out_o
-  ));
 
   div_request_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -824,14 +632,6 @@ module mcs_piece_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     div_rsp_valid_i |-> (piece_state_q == PieceWait) || (piece_state_q == PieceRateWait) || discard_q);
 
-  piece_counts_nonzero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && out_o.piece[0].valid |-> out_o.piece[0].count != '0);
-
-  end_word_has_no_piece :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && out_o.block_end |-> !out_o.piece[0].valid && !out_o.piece[1].valid);
-
   split_pieces_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceEmit |-> piece_count_q != '0 && piece_count_q < piece_left_q);
@@ -840,31 +640,12 @@ module mcs_piece_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceBucket && reach_q |-> bucket_count < piece_left_q);
 
-  registered_compares :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    d_valid_q |-> start_past_q == start_past && second_past_q == second_past);
-
-  registered_piece_compare :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_state_q == PieceStep |-> piece_past_q == piece_past);
-
-  registered_offset_compare :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_state_q == PieceBucket |-> offset_borrow_q == offset_borrow && offset_less_q == offset_less);
-
-  registered_reach :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    piece_state_q == PieceBucket |-> reach_q == (last_past && edge_first));
-
   bucket_cuts_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceStep && !piece_past_q && bucket_cut |-> piece_match_q);
 
-  pair_split_once :
+  linear_pieces_skip_bucket_loop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_load && piece_state_q == PieceIdle && pair_split |-> !out_next.piece[1].valid);
-
-  cursor_load_between_elements :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cursor_load |-> !d_valid_q || d_done);
+    d_linear |-> piece_state_q != PieceBucket && piece_state_q != PieceRate);
 
 endmodule

@@ -7,38 +7,37 @@ module mcs_pred_eval
   localparam int unsigned Edges    = 2 * Terms,
   localparam int unsigned Samples  = 2
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    job_start_i,
-  input  logic                                    abort_i,
-  input  logic                                    flush_i,
-  input  logic                                    setup_ready_i,
-  input  logic                                    value_int_i,
-  input  logic                                    nan_fails_i,
-  input  logic  [    Terms-1:0]                   value_term_i,
-  input  logic  [    Terms-1:0]                   time_term_i,
-  input  logic  [    Terms-1:0]                   quality_term_i,
-  input  logic  [    Terms-1:0][  ValueWidth-1:0] value_low_i,
-  input  logic  [    Terms-1:0][  ValueWidth-1:0] value_high_i,
-  input  logic  [    Terms-1:0][QualityWidth-1:0] quality_low_i,
-  input  logic  [    Terms-1:0][QualityWidth-1:0] quality_high_i,
-  input  logic  [    Terms-1:0]                   high_is_max_i,
-  input  logic  [    Edges-1:0][   TimeWidth-1:0] term_edge_i,
-  input  logic  [    Edges-1:0]                   term_edge_valid_i,
-  input  logic  [ Products-1:0]                   product_used_i,
-  input  logic  [ Products-1:0][       Terms-1:0] product_use_i,
-  input  logic  [ Products-1:0][       Terms-1:0] product_negate_i,
-  input  logic                                    elem_valid_i,
-  input  elem_t                                   elem_i,
-  output logic                                    elem_ready_o,
-  output logic                                    c_valid_o,
-  output elem_t                                   c_elem_o,
-  output logic  [    Terms-1:0]                   c_fixed_hit_o,
-  output logic  [  Samples-1:0]                   c_match_o,
-  output logic  [TimeWidth-1:0]                   c_next_time_o,
-  output logic  [TimeWidth-1:0]                   c_last_time_o,
-  output logic  [    Edges-1:0]                   c_after_start_o,
-  input  logic                                    d_ready_i
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  logic                                          flush_i,
+  input  logic                                          value_int_i,
+  input  logic                                          nan_fails_i,
+  input  logic        [    Terms-1:0]                   value_term_i,
+  input  logic        [    Terms-1:0]                   time_term_i,
+  input  logic        [    Terms-1:0]                   quality_term_i,
+  input  logic        [    Terms-1:0][  ValueWidth-1:0] value_low_i,
+  input  logic        [    Terms-1:0][  ValueWidth-1:0] value_high_i,
+  input  logic        [    Terms-1:0][QualityWidth-1:0] quality_low_i,
+  input  logic        [    Terms-1:0][QualityWidth-1:0] quality_high_i,
+  input  logic        [    Terms-1:0]                   high_is_max_i,
+  input  logic        [    Edges-1:0][   TimeWidth-1:0] term_edge_i,
+  input  logic        [    Edges-1:0]                   term_edge_valid_i,
+  input  logic        [ Products-1:0]                   product_used_i,
+  input  logic        [ Products-1:0][       Terms-1:0] product_use_i,
+  input  logic        [ Products-1:0][       Terms-1:0] product_negate_i,
+  input  logic                                          word_valid_i,
+  input  split_word_t                                   word_i,
+  output logic                                          word_ready_o,
+  output logic                                          c_valid_o,
+  output elem_t                                         c_elem_o,
+  output ramp_piece_t [          1:0]                   c_piece_o,
+  output logic                                          c_second_piece_o,
+  output logic        [  Samples-1:0][       Terms-1:0] c_fixed_hit_o,
+  output logic        [  Samples-1:0]                   c_match_o,
+  output logic        [TimeWidth-1:0]                   c_next_time_o,
+  output logic        [TimeWidth-1:0]                   c_last_time_o,
+  output logic        [    Edges-1:0]                   c_after_start_o,
+  input  logic                                          d_ready_i
 );
 
   localparam int unsigned LoopSegment = 16;
@@ -50,18 +49,28 @@ module mcs_pred_eval
 
   // stage a: element, value and quality terms
   logic a_valid_q;
-  elem_t a_elem_q;
+  // the word flags only order the pieces of one segment, which the walk keeps in order anyway
+  /* verilator lint_off UNUSEDSIGNAL */
+  split_word_t a_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic a_linear;
+  logic a_second_piece;
+  elem_t a_elem;
   logic [Samples-1:0][ValueWidth-1:0] a_value;
   logic [Samples-1:0][ValueWidth-1:0] a_float_key;
   logic [Samples-1:0][ValueWidth-1:0] a_key;
   logic [Samples-1:0] a_nan;
   logic [Samples-1:0][Terms-1:0] a_fixed_hit;
+  logic [TimeWidth-1:0] a_second_time;
   logic [TimeWidth-1:0] a_next_time;
+  logic [SampleCountWidth-1:0] a_last_count;
   span_parts_t a_parts;
 
   // stage b: span of the run, time terms
   logic b_valid_q;
   elem_t b_elem_q;
+  ramp_piece_t [1:0] b_piece_q;
+  logic b_second_piece_q;
   logic [Samples-1:0][Terms-1:0] b_fixed_hit_q;
   logic [TimeWidth-1:0] b_next_time_q;
   span_parts_t b_parts_q;
@@ -73,9 +82,12 @@ module mcs_pred_eval
   // stage c: last sample time, predicate
   logic c_valid_q;
   elem_t c_elem_q;
-  logic [Terms-1:0] c_fixed_hit_q;
+  ramp_piece_t [1:0] c_piece_q;
+  logic c_second_piece_q;
+  logic [Samples-1:0][Terms-1:0] c_fixed_hit_q;
   logic [Samples-1:0][Terms-1:0] c_hit_q;
   logic [TimeWidth-1:0] c_next_time_q;
+  logic [TimeWidth-1:0] c_base_q;
   logic [TimeWidth-1:0] c_span_q;
   logic [Edges-1:0] c_after_start_q;
   logic [Samples-1:0] c_match;
@@ -108,9 +120,8 @@ module mcs_pred_eval
   assign b_ready = !b_valid_q || c_ready;
   assign a_ready = !a_valid_q || b_ready;
 
-  // elements offered during an abort are taken and dropped
-  assign elem_ready_o = abort_i || (setup_ready_i && !job_start_i && a_ready);
-  assign take = elem_valid_i && elem_ready_o && !flush_i;
+  assign word_ready_o = a_ready;
+  assign take = word_valid_i && a_ready && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,9 +145,24 @@ module mcs_pred_eval
     end
   end
 
+  // a linear word is seen as a run over its first piece, with the second piece's first value and
+  // start in place of the second literal sample
+  assign a_linear = (a_word_q.elem.kind == ElemLinear);
+  assign a_second_piece = a_linear && a_word_q.piece_valid[1];
+
+  always_comb begin
+    a_elem = a_word_q.elem;
+    if (a_linear) begin
+      a_elem.count = a_word_q.piece[0].count;
+      a_elem.time_start = a_word_q.piece[0].time_start;
+      a_elem.value0 = a_word_q.piece[0].first;
+      a_elem.value1 = a_word_q.piece[1].first;
+    end
+  end
+
   // stage a
-  assign a_value[0] = a_elem_q.value0;
-  assign a_value[1] = a_elem_q.value1;
+  assign a_value[0] = a_elem.value0;
+  assign a_value[1] = a_elem.value1;
 
   for (genvar s = 0; s < Samples; s++) begin : g_sample
     mcs_float_key u_key (
@@ -151,8 +177,8 @@ module mcs_pred_eval
       assign a_fixed_hit[s][t] =
           (value_term_i[t] && !a_nan[s] && (value_low_i[t] <= a_key[s]) &&
            (a_key[s] <= value_high_i[t])) ||
-          (quality_term_i[t] && (quality_low_i[t] <= a_elem_q.quality) &&
-           (a_elem_q.quality <= quality_high_i[t]));
+          (quality_term_i[t] && (quality_low_i[t] <= a_elem.quality) &&
+           (a_elem.quality <= quality_high_i[t]));
     end
   end
 
@@ -160,18 +186,25 @@ module mcs_pred_eval
     .Width  (TimeWidth),
     .Segment(LoopSegment)
   ) u_next_time (
-    .a_i  (a_elem_q.time_start),
-    .b_i  (a_elem_q.step),
-    .sum_o(a_next_time)
+    .a_i  (a_word_q.elem.time_start),
+    .b_i  (a_word_q.elem.step),
+    .sum_o(a_second_time)
   );
-  assign a_parts = span_parts(a_elem_q.count - 1'b1, a_elem_q.step);
+
+  assign a_next_time = a_linear ? a_word_q.piece[1].time_start : a_second_time;
+
+  // the last sample of the word lies in its second piece when there is one
+  assign a_last_count = a_second_piece ? a_word_q.piece[1].count : a_elem.count;
+  assign a_parts = span_parts(a_last_count - 1'b1, a_elem.step);
 
   always_ff @(posedge clk_i) begin
     if (a_ready) begin
-      a_elem_q <= elem_i;
+      a_word_q <= word_i;
     end
     if (b_ready) begin
-      b_elem_q <= a_elem_q;
+      b_elem_q <= a_elem;
+      b_piece_q <= a_word_q.piece;
+      b_second_piece_q <= a_second_piece;
       b_fixed_hit_q <= a_fixed_hit;
       b_next_time_q <= a_next_time;
       b_parts_q <= a_parts;
@@ -200,10 +233,13 @@ module mcs_pred_eval
   always_ff @(posedge clk_i) begin
     if (c_ready) begin
       c_elem_q <= b_elem_q;
-      c_fixed_hit_q <= b_fixed_hit_q[0];
+      c_piece_q <= b_piece_q;
+      c_second_piece_q <= b_second_piece_q;
+      c_fixed_hit_q <= b_fixed_hit_q;
       c_hit_q[0] <= b_fixed_hit_q[0] | b_time_hit[0];
       c_hit_q[1] <= b_fixed_hit_q[1] | b_time_hit[1];
       c_next_time_q <= b_next_time_q;
+      c_base_q <= b_second_piece_q ? b_next_time_q : b_elem_q.time_start;
       c_span_q <= b_span;
       c_after_start_q <= b_after_start & term_edge_valid_i;
     end
@@ -217,13 +253,15 @@ module mcs_pred_eval
     .Width  (TimeWidth),
     .Segment(LoopSegment)
   ) u_last_time (
-    .a_i  (c_elem_q.time_start),
+    .a_i  (c_base_q),
     .b_i  (c_span_q),
     .sum_o(c_last_time)
   );
 
   assign c_valid_o = c_valid_q;
   assign c_elem_o = c_elem_q;
+  assign c_piece_o = c_piece_q;
+  assign c_second_piece_o = c_second_piece_q;
   assign c_fixed_hit_o = c_fixed_hit_q;
   assign c_match_o = c_match;
   assign c_next_time_o = c_next_time_q;
@@ -238,5 +276,22 @@ module mcs_pred_eval
 
   no_take_during_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !a_valid_q);
+
+  linear_words_have_a_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    a_valid_q && a_linear |-> a_word_q.piece_valid[0] && a_word_q.piece[0].count != '0);
+
+  other_words_have_no_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    a_valid_q && !a_linear |-> a_word_q.piece_valid == '0);
+
+  linear_pieces_adjoin :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    a_valid_q && a_second_piece |-> a_word_q.piece[1].count != '0 &&
+        a_word_q.piece[1].time_start > a_word_q.piece[0].time_start);
+
+  linear_words_are_integer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    a_valid_q && a_linear |-> value_int_i);
 
 endmodule

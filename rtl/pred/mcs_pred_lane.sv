@@ -4,24 +4,26 @@ module mcs_pred_lane
 #(
   parameter mcs_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  job_t                      job_i,
-  input  logic                      job_start_i,
-  input  logic                      abort_i,
-  input  logic                      elem_valid_i,
-  input  elem_t                     elem_i,
-  output logic                      elem_ready_o,
-  output logic                      div_req_valid_o,
-  output logic      [TimeWidth-1:0] div_dividend_o,
-  output logic      [TimeWidth-1:0] div_divisor_o,
-  input  logic                      div_req_ready_i,
-  input  logic                      div_rsp_valid_i,
-  input  logic      [TimeWidth-1:0] div_quotient_i,
-  input  logic      [TimeWidth-1:0] div_remainder_i,
-  output logic                      out_valid_o,
-  output pred_out_t                 out_o,
-  input  logic                      out_ready_i
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  job_t                            job_i,
+  input  logic                            job_start_i,
+  input  logic                            abort_i,
+  input  logic                            elem_valid_i,
+  input  elem_t                           elem_i,
+  output logic                            elem_ready_o,
+  output value_edge_t [MaxValueEdges-1:0] value_edge_o,
+  output logic        [MaxValueEdges-1:0] value_edge_valid_o,
+  output logic                            div_req_valid_o,
+  output logic        [    TimeWidth-1:0] div_dividend_o,
+  output logic        [    TimeWidth-1:0] div_divisor_o,
+  input  logic                            div_req_ready_i,
+  input  logic                            div_rsp_valid_i,
+  input  logic        [    TimeWidth-1:0] div_quotient_i,
+  input  logic        [    TimeWidth-1:0] div_remainder_i,
+  output logic                            out_valid_o,
+  output pred_out_t                       out_o,
+  input  logic                            out_ready_i
 );
 
   localparam int unsigned Terms = Cfg.terms;
@@ -51,10 +53,19 @@ module mcs_pred_lane
   logic [Products-1:0][Terms-1:0] product_use;
   logic [Products-1:0][Terms-1:0] product_negate;
 
+  // ramp splitter to evaluation
+  logic split_elem_valid;
+  logic split_elem_ready;
+  logic word_valid;
+  split_word_t word;
+  logic word_ready;
+
   // evaluation pipeline to piece walk
   logic c_valid;
   elem_t c_elem;
-  logic [Terms-1:0] c_fixed_hit;
+  ramp_piece_t [1:0] c_piece;
+  logic c_second_piece;
+  logic [Samples-1:0][Terms-1:0] c_fixed_hit;
   logic [Samples-1:0] c_match;
   logic [TimeWidth-1:0] c_next_time;
   logic [TimeWidth-1:0] c_last_time;
@@ -65,31 +76,51 @@ module mcs_pred_lane
     .Terms   (Terms),
     .Products(Products)
   ) u_setup (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .job_i           (job_i),
-    .job_start_i     (job_start_i),
-    .ready_o         (setup_ready),
-    .value_int_o     (value_int),
-    .nan_fails_o     (nan_fails),
-    .value_term_o    (value_term),
-    .time_term_o     (time_term),
-    .quality_term_o  (quality_term),
-    .value_low_o     (value_low),
-    .value_high_o    (value_high),
-    .quality_low_o   (quality_low),
-    .quality_high_o  (quality_high),
-    .high_is_max_o   (high_is_max),
-    .edge_o          (term_edge),
-    .edge_valid_o    (term_edge_valid),
-    .sorted_edge_o   (sorted_edge),
-    .sorted_valid_o  (sorted_valid),
-    .product_used_o  (product_used),
-    .product_use_o   (product_use),
-    .product_negate_o(product_negate)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_i             (job_i),
+    .job_start_i       (job_start_i),
+    .ready_o           (setup_ready),
+    .value_int_o       (value_int),
+    .nan_fails_o       (nan_fails),
+    .value_term_o      (value_term),
+    .time_term_o       (time_term),
+    .quality_term_o    (quality_term),
+    .value_low_o       (value_low),
+    .value_high_o      (value_high),
+    .quality_low_o     (quality_low),
+    .quality_high_o    (quality_high),
+    .high_is_max_o     (high_is_max),
+    .edge_o            (term_edge),
+    .edge_valid_o      (term_edge_valid),
+    .sorted_edge_o     (sorted_edge),
+    .sorted_valid_o    (sorted_valid),
+    .product_used_o    (product_used),
+    .product_use_o     (product_use),
+    .product_negate_o  (product_negate),
+    .value_edge_o      (value_edge_o),
+    .value_edge_valid_o(value_edge_valid_o)
   );
 
   assign flush = abort_i || job_start_i;
+
+  // elements offered during an abort are taken and dropped
+  assign split_elem_valid = elem_valid_i && setup_ready && !flush;
+  assign elem_ready_o = abort_i || (setup_ready && !job_start_i && split_elem_ready);
+
+  mcs_ramp_split u_split (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (flush),
+    .value_edge_i      (value_edge_o),
+    .value_edge_valid_i(value_edge_valid_o),
+    .elem_valid_i      (split_elem_valid),
+    .elem_i            (elem_i),
+    .elem_ready_o      (split_elem_ready),
+    .word_valid_o      (word_valid),
+    .word_o            (word),
+    .word_ready_i      (word_ready)
+  );
 
   mcs_pred_eval #(
     .Terms   (Terms),
@@ -97,10 +128,7 @@ module mcs_pred_lane
   ) u_eval (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .job_start_i      (job_start_i),
-    .abort_i          (abort_i),
     .flush_i          (flush),
-    .setup_ready_i    (setup_ready),
     .value_int_i      (value_int),
     .nan_fails_i      (nan_fails),
     .value_term_i     (value_term),
@@ -116,11 +144,13 @@ module mcs_pred_lane
     .product_used_i   (product_used),
     .product_use_i    (product_use),
     .product_negate_i (product_negate),
-    .elem_valid_i     (elem_valid_i),
-    .elem_i           (elem_i),
-    .elem_ready_o     (elem_ready_o),
+    .word_valid_i     (word_valid),
+    .word_i           (word),
+    .word_ready_o     (word_ready),
     .c_valid_o        (c_valid),
     .c_elem_o         (c_elem),
+    .c_piece_o        (c_piece),
+    .c_second_piece_o (c_second_piece),
     .c_fixed_hit_o    (c_fixed_hit),
     .c_match_o        (c_match),
     .c_next_time_o    (c_next_time),
@@ -148,6 +178,8 @@ module mcs_pred_lane
     .product_negate_i(product_negate),
     .c_valid_i       (c_valid),
     .c_elem_i        (c_elem),
+    .c_piece_i       (c_piece),
+    .c_second_piece_i(c_second_piece),
     .c_fixed_hit_i   (c_fixed_hit),
     .c_match_i       (c_match),
     .c_next_time_i   (c_next_time),

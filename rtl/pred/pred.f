@@ -7,6 +7,8 @@ rtl/pred/mcs_cross_div.sv
 rtl/pred/mcs_ramp_split.sv
 rtl/pred/mcs_bucket_cursor.sv
 rtl/pred/mcs_pred_eval.sv
+rtl/pred/mcs_bucket_cut.sv
+rtl/pred/mcs_piece_word.sv
 rtl/pred/mcs_piece_walk.sv
 rtl/pred/mcs_pred_lane.sv
 rtl/pred/mcs_piece_span.sv

@@ -16,6 +16,7 @@ namespace {
 constexpr int kElemRun = 0;
 constexpr int kElemSamples = 1;
 constexpr int kElemEnd = 2;
+constexpr int kElemLinear = 3;
 constexpr int kRecordInterval = 0;
 constexpr int kRecordBucket = 1;
 constexpr int kRecordBlockEnd = 2;
@@ -30,11 +31,14 @@ constexpr uint32_t kMaxBlockSamples = 65535;
 constexpr uint64_t kAbortAfterGrant = ~0ull;
 constexpr unsigned __int128 kTimeTop = static_cast<unsigned __int128>(1) << 64;
 constexpr uint32_t kNoBucket = ~0u;
+constexpr uint64_t kSumMask = (1ull << 33) - 1;
 
 struct Element {
   int kind = kElemRun;
   uint32_t count = 1;
   uint32_t value0 = 0, value1 = 0;
+  int32_t slope = 0;
+  bool crossing = false;
   uint64_t time = 0, step = 1;
   uint8_t quality = 0;
   uint8_t status = 0;
@@ -76,7 +80,47 @@ struct Sample {
   uint64_t step;
   uint32_t value;
   uint8_t quality;
+  bool linear = false;
+  uint64_t element = 0;
 };
+
+// one sample as the predicate lane must place it, or the end of a block
+struct WordSample {
+  bool end = false;
+  uint64_t time = 0, step = 0;
+  uint32_t value = 0;
+  bool match = false;
+  bool linear = false;
+  uint64_t element = 0;
+  uint32_t position = 0;
+};
+
+// value edges of an integer job: low and high + 1 of every value term that is not empty
+std::vector<int64_t> value_edges(const mcs::Job& job) {
+  std::vector<int64_t> edges;
+  if (!job.value_int) return edges;
+  for (unsigned t = 0; t < job.term_count; ++t) {
+    const mcs::Term& term = job.terms[t];
+    if (term.kind != mcs::kTermValue) continue;
+    const int64_t low = static_cast<int32_t>(static_cast<uint32_t>(term.low));
+    const int64_t high = static_cast<int32_t>(static_cast<uint32_t>(term.high));
+    if (low > high) continue;
+    edges.push_back(low);
+    edges.push_back(high + 1);
+  }
+  return edges;
+}
+
+// edges a linear element crosses, each counted once however many samples it skips
+int crossings(const std::vector<int64_t>& edges, const Element& element) {
+  const int64_t first = static_cast<int32_t>(element.value0);
+  const int64_t last = static_cast<int32_t>(element.value1);
+  std::set<int64_t> crossed;
+  for (const int64_t edge : edges) {
+    if (std::min(first, last) < edge && edge <= std::max(first, last)) crossed.insert(edge);
+  }
+  return static_cast<int>(crossed.size());
+}
 
 const uint32_t kFloatPalette[] = {
     0x00000000u, 0x80000000u, 0x3f800000u, 0xbf800000u, 0x7f800000u, 0xff800000u,
@@ -350,6 +394,175 @@ class Bench {
     slow_summaries_ = false;
   }
 
+  void value_term(mcs::Job& job, unsigned t, int32_t low, int32_t high) {
+    job.terms[t].kind = mcs::kTermValue;
+    job.terms[t].low = (rng_() << 32) | static_cast<uint32_t>(low);
+    job.terms[t].high = (rng_() << 32) | static_cast<uint32_t>(high);
+  }
+
+  void time_term(mcs::Job& job, unsigned t, uint64_t low, uint64_t high) {
+    job.terms[t].kind = mcs::kTermTime;
+    job.terms[t].low = low;
+    job.terms[t].high = high;
+  }
+
+  void product(mcs::Job& job, unsigned p, uint8_t use, uint8_t negate) {
+    job.products[p].use_mask = use;
+    job.products[p].negate_mask = negate;
+  }
+
+  // directed linear segments, each once without buckets and once with buckets that cut them
+  void linear_job(int which, bool buckets) {
+    ++job_number_;
+    mcs::Job job;
+    job.value_int = true;
+    job.nan_ordered = rng_() & 1;
+    narrow_values_ = false;
+    std::vector<Element> elements;
+    std::vector<std::vector<Sample>> block_samples;
+    std::vector<Sample> samples;
+    job.bucket_count = 0;
+    job.bucket_origin = rng_();
+    job.bucket_width = rng_();
+    switch (which) {
+      case 0:
+        // falling: samples 100 to 10, term [40, 80], cuts before 80 and before 30
+        job.term_count = 1, job.product_count = 1;
+        value_term(job, 0, 40, 80);
+        product(job, 0, 1, 0);
+        add_linear(elements, samples, 1000, 1, 100, -10, 10);
+        if (buckets) job.bucket_count = 4, job.bucket_origin = 1000, job.bucket_width = 3;
+        break;
+      case 1:
+        // the second piece of a word holds six samples: {1, 2} and {3 .. 8}
+        job.term_count = 1, job.product_count = 1;
+        value_term(job, 0, 3, 100);
+        product(job, 0, 1, 0);
+        add_linear(elements, samples, 5000, 1, 1, 1, 8);
+        if (buckets) job.bucket_count = 3, job.bucket_origin = 5000, job.bucket_width = 5;
+        break;
+      case 2:
+        // a bucket edge between the two pieces of a word, both matching
+        job.term_count = 2, job.product_count = 2;
+        value_term(job, 0, 1, 4);
+        value_term(job, 1, 5, 8);
+        product(job, 0, 1, 0);
+        product(job, 1, 2, 0);
+        add_linear(elements, samples, 0, 1, 1, 1, 8);
+        job.bucket_count = buckets ? 2 : 0, job.bucket_origin = 0, job.bucket_width = 4;
+        break;
+      case 3:
+        // two samples that jump three edges: 850 and 1150 against [900, 1000] or [1100, 1200]
+        job.term_count = 2, job.product_count = 2;
+        value_term(job, 0, 900, 1000);
+        value_term(job, 1, 1100, 1200);
+        product(job, 0, 1, 0);
+        product(job, 1, 2, 0);
+        add_linear(elements, samples, 300, 7, 850, 300, 2);
+        add_linear(elements, samples, 314, 7, 1150, -300, 2);
+        add_linear(elements, samples, 328, 7, 1250, -10, 40);
+        if (buckets) job.bucket_count = 10, job.bucket_origin = 310, job.bucket_width = 30;
+        break;
+      case 4:
+        // time-term edges and bucket edges inside long matching pieces, with a negated term
+        job.term_count = 3, job.product_count = 2;
+        value_term(job, 0, 2000, 5000);
+        time_term(job, 1, 10300, 11500);
+        value_term(job, 2, 3000, 3100);
+        product(job, 0, 0x3, 0x4);
+        product(job, 1, 0x4, 0x0);
+        add_linear(elements, samples, 10000, 3, 0, 7, 1000);
+        add_linear(elements, samples, 13000, 3, 7000, -7, 1000);
+        if (buckets) job.bucket_count = 100, job.bucket_origin = 10001, job.bucket_width = 50;
+        break;
+      case 5:
+        // a value cut, a time edge and a bucket edge at the same sample
+        job.term_count = 2, job.product_count = 1;
+        value_term(job, 0, 10, 100);
+        time_term(job, 1, 1010, 2000);
+        product(job, 0, 0x3, 0);
+        add_linear(elements, samples, 1000, 1, 0, 1, 40);
+        add_linear(elements, samples, 1040, 1, 40, -1, 40);
+        if (buckets) job.bucket_count = 8, job.bucket_origin = 1010, job.bucket_width = 5;
+        break;
+      case 6:
+        // the ends of the range, an edge at 2^31 that no sample reaches, and a negated term
+        job.term_count = 2, job.product_count = 1;
+        value_term(job, 0, INT32_MAX - 1000, INT32_MAX);
+        value_term(job, 1, INT32_MIN, INT32_MIN + 500);
+        product(job, 0, 0x3, 0x2);
+        add_linear(elements, samples, 77, 11, INT32_MAX - 3000, 100, 31);
+        add_linear(elements, samples, 77 + 11 * 31, 11, INT32_MIN + 2000, -100, 21);
+        if (buckets) job.bucket_count = 6, job.bucket_origin = 300, job.bucket_width = 100;
+        break;
+      default:
+        // many cuts in one segment: three bands crossed twice each
+        job.term_count = 3, job.product_count = 3;
+        value_term(job, 0, 100, 199);
+        value_term(job, 1, 300, 399);
+        value_term(job, 2, 500, 599);
+        product(job, 0, 1, 0);
+        product(job, 1, 2, 0);
+        product(job, 2, 4, 0);
+        add_linear(elements, samples, 1ull << 40, 1ull << 20, 0, 10, 70);
+        add_run(job, elements, samples, (1ull << 40) + 70 * (1ull << 20), 1ull << 20, 5);
+        add_linear(elements, samples, (1ull << 40) + 75 * (1ull << 20), 1ull << 20, 700, -10, 70);
+        if (buckets) job.bucket_count = 9, job.bucket_origin = 1ull << 40, job.bucket_width = 17ull << 20;
+        break;
+    }
+    end_block(elements, block_samples, samples);
+    finish_job(job, elements, block_samples, false, 0);
+  }
+
+  // integer blocks of short linear segments, some crossing one or two value edges, with ready
+  // outputs; each segment may take max(1, c) cycles
+  void linear_throughput_job() {
+    ++job_number_;
+    mcs::Job job;
+    job.value_int = true;
+    job.nan_ordered = false;
+    narrow_values_ = false;
+    job.term_count = 2, job.product_count = 1;
+    value_term(job, 0, 1000, 2000);
+    job.terms[1].kind = mcs::kTermQuality;
+    job.terms[1].low = 0;
+    job.terms[1].high = 4;
+    product(job, 0, 0x3, 0);
+    job.bucket_count = 0;
+    std::vector<Element> elements;
+    std::vector<std::vector<Sample>> block_samples;
+    std::vector<Sample> samples;
+    uint64_t time = 1000;
+    for (int block = 0; block < 4; ++block) {
+      for (int segment = 0; segment < 4000; ++segment) {
+        const uint32_t count = 3 + rng_() % 2;
+        int32_t first = 0, slope = 0;
+        switch (rng_() % 16) {
+          case 0:
+            // across the low edge
+            first = 990 + static_cast<int32_t>(rng_() % 9), slope = 5;
+            break;
+          case 1:
+            // both edges
+            first = 995, slope = 400;
+            break;
+          default:
+            first = static_cast<int32_t>(rng_() % 3000) - 500, slope = static_cast<int32_t>(rng_() % 7) - 3;
+            if (first < 1000 && first + 3 * slope >= 1000) slope = 0;
+            if (first < 2001 && first + 3 * slope >= 2001) slope = 0;
+            if (first >= 1000 && first + 3 * slope < 1000) slope = 0;
+            if (first >= 2001 && first + 3 * slope < 2001) slope = 0;
+            break;
+        }
+        add_linear(elements, samples, time, 1, first, slope, count);
+        time += count;
+      }
+      end_block(elements, block_samples, samples);
+      time += 1000;
+    }
+    finish_job(job, elements, block_samples, true, 0);
+  }
+
   // an abort with an interval and a partial open in the builder, then a job whose first sample
   // matches, so state kept from the aborted job would move its first interval or partial
   void abort_open_jobs() {
@@ -395,6 +608,27 @@ class Bench {
   void finish_job(const mcs::Job& job, std::vector<Element>& elements,
                   const std::vector<std::vector<Sample>>& block_samples, bool throughput, uint64_t abort_at) {
     assign_positions(job, elements);
+    const std::vector<int64_t> edges = value_edges(job);
+    for (Element& element : elements) {
+      if (element.kind == kElemLinear) element.crossing = crossings(edges, element) > 0;
+    }
+    words_.clear();
+    for (const auto& samples : block_samples) {
+      for (const Sample& sample : samples) {
+        WordSample word;
+        word.time = sample.time;
+        word.step = sample.step;
+        word.value = sample.value;
+        word.match = mcs::sample_matches(job, sample.value, sample.time, sample.quality);
+        word.linear = sample.linear;
+        word.element = sample.element;
+        word.position = bucket_position(job, sample.time);
+        words_.push_back(word);
+      }
+      WordSample end;
+      end.end = true;
+      words_.push_back(end);
+    }
     std::deque<BlockRecords> records;
     std::deque<Summary> summaries;
     size_t block = 0;
@@ -405,6 +639,8 @@ class Bench {
         ++block;
       } else if (element.kind == kElemRun) {
         division_bound += edges_inside(job, element);
+      } else if (element.kind == kElemLinear) {
+        division_bound += linear_edges_inside(job, element);
       }
     }
     if (verbose_) {
@@ -442,6 +678,9 @@ class Bench {
                 static_cast<unsigned long long>(records_checked_),
                 static_cast<unsigned long long>(partials_checked_),
                 static_cast<unsigned long long>(summaries_checked_));
+    std::printf("predicate words %llu, pieces %llu, linear pieces %llu\n",
+                static_cast<unsigned long long>(words_checked_), static_cast<unsigned long long>(pieces_checked_),
+                static_cast<unsigned long long>(linear_pieces_checked_));
   }
 
   int checks() const { return checks_; }
@@ -487,8 +726,9 @@ class Bench {
     element.count = count;
     element.quality = rng_() % 6;
     element.value0 = random_value(job.value_int);
+    ++serial_;
     for (uint32_t i = 0; i < count; ++i) {
-      samples.push_back({time + i * step, step, element.value0, element.quality});
+      samples.push_back({time + i * step, step, element.value0, element.quality, false, serial_});
     }
     elements.push_back(element);
   }
@@ -503,9 +743,54 @@ class Bench {
     element.quality = rng_() % 6;
     element.value0 = random_value(job.value_int);
     element.value1 = random_value(job.value_int);
-    samples.push_back({time, step, element.value0, element.quality});
-    if (count > 1) samples.push_back({time + step, step, element.value1, element.quality});
+    ++serial_;
+    samples.push_back({time, step, element.value0, element.quality, false, serial_});
+    if (count > 1) samples.push_back({time + step, step, element.value1, element.quality, false, serial_});
     elements.push_back(element);
+  }
+
+  void add_linear(std::vector<Element>& elements, std::vector<Sample>& samples, uint64_t time,
+                  uint64_t step, int32_t first, int32_t slope, uint32_t count) {
+    Element element;
+    element.kind = kElemLinear;
+    element.time = time;
+    element.step = step;
+    element.count = count;
+    element.quality = rng_() % 6;
+    element.slope = slope;
+    element.value0 = static_cast<uint32_t>(first);
+    element.value1 = static_cast<uint32_t>(static_cast<int64_t>(first) + static_cast<int64_t>(count - 1) * slope);
+    ++serial_;
+    for (uint32_t i = 0; i < count; ++i) {
+      const int64_t value = static_cast<int64_t>(first) + static_cast<int64_t>(i) * slope;
+      samples.push_back({time + i * step, step, static_cast<uint32_t>(value), element.quality, true, serial_});
+    }
+    elements.push_back(element);
+  }
+
+  // a slope whose samples all stay in the signed 32-bit range
+  int32_t random_slope(int32_t first, uint32_t count) {
+    int64_t slope = 0;
+    switch (rng_() % 6) {
+      case 0: slope = 0; break;
+      case 1: slope = 1; break;
+      case 2: slope = 1 + static_cast<int64_t>(rng_() % 100); break;
+      case 3: slope = 1 + static_cast<int64_t>(rng_() % 100000); break;
+      case 4: slope = 1 + static_cast<int64_t>(rng_() % ((1ull << 31) / count)); break;
+      default: slope = static_cast<int64_t>(rng_() % (1ull << 31)); break;
+    }
+    if (rng_() & 1) slope = -slope;
+    const int64_t span = static_cast<int64_t>(count - 1);
+    for (int attempt = 0; attempt < 2; ++attempt) {
+      const int64_t last = first + span * slope;
+      if (last >= INT32_MIN && last <= INT32_MAX) return static_cast<int32_t>(slope);
+      slope = -slope;
+    }
+    // the largest slope of this sign that still fits
+    if (span == 0) return 0;
+    const int64_t room = slope > 0 ? INT32_MAX - static_cast<int64_t>(first) : static_cast<int64_t>(first) - INT32_MIN;
+    const int64_t fit = room / span;
+    return static_cast<int32_t>(slope > 0 ? fit : -fit);
   }
 
   void end_block(std::vector<Element>& elements, std::vector<std::vector<Sample>>& block_samples,
@@ -617,7 +902,19 @@ class Bench {
         element.step = step;
         element.quality = quality;
         const bool literal = !throughput && rng_() % 3 == 0;
-        if (literal) {
+        const bool linear = !literal && !throughput && job.value_int && rng_() % 3 == 0;
+        int32_t first = 0, slope = 0;
+        if (linear) {
+          element.kind = kElemLinear;
+          element.count = std::min<uint32_t>(random_count(), budget);
+          first = static_cast<int32_t>(rng_() % 2 ? random_value(true) : static_cast<uint32_t>(value));
+          slope = random_slope(first, element.count);
+          element.slope = slope;
+          element.value0 = static_cast<uint32_t>(first);
+          element.value1 = static_cast<uint32_t>(static_cast<int64_t>(first) +
+                                                 static_cast<int64_t>(element.count - 1) * slope);
+          value = element.value1;
+        } else if (literal) {
           element.kind = kElemSamples;
           element.count = std::min<uint32_t>(1 + rng_() % 2, budget);
           element.value0 = random_value(job.value_int);
@@ -632,9 +929,11 @@ class Bench {
         const unsigned __int128 end = static_cast<unsigned __int128>(time) +
             static_cast<unsigned __int128>(element.count) * step;
         if (end > ~0ull) break;
+        ++serial_;
         for (uint32_t i = 0; i < element.count; ++i) {
-          const uint32_t sample_value = (literal && i == 1) ? element.value1 : element.value0;
-          samples.push_back({time, step, sample_value, quality});
+          uint32_t sample_value = (literal && i == 1) ? element.value1 : element.value0;
+          if (linear) sample_value = static_cast<uint32_t>(static_cast<int64_t>(first) + static_cast<int64_t>(i) * slope);
+          samples.push_back({time, step, sample_value, quality, linear, serial_});
           time += step;
         }
         budget -= element.count;
@@ -647,6 +946,15 @@ class Bench {
       elements.push_back(end);
       block_samples.push_back(samples);
     }
+  }
+
+  uint32_t sample_bound(const std::vector<std::vector<Sample>>& block_samples) {
+    if (block_samples.empty()) return static_cast<uint32_t>(rng_());
+    const auto& samples = block_samples[rng_() % block_samples.size()];
+    if (samples.empty()) return static_cast<uint32_t>(rng_());
+    const int64_t value = static_cast<int32_t>(samples[rng_() % samples.size()].value);
+    const int64_t bound = value + static_cast<int64_t>(rng_() % 5) - 2;
+    return static_cast<uint32_t>(std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, bound)));
   }
 
   uint64_t random_time_bound(const std::vector<std::vector<Sample>>& block_samples) {
@@ -682,6 +990,11 @@ class Bench {
         uint64_t noise = rng_() << 32;
         term.low = noise | random_value(job.value_int);
         term.high = (rng_() << 32) | random_value(job.value_int);
+        // integer bounds on and beside the samples, so value edges fall inside linear segments
+        if (job.value_int && rng_() % 2) {
+          term.low = (rng_() << 32) | sample_bound(block_samples);
+          term.high = (rng_() << 32) | sample_bound(block_samples);
+        }
         if (rng_() % 3) {
           const uint32_t low = static_cast<uint32_t>(term.low), high = static_cast<uint32_t>(term.high);
           if (mcs::value_key(job.value_int, low) > mcs::value_key(job.value_int, high)) {
@@ -729,6 +1042,87 @@ class Bench {
     return edges.size() + (bucket_edge ? 2 * (edges.size() + 1) : 0);
   }
 
+  // term edges and bucket edges inside a linear element, at most one division each
+  uint64_t linear_edges_inside(const mcs::Job& job, const Element& element) {
+    const uint64_t last = element.time + (element.count - 1) * element.step;
+    std::set<uint64_t> edges;
+    for (unsigned t = 0; t < job.term_count; ++t) {
+      const mcs::Term& term = job.terms[t];
+      if (term.kind != mcs::kTermTime) continue;
+      if (term.low > element.time && term.low <= last) edges.insert(term.low);
+      if (term.high != ~0ull && term.high + 1 > element.time && term.high + 1 <= last) {
+        edges.insert(term.high + 1);
+      }
+    }
+    return edges.size() + bucket_position(job, last) - bucket_position(job, element.time);
+  }
+
+  // every piece of a predicate word covers the next samples of its block with their match,
+  // values and bucket position
+  void take_word() {
+    ++words_checked_;
+    const unsigned valid = top_->piece_valid_o;
+    if (top_->pred_block_end_o) {
+      check(valid == 0, "block end word with a piece", valid);
+      const bool at_end = !words_.empty() && words_.front().end;
+      check(at_end, "block end before the block's last sample", words_.size());
+      if (at_end) words_.pop_front();
+      return;
+    }
+    check((valid & 1) != 0, "word without a first piece", valid);
+    for (int p = 0; p < 2; ++p) {
+      if (((valid >> p) & 1) == 0) continue;
+      const uint64_t time = p ? top_->piece1_time_o : top_->piece0_time_o;
+      const uint64_t step = p ? top_->piece1_step_o : top_->piece0_step_o;
+      const uint32_t count = p ? top_->piece1_count_o : top_->piece0_count_o;
+      const uint32_t value = p ? top_->piece1_value_o : top_->piece0_value_o;
+      const uint32_t last_value = p ? top_->piece1_last_o : top_->piece0_last_o;
+      const uint64_t sum = p ? top_->piece1_sum_o : top_->piece0_sum_o;
+      const uint32_t position = p ? top_->piece1_pos_o : top_->piece0_pos_o;
+      const bool match = (top_->piece_match_o >> p) & 1;
+      const bool linear = (top_->piece_linear_o >> p) & 1;
+      check(count > 0, "piece of no samples", time);
+      bool times = true, matches = true, kinds = true, one_element = true, values = true, positions = true;
+      bool inside = true;
+      WordSample first, last;
+      for (uint32_t j = 0; j < count; ++j) {
+        if (words_.empty() || words_.front().end) {
+          inside = false;
+          break;
+        }
+        const WordSample sample = words_.front();
+        words_.pop_front();
+        if (j == 0) first = sample;
+        last = sample;
+        times &= sample.time == time + j * step && sample.step == step;
+        matches &= sample.match == match;
+        kinds &= sample.linear == linear;
+        one_element &= sample.element == first.element;
+        values &= linear || sample.value == value;
+        positions &= !match || sample.position == position;
+      }
+      ++pieces_checked_;
+      if (linear) ++linear_pieces_checked_;
+      check(inside, "piece runs past its block", time);
+      check(times, "piece sample times", time);
+      check(matches, "piece sample matches", time);
+      check(kinds, "piece kind", linear);
+      check(one_element, "piece spans two elements", time);
+      check(values, "piece sample values", value);
+      check(positions, "matching piece bucket position", position);
+      if (linear) {
+        const uint64_t want_sum = static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(first.value)) +
+                                                        static_cast<int32_t>(last.value)) & kSumMask;
+        check(value == first.value, "linear piece first value", value);
+        check(last_value == last.value, "linear piece last value", last_value);
+        check(sum == want_sum, "linear piece value sum", sum);
+      } else {
+        check(last_value == value, "flat piece last value", last_value);
+        check(sum == (static_cast<uint64_t>(value) << 1), "flat piece value sum", sum);
+      }
+    }
+  }
+
   void set_wide(VlWide<16>& wide, int index, uint64_t value) {
     wide[2 * index] = static_cast<uint32_t>(value);
     wide[2 * index + 1] = static_cast<uint32_t>(value >> 32);
@@ -761,6 +1155,8 @@ class Bench {
     top_->elem_count_i = element.count;
     top_->elem_value0_i = element.value0;
     top_->elem_value1_i = element.value1;
+    top_->elem_slope_i = static_cast<uint32_t>(element.slope);
+    top_->elem_crossing_i = element.crossing;
     top_->elem_time_i = element.time;
     top_->elem_step_i = element.step;
     top_->elem_quality_i = element.quality;
@@ -915,6 +1311,7 @@ class Bench {
         abort_cycles = 1 + static_cast<int>(rng_() % 60);
         records.clear();
         summaries.clear();
+        words_.clear();
       }
       top_->abort_i = aborting;
       if (!presenting && elements_left && !aborting) {
@@ -936,6 +1333,8 @@ class Bench {
         }
         ++abort_age;
       }
+
+      if (top_->pred_take_o && !aborting) take_word();
 
       bool progress = false;
       observe_other(top_->other_req_ready_o);
@@ -988,6 +1387,7 @@ class Bench {
     }
     total_divisions_ += divisions;
     check(records.empty() && summaries.empty(), "results left over", records.size());
+    check(words_.empty(), "samples left without a predicate word", words_.size());
     check(divisions <= division_bound, "more divisions than edges inside runs", divisions);
     if (division_bound == 0) check(divisions == 0, "division without an edge inside a run", divisions);
     if (throughput) {
@@ -1005,14 +1405,25 @@ class Bench {
         block_position = position;
         block_open = true;
       }
+      // a linear segment that crosses c value edges may take max(1, c) cycles
+      const std::vector<int64_t> value_edge_list = value_edges(job);
+      uint64_t cost = 0;
+      uint64_t crossed = 0;
+      for (const Element& element : elements) {
+        const int c = element.kind == kElemLinear ? crossings(value_edge_list, element) : 0;
+        cost += std::max(1, c);
+        crossed += c > 0;
+      }
       const uint64_t span = last_accept - first_accept + 1;
       const double rate = static_cast<double>(next) / static_cast<double>(span);
       check(elements.size() >= kMinRateElements, "throughput job too short to measure", elements.size());
       check(next == elements.size(), "throughput job left elements unaccepted", next);
-      if (edges == 0) check(rate >= kMinElementRate, "element rate below 0.99 per cycle", span);
-      check(span <= elements.size() + edges + 16, "one element per cycle and one cycle per edge", span);
-      std::printf("throughput job: %zu of %zu elements and %llu bucket edges in %llu cycles, %.4f per cycle\n",
-                  next, elements.size(), static_cast<unsigned long long>(edges),
+      if (edges == 0 && cost == elements.size()) check(rate >= kMinElementRate, "element rate below 0.99 per cycle", span);
+      check(span <= cost + edges + 16, "max(1, c) cycles per element and one cycle per edge", span);
+      std::printf("throughput job: %zu of %zu elements (%llu crossing, %llu element cycles due) and %llu bucket "
+                  "edges in %llu cycles, %.4f per cycle\n",
+                  next, elements.size(), static_cast<unsigned long long>(crossed),
+                  static_cast<unsigned long long>(cost), static_cast<unsigned long long>(edges),
                   static_cast<unsigned long long>(span), rate);
     }
   }
@@ -1038,6 +1449,11 @@ class Bench {
   uint64_t summaries_checked_ = 0;
   uint64_t partials_checked_ = 0;
   bool slow_summaries_ = false;
+  uint64_t serial_ = 0;
+  std::deque<WordSample> words_;
+  uint64_t words_checked_ = 0;
+  uint64_t pieces_checked_ = 0;
+  uint64_t linear_pieces_checked_ = 0;
 
  public:
   bool aligned_buckets_ = false;
@@ -1075,6 +1491,11 @@ int main(int argc, char** argv) {
     bench.bucket_job(which, false);
   }
   bench.abort_open_jobs();
+  for (int which = 0; which < 8; ++which) {
+    bench.linear_job(which, false);
+    bench.linear_job(which, true);
+  }
+  bench.linear_throughput_job();
   for (int job = 0; job < jobs && bench.failed() <= kFailureLimit; ++job) {
     switch (plan() % 8) {
       case 0: bench.random_job(false, 1 + plan() % 40); break;

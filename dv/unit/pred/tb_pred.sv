@@ -22,6 +22,8 @@ module tb_pred
   input  logic [  SampleCountWidth-1:0]                elem_count_i,
   input  logic [        ValueWidth-1:0]                elem_value0_i,
   input  logic [        ValueWidth-1:0]                elem_value1_i,
+  input  logic [        ValueWidth-1:0]                elem_slope_i,
+  input  logic                                         elem_crossing_i,
   input  logic [         TimeWidth-1:0]                elem_time_i,
   input  logic [         TimeWidth-1:0]                elem_step_i,
   input  logic [      QualityWidth-1:0]                elem_quality_i,
@@ -30,6 +32,25 @@ module tb_pred
   input  logic [  BucketCountWidth-1:0]                elem_bucket_pos_i,
   input  logic [   BucketEdgeWidth-1:0]                elem_bucket_edge_i,
   output logic                                         elem_ready_o,
+  output logic                                         pred_take_o,
+  output logic                                         pred_block_end_o,
+  output logic [                   1:0]                piece_valid_o,
+  output logic [                   1:0]                piece_match_o,
+  output logic [                   1:0]                piece_linear_o,
+  output logic [         TimeWidth-1:0]                piece0_time_o,
+  output logic [         TimeWidth-1:0]                piece1_time_o,
+  output logic [         TimeWidth-1:0]                piece0_step_o,
+  output logic [         TimeWidth-1:0]                piece1_step_o,
+  output logic [  SampleCountWidth-1:0]                piece0_count_o,
+  output logic [  SampleCountWidth-1:0]                piece1_count_o,
+  output logic [        ValueWidth-1:0]                piece0_value_o,
+  output logic [        ValueWidth-1:0]                piece1_value_o,
+  output logic [        ValueWidth-1:0]                piece0_last_o,
+  output logic [        ValueWidth-1:0]                piece1_last_o,
+  output logic [          ValueWidth:0]                piece0_sum_o,
+  output logic [          ValueWidth:0]                piece1_sum_o,
+  output logic [  BucketCountWidth-1:0]                piece0_pos_o,
+  output logic [  BucketCountWidth-1:0]                piece1_pos_o,
   input  logic                                         other_req_valid_i,
   input  logic [         TimeWidth-1:0]                other_dividend_i,
   input  logic [         TimeWidth-1:0]                other_divisor_i,
@@ -118,6 +139,8 @@ module tb_pred
     elem.count = elem_count_i;
     elem.value0 = elem_value0_i;
     elem.value1 = elem_value1_i;
+    elem.slope = elem_slope_i;
+    elem.crossing = elem_crossing_i;
     elem.time_start = elem_time_i;
     elem.step = elem_step_i;
     elem.quality = elem_quality_i;
@@ -128,25 +151,50 @@ module tb_pred
   end
 
   mcs_pred_lane u_pred_lane (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .job_i          (job),
-    .job_start_i    (job_start_i),
-    .abort_i        (abort_i),
-    .elem_valid_i   (elem_valid_i),
-    .elem_i         (elem),
-    .elem_ready_o   (elem_ready_o),
-    .div_req_valid_o(div_req_valid[0]),
-    .div_dividend_o (div_dividend[0]),
-    .div_divisor_o  (div_divisor[0]),
-    .div_req_ready_i(div_req_ready[0]),
-    .div_rsp_valid_i(div_rsp_valid[0]),
-    .div_quotient_i (div_quotient_o),
-    .div_remainder_i(div_remainder_o),
-    .out_valid_o    (pred_valid),
-    .out_o          (pred_out),
-    .out_ready_i    (pred_ready)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_i             (job),
+    .job_start_i       (job_start_i),
+    .abort_i           (abort_i),
+    .elem_valid_i      (elem_valid_i),
+    .elem_i            (elem),
+    .elem_ready_o      (elem_ready_o),
+    .value_edge_o      (),
+    .value_edge_valid_o(),
+    .div_req_valid_o   (div_req_valid[0]),
+    .div_dividend_o    (div_dividend[0]),
+    .div_divisor_o     (div_divisor[0]),
+    .div_req_ready_i   (div_req_ready[0]),
+    .div_rsp_valid_i   (div_rsp_valid[0]),
+    .div_quotient_i    (div_quotient_o),
+    .div_remainder_i   (div_remainder_o),
+    .out_valid_o       (pred_valid),
+    .out_o             (pred_out),
+    .out_ready_i       (pred_ready)
   );
+
+  // predicate words, checked against the samples before any later unit
+  assign pred_take_o = pred_valid & pred_ready;
+  assign pred_block_end_o = pred_out.block_end;
+  for (genvar p = 0; p < 2; p++) begin : g_piece
+    assign piece_valid_o[p]  = pred_out.piece[p].valid;
+    assign piece_match_o[p]  = pred_out.piece[p].match;
+    assign piece_linear_o[p] = pred_out.piece[p].linear;
+  end
+  assign piece0_time_o = pred_out.piece[0].time_start;
+  assign piece1_time_o = pred_out.piece[1].time_start;
+  assign piece0_step_o = pred_out.piece[0].step;
+  assign piece1_step_o = pred_out.piece[1].step;
+  assign piece0_count_o = pred_out.piece[0].count;
+  assign piece1_count_o = pred_out.piece[1].count;
+  assign piece0_value_o = pred_out.piece[0].value;
+  assign piece1_value_o = pred_out.piece[1].value;
+  assign piece0_last_o = pred_out.piece[0].value_last;
+  assign piece1_last_o = pred_out.piece[1].value_last;
+  assign piece0_sum_o = pred_out.piece[0].value_sum;
+  assign piece1_sum_o = pred_out.piece[1].value_sum;
+  assign piece0_pos_o = pred_out.piece[0].bucket_pos;
+  assign piece1_pos_o = pred_out.piece[1].bucket_pos;
 
   assign div_req_valid[1] = other_req_valid_i;
   assign div_dividend[1] = other_dividend_i;
