@@ -665,7 +665,8 @@ It is legal only in blocks whose value type is signed 32-bit integer. Its slope
 has the limits of a run's count. With current value ``v`` and current
 timestamp ``t``, sample ``k`` (``k`` from 1 to ``n``) has the value
 ``v + k * s`` at timestamp ``t + (k - 1) * step``. The values are exact
-integers in signed arithmetic, without the 32-bit wrap of value deltas. After
+integers in signed arithmetic, without the 32-bit wrap of value deltas, with
+``v`` and the header's minimum and maximum read as signed 32-bit numbers. After
 the segment the current value is ``v + n * s`` and the timestamp has advanced
 by ``n * step``. A zero slope is legal and gives the same samples as a run
 with a zero delta. The segment is one element at the offset of its tag.
