@@ -21,10 +21,12 @@ Piece span
 ----------
 
 ``mcs_piece_span`` is a five-stage elastic pipeline whose last stage is the
-output register. Each 64-bit add is split into two 32-bit halves in
-consecutive stages, with the carry of the lower half registered between
-them. Stage M holds one copy of ``count`` for each digit of the step, which
-keeps the fan-out of each count bit low.
+output register. It forms the span, the start less one step and the end of
+both pieces of a word, because the second piece can be a linear piece of any
+count. Each 64-bit add is split into two 32-bit halves in consecutive stages,
+with the carry of the lower half registered between them. Stage M holds one
+copy of each piece's ``count`` for each digit of the step, which keeps the
+fan-out of each count bit low.
 
 .. list-table::
    :header-rows: 1
@@ -32,18 +34,15 @@ keeps the fan-out of each count bit low.
    * - Stage
      - Work
    * - M
-     - eight 16x8 partial products of ``count * step`` for ``piece[0]``, one
+     - eight 16x8 partial products of ``count * step`` for each piece, one
        for each 16-bit digit of the step and each byte of the count
    * - S
-     - the partial products placed as four operands and compressed to two,
-       lower halves of their sum, of
-       ``time_start - step`` for ``piece[0]`` and of ``time_start + step``
-       for ``piece[1]``
+     - each piece's partial products placed as four operands and compressed
+       to two, lower halves of their sum and of ``time_start - step``
    * - E
-     - upper halves of the three, lower half of ``time_start + span0`` for
-       ``piece[0]``
+     - upper halves of both, lower half of ``time_start + span``
    * - F
-     - upper half of ``time_start + span0``
+     - upper half of ``time_start + span``
    * - O
      - output register
 
@@ -54,14 +53,12 @@ keeps the fan-out of each count bit low.
      - Contents
    * - ``word``
      - the predicate word
-   * - ``span0``
-     - ``count * step`` of ``piece[0]``
-   * - ``before0``
-     - ``time_start - step`` of ``piece[0]``
-   * - ``stop0``
-     - ``time_start + span0`` of ``piece[0]``, the time after its last sample
-   * - ``stop1``
-     - ``time_start + step`` of ``piece[1]``, which always holds one sample
+   * - ``span0``, ``span1``
+     - ``count * step`` of ``piece[0]`` and ``piece[1]``
+   * - ``before0``, ``before1``
+     - ``time_start - step`` of each piece
+   * - ``stop0``, ``stop1``
+     - ``time_start + span`` of each piece, the time after its last sample
 
 Interval builder
 ----------------
@@ -75,7 +72,9 @@ time, sample count, ``at_first``) and a flag that the block has had a sample.
 It walks the two pieces in order. A matching piece opens an interval when
 none is open, with ``at_first`` set when no earlier sample of the block was
 seen, and then adds its count and moves the end. A piece that does not match
-closes the open interval. At most one interval closes per sample word.
+closes the open interval. At most one interval closes per word. A linear
+piece joins like a run piece, because only its count, its first timestamp and
+its end enter the interval.
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +97,9 @@ Aggregate lane
 --------------
 
 The aggregate lane accumulates over the matching pieces of a block and sends
-one ``summary_t`` at ``block_end``.
+one ``summary_t`` at ``block_end``. A word holds up to two pieces, either a
+run or sample piece followed by a sample or two linear pieces, and both are
+taken in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -120,36 +121,103 @@ one ``summary_t`` at ``block_end``.
      - last matching sample, at ``time_start + (count - 1) * step`` of its
        piece
    * - ``sum``, ``sum_overflow``
-     - signed sum of ``value * count`` with a sticky flag for a signed 64-bit
-       overflow, both zero in binary32 jobs
+     - signed sum of the matching values with a flag for a sum outside the
+       signed 64-bit range, both zero in binary32 jobs
 
 Every field but ``status`` and ``offset`` is zero when no sample of the block
 matched. Time in range wraps modulo 2^64.
 
-The aggregate lane has three stages. The first forms the signed product
-``value * count`` of ``piece[0]`` as two 16x16 products, one for each half of
-the value, with the value of ``piece[1]`` added into the lower product's
-adder tree. It also picks the lower and higher of the two pieces by key,
-keeping ``piece[0]`` on equal keys, finds the pair's first and last sample
-(``before0 + span0`` for ``piece[0]``), and zeroes every operand of a piece
-that does not match. The second sums the pair's count and its signed total
-from the two products. The pair's time in range and its last sample time are
-64-bit adds split over the first two stages, the lower halves in the first
-with their carries registered. The third adds the pair into the block
-accumulators and replaces the minimum or maximum only on a strictly lower or
-higher key, so the earliest sample keeps a tie across words too.
+A matching piece of ``n`` samples from time ``t`` with step ``s`` contributes
+as follows. A run or sample piece holds the value ``v`` in every sample. A
+linear piece runs from its first value ``a`` (``value``) to its last value
+``b`` (``value_last``) and carries ``a + b`` in ``value_sum``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Run or sample piece
+     - Linear piece
+   * - count
+     - ``n``
+     - ``n``
+   * - time in range
+     - ``n * s``
+     - ``n * s``
+   * - minimum
+     - ``v``
+     - the lower of ``a`` and ``b`` in signed order
+   * - maximum
+     - ``v``
+     - the higher of ``a`` and ``b`` in signed order
+   * - first sample
+     - ``v`` at ``t``
+     - ``a`` at ``t``
+   * - last sample
+     - ``v`` at ``t + (n - 1) * s``
+     - ``b`` at ``t + (n - 1) * s``
+   * - sum
+     - ``n * v``
+     - ``(n * (a + b)) / 2``
+
+Linear pieces occur only in integer jobs. A rising piece holds its minimum in
+its first sample and its maximum in its last, and a falling piece the
+reverse, so the earliest sample holding each extreme of a piece is the one
+named in the table. Both ends are equal for a flat piece or a piece of one
+sample. The summary and the partials keep values but no times of the
+extremes, so the tie rule only decides between pieces, where the strict
+compares below keep the earlier piece. ``n * (a + b)`` is even and below 2^48
+in magnitude, and it is halved only after the multiply.
+
+As a word enters, the multiplier operands of each piece are registered: the
+count, zero for a piece that does not match, and a 33-bit signed term, which
+is ``value_sum`` for a linear piece and twice ``value`` otherwise. Every piece
+then adds ``count * term / 2``. The job's value type and bucket count are
+copied into flops every cycle. The job is stable from ``job_start``, and no
+word reaches the first stage before the next cycle, so the copies are always
+current and the key compares do not start at the job port.
+
+The lane has three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - ``count * term`` of each piece as two products, the count by the lower
+       16 bits of the term and by its signed upper 17 bits; the ends of each
+       linear piece ordered by key; every end of ``piece[1]`` compared with
+       every end of ``piece[0]`` in parallel, and the pair's minimum and
+       maximum chosen from those compares, ``piece[0]`` winning on equal
+       keys; the pair's first sample; lower halves of the pair's time in
+       range (``span0 + span1``) and of its last sample time
+       (``before + span`` of its last matching piece)
+   * - B
+     - the four products summed into the pair's doubled sum, the pair's
+       count, upper halves of the two time adds
+   * - F
+     - the pair added into the block accumulators, the minimum or maximum
+       replaced only on a strictly lower or higher key, so the earliest
+       sample keeps a tie across words too
 
 The time in range of the block and of the open partial is kept as two 32-bit
 halves. The carry out of the lower half is registered and joins the upper
 half at the next update, and the summary or partial adds any carry still
-held as it is loaded.
+held as it is loaded. The block sum is split the same way, with a 34-bit
+upper half whose two guard bits take the place of a sticky overflow flag.
+The summary sets ``sum_overflow`` when bits 65 to 63 of the exact block sum
+differ. A block of at most 65,535 samples never sets it.
 
 Bucket partials
 ---------------
 
 The aggregate lane keeps one open partial: position, count, time in range,
-minimum and maximum. The matching pieces of one word share a position, which
-the first stage takes from the first matching piece and checks against
+minimum and maximum. A partial takes the same count, time in range, minimum
+and maximum of each piece as the summary. The matching pieces of one word
+share a position, because the predicate lane sends a word in two when a
+bucket edge falls inside either piece or between them. The first stage takes
+the position from the first matching piece and checks it against
 ``1 <= position <= bucket_count``. In the third stage a word with a matching
 piece at such a position folds into the open partial when the positions are
 equal, with the same strict key compares as the summary. Otherwise the open
@@ -218,10 +286,22 @@ are taken and dropped.
 Assumptions
 -----------
 
-The units rely on the predicate lane for two properties, which the span
-stage checks with assertions. A valid ``piece[1]`` holds exactly one sample, and a word
-with ``block_end`` carries no valid piece. A block holds at most 65,535
-samples, so counts fit 17 bits and a block sum cannot overflow.
+The units rely on the predicate lane and the span stage for these properties,
+each checked by an assertion:
+
+- a word with ``block_end`` carries no valid piece;
+- a valid piece holds at least one sample, and ``span`` and ``before`` are
+  ``count * step`` and ``time_start - step`` of it, ``stop`` their sum;
+- the matching pieces of a word share a bucket position;
+- a linear piece belongs to an integer job, its ``value_sum`` is
+  ``value + value_last``, and a piece of one sample has equal ends.
+
+A block holds at most 65,535 samples, so counts fit 17 bits and a block sum
+cannot overflow.
 
 Both units are verified with the predicate lane in ``dv/unit/pred``, which the
-predicate chapter describes.
+predicate chapter describes. The aggregate lane also has its own testbench,
+``unit-agg_lane``, which drives span words of runs, samples and linear pieces
+with random backpressure and flushes, and compares every summary and partial
+with a sample-by-sample computation of the interface specification's rules.
+It also checks that words of two linear pieces are taken at one per cycle.
