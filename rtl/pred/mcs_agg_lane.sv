@@ -9,7 +9,7 @@ module mcs_agg_lane
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
-  // only the value type of the job is read
+  // only the value type and the bucket count of the job are read
   /* verilator lint_off UNUSEDSIGNAL */
   input  job_t       job_i,
   /* verilator lint_on UNUSEDSIGNAL */
