@@ -11,8 +11,8 @@ the divider port ``mcs_div_port``. The lane also keeps the bucket cursor of
 the current block, cuts matching pieces at bucket edges and tags every piece
 with its bucket position.
 
-``mcs_pred_lane`` contains three modules and no logic of its own beyond the
-flush that an abort or a job start raises:
+``mcs_pred_lane`` contains the modules below and no logic of its own beyond
+the flush that an abort or a job start raises and the element handshake:
 
 .. list-table::
    :header-rows: 1
@@ -21,11 +21,22 @@ flush that an abort or a job start raises:
      - Contents
    * - ``mcs_pred_setup``
      - registered term bounds, edges and their sort, product masks
+   * - ``mcs_ramp_split``
+     - the ramp splitter and its crossing divider, ahead of stage A
    * - ``mcs_pred_eval``
-     - pipeline stages A to C and the element handshake
+     - pipeline stages A to C
    * - ``mcs_piece_walk``
-     - stage D with the split decision, the piece walk and its divisions, the
-       bucket cursor with the cuts by addition, and the output word
+     - stage D with the split decision, the piece walk, its divisions and the
+       values of cut linear pieces
+   * - ``mcs_bucket_cut``
+     - the bucket cursor, the registered compares against its high bounds and
+       the cuts by addition, inside ``mcs_piece_walk``
+   * - ``mcs_piece_word``
+     - the output word and its register, inside ``mcs_piece_walk``
+
+The walk holds the control of stage D. ``mcs_bucket_cut`` and
+``mcs_piece_word`` hold no state machine and follow strobes that the walk
+decodes from its state, so the three share one state register.
 
 Job setup
 ---------
@@ -74,10 +85,20 @@ Pipeline
 
 The lane is a four-stage elastic pipeline followed by a registered output.
 Each stage holds one element and advances when the stage after it is empty or
-advancing, so elements without a split pass at one per cycle. Stages A to C
-lie in ``mcs_pred_eval`` and hand stage C's element, match bits, term hits,
+advancing, so elements without a split pass at one per cycle. Stage A takes
+the splitter's ``split_word_t``, which the splitter drives combinationally on
+its pass-through, into registers before any logic. Stages A to C lie in
+``mcs_pred_eval`` and hand stage C's element, pieces, match bits, term hits,
 second sample time, ``t_last`` and edge compares to ``mcs_piece_walk``, which
 holds stage D and returns its ready.
+
+Stage A sees a linear word as a run over its first piece: ``time_start``,
+``count`` and ``value0`` are taken from ``piece[0]``, and ``value1`` and the
+second sample time from ``piece[1]``. The value terms of each piece are
+evaluated once, at its first value, because no value term changes inside a
+piece. Quality terms use the element's quality, and time terms are evaluated
+at each piece's first sample. ``t_last`` is the last sample of the word, in
+``piece[1]`` when the word has two pieces.
 
 .. list-table::
    :header-rows: 1
@@ -119,12 +140,45 @@ The output word depends on the element kind:
    * - ``ElemSamples`` whose second sample is at or above the high bound
      - a word with ``piece[0]`` for ``value0``, then a word with ``piece[0]``
        for ``value1``
+   * - ``ElemLinear`` without an edge inside
+     - the splitter's pieces in ``piece[0]`` and ``piece[1]``, each with its
+       match
+   * - ``ElemLinear`` with an edge inside, or matching with ``t_last`` at or
+       above the high bound
+     - one word per piece, each with ``piece[0]`` only
+   * - ``ElemLinear`` whose second piece starts at or above the high bound
+     - a word with the first piece, then a word with the second
    * - ``ElemEnd``
      - ``block_end`` set, ``status`` and ``offset`` copied, no piece valid
 
-A run has an edge inside when some valid edge ``e`` satisfies
+A run or linear word has an edge inside when some valid edge ``e`` satisfies
 ``time_start < e <= t_last``. Adjacent pieces of one run can have the same
 match value. Every piece carries the cursor's position in ``bucket_pos``.
+
+The value fields of a piece depend on its kind:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - ``linear``
+     - ``value``
+     - ``value_last``
+     - ``value_sum``
+   * - run or literal sample
+     - 0
+     - the sample value
+     - ``value``
+     - ``2 * value``, 33 bits (``{value, 1'b0}``)
+   * - linear
+     - 1
+     - first sample
+     - last sample
+     - first plus last, 33-bit signed
+
+A run or sample piece carries ``value_sum`` as twice its value, so every
+piece adds ``count * value_sum / 2`` to an integer sum. For binary32 jobs the
+field is the pattern shifted left and has no meaning.
 
 Piece walk
 ----------
@@ -152,6 +206,20 @@ these steps:
    and the next piece starts at ``start + count * step``. After a cut at a
    bucket edge the cursor steps, and the cuts by addition below take over
    while the rest of the piece still reaches the next bucket edge.
+
+The walk takes a linear word as it takes a run, first piece then second,
+each with its own value-term hits. A time-term edge or a bucket edge strictly
+inside a linear piece is found with the same division. The quotient is the
+cut piece's count less one, so the walk multiplies it by the slope (two
+16 x 16 products, summed in the next cycle, wrapping to 32 bits like the
+samples) while the span is formed, and adds the result to the piece's first
+value to give its last. The next piece starts at that last value plus the
+slope. The last piece of a linear piece takes the last value the splitter
+gave it. The sum of first and last is formed in the output stage, so every
+linear piece the walk sends carries its own ends and ``a + b``. A linear
+piece takes no part in the cuts by addition below, because a bucket there
+holds a varying count whose values would need a multiply per cycle. Each
+further bucket edge inside a matching linear piece costs one more division.
 
 A cut takes 22 cycles when the divider is free and the quotient is below
 2^8, and 31 cycles for a larger quotient. Edges that fall between the
@@ -230,8 +298,10 @@ needs no carry in.
 Abort and job start
 -------------------
 
-``abort_i`` and ``job_start_i`` clear every stage, the walk and the output
-word, and the next element loads the cursor. ``job_start_i`` also drops the
+``abort_i`` and ``job_start_i`` clear the splitter's queue and its
+divisions in flight, every stage, the walk and the output word, and the next
+element loads the cursor. The lane has no other flush. A watchdog timeout
+leaves as the block's end element in order. ``job_start_i`` also drops the
 kept ``width / step``. While ``abort_i`` is high, elements are accepted and
 dropped. A division
 granted before the flush still returns a response, so the lane marks it and
@@ -353,6 +423,10 @@ Predicate lane ports
    * - ``elem_valid_i``, ``elem_i``, ``elem_ready_o``
      - in, in, out
      - elements from the decode lane
+   * - ``value_edge_o``, ``value_edge_valid_o``
+     - out
+     - the job's value edges from the setup stage's registers, for the decode
+       lane's crossing mark
    * - ``div_req_valid_o``, ``div_dividend_o``, ``div_divisor_o``,
        ``div_req_ready_i``
      - out, out, out, in
@@ -422,10 +496,35 @@ checks that a job makes no more divisions than there are distinct term edges
 inside its runs plus two for each piece they leave in a run that crosses a
 bucket edge, none when no edge is inside, and that a job of 16,004
 elements without edges and with ready outputs is taken whole at 0.99 elements
-per cycle or more (16,007 cycles are measured). A second such job has 1,024
+per cycle or more (16,004 cycles are measured). A second such job has 1,024
 buckets of 300 samples whose edges all fall between runs, and must take no
-more than one cycle per element and one per edge crossed, plus 16 (16,168
-cycles are measured for 16,004 elements and 159 edges). While ``abort_i`` is high, no
+more than one cycle per element and one per edge crossed, plus 16 (16,153
+cycles are measured for 16,004 elements and 159 edges).
+
+Integer jobs also carry linear segments. Random ones take a third of the
+non-literal elements, with slopes of 0, 1, up to 100, up to 100,000 and up to
+the largest that keeps every sample in range, of either sign, and half of
+their value bounds lie on or beside sample values so that edges fall inside
+segments. The testbench sets each segment's ``crossing`` mark from its own
+list of value edges. Directed linear jobs, each once without buckets and once
+with buckets that cut the segments, cover a falling segment cut at two edges,
+a word whose second piece holds six samples, a bucket edge between the two
+pieces of a word, two samples that jump three edges with two value bands,
+time-term edges and bucket edges inside long matching pieces with a negated
+term, a value cut, a time edge and a bucket edge at the same sample, segments
+at both ends of the signed range with an edge at 2^31, and one segment cut
+six times. Every predicate word is also checked against the expanded samples
+before it reaches the later units: each piece must cover the next samples of
+its block, all with its match, its step and times, one element only and, when
+it matches, its bucket position. A linear piece must carry its first and last
+sample and their sum, and any other piece its value, the same value as last
+and twice it as sum. A job may make at most one division per term edge and
+per bucket edge inside each linear segment. A job of 16,004 linear segments
+of three or four samples, one in eight crossing one or two edges, with ready
+outputs must take no more than ``max(1, c)`` cycles per segment that crosses
+``c`` edges, plus 16 (16,515 cycles are measured against 16,515 due).
+
+While ``abort_i`` is high, no
 record or summary may be valid after the first cycle, which is the one cycle
 the output registers take to clear. A job that runs past a cycle limit set by
 its elements and edges fails, so a design that repeats outputs cannot keep
@@ -450,11 +549,12 @@ the run going.
      - 586,118
      - 0
    * - ``make unit-pred``
-     - seed 1, 426 jobs (400 of them random), 79 aborted, 26,268 partials
-       compared
-     - 294,431
+     - seed 1, 443 jobs (400 of them random), 84 aborted, 24,003 partials
+       compared, 88,732 predicate words with 26,995 linear pieces
+     - 1,365,787
      - 0
    * - ``unit-pred`` binary
-     - seeds 1 to 30, 1,500 jobs each
-     - 802,531 to 1,008,795 per seed
+     - seeds 1 to 30, 1,500 jobs each, 32,662 to 40,650 linear pieces per
+       seed
+     - 2,730,943 to 3,263,918 per seed
      - 0
