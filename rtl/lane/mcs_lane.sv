@@ -45,15 +45,31 @@ module mcs_lane
   // all elements of a block carry the same bucket fields, so these wait in a queue of
   // their own, one entry per block, and the element queue stays small enough for flops
   localparam int unsigned BucketDepth = 4;
-  localparam int unsigned BucketBits = BucketCountWidth + BucketEdgeWidth;
-  localparam int unsigned BodyBits = $bits(elem_t) - BucketBits;
 
   typedef struct packed {
     logic [BucketCountWidth-1:0] pos;
     logic [BucketEdgeWidth-1:0]  bucket_edge;
   } bucket_t;
 
-  typedef logic [BodyBits-1:0] elem_body_t;
+  typedef struct packed {
+    status_e status;
+    logic [OffsetWidth-1:0] offset;
+  } end_info_t;
+
+  // Only an end element has a status and offset, and it has no slope, so both share one
+  // field in the queue. The queue's 16 padded entries then stay within the 4,096 bits that
+  // synthesis keeps in flops.
+  typedef struct packed {
+    elem_kind_e kind;
+    logic [SampleCountWidth-1:0] count;
+    logic [ValueWidth-1:0] value0;
+    logic [ValueWidth-1:0] value1;
+    logic [ValueWidth-1:0] slope_or_end;
+    logic crossing;
+    logic [TimeWidth-1:0] time_start;
+    logic [TimeWidth-1:0] step;
+    logic [QualityWidth-1:0] quality;
+  } elem_body_t;
 
   typedef enum logic [1:0] {
     PhaseIdle,
@@ -128,6 +144,8 @@ module mcs_lane
   logic elem_push_ready;
   logic [ElemLevelWidth-1:0] elem_level;
   elem_body_t elem_body;
+  elem_body_t push_body;
+  end_info_t elem_end_info;
   logic elem_take;
 
   logic bucket_push_ready;
@@ -442,6 +460,19 @@ module mcs_lane
   assign elem_push = (decode_elem_valid && phase_q == PhaseDecode && !flush) || end_push;
   assign elem_push_data = end_push ? end_elem : decode_elem;
 
+  always_comb begin
+    push_body.kind = elem_push_data.kind;
+    push_body.count = elem_push_data.count;
+    push_body.value0 = elem_push_data.value0;
+    push_body.value1 = elem_push_data.value1;
+    push_body.slope_or_end = (elem_push_data.kind == ElemEnd) ?
+        ValueWidth'({elem_push_data.status, elem_push_data.offset}) : elem_push_data.slope;
+    push_body.crossing = elem_push_data.crossing;
+    push_body.time_start = elem_push_data.time_start;
+    push_body.step = elem_push_data.step;
+    push_body.quality = elem_push_data.quality;
+  end
+
   mcs_fifo #(
     .data_t(elem_body_t),
     .Depth (ElemDepth)
@@ -450,7 +481,7 @@ module mcs_lane
     .rst_ni      (rst_ni),
     .flush_i     (flush),
     .push_valid_i(elem_push),
-    .push_data_i (elem_push_data[$bits(elem_t)-1:BucketBits]),
+    .push_data_i (push_body),
     .push_ready_o(elem_push_ready),
     .pop_valid_o (elem_queued),
     .pop_data_o  (elem_body),
@@ -480,7 +511,29 @@ module mcs_lane
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign elem_o = elem_t'({elem_body, bucket_head.pos, bucket_head.bucket_edge});
+  assign elem_end_info = end_info_t'(elem_body.slope_or_end[$bits(end_info_t)-1:0]);
+
+  always_comb begin
+    elem_o.kind = elem_body.kind;
+    elem_o.count = elem_body.count;
+    elem_o.value0 = elem_body.value0;
+    elem_o.value1 = elem_body.value1;
+    elem_o.crossing = elem_body.crossing;
+    elem_o.time_start = elem_body.time_start;
+    elem_o.step = elem_body.step;
+    elem_o.quality = elem_body.quality;
+    elem_o.bucket_pos = bucket_head.pos;
+    elem_o.bucket_edge = bucket_head.bucket_edge;
+    if (elem_body.kind == ElemEnd) begin
+      elem_o.slope  = '0;
+      elem_o.status = elem_end_info.status;
+      elem_o.offset = elem_end_info.offset;
+    end else begin
+      elem_o.slope  = elem_body.slope_or_end;
+      elem_o.status = StatusNone;
+      elem_o.offset = '0;
+    end
+  end
   assign elem_valid_o = elem_queued && !flush;
   assign busy_o = block_valid && !flush;
   assign block_start_o = start;
@@ -494,7 +547,8 @@ module mcs_lane
                       !window_valid[0]);
 
   assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
-                           block.block_crc, block.header_state, elem_push_data[BucketBits-1:0]};
+                           block.block_crc, block.header_state, elem_push_data.bucket_pos,
+                           elem_push_data.bucket_edge};
 
   // handshakes and queue invariants
   elem_stable :
@@ -502,6 +556,17 @@ module mcs_lane
     elem_valid_o && !elem_ready_i && !flush |=> flush || (elem_valid_o && $stable(
     elem_o
   )));
+
+  // the queue rebuilds the status and offset of every element that is not an end
+  sample_elem_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_push && elem_push_data.kind != ElemEnd |-> elem_push_data.status == StatusNone &&
+    elem_push_data.offset == '0);
+
+  end_elem_plain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_push && elem_push_data.kind == ElemEnd |-> elem_push_data.slope == '0 &&
+    !elem_push_data.crossing);
 
   elem_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);

@@ -48,7 +48,7 @@ module mcs_lane_decode
     sample_t sample;
     logic [ValueWidth-1:0] b_delta;
     logic [ValueWidth-1:0] c_delta;
-    logic [Nibbles-1:0][SlopePartialWidth-1:0] slope_partial;
+    logic [1:0][SlopeProductWidth-1:0] slope_rows;
   } state_t;
 
   typedef struct packed {
@@ -160,6 +160,8 @@ module mcs_lane_decode
   ordered_t ordered_q;
   ordered_t ordered;
 
+  logic [SlopeProductWidth-1:0] slope_product;
+  logic [ExactWidth-1:0] last;
   logic [ValueWidth-1:0] value_q;
   logic [ValueWidth-1:0] value_next;
   logic [TimeWidth-1:0] step_q;
@@ -170,6 +172,20 @@ module mcs_lane_decode
   logic [HalfWidth-1:0] time_end_high;
   logic [HalfWidth:0] time_end_low;
   logic [TimeWidth-1:0] product_time;
+
+  // three rows to two, full adders without a carry chain
+  function automatic logic [1:0][SlopeProductWidth-1:0] carry_save(
+    input logic [SlopeProductWidth-1:0] a, input logic [SlopeProductWidth-1:0] b,
+    input logic [SlopeProductWidth-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  function automatic logic [1:0][SlopeProductWidth-1:0] compress(
+    input logic [3:0][SlopeProductWidth-1:0] rows);
+    logic [1:0][SlopeProductWidth-1:0] first;
+    first = carry_save(rows[0], rows[1], rows[2]);
+    return carry_save(first[0], first[1], rows[3]);
+  endfunction
 
   assign flush = start_i || halt_i;
 
@@ -199,7 +215,7 @@ module mcs_lane_decode
     .fields_o       (fields_q)
   );
 
-  // step, quality and sample count, and count times slope as four nibble products
+  // step, quality and sample count, and count times slope as two carry-save rows
   always_comb begin
     logic a_step;
     logic a_quality;
@@ -212,7 +228,10 @@ module mcs_lane_decode
     logic [LiteralCountWidth-1:0] counted;
     logic [SampleTotalWidth-1:0] total;
     logic count_fault;
-    logic [SlopePartialWidth-1:0] slope_wide;
+    logic [SlopeProductWidth-1:0] slope_wide;
+    logic [SampleCountWidth-1:0][SlopeProductWidth-1:0] rows;
+    logic [7:0][SlopeProductWidth-1:0] eight;
+    logic [3:0][SlopeProductWidth-1:0] four;
     slots_t slots;
 
     slots = fields_q.slots;
@@ -269,11 +288,19 @@ module mcs_lane_decode
       state.sample.count = '0;
     end
 
-    // a count above 65,535 has faulted, so its upper bits never matter
-    slope_wide = SlopePartialWidth'(signed'(fields_q.b_delta));
-    for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
-      state.slope_partial[nibble] = slope_wide * SlopePartialWidth'(fields_q.run_count[4*nibble+:4]);
+    // a count above 65,535 has faulted, so its upper bits never matter. The product fits
+    // 48 bits, so the rows may wrap.
+    slope_wide = SlopeProductWidth'(signed'(fields_q.b_delta));
+    for (int unsigned bit_index = 0; bit_index < SampleCountWidth; bit_index++) begin
+      rows[bit_index] = fields_q.run_count[bit_index] ? slope_wide << bit_index : '0;
     end
+    for (int unsigned group = 0; group < 4; group++) begin
+      eight[2*group+:2] = compress(rows[4*group+:4]);
+    end
+    for (int unsigned group = 0; group < 2; group++) begin
+      four[2*group+:2] = compress(eight[4*group+:4]);
+    end
+    state.slope_rows = compress(four);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,17 +336,19 @@ module mcs_lane_decode
 
   // count times slope, the running value's addend, and count times step as nibble by limb
   // partial products
+  mcs_carry_select #(
+    .Width  (SlopeProductWidth),
+    .Segment(16)
+  ) u_slope_sum (
+    .a_i  (state_q.slope_rows[0]),
+    .b_i  (state_q.slope_rows[1]),
+    .sum_o(slope_product)
+  );
+
   always_comb begin
-    logic [SlopeProductWidth-1:0] slope_product;
     logic b_linear;
 
     b_linear = state_q.slots.b_valid && state_q.slots.b_kind == SlotLinear;
-    slope_product = '0;
-    for (int unsigned nibble = 0; nibble < Nibbles; nibble++) begin
-      slope_product = slope_product + (SlopeProductWidth'(signed'(state_q.slope_partial[nibble]))
-                                       << (4 * nibble));
-    end
-
     partial.slots = state_q.slots;
     partial.sample = state_q.sample;
     partial.b_delta = state_q.b_delta;
@@ -349,14 +378,21 @@ module mcs_lane_decode
   end
 
   // running value, exact ends of a linear segment, and limb products
+  mcs_carry_select #(
+    .Width  (ExactWidth),
+    .Segment(17)
+  ) u_last (
+    .a_i  (ExactWidth'(signed'(value_q))),
+    .b_i  (ExactWidth'(signed'(partial_q.slope_product))),
+    .sum_o(last)
+  );
+
   always_comb begin
     logic [ValueWidth:0] first;
-    logic [ExactWidth-1:0] last;
     logic b_linear;
 
     b_linear = partial_q.slots.b_valid && partial_q.slots.b_kind == SlotLinear;
     first = {value_q[ValueWidth-1], value_q} + {partial_q.b_delta[ValueWidth-1], partial_q.b_delta};
-    last = ExactWidth'(signed'(value_q)) + ExactWidth'(signed'(partial_q.slope_product));
 
     value_next = partial_q.sample.code ? value_q ^ partial_q.b_delta : value_q + partial_q.addend;
 

@@ -176,7 +176,6 @@ package mcs_lane_pkg;
   localparam int unsigned WideWidth = TimeWidth + SampleCountWidth;
 
   // count times slope, and the exact last value of a linear segment
-  localparam int unsigned SlopePartialWidth = ValueWidth + 4;
   localparam int unsigned SlopeProductWidth = ValueWidth + SampleCountWidth;
   localparam int unsigned ExactWidth = SlopeProductWidth + 1;
 

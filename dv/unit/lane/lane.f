@@ -1,6 +1,7 @@
 rtl/core/mcs_pkg.sv
 rtl/prim/mcs_ram_1r1w.sv
 rtl/prim/mcs_fifo.sv
+rtl/commit/mcs_carry_select.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/lane/mcs_lane_pkg.sv
 rtl/lane/mcs_lane_predecode.sv
