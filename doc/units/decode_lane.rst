@@ -3,9 +3,12 @@ Decode lane
 
 ``mcs_lane`` decodes the payload of one block at a time into sample elements
 and checks every structural rule of the payload as it goes. It holds at most
-three blocks, the one being decoded and two filling. The lane retires
-one run, or one or two literal samples, per cycle, and a segment that emits
-no sample retires in the same cycle as the element after it. The codes of an
+``Cfg.lane_blocks`` blocks (four), the one being decoded and three filling.
+The lane retires one run, one linear segment, or one or two literal samples
+per cycle, and a segment that emits no sample retires in the same cycle as the
+element after it. A linear segment leaves as one element that carries both
+end values and the slope, and that is marked when one of the job's value
+edges lies inside it. The codes of an
 XOR group are read by a bit decoder of their own at one code, or one string
 of up to 32 repeat codes, per cycle. Every element carries its block's
 ``bucket_pos`` and ``bucket_edge``.
@@ -19,6 +22,11 @@ of up to 32 repeat codes, per cycle. Every element carries its block's
    * - ``job_i``, ``job_start_i``
      - in
      - job, only the value type is used, and the job start pulse
+   * - ``value_edge_i``, ``value_edge_valid_i``
+     - in
+     - the job's value edges (16 signed 33-bit numbers) and which of them are
+       valid, from the predicate lane's setup stage, stable while linear
+       elements are decoded
    * - ``abort_i``
      - in
      - drop everything until the next job start
@@ -39,13 +47,13 @@ of up to 32 repeat codes, per cycle. Every element carries its block's
      - one CRC verdict per block, never refused
    * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
      - out, out, in
-     - run, sample and end elements
+     - run, sample, linear and end elements
    * - ``busy_o``
      - out
      - a block is held
    * - ``block_start_o``, ``block_number_o``
      - out
-     - a block becomes the decoding block, and its number modulo 8
+     - a block becomes the decoding block, and its number modulo 16
    * - ``starved_o``
      - out
      - the decoding block needs a beat that has not reached the lane
@@ -62,9 +70,9 @@ Structure
    * - Module
      - Contents
    * - ``mcs_lane``
-     - block queue (three entries), verdict queue (four entries), element
-       queue (13 entries), bucket queue (four entries), block sequencing,
-       block numbers, discard, end element, payload skip
+     - block queue (``Cfg.lane_blocks`` entries, four), verdict queue (five
+       entries), element queue (13 entries), bucket queue (four entries),
+       block sequencing, block numbers, discard, end element, payload skip
    * - ``mcs_lane_window``
      - input FIFO, predecode, line FIFO (two entries), byte window
    * - ``mcs_lane_predecode``
@@ -77,7 +85,8 @@ Structure
    * - ``mcs_lane_extract``
      - field values of each retired element
    * - ``mcs_lane_decode``
-     - running state, range, count and time checks, fault order, elements
+     - running state, count times slope, range, count and time checks,
+       crossing mark, fault order, elements
 
 Every queue is an ``mcs_fifo``. The input FIFO holds ``Cfg.lane_fifo_lines``
 lines and is RAM-backed. The verdict queue has one entry more than the block
@@ -85,7 +94,11 @@ queue because a verdict can arrive before its block is taken.
 
 The element queue holds elements without their bucket fields, which keeps it
 below the size at which ``mcs_fifo`` moves to RAM. A RAM-backed element queue
-answers a cycle later and cost about 7% of the lane's rate. The bucket queue
+answers a cycle later and cost about 7% of the lane's rate. Only an end
+element has a status and offset, and it has no slope, so the queue keeps both
+in one 32-bit field and rebuilds the element at its output. An entry is then
+251 bits, and the 16 flop entries that the queue allocates for 13 hold 4,016
+bits, below the 4,096 bits that synthesis keeps in flops. The bucket queue
 takes a block's ``bucket_pos`` and ``bucket_edge`` when the block starts, and
 its head is attached to every element that leaves the lane. The entry leaves
 with the block's end element. A block starts only when the bucket queue has
@@ -98,9 +111,10 @@ Lines leave the input FIFO in order into a pending register. A line is
 predecoded once the first 16 bytes of its successor are known, or at once
 when it is the last line of its block, in which case zeros stand in for the
 successor. Bytes past the payload length are never trusted, because the parse
-checks every element against the length. The tag 0x05 is predecoded as an
-unknown tag of one byte in a job of scaled integers, from the job's value
-type.
+checks every element against the length. A linear segment is predecoded with
+the shape of a run. From the job's value type, the tag 0x05 is predecoded as
+an unknown tag of one byte in a job of scaled integers, and the tag 0x06 in a
+binary32 job.
 
 For each of the 32 byte positions of a line, predecode gives:
 
@@ -110,8 +124,8 @@ For each of the 32 byte positions of a line, predecode gives:
    * - Field
      - Meaning
    * - tag kind
-     - run, literal group, step, quality, XOR group, end or unknown, if a tag
-       is here
+     - run, linear segment, literal group, step, quality, XOR group, end or
+       unknown, if a tag is here
    * - tag length
      - bytes examined by the segment that a tag here starts, up to and
        including a byte that breaks a varint limit, which for an XOR group is
@@ -146,8 +160,8 @@ of up to three slots:
      - a step change, quality change, literal group header or XOR group
        header, when the pointer is at one
    * - b
-     - the element after slot a, or at the pointer: a run, an end marker, an
-       unknown tag or a literal value
+     - the element after slot a, or at the pointer: a run, a linear segment,
+       an end marker, an unknown tag or a literal value
    * - c
      - a second literal value, when the group still owes one
 
@@ -185,21 +199,24 @@ Check pipeline
    * - align
      - the bytes of each slot are moved to the start of a field
    * - fields
-     - varint values of step, quality, literal count, delta and run count
+     - varint values of step, quality, literal count, delta or slope, and run
+       count
    * - state
-     - running value, step, quality and sample count, with ``ZERO_STEP``,
-       ``ZERO_COUNT``, ``COUNT_OVERFLOW``, ``SAMPLE_COUNT`` and
-       ``TRAILING_BYTES``
+     - step, quality and sample count, with ``ZERO_STEP``, ``ZERO_COUNT``,
+       ``COUNT_OVERFLOW``, ``SAMPLE_COUNT`` and ``TRAILING_BYTES``, and count
+       times slope as two carry-save rows
    * - partial
-     - ``VALUE_RANGE`` and ``QUALITY_RANGE``, and sample count times step as
-       16 products of four by sixteen bits
+     - count times slope (48 bits), the running value's addend, and sample
+       count times step as 16 products of four by sixteen bits
    * - limb
-     - four 32-bit limb products
+     - running value, exact first and last value of a linear segment, and
+       four 32-bit limb products
    * - split
-     - the lower 48 bits of the product and the lower 32 bits of the next
-       bound plus step, with their carries
+     - ``VALUE_RANGE`` and ``QUALITY_RANGE``, the edge compares, and the
+       lower 48 bits of the product and the lower 32 bits of the next bound
+       plus step, with their carries
    * - product
-     - the upper bits of both sums
+     - the upper bits of both sums, and the crossing mark
    * - time
      - lower half of the running timestamp, and the lower halves of the
        order compares
@@ -219,7 +236,7 @@ over 22 bits, so counts up to the 21-bit varint range compare exactly.
 
 An XOR code reaches the align stage as the 32 bits after its header with its
 ``lead`` and ``len``. The align stage places them, shifting left by
-``32 - len`` and then right by ``lead``, and the state stage XORs the pattern
+``32 - len`` and then right by ``lead``, and the limb stage XORs the pattern
 into the running value where a literal delta is added. A repeat string
 travels as a run with a zero pattern, so its ``TIME_ORDER`` check uses the
 product of its count and the step.
@@ -243,6 +260,72 @@ element keep the specified order. The resolve stage takes the fault of the
 earliest slot, records the block's outcome and sends nothing more for the
 block. Elements of earlier slots and groups are sent. When slot c faults,
 slot b is sent alone with a count of one.
+
+Linear segments
+---------------
+
+A linear segment takes the run path through the parse and the check pipeline,
+at one segment per cycle. Its slope is read where a run reads its delta, and
+its count where a run reads its count, with the same varint limits. The count
+checks and the sample count are those of a run, so ``ZERO_COUNT`` and
+``COUNT_OVERFLOW`` are found in the state stage at the segment's offset.
+
+The running value is held in the limb stage, two stages after the state
+stage, so that count times slope is complete before it. The state stage forms
+the 16 rows of the product, each the slope sign-extended to 48 bits and
+shifted by a count bit, and reduces them to two rows with three levels of
+four-to-two carry-save adders. The partial stage adds the two rows with a
+carry-select adder. The product fits 48 bits because the count is at most
+65,535, and a larger count has already faulted. The partial stage also picks
+the one addend of the running value: the delta, the sum of a literal pair's
+two deltas, or the lower 32 bits of count times slope. The running value
+loop is then a single 32-bit add, or an XOR for an XOR code, as before.
+
+The limb stage forms the exact ends, the first value ``v + s`` in 33 bits and
+the last value ``v + n * s`` in 49 bits with a carry-select adder. Each gets a
+flag that its upper bits are a sign extension of bit 31. The split stage gives
+``VALUE_RANGE`` when either end does not fit 32 bits or lies outside the
+header's range, and ``QUALITY_RANGE`` after it. The samples are monotonic, so
+the two ends cover every sample. ``TIME_ORDER`` uses count times step as for a
+run. When the block has no fault the running value after the segment is the
+lower 32 bits of the last value, which is exact.
+
+The split stage also compares the ends with every valid value edge. The lower
+end is the first value when the slope is positive or zero and the last value
+otherwise. An edge ``B`` is hit when ``lower < B <= upper`` in signed 33-bit
+order, so an edge at the first value of a rising segment or at the last value
+of a falling segment is not hit, and a zero slope hits nothing. The 16 hits
+are registered, and the product stage ORs them into ``crossing``. The edges
+are read from the ports in the split stage without a register of their own,
+in any order and with invalid entries anywhere. They must be stable from the
+first linear element of the job on, which holds because a block's payload
+reaches the lane long after the setup stage has formed them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Linear element
+   * - ``kind``
+     - ``ElemLinear``
+   * - ``count``
+     - ``n``, 1 to 65,535
+   * - ``value0``
+     - first sample, ``v + s``
+   * - ``value1``
+     - last sample, ``v + n * s``
+   * - ``slope``
+     - ``s``, two's complement
+   * - ``crossing``
+     - a valid edge lies above the lower end and at or below the upper end
+   * - ``time_start``, ``step``, ``quality``
+     - timestamp of the first sample, step and quality, as for a run
+   * - ``status``, ``offset``
+     - ``StatusNone`` and 0, as for a run
+
+Every other element has ``slope`` and ``crossing`` at zero. A linear segment
+that faults sends no element, and its fault leaves as the block's end element
+at the offset of its tag.
 
 Bit-stream mode
 ---------------
@@ -363,7 +446,7 @@ the end marker passes down the check pipeline.
 Block numbers and starvation
 ----------------------------
 
-The lane numbers its blocks modulo 8 in the order they start, which is the
+The lane numbers its blocks modulo 16 in the order they start, which is the
 order in which they were taken, from 0 after each job start.
 ``block_start_o`` pulses in the cycle in which a block becomes the decoding
 block, with that block's number on ``block_number_o``. The read DMA numbers
@@ -423,6 +506,14 @@ chosen beat to the end of its 32-beat burst, and sends each verdict after the
 block's last beat. It gives every block random bucket fields and checks them
 on every element.
 
+A linear element is checked against the model's samples: its first and last
+value, its slope as the first value less the value before it, and every
+sample between them. The model must hold a linear element of the same samples.
+The harness computes the crossing mark itself from the job's edges, which it
+places on the ports in a random order with invalid entries of random values
+between them. The edges of a job with integer mixes are drawn from its
+blocks' samples, with 2^31 and -2^31 now and then.
+
 The harness also plays the read DMA and the watchdog. A held block gets no
 beat from a chosen beat ``h`` on. Once the lane has been starved for 16 to 39
 cycles, long enough for the check pipeline to empty, the harness sends the
@@ -452,15 +543,29 @@ where it must be low, and checks every ``block_start_o`` number.
      - ``CRC_MISMATCH`` at the payload length
    * - random mixes
      - 640 blocks in eight mixes: integer and binary32 values, every segment
-       type, non-minimal varints, blocks near 65,535 samples or 65,536 bytes,
+       type, linear segments from the model's swinging-door encoder in about
+       70 % of the integer blocks with its linear faults, non-minimal varints, blocks near 65,535 samples or 65,536 bytes,
        timestamps near 2^64, payload and header faults from the model's fuzzer
        and the harness, bad beats, bad verdicts, beat gaps, beats ahead of
        their block, delayed verdicts, element backpressure, timeouts at random
        points (``WATCHDOG`` or the exact result), timeouts for other block
        numbers, which must change nothing, and held payloads
    * - broken payloads
-     - 400 short payloads of tags and varint bytes with tight header limits,
-       most of them faulted, some with bad beats or bad verdicts
+     - 400 short payloads of tags (0x06 among them) and varint bytes with
+       tight header limits, most of them faulted, some with bad beats or bad
+       verdicts
+   * - linear, worked by hand
+     - 35 payloads with their crossing marks under seven edges: the format's
+       example, slopes of 1, -1, zero and the extremes, counts of 65,535 with
+       slopes 1 and -32,768, ends exactly at the header's minimum and maximum
+       and one past them, rising and falling, ends at 2^31, 2^32 and near
+       2^47 and -2^47 whose lower 32 bits lie in range, edges at either end of
+       a segment, every fault code at the segment's offset, and a segment
+       across a beat boundary with and without a bad beat, compared with both
+       the hand result and the model
+   * - linear tag in binary32
+     - tag 0x06 at offsets 0 and 3 of a binary32 payload gives
+       ``UNKNOWN_SEGMENT``
    * - abort and reset
      - two aborts and two resets in mid-traffic: no element and no busy
        afterwards, block port ready at once, clean blocks after job start
@@ -470,6 +575,12 @@ where it must be low, and checks every ``block_start_o`` number.
        to the last end element must reach 4.0, and the cycles may exceed the
        run count only by the changes that follow another change and 20 per
        block
+   * - linear rate
+     - six blocks of about 12 KB of linear segments of 1 to 16 samples with
+       slopes of two varint bytes, 2 % step and 3 % quality changes, no
+       backpressure, with the samples expanded by the harness and checked
+       against the model. The cycles may exceed the segments only by the
+       changes that follow another change and 20 per block
    * - literal rate
      - six blocks of literal groups of 1 to 63 values. The cycles may exceed
        the sum of half of each group, rounded up, only by 20 per block
@@ -511,22 +622,26 @@ clean block's end element waits for its verdict.
      - 0
    * - rate, mean run 4.04 to 4.08 bytes
      - 4.129 to 4.179 bytes per cycle, target 4.0
+   * - linear rate, 17,411 to 17,484 segments of 4.1 bytes
+     - 0.992 to 0.993 segments per cycle, 4.088 to 4.101 bytes per cycle
+   * - linear elements, crossing marks and linear faults drawn in the mixes
+     - 10,082 to 16,843, 542 to 1,074 and 40 to 50 per seed
    * - literal rate, mean group 31 to 33 values
      - 1.952 to 1.957 values per cycle, 99 to 101 cycles over the ideal
-   * - XOR rate, 22 to 35 groups, 6.2 to 7.2 bits per sample
-     - 2.30 to 2.75 samples per cycle, 177 to 226 cycles over one code or
+   * - XOR rate, 14 to 35 groups, 6.0 to 6.9 bits per sample
+     - 2.49 to 2.86 samples per cycle, 148 to 225 cycles over one code or
        32-code string part per cycle, within 4 per group and 20 per block
    * - XOR fuzzer mix
-     - 167 to 197 blocks with XOR groups, 41 to 59 XOR faults
+     - 187 to 199 blocks with XOR groups, 37 to 55 XOR faults
    * - beats sent into a full input FIFO in the beat-end mix
-     - 1,453 to 2,223
+     - 1,379 to 2,011
    * - blocks ended by ``WATCHDOG``, faults kept at a timeout, payload skips
-     - 79 to 91, 6 to 14, 88 to 103 per seed
+     - 80 to 104, 8 to 18, 90 to 112 per seed
    * - timeouts for other block numbers, all without effect
-     - 767 to 4,218 per seed
+     - 869 to 1,551 per seed
    * - coverage of the lane by ``dv/coverage.py``, seed 1
-     - lines 97.8 % (175 of 179 points), branches 98.6 % (282 of 286), every
-       point of ``mcs_lane_xor`` covered
+     - lines 97.9 % (184 of 188 points), branches 99.7 % (301 of 302), every
+       point of ``mcs_lane_xor`` and of the linear path covered
 
 Each seed was run as ``make unit-lane SEED=N``, and the coverage with the
 testbench built by ``make cov-unit-lane``.
@@ -540,14 +655,21 @@ the test.
 
 A slow-corner synthesis of the lane alone (``make pnr-synth-mcs_lane
 PNR_REVISION=``, ASAP7 RVT SS, 2,778 ps, the project constraints) gives
-61,403 cells, of which 14,862 are registers. Its path report with ideal
-clocks and wires by fan-out has no failing path, with a worst slack of 69 ps
-from the bit decoder's position through the fault compares to its element
-register. The estimate of the layout meets the clock with 45 ps to spare on
-that path, and the parse pointer loop follows with 49 ps. The bit window loop
-is not among the ten latest paths of the report, so it has more than 91 ps.
+70,006 cells, of which 15,398 are registers. The estimate of the layout meets
+the clock with 93 ps to spare, on a path from the check pipeline's valid bits
+through the credit to the bit decoder's position. The bit decoder's element
+register follows with 101 ps, and no path of the linear logic (count times
+slope, the exact ends, the range check or the edge compares) is among the
+latest paths of the estimate, so each has more than 102 ps. The path report
+with ideal clocks and wires by fan-out fails by 41 ps from the parse pointer
+to the byte window's pop select, a fan-out of 156, and no other endpoint is
+among its ten latest. Before linear segments that report had no failing path
+and a worst slack of 69 ps. The parse only gained the linear tag in the slot
+decode, and the same RTL synthesized with the previous parse fails instead
+on the bit decoder by 33 ps, so this report moves by about 100 ps with small
+changes of the netlist.
 The timeout port reaches the bit decoder only at its register enables, and
 the count of last lines held is updated only by the discard, which alone
 drops a block's last line, so neither lies on the shift or the parse pointer.
 These are estimates before placement. The element queue and the bucket queue
-hold about 3,460 of the registers.
+hold about 4,320 of the registers.
