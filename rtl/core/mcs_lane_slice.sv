@@ -44,6 +44,10 @@ module mcs_lane_slice
 
   logic flush;
 
+  // job value edges, from the predicate setup stage into the lane's range check
+  value_edge_t [MaxValueEdges-1:0] value_edge;
+  logic [MaxValueEdges-1:0] value_edge_valid;
+
   // decode lane to predicate lane
   logic elem_valid;
   elem_t elem;
@@ -108,30 +112,32 @@ module mcs_lane_slice
   mcs_lane #(
     .Cfg(Cfg)
   ) u_lane (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .job_i           (job_i),
-    .job_start_i     (job_start_i),
-    .abort_i         (abort_i),
-    .timeout_i       (timeout_i),
-    .timeout_number_i(timeout_number_i),
-    .block_valid_i   (block_valid_i),
-    .block_i         (block_i),
-    .block_ready_o   (block_ready_o),
-    .beat_valid_i    (beat_valid_i),
-    .beat_i          (beat_i),
-    .line_free_o     (line_free_o),
-    .verdict_valid_i (verdict_valid_i),
-    .verdict_ok_i    (verdict_ok_i),
-    .elem_valid_o    (elem_valid),
-    .elem_o          (elem),
-    .elem_ready_i    (elem_ready),
-    .busy_o          (busy_o),
-    .block_start_o   (block_start_o),
-    .block_number_o  (block_number_o),
-    .starved_o       (starved_o),
-    .skip_valid_o    (skip_valid_o),
-    .skip_o          (skip_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_i             (job_i),
+    .job_start_i       (job_start_i),
+    .abort_i           (abort_i),
+    .timeout_i         (timeout_i),
+    .timeout_number_i  (timeout_number_i),
+    .block_valid_i     (block_valid_i),
+    .block_i           (block_i),
+    .block_ready_o     (block_ready_o),
+    .beat_valid_i      (beat_valid_i),
+    .beat_i            (beat_i),
+    .line_free_o       (line_free_o),
+    .verdict_valid_i   (verdict_valid_i),
+    .verdict_ok_i      (verdict_ok_i),
+    .value_edge_i      (value_edge),
+    .value_edge_valid_i(value_edge_valid),
+    .elem_valid_o      (elem_valid),
+    .elem_o            (elem),
+    .elem_ready_i      (elem_ready),
+    .busy_o            (busy_o),
+    .block_start_o     (block_start_o),
+    .block_number_o    (block_number_o),
+    .starved_o         (starved_o),
+    .skip_valid_o      (skip_valid_o),
+    .skip_o            (skip_o)
   );
 
   mcs_skid #(
@@ -152,24 +158,26 @@ module mcs_lane_slice
   mcs_pred_lane #(
     .Cfg(Cfg)
   ) u_pred_lane (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .job_i          (job_i),
-    .job_start_i    (job_start_i),
-    .abort_i        (abort_i),
-    .elem_valid_i   (pred_elem_valid),
-    .elem_i         (pred_elem),
-    .elem_ready_o   (pred_elem_ready),
-    .div_req_valid_o(div_req_valid_o),
-    .div_dividend_o (div_dividend_o),
-    .div_divisor_o  (div_divisor_o),
-    .div_req_ready_i(div_req_ready_i),
-    .div_rsp_valid_i(div_rsp_valid_i),
-    .div_quotient_i (div_quotient_i),
-    .div_remainder_i(div_remainder_i),
-    .out_valid_o    (pred_valid),
-    .out_o          (pred_out),
-    .out_ready_i    (pred_ready)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_i             (job_i),
+    .job_start_i       (job_start_i),
+    .abort_i           (abort_i),
+    .elem_valid_i      (pred_elem_valid),
+    .elem_i            (pred_elem),
+    .elem_ready_o      (pred_elem_ready),
+    .value_edge_o      (value_edge),
+    .value_edge_valid_o(value_edge_valid),
+    .div_req_valid_o   (div_req_valid_o),
+    .div_dividend_o    (div_dividend_o),
+    .div_divisor_o     (div_divisor_o),
+    .div_req_ready_i   (div_req_ready_i),
+    .div_rsp_valid_i   (div_rsp_valid_i),
+    .div_quotient_i    (div_quotient_i),
+    .div_remainder_i   (div_remainder_i),
+    .out_valid_o       (pred_valid),
+    .out_o             (pred_out),
+    .out_ready_i       (pred_ready)
   );
 
   mcs_skid #(
