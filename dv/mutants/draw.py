@@ -48,7 +48,9 @@ CONTROL_WORDS = re.compile(
 # the test run against a mutant, by unit and file; several tests are joined by "+"
 TESTS = {
     "lane": {"": "unit-lane"},
-    "pred": {"mcs_div64.sv": "unit-div64", "": "unit-pred"},
+    "pred": {"mcs_div64.sv": "unit-div64", "mcs_ramp_split.sv": "unit-ramp_split",
+             "mcs_cross_div.sv": "unit-ramp_split", "mcs_agg_lane.sv": "unit-agg_lane",
+             "": "unit-pred"},
     "commit": {"mcs_dispatch.sv": "unit-reorder", "mcs_reorder.sv": "unit-reorder",
                "mcs_agg.sv": "unit-agg", "mcs_bucket_ring.sv": "unit-agg",
                "mcs_bucket_table.sv": "unit-agg",
@@ -132,6 +134,23 @@ def candidates(root):
     return lines
 
 
+def added_lines(root, revision, file_path):
+    # line numbers of the working tree that are new since the revision
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", revision, "--", file_path],
+                          capture_output=True, text=True, check=True).stdout
+    tracked = subprocess.run(["git", "-C", root, "cat-file", "-e", f"{revision}:{file_path}"],
+                             capture_output=True).returncode == 0
+    if not tracked:
+        with open(os.path.join(root, file_path)) as handle:
+            return set(range(1, sum(1 for _ in handle) + 1))
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(hunk.group(1))
+        count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def shuffled(items, seed):
     # shuf reads its randomness from a byte stream made from a fixed seed
     generator = random.Random(seed)
@@ -153,6 +172,9 @@ def main():
     parser.add_argument("--units", default=",".join(UNITS))
     # a later draw can be limited to the lines of one feature
     parser.add_argument("--match", default="")
+    # or to the lines added since a revision, in files whose path matches
+    parser.add_argument("--since", default="")
+    parser.add_argument("--files", default="")
     args = parser.parse_args()
 
     existing = []
@@ -162,9 +184,15 @@ def main():
     taken = {(row[2], row[3]) for row in existing}
     wanted_units = args.units.split(",")
     feature = re.compile(args.match) if args.match else None
+    files = re.compile(args.files) if args.files else None
     pool = [line for line in candidates(args.root)
             if line[0] in wanted_units and (line[1], str(line[2])) not in taken
-            and (feature is None or feature.search(line[4]))]
+            and (feature is None or feature.search(line[4]))
+            and (files is None or files.search(line[1]))]
+    if args.since:
+        added = {}
+        pool = [line for line in pool
+                if line[2] in added.setdefault(line[1], added_lines(args.root, args.since, line[1]))]
     pool = shuffled(pool, args.seed)
 
     need = args.count
