@@ -1,7 +1,8 @@
 # unit-level synthesis, layout, equivalence and gate-level reset test
 PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane \
   mcs_rst_sync mcs_dir_scan mcs_dispatch mcs_reorder mcs_merge mcs_pred_lane mcs_piece_span \
-  mcs_result_build mcs_agg_lane mcs_result_queue mcs_div64 mcs_div_port mcs_agg mcs_part_arbiter
+  mcs_result_build mcs_agg_lane mcs_result_queue mcs_div64 mcs_div_port mcs_agg mcs_part_arbiter \
+  mcs_ramp_split mcs_cross_div
 PNR_THREADS ?= 4
 # sources are taken from this commit, or from the working tree when it is empty
 PNR_REVISION ?= HEAD
