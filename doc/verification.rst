@@ -292,6 +292,38 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - the random jobs with most archives binary32 and their literal groups coded as XOR groups where shorter (seeds 1 to 4)
    * - ``xor_rate``
      - the XOR decode rate (a measurement)
+   * - ``linear_crossings``
+     - rising and falling linear segments that meet each value edge at every phase of their samples, edges on a sample and between samples, a range of one value, the specification's example, a second piece of six samples (review case LR-2) and a falling segment with two cuts (LR-4)
+   * - ``linear_bands``
+     - two bands and a band with a hole, segments that pass two or more edges between neighbouring samples, and the segment from 550 with slope 300 whose only match is 1150 (L-1)
+   * - ``linear_slopes``
+     - slopes of 1, -1 and 0, blocks of one segment of 65,535 samples, slopes of -2^31 and 2^31 - 1 whose samples stay in range, and the longest legal varints
+   * - ``linear_many_edges``
+     - eight value terms whose 16 edges fall inside one segment or all between two of its samples, negated terms, nested ranges and repeated bounds
+   * - ``linear_cut_coincide``
+     - a value cut at the sample of a time edge and of a bucket edge, with the edges on the samples, between them and one sample apart, and a bucket edge between the two pieces of a word (LR-3)
+   * - ``linear_sum_extreme``
+     - 4,096 blocks of 65,535 samples at each end of the signed range, summed whole and cut by a value edge and a time edge
+   * - ``linear_aggregates``
+     - minimum, maximum, first and last in cut pieces and across blocks, ties, and buckets
+   * - ``linear_join``
+     - intervals across segments, runs and blocks, five blocks of segments only, a one-nanosecond gap, overlapping blocks, and a block whose last sample leaves the range
+   * - ``linear_mixed``
+     - linear segments between runs, literal groups, step and quality changes, random mixes, and value, time and quality terms with buckets
+   * - ``linear_faults``, ``linear_faults_abort``
+     - every fault on a linear segment in its own block between good blocks, under the skip policy and, one job each, under the abort policy (list below)
+   * - ``linear_abort``, ``linear_job_start``
+     - host aborts at three depths into a job of segments that cross the value edges (seeds 1 and 2), and aborts with a second job queued whose first segments cross other edges
+   * - ``linear_reset``
+     - reset while the lanes hold crossing segments, three times, each followed by a clean job
+   * - ``linear_watchdog``
+     - two blocks of crossing segments under a ``WATCHDOG`` of 712 cycles, both ending ``OK``, and held payloads behind blocks whose records fill their result queues and that end in crossing segments (LR-1)
+   * - ``linear_random_jobs``
+     - random jobs on archives of the model's swinging-door encoder and of crossing segments, with fuzzed blocks, read errors, policies, buckets and backpressure on every channel (seeds 1 to 4)
+   * - ``credit_four_blocks``
+     - short blocks behind a long head block under a read latency of 600 cycles and backpressure, so that every lane holds four blocks, with fuzzed blocks, read errors, a policy abort, a host abort and a reset
+   * - ``linear_throughput``, ``linear_dense``
+     - the linear throughput target and the dense crossing rate (measurements)
 
 The XOR fault blocks hold a zero count, a count above the header's samples, a
 count of 65,536, a count varint that breaks its limit, a new-window code whose
@@ -305,6 +337,30 @@ reaches the next block's base. A scaled-integer job holds a block with tag
 0x05. For every fault the test first checks that the model reports the status
 and offset that the stimulus was built to give, then compares the design with
 the model.
+
+The linear fault blocks hold a slope varint of six bytes and one whose fifth
+byte is 0x10, a count varint with bit 7 set in its third byte, a zero count, a
+count above the header's samples and a count of 65,536, a first sample and a
+last sample outside the header's range in each direction, three segments whose
+exact last value leaves the 32-bit range while its wrapped value lies inside
+the header's full range, samples above the highest and below the lowest
+quality, a segment that reaches the next block's base and one whose last
+sample plus its step passes 2^64 - 1, payloads cut after the tag, inside the
+slope and before the count, a SLVERR and a DECERR beat that a segment runs
+into, a slope changed after the CRC was sealed, and a header count above the
+samples. A binary32 job holds a block with tag 0x06. As for XOR groups, the
+model's status and offset are checked against those planned before the design
+is compared with the model.
+
+Segment values, cuts and pieces are worked out by the tests from each
+segment's samples, which the model's decode must reproduce in every block
+built without raw bytes. A cut is the first sample on the other side of an
+edge, and only edges strictly inside a segment cut it. In ``linear_watchdog``
+the held blocks may end ``OK`` or ``WATCHDOG``, because whether a held block
+reaches the limit depends on when it becomes its lane's decoding block. The
+model is run with the outcome the design chose for each held block, and every
+other block, record and aggregate is compared. A hang of the reorder stage
+fails the test on the harness watchdog.
 
 ``xor_watchdog_slow`` uses the smallest ``WATCHDOG`` that a healthy block passes
 under the memory model: the read latency of 200 cycles plus 512 cycles of beats
@@ -355,6 +411,30 @@ cycles. The figure is the number of samples over the cycles from the doorbell
 handshake to the rising edge of ``irq_o``. The test prints the code length
 distribution and the share of repeat codes, and fails below 7.0 samples per
 cycle.
+
+``linear_throughput`` builds 2,000 integer blocks from a signal of
+integer-slope lines between turning points inside a value range, with an
+excursion just past one of its edges before about one turning point in 40,
+and codes it with the model's swinging-door encoder at a deviation of 2.
+Payloads are cut to lengths drawn from 3,072 to 5,120 bytes, so their mean
+matches the ``throughput`` archive, and every slope takes two bytes, so the
+mean encoded segment is 4 bytes or more. The job has one value term over the
+range and one time term, and runs under the conditions of ``throughput``. The
+test checks by construction that no segment crosses two edges and that at
+most one in sixteen crosses one, and prints that share. It prints the pieces
+per cycle (segments and other elements plus every cut), the samples per
+cycle, the records per block and each lane's busy fraction. It fails below
+10.0 GB/s. ``linear_dense`` has every segment run from below the range to
+above it or back, so each crosses both edges, and reports the same figures
+without a target. Both compare the job with the model.
+
+``throughput`` and the linear measurements also print, from probes of the
+testbench wrapper, each lane's busy fraction, the cycles in which some lane
+and every lane held its full credit of blocks, and the share of cycles in
+which the dispatcher held a candidate that no lane could take. The probes
+serve only these figures and the cover points. ``fuzz_corpus`` prints the
+share of integer blocks with linear segments, which must be a quarter or
+more, and its detection figure over those blocks alone, which must be 99%.
 
 The read port bounds this figure. At the 10.0 GB/s that ``throughput``
 reaches, about 27 payload bytes arrive per cycle, so 7.0 samples per cycle
@@ -453,6 +533,22 @@ reached listed in the log.
      - a repeat string of more than 32 codes in one element
    * - ``xor_fault_*``
      - an XOR fault whose status the model and the design both give, one point per fault kind
+   * - ``lane_four_blocks``, ``credit_wait``
+     - a lane holds its full credit of blocks, the dispatcher holds a candidate that no lane can take (from the wrapper's probes)
+   * - ``linear_cuts_0``, ``linear_cuts_1``, ``linear_cuts_2``, ``linear_cuts_3_up``
+     - a linear segment with that many distinct value cuts in a job's stimulus
+   * - ``linear_cut_shared``
+     - two edges between the same two samples of a segment, so both give one cut index
+   * - ``linear_time_cut``, ``linear_bucket_cut``
+     - a time-term edge or a bucket edge strictly inside a linear segment
+   * - ``linear_time_value_same_cut``, ``linear_bucket_value_same_cut``
+     - such an edge at the sample of a value cut
+   * - ``linear_only_block``, ``linear_beat_straddle``
+     - a block of linear segments only, a segment whose bytes span two beats
+   * - ``linear_watchdog_behind_crossing``
+     - a held block ended ``WATCHDOG`` behind a block that ended in crossing segments
+   * - ``linear_fault_*``
+     - a linear fault whose status the model and the design both give, one point per fault kind
 
 The watchdog tests reach ``status_WATCHDOG``.
 

@@ -135,7 +135,19 @@ run_top "queue8/" "$out/queue8" 8 "$(make_var TOP_TESTS_SMALL_QUEUE)" "" "TB_QUE
     run=$(basename "$log" .log)
     detection=$(grep -m1 '^structural detection' "$log")
     echo "${run#top-}: ${detection:-no detection figure}"
+    linear=$(grep -m1 '^structural detection, blocks with linear' "$log")
+    echo "${run#top-}: ${linear:-no detection figure for linear blocks}"
     grep '^miss:' "$log" | sed 's/^/  /'
+  done
+  for run in linear_throughput linear_dense; do
+    log="$logs/top-$run.log"
+    [ -f "$log" ] || continue
+    rate=$(grep -m1 -o '[0-9.]* GB/s at 360 MHz' "$log" | cut -d' ' -f1)
+    pieces=$(grep -m1 -o '[0-9.]* pieces per cycle' "$log" | cut -d' ' -f1)
+    share=$(grep -m1 -o '([0-9.]*, one in [0-9.]*)' "$log")
+    echo "$run: ${rate:-no} GB/s, ${pieces:-no} pieces per cycle, segments with an edge" \
+      "inside ${share:-not measured}"
+    grep -m1 ' lanes: busy fraction' "$log" | sed 's/^/  /'
   done
 } | tee "$out/figures.txt"
 

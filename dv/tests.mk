@@ -122,7 +122,28 @@ TOP_TESTS := \
   xor_random_jobs:1 \
   xor_random_jobs:2 \
   xor_random_jobs:3 \
-  xor_random_jobs:4
+  xor_random_jobs:4 \
+  linear_crossings \
+  linear_bands \
+  linear_slopes \
+  linear_many_edges \
+  linear_cut_coincide \
+  linear_sum_extreme \
+  linear_aggregates \
+  linear_join \
+  linear_mixed \
+  linear_faults \
+  linear_faults_abort \
+  linear_abort:1 \
+  linear_abort:2 \
+  linear_reset \
+  linear_job_start \
+  linear_watchdog \
+  linear_random_jobs:1 \
+  linear_random_jobs:2 \
+  linear_random_jobs:3 \
+  linear_random_jobs:4 \
+  credit_four_blocks
 
 # further seeds and sizes of the measurements, run by make test only
 # (an entry name:seed:+name=value passes the plusarg to the test)
@@ -136,7 +157,9 @@ TOP_TESTS_MEASURE := \
   throughput:7 \
   throughput:8 \
   fuzz_corpus:1:+blocks=20000 \
-  xor_rate
+  xor_rate \
+  linear_throughput \
+  linear_dense
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)

@@ -26,6 +26,16 @@ const char* const kPoints[] = {
     "xor_fault_truncated_string", "xor_fault_lead_len",  "xor_fault_reuse_first",
     "xor_fault_pad_bit",      "xor_fault_read_error_group", "xor_fault_read_error_string",
     "xor_fault_string_next_base", "xor_fault_value_range",
+    "lane_four_blocks",       "credit_wait",
+    "linear_cuts_0",          "linear_cuts_1",          "linear_cuts_2",
+    "linear_cuts_3_up",       "linear_cut_shared",      "linear_time_cut",
+    "linear_bucket_cut",      "linear_time_value_same_cut", "linear_bucket_value_same_cut",
+    "linear_only_block",      "linear_beat_straddle",   "linear_watchdog_behind_crossing",
+    "linear_fault_slope_varint", "linear_fault_count_varint", "linear_fault_zero_count",
+    "linear_fault_count_overflow", "linear_fault_value_first", "linear_fault_value_last",
+    "linear_fault_value_wrap", "linear_fault_quality",  "linear_fault_time_next",
+    "linear_fault_time_end",  "linear_fault_truncated", "linear_fault_read_error",
+    "linear_fault_crc",       "linear_fault_sample_count", "linear_fault_float_tag",
 };
 
 std::map<std::string, uint64_t>& counts() {

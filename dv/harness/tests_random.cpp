@@ -1,6 +1,7 @@
 #include <algorithm>
 
 #include "host.h"
+#include "lane_meter.h"
 #include "registry.h"
 #include "scenario.h"
 
@@ -186,9 +187,11 @@ TB_TEST(xor_random_jobs) { random_job_rounds(bench, true); }
 
 namespace {
 
-// detection over one fuzzed archive: faulty blocks, of them with XOR groups, and those detected
+// detection over one fuzzed archive: faulty blocks, of them with XOR groups or linear segments,
+// and those detected
 struct Detection {
   unsigned faulty = 0, detected = 0, xor_faulty = 0, xor_detected = 0;
+  unsigned linear_faulty = 0, linear_detected = 0;
 };
 
 void count_detection(Bench& bench, const JobRun& run, const mcs::Archive& archive,
@@ -197,16 +200,21 @@ void count_detection(Bench& bench, const JobRun& run, const mcs::Archive& archiv
     uint8_t want = run.expected.status[fault.block];
     if (!mcs::status_flags(want)) continue;
     bool holds_xor = fault.block < archive.xor_blocks.size() && archive.xor_blocks[fault.block];
+    bool holds_linear =
+        fault.block < archive.linear_blocks.size() && archive.linear_blocks[fault.block];
     ++detection.faulty;
     detection.xor_faulty += holds_xor;
+    detection.linear_faulty += holds_linear;
     uint8_t got = bench.memory.read_u8(run.job.status_addr + fault.block);
     if (got == want) {
       ++detection.detected;
       detection.xor_detected += holds_xor;
+      detection.linear_detected += holds_linear;
     } else {
-      std::printf("miss: job %u block %u %s%s: %s, expected %s (%s)\n", run.job.job_id,
+      std::printf("miss: job %u block %u %s%s%s: %s, expected %s (%s)\n", run.job.job_id,
                   fault.block, fault.kind.c_str(), holds_xor ? " xor" : "",
-                  mcs::status_name(got), mcs::status_name(want), fault.detail.c_str());
+                  holds_linear ? " linear" : "", mcs::status_name(got), mcs::status_name(want),
+                  fault.detail.c_str());
     }
   }
 }
@@ -227,6 +235,8 @@ TB_TEST(fuzz_corpus) {
   uint32_t float_blocks = blocks - integer_blocks;
   mcs::ArchiveSpec spec = mcs::fuzz_corpus_spec(integer_blocks, false);
   mcs::Archive archive = mcs::make_archive(spec, bench.random.next());
+  unsigned linear_blocks =
+      unsigned(std::count(archive.linear_blocks.begin(), archive.linear_blocks.end(), true));
   std::vector<mcs::FuzzCase> cases = mcs::fuzz_archive(archive, 0.5, true, bench.random.next());
   archive.store(bench.memory);
 
@@ -256,13 +266,20 @@ TB_TEST(fuzz_corpus) {
   double share = detection.faulty ? 100.0 * detection.detected / detection.faulty : 0.0;
   double xor_share =
       detection.xor_faulty ? 100.0 * detection.xor_detected / detection.xor_faulty : 0.0;
+  double linear_share =
+      detection.linear_faulty ? 100.0 * detection.linear_detected / detection.linear_faulty : 0.0;
   std::printf("binary32 blocks with XOR groups: %u of %u\n", xor_blocks, float_blocks);
+  std::printf("integer blocks with linear segments: %u of %u (%.1f%%)\n", linear_blocks,
+              integer_blocks, integer_blocks ? 100.0 * linear_blocks / integer_blocks : 0.0);
   std::printf("structural detection: %u of %u faulty blocks (%.2f%%), %zu faults injected in %u "
               "blocks\n",
               detection.detected, detection.faulty, share, cases.size() + float_cases.size(),
               blocks);
   std::printf("structural detection, blocks with XOR groups: %u of %u faulty blocks (%.2f%%)\n",
               detection.xor_detected, detection.xor_faulty, xor_share);
+  std::printf("structural detection, blocks with linear segments: %u of %u faulty blocks "
+              "(%.2f%%)\n",
+              detection.linear_detected, detection.linear_faulty, linear_share);
   bench.checks.check(detection.faulty > 0, "the corpus has faulty blocks");
   bench.checks.check(4 * xor_blocks >= float_blocks,
                      format("%u of %u binary32 blocks with XOR groups, under a quarter", xor_blocks,
@@ -271,6 +288,14 @@ TB_TEST(fuzz_corpus) {
   bench.checks.check(share >= 99.0, format("structural detection %.2f%% below 99%%", share));
   bench.checks.check(xor_share >= 99.0,
                      format("structural detection on XOR blocks %.2f%% below 99%%", xor_share));
+  bench.checks.check(4 * linear_blocks >= integer_blocks,
+                     format("%u of %u integer blocks with linear segments, under a quarter",
+                            linear_blocks, integer_blocks));
+  bench.checks.check(detection.linear_faulty > 0,
+                     "the corpus has faulty blocks with linear segments");
+  bench.checks.check(linear_share >= 99.0,
+                     format("structural detection on linear blocks %.2f%% below 99%%",
+                            linear_share));
 }
 
 TB_TEST(throughput) {
@@ -291,18 +316,20 @@ TB_TEST(throughput) {
   spec.value_int = true;
   mcs::Archive archive = store_archive(bench, spec, bench.random.next());
   uint64_t archive_bytes = archive_payload_bytes(archive);
-  uint64_t kinds[6] = {};
+  uint64_t kinds[7] = {};
   for (const std::vector<mcs::Segment>& segments : archive.segments) {
     for (const mcs::Segment& segment : segments) ++kinds[segment.kind];
   }
   std::printf("throughput archive: runs and literal groups only, %llu runs, %llu literal groups, "
-              "%llu step and %llu quality changes, %llu XOR groups\n",
+              "%llu step and %llu quality changes, %llu XOR groups, %llu linear segments\n",
               (unsigned long long)kinds[mcs::Segment::Run],
               (unsigned long long)kinds[mcs::Segment::Literal],
               (unsigned long long)kinds[mcs::Segment::Step],
               (unsigned long long)kinds[mcs::Segment::Quality],
-              (unsigned long long)kinds[mcs::Segment::Xor]);
+              (unsigned long long)kinds[mcs::Segment::Xor],
+              (unsigned long long)kinds[mcs::Segment::Linear]);
   bench.checks.equal(kinds[mcs::Segment::Xor], 0, "XOR groups in the throughput archive");
+  bench.checks.equal(kinds[mcs::Segment::Linear], 0, "linear segments in the throughput archive");
 
   // a value term and a time term that every zone map admits
   mcs::Job job = job_for(archive, 0x2200);
@@ -321,15 +348,20 @@ TB_TEST(throughput) {
   uint64_t stall_cycles = 0;
   uint64_t idle_cycles = 0;
   uint64_t irq_cycle = 0;
+  LaneMeter lanes;
   bench.on_cycle = [&](uint64_t cycle) {
     if (bench.axi.reads_outstanding() == 0) ++idle_cycles;
     if (bench.axi.reads_outstanding() == 16) ++stall_cycles;
-    if (!irq_cycle && bench.irq()) irq_cycle = cycle;
+    if (!irq_cycle && bench.irq()) {
+      irq_cycle = cycle;
+      lanes.running = false;
+    }
   };
   host.poll_interval = 500;
   JobRun& run = host.submit(job, mcs::Faults(), false);
   auto doorbell = bench.post(reg::kSqTail, host.sq_tail);
   bench.wait([&] { return doorbell->done; }, 1000, "doorbell");
+  lanes.attach(bench);
   host.wait_done(run, 40000000);
   bench.on_cycle = nullptr;
   bench.axi.on_read = nullptr;
@@ -350,6 +382,7 @@ TB_TEST(throughput) {
               run.completion.records_written, 1024.0 * run.completion.records_written / meter.bytes,
               (unsigned long long)stall_cycles, (unsigned long long)idle_cycles,
               bench.axi.max_reads_outstanding(), MCS_TB_LANES);
+  lanes.print("throughput");
   bench.checks.check(rate >= 10.0, format("throughput %.2f GB/s below 10.0 GB/s", rate));
 }
 
