@@ -15,6 +15,7 @@ module mcs_gate_rd_dma_tb;
   axi_r_t axi_r;
   rd_cmd_t [ReadClients-1:0] commands;
   payload_cmd_t [Lanes-1:0] payloads;
+  payload_skip_t [Lanes-1:0] skips;
 
   logic ar_valid;
   logic r_ready;
@@ -24,6 +25,7 @@ module mcs_gate_rd_dma_tb;
   logic drain_valid;
   logic idle;
   logic mem_timeout;
+  logic [Lanes-1:0] mem_wait;
 
   // data outputs are not checked, so they may stay unknown
   /* verilator lint_off UNUSEDSIGNAL */
@@ -39,6 +41,7 @@ module mcs_gate_rd_dma_tb;
   assign axi_r = '0;
   assign commands = '0;
   assign payloads = '0;
+  assign skips = '0;
 
   mcs_rd_dma u_dut (
     .clk_i          (clk),
@@ -62,6 +65,9 @@ module mcs_gate_rd_dma_tb;
     .pay_i          (payloads),
     .pay_ready_o    (payload_ready),
     .line_free_i    ('0),
+    .skip_valid_i   ('0),
+    .skip_i         (skips),
+    .mem_wait_o     (mem_wait),
     .drain_valid_o  (drain_valid),
     .drain_o        (drain),
     .idle_o         (idle),
@@ -79,6 +85,7 @@ module mcs_gate_rd_dma_tb;
     check_known("drain_valid_o", $isunknown(drain_valid), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
     check_known("mem_timeout_o", $isunknown(mem_timeout), in_reset);
+    check_known("mem_wait_o", $isunknown(mem_wait), in_reset);
   endtask
 
 endmodule
