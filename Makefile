@@ -94,12 +94,14 @@ cov-unit-$(1): $(BUILD)/cov/unit/$(1)/V$$($(1)_TOP)
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
+# Coverage and mutants run at low priority, so that beside make test under make -j they
+# take only the cores that its long measurements leave.
 coverage:
-	bash dv/run_coverage.sh $(BUILD)/cov
+	nice -n 10 bash dv/run_coverage.sh $(BUILD)/cov
 
 # one-line faults of the mutant table, each on a copy of the tree
 mutants:
-	python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
+	nice -n 10 python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
 
 # place and route unit by unit, and the whole top at a reduced size
 # (pnr-top), outside the per-landing checks

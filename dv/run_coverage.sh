@@ -6,45 +6,96 @@ out=${1:-build/cov}
 cd "$(dirname "$0")/.."
 mkdir -p "$out/data" "$out/logs"
 jobs=$(nproc)
+# limits as in dv/run_tests.sh: processor seconds per run, and an hour of wall time
 limit=${TEST_TIME_LIMIT:-600}
+wall_limit=3600
+# CI runs the stages under make -j, whose job server the makes below must not share
+unset MAKEFLAGS MFLAGS
 
 make_var() {
   make -s --no-print-directory BUILD="${out%/cov}" "print-$1" 2>/dev/null
 }
 
 build_root=${out%/cov}
-status=0
+rm -f "$out"/logs/*.status
 
-# unit testbenches, each in a folder of its own because each writes coverage.dat there
-for unit in $(make_var UNIT_TESTS); do
-  if ! make --no-print-directory BUILD="$build_root" "cov-unit-$unit" > "$out/logs/unit-$unit-build.log" 2>&1; then
-    echo "FAIL coverage build of unit-$unit"
-    status=1
-    continue
-  fi
-  top=$(make_var "${unit}_TOP")
-  args=$(make_var "${unit}_ARGS")
-  mkdir -p "$out/data/unit-$unit"
-  (cd "$out/data/unit-$unit" && timeout "$limit" "$OLDPWD/$out/unit/$unit/V$top" \
-    $(make_var SIM_RUN_OPTS) +seed=1 $args > "$OLDPWD/$out/logs/unit-$unit.log" 2>&1) \
-    || { echo "FAIL unit-$unit under coverage"; status=1; }
+# builds, all at once
+make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log" 2>&1 &
+top_build=$!
+units=$(make_var UNIT_TESTS)
+for unit in $units; do
+  (make --no-print-directory BUILD="$build_root" JOBS=2 "cov-unit-$unit" \
+    > "$out/logs/unit-$unit-build.log" 2>&1
+  echo $? > "$out/logs/unit-$unit-build.status") &
 done
 
-# top-level tests
-if make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log" 2>&1; then
-  export out limit
-  run_opts=$(make_var SIM_RUN_OPTS)
-  export run_opts
-  printf '%s\n' $(make_var TOP_TESTS) | xargs -P "$jobs" -I{} bash -c '
-    entry={}
-    name=${entry%%:*}
-    seed=1
-    [ "$entry" != "$name" ] && seed=${entry#*:}
-    tag=${entry//:/_}
-    timeout "$limit" "$out/top/Vmcs_tb" $run_opts +test="$name" +seed="$seed" \
-      +coverage="$out/data/top-$tag.dat" > "$out/logs/top-$tag.log" 2>&1 \
-      || echo "note: top-level test $entry did not pass under coverage"'
-else
+run_unit() {
+  # name, testbench top, arguments; each runs in a folder of its own because each writes
+  # coverage.dat there
+  local unit=$1 top=$2 args=${*:3}
+  while [ ! -s "$out/logs/unit-$unit-build.status" ]; do sleep 1; done
+  [ "$(cat "$out/logs/unit-$unit-build.status")" -eq 0 ] || return
+  mkdir -p "$out/data/unit-$unit"
+  (cd "$out/data/unit-$unit" && ulimit -t "$limit" \
+    && exec timeout "$wall_limit" "$OLDPWD/$out/unit/$unit/V$top" $run_opts +seed=1 $args) \
+    > "$out/logs/unit-$unit.log" 2>&1
+  echo $? > "$out/logs/unit-$unit.status"
+}
+
+run_top() {
+  local entry=$1 name seed=1 tag
+  name=${entry%%:*}
+  [ "$entry" != "$name" ] && seed=${entry#*:}
+  tag=${entry//:/_}
+  (ulimit -t "$limit"; exec timeout "$wall_limit" "$out/top/Vmcs_tb" $run_opts +test="$name" \
+    +seed="$seed" +coverage="$out/data/top-$tag.dat") > "$out/logs/top-$tag.log" 2>&1 \
+    || echo "note: top-level test $entry did not pass under coverage"
+}
+
+run_item() {
+  case $1 in
+    unit) run_unit "${@:2}" ;;
+    top) run_top "$2" ;;
+  esac
+}
+
+run_opts=$(make_var SIM_RUN_OPTS)
+export -f run_unit run_top run_item
+export out limit wall_limit run_opts
+
+# top-level tests, those that the measurements repeat first since they run longest, then
+# one seed of each unit test
+top_status=0
+wait "$top_build" || top_status=1
+measures=$(make_var TOP_TESTS_MEASURE)
+{
+  if [ $top_status -eq 0 ]; then
+    tests=$(make_var TOP_TESTS)
+    for entry in $tests; do
+      case " $measures " in *" ${entry%%:*}:"* | *" ${entry%%:*} "*) echo "top $entry" ;; esac
+    done
+    for entry in $tests; do
+      case " $measures " in *" ${entry%%:*}:"* | *" ${entry%%:*} "*) ;; *) echo "top $entry" ;; esac
+    done
+  fi
+  for unit in $units; do
+    args=$(make_var "${unit}_ARGS")
+    echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
+  done
+} | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+wait
+
+status=0
+for unit in $units; do
+  if [ "$(cat "$out/logs/unit-$unit-build.status" 2>/dev/null)" != 0 ]; then
+    echo "FAIL coverage build of unit-$unit"
+    status=1
+  elif [ "$(cat "$out/logs/unit-$unit.status" 2>/dev/null)" != 0 ]; then
+    echo "FAIL unit-$unit under coverage"
+    status=1
+  fi
+done
+if [ $top_status -ne 0 ]; then
   echo "FAIL coverage build of the top level"
   status=1
 fi

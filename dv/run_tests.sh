@@ -11,10 +11,14 @@ results="$out/results.txt"
 jobs=$(nproc)
 # no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
 ulimit -f 1048576
-# top-level limits are seconds of processor time, so a loaded machine does not kill a slow
-# test, and the wall clock stops a test that waits without computing at four times the limit
+# limits are seconds of processor time, so a loaded machine does not kill a slow test, and
+# the wall clock stops a test that waits without computing at four times the longest limit,
+# which leaves room for a run at low priority
 per_test_limit=${TEST_TIME_LIMIT:-400}
 measure_limit=${MEASURE_TIME_LIMIT:-900}
+wall_limit=$((4 * measure_limit))
+# CI runs the stages under make -j, whose job server the makes below must not share
+unset MAKEFLAGS MFLAGS
 
 known_reason() {
   [ -f dv/known_issues.txt ] || return 1
@@ -48,65 +52,146 @@ make_var() {
   make -s --no-print-directory BUILD="$out" "print-$1" 2>/dev/null
 }
 
-# model self-test
-make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
-report model-selftest $? "$logs/model-selftest.log"
+# waits for a build started below and returns its status
+built() {
+  while [ ! -s "$1" ]; do sleep 1; done
+  return "$(cat "$1")"
+}
 
-# unit testbenches, one after another since each build uses every core
-for unit in $(make_var UNIT_TESTS); do
-  timeout "$per_test_limit" make --no-print-directory BUILD="$out" "unit-$unit" \
-    > "$logs/unit-$unit.log" 2>&1
-  report "unit-$unit" $? "$logs/unit-$unit.log"
-done
+build() {
+  # status file, log, make arguments
+  local status=$1 log=$2
+  shift 2
+  timeout "$wall_limit" make --no-print-directory "$@" > "$log" 2>&1
+  echo $? > "$status"
+}
 
-# top-level tests, built once per lane count and run in parallel
-run_top() {
-  # prefix, build folder, lane count, tests, measurement runs (started first, longer limit),
-  # further make settings of the build
-  local prefix=$1 build=$2 lanes=$3 tests=$4 measures=${5:-} settings=${6:-} entry log status limit
-  local bin="$build/top/Vmcs_tb"
-  local file=${prefix//\//-}
-  if make --no-print-directory BUILD="$build" TB_LANES="$lanes" $settings top \
-    > "$logs/${file}top-build.log" 2>&1; then
-    export bin run_opts logs per_test_limit measure_limit file measures
-    printf '%s\n' $measures $tests | xargs -P "$jobs" -I{} bash -c '
-      entry={}
-      name=${entry%%:*}
-      rest=${entry#"$name"}
-      rest=${rest#:}
-      seed=${rest%%:*}
-      plusargs=
-      [ "$rest" != "$seed" ] && plusargs=${rest#*:}
-      limit=$per_test_limit
-      case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
-      log="$logs/${file}top-${entry//:/_}.log"
-      (ulimit -t "$limit"; exec timeout $((4 * limit)) "$bin" $run_opts +test="$name" \
-        +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
-      echo $? > "$log.status"'
-    for entry in $measures $tests; do
-      log="$logs/${file}top-${entry//:/_}.log"
-      status=$(cat "$log.status" 2>/dev/null || echo 1)
-      limit=$per_test_limit
-      case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
-      case $status in
-        124) echo "error: killed after $((4 * limit))s of wall time" >> "$log" ;;
-        137 | 152) echo "error: killed after ${limit}s of processor time" >> "$log" ;;
-      esac
-      report "$prefix$entry" "$status" "$log"
-    done
+run_unit() {
+  # name, testbench top, arguments
+  local unit=$1 top=$2 args=$3 log="$logs/unit-$1.log"
+  if built "$logs/unit-$unit-build.status"; then
+    (ulimit -t "$per_test_limit"; exec timeout "$wall_limit" "$out/unit/$unit/V$top" \
+      $run_opts +seed="$unit_seed" $args) >> "$log" 2>&1
+    echo $? > "$log.status"
   else
-    for entry in $measures $tests; do
-      log="$logs/${file}top-${entry//:/_}.log"
-      echo "error: top-level build failed, see $logs/${file}top-build.log" > "$log"
-      report "$prefix$entry" 1 "$log"
-    done
+    echo 1 > "$log.status"
   fi
 }
 
+run_top() {
+  # prefix, build folder, processor time limit, entry (name, name:seed or name:seed:plusargs)
+  local prefix=${1#-} build=$2 limit=$3 entry=$4 name rest seed plusargs= file log
+  file=${prefix//\//-}
+  log="$logs/${file}top-${entry//:/_}.log"
+  name=${entry%%:*}
+  rest=${entry#"$name"}
+  rest=${rest#:}
+  seed=${rest%%:*}
+  [ "$rest" != "$seed" ] && plusargs=${rest#*:}
+  if ! built "$logs/${file}top-build.status"; then
+    echo "error: top-level build failed, see $logs/${file}top-build.log" > "$log"
+    echo 1 > "$log.status"
+    return
+  fi
+  (ulimit -t "$limit"; exec timeout "$wall_limit" "$build/top/Vmcs_tb" $run_opts +test="$name" \
+    +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
+  echo $? > "$log.status"
+}
+
+run_item() {
+  case $1 in
+    unit) run_unit "$2" "$3" "${*:4}" ;;
+    top) run_top "$2" "$3" "$per_test_limit" "$4" ;;
+  esac
+}
+
+report_run() {
+  # name, log, processor time limit
+  local status
+  status=$(cat "$2.status" 2>/dev/null || echo 1)
+  case $status in
+    124) echo "error: killed after ${wall_limit}s of wall time" >> "$2" ;;
+    137 | 152) echo "error: killed after $3s of processor time" >> "$2" ;;
+  esac
+  report "$1" "$status" "$2"
+}
+
+units=$(make_var UNIT_TESTS)
+measures=$(make_var TOP_TESTS_MEASURE)
+tests=$(make_var TOP_TESTS)
+tests_one_lane=$(make_var TOP_TESTS_ONE_LANE)
+tests_small_queue=$(make_var TOP_TESTS_SMALL_QUEUE)
 run_opts=$(make_var SIM_RUN_OPTS)
-run_top "" "$out" 8 "$(make_var TOP_TESTS)" "$(make_var TOP_TESTS_MEASURE)"
-run_top "lanes1/" "$out/lanes1" 1 "$(make_var TOP_TESTS_ONE_LANE)"
-run_top "queue8/" "$out/queue8" 8 "$(make_var TOP_TESTS_SMALL_QUEUE)" "" "TB_QUEUE_DEPTH=8"
+unit_seed=$(make_var SEED)
+rm -f "$logs"/*.status
+export -f built build run_unit run_top run_item
+export out logs per_test_limit measure_limit wall_limit run_opts unit_seed units
+
+# builds, all at once, the eight-lane one ahead of the rest
+build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top &
+nice -n 10 bash -c '
+  build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" BUILD="$out/lanes1" \
+    TB_LANES=1 top &
+  build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" BUILD="$out/queue8" \
+    TB_LANES=8 TB_QUEUE_DEPTH=8 top &
+  for unit in $units; do
+    build "$logs/unit-$unit-build.status" "$logs/unit-$unit.log" BUILD="$out" JOBS=2 \
+      "build-unit-$unit" &
+  done
+  make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
+  echo $? > "$logs/model-selftest.log.status"
+  wait' &
+
+# The measurements, and the eight-lane tests that they repeat, are the longest runs, so
+# they start together as soon as their build is done. Everything else runs at a lower
+# priority on the cores they leave.
+long=
+short=
+for entry in $tests; do
+  case " $measures " in
+    *" ${entry%%:*}:"* | *" ${entry%%:*} "*) long+=" $entry" ;;
+    *) short+=" $entry" ;;
+  esac
+done
+{
+  if built "$logs/top-build.status"; then
+    for entry in $measures; do
+      run_top - "$out" "$measure_limit" "$entry" &
+    done
+    for entry in $long; do
+      run_top - "$out" "$per_test_limit" "$entry" &
+    done
+  fi
+  wait
+} &
+{
+  for entry in $tests_small_queue; do echo "top queue8/ $out/queue8 $entry"; done
+  for entry in $tests_one_lane; do echo "top lanes1/ $out/lanes1 $entry"; done
+  for entry in $short; do echo "top - $out $entry"; done
+  for unit in $units; do
+    args=$(make_var "${unit}_ARGS")
+    echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
+  done
+} | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+wait
+
+# results in the order of the lists
+report model-selftest "$(cat "$logs/model-selftest.log.status" 2>/dev/null || echo 1)" \
+  "$logs/model-selftest.log"
+for unit in $units; do
+  report_run "unit-$unit" "$logs/unit-$unit.log" "$per_test_limit"
+done
+for entry in $measures $tests; do
+  limit=$per_test_limit
+  case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
+  report_run "$entry" "$logs/top-${entry//:/_}.log" "$limit"
+done
+for entry in $tests_one_lane; do
+  report_run "lanes1/$entry" "$logs/lanes1-top-${entry//:/_}.log" "$per_test_limit"
+done
+for entry in $tests_small_queue; do
+  report_run "queue8/$entry" "$logs/queue8-top-${entry//:/_}.log" "$per_test_limit"
+done
 
 # measured figures, with the run that gave each, also kept in figures.txt
 {

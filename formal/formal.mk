@@ -8,7 +8,8 @@ FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv rtl/prim/mcs_ram_1r1w.sv 
 .PHONY: formal
 
 # The formal front end cannot read implications, so the concurrent assertions are
-# dropped from copies of the sources and the wrappers check the same properties.
+# dropped from copies of the sources and the wrappers check the same properties. The
+# jobs run side by side, each engine on one core.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_SRC)
@@ -18,12 +19,16 @@ formal:
 	status=0; \
 	for job in $(FORMAL_JOBS); do \
 	  sed 's|@SRC@|$(abspath $(FORMAL_SRC))|' formal/$$job.sby > $(FORMAL_DIR)/$$job.sby; \
-	  (cd $(FORMAL_DIR) && $(FORMAL_SBY) -f $$job.sby > $$job.log 2>&1) || status=1; \
+	  (cd $(FORMAL_DIR) && $(FORMAL_SBY) -f $$job.sby > $$job.log 2>&1; echo $$? > $$job.status) & \
+	done; \
+	bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush > $(FORMAL_DIR)/equiv.log 2>&1 || status=1; \
+	wait; \
+	for job in $(FORMAL_JOBS); do \
+	  [ "$$(cat $(FORMAL_DIR)/$$job.status 2>/dev/null)" = 0 ] || status=1; \
 	  grep -h "DONE" $(FORMAL_DIR)/$$job.log; \
 	  if grep "DONE" $(FORMAL_DIR)/$$job.log | grep -qv "DONE (PASS"; then status=1; fi; \
 	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job.log || status=1; \
 	done; \
-	bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush > $(FORMAL_DIR)/equiv.log 2>&1 || status=1; \
 	cat $(FORMAL_DIR)/equiv.log; \
 	[ $$(grep -c "DONE (PASS" $(FORMAL_DIR)/equiv.log) -eq 2 ] || status=1; \
 	exit $$status

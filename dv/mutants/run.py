@@ -47,9 +47,16 @@ def apply(destination, row):
 LOG_LIMIT = 20 << 20
 
 
+# CI runs the stages under make -j, whose job server and output sync the makes here must
+# not share
+MAKE_ENV = {name: value for name, value in os.environ.items()
+            if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def run_capped(command, cwd, log, timeout=None):
     # a mutant can make a test print without end, so only the start of its output is kept
-    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               env=MAKE_ENV)
     written = 0
     deadline = None if timeout is None else time.monotonic() + timeout
     while True:
@@ -101,7 +108,9 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    # wall seconds per test target, generous because CI runs this stage at low priority
+    # beside the others
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
 
@@ -125,9 +134,15 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     os.makedirs(args.work, exist_ok=True)
     results = {}
+
+    # longest first: mutants that need the top-level build, then by their number of tests
+    def cost(row):
+        targets = row["test"].split("+")
+        return (any(target.startswith("top-") for target in targets), len(targets))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, root, os.path.abspath(args.work), row, args.timeout)
-                   for row in rows]
+                   for row in sorted(rows, key=cost, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
             name, outcome, log_path = future.result()
             results[name] = outcome
