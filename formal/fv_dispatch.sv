@@ -32,6 +32,10 @@ module fv_dispatch
   };
   // candidates are numbered modulo 8, more than can be between the ports and the queue output
   localparam int unsigned CountWidth = 3;
+  // the dispatcher's ring of payload lengths, one per credit
+  localparam int unsigned LengthIndexWidth = $clog2(Cfg.lane_blocks);
+  // wide enough for a lane's credits and blocks added without a wrap
+  localparam int unsigned SumWidth = CountWidth + 1;
 
   logic rst_n = 1'b0;
   logic started_q = 1'b0;
@@ -169,6 +173,21 @@ module fv_dispatch
       // Cfg.lane_blocks credits per lane
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assert (held_q[lane] <= CountWidth'(Cfg.lane_blocks));
+      end
+
+      // Helper invariants over the dispatcher's credit state, proved with the rest, without
+      // which the proof at four credits per lane does not finish in 600 s: a lane's credits,
+      // its block on offer, the blocks it holds and a credit on its way back add up to
+      // Cfg.lane_blocks until an abort drops an offer, and the ring of payload lengths holds
+      // one entry per credit taken.
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        assert (SumWidth'(u_dispatch.credit_q[lane]) + SumWidth'(held_q[lane]) +
+                SumWidth'(u_dispatch.pending_q.lane && u_dispatch.offer_lane_q == lane[0]) +
+                SumWidth'(u_dispatch.returned_valid_q && u_dispatch.returned_lane_q == lane[0])
+                == SumWidth'(Cfg.lane_blocks) || abort_seen_q);
+        assert (32'(u_dispatch.credit_q[lane]) <= Cfg.lane_blocks);
+        assert (LengthIndexWidth'(u_dispatch.length_write_q[lane] - u_dispatch.length_read_q[lane])
+                == LengthIndexWidth'(Cfg.lane_blocks - 32'(u_dispatch.credit_q[lane])));
       end
     end
   end
