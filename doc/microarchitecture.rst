@@ -127,7 +127,8 @@ Dispatcher
 ``mcs_dispatch`` takes candidates in block order and gives each the next
 sequence number modulo 128. A candidate with a final status gets only a
 dispatch-order entry. Any other candidate is given to a lane with a free
-credit (three per lane, returned by the reorder unit when the block commits),
+credit (``Cfg.lane_blocks``, four per lane, returned by the reorder unit when
+the block commits),
 choosing the fewest outstanding payload bytes and then the emptiest result
 queue. It is then offered on three ports at once, the lane's block port, the
 integrity checker's block port for that lane (same ``lane_block`` data) and
@@ -152,7 +153,8 @@ the CRC matches). Verdicts arrive in block order per lane.
 Decode lane
 ~~~~~~~~~~~
 
-``mcs_lane`` accepts up to three blocks, one decoding and two filling, so a
+``mcs_lane`` accepts up to ``Cfg.lane_blocks`` blocks, four, one decoding and
+three filling, so a
 lane whose short block waits for earlier blocks to commit still has work. Its
 input FIFO of ``Cfg.lane_fifo_lines`` lines of 32 bytes sits behind
 ``mcs_ram_1r1w``. Each line the lane consumes gives one ``line_free`` pulse.
@@ -645,7 +647,7 @@ it takes to decode. Three signals per lane feed the error manager's
      - Meaning
    * - ``block_start``
      - lane
-     - pulses with the lane's block number (modulo 8) in the cycle in which a
+     - pulses with the lane's block number (modulo 16) in the cycle in which a
        block becomes the decoding block
    * - ``starved``
      - lane
@@ -672,7 +674,7 @@ position, or the fault already found in the block. The lane pulses
 ``skip_valid`` with the block's payload position, discards the block's beats
 through ``last`` as after any other fault, and drops the block's verdict when
 it comes. A ``timeout`` for any other block number is ignored. The lane
-numbers the blocks it accepts modulo 8, and the read DMA numbers each lane's
+numbers the blocks it accepts modulo 16, and the read DMA numbers each lane's
 payload commands the same way, because the dispatcher offers a block to the
 lane and its payload command to the read DMA together.
 
@@ -690,7 +692,7 @@ that a payload drains exactly one beat with ``last``.
 
 A lane therefore moves on as soon as the fillers of its skipped block have
 passed, whether or not memory ever answers. The integrity checker keeps a
-block queue of three entries per lane, one per lane credit, so a block held by
+block queue of four entries per lane, one per lane credit, so a block held by
 memory never keeps the dispatcher from offering blocks to other lanes. A read
 that never returns still holds its slot, and a slot outstanding for more than
 ``4 * WATCHDOG`` cycles after its AR handshake raises ``mem_timeout``, which is

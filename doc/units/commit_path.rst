@@ -46,8 +46,12 @@ blocks between dispatch and commit and can never exceed 64.
 Lane choice
 ~~~~~~~~~~~
 
-Each lane has three credits and a count of outstanding payload bytes, the sum
-of the payload lengths of the blocks it holds. A credit and that block's
+Each lane has ``Cfg.lane_blocks`` credits, four in the product, and a count
+of outstanding payload bytes, the sum of the payload lengths of the blocks it
+holds. The count is wide enough for four payloads of 65,536 bytes (19 bits),
+and a ring of four lengths per lane keeps the length of each block held. Eight
+lanes of four blocks stay within the 64 blocks in flight. A credit and that
+block's
 length are returned on ``credit_valid_i``, which always names the lane's
 oldest block because a lane commits its blocks in dispatch order. The return
 is registered and applied one cycle after it arrives. Every cycle the lanes
@@ -506,8 +510,13 @@ It also plays the error manager, which answers ``policy_abort_o`` with
 ``abort_i`` one to three cycles later, and the write DMA, which keeps a
 speculative and a committed list of result records. Each run covers 60 jobs
 with random sizes, rates, bucket settings, host aborts and error policies.
-Every expected value comes from the harness's own model of the
-specification.
+Every 15th job, from the second on, is a fill job: more candidates than the
+lanes have credits, most with payloads of 65,536 bytes, all ports ready, and
+lanes that push nothing until every lane has held four blocks for 50 cycles.
+The harness checks that no offer appears while every lane holds four blocks,
+and fails the run when the lanes never all fill. With seed 1 the four fill
+jobs give 77,553 cycles in which every lane holds four blocks. Every expected
+value comes from the harness's own model of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -527,7 +536,8 @@ specification.
      - final status, summary status, or ``ABORTED`` once the abort is seen
    * - no block after a flagged one under the abort policy, one policy pulse
      - status stream
-   * - credits per lane in order, never above three blocks
+   * - credits per lane in order, never above four blocks, no offer while
+       every lane holds four
      - blocks accepted by each lane
    * - committed result records, no record taken with a pulse
      - join rule of the specification over the blocks that ended ``OK``
@@ -551,7 +561,7 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - every candidate leaves as one dispatch-order entry in order with its
        sequence number, the offer is on one lane of all three ports and
        carries its sequence number, each port takes every offer once, at most
-       two blocks per lane
+       ``Cfg.lane_blocks`` (four) blocks per lane
      - unbounded (PDR)
    * - ``fv_reorder``
      - one status per entry in queue order, none lost when idle, commit

@@ -31,7 +31,7 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
      - per lane: a block is held, the decoding block needs a beat the lane
        does not hold, and the read DMA waits for that beat on an issued read
    * - ``lane_block_start_i``, ``lane_block_number_i``
-     - per lane: a block becomes the decoding block, and its number modulo 8
+     - per lane: a block becomes the decoding block, and its number modulo 16
    * - ``lane_timeout_o``, ``lane_timeout_number_o``
      - per lane: timeout pulse and the number of the block it counted for
 

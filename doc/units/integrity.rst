@@ -28,8 +28,9 @@ per block. It never stalls the drain.
 Operation
 ---------
 
-Each lane has a three-entry queue of block information, one entry for each
-of the lane's three credits, so a lane whose payload is held by memory never
+Each lane has a queue of block information with one entry for each of the
+lane's credits, ``Cfg.lane_blocks`` (four), so a lane whose payload is held by
+memory never
 keeps the dispatcher from offering blocks to other lanes. An entry keeps the
 low five bits of the payload length, ``header_state`` and ``block_crc``. The
 entry at the head of a lane belongs to the block whose beats arrive next on
@@ -88,15 +89,17 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/integrity`` gives each of the eight lanes 60
-blocks of random data and length, with up to three blocks of information
+blocks of random data and length, with up to four blocks of information
 queued per lane, and drains their beats in random lane order with idle
 cycles. A third of the blocks carry a wrong ``block_crc``. One block in five
 is skipped from a random beat on and drains zero filler beats from there. Read
 errors are set on random beats. The testbench checks every beat at its lane
 (data, byte count, ``first``, ``last``, read error and filler) and every
 verdict against a CRC-32C of the bytes as drained, computed with the
-reference model's function. With seed 1 it sees 103 skipped blocks and 15,733
-filler beats.
+reference model's function. It also checks that a lane holding fewer than
+four blocks of information always has room for the next. With seed 1 it sees
+103 skipped blocks and 15,733 filler beats, and a lane holds four blocks of
+information in 1,072,591 lane cycles.
 
 The unit testbench in ``dv/unit/crc32c`` compares every result with a
 bit-serial CRC-32C written in the testbench itself. It checks the standard

@@ -173,15 +173,19 @@ until the next ``job_start`` and the next descriptor is fetched in that time.
 Payload skips
 -------------
 
-Each splitter numbers the payload commands of its lane modulo 8 from
-``job_start_i``, and every burst and destination queue entry carries the
-number as its position. ``mcs_rd_skip`` keeps, per lane, a skipped bit for
-each position and the position of the oldest payload whose last beat has not
-been granted by the reader. It advances that position when the reader grants
-a payload's last beat. A lane holds at most three blocks, so the four
-positions from there on belong to payloads not yet drained, and the four
-before it to payloads that have drained. A skip for one of the first four
-sets the position's skipped bit, and a skip for any other is ignored. The bit
+Each splitter numbers the payload commands of its lane modulo 16
+(``PayloadPosWidth`` bits) from ``job_start_i``, and every burst and
+destination queue entry carries the number as its position. ``mcs_rd_skip``
+keeps, per lane, a skipped bit for each position and the position of the
+oldest payload whose last beat has not been granted by the reader. It advances
+that position when the reader grants a payload's last beat. A lane holds at
+most ``Cfg.lane_blocks`` blocks, four in the product, so the window of
+``Cfg.lane_blocks + 1`` positions from there on, five, holds every payload not
+yet drained. A skip names the lane's decoding block, so a skip for a drained
+payload lies at most four positions before the oldest undrained one, outside
+the window. An elaboration check keeps the window and those four positions
+within the 16. A skip for a position in the window sets the position's skipped
+bit, and a skip for any other is ignored. The bit
 clears when the payload's last beat is granted. A last beat granted in the
 skip's own cycle clears the bit in the same edge, so that skip is ignored.
 
@@ -249,7 +253,7 @@ lanes are modelled with their 128-line FIFO.
 The harness models skips from the rules alone. A skip of position ``p`` in
 cycle ``t`` refers to the payload numbered from the count of the lane's
 payloads whose last beat left the drain by cycle ``t + 3`` (granted by cycle
-``t``), when ``p`` lies within four positions of that count. That payload's
+``t``), when ``p`` lies within five positions of that count. That payload's
 beats leaving from cycle ``t + 4`` must be fillers, and every other beat must
 be real. With AR always ready, no burst of the payload may be read from cycle
 ``t + 2``.
@@ -274,9 +278,10 @@ be real. With AR always ready, no burst of the payload may be read from cycle
    * - reset
      - reset in mid-traffic with memory reset, then a full random job
    * - random skips
-     - six jobs with at most three payloads per lane, and skips of the lane's
-       oldest payload or of one already drained at random: every beat real or
-       filler as modelled, no read of a skipped burst, byte counters, idle
+     - six jobs with at most four payloads per lane, and skips at random of
+       the lane's oldest payload, of a later one it holds, or of one of the
+       four drained before it: every beat real or filler as modelled, no read
+       of a skipped burst, byte counters, idle
    * - skip in mid-burst
      - a payload held by memory after 10 beats: ``mem_wait_o`` of that lane
        only, then a skip gives 54 fillers, the lane's next payload drains, the
@@ -293,6 +298,12 @@ be real. With AR always ready, no burst of the payload may be read from cycle
    * - late beats
      - the beats of a skipped payload arrive after the lane's next payload
        has drained, and none of them leaves
+   * - skip with four payloads held
+     - after 14 drained payloads a lane holds four more (positions 14, 15, 0
+       and 1) that memory holds: skips of the fourth and of the fifth
+       position are taken, the fifth before its payload arrives, which then
+       drains as fillers without a read; skips of the sixth position and of
+       the payloads one and four before the oldest are ignored
    * - read timeout
      - a dropped read raises ``mem_timeout_o`` more than 1,200 and at most
        1,210 cycles after its AR handshake with a limit of 300, and only
