@@ -28,8 +28,8 @@ lies inside one of the unit tops below, which are all instantiated by
    * - ``mcs_lane``
      - decode lane (window, predecode, parse, decode, extract)
    * - ``mcs_pred_lane``
-     - predicate lane (term setup, evaluation pipeline, piece walk, bucket
-       cursor, float key)
+     - predicate lane (term setup and value edges, ramp splitter, evaluation
+       pipeline, piece walk with its bucket cut and output word, float key)
    * - ``mcs_piece_span``
      - piece spans of a lane slice
    * - ``mcs_result_build``
@@ -57,7 +57,12 @@ lies inside one of the unit tops below, which are all instantiated by
      - reset synchronizer
 
 The FIFOs, RAM wrappers and carry-select adders of ``rtl/prim`` and
-``rtl/commit`` lie inside the units that use them.
+``rtl/commit`` lie inside the units that use them. The ramp splitter
+(``mcs_ramp_split``) and its crossing divider (``mcs_cross_div``) lie inside
+``mcs_pred_lane`` and are also laid out as unit tops of their own, because
+they are new and hold most of the predicate lane's cells. As a unit top the
+crossing divider keeps its default one-bit tag, while the splitter passes a
+cut tag of 134 bits that only rides along its eight stages.
 
 Every unit uses the same layout configuration (``syn/pnr/config.mk``) and the
 project constraints (``syn/constraints.sdc``), which are not relaxed for
@@ -258,6 +263,15 @@ The router DRC count is the last count of detailed routing. Equivalence comes
 from ``pnr-eq-UNIT`` and the reset test from ``pnr-gate-UNIT``, and the last
 column is the exit status of ``pnr-UNIT``, which checks all of them.
 
+The units changed for the fourth lane credit (``mcs_dispatch``,
+``mcs_integrity`` and ``mcs_rd_dma``, and ``mcs_err_mgr``, whose payload
+positions grew to 4 bits) and for linear segments, and the new unit tops
+``mcs_ramp_split`` and ``mcs_cross_div``, were run with ``make PNR_THREADS=2
+pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
+row. Their run times are listed after the checks. The machine was kept fully
+loaded by other builds and simulations during these runs, so the times are
+longer than on an idle machine.
+
 .. list-table:: Size and routing
    :header-rows: 1
 
@@ -278,11 +292,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``8239ee0``
-     - 35,407
-     - 63,183
+     - ``5b60adc``
+     - 36,421
+     - 61,958
      - 16
-     - 11,927.0
+     - 11,771.0
      - 0
      - 0
    * - ``mcs_wr_dma``
@@ -302,19 +316,19 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_integrity``
-     - ``03eac30``
-     - 17,241
-     - 29,625
+     - ``5589db6``
+     - 17,276
+     - 30,018
      - 0
-     - 3,506.0
+     - 3,535.9
      - 0
      - 0
    * - ``mcs_dispatch``
-     - ``643d93d``
-     - 20,727
-     - 33,151
+     - ``5589db6``
+     - 20,876
+     - 33,291
      - 0
-     - 3,862.2
+     - 3,867.2
      - 0
      - 0
    * - ``mcs_lane``
@@ -414,11 +428,11 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 0
      - 0
    * - ``mcs_err_mgr``
-     - ``6631b5a``
-     - 7,684
-     - 12,858
+     - ``5c2d2ba``
+     - 7,849
+     - 13,632
      - 0
-     - 1,606.6
+     - 1,656.8
      - 0
      - 0
    * - ``mcs_rst_sync``
@@ -427,6 +441,14 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 11
      - 0
      - 1.3
+     - 0
+     - 0
+   * - ``mcs_cross_div``
+     - ``5c2d2ba``
+     - 4,725
+     - 5,711
+     - 0
+     - 753.5
      - 0
      - 0
 
@@ -444,10 +466,10 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 1,025.20 / 0
      - 13.55 / 0
    * - ``mcs_rd_dma``
-     - 407.99 / 0
-     - 58.71 / 0
-     - 1,183.98 / 0
-     - 13.99 / 0
+     - 282.34 / 0
+     - 46.00 / 0
+     - 1,258.74 / 0
+     - 15.92 / 0
    * - ``mcs_wr_dma``
      - 164.37 / 0
      - 48.66 / 0
@@ -459,15 +481,15 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 814.26 / 0
      - 13.56 / 0
    * - ``mcs_integrity``
-     - 897.78 / 0
-     - 41.55 / 0
-     - 980.73 / 0
-     - 16.65 / 0
+     - 794.65 / 0
+     - 57.29 / 0
+     - 928.12 / 0
+     - 16.04 / 0
    * - ``mcs_dispatch``
-     - 370.91 / 0
-     - 39.25 / 0
-     - 923.43 / 0
-     - 17.65 / 0
+     - 217.06 / 0
+     - 51.43 / 0
+     - 871.10 / 0
+     - 16.09 / 0
    * - ``mcs_lane``
      - 430.98 / 0
      - 45.22 / 0
@@ -529,15 +551,20 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - 904.35 / 0
      - 8.22 / 0
    * - ``mcs_err_mgr``
-     - 903.88 / 0
-     - 45.69 / 0
-     - 1,432.95 / 0
-     - 16.13 / 0
+     - 926.24 / 0
+     - 54.32 / 0
+     - 1,443.00 / 0
+     - 18.72 / 0
    * - ``mcs_rst_sync``
      - 1,750.04 / 0
      - 109.24 / 0
      - 1,828.27 / 0
      - 23.00 / 0
+   * - ``mcs_cross_div``
+     - 226.53 / 0
+     - 50.85 / 0
+     - 1,081.51 / 0
+     - 17.33 / 0
 
 .. list-table:: Checks
    :header-rows: 1
@@ -552,7 +579,7 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - pass
    * - ``mcs_rd_dma``
      - equivalent
-     - 192 checks, 0 failed
+     - 216 checks, 0 failed
      - pass
    * - ``mcs_wr_dma``
      - equivalent
@@ -626,6 +653,32 @@ column is the exit status of ``pnr-UNIT``, which checks all of them.
      - equivalent
      - 24 checks, 0 failed
      - pass
+   * - ``mcs_cross_div``
+     - equivalent
+     - 24 checks, 0 failed
+     - pass
+
+.. list-table:: Run time of ``make PNR_THREADS=2 pnr-UNIT``
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - Run time
+   * - ``mcs_dispatch``
+     - ``5589db6``
+     - 7 min 44 s
+   * - ``mcs_integrity``
+     - ``5589db6``
+     - 7 min 45 s
+   * - ``mcs_rd_dma``
+     - ``5b60adc``
+     - 12 min 24 s
+   * - ``mcs_err_mgr``
+     - ``5c2d2ba``
+     - 6 min 15 s
+   * - ``mcs_cross_div``
+     - ``5c2d2ba``
+     - 4 min 23 s
 
 The worst setup path of each unit at the slow corner is listed below. Paths
 from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
@@ -647,9 +700,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``qlog_drops_i[0]``
      - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 407.99
-     - ``cfg_i[368]``
-     - ``sq_end_q[61]``
+     - 282.34
+     - ``count_header_q``
+     - ``header_bytes_q[63]``
    * - ``mcs_wr_dma``
      - 164.37
      - ``cfg_i[231]``
@@ -659,13 +712,13 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``job_i[844]``
      - ``u_walk.u_check.u_zone.term_empty_q[5]``
    * - ``mcs_integrity``
-     - 897.78
+     - 794.65
      - ``abort_i``
-     - ``beat_valid_o[6]``
+     - ``beat_valid_o[7]``
    * - ``mcs_dispatch``
-     - 370.91
+     - 217.06
      - ``high_q[0]``
-     - ``position_q[10]``
+     - ``high_q[56]``
    * - ``mcs_lane``
      - 430.98
      - ``u_xor.position_q[6]``
@@ -715,13 +768,17 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``time_in_range_q[0]``
      - ``time_in_range_q[62]``
    * - ``mcs_err_mgr``
-     - 903.88
-     - ``cfg_i[90]``
+     - 926.24
+     - ``cfg_i[91]``
      - ``u_qlog.visible_q[0]``
    * - ``mcs_rst_sync``
      - 1,750.04
      - ``sync_q[1]``
      - ``rst_no``
+   * - ``mcs_cross_div``
+     - 226.53
+     - ``divisor_i[1]``
+     - ``stage_q[0][34]``
 
 Whole top
 ---------
