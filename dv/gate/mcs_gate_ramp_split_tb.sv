@@ -9,7 +9,7 @@ module mcs_gate_ramp_split_tb;
 
   `include "mcs_gate_reset.svh"
 
-  value_edge_t [MaxValueEdges-1:0] value_edges;
+value_edge_t [MaxValueEdges-1:0] value_edges;
   elem_t elem;
 
   logic elem_ready;
