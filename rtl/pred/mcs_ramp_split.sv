@@ -96,22 +96,22 @@ module mcs_ramp_split
   endfunction
 
   // an element with no cut leaves whole, a linear one as a single piece
-  function automatic split_word_t whole_word(input elem_t elem);
+  function automatic split_word_t whole_word(input elem_t element);
     split_word_t word;
     edge_value_t sum;
-    sum = value_sum(elem.value0[ValueBits-1:0], elem.value1[ValueBits-1:0]);
+    sum = value_sum(element.value0[ValueBits-1:0], element.value1[ValueBits-1:0]);
     word = '0;
-    word.elem = elem;
+    word.elem = element;
     word.first_word = 1'b1;
     word.last_word = 1'b1;
-    if (elem.kind == ElemLinear) begin
+    if (element.kind == ElemLinear) begin
       word.piece_valid = 2'b01;
       word.piece[0] = make_piece(
-        elem.count[CountBits-1:0],
-        elem.value0[ValueBits-1:0],
-        elem.value1[ValueBits-1:0],
+        element.count[CountBits-1:0],
+        element.value0[ValueBits-1:0],
+        element.value1[ValueBits-1:0],
         sum,
-        elem.time_start
+        element.time_start
       );
     end
     return word;
