@@ -562,6 +562,12 @@ void directed(Bench& bench) {
   bench.run(0, 100);
   bench.run(30, 60);
 
+  // a falling segment cut at two edges, which it takes in descending order
+  bench.new_job(make_edges({40, 81}));
+  add_linear(bench, 100, -10, 10);
+  add_linear(bench, 10, 10, 10);
+  bench.run(0, 100);
+
   // edges on samples, next to samples and at both ends of the segment
   bench.new_job(make_edges({10, 20, 21, 29, 30, 40, 41, 50}));
   for (int64_t slope : {1, 2, 3, 5, 10, 11, 19, 20, 21, 40, -1, -2, -3, -5, -10, -11, -20, -40}) {
