@@ -66,8 +66,9 @@ below 2^64 - 1. The edge registers take ``high`` as it is at ``job_start`` and a
 1 in the next cycle, away from the job port. The valid edges are then sorted
 in ascending order by an odd-even transposition network over the 16 edge
 registers, one pass per cycle for 16 cycles. ``elem_ready_o`` is low from
-``job_start`` until the sort is done, so the first element of a job is taken
-no earlier than 18 cycles after ``job_start``.
+``job_start`` until the sort and the packing of the value edges are done, so
+the first element of a job is taken no earlier than 19 cycles after
+``job_start``.
 
 Term evaluation
 ---------------
@@ -404,6 +405,238 @@ to a ``mcs_div64`` with one requester.
    * - ``div_rsp_valid_i``, ``div_quotient_i``, ``div_remainder_i``
      - in
      - the divider's result, registered once more on its way to the lanes
+
+Value edges
+-----------
+
+For an integer job the setup stage also forms the value edges that the decode
+lane's crossing mark and the ramp splitter use. Every value term below
+``term_count`` whose low bound is at or below its high bound, both taken as
+the low 32 bits in signed order, gives two edges: ``low`` and ``high + 1``,
+sign-extended to 33 bits so that a high bound of 2^31 - 1 gives the edge 2^31
+that no sample reaches. An empty term gives none, and a binary32 job has no
+value edges. The 16 edge registers are loaded at ``job_start``, the high
+bounds take their + 1 in the next cycle together with the test for an empty
+term, and the edges are then sorted by the same odd-even transposition
+passes as the time edges. One more cycle packs them: an edge equal to its
+lower neighbour is dropped, and every kept edge moves down past the dropped
+ones below it, so the distinct edges ascend from entry 0 with their valid bits
+set and the rest clear. ``ready_o`` rises 19 cycles after ``job_start``, and
+``value_edge_o`` and ``value_edge_valid_o`` come straight from the registers
+and hold until the next ``job_start``.
+
+Ramp splitter
+-------------
+
+``mcs_ramp_split`` is the first stage of the predicate lane. It passes every
+element as a ``split_word_t`` and cuts each ``ElemLinear`` element into pieces
+over which no value edge changes sides. A word carries the element and up to
+two pieces in order, with ``first_word`` and ``last_word`` marking the
+segment's first and last word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Words
+   * - any kind but ``ElemLinear``
+     - one word, the element unchanged, no piece valid
+   * - ``ElemLinear`` with ``crossing`` clear
+     - one word with the whole segment in ``piece[0]``
+   * - ``ElemLinear`` crossing ``c`` edges
+     - at most ``c`` words of one or two pieces, ``c + 1`` pieces or fewer in
+       all
+
+A piece holds its count, its first and last sample, their signed sum and the
+timestamp of its first sample. ``word.elem`` is the element as it arrived,
+count included.
+
+Path through the splitter
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An element arrives through ``elem_valid_i`` and ``elem_ready_o``. When the
+queue and the output register are both empty and the element is not a linear
+one with ``crossing`` set, its word is driven combinationally from ``elem_i``
+and leaves in the same cycle. If ``word_ready_i`` is low it is loaded into the
+output register instead, so the offered word stays valid and unchanged. Every
+other element enters the in-order queue, and the queue head fills the output
+register. ``elem_ready_o`` comes from registers only. It is low while the
+queue is full and while a crossing element still has more than one division
+to issue.
+
+The lane's ``crossing`` mark only chooses between the pass-through and the
+queue. On arrival the splitter compares both ends of the segment with every
+valid edge itself. An edge ``B`` is crossed when it lies in
+``(first, last]`` or ``(last, first]``, and because the edges ascend, the
+crossed ones are consecutive. A linear element whose compares find no crossed
+edge leaves whole from the queue. An assertion checks that the mark equals the
+OR of the compares.
+
+A crossing element issues one division per crossed edge, one per cycle, in
+ascending edge order for a rising segment and descending order for a falling
+one, so that the cut indices never fall. The division request is registered
+before the divider.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slope
+     - Dividend
+     - Cut before sample ``k``
+   * - ``s > 0``
+     - ``B - first - 1``
+     - ``k = q + 2``, the first sample at or above ``B``
+   * - ``s < 0``
+     - ``first - B``
+     - ``k = q + 2``, the first sample below ``B``
+
+The divisor is ``|s|``. The values on both sides of the cut come from the
+remainder ``r`` by addition, with no multiply: the sample before the cut is
+``B - 1 - r`` for a rising segment and ``B + r`` for a falling one, and the
+sample at the cut is that value plus ``s``. The timestamp at the cut is
+``time_start + (q + 1) * step``, formed from four 16 x 16 partial products in
+one stage and a carry-save add with a carry-select adder in the next. The cut
+then waits in the cut FIFO until the queue head takes it.
+
+The head takes one cut per cycle. A cut is kept when its index is above the
+last kept one (1 at the segment's start) and at or below the count, so two
+edges between the same two samples give one cut and no piece is ever empty.
+A kept cut closes the piece before it, and the segment's last cut also sends
+the piece after it, so a word has two pieces only at the end of a segment. A
+dropped cut that is not the last sends no word. A segment that crosses ``c``
+edges therefore leaves in at most ``max(1, c)`` cycles once its cuts are
+back. The cut FIFO gives a credit back for every cut the head takes, and a
+division is issued only while a credit is free, so the FIFO never overflows
+although the divider cannot stall.
+
+``flush_i`` (abort or ``job_start``) empties the queue, the cut FIFO, the
+divider and the output register in one cycle. While it is high no word is
+offered, and an element taken in that cycle is dropped.
+
+.. list-table:: Splitter figures
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - crossing divider latency, request register to result
+     - 8 cycles
+   * - element accepted to first word of a crossing segment, output ready
+     - 13 cycles
+   * - queue
+     - 16 entries of 353 bits (the element and a split flag), held as two
+       flop FIFOs of 176 and 177 bits
+   * - cut FIFO
+     - 16 entries of 146 bits, in flops
+   * - divisions in flight or waiting
+     - at most 16
+
+.. list-table:: ``mcs_ramp_split`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``flush_i``
+     - in
+     - abort or ``job_start``, empties the splitter
+   * - ``value_edge_i``, ``value_edge_valid_i``
+     - in
+     - the job's value edges from the setup stage, valid entries first and
+       ascending
+   * - ``elem_valid_i``, ``elem_i``, ``elem_ready_o``
+     - in, in, out
+     - elements from the decode lane
+   * - ``word_valid_o``, ``word_o``, ``word_ready_i``
+     - out, out, in
+     - words to stage A, combinational from ``elem_i`` on the pass-through
+
+The parameters ``ValueBits`` and ``CountBits`` narrow the value and count
+arithmetic for the formal proof and default to 32 and 16. ``QueueDepth`` and
+``CutDepth`` default to 16.
+
+Crossing divider
+----------------
+
+``mcs_cross_div`` divides an unsigned dividend below 2^33 by a divisor below
+2^32 when the quotient is below 2^16, and accepts one division per cycle. It
+is a non-stalling pipeline of radix-4 restoring steps, two quotient bits per
+stage. Each stage forms the partial remainder times four plus the next two
+dividend bits and subtracts the divisor, twice the divisor and three times
+the divisor in parallel, about one 35-bit add. The first stage sees only the
+top 19 bits of the dividend, so it forms three times the divisor over 19 bits
+and treats a wider divisor as too large, and it also forms the full
+``3 * divisor`` for the later stages. A quotient that would reach 2^16 gives
+an undefined result and is never requested.
+
+.. list-table:: ``mcs_cross_div`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``flush_i``
+     - in
+     - clears the valid bit of every stage
+   * - ``req_valid_i``, ``dividend_i``, ``divisor_i``, ``tag_i``
+     - in
+     - one division, taken every cycle it is valid, from registers
+   * - ``rsp_valid_o``, ``quotient_o``, ``remainder_o``
+     - out
+     - the result, ``QuotientWidth / 2`` cycles after the request
+   * - ``divisor_o``, ``tag_o``
+     - out
+     - the divisor and tag of that request
+
+Splitter verification
+---------------------
+
+``make unit-ramp_split`` drives the splitter with an independent reference in
+C++ that expands every segment sample by sample, finds the edges each sample
+is at or above and ends a piece wherever that set changes. Directed jobs
+cover a steep segment that jumps three edges between two samples with two
+value bands, edges on samples, beside them and at both ends of segments,
+sixteen edges inside one segment, zero slopes, counts of 1 and 65,535, the
+ends of the signed range and the largest slopes. Random jobs of up to 16
+edges mix linear segments with the other kinds, with idle input cycles, an
+output ready from 25 % to 100 % of cycles and flushes in mid-segment, some of
+them with new edges. Every word is compared with the reference: the element
+fields, the pieces of the segment in order, the first and last word marks,
+and no more than ``max(1, c)`` words. With the output always ready a segment's
+words must span at most ``max(1, c)`` cycles, a stream of 200 back-to-back
+segments must take no more than the sum of ``max(1, c)`` plus 24 cycles, and
+an element that arrives at an empty splitter without a crossing mark must be
+offered in the same cycle. The run fails unless the queue has been full, a
+two-piece word, a repeated cut and a flush with divisions in flight have all
+occurred. The testbench also holds the formal properties below as concurrent
+assertions over every word.
+
+``make unit-value_edges`` runs 20,000 random jobs through ``mcs_pred_setup``
+and compares the value edges with a sorted set built in C++. Bounds are drawn
+to repeat across terms, to lie next to each other, to make empty and
+one-value terms and to reach both ends of the signed range, the upper halves
+of the bounds are random, and other term kinds and term counts up to 15
+occur. The job port changes right after ``job_start``, a tenth of the jobs
+restart during the setup, ``ready_o`` must rise exactly 19 cycles after the
+last ``job_start`` and the edges must hold while it is high.
+
+``formal/ramp_split.sby`` checks the splitter with 8-bit values, counts below
+16, four edges, a queue and a cut FIFO of four entries and a divider of two
+stages. The edges are free but fixed for the run, the elements are free
+within those limits, and flushes and output stalls may come in any cycle.
+One linear element is watched. Every word of it must carry its fields, and
+its pieces must tile its samples once, in order, with none empty. Each
+piece's first and last value and their sum must be those of its samples, and
+every valid edge must lie at or below every sample of a piece or above them
+all. Every word of any element must have its pieces in order and none
+empty. The proof is bounded. The ``tiling`` task holds the tiling and
+ordering properties to a depth of 20 cycles from reset, and the ``values``
+task adds the value and edge properties to a depth of 10 cycles, the first
+depth at which a crossing segment can leave. The ``cover`` task shows that a
+watched segment can end in a two-piece word and in a one-piece word after an
+earlier word (within 10 cycles), that the queue fills, that a cut repeats
+and that a flush meets divisions in flight. An unbounded proof by property
+directed reachability did not converge within 30 minutes, because the values
+of a cut relate to its element only through the division.
 
 Predicate lane ports
 --------------------
