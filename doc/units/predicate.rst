@@ -628,7 +628,7 @@ its pieces must tile its samples once, in order, with none empty. Each
 piece's first and last value and their sum must be those of its samples, and
 every valid edge must lie at or below every sample of a piece or above them
 all. Every word of any element must have its pieces in order and none
-empty. The proof is bounded. The ``tiling`` task holds the tiling and
+empty. The proof is bounded. The ``tiling`` task checks the tiling and
 ordering properties to a depth of 20 cycles from reset, and the ``values``
 task adds the value and edge properties to a depth of 10 cycles, the first
 depth at which a crossing segment can leave. The ``cover`` task shows that a
