@@ -317,7 +317,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``linear_reset``
      - reset while the lanes hold crossing segments, three times, each followed by a clean job
    * - ``linear_watchdog``
-     - two blocks of crossing segments under a ``WATCHDOG`` of 712 cycles, both ending ``OK``, and held payloads behind blocks whose records fill their result queues and that end in crossing segments (LR-1)
+     - two blocks of 5,000 crossing segments under a ``WATCHDOG`` of 712 cycles, both ending ``OK``, and held payloads behind blocks whose records fill their result queues and that end in crossing segments (LR-1)
    * - ``linear_random_jobs``
      - random jobs on archives of the model's swinging-door encoder and of crossing segments, with fuzzed blocks, read errors, policies, buckets and backpressure on every channel (seeds 1 to 4)
    * - ``credit_four_blocks``
@@ -636,21 +636,28 @@ build machine at a load of about 10 on eight cores, 317 s in all. The two
    * - ``dispatch``
      - every candidate leaves as exactly one dispatch-order entry, in order and
        numbered, the offer goes to one lane on all three ports, and a lane
-       holds at most three blocks
-     - two lanes, queue of four, numbering modulo 8, bucket count 0
+       holds at most ``Cfg.lane_blocks`` (four) blocks; with it three helper
+       invariants over the dispatcher's credit state: a lane's credits, its
+       block on offer, the blocks it holds and a credit on its way back add
+       up to four until an abort, no lane has more than four credits, and the
+       ring of payload lengths holds one entry per credit taken
+     - two lanes of four credits, queue of four, numbering modulo 8, bucket
+       count 0
      - unbounded proof (PDR)
-     - 22
+     - 119 (1)
    * - ``reorder_prove``
      - one status per dispatch-order entry in queue order, none lost when
        idle, every streamed block framed by start and end, and no queue read
        under abort
-     - two lanes, queues of four, numbering modulo 8
+     - two lanes that each hold up to four blocks, queues of four, numbering
+       modulo 8
      - unbounded proof (PDR)
-     - 10
+     - 91 (1)
    * - ``reorder_bmc``
      - credits are returned only for blocks a lane holds, and a head block
        whose records and summary are present commits within 7 ready cycles
-     - two lanes, queues of four, numbering modulo 8
+     - two lanes that each hold up to four blocks, queues of four, numbering
+       modulo 8
      - bounded, 20 cycles from reset (BMC)
      - 144
    * - ``bucket_prove``
@@ -679,6 +686,15 @@ build machine at a load of about 10 on eight cores, 317 s in all. The two
 
 A PDR run of the two ``reorder_bmc`` properties did not finish within
 900 s, so they stay bounded.
+
+(1) Measured with four blocks per lane on the shared machine at a load of 80
+to 150 on eight cores, so not comparable with the other times. Without its
+helper invariants the ``dispatch`` proof at four credits did not finish within
+its 600 s limit at that load (frame 19 of PDR after 180 s of engine time). The
+reorder wrappers let each
+lane hold up to ``Cfg.lane_blocks`` blocks instead of two. At that load
+``reorder_bmc`` with up to four blocks per lane advanced step for step at the
+pace of the same wrapper with two blocks per lane.
 
 In simulation the bucket properties are kept as counts and content sums of
 the committed partials and of the partials that leave the ring, because a

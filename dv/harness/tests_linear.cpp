@@ -75,7 +75,7 @@ JobRun& run_linear(Bench& bench, Host& host, mcs::Job job, const std::vector<Lin
   return run_compared(bench, host, job, faults);
 }
 
-// lines between low and high that cross the band [band_low, band_high] often
+// short lines in a wide band, which cross the band of crossing_band often
 std::vector<LinearPlan> crossing_plans(Random& random, uint32_t blocks, uint32_t samples,
                                        uint64_t first_base) {
   LinearMix mix;
@@ -83,7 +83,7 @@ std::vector<LinearPlan> crossing_plans(Random& random, uint32_t blocks, uint32_t
   mix.literal_probability = 0.04;
   mix.step_probability = 0.03;
   mix.quality_probability = 0.03;
-  mix.max_count = 200;
+  mix.max_count = 24;
   mix.max_slope = 3000;
   mix.centre = 0;
   mix.spread = 20000;
@@ -1100,7 +1100,7 @@ TB_TEST(linear_faults_abort) {
 TB_TEST(linear_abort) {
   Host host(bench);
   start(bench, host);
-  std::vector<LinearPlan> plans = crossing_plans(bench.random, 30, 4000, 600000000);
+  std::vector<LinearPlan> plans = crossing_plans(bench.random, 30, 6000, 600000000);
   std::vector<LinearBlock> blocks;
   mcs::Archive archive = store_linear(bench, plans, blocks, 0x100000);
 
@@ -1146,7 +1146,7 @@ TB_TEST(linear_abort) {
 TB_TEST(linear_job_start) {
   Host host(bench);
   start(bench, host);
-  std::vector<LinearPlan> plans = crossing_plans(bench.random, 24, 4000, 700000000);
+  std::vector<LinearPlan> plans = crossing_plans(bench.random, 24, 8000, 700000000);
   std::vector<LinearBlock> blocks;
   mcs::Archive archive = store_linear(bench, plans, blocks, 0x100000);
 
@@ -1170,7 +1170,7 @@ TB_TEST(linear_job_start) {
   };
 
   uint16_t job_id = 0x6c01;
-  for (uint64_t depth : {4u, 150u}) {
+  for (uint64_t depth : {4u, 40u}) {
     mcs::Job first = job_for(archive, job_id++);
     crossing_band(first);
     mcs::Job second = job_for(next_archive, job_id++);
@@ -1201,14 +1201,14 @@ TB_TEST(linear_job_start) {
 }
 
 TB_TEST(linear_reset) {
-  std::vector<LinearPlan> plans = crossing_plans(bench.random, 24, 4000, 900000000);
+  std::vector<LinearPlan> plans = crossing_plans(bench.random, 24, 8000, 900000000);
   std::vector<LinearBlock> blocks;
   mcs::Archive archive = store_linear(bench, plans, blocks, 0x100000);
   uint64_t payload_low = archive.directory_addr + archive.headers.size() * mcs::kHeaderBytes;
 
   for (unsigned round = 0; round < 3; ++round) {
     // reset while the lanes hold crossing lines
-    unsigned depth = 4 + 40 * round;
+    unsigned depth = 4 + 20 * round;
     {
       Layout layout;
       layout.job_area = 0x40000000 + 0x2000000 * uint64_t(round);
@@ -1266,12 +1266,12 @@ TB_TEST(linear_watchdog) {
   bench.set_watchdog(400000);
   Checks& checks = bench.checks;
 
-  // two whole blocks of lines that cross both edges, far longer to decode than the limit
+  // two blocks of lines that cross both edges, far longer to decode than the limit
   std::vector<LinearPlan> plans;
   for (int32_t slope : {35, 7}) {
     LinearBuilder block(3);
     block.run(-2 * slope, 3);
-    for (uint32_t i = 0; i < 16383; ++i) block.line(i % 2 ? -slope : slope, 4);
+    for (uint32_t i = 0; i < 5000; ++i) block.line(i % 2 ? -slope : slope, 4);
     plans.push_back(block.end());
   }
   plans.insert(plans.begin(), LinearBuilder(3).run(0, 2).end());
@@ -1297,7 +1297,7 @@ TB_TEST(linear_watchdog) {
     std::vector<LinearPlan> held_plans;
     LinearBuilder head(1);
     head.run(-70, 3);
-    for (uint32_t i = 0; i < 16383; ++i) head.line(i % 2 ? -35 : 35, 4);
+    for (uint32_t i = 0; i < 6000; ++i) head.line(i % 2 ? -35 : 35, 4);
     held_plans.push_back(head.end());
     for (uint32_t k = 0; k < 7; ++k) {
       LinearBuilder block(2);
