@@ -19,15 +19,15 @@ make_var() {
 build_root=${out%/cov}
 rm -f "$out"/logs/*.status
 
-# builds, all at once
+# builds beside each other, the unit testbenches two at a time to bound the memory that
+# waiting compiles hold
 make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log" 2>&1 &
 top_build=$!
 units=$(make_var UNIT_TESTS)
-for unit in $units; do
-  (make --no-print-directory BUILD="$build_root" JOBS=2 "cov-unit-$unit" \
-    > "$out/logs/unit-$unit-build.log" 2>&1
-  echo $? > "$out/logs/unit-$unit-build.status") &
-done
+export build_root out
+printf '%s\n' $units | xargs -P 2 -I{} bash -c '
+  make --no-print-directory BUILD="$build_root" JOBS=2 cov-unit-{} > "$out/logs/unit-{}-build.log" 2>&1
+  echo $? > "$out/logs/unit-{}-build.status"' &
 
 run_unit() {
   # name, testbench top, arguments; each runs in a folder of its own because each writes

@@ -124,23 +124,30 @@ tests_small_queue=$(make_var TOP_TESTS_SMALL_QUEUE)
 run_opts=$(make_var SIM_RUN_OPTS)
 unit_seed=$(make_var SEED)
 rm -f "$logs"/*.status
-export -f built build run_unit run_top run_item
-export out logs per_test_limit measure_limit wall_limit run_opts unit_seed units
 
-# builds, all at once, the eight-lane one ahead of the rest
-build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top &
-nice -n 10 bash -c '
+build_unit() {
+  build "$logs/unit-$1-build.status" "$logs/unit-$1.log" BUILD="$out" JOBS=2 "build-unit-$1"
+}
+
+# The builds other than the eight-lane one wait long for a core at low priority, and a
+# waiting compile holds its memory, so they run about eight compiles at a time.
+build_rest() {
   build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" BUILD="$out/lanes1" \
-    TB_LANES=1 top &
+    JOBS=2 TB_LANES=1 top &
   build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" BUILD="$out/queue8" \
-    TB_LANES=8 TB_QUEUE_DEPTH=8 top &
-  for unit in $units; do
-    build "$logs/unit-$unit-build.status" "$logs/unit-$unit.log" BUILD="$out" JOBS=2 \
-      "build-unit-$unit" &
-  done
+    JOBS=2 TB_LANES=8 TB_QUEUE_DEPTH=8 top &
+  printf '%s\n' $units | xargs -P 2 -n 1 bash -c 'build_unit "$0"' &
   make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
   echo $? > "$logs/model-selftest.log.status"
-  wait' &
+  wait
+}
+
+export -f built build build_unit build_rest run_unit run_top run_item
+export out logs per_test_limit measure_limit wall_limit run_opts unit_seed units
+
+# builds, the eight-lane one ahead of the rest
+build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top &
+nice -n 10 bash -c build_rest &
 
 # The measurements, and the eight-lane tests that they repeat, are the longest runs, so
 # they start together as soon as their build is done. Everything else runs at a lower

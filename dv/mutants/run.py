@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -73,7 +74,7 @@ def run_capped(command, cwd, log, timeout=None):
     return process.wait()
 
 
-def run_one(root, work, row, timeout):
+def run_one(root, work, row, timeout, build_slots):
     destination = os.path.join(work, row["id"])
     copy_tree(root, destination)
     if not apply(destination, row):
@@ -85,8 +86,9 @@ def run_one(root, work, row, timeout):
         build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
                                 for target in targets})
         for build_target in build_targets:
-            built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
-                               destination, log)
+            with build_slots:
+                built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
+                                   destination, log)
             if built != 0:
                 return row["id"], "does not build", log_path
         for target in targets:
@@ -134,6 +136,9 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     os.makedirs(args.work, exist_ok=True)
     results = {}
+    # Builds run half as many at a time as mutants, because at low priority a build can
+    # wait long for a core and holds its memory meanwhile.
+    build_slots = threading.BoundedSemaphore(max(1, args.jobs // 2))
 
     # longest first: mutants that need the top-level build, then by their number of tests
     def cost(row):
@@ -141,7 +146,8 @@ def main():
         return (any(target.startswith("top-") for target in targets), len(targets))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, os.path.abspath(args.work), row, args.timeout)
+        futures = [pool.submit(run_one, root, os.path.abspath(args.work), row, args.timeout,
+                               build_slots)
                    for row in sorted(rows, key=cost, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
             name, outcome, log_path = future.result()
