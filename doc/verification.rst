@@ -754,3 +754,41 @@ was split into its evaluation pipeline and piece walk, M15, M42 and M44
 followed their lines into the new files. The table holds 39 rows. Two
 survivors are waived as equivalent: M25 by argument, and M07 by the
 ``flush`` proof of ``make formal``.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` as root on a clean clone with an empty home folder. The
+script checks the tools that the checks use, installs the open ones that are
+missing, and runs the goals of the test command in ``README.md`` as one
+``make -j --output-sync=target lint elab test coverage formal mutants``. The
+six stages start together, each prints its output when it ends, and make
+fails when any of them fails. Every stage can also be run alone and gives the
+same results. With the stages one after another, CI took 40 min 37 s on a
+clean clone at the last release.
+
+The stages share the cores by priority. ``make test`` starts its builds
+together, the eight-lane top-level harness at normal priority and the
+one-lane and small-queue harnesses, the unit testbenches and the model
+self-test at low priority (nice 10). When the eight-lane build is done, every
+entry of ``TOP_TESTS_MEASURE`` and every eight-lane test that a measurement
+repeats on another seed or size start together at normal priority, because
+they are the longest runs. The other top-level tests and the unit tests run
+at low priority, one per core. ``make coverage`` and ``make mutants`` run at
+low priority as well, so beside ``make test`` they take only the cores that
+the measurements leave. ``make formal`` runs its jobs side by side at normal
+priority, because SymbiYosys stops a job after a wall-clock limit. ``make
+test`` prints its results in the order of the test lists, whatever the order
+in which the runs end.
+
+A build at low priority can wait long for a core and holds its memory while
+it waits, so each stage keeps its low-priority builds to a few compiles.
+``make test`` and ``make coverage`` build two unit testbenches at a time with
+two compiles each, and ``make mutants`` builds for half as many mutants at a
+time as there are cores.
+
+Each simulation is limited in processor seconds, so a run at low priority is
+not stopped for waiting. The limits are 400 s for a test, 900 s for a
+measurement and 600 s for a run under coverage. A wall-clock limit of one
+hour stops a run that waits without computing, and a mutant's test target
+has the same hour. A run stopped by either limit fails.
