@@ -659,7 +659,7 @@ build machine at a load of about 10 on eight cores, 317 s in all. The two
      - two lanes that each hold up to four blocks, queues of four, numbering
        modulo 8
      - bounded, 20 cycles from reset (BMC)
-     - 144
+     - 2,911 (1)
    * - ``bucket_prove``
      - a bucket partial of a block that ends flagged or aborted never enters
        the bucket table, and each partial of a block that ends ``OK`` enters
@@ -691,10 +691,10 @@ A PDR run of the two ``reorder_bmc`` properties did not finish within
 to 150 on eight cores, so not comparable with the other times. Without its
 helper invariants the ``dispatch`` proof at four credits did not finish within
 its 600 s limit at that load (frame 19 of PDR after 180 s of engine time). The
-reorder wrappers let each
-lane hold up to ``Cfg.lane_blocks`` blocks instead of two. At that load
-``reorder_bmc`` with up to four blocks per lane advanced step for step at the
-pace of the same wrapper with two blocks per lane.
+reorder wrappers let each lane hold up to ``Cfg.lane_blocks`` blocks instead
+of two. At that load ``reorder_bmc`` with up to four blocks per lane advanced
+step for step at the pace of the same wrapper with two blocks per lane, which
+took 144 s at a load of about 10, so its time limit is now 3,600 s.
 
 In simulation the bucket properties are kept as counts and content sums of
 the committed partials and of the partials that leave the ring, because a

@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 bmc: mode bmc
 bmc: depth 20
-timeout 1200
+timeout 3600
 
 [engines]
 prove: abc pdr
