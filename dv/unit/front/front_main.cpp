@@ -477,7 +477,7 @@ class Bench {
       if (lane_busy_[lane]) busy |= 1u << lane;
       if (lane_starved_[lane]) starved |= 1u << lane;
       if (lane_mem_wait_[lane]) mem_wait |= 1u << lane;
-      numbers |= random(8) << (3 * lane);
+      numbers |= random(16) << (4 * lane);
     }
     t->lane_busy_i = busy;
     t->lane_starved_i = starved;
@@ -988,7 +988,7 @@ class Bench {
       bool timeout = (t->lane_timeout_o >> lane) & 1;
       check_eq(timeout, watchdog_due_[lane], "lane watchdog timeout");
       if (timeout && watchdog_due_[lane]) {
-        check_eq((t->lane_timeout_number_o >> (3 * lane)) & 7u, watchdog_number_[lane], "lane timeout number");
+        check_eq((t->lane_timeout_number_o >> (4 * lane)) & 15u, watchdog_number_[lane], "lane timeout number");
       }
       lane_timeouts_ += timeout;
       bool due = false;
@@ -1007,7 +1007,7 @@ class Bench {
       watchdog_due_[lane] = due;
       lane_waiting_seen_[lane] = ((t->lane_busy_i & t->lane_starved_i & t->lane_mem_wait_i) >> lane) & 1;
       lane_start_seen_[lane] = (t->lane_block_start_i >> lane) & 1;
-      lane_number_seen_[lane] = (t->lane_block_number_i >> (3 * lane)) & 7u;
+      lane_number_seen_[lane] = (t->lane_block_number_i >> (4 * lane)) & 15u;
     }
     lane_clear_seen_ = t->job_start_o;
     limit_seen_ = t->cfg_watchdog_o;
