@@ -11,6 +11,7 @@ module mcs_gate_lane_tb;
 job_t job;
   block_t block;
   lane_beat_t beat;
+  value_edge_t [MaxValueEdges-1:0] value_edges;
 
   logic block_ready;
   logic line_free;
@@ -27,35 +28,38 @@ job_t job;
   payload_skip_t skip;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign job   = '0;
-  assign block = '0;
-  assign beat  = '0;
+  assign job         = '0;
+  assign block       = '0;
+  assign beat        = '0;
+  assign value_edges = '0;
 
   mcs_lane u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .job_i           (job),
-    .job_start_i     (1'b0),
-    .abort_i         (1'b0),
-    .timeout_i       (1'b0),
-    .timeout_number_i('0),
-    .block_valid_i   (1'b0),
-    .block_i         (block),
-    .block_ready_o   (block_ready),
-    .beat_valid_i    (1'b0),
-    .beat_i          (beat),
-    .line_free_o     (line_free),
-    .verdict_valid_i (1'b0),
-    .verdict_ok_i    (1'b0),
-    .elem_valid_o    (elem_valid),
-    .elem_o          (elem),
-    .elem_ready_i    (1'b0),
-    .busy_o          (busy),
-    .block_start_o   (block_start),
-    .block_number_o  (block_number),
-    .starved_o       (starved),
-    .skip_valid_o    (skip_valid),
-    .skip_o          (skip)
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .job_i             (job),
+    .job_start_i       (1'b0),
+    .value_edge_i      (value_edges),
+    .value_edge_valid_i('0),
+    .abort_i           (1'b0),
+    .timeout_i         (1'b0),
+    .timeout_number_i  ('0),
+    .block_valid_i     (1'b0),
+    .block_i           (block),
+    .block_ready_o     (block_ready),
+    .beat_valid_i      (1'b0),
+    .beat_i            (beat),
+    .line_free_o       (line_free),
+    .verdict_valid_i   (1'b0),
+    .verdict_ok_i      (1'b0),
+    .elem_valid_o      (elem_valid),
+    .elem_o            (elem),
+    .elem_ready_i      (1'b0),
+    .busy_o            (busy),
+    .block_start_o     (block_start),
+    .block_number_o    (block_number),
+    .starved_o         (starved),
+    .skip_valid_o      (skip_valid),
+    .skip_o            (skip)
   );
 
   task automatic check_outputs();
