@@ -173,8 +173,8 @@ and placed by the flow with a halo of 2 um.
      - 2,580
      - 72 x 72 um
    * - ``mcs_agg_lane``
-     - 2,740
-     - 76 x 76 um
+     - 3,225
+     - 84 x 84 um
    * - ``mcs_div64``
      - 1,178
      - 32 x 32 um
@@ -192,7 +192,9 @@ and placed by the flow with a halo of 2 um.
      - 40% utilization
 
 Port counts are those of the revision on which the die was sized and move a
-little as the interfaces change.
+little as the interfaces change. The die of ``mcs_agg_lane`` grew from 76 um
+to 84 um when the fields of linear pieces and the second piece's span raised
+its port count from 2,740 to 3,225, which no longer fit the 76 um die.
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 parasitics after detailed routing add a few picoseconds of skew that the
@@ -249,9 +251,8 @@ from the working tree on the revision in the row. The row of
 ``mcs_pred_lane`` was run with ``make PNR_THREADS=2 pnr-mcs_pred_lane`` on
 ``49874f0``, after its remaining long adds moved onto carry-select adders, and
 its worst path comes from ``pnr-ends-mcs_pred_lane``. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
-(``mcs_lane_xor``), run with ``make PNR_THREADS=2 pnr-mcs_lane`` on the
-revision in the row, whose lane RTL is that of the merged design in
-`Whole top`_. The row of ``mcs_agg`` was run again with ``make
+(``mcs_lane_xor``) and linear segments, whose RTL last changed in
+``f30ff58``. The row of ``mcs_agg`` was run again with ``make
 PNR_THREADS=2 pnr-mcs_agg`` on ``990cd43``, after its ring and table took
 their depth from the configured bucket count, and every figure equals that
 of ``b9fe9ea``. The synthesized cell count comes from
@@ -332,11 +333,11 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_lane``
-     - ``e962a13``
-     - 61,403
-     - 98,053
+     - ``75fb52d``
+     - 70,006
+     - 107,071
      - 5
-     - 14,055.6
+     - 14,785.9
      - 0
      - 0
    * - ``mcs_pred_lane``
@@ -348,11 +349,11 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_piece_span``
-     - ``908d827``
-     - 11,721
-     - 19,307
+     - ``491899d``
+     - 18,222
+     - 28,934
      - 0
-     - 2,377.3
+     - 3,480.9
      - 0
      - 0
    * - ``mcs_result_build``
@@ -364,11 +365,11 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_agg_lane``
-     - ``908d827``
-     - 10,983
-     - 17,229
+     - ``75fb52d``
+     - 13,773
+     - 20,177
      - 0
-     - 2,150.9
+     - 2,522.2
      - 0
      - 0
    * - ``mcs_div64``
@@ -443,6 +444,14 @@ longer than on an idle machine.
      - 1.3
      - 0
      - 0
+   * - ``mcs_ramp_split``
+     - ``1ce6621``
+     - 45,986
+     - 73,252
+     - 0
+     - 9,262.4
+     - 0
+     - 0
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4,725
@@ -491,30 +500,30 @@ longer than on an idle machine.
      - 871.10 / 0
      - 16.09 / 0
    * - ``mcs_lane``
-     - 430.98 / 0
-     - 45.22 / 0
-     - 1,211.11 / 0
-     - 12.44 / 0
+     - 359.50 / 0
+     - 36.22 / 0
+     - 1,206.92 / 0
+     - 13.31 / 0
    * - ``mcs_pred_lane``
      - 228.62 / 0
      - 37.82 / 0
      - 760.13 / 0
      - 16.04 / 0
    * - ``mcs_piece_span``
-     - 687.27 / 0
-     - 35.20 / 0
-     - 925.35 / 0
-     - 17.65 / 0
+     - 763.14 / 0
+     - 41.34 / 0
+     - 929.45 / 0
+     - 18.09 / 0
    * - ``mcs_result_build``
      - 909.48 / 0
      - 54.73 / 0
      - 989.15 / 0
      - 19.07 / 0
    * - ``mcs_agg_lane``
-     - 201.65 / 0
-     - 44.89 / 0
-     - 800.67 / 0
-     - 17.84 / 0
+     - 512.90 / 0
+     - 41.21 / 0
+     - 871.39 / 0
+     - 16.81 / 0
    * - ``mcs_div64``
      - 340.92 / 0
      - 94.98 / 0
@@ -560,6 +569,11 @@ longer than on an idle machine.
      - 109.24 / 0
      - 1,828.27 / 0
      - 23.00 / 0
+   * - ``mcs_ramp_split``
+     - 244.41 / 0
+     - 41.28 / 0
+     - 673.16 / 0
+     - 12.90 / 0
    * - ``mcs_cross_div``
      - 226.53 / 0
      - 50.85 / 0
@@ -615,7 +629,7 @@ longer than on an idle machine.
      - pass
    * - ``mcs_agg_lane``
      - equivalent
-     - 48 checks, 0 failed
+     - 72 checks, 0 failed
      - pass
    * - ``mcs_div64``
      - equivalent
@@ -653,6 +667,10 @@ longer than on an idle machine.
      - equivalent
      - 24 checks, 0 failed
      - pass
+   * - ``mcs_ramp_split``
+     - equivalent
+     - 48 checks, 0 failed
+     - pass
    * - ``mcs_cross_div``
      - equivalent
      - 24 checks, 0 failed
@@ -676,6 +694,18 @@ longer than on an idle machine.
    * - ``mcs_err_mgr``
      - ``5c2d2ba``
      - 6 min 15 s
+   * - ``mcs_lane``
+     - ``75fb52d``
+     - 65 min 55 s
+   * - ``mcs_agg_lane``
+     - ``75fb52d``
+     - 8 min 41 s
+   * - ``mcs_piece_span``
+     - ``491899d``
+     - 19 min 45 s
+   * - ``mcs_ramp_split``
+     - ``1ce6621``
+     - 13 min 55 s
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4 min 23 s
@@ -720,25 +750,25 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``high_q[0]``
      - ``high_q[56]``
    * - ``mcs_lane``
-     - 430.98
-     - ``u_xor.position_q[6]``
-     - ``u_xor.phase_q[0]``
+     - 359.50
+     - ``u_decode.time_high_q[0]``
+     - ``u_decode.ordered_q[332]``
    * - ``mcs_pred_lane``
      - 228.62
      - ``u_walk.piece_left_q[0]``
      - ``u_walk.piece_state_q[0]``
    * - ``mcs_piece_span``
-     - 687.27
-     - ``s_word_q[273]``
-     - ``e_stop1_q[96]``
+     - 763.14
+     - ``e_span_q[32]``
+     - ``f_span_q[63]``
    * - ``mcs_result_build``
      - 909.48
      - ``rec_ready_i``
      - ``in_ready_o``
    * - ``mcs_agg_lane``
-     - 201.65
-     - ``sum_q[0]``
-     - ``sum_q[59]``
+     - 512.90
+     - ``f_block_end_q``
+     - ``summary_q[0]``
    * - ``mcs_div64``
      - 340.92
      - ``req_valid_i[5]``
@@ -775,6 +805,10 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - 1,750.04
      - ``sync_q[1]``
      - ``rst_no``
+   * - ``mcs_ramp_split``
+     - 244.41
+     - ``value_edge_i[363]``
+     - ``p1_before_q[30]``
    * - ``mcs_cross_div``
      - 226.53
      - ``divisor_i[1]``
