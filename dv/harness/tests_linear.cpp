@@ -1643,10 +1643,9 @@ TB_TEST(linear_throughput) {
         goal = -band + 4000 + int64_t(bench.random.below(uint64_t(2 * band - 8000)));
         outside = false;
       }
-      // slopes of 65 to 8,191 in either direction take two bytes
+      // slopes of 65 and more in either direction take two bytes or three
       int64_t slope = (goal - level) / int64_t(count);
       if (std::abs(slope) < 65) slope = goal >= level ? 65 : -65;
-      if (std::abs(slope) > 8191) slope = slope > 0 ? 8191 : -8191;
       for (uint32_t i = 1; i <= count; ++i) {
         int64_t value = level + slope * int64_t(i);
         int64_t noise = int64_t(bench.random.below(2 * deviation - 1)) - (deviation - 1);
