@@ -203,7 +203,13 @@ module mcs_rd_dma
 
   // payload splitters and credits
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    mcs_rd_split u_split (
+    // A lane holds up to Cfg.lane_blocks blocks, each with one payload command, and the
+    // splitter keeps one being split and the rest queued. With fewer, the payload port of a
+    // lane whose first payload waits for line credit would hold the dispatcher's single offer,
+    // and with it every other lane, until that lane drained its input FIFO.
+    mcs_rd_split #(
+      .QueueDepth((Cfg.lane_blocks > 1) ? Cfg.lane_blocks - 1 : 1)
+    ) u_split (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (abort_i || job_start_i),

@@ -1,6 +1,10 @@
 module mcs_rd_split
   import mcs_pkg::*;
-(
+#(
+  // payload commands queued behind the one being split: one for each block a lane holds
+  // besides that one, so the payload port never holds the dispatcher's offer back
+  parameter int unsigned QueueDepth = 3
+) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
   input  logic                               flush_i,
@@ -35,7 +39,7 @@ module mcs_rd_split
   logic head_valid;
   payload_cmd_t head;
   logic head_pop;
-  logic [1:0] queue_level;
+  logic [$clog2(QueueDepth+1)-1:0] queue_level;
 
   logic split_valid_q;
   logic [AddrWidth-1:0] split_addr_q;
@@ -54,7 +58,7 @@ module mcs_rd_split
   // queued payload commands
   mcs_fifo #(
     .data_t(payload_cmd_t),
-    .Depth (2)
+    .Depth (QueueDepth)
   ) u_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

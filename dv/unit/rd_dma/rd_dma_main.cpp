@@ -1187,6 +1187,30 @@ void test_skip_four_held(Bench& bench) {
               static_cast<unsigned long long>(bench.fillers(lane)));
 }
 
+// A lane that frees no line holds the payloads of all its blocks: the first, longer than the
+// lane's input FIFO, waits for line credit in the splitter, and the payload commands of the
+// other kLaneBlocks - 1 blocks are still accepted, so the dispatcher's offer never waits on
+// the payload port of a lane within its credits.
+void test_payloads_of_every_block(Bench& bench) {
+  const int lane = 7;
+  bench.configure(skip_settings(0));
+  bench.job_start();
+  for (int i = 0; i < kLaneBlocks; ++i) {
+    bench.add_payload(lane, kWindowBase + 0xd0000 + 0x4000 * i, 8192);
+  }
+  bench.run(400);
+  bench.check(bench.payload_count(lane) == kLaneBlocks, "payload commands of every block taken",
+              bench.payload_count(lane));
+  bench.check(bench.drained(lane, 0) == kLaneLines, "first payload up to the line credit",
+              bench.drained(lane, 0));
+  bench.configure(skip_settings(100));
+  if (bench.run_to_idle(20'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("payloads of every block: %llu taken with the lane's line credit spent\n",
+              static_cast<unsigned long long>(bench.payload_count(lane)));
+}
+
 void test_reset_in_traffic(Bench& bench) {
   Settings settings;
   settings.error_permille = 8;
@@ -1238,6 +1262,7 @@ int main(int argc, char** argv) {
   test_skip_abort(bench);
   test_skip_late_beats(bench);
   test_skip_four_held(bench);
+  test_payloads_of_every_block(bench);
   test_watchdog(bench);
 
 #if VM_COVERAGE
