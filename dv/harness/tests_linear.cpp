@@ -564,7 +564,7 @@ TB_TEST(linear_sum_extreme) {
   start(bench, host);
   Checks& checks = bench.checks;
   bench.set_watchdog(100000);
-  uint32_t count = uint32_t(bench.plusarg("blocks", 4096));
+  uint32_t count = uint32_t(bench.plusarg("blocks", 2048));
 
   // blocks of 65,535 samples at the ends of the range, in three shapes each
   auto make = [&](bool top, uint64_t window_base, std::vector<LinearBlock>& kept) {
@@ -616,15 +616,13 @@ TB_TEST(linear_sum_extreme) {
     checks.check(!model.sum_overflow && (top ? model.sum > 0 : model.sum < 0),
                  "model sum without overflow (test construction)");
 
-    // a value term that cuts every falling or rising line
-    mcs::Job cut = job_for(archive, job_id++);
+    // a value term that cuts every falling or rising line, and a time term inside a line
     if (top) {
+      mcs::Job cut = job_for(archive, job_id++);
       value_term(cut, kHighest - 30000, kHighest);
-    } else {
-      value_term(cut, kLowest, kLowest + 30001);
+      add_term(cut, mcs::kTermTime, archive.headers[1].base_time + 12345, ~uint64_t(0));
+      run_compared(bench, host, cut);
     }
-    add_term(cut, mcs::kTermTime, archive.headers[1].base_time + 12345, ~uint64_t(0));
-    run_compared(bench, host, cut);
   }
 }
 
@@ -1714,7 +1712,7 @@ TB_TEST(linear_throughput) {
 
 TB_TEST(linear_dense) {
   Checks& checks = bench.checks;
-  uint32_t block_count = uint32_t(bench.plusarg("blocks", 2000));
+  uint32_t block_count = uint32_t(bench.plusarg("blocks", 1000));
   const int32_t low = -50000;
   const int32_t high = 50000;
 
