@@ -675,6 +675,19 @@ build machine at a load of about 10 on eight cores, 317 s in all. The two
      - as ``bucket_prove``
      - all five covers reached within 24 cycles
      - 20
+   * - ``ramp_split``
+     - a watched linear element leaves as words that carry its fields and
+       tile its samples once, in order, with no empty piece, each piece has
+       the first value, last value and sum of its samples, and no valid edge
+       lies strictly inside a piece; every word has its pieces in order and
+       every division fits the quotient; the crossing divider's quotient and
+       remainder give ``q * d + r`` equal to the dividend with ``r < d``
+     - 8-bit values, counts below 16, four edges (two in ``values``), queue
+       and cut FIFO of four, divider of two stages
+     - ``tiling`` bounded, 14 cycles from reset (BMC); ``values`` bounded,
+       11 cycles (BMC), not seen to finish; ``divider`` unbounded proof by
+       induction; ``cover`` all eight covers reached within 10 cycles
+     - ``tiling`` 130, ``values`` over 600, ``divider`` 11, ``cover`` 51 (2)
    * - ``flush`` (``dv/unit/pred/equiv``)
      - the interval builder and a copy with mutant M07's flush give the same
        outputs, under the interface rules that ``abort`` stays high until the
@@ -695,6 +708,14 @@ reorder wrappers let each lane hold up to ``Cfg.lane_blocks`` blocks instead
 of two. At that load ``reorder_bmc`` with up to four blocks per lane advanced
 step for step at the pace of the same wrapper with two blocks per lane, which
 took 144 s at a load of about 10, so its time limit is now 3,600 s.
+
+(2) Measured at a load of 25 to 75 on eight cores. The ``values`` task
+passed its first nine cycles in 237 s, then did not finish cycle 10 (the
+first in which a crossing segment leaves) within 600 s. A second crossing
+segment leaves by cycle 11, so no smaller depth checks two. In every task
+but ``divider`` the quotient and remainder of the divider are cut free and
+constrained by the relation that ``divider`` proves, and ``tiling`` ran
+about 1.7 times as fast that way.
 
 In simulation the bucket properties are kept as counts and content sums of
 the committed partials and of the partials that leave the ring, because a

@@ -17,7 +17,13 @@ module fv_ramp_split
 
   localparam int unsigned ValueBits = 8;
   localparam int unsigned CountBits = 4;
+`ifdef FV_VALUES
+  // two edges still give rising and falling segments that cross both, at a fraction of the
+  // solver time of four
+  localparam int unsigned Edges = 2;
+`else
   localparam int unsigned Edges = 4;
+`endif
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OpenWidth = 4;
   localparam int unsigned SampleWidth = 13;
@@ -53,13 +59,16 @@ module fv_ramp_split
     end
   end
 
+  // an element of a signed packed array is unsigned, so each edge is sign-extended here once
   value_edge_t [MaxValueEdges-1:0] value_edge;
   logic [MaxValueEdges-1:0] value_edge_valid;
+  sample_t [Edges-1:0] edge_sample;
 
   always_comb begin
     value_edge = '0;
     value_edge_valid = '0;
     for (int unsigned j = 0; j < Edges; j++) begin
+      edge_sample[j] = sample_t'($signed(edge_q[j]));
       value_edge[j] = value_edge_t'($signed(edge_q[j]));
       value_edge_valid[j] = (3'(j) < edge_count_q);
     end
@@ -79,10 +88,10 @@ module fv_ramp_split
   always_comb begin
     in_crossing = 1'b0;
     for (int unsigned j = 0; j < Edges; j++) begin
-      if (value_edge_valid[j] && ((in_first < sample_t'(edge_q[j]) &&
-                                   sample_t'(edge_q[j]) <= in_last) ||
-                                  (in_last < sample_t'(edge_q[j]) &&
-                                   sample_t'(edge_q[j]) <= in_first))) begin
+      if (value_edge_valid[j] && ((in_first < edge_sample[j] &&
+                                   edge_sample[j] <= in_last) ||
+                                  (in_last < edge_sample[j] &&
+                                   edge_sample[j] <= in_first))) begin
         in_crossing = 1'b1;
       end
     end
@@ -203,13 +212,60 @@ module fv_ramp_split
       piece_flat[p]  = 1'b1;
       for (int unsigned j = 0; j < Edges; j++) begin
         if (value_edge_valid[j] &&
-            !((sample_t'(edge_q[j]) <= piece_first[p] && sample_t'(edge_q[j]) <= piece_last[p]) ||
-              (sample_t'(edge_q[j]) > piece_first[p] && sample_t'(edge_q[j]) > piece_last[p]))) begin
+            !((edge_sample[j] <= piece_first[p] && edge_sample[j] <= piece_last[p]) ||
+              (edge_sample[j] > piece_first[p] && edge_sample[j] > piece_last[p]))) begin
           piece_flat[p] = 1'b0;
         end
       end
     end
   end
+
+  // crossing segments that have left whole, for the depth cover
+  logic [1:0] crossed_done_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      crossed_done_q <= '0;
+    end else if (taken && word.last_word && word.elem.crossing && crossed_done_q != 2'd3) begin
+      crossed_done_q <= crossed_done_q + 1'b1;
+    end
+  end
+
+  // divider results against the dividend two stages back; the divider task proves this, and
+  // the other tasks cut the quotient and remainder free and assume it to spare the solver
+  // from searching the divider's trial subtractions
+  localparam int unsigned ProductWidth = ValueBits + CountBits;
+
+  logic [1:0][ValueBits:0] dividend_q;
+  logic divide_fits;
+  logic divide_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.div_valid_q) begin
+      dividend_q[0] <= u_dut.div_dividend_q;
+    end
+    if (u_dut.u_div.valid_q[0]) begin
+      dividend_q[1] <= dividend_q[0];
+    end
+  end
+
+  assign divide_fits = ProductWidth'(dividend_q[1]) <
+      (ProductWidth'(u_dut.rsp_divisor) << CountBits);
+  assign divide_ok = ProductWidth'(u_dut.rsp_quotient) * ProductWidth'(u_dut.rsp_divisor) +
+      ProductWidth'(u_dut.rsp_remainder) == ProductWidth'(dividend_q[1]) &&
+      u_dut.rsp_remainder < u_dut.rsp_divisor;
+
+`ifdef FV_DIVIDER
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      assert (!u_dut.rsp_valid || !divide_fits || divide_ok);
+    end
+  end
+`else
+  always @(posedge clk_i) begin
+    assume (!u_dut.rsp_valid || !divide_fits || divide_ok);
+  end
+`endif
 
   // legal inputs: sorted distinct edges, nonzero counts, eight-bit samples, one watched element
   always @(posedge clk_i) begin
@@ -221,8 +277,12 @@ module fv_ramp_split
     assume (in_last >= -sample_t'(128) && in_last <= sample_t'(127));
   end
 
+`ifndef FV_DIVIDER
   always @(posedge clk_i) begin
     if (rst_n) begin
+      // every division fits the quotient
+      assert (!u_dut.rsp_valid || divide_fits);
+
       // words in order and whole
       assert (!word_valid || word.piece_valid != 2'b10);
       assert (!taken || word.elem.kind == ElemLinear || (word.piece_valid == 2'b00 &&
@@ -261,7 +321,9 @@ module fv_ramp_split
       cover (watched_word && word.last_word && word.piece_valid == 2'b11 && !word.first_word);
       cover (watched_word && word.last_word && word.piece_valid == 2'b01 && !word.first_word);
       cover (flush_i && u_dut.credit_q != '0);
+      cover (taken && word.last_word && word.elem.crossing && crossed_done_q == 2'd1);
     end
   end
+`endif
 
 endmodule
