@@ -357,11 +357,11 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_result_build``
-     - ``908d827``
-     - 2,062
-     - 3,783
+     - ``aa022f6``
+     - 2,061
+     - 3,769
      - 0
-     - 447.9
+     - 447.1
      - 0
      - 0
    * - ``mcs_agg_lane``
@@ -515,10 +515,10 @@ longer than on an idle machine.
      - 929.45 / 0
      - 18.09 / 0
    * - ``mcs_result_build``
-     - 909.48 / 0
-     - 54.73 / 0
-     - 989.15 / 0
-     - 19.07 / 0
+     - 909.46 / 0
+     - 53.40 / 0
+     - 989.27 / 0
+     - 18.47 / 0
    * - ``mcs_agg_lane``
      - 512.90 / 0
      - 41.21 / 0
@@ -703,6 +703,9 @@ longer than on an idle machine.
    * - ``mcs_piece_span``
      - ``491899d``
      - 19 min 45 s
+   * - ``mcs_result_build``
+     - ``aa022f6``
+     - 16 min 7 s
    * - ``mcs_ramp_split``
      - ``1ce6621``
      - 13 min 55 s
@@ -762,7 +765,7 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``e_span_q[32]``
      - ``f_span_q[63]``
    * - ``mcs_result_build``
-     - 909.48
+     - 909.46
      - ``rec_ready_i``
      - ``in_ready_o``
    * - ``mcs_agg_lane``
@@ -1136,6 +1139,12 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - +78
      - -272.1 / -88,722.7
      - 1,995
+   * - ``71b59de``
+     - ``52b7508``
+     - 1,796,777
+     - +49
+     - -361.4 / -141,802.8
+     - 3,354
 
 The row of ``622733d`` is the release, and ``196715c`` repeats it. The
 release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
@@ -1159,6 +1168,23 @@ multiply) and 59 in the aggregate lanes (-89.1 ps). The lane decoder's RTL
 did not change between the last two rows, so its move from -387.0 ps is a
 swing of the synthesis. ``make synth`` took about 7 minutes with
 ``SYNTH_THREADS=4``.
+
+The row of ``71b59de`` is the design with four lane credits and linear
+segments, run with ``make BUILD=build/phys SYNTH_THREADS=4 synth`` in an
+export of that commit. The design grew by 567,376 cells to 1,796,777, of
+which 406,314 are registers, and its area is 311,039.1 um2. Most of the growth
+is the ramp splitter, which synthesizes to 45,986 cells (11,653 registers)
+per lane as a unit top, because its element queue and cut queue are kept in
+flops. The layout estimate meets the clock by 49 ps, its latest path inside
+the splitter of lane 7 from the read index of the element queue
+(``u_queue_high``) to the output word (``out_q``). The plain report fails on
+3,354 endpoints in 32 path families, all in the lane slices: 2,104 in the
+decode lanes (worst -198.1 ps, ``u_xor.position_q`` to ``u_xor.group_o``),
+1,226 in the predicate lanes (-361.4 ps, from ``u_eval.a_word_q`` to
+``u_eval.b_parts_q``), 17 in the aggregate lanes (-74.4 ps, the count times
+sum product), 6 in the piece spans (-67.5 ps) and 1 in ``mcs_agg`` (-0.0
+ps). The run took 48 min 43 s with a peak memory of 10.2 GB, while three
+layouts and the other engineers' simulations filled the machine's memory.
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
@@ -1611,6 +1637,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 77,982
      - 0
      - +137.1
+   * - ``make synth``, ``71b59de``
+     - 436,056
+     - 112,763
+     - 66
+     - -257.8
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -1744,6 +1775,21 @@ These crossings are safe for the reasons below, and none needs an RTL change.
 * ``mcs_reorder`` to the result queues fans out to every lane. The one-lane
   layout has a single queue, so only the plain report times the eight-lane
   fan-out, with 754.7 ps to spare.
+
+On ``71b59de`` every failing crossing runs inside a lane slice from the
+read index of the decode lane's element FIFO (``u_lane.u_elem_fifo``) through
+the element skid buffer, which passes a word straight through while its spare
+is empty, and the splitter's pass-through of a non-linear element, which adds
+the piece sum, into the splitter's output word (``u_split.out_q``, -257.8 ps),
+the evaluation stage's input register (``u_eval.a_word_q``, -244.1 ps) and
+the splitter's issue index (``u_split.issue_index_q``, -155.7 ps). These 66
+endpoints lie in all eight lanes. In the plain report the read index drives
+99 loads unbuffered, which alone costs about 215 ps. The layout estimate, which
+buffers that net, lists none of these paths among its four worst, so they
+have at least 48.9 ps there. Each of the three units met its share of the
+path against the port delays of its own layout, because the budget of a
+unit port assumes a register close to it on the other side. The routed
+one-lane top times the path whole (see `Whole top`_).
 
 In the routed top the hold margin of every crossing is at least 6.7 ps at BC
 (``u_integrity.beat_q`` into an input FIFO macro of the decode lane), against
