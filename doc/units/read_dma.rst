@@ -16,8 +16,8 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - header command registers and region checks, lane credits, issue
        arbiter, slot allocation, AR queue, byte counters
    * - ``mcs_rd_split``
-     - per lane, a two-entry payload command queue, the payload number and
-       the split into bursts
+     - per lane, a payload command queue of ``Cfg.lane_blocks - 1`` entries
+       (three), the payload number and the split into bursts
    * - ``mcs_rd_reasm``
      - slot table, reassembly buffer, destination queues and heads, beat
        reader, output registers, memory waits, read timeout
@@ -83,7 +83,15 @@ The window end is registered at ``job_start_i`` as four 16-bit chunk sums of
 carries select among them after the register, so the end is exact from the
 cycle after ``job_start_i`` and no 64-bit sum follows the job register.
 
-A payload command enters the lane's two-entry queue. When the splitter is
+A payload command enters the lane's queue of ``Cfg.lane_blocks - 1`` entries.
+With the payload being split, the splitter holds one command for each block
+the lane can hold, so its payload port takes every command the dispatcher
+offers within the lane's credits. A command it refused would hold the
+dispatcher's single offer stage, and with it every other lane, until the
+lane's first payload had drained far enough to free line credit for its last
+burst. On a ``throughput`` archive of 100 blocks (seed 1, ``+blocks=100``) four
+blocks per lane gave 8.04 GB/s with two entries and 8.44 GB/s with three. When
+the splitter is
 empty it takes the head, computes ``ceil(length / 32)`` beats and the first
 burst, which ends at the next 1 KiB boundary or at the end of the payload,
 and offers it in the following cycle. Later bursts start on 1 KiB boundaries
@@ -304,6 +312,10 @@ be real. With AR always ready, no burst of the payload may be read from cycle
        position are taken, the fifth before its payload arrives, which then
        drains as fillers without a read; skips of the sixth position and of
        the payloads one and four before the oldest are ignored
+   * - payloads of every block
+     - a lane that frees no line is given four payloads of 8 KiB: the first
+       waits for line credit in the splitter after 128 beats, and all four
+       commands are taken
    * - read timeout
      - a dropped read raises ``mem_timeout_o`` more than 1,200 and at most
        1,210 cycles after its AR handshake with a limit of 300, and only
