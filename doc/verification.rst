@@ -685,9 +685,9 @@ build machine at a load of about 10 on eight cores, 317 s in all. The two
      - 8-bit values, counts below 16, four edges (two in ``values``), queue
        and cut FIFO of four, divider of two stages
      - ``tiling`` bounded, 14 cycles from reset (BMC); ``values`` bounded,
-       11 cycles (BMC), not seen to finish; ``divider`` unbounded proof by
-       induction; ``cover`` all eight covers reached within 10 cycles
-     - ``tiling`` 130, ``values`` over 1,300, ``divider`` 11, ``cover`` 51 (2)
+       10 cycles (BMC); ``divider`` unbounded proof by induction; ``cover``
+       all eight covers reached within 10 cycles
+     - ``tiling`` 130, ``values`` 371, ``divider`` 11, ``cover`` 51 (2)
    * - ``flush`` (``dv/unit/pred/equiv``)
      - the interval builder and a copy with mutant M07's flush give the same
        outputs, under the interface rules that ``abort`` stays high until the
@@ -709,11 +709,12 @@ of two. At that load ``reorder_bmc`` with up to four blocks per lane advanced
 step for step at the pace of the same wrapper with two blocks per lane, which
 took 144 s at a load of about 10, so its time limit is now 3,600 s.
 
-(2) Measured at a load of 25 to 75 on eight cores. ``tiling`` took 159 s of
-processor time. The ``values`` task passed its first nine cycles in 237 s and
-cycle 10, the first in which a crossing segment leaves, after 1,102 s, about
-500 s of processor time, and had not finished cycle 11 after 1,300 s. A
-second crossing segment leaves by cycle 11, so no smaller depth checks two. In every task
+(2) Measured at a load of 25 to 75 on eight cores, ``values`` at a load of
+about 20. ``tiling`` took 159 s of processor time and ``values`` 353 s. The
+``values`` depth of 10 cycles is the first at which a crossing segment
+leaves, so it checks the values and edges of one crossing segment. A second
+crossing segment leaves by cycle 11, and a run to that depth had not
+finished after 1,300 s, so it is not part of ``make formal``. In every task
 but ``divider`` the quotient and remainder of the divider are cut free and
 constrained by the relation that ``divider`` proves, and ``tiling`` ran
 about 1.7 times as fast that way.

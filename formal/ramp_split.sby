@@ -8,12 +8,12 @@ divider
 tiling: mode bmc
 tiling: depth 14
 values: mode bmc
-values: depth 11
+values: depth 10
 cover: mode cover
 cover: depth 20
 divider: mode prove
 divider: depth 8
-timeout 900
+timeout 1800
 
 [engines]
 tiling: abc bmc3

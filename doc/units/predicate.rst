@@ -629,9 +629,13 @@ piece's first and last value and their sum must be those of its samples, and
 every valid edge must lie at or below every sample of a piece or above them
 all. Every word of any element must have its pieces in order and none
 empty. The proof is bounded. The ``tiling`` task checks the tiling and
-ordering properties to a depth of 20 cycles from reset, and the ``values``
-task adds the value and edge properties to a depth of 10 cycles, the first
-depth at which a crossing segment can leave. The ``cover`` task shows that a
+ordering properties to a depth of 14 cycles from reset, and the ``values``
+task adds the value and edge properties, with two edges, to a depth of 10
+cycles, the first depth at which a crossing segment can leave. A ``divider``
+task proves by induction that the two-stage divider's quotient and remainder
+satisfy ``q * d + r`` equal to the dividend with ``r < d`` whenever the
+quotient fits, and the other tasks cut the divider's quotient and remainder
+free under that relation. The ``cover`` task shows that a
 watched segment can end in a two-piece word and in a one-piece word after an
 earlier word (within 10 cycles), that the queue fills, that a cut repeats
 and that a flush meets divisions in flight. An unbounded proof by property
