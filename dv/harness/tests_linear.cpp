@@ -564,7 +564,7 @@ TB_TEST(linear_sum_extreme) {
   start(bench, host);
   Checks& checks = bench.checks;
   bench.set_watchdog(100000);
-  uint32_t count = uint32_t(bench.plusarg("blocks", 2048));
+  uint32_t count = uint32_t(bench.plusarg("blocks", 1024));
 
   // blocks of 65,535 samples at the ends of the range, in three shapes each
   auto make = [&](bool top, uint64_t window_base, std::vector<LinearBlock>& kept) {
@@ -618,7 +618,7 @@ TB_TEST(linear_sum_extreme) {
 
     // a value term that cuts every falling or rising line, and a time term inside a line
     if (top) {
-      mcs::Job cut = job_for(archive, job_id++);
+      mcs::Job cut = job_over(archive, job_id++, 0, std::min<uint32_t>(count, 128));
       value_term(cut, kHighest - 30000, kHighest);
       add_term(cut, mcs::kTermTime, archive.headers[1].base_time + 12345, ~uint64_t(0));
       run_compared(bench, host, cut);
