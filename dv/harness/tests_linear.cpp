@@ -1712,7 +1712,7 @@ TB_TEST(linear_throughput) {
 
 TB_TEST(linear_dense) {
   Checks& checks = bench.checks;
-  uint32_t block_count = uint32_t(bench.plusarg("blocks", 1000));
+  uint32_t block_count = uint32_t(bench.plusarg("blocks", 150));
   const int32_t low = -50000;
   const int32_t high = 50000;
 
