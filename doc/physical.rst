@@ -247,16 +247,12 @@ Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
 given in its row, which was the latest commit when its run started, with the
 default ``PNR_THREADS`` of 4. The rows of ``mcs_div64`` and
 ``mcs_div_port`` were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT``
-from the working tree on the revision in the row. The row of
-``mcs_pred_lane`` was run with ``make PNR_THREADS=2 pnr-mcs_pred_lane`` on
-``49874f0``, after its remaining long adds moved onto carry-select adders, and
-its worst path comes from ``pnr-ends-mcs_pred_lane``. The row of ``mcs_lane`` is the decode lane with the XOR bit-stream mode
-(``mcs_lane_xor``) and linear segments, whose RTL last changed in
-``f30ff58``. The row of ``mcs_agg`` was run again with ``make
-PNR_THREADS=2 pnr-mcs_agg`` on ``990cd43``, after its ring and table took
-their depth from the configured bucket count, and every figure equals that
-of ``b9fe9ea``. The synthesized cell count comes from
-``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
+from the working tree on the revision in the row. The row of ``mcs_lane``
+is the decode lane with the XOR bit-stream mode (``mcs_lane_xor``) and linear
+segments. The row of ``mcs_agg`` was run again with ``make PNR_THREADS=2
+pnr-mcs_agg`` on ``990cd43``, after its ring and table took their depth from
+the configured bucket count, and every figure equals that of ``b9fe9ea``. The
+synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
 and include buffers and hold cells but no tap, fill or decap cells. The cell
 area also includes the macros. Slack is the worst slack in picoseconds, so a
 worst negative slack (WNS) of zero is reported as the positive worst slack.
@@ -269,9 +265,19 @@ The units changed for the fourth lane credit (``mcs_dispatch``,
 positions grew to 4 bits) and for linear segments, and the new unit tops
 ``mcs_ramp_split`` and ``mcs_cross_div``, were run with ``make PNR_THREADS=2
 pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
-row. Their run times are listed after the checks. The machine was kept fully
-loaded by other builds and simulations during these runs, so the times are
-longer than on an idle machine.
+row. The linear units are ``mcs_lane``, ``mcs_pred_lane``,
+``mcs_piece_span``, ``mcs_agg_lane`` and ``mcs_result_build``, and every one
+of them was run on its final RTL (``f30ff58`` for the decode lane,
+``52b7508`` for the others). The reset tests of ``mcs_lane``,
+``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were brought up to
+their ports in the same round. They now drive the value edges, the divider
+remainder and the skip inputs, which earlier versions left unconnected, and
+also check the value edge valids, the bucket partial valid and the memory
+waits, so the check counts of the last three grew. Their run times are listed after the
+checks. The machine was kept fully loaded by other builds and simulations
+during these runs, so the times are longer than on an idle machine. The first
+layout of ``mcs_pred_lane`` was stopped by the kernel in detailed routing
+when the machine ran out of memory, and the row is from the second.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -341,11 +347,11 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``49874f0``
-     - 40,937
-     - 60,107
+     - ``e85635b``
+     - 101,020
+     - 164,811
      - 0
-     - 7,198.5
+     - 19,926.3
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -445,7 +451,7 @@ longer than on an idle machine.
      - 0
      - 0
    * - ``mcs_ramp_split``
-     - ``1ce6621``
+     - ``2d2853c``
      - 45,986
      - 73,252
      - 0
@@ -505,10 +511,10 @@ longer than on an idle machine.
      - 1,206.92 / 0
      - 13.31 / 0
    * - ``mcs_pred_lane``
-     - 228.62 / 0
-     - 37.82 / 0
-     - 760.13 / 0
-     - 16.04 / 0
+     - 140.72 / 0
+     - 52.90 / 0
+     - 822.17 / 0
+     - 16.83 / 0
    * - ``mcs_piece_span``
      - 763.14 / 0
      - 41.34 / 0
@@ -617,7 +623,7 @@ longer than on an idle machine.
      - pass
    * - ``mcs_pred_lane``
      - equivalent
-     - 72 checks, 0 failed
+     - 96 checks, 0 failed
      - pass
    * - ``mcs_piece_span``
      - equivalent
@@ -697,6 +703,9 @@ longer than on an idle machine.
    * - ``mcs_lane``
      - ``75fb52d``
      - 65 min 55 s
+   * - ``mcs_pred_lane``
+     - ``e85635b``
+     - 39 min 20 s
    * - ``mcs_agg_lane``
      - ``75fb52d``
      - 8 min 41 s
@@ -707,8 +716,8 @@ longer than on an idle machine.
      - ``aa022f6``
      - 16 min 7 s
    * - ``mcs_ramp_split``
-     - ``1ce6621``
-     - 13 min 55 s
+     - ``2d2853c``
+     - 12 min 58 s
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4 min 23 s
@@ -757,9 +766,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``u_decode.time_high_q[0]``
      - ``u_decode.ordered_q[332]``
    * - ``mcs_pred_lane``
-     - 228.62
-     - ``u_walk.piece_left_q[0]``
-     - ``u_walk.piece_state_q[0]``
+     - 140.72
+     - ``u_setup.bump_q``
+     - ``u_setup.edge_o[255]``
    * - ``mcs_piece_span``
      - 763.14
      - ``e_span_q[32]``
@@ -999,9 +1008,14 @@ The following checks were not run, or not run in full.
   abstract views of the macros.
 * The power grid over and around the macros was not analysed for voltage
   drop.
-* ``mcs_lane`` (about 61,000 cells) and ``mcs_dir_scan`` (about 86,000) are
+* ``mcs_lane`` (about 70,000 cells), ``mcs_dir_scan`` (about 96,000),
+  ``mcs_pred_lane`` (about 101,000) and ``mcs_ramp_split`` (about 46,000) are
   more than the 40,000 cells up to which a block is normally laid out whole.
-  They were laid out whole because each is a single unit with no smaller top.
+  The first three were laid out whole because each is a single unit with no
+  smaller top, and the splitter is also laid out inside ``mcs_pred_lane``.
+* ``mcs_cross_div`` is laid out with its default one-bit tag. Inside the
+  splitter its tag is 134 bits wide, which adds registers that only carry the
+  tag along the stages and no logic.
 
 Whole-design synthesis
 ----------------------
@@ -1786,9 +1800,10 @@ the splitter's issue index (``u_split.issue_index_q``, -155.7 ps). These 66
 endpoints lie in all eight lanes. In the plain report the read index drives
 99 loads unbuffered, which alone costs about 215 ps. The layout estimate, which
 buffers that net, lists none of these paths among its four worst, so they
-have at least 48.9 ps there. Each of the three units met its share of the
-path against the port delays of its own layout, because the budget of a
-unit port assumes a register close to it on the other side. The routed
+have at least 48.9 ps there. The decode lane and the splitter each met
+their share of the path against the port delays of their own layouts,
+because the budget of a unit port assumes a register close to it on the
+other side. The routed
 one-lane top times the path whole (see `Whole top`_).
 
 In the routed top the hold margin of every crossing is at least 6.7 ps at BC
