@@ -303,7 +303,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``linear_cut_coincide``
      - a value cut at the sample of a time edge and of a bucket edge, with the edges on the samples, between them and one sample apart, and a bucket edge between the two pieces of a word (LR-3)
    * - ``linear_sum_extreme``
-     - 4,096 blocks of 65,535 samples at each end of the signed range, summed whole and cut by a value edge and a time edge
+     - 1,024 blocks of 65,535 samples at each end of the signed range, summed whole, and 128 of them at the top end cut by a value edge and a time edge
    * - ``linear_aggregates``
      - minimum, maximum, first and last in cut pieces and across blocks, ties, and buckets
    * - ``linear_join``
@@ -417,16 +417,19 @@ integer-slope lines between turning points inside a value range, with an
 excursion just past one of its edges before about one turning point in 40,
 and codes it with the model's swinging-door encoder at a deviation of 2.
 Payloads are cut to lengths drawn from 3,072 to 5,120 bytes, so their mean
-matches the ``throughput`` archive, and every slope takes two bytes, so the
-mean encoded segment is 4 bytes or more. The job has one value term over the
-range and one time term, and runs under the conditions of ``throughput``. The
+matches the ``throughput`` archive, and every slope takes two or three bytes,
+so the mean encoded segment is 4 bytes or more. The job has one value term
+over the range and one time term, and runs under the conditions of
+``throughput``. The
 test checks by construction that no segment crosses two edges and that at
 most one in sixteen crosses one, and prints that share. It prints the pieces
 per cycle (segments and other elements plus every cut), the samples per
 cycle, the records per block and each lane's busy fraction. It fails below
-10.0 GB/s. ``linear_dense`` has every segment run from below the range to
-above it or back, so each crosses both edges, and reports the same figures
-without a target. Both compare the job with the model.
+10.0 GB/s. ``linear_dense`` builds 150 blocks in which every segment runs
+from below the range to above it or back, so each crosses both edges, and
+reports the same figures without a target. Each of its segments gives a
+record of its own, so records rather than the read port bound this run. Both
+compare the job with the model.
 
 ``throughput`` and the linear measurements also print, from probes of the
 testbench wrapper, each lane's busy fraction, the cycles in which some lane
@@ -466,7 +469,8 @@ The figures below were measured with the make target named in each row.
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
-     - 464 of 464 faulty blocks, 116 of 116 with XOR groups
+     - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
+       linear segments (227 of 500 integer blocks hold them)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:1:+blocks=20000``)
@@ -480,6 +484,15 @@ The figures below were measured with the make target named in each row.
      - ``make test`` (``xor_rate``)
      - 8.50 samples per cycle, with codes of 7.5 bits on average and 40% of them repeat codes
      - 7.0 samples per cycle
+   * - linear throughput, eight lanes
+     - ``make test`` (``linear_throughput``)
+     - 11.17 GB/s, 7.64 pieces per cycle, segments of 4.04 bytes, an edge
+       inside one segment in 34 and none with two
+     - 10.0 GB/s
+   * - dense linear crossings, eight lanes
+     - ``make test`` (``linear_dense``)
+     - 0.87 GB/s, 1.71 pieces per cycle, 0.57 records per cycle
+     - none
 
 Cover points
 ------------
