@@ -268,7 +268,9 @@ pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
 row. The linear units are ``mcs_lane``, ``mcs_pred_lane``,
 ``mcs_piece_span``, ``mcs_agg_lane`` and ``mcs_result_build``, and every one
 of them was run on its final RTL (``f30ff58`` for the decode lane,
-``52b7508`` for the others). The reset tests of ``mcs_lane``,
+``52b7508`` for the others). ``mcs_rd_dma`` was laid out again on
+``7d00e23``, after its splitter queued a payload command for every block a
+lane holds (``37ed1e4``). The reset tests of ``mcs_lane``,
 ``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were brought up to
 their ports in the same round. They now drive the value edges, the divider
 remainder and the skip inputs, which earlier versions left unconnected, and
@@ -299,11 +301,11 @@ when the machine ran out of memory, and the row is from the second.
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``5b60adc``
-     - 36,421
-     - 61,958
+     - ``7d00e23``
+     - 41,220
+     - 69,086
      - 16
-     - 11,771.0
+     - 12,740.0
      - 0
      - 0
    * - ``mcs_wr_dma``
@@ -481,10 +483,10 @@ when the machine ran out of memory, and the row is from the second.
      - 1,025.20 / 0
      - 13.55 / 0
    * - ``mcs_rd_dma``
-     - 282.34 / 0
-     - 46.00 / 0
-     - 1,258.74 / 0
-     - 15.92 / 0
+     - 427.78 / 0
+     - 65.93 / 0
+     - 1,177.62 / 0
+     - 14.56 / 0
    * - ``mcs_wr_dma``
      - 164.37 / 0
      - 48.66 / 0
@@ -695,8 +697,8 @@ when the machine ran out of memory, and the row is from the second.
      - ``5589db6``
      - 7 min 45 s
    * - ``mcs_rd_dma``
-     - ``5b60adc``
-     - 12 min 24 s
+     - ``7d00e23``
+     - 9 min 28 s
    * - ``mcs_err_mgr``
      - ``5c2d2ba``
      - 6 min 15 s
@@ -742,9 +744,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``qlog_drops_i[0]``
      - ``u_regs.r_data_q[31]``
    * - ``mcs_rd_dma``
-     - 282.34
-     - ``count_header_q``
-     - ``header_bytes_q[63]``
+     - 427.78
+     - ``cfg_i[368]``
+     - ``sq_end_q[63]``
    * - ``mcs_wr_dma``
      - 164.37
      - ``cfg_i[231]``
