@@ -869,7 +869,12 @@ equivalence check, the reset test and the final check were then run with
 ``make -o pnr-synth-mcs_top -o pnr-layout-mcs_top -o pnr-signoff-mcs_top
 pnr-top`` and ``PNR_THREADS=4``. The latest RTL, with the predicate lane's last
 carry-select adders, was run once with ``make PNR_THREADS=4 pnr-top``, which
-passed every step in one pass.
+passed every step in one pass. The RTL with four lane credits and linear
+segments (``52b7508``) was run the same way on ``71b59de``, beside three unit
+layouts, the whole-design synthesis and the other engineers' simulations, and
+also passed in one pass. It does not hold the read DMA change of ``37ed1e4``,
+which landed after the run had started, but the unit layout of
+``mcs_rd_dma`` does.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -880,28 +885,34 @@ Utilization is the cell area, macros included, over the core area.
      - Release RTL (``196715c``)
      - Merged RTL (``987e912``)
      - Latest RTL (``ee01483``)
+     - Linear RTL (``71b59de``)
    * - synthesized cells (registers)
      - ``pnr-synth-mcs_top``
      - 322,462 (79,987)
      - 337,766 (83,333)
      - 336,752 (83,333)
+     - 415,344 (100,543)
    * - synthesized area, layout estimate
      - ``pnr-synth-mcs_top``
      - 75,321.2 um2, met by 30 ps
      - 77,305.6 um2, met by 13 ps
      - 77,367.3 um2, met by 34 ps
+     - 88,706.2 um2, met by 13 ps
    * - routed cells, macros
      - ``pnr-signoff-mcs_top``
      - 459,736, 76
      - 481,711, 76
      - 478,678, 76
+     - 584,210, 76
    * - cell area, die, utilization
      - ``pnr-signoff-mcs_top``
      - 85,994.4 um2, 430.8 x 430.8 um, 47.2%
      - 88,203.7 um2, 435.8 x 435.8 um, 47.4%
      - 88,223.3 um2, 436.0 x 436.0 um, 47.3%
+     - 101,590.9 um2, 466.3 x 466.3 um, 47.5%
    * - unrouted nets, router DRC
      - ``pnr-signoff-mcs_top``
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -910,28 +921,34 @@ Utilization is the cell area, macros included, over the core area.
      - 163.14 / 0
      - 146.83 / 0
      - 288.53 / 0
+     - 325.00 / 0
    * - WC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 59.68 / 0
      - 48.53 / 0
      - 54.03 / 0
+     - 55.16 / 0
    * - BC setup slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 1,158.45 / 0
      - 1,095.46 / 0
      - 1,122.66 / 0
+     - 1,154.93 / 0
    * - BC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 9.65 / 0
      - 4.94 / 0
      - 8.37 / 0
+     - 7.93 / 0
    * - equivalence of the routed netlist
      - ``pnr-eq-mcs_top``
      - equivalent, without the control rule (214 s, 8.9 GB)
      - equivalent, without the control rule (283 s, 9.5 GB)
      - equivalent, without the control rule
+     - equivalent, without the control rule (620 s)
    * - gate-level reset test
      - ``pnr-gate-mcs_top``
+     - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
@@ -940,11 +957,13 @@ Utilization is the cell area, macros included, over the core area.
      - pass
      - pass
      - pass
+     - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
      - 31 min, 5.3 GB (detailed routing)
      - 16 min, 5.6 GB (detailed routing)
      - 19 min 39 s for the whole target, equivalence included
+     - 85 min 44 s for the whole target, 6.3 GB (detailed routing)
 
 On the merged RTL the clock tree has a latency of 445 to 558 ps with 113 ps
 of skew (387 to 504 ps and 117 ps on the release RTL). Hold repair inserted
@@ -955,6 +974,12 @@ BC runs inside ``mcs_agg`` into a bucket table macro (4.94 ps), and the worst
 one between units from ``u_integrity.beat_q`` into an input FIFO macro of the
 lane (6.74 ps). Reset recovery has at least 1,453.86 ps of slack at WC and
 removal at least 37.84 ps at BC.
+
+On ``71b59de`` the worst setup path at WC lies inside ``mcs_agg``, from
+``time_in_range_q[24]`` to ``time_in_range_q[62]`` (325.00 ps), and the worst
+hold path at BC inside the dispatcher, from ``hold_q`` to ``offer_q`` (7.93
+ps). Reset recovery has at least 1,251.19 ps of slack at WC and removal at
+least 73.73 ps at BC.
 
 ``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
 at both corners and lists those that cross units (see `Paths between units`_).
