@@ -133,6 +133,8 @@ void random_job_rounds(Bench& bench, bool xor_groups) {
   random_traffic(bench, 0.1 + bench.random.below(40) / 100.0);
   bench.axi.options.read_latency = bench.random.range(20, 400);
   bench.set_watchdog(40000);
+  LaneMeter lanes;
+  lanes.attach(bench);
 
   uint16_t job_id = xor_groups ? 0x2400 : 0x2000;
   unsigned xor_blocks = 0;
@@ -172,6 +174,8 @@ void random_job_rounds(Bench& bench, bool xor_groups) {
                   run.job.bucket_count);
     }
   }
+  bench.on_cycle = nullptr;
+  lanes.print("random jobs");
   for (const JobRun& run : host.runs) std::printf("%s\n", describe(run.completion).c_str());
   if (xor_groups) {
     std::printf("%u of %u binary32 blocks with XOR groups\n", xor_blocks, float_blocks);
