@@ -1003,6 +1003,17 @@ The following checks were not run, or not run in full.
   ``mcs_pred_eval`` and ``mcs_piece_walk``, the divider gained its 8-step
   division and ``mcs_div_port`` was added, and these three unit tops were
   laid out again on the revision in their row.
+* For the fourth lane credit and linear segments, only the unit tops whose
+  RTL or package types changed since the previous round were laid out again.
+  The other units (``mcs_front_end``, ``mcs_wr_dma``, ``mcs_dir_scan``,
+  ``mcs_reorder``, ``mcs_merge``, ``mcs_result_queue``, ``mcs_div64``,
+  ``mcs_div_port``, ``mcs_agg``, ``mcs_part_arbiter`` and ``mcs_rst_sync``)
+  keep the figures of their row. Their sources did not change, and they use
+  none of the changed package types and constants (the element, piece, span
+  and split words, the value edges, the payload position width and the lane
+  block count). Each was synthesized again on ``5c04277`` or ``853844b`` with
+  ``pnr-synth-UNIT`` and gave the synthesized cell count of its row, but the
+  netlists were not compared.
 * ``mcs_top`` connects ``mcs_div64`` with one requester, the divider port,
   while its unit layout uses the default of eight requesters, whose grant
   and operand multiplexer the top no longer uses.
@@ -1022,7 +1033,8 @@ The following checks were not run, or not run in full.
   net of the routed top was traced instead (``pnr-ends-mcs_top``): on the
   merged RTL the synchronizer output reaches 7,924 clear and 8 set pins
   through 411 buffers and inverters and nothing else, and its one further load
-  is an AND gate of a data path.
+  is an AND gate of a data path. On ``71b59de`` it reaches 8,042 clear and 8
+  set pins through 447 buffers and inverters, with the same AND gate.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
@@ -1693,6 +1705,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 38,219
      - 0
      - +257.5
+   * - routed top, WC setup, ``71b59de``
+     - 107,166
+     - 40,971
+     - 0
+     - +347.5
    * - routed top, BC hold, release RTL
      - 87,774
      - 8,555
@@ -1703,6 +1720,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 9,457
      - 0
      - +6.7
+   * - routed top, BC hold, ``71b59de``
+     - 107,166
+     - 9,481
+     - 0
+     - +10.0
 
 On the release RTL every failing crossing ran from the piece state of a
 predicate lane into the negated divisor of the shared divider
@@ -1831,7 +1853,12 @@ have at least 48.9 ps there. The decode lane and the splitter each met
 their share of the path against the port delays of their own layouts,
 because the budget of a unit port assumes a register close to it on the
 other side. The routed
-one-lane top times the path whole (see `Whole top`_).
+one-lane top times the path whole, and there the worst path from the decode
+lane into the predicate lane has 354.0 ps of slack at WC (to
+``u_split.issue_index_q``). In the routed top of ``71b59de`` the worst
+crossing has 347.5 ps at WC (``mcs_err_mgr`` into ``mcs_wr_dma``) and every
+crossing has at least 10.0 ps of hold margin at BC (the dispatcher into the
+decode lane).
 
 In the routed top the hold margin of every crossing is at least 6.7 ps at BC
 (``u_integrity.beat_q`` into an input FIFO macro of the decode lane), against
