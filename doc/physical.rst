@@ -60,9 +60,8 @@ The FIFOs, RAM wrappers and carry-select adders of ``rtl/prim`` and
 ``rtl/commit`` lie inside the units that use them. The ramp splitter
 (``mcs_ramp_split``) and its crossing divider (``mcs_cross_div``) lie inside
 ``mcs_pred_lane`` and are also laid out as unit tops of their own, because
-they are new and hold most of the predicate lane's cells. As a unit top the
-crossing divider keeps its default one-bit tag, while the splitter passes a
-cut tag of 134 bits that only rides along its eight stages.
+they are new and the splitter holds almost half of the predicate lane's
+cells.
 
 Every unit uses the same layout configuration (``syn/pnr/config.mk``) and the
 project constraints (``syn/constraints.sdc``), which are not relaxed for
@@ -245,41 +244,42 @@ Results
 
 Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
 given in its row, which was the latest commit when its run started, with the
-default ``PNR_THREADS`` of 4. The rows of ``mcs_div64`` and
-``mcs_div_port`` were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT``
-from the working tree on the revision in the row. The row of ``mcs_lane``
-is the decode lane with the XOR bit-stream mode (``mcs_lane_xor``) and linear
-segments. The row of ``mcs_agg`` was run again with ``make PNR_THREADS=2
-pnr-mcs_agg`` on ``990cd43``, after its ring and table took their depth from
-the configured bucket count, and every figure equals that of ``b9fe9ea``. The
-synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and cell area come from ``pnr-signoff-UNIT``
-and include buffers and hold cells but no tap, fill or decap cells. The cell
-area also includes the macros. Slack is the worst slack in picoseconds, so a
-worst negative slack (WNS) of zero is reported as the positive worst slack.
-The router DRC count is the last count of detailed routing. Equivalence comes
-from ``pnr-eq-UNIT`` and the reset test from ``pnr-gate-UNIT``, and the last
-column is the exit status of ``pnr-UNIT``, which checks all of them.
+default ``PNR_THREADS`` of 4. The rows of ``mcs_div64`` and ``mcs_div_port``
+were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT`` from the working
+tree on the revision in the row. The row of ``mcs_lane`` is the decode lane
+with the XOR bit-stream mode (``mcs_lane_xor``) and linear segments. The row
+of ``mcs_agg`` was run again with ``make PNR_THREADS=2 pnr-mcs_agg`` on
+``990cd43``, after its ring and table took their depth from the configured
+bucket count, and every figure equals that of ``b9fe9ea``. The synthesized
+cell count comes from ``pnr-synth-UNIT``. Routed cells and cell area come from
+``pnr-signoff-UNIT`` and include buffers and hold cells but no tap, fill or
+decap cells. The cell area also includes the macros. Slack is the worst slack
+in picoseconds, so a worst negative slack (WNS) of zero is reported as the
+positive worst slack. The router DRC count is the last count of detailed
+routing. Equivalence comes from ``pnr-eq-UNIT`` and the reset test from
+``pnr-gate-UNIT``, and the last column is the exit status of ``pnr-UNIT``,
+which checks all of them.
 
 The units changed for the fourth lane credit (``mcs_dispatch``,
 ``mcs_integrity`` and ``mcs_rd_dma``, and ``mcs_err_mgr``, whose payload
 positions grew to 4 bits) and for linear segments, and the new unit tops
 ``mcs_ramp_split`` and ``mcs_cross_div``, were run with ``make PNR_THREADS=2
 pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
-row. The linear units are ``mcs_lane``, ``mcs_pred_lane``,
-``mcs_piece_span``, ``mcs_agg_lane`` and ``mcs_result_build``, and every one
-of them was run on its final RTL (``f30ff58`` for the decode lane,
-``52b7508`` for the others). ``mcs_rd_dma`` was laid out again on
-``7d00e23``, after its splitter queued a payload command for every block a
-lane holds (``37ed1e4``). The reset tests of ``mcs_lane``,
-``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were brought up to
-their ports in the same round. They now drive the value edges, the divider
-remainder and the skip inputs, which earlier versions left unconnected, and
-also check the value edge valids, the bucket partial valid and the memory
-waits, so the check counts of the last three grew. Their run times are listed after the
-checks. The machine was kept fully loaded by other builds and simulations
-during these runs, so the times are longer than on an idle machine. The first
-layout of ``mcs_pred_lane`` was stopped by the kernel in detailed routing
-when the machine ran out of memory, and the row is from the second.
+row. The linear units are ``mcs_lane``, ``mcs_pred_lane``, ``mcs_piece_span``,
+``mcs_agg_lane`` and ``mcs_result_build``, and every one of them was run on
+its final RTL (``f30ff58`` for the decode lane, ``52b7508`` for the others).
+``mcs_rd_dma`` was laid out again on ``7d00e23``, after its splitter queued a
+payload command for every block a lane holds (``37ed1e4``). The reset tests of
+``mcs_lane``, ``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were
+brought up to their ports in the same round. They now drive the value edges,
+the divider remainder and the skip inputs, which earlier versions left
+unconnected, and also check the value edge valids, the bucket partial valid
+and the memory waits, so the check counts of the last three grew. The run
+times of this round are listed after the checks. The machine was kept fully loaded by other
+builds and simulations during these runs, so the times are longer than on an
+idle machine. The first layout of ``mcs_pred_lane`` was stopped by the kernel
+in detailed routing when the machine ran out of memory, and the row is from
+the second.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -1839,20 +1839,19 @@ These crossings are safe for the reasons below, and none needs an RTL change.
   layout has a single queue, so only the plain report times the eight-lane
   fan-out, with 754.7 ps to spare.
 
-On ``71b59de`` every failing crossing runs inside a lane slice from the
-read index of the decode lane's element FIFO (``u_lane.u_elem_fifo``) through
-the element skid buffer, which passes a word straight through while its spare
-is empty, and the splitter's pass-through of a non-linear element, which adds
-the piece sum, into the splitter's output word (``u_split.out_q``, -257.8 ps),
-the evaluation stage's input register (``u_eval.a_word_q``, -244.1 ps) and
-the splitter's issue index (``u_split.issue_index_q``, -155.7 ps). These 66
-endpoints lie in all eight lanes. In the plain report the read index drives
-99 loads unbuffered, which alone costs about 215 ps. The layout estimate, which
-buffers that net, lists none of these paths among its four worst, so they
-have at least 48.9 ps there. The decode lane and the splitter each met
-their share of the path against the port delays of their own layouts,
-because the budget of a unit port assumes a register close to it on the
-other side. The routed
+On ``71b59de`` every failing crossing runs inside a lane slice from the read
+index of the decode lane's element FIFO (``u_lane.u_elem_fifo``) through the
+element skid buffer, which passes a word straight through while its spare is
+empty, and the splitter's pass-through of a non-linear element, which adds the
+piece sum, into the splitter's output word (``u_split.out_q``, -257.8 ps), the
+evaluation stage's input register (``u_eval.a_word_q``, -244.1 ps) and the
+splitter's issue index (``u_split.issue_index_q``, -155.7 ps). These 66
+endpoints lie in all eight lanes. In the plain report the read index drives 99
+loads unbuffered, which alone costs about 215 ps. The layout estimate, which
+buffers that net, lists none of these paths among its four worst, so they have
+at least 48.9 ps there. The decode lane and the splitter each met their share
+of the path against the port delays of their own layouts, because the budget
+of a unit port assumes a register close to it on the other side. The routed
 one-lane top times the path whole, and there the worst path from the decode
 lane into the predicate lane has 354.0 ps of slack at WC (to
 ``u_split.issue_index_q``). In the routed top of ``71b59de`` the worst
