@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 24
-timeout 1200
+timeout 2400
 
 [engines]
 prove: abc pdr

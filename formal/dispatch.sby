@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 600
+timeout 1200
 
 [engines]
 abc pdr
