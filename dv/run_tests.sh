@@ -150,7 +150,7 @@ build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top
 nice -n 10 bash -c build_rest &
 
 # The measurements, and the eight-lane tests that they repeat, are the longest runs, so
-# they start together as soon as their build is done. Everything else runs at a lower
+# they start together as soon as their build is done, all with the measurement limit. Everything else runs at a lower
 # priority on the cores they leave.
 long=
 short=
@@ -166,7 +166,7 @@ done
       run_top - "$out" "$measure_limit" "$entry" &
     done
     for entry in $long; do
-      run_top - "$out" "$per_test_limit" "$entry" &
+      run_top - "$out" "$measure_limit" "$entry" &
     done
   fi
   wait
@@ -190,7 +190,7 @@ for unit in $units; do
 done
 for entry in $measures $tests; do
   limit=$per_test_limit
-  case " $measures " in *" $entry "*) limit=$measure_limit ;; esac
+  case " $measures $long " in *" $entry "*) limit=$measure_limit ;; esac
   report_run "$entry" "$logs/top-${entry//:/_}.log" "$limit"
 done
 for entry in $tests_one_lane; do

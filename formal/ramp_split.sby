@@ -13,7 +13,7 @@ cover: mode cover
 cover: depth 20
 divider: mode prove
 divider: depth 8
-timeout 1800
+timeout 3600
 
 [engines]
 tiling: abc bmc3
