@@ -611,6 +611,9 @@ counting toward the same source point. It fails below 90% of lines or of
 branches. Points that cannot be reached may be excluded in
 ``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
 The uncovered points are written to ``uncovered.txt`` in the output folder.
+The figures below are those of release 1.1. Coverage was not measured again
+on the RTL with linear segments and four blocks per lane, and the cover
+points added with them are not in the count.
 
 .. list-table::
    :header-rows: 1
@@ -787,7 +790,13 @@ where it was read, was removed from the design. Five more (M45 to M49) were
 drawn on the lines of the lane's bit-stream decoder with ``draw.py --units
 lane --match`` and committed before they were run. When the predicate lane
 was split into its evaluation pipeline and piece walk, M15, M42 and M44
-followed their lines into the new files. The table holds 39 rows. Two
+followed their lines into the new files, and M15, M42 and M44 did so again
+when the piece walk gave its bucket cut and output word to modules of their
+own. Eight rows (M50 to M57) were drawn with ``draw.py --since`` on the
+lines added by linear segments, two each in the decode lane, the ramp
+splitter, the crossing divider and the aggregate lane, and committed before
+they were run. All eight were killed, by ``unit-lane``, ``unit-ramp_split``
+and ``unit-agg_lane``. The table holds 47 rows. Two
 survivors are waived as equivalent: M25 by argument, and M07 by the
 ``flush`` proof of ``make formal``.
 
