@@ -17,15 +17,16 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make test`` measures 10.03 to 10.15 GB/s on seeds 1 to 8 against the
-       10.0 GB/s target, so the margin is under 2%. Lanes wait for a lane
-       credit (three per lane, returned at commit) for 2 to 3% of cycles and
-       for a candidate for about 0.6%. A candidate walk of 16 entries removed
-       the second wait but did not raise the figure, so it was not adopted.
-       More credits per lane would need a fourth block slot in the lane and
-       the integrity checker. Archives with many literal groups stay below
-       the target by design, because a lane decodes one run or two literal
-       samples per cycle.
+     - ``make credit-compare`` runs the ``throughput`` test of ``make test``
+       on seeds 1 to 8 with three and with four blocks per lane in one build.
+       With four, the product's count, it measures 10.13 to 10.34 GB/s
+       against the 10.0 GB/s target, lowest on seed 5. With three it measures
+       10.03 to 10.15 GB/s, lowest on seed 1. With four blocks per lane the
+       dispatcher waits for a credit in about 76% of cycles and every lane is
+       full in about 79% of them (seed 1), so lanes hold work and the read
+       port and the lane decode rate, not the credit loop, bound the figure.
+       Archives with many literal groups stay below the target by design,
+       because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
      - ``make test`` (``bucket_throughput``) measures 9.49 GB/s with
        1,024 buckets and an edge every three runs, against 10.0 GB/s without
@@ -43,42 +44,53 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` meets 2,778 ps with 78 ps to spare in its layout
-       estimate at 1,229,401 cells, but that figure moves by tens of
-       picoseconds from one revision to the next with unrelated changes (it
-       read 3 ps on the revision before the predicate lane's last adders were
-       changed). No path between units fails in the plain path report, which
-       buffers no net, but 1,995 endpoints inside units still fail there
-       (worst -272.1 ps): 1,823 in the decode lanes, 113 in the predicate
-       lanes' span multiply and 59 in the aggregate lanes. The lane's failing
-       paths start at the bit decoder's position or the parse pointer and end
-       at registers that load when the parse drops a line or issues a group
-       (the window, line base, remaining length, literal count and the bit
-       decoder's group register), so they pass enables of many loads, which
-       the plain report does not buffer. The same lane synthesized alone
-       (``make pnr-synth-mcs_lane``) has no failing path in its plain report
-       (+69 ps) and routes with +431 ps at the slow corner. Two RTL changes
-       to the lane's paths did not clear the whole-design report, whose best
-       lane figure is -272.1 ps, and -168.5 ps on the parse pointer loop.
+     - ``make synth`` meets 2,778 ps with 49 ps to spare in its layout
+       estimate at 1,796,777 cells, a figure that moves by tens of
+       picoseconds from one revision to the next with unrelated changes. Its
+       plain path report, which buffers no net, fails on 3,354 endpoints, all
+       inside the lane slices: 2,104 in the decode lanes (worst -198.1 ps,
+       from the bit decoder's position to its group register), 1,226 in the
+       predicate lanes (-361.4 ps, from the evaluation stage's input word to
+       its partial products), 17 in the aggregate lanes (-74.4 ps), 6 in the
+       piece spans (-67.5 ps) and 1 in ``mcs_agg``. 66 of them cross from
+       one unit into another, at worst -257.8 ps, from the read index of the
+       decode lane's element FIFO through the element skid buffer and the
+       splitter's pass-through into the splitter's output word and the
+       evaluation stage's input register. The read index drives 99 loads
+       unbuffered there. The same path has +354.0 ps in the routed top, and
+       the estimate lists none of these paths among its worst, but the
+       release 1.1 state, in which no path between units failed in the plain
+       report, no longer holds. The decode lane synthesized alone fails its
+       plain report by 41 ps on the parse pointer loop and routes with
+       +359.5 ps at the slow corner.
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value, which meets timing at both corners with
-       0 router DRC. Paths that exist only with several lanes (seven more
-       slices into the divider port, the dispatcher, the reorder stage and
-       the error manager) are timed only by synthesis. The equivalence check
-       of the top runs without the checker's control rule, which gives no
-       answer on the reset synchronizer, so glitches on the reset net are not
-       proved. The reset net was traced apart and reaches every clear and set
-       pin through buffers and inverters only. The thinnest hold margin at the fast
-       corner is 8.37 ps on the latest layout, and was 4.94 ps inside the
-       aggregator and 6.7 ps between units on the revision before. There is no DRC or LVS beyond the router's and no
-       voltage-drop analysis around the macros.
+       0 router DRC (584,210 cells). It ran on the RTL before the read DMA's
+       splitter gained a command per held block, a change that the read DMA's
+       own layout (``make pnr-mcs_rd_dma``) includes. Paths that exist only
+       with several lanes (seven more slices into the divider port, the
+       dispatcher, the reorder stage and the error manager) are timed only by
+       synthesis. The equivalence check of the top runs without the checker's
+       control rule, which gives no answer on the reset synchronizer, so
+       glitches on the reset net are not proved. The reset net was traced
+       apart and reaches every clear and set pin through buffers and
+       inverters only. The thinnest hold margin at the fast corner is
+       7.93 ps. The decode lane (70,006 cells), the predicate lane (about
+       101,000) and the ramp splitter (45,986) are laid out whole although
+       they are above 40,000 cells. The crossing divider is laid out as a
+       unit top with a one-bit tag, while the splitter gives it a wide one.
+       There is no DRC or LVS beyond the router's and no voltage-drop
+       analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` runs the one-lane configuration, because the
-       eight-lane netlist of over a million cells is too slow to build and
-       simulate. The netlist runs without delays, and the AXI address, length
-       and write data fields, whose FIFO storage is not reset, stay unknown
-       after reset until their valid is raised.
+     - ``make gate-top`` was not run on this revision, because memory was
+       short while the layouts and simulations ran. Its last run, on the
+       release 1.1 RTL, passed ``basic_job`` and reset from X on the one-lane
+       netlist. It runs the one-lane configuration, because the eight-lane
+       netlist of over a million cells is too slow to build and simulate. The
+       netlist runs without delays, and the AXI address, length and write data
+       fields, whose FIFO storage is not reset, stay unknown after reset until
+       their valid is raised.
 
 Verification
 ------------
@@ -114,8 +126,13 @@ Verification
    * - Formal depth
      - Two reorder properties (credits only for held blocks, commit within a
        bound) are checked to 20 cycles from reset, not proved, because a
-       PDR run of them did not finish in 900 s. The proofs run at two lanes,
-       queues of four and numbering modulo 8. The bucket commit is proved
+       PDR run of them did not finish in 900 s. With four blocks per lane
+       that bounded run is the longest formal job. The proofs run at two
+       lanes, queues of four and numbering modulo 8. The ramp splitter's
+       tiling is checked to 14 cycles and its piece values and edges to 10
+       cycles with two edges, which covers one crossing segment leaving and
+       not a second one, because a run to 11 cycles did not finish in
+       1,300 s. Its divider is proved without a bound. The bucket commit is proved
        without a bound at 8 buckets, starting from zeroed RAMs, so stale RAM
        contents are reached only through a second job. The merge and the
        bucket walk have no formal proof, and the dispatcher proof runs with
@@ -143,12 +160,46 @@ Verification
    * - Seeds
      - Most top-level tests run on seed 1 only. Random jobs and the
        throughput measurement run on eight seeds, random jobs with XOR groups
-       and dense bucket jobs on four, and reset under traffic on three.
+       or linear segments and dense bucket jobs on four, and reset under
+       traffic on three.
+   * - Four blocks per lane in random traffic
+     - A lane holds its fourth block in ``credit_four_blocks`` and in the
+       rate measurements, but never in the random job tests, whose archives
+       are too small to fill a lane behind a long head block.
+   * - Linear segments
+     - A time-term or bucket edge inside a matching linear piece costs one
+       division on the divider that the eight lanes share, about 22 cycles,
+       because linear pieces do not take the bucket walk by addition that
+       runs use, so a long segment over many small buckets is slow. The
+       splitter trusts the decode lane's crossing mark to take its bypass,
+       and only a simulation assertion checks that the mark equals its own
+       compares. The lane reads the value edges without a register of its
+       own, so they must be stable before the first linear element of a job
+       reaches its range check. The setup stage has them 19 cycles after
+       ``job_start``, and the directory pass takes far longer, but no
+       assertion checks it. The fuzz kinds ``linear_slope`` and
+       ``linear_tag`` can leave a legal block, which the model then predicts
+       as ``OK``. ``linear_sum_extreme`` reaches 1/64 of 2^63, because the
+       model decodes sample by sample. ``unit-agg_lane`` forms the span
+       fields itself, so the span stage's share of linear pieces is checked
+       only in ``unit-pred`` and at the top level.
+   * - Dense linear crossings
+     - ``make test`` (``linear_dense``) measures 0.87 GB/s when every segment
+       crosses both edges of the value range, with 0.57 records per cycle.
+       Every such segment gives a record of its own, so the result path and
+       not the read port bounds the run. The specification sets no target
+       for this case.
+   * - Splitter area
+     - The ramp splitter keeps its element queue and cut queue in flops,
+       because a RAM macro there would add a read cycle to the zero-latency
+       path. It synthesizes to 45,986 cells per lane, about 370,000 of the
+       whole design's 1,796,777.
    * - Read DMA skip window
-     - The read DMA's skip lookup takes the four payloads from a lane's
+     - The read DMA's skip lookup takes the five payloads from a lane's
        oldest undrained one as not yet drained, which holds because a lane
-       holds at most three blocks. A ``job_start`` with a skipped payload
-       still queued is caught by an assertion, not handled.
+       holds at most four blocks and payload positions count modulo 16. A
+       ``job_start`` with a skipped payload still queued is caught by an
+       assertion, not handled.
    * - Lane slice boundaries
      - The skid buffers between the slice units register every ready, while
        valid and data pass a 2:1 multiplexer from the sending unit's flops.

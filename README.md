@@ -1,6 +1,6 @@
 # Mineral-CSE
 
-Version 1.1
+Version 1.2
 
 Mineral-CSE is a compressed time-series search engine. It evaluates range
 predicates directly on run-length-encoded historian blocks in host memory and
@@ -37,6 +37,13 @@ reported and skipped and never stalls the engine.
 - XOR-coded float segments: each lane reads XOR groups through a bit window
   of its own, one code or a string of up to 32 repeat codes per cycle, and
   checks their windows, pad bits and lengths as it goes.
+- Swinging-door linear segments in integer blocks: each lane decodes a
+  straight line of integer slope at one segment per cycle with its exact end
+  values, and a ramp splitter cuts it at the job's value edges with a
+  pipelined crossing divider of its own, two pieces per word, so the
+  segment is never expanded. Aggregates take the exact sum of every piece.
+- Four blocks per lane, one decoding and three filling, with lane credits
+  returned at commit.
 - Lane slices whose units meet at registered ready paths, so no handshake
   passes through more than one unit between registers.
 - In-order commit with speculative streaming of the head block, interval
@@ -59,6 +66,9 @@ The test command, which CI runs:
 
     make lint elab test coverage formal mutants
 
+CI runs these goals in one `make -j --output-sync=target`, so the stages run
+side by side, as described in `doc/verification.rst`.
+
 `make test` runs the model self-test, the unit testbenches and the top-level
 tests on the product configuration of eight lanes, plus a subset on one lane
 and two jobs on small result queues, and the measurements of the targets.
@@ -66,8 +76,9 @@ and two jobs on small result queues, and the measurements of the targets.
 design and `make cross-unit` lists its paths between units, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
 pnr-top` places and routes the whole top with one lane and every other size
-at its product value, and `make gate-top` runs
-a top-level test on the synthesized netlist of the one-lane configuration.
+at its product value, `make gate-top` runs a top-level test on the
+synthesized netlist of the one-lane configuration, and `make credit-compare`
+measures the throughput test with three and with four blocks per lane.
 These run outside CI. The tools behind each target are listed in
 `tools/`.
 
@@ -75,19 +86,22 @@ These run outside CI. The tools behind each target are listed in
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes | `make test` (`throughput`, seeds 1 to 8) | 10.03 to 10.15 GB/s, lowest on seed 1 | 10.0 GB/s |
-| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.49 GB/s | none |
-| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.50 samples per cycle | 7.0 |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% | under 8% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | 9,052 of 9,052, and 2,311 of 2,311 in blocks with XOR groups | 99% |
-| Decode lane rate on runs | `make test` (`unit-lane`) | 4.13 bytes per cycle | 4.0 |
-| Line and branch coverage | `make coverage` | 97.9% and 98.7% | 90% |
-| Cover points of the test plan | `make test` | 82 of 82 | all |
-| Formal proofs | `make formal` | 7 jobs pass, the bucket commit without a bound, two reorder properties bounded at 20 cycles | |
-| Mutants killed | `make mutants` | 37 of 39, two equivalent and waived | 30 |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +78 ps, 1,229,401 cells | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 8.37 ps), equivalent with the checker's control rule off | all |
-| Units placed and routed clean | `make pnr` | 20 of 20 unit tops, each on its latest RTL | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from X pass | pass |
+| Throughput, eight lanes, four blocks per lane | `make credit-compare` (the `throughput` test of `make test`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 | 10.0 GB/s |
+| Throughput with three blocks per lane, same build | `make credit-compare` | 10.03 to 10.15 GB/s, lowest on seed 1 | none |
+| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge | 10.0 GB/s |
+| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 0.57 records per cycle | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | not measured on this release (9.49 GB/s at release 1.1) | none |
+| XOR decode rate, eight lanes | `make test` (`xor_rate`) | not measured on this release (8.50 samples per cycle at release 1.1) | 7.0 |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | not measured on this release (6.07% at release 1.1) | under 8% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | not measured on this release (9,052 of 9,052 at release 1.1); the 1,000-block corpus of `fuzz_corpus` detects 464 of 464, and 113 of 113 in blocks with linear segments | 99% |
+| Decode lane rate on runs and on linear segments | `make test` (`unit-lane`) | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle | 4.0 bytes |
+| Line and branch coverage | `make coverage` | not measured on this release (97.9% and 98.7% at release 1.1) | 90% |
+| Cover points of the test plan | `make test` | not summed on this release (82 of 82 at release 1.1) | all |
+| Formal proofs | `make formal` | 11 jobs; a run of every stage side by side passed all but `bucket_prove` and the splitter's `values`, which hit their time limits under a load of about 50 (both limits are now higher, and `values` passed alone in 371 s); the splitter is bounded at 14 and 10 cycles and its divider proved | |
+| Mutants killed | `make mutants` | 47 rows; the 8 new rows (M50 to M57) were run and all killed, the 39 earlier rows were not run on this release (37 killed and two waived at release 1.1) | 30 |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +49 ps, 1,796,777 cells | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 7.93 ps), equivalent with the checker's control rule off | all |
+| Units placed and routed clean | `make pnr` | 22 of 22 unit tops, 11 of them laid out on this release's RTL | all |
+| Gate-level top test, one lane | `make gate-top` | not run on this release, passed on release 1.1 | pass |
 
 Open items are listed in the known issues document.
