@@ -18,13 +18,14 @@ Targets and sign-off
      - Reason and effect
    * - Throughput margin
      - ``make credit-compare`` runs the ``throughput`` test of ``make test``
-       on seeds 1 to 8 with three and with four blocks per lane in one build.
-       With four, the product's count, it measures 10.13 to 10.34 GB/s
-       against the 10.0 GB/s target, lowest on seed 5. With three it measures
-       10.03 to 10.15 GB/s, lowest on seed 1. With four blocks per lane the
-       dispatcher waits for a credit in about 76% of cycles and every lane is
-       full in about 79% of them (seed 1), so lanes hold work and the read
-       port and the lane decode rate, not the credit loop, bound the figure.
+       on seeds 1 to 8 with three and with four blocks per lane, each count
+       built from the same revision. With four, the product's count, it
+       measures 10.13 to 10.34 GB/s against the 10.0 GB/s target, lowest on
+       seed 5. With three it measures 10.03 to 10.15 GB/s, lowest on seed 1.
+       A lane still has no block to decode while all its credits are held
+       for 1.0 to 1.6% of lane cycles with four blocks, against 1.6 to 2.4%
+       with three, so the credit loop still costs a little. Lanes are busy
+       93 to 98% of cycles.
        Archives with many literal groups stay below the target by design,
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets

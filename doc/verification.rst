@@ -455,10 +455,14 @@ The figures below were measured with the make target named in each row.
      - Make target
      - Result
      - Target
-   * - throughput, eight lanes
-     - ``make test`` (``throughput``, seeds 1 to 8)
-     - 10.03 to 10.15 GB/s
+   * - throughput, eight lanes, four blocks per lane
+     - ``make credit-compare`` (``throughput``, seeds 1 to 8)
+     - 10.13 to 10.34 GB/s
      - 10.0 GB/s
+   * - throughput, eight lanes, three blocks per lane
+     - ``make credit-compare`` (``throughput``, seeds 1 to 8)
+     - 10.03 to 10.15 GB/s
+     - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make test`` (``bucket_throughput``)
      - 9.49 GB/s
