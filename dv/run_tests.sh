@@ -231,6 +231,20 @@ done
     echo "${run#top-}: ${linear:-no detection figure for linear blocks}"
     grep '^miss:' "$log" | sed 's/^/  /'
   done
+  # the corpora of 5,000 blocks summed into the figure of 20,000
+  shards=$(ls "$logs"/top-fuzz_corpus_*_+blocks=5000.log 2>/dev/null)
+  if [ -n "$shards" ]; then
+    for kind in "structural detection:" "structural detection, blocks with XOR groups:" \
+      "structural detection, blocks with linear segments:"; do
+      awk -v kind="$kind" -v runs="$(echo "$shards" | wc -l)" '
+        index($0, kind) == 1 { rest = substr($0, length(kind) + 1); split(rest, f, " ")
+          found++; detected += f[1]; faulty += f[3] }
+        END {
+          if (found < runs) { printf "fuzz corpus, %s figure missing from %d of %d runs\n", kind, runs - found, runs; exit }
+          printf "fuzz corpus of %d runs of 5,000 blocks, %s %d of %d faulty blocks (%.2f%%)\n",
+            runs, kind, detected, faulty, faulty ? 100 * detected / faulty : 0 }' $shards
+    done
+  fi
   for run in linear_throughput linear_dense; do
     log="$logs/top-$run.log"
     [ -f "$log" ] || continue
@@ -257,4 +271,5 @@ passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
 blocking=$(grep -c '^FAIL ' "$results")
 echo "$passed passed, $failed failed"
+echo "make test took $((SECONDS / 60)) min $((SECONDS % 60)) s"
 [ "$blocking" -eq 0 ]

@@ -145,7 +145,8 @@ TOP_TESTS := \
   linear_random_jobs:4 \
   credit_four_blocks
 
-# further seeds and sizes of the measurements, run by make test only
+# further seeds and sizes of the measurements, run by make test only; the corpus of 20,000
+# blocks runs as four corpora of 5,000 on seeds of their own, so that they run side by side
 # (an entry name:seed:+name=value passes the plusarg to the test)
 TOP_TESTS_MEASURE := \
   bucket_throughput \
@@ -156,7 +157,10 @@ TOP_TESTS_MEASURE := \
   throughput:6 \
   throughput:7 \
   throughput:8 \
-  fuzz_corpus:1:+blocks=20000 \
+  fuzz_corpus:2:+blocks=5000 \
+  fuzz_corpus:3:+blocks=5000 \
+  fuzz_corpus:4:+blocks=5000 \
+  fuzz_corpus:5:+blocks=5000 \
   xor_rate \
   linear_throughput \
   linear_dense
