@@ -107,6 +107,7 @@ if [ -z "$files" ]; then
 fi
 python3 dv/coverage.py --report "$out/uncovered.txt" $files
 result=$?
+echo "make coverage took $((SECONDS / 60)) min $((SECONDS % 60)) s"
 if [ $result -ne 0 ] && awk '$1 == "coverage"' dv/known_issues.txt | grep -q .; then
   echo "KNOWN coverage below target: $(awk '$1 == "coverage" { $1 = ""; print }' dv/known_issues.txt)"
   result=0

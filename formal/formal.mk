@@ -17,7 +17,7 @@ formal:
 	for file in $(FORMAL_RTL); do \
 	  awk -f formal/strip_sva.awk $$file > $(FORMAL_SRC)/$$(basename $$file) || exit 1; \
 	done
-	status=0; \
+	status=0; start=$$(date +%s); \
 	for job in $(FORMAL_JOBS); do \
 	  sed 's|@SRC@|$(abspath $(FORMAL_SRC))|' formal/$$job.sby > $(FORMAL_DIR)/$$job.sby; \
 	  (cd $(FORMAL_DIR) && $(FORMAL_SBY) -f $$job.sby > $$job.log 2>&1; echo $$? > $$job.status) & \
@@ -32,4 +32,5 @@ formal:
 	done; \
 	cat $(FORMAL_DIR)/equiv.log; \
 	[ $$(grep -c "DONE (PASS" $(FORMAL_DIR)/equiv.log) -eq 2 ] || status=1; \
+	echo "make formal took $$(( $$(date +%s) - start )) s"; \
 	exit $$status

@@ -75,6 +75,12 @@ def run_capped(command, cwd, log, timeout=None):
 
 
 def run_one(root, work, row, timeout, build_slots):
+    started = time.monotonic()
+    name, outcome, log_path = run_steps(root, work, row, timeout, build_slots)
+    return name, outcome, log_path, time.monotonic() - started
+
+
+def run_steps(root, work, row, timeout, build_slots):
     destination = os.path.join(work, row["id"])
     copy_tree(root, destination)
     if not apply(destination, row):
@@ -116,6 +122,7 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
 
+    started = time.monotonic()
     root = os.getcwd()
     with open(args.enabled) as handle:
         enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
@@ -136,6 +143,7 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     os.makedirs(args.work, exist_ok=True)
     results = {}
+    durations = {}
     # Builds run half as many at a time as mutants, because at low priority a build can
     # wait long for a core and holds its memory meanwhile.
     build_slots = threading.BoundedSemaphore(max(1, args.jobs // 2))
@@ -150,8 +158,9 @@ def main():
                                build_slots)
                    for row in sorted(rows, key=cost, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
-            name, outcome, log_path = future.result()
+            name, outcome, log_path, seconds = future.result()
             results[name] = outcome
+            durations[name] = seconds
             shutil.rmtree(os.path.join(args.work, name), ignore_errors=True)
 
     failed = 0
@@ -163,9 +172,11 @@ def main():
                 note = " (waived: " + waived[row["id"]] + ")"
             else:
                 failed += 1
-        print(f"{row['id']} {row['unit']:7} {outcome}{note}")
+        print(f"{row['id']} {row['unit']:7} {outcome}{note}, {durations[row['id']]:.0f} s")
     killed = sum(1 for outcome in results.values() if outcome.startswith("killed"))
     print(f"mutants: {killed} killed of {len(rows)}, {failed} unresolved")
+    print(f"make mutants took {int(time.monotonic() - started) // 60} min "
+          f"{int(time.monotonic() - started) % 60} s")
     return 1 if failed else 0
 
 
