@@ -267,6 +267,17 @@ if ls "$logs"/top-*.log > /dev/null 2>&1; then
   echo "cover points hit: $hit of $total${missed:+, missed:$missed}"
 fi
 
+# processor time of the top-level runs, which sets how long CI takes
+awk '$1 == "processor" && $2 == "time" { name = FILENAME; sub(/.*\//, "", name);
+  sub(/\.log$/, "", name); print $3, name }' "$logs"/*top-*.log 2>/dev/null | sort -rn \
+  > "$out/processor_time.txt"
+if [ -s "$out/processor_time.txt" ]; then
+  awk '{ total += $1 } END { printf "processor time of %d top-level runs: %.0f s, longest:", NR, total }' \
+    "$out/processor_time.txt"
+  head -n 5 "$out/processor_time.txt" | awk '{ printf " %s %.0f s", $2, $1 }'
+  echo
+fi
+
 passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
 blocking=$(grep -c '^FAIL ' "$results")

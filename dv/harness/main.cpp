@@ -1,6 +1,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <ctime>
 #include <string>
 
 #include "bench.h"
@@ -59,6 +60,7 @@ int main(int argc, char** argv) {
   if (bench.checks.count() == 0) std::printf("error: the test made no checks\n");
   tb::print_cover();
   std::printf("cycles %llu\n", (unsigned long long)bench.cycle());
+  std::printf("processor time %.1f s\n", double(std::clock()) / CLOCKS_PER_SEC);
   std::printf("%s: %llu checks, %llu failed\n", name.c_str(),
               (unsigned long long)bench.checks.count(),
               (unsigned long long)(bench.checks.failed() + (bench.checks.count() == 0)));
