@@ -26,7 +26,7 @@ const char* const kPoints[] = {
     "xor_fault_truncated_string", "xor_fault_lead_len",  "xor_fault_reuse_first",
     "xor_fault_pad_bit",      "xor_fault_read_error_group", "xor_fault_read_error_string",
     "xor_fault_string_next_base", "xor_fault_value_range",
-    "lane_four_blocks",       "credit_wait",
+    "lane_four_blocks",       "credit_wait",            "lane_idle_credits_held",
     "linear_cuts_0",          "linear_cuts_1",          "linear_cuts_2",
     "linear_cuts_3_up",       "linear_cut_shared",      "linear_time_cut",
     "linear_bucket_cut",      "linear_time_value_same_cut", "linear_bucket_value_same_cut",

@@ -24,6 +24,11 @@ void LaneMeter::attach(Bench& bench) {
       if (any_full++ == 0) cover("lane_four_blocks");
     }
     if ((full_lanes & every) == every) ++all_full;
+    uint32_t idle_lanes = full_lanes & ~busy_lanes & every;
+    if (idle_lanes) {
+      if (idle_full == 0) cover("lane_idle_credits_held");
+      idle_full += uint64_t(__builtin_popcount(idle_lanes));
+    }
     if (bench.credit_wait()) {
       if (credit_wait++ == 0) cover("credit_wait");
     }
@@ -42,11 +47,14 @@ void LaneMeter::print(const char* name) const {
   }
   std::printf("%s lanes: busy fraction by lane%s over %llu cycles\n", name, busy_text.c_str(),
               (unsigned long long)cycles);
+  uint64_t lane_cycles = cycles * MCS_TB_LANES;
   std::printf("%s lanes: cycles full by lane%s, some lane full %llu, every lane full %llu, "
-              "credit wait %llu (%.4f of cycles)\n",
+              "credit wait %llu (%.4f of cycles), idle with every credit held %llu (%.4f of lane "
+              "cycles)\n",
               name, full_text.c_str(), (unsigned long long)any_full, (unsigned long long)all_full,
-              (unsigned long long)credit_wait,
-              cycles ? double(credit_wait) / double(cycles) : 0.0);
+              (unsigned long long)credit_wait, cycles ? double(credit_wait) / double(cycles) : 0.0,
+              (unsigned long long)idle_full,
+              lane_cycles ? double(idle_full) / double(lane_cycles) : 0.0);
 }
 
 }  // namespace tb

@@ -11,6 +11,8 @@ struct LaneMeter {
   uint64_t cycles = 0;
   uint64_t busy[32] = {};
   uint64_t full[32] = {};
+  // lane cycles full with nothing left to decode, the lane's blocks waiting to commit
+  uint64_t idle_full = 0;
   uint64_t any_full = 0;
   uint64_t all_full = 0;
   uint64_t credit_wait = 0;
