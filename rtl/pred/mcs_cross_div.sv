@@ -19,10 +19,11 @@ module mcs_cross_div #(
   output tag_t                     tag_o
 );
 
-  // the first step sees only the dividend bits above the low QuotientWidth - 2
+  // head step widths
   localparam int unsigned HeadWidth = DividendWidth - QuotientWidth + 2;
   localparam int unsigned TrialWidth = DivisorWidth + 3;
   localparam int unsigned HeadTrialWidth = HeadWidth + 3;
+  localparam int unsigned CheckWidth = DividendWidth + DivisorWidth + 1;
 
   typedef struct packed {
     logic [DivisorWidth-1:0] remainder;
@@ -36,8 +37,7 @@ module mcs_cross_div #(
   logic [Stages-1:0] valid_q;
   stage_t stage_q[Stages];
 
-  // first radix-4 step on a narrow partial remainder; a divisor of HeadWidth bits or more
-  // exceeds it, so three times the divisor is formed only over the low bits
+  // first radix-4 step
   logic head_big;
   logic [HeadWidth-1:0] head_partial;
   logic [HeadTrialWidth-1:0] head_divisor;
@@ -46,6 +46,7 @@ module mcs_cross_div #(
   logic [HeadWidth-1:0] head_remainder;
   stage_t head;
 
+  // digit 0 for a divisor of HeadWidth bits or more, whose truncated trials would be wrong
   assign head_big = (divisor_i >> HeadWidth) != '0;
   assign head_partial = dividend_i[DividendWidth-1-:HeadWidth];
   assign head_divisor = HeadTrialWidth'(divisor_i[HeadWidth-1:0]);
@@ -95,7 +96,7 @@ module mcs_cross_div #(
     end
   end
 
-  // later radix-4 steps, each with three trial subtractions in parallel
+  // later radix-4 steps
   for (genvar s = 1; s < Stages; s++) begin : g_stage
     localparam int unsigned Bit = QuotientWidth - 2 * s - 2;
 
@@ -144,6 +145,34 @@ module mcs_cross_div #(
   assign remainder_o = stage_q[Stages-1].remainder;
   assign divisor_o = stage_q[Stages-1].divisor;
   assign tag_o = stage_q[Stages-1].tag;
+
+  // checks
+  quotient_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !flush_i |->
+    CheckWidth'(dividend_i) < (CheckWidth'(divisor_i) << QuotientWidth));
+
+  remainder_below_divisor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> remainder_o < divisor_o);
+
+  division_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o |-> CheckWidth'(quotient_o) * CheckWidth'(divisor_o) + CheckWidth'(remainder_o) ==
+    CheckWidth'($past(
+    dividend_i, Stages
+  )));
+
+  response_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> $past(
+    req_valid_i && !flush_i, Stages
+  ));
+
+  request_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !flush_i ##1 !flush_i [* Stages - 1] |=> rsp_valid_o);
+
+  flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> valid_q == '0);
 
 `ifndef SYNTHESIS
   initial
