@@ -2,17 +2,11 @@ module mcs_agg_lane
   import mcs_pkg::*;
   import mcs_pred_pkg::*;
 #(
-  // the lane has no configurable size
-  /* verilator lint_off UNUSEDPARAM */
   parameter mcs_cfg_t Cfg = DefaultCfg
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
-  // only the value type and the bucket count of the job are read
-  /* verilator lint_off UNUSEDSIGNAL */
   input  job_t       job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic       job_start_i,
   input  logic       abort_i,
   input  logic       in_valid_i,
@@ -58,10 +52,7 @@ module mcs_agg_lane
 
   // stage a: partial products, pair order, last sample
   logic a_valid_q;
-  // the piece ends serve the interval builder
-  /* verilator lint_off UNUSEDSIGNAL */
   span_word_t a_word_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [Pieces-1:0] a_match;
   logic [Pieces-1:0][TermWidth-1:0] a_term_q;
   logic [Pieces-1:0][SampleCountWidth-1:0] a_count_q;
@@ -123,8 +114,7 @@ module mcs_agg_lane
 
   logic matched_q;
   logic [CountWidth-1:0] count_q;
-  // running times in halves, the carry out of the lower half added to the upper half one update
-  // later
+  // the carry of the lower half is added to the upper half one update later
   logic [TimeHalf-1:0] time_low_q;
   logic [TimeHalf-1:0] time_high_q;
   logic time_carry_q;
@@ -132,7 +122,7 @@ module mcs_agg_lane
   logic [ValueWidth-1:0] max_q;
   sample_t first_q;
   sample_t last_q;
-  // running sum in halves like the times, with guard bits above the upper half
+  // running sum with guard bits
   logic [SumHalf-1:0] sum_low_q;
   logic [SumHighWidth-1:0] sum_high_q;
   logic sum_carry_q;
@@ -168,16 +158,11 @@ module mcs_agg_lane
   logic pushed_q;
   logic [BucketIndexWidth-1:0] pushed_bucket_q;
 
-  // the job is stable from job_start on, and no word reaches stage a before the cycle after it, so
-  // these copies take the input delay off the key compares
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      value_int_q <= 1'b0;
-      bucket_count_q <= '0;
-    end else begin
-      value_int_q <= job_i.value_int;
-      bucket_count_q <= job_i.bucket_count;
-    end
+  // job copies for the key compares
+  // left without reset, since no word reaches stage a before their first load
+  always_ff @(posedge clk_i) begin
+    value_int_q <= job_i.value_int;
+    bucket_count_q <= job_i.bucket_count;
   end
 
   // handshakes
@@ -186,7 +171,7 @@ module mcs_agg_lane
   assign part_free = !part_valid_q || part_ready_i;
   assign part_fold = f_any_q && f_in_range_q;
 
-  // a block end pushes the open partial first, and its summary once that partial has left
+  // partial before summary at block end
   always_comb begin
     f_done = 1'b0;
     part_load = 1'b0;
@@ -237,7 +222,7 @@ module mcs_agg_lane
     end
   end
 
-  // multiplier operands are chosen as the word enters, so the products start from flops
+  // operands are chosen on entry so that the products start from flops
   for (genvar i = 0; i < Pieces; i++) begin : g_operand
     always_ff @(posedge clk_i) begin
       if (a_ready) begin
@@ -261,7 +246,7 @@ module mcs_agg_lane
     assign a_end[i] = a_word_q.word.piece[i].value_last;
     assign a_last[i] = a_linear[i] ? a_end[i] : a_first[i];
 
-    // a rising piece has its minimum first and its maximum last, a falling one the reverse
+    // piece extremes by direction
     assign first_key = value_key(value_int_q, a_first[i]);
     assign last_key = value_key(value_int_q, a_end[i]);
     assign a_falling[i] = a_linear[i] && (last_key < first_key);
@@ -269,7 +254,7 @@ module mcs_agg_lane
     assign a_low[i] = a_falling[i] ? a_end[i] : a_first[i];
     assign a_high[i] = a_rising[i] ? a_end[i] : a_first[i];
 
-    // count times the term as two products on 16-bit digits, the upper digit signed
+    // count times term on two digits
     assign a_product_low[i] = LowProductWidth'(a_count_q[i]) *
         LowProductWidth'(a_term_q[i][DigitWidth-1:0]);
     assign a_product_high[i] = $signed(
@@ -279,7 +264,7 @@ module mcs_agg_lane
     );
   end
 
-  // every end of piece 1 against every end of piece 0, in parallel with the choice of ends
+  // cross compares of piece ends
   always_comb begin
     logic [1:0][ValueWidth-1:0] later_key;
     logic [1:0][ValueWidth-1:0] earlier_key;
@@ -295,21 +280,21 @@ module mcs_agg_lane
     end
   end
 
-  // on equal keys the earlier sample, piece 0, is kept
+  // ties keep piece 0
   assign a_min_second = a_match[1] && (!a_match[0] || a_cross_lower[a_falling[1]][a_falling[0]]);
   assign a_max_second = a_match[1] && (!a_match[0] || a_cross_higher[a_rising[1]][a_rising[0]]);
 
-  // the matching pieces of one word share a bucket position
+  // shared bucket position
   assign a_pos = a_match[0] ? a_word_q.word.piece[0].bucket_pos : a_word_q.word.piece[1].bucket_pos;
   assign a_in_range = (a_pos != '0) && (a_pos <= bucket_count_q);
 
-  // time in range and the last sample time, each added in halves over stages a and b
+  // time spans over stages a and b
   assign a_span0 = a_match[0] ? a_word_q.span0 : '0;
   assign a_span1 = a_match[1] ? a_word_q.span1 : '0;
   assign a_last_base = a_match[1] ? a_word_q.before1 : a_word_q.before0;
   assign a_last_span = a_match[1] ? a_word_q.span1 : a_word_q.span0;
 
-  // unmatched pieces are zeroed here so that stage b is a plain add
+  // unmatched pieces zeroed
   always_ff @(posedge clk_i) begin
     if (b_ready) begin
       b_block_end_q <= a_word_q.word.block_end;
@@ -501,8 +486,7 @@ module mcs_agg_lane
     end
   end
 
-  // the join compare is registered from the next open position and the next word, so the ready
-  // chain does not wait on it
+  // the join compare is registered from next-cycle values to keep it off the ready chain
   always_comb begin
     open_next = open_q;
     open_pos_next = open_pos_q;
@@ -555,7 +539,7 @@ module mcs_agg_lane
   assign part_valid_o = part_valid_q;
   assign part_o = part_q;
 
-  // buckets pushed in the current block
+  // buckets pushed this block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_q <= 1'b0;
@@ -621,7 +605,7 @@ module mcs_agg_lane
     a_valid_q && a_match[0] && a_match[1] |->
     a_word_q.word.piece[0].bucket_pos == a_word_q.word.piece[1].bucket_pos);
 
-  // spans from the span stage
+  // spans
   first_span :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     a_valid_q && a_match[0] |->
