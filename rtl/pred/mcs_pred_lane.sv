@@ -198,4 +198,23 @@ module mcs_pred_lane
     .out_ready_i     (out_ready_i)
   );
 
+  // element handshake
+  elem_taken_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_i && elem_ready_o && !abort_i |-> setup_ready);
+
+  nothing_split_during_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> !split_elem_valid);
+
+  split_only_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) split_elem_valid |-> setup_ready);
+
+  taken_by_splitter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_i && elem_ready_o && !abort_i |-> split_elem_valid && split_elem_ready);
+
+  split_only_when_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    split_elem_valid && split_elem_ready |-> elem_ready_o);
+
 endmodule

@@ -240,7 +240,8 @@ void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_pred(context)), rng_(seed) {}
+  Bench(VerilatedContext* context, uint64_t seed)
+      : top_(new Vtb_pred(context)), rng_(seed), offer_rng_(seed ^ 0x0ffe4ull) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -678,6 +679,7 @@ class Bench {
                 static_cast<unsigned long long>(records_checked_),
                 static_cast<unsigned long long>(partials_checked_),
                 static_cast<unsigned long long>(summaries_checked_));
+    std::printf("elements offered during a flush: %llu\n", static_cast<unsigned long long>(flush_offers_));
     std::printf("predicate words %llu, pieces %llu, linear pieces %llu\n",
                 static_cast<unsigned long long>(words_checked_), static_cast<unsigned long long>(pieces_checked_),
                 static_cast<unsigned long long>(linear_pieces_checked_));
@@ -1269,11 +1271,18 @@ class Bench {
     drive_job(job);
     top_->job_start_i = 1;
     top_->abort_i = abort_pending_;
-    top_->elem_valid_i = 0;
+    const bool offer_at_start = !elements.empty() && (offer_rng_() & 1);
+    top_->elem_valid_i = offer_at_start;
+    if (offer_at_start) drive_element(elements[0]);
     top_->rec_ready_i = rng_() & 1;
     top_->sum_ready_i = rng_() & 1;
     drive_other();
     top_->eval();
+    // an element offered in the job start cycle is taken and dropped only under abort
+    if (offer_at_start) {
+      check(top_->elem_ready_o == abort_pending_, "element handshake in job start cycle", abort_pending_);
+      ++flush_offers_;
+    }
     if (abort_pending_) {
       check(!top_->rec_valid_o, "record in job start cycle under abort", top_->rec_kind_o);
       check(!top_->sum_valid_o, "summary in job start cycle under abort", top_->sum_count_o);
@@ -1291,6 +1300,7 @@ class Bench {
     uint64_t first_accept = 0, last_accept = 0;
     bool presenting = false;
     bool aborting = false;
+    bool offer_in_abort = false;
     int abort_cycles = 0;
     int abort_age = 0;
     const uint64_t job_begin = cycle_;
@@ -1309,6 +1319,7 @@ class Bench {
         aborting = true;
         abort_age = 0;
         abort_cycles = 1 + static_cast<int>(rng_() % 60);
+        offer_in_abort = offer_rng_() & 1;
         records.clear();
         summaries.clear();
         words_.clear();
@@ -1317,7 +1328,8 @@ class Bench {
       if (!presenting && elements_left && !aborting) {
         presenting = throughput || rng_() % 4 != 0;
       }
-      top_->elem_valid_i = presenting && !aborting;
+      if (aborting && offer_in_abort && !presenting && elements_left) presenting = true;
+      top_->elem_valid_i = presenting && (!aborting || offer_in_abort);
       if (presenting) drive_element(elements[next]);
       top_->rec_ready_i = static_cast<int>(rng_() % 100) < ready_percent;
       top_->sum_ready_i = static_cast<int>(rng_() % 100) < summary_percent;
@@ -1332,6 +1344,11 @@ class Bench {
           check(!top_->sum_valid_o, "summary under abort", top_->sum_count_o);
         }
         ++abort_age;
+      }
+
+      if (aborting && top_->elem_valid_i) {
+        check(top_->elem_ready_o, "element refused under abort", next);
+        ++flush_offers_;
       }
 
       if (top_->pred_take_o && !aborting) take_word();
@@ -1438,6 +1455,9 @@ class Bench {
 
   Vtb_pred* top_;
   std::mt19937_64 rng_;
+  // elements offered during a flush draw apart, so the other stimulus stays as it was
+  std::mt19937_64 offer_rng_;
+  uint64_t flush_offers_ = 0;
   uint64_t cycle_ = 0;
   int job_number_ = 0;
   bool abort_pending_ = false;
