@@ -3,10 +3,7 @@ module mcs_bucket_cursor
 (
   input  logic                        clk_i,
   input  logic                        rst_ni,
-  // only the bucket fields of the job are read
-  /* verilator lint_off UNUSEDSIGNAL */
   input  job_t                        job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                        job_start_i,
   input  logic                        load_i,
   input  logic [BucketCountWidth-1:0] load_pos_i,

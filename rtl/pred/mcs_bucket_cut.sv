@@ -65,7 +65,7 @@ module mcs_bucket_cut
   logic [BucketEdgeWidth-1:0] cursor_next_edge;
   logic [TimeWidth-1:0] bucket_width;
 
-  // compares against the high bound and the one after it
+  // edge and next-edge compares
   logic [BucketEdgeWidth-1:0] entry_edge;
   logic entry_start_past;
   logic entry_second_past;
@@ -116,7 +116,7 @@ module mcs_bucket_cut
 
   assign advance = advance_i && !flush_i;
 
-  // bucket cursor, loaded by the first element of each block
+  // cursor load per block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_pending_q <= 1'b1;
@@ -159,8 +159,7 @@ module mcs_bucket_cut
   assign reach_next = ({1'b0, piece_last_i} >= cursor_next_edge) &&
       (!term_cut_i || ({1'b0, next_edge_i} >= cursor_next_edge));
 
-  // the compares that decide a cursor step are registered against both bounds, and the
-  // bound the cursor holds now picks one, so no step waits on a 64-bit compare
+  // step compares are registered against both bounds so that no step waits on a 64-bit compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stepped_q <= 1'b0;
@@ -193,16 +192,16 @@ module mcs_bucket_cut
   assign start_past_o = stepped_q ? start_next_q : start_edge_q;
   assign second_past_o = stepped_q ? second_next_q : second_edge_q;
   assign piece_past_o = stepped_q ? piece_next_q : piece_edge_q;
-  // every path into the bucket state has already seen the piece reach the edge
+  // reach after a step
   assign reach_q = !stepped_q || reach_next_q;
 
-  // a word with two pieces ends at the last sample of its second one
+  // word end compare
   assign word_past_o = {1'b0, d_last_time_i} >= cursor_edge;
   assign last_past_o = last_past;
   assign edge_first_o = edge_first;
   assign reach_o = reach_q;
 
-  // each further bucket of a piece holds q or q + 1 samples
+  // buckets of q or q + 1 samples
   assign rate_hit_o = rate_valid_q && (rate_step_q == step_i);
   mcs_carry_select #(
     .Width  (BackWidth),
@@ -217,9 +216,8 @@ module mcs_bucket_cut
   assign bucket_count = offset_borrow_q ? SampleCountWidth'(rate_quotient_q + 1'b1) :
       SampleCountWidth'(rate_quotient_q);
 
-  // the compare of the next offset against the remainder is formed beside the offset itself, so
-  // a bucket per cycle needs no subtract ahead of its count
-  // the bucket loop adds through carry-select adders, because a 65-bit ripple takes the whole cycle
+  // next offset and its remainder compare
+  // the bucket loop uses carry-select adders because a 65-bit ripple add takes the whole cycle
   mcs_carry_select #(
     .Width  (BackWidth),
     .Segment(LoopSegment)
@@ -247,7 +245,7 @@ module mcs_bucket_cut
     .sum_o(offset_gained)
   );
 
-  // bucket start, shared by the output word and the resume time
+  // bucket start
   mcs_carry_select #(
     .Width  (TimeWidth),
     .Segment(LoopSegment)
@@ -257,7 +255,7 @@ module mcs_bucket_cut
     .sum_o(bucket_start)
   );
 
-  // the rate differences are formed as ~(~a + b), which equals a - b and needs no carry in
+  // rate differences are formed as ~(~a + b), which is a - b without a carry in
   mcs_carry_select #(
     .Width  (BackWidth),
     .Segment(LoopSegment)
@@ -285,7 +283,7 @@ module mcs_bucket_cut
     .sum_o(back_inverse)
   );
 
-  // width over step, kept for as long as the step repeats
+  // rate for a repeated step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_valid_q <= 1'b0;
@@ -297,7 +295,7 @@ module mcs_bucket_cut
   end
 
   always_ff @(posedge clk_i) begin
-    // the first sample past the edge lies step - 1 - remainder above it, summed in halves
+    // first offset past the edge
     if (count_i) begin
       {cut_offset_carry_q, cut_offset_q[TimeHalf-1:0]} <= {1'b0, step_i[TimeHalf-1:0]} +
           {1'b0, ~remainder_i[TimeHalf-1:0]};
@@ -341,7 +339,7 @@ module mcs_bucket_cut
     end
   end
 
-  // a cut is made only below 2^64, so the bound's top bit is not passed on
+  // the top bit of the bound is dropped because cuts are made only below 2^64
   assign edge_o = cursor_edge[TimeWidth-1:0];
   assign width_o = bucket_width;
   assign count_o = bucket_count;

@@ -17,10 +17,10 @@ module mcs_piece_span
   localparam int unsigned CountHalf = SampleCountWidth / 2;
   localparam int unsigned RowWidth = SpanPartWidth + CountHalf;
 
-  // each 16-bit digit of the step times each byte of the count
+  // digit by byte rows
   typedef logic [SpanParts-1:0][1:0][RowWidth-1:0] span_rows_t;
 
-  // both pieces of a word can hold many samples, a linear second piece included
+  // two pieces, each of many samples
   localparam int unsigned Pieces = 2;
 
   logic flush;
@@ -34,7 +34,7 @@ module mcs_piece_span
   // stage m: partial products of both pieces
   logic m_valid_q;
   pred_out_t m_word_q;
-  // one copy of the count for each digit of the step, to keep the fan-out of the products low
+  // a count copy per step digit, to keep the fan-out of the products low
   logic [Pieces-1:0][SpanParts-1:0][SampleCountWidth-1:0] m_count_q;
   span_rows_t [Pieces-1:0] m_rows;
 
@@ -108,7 +108,7 @@ module mcs_piece_span
     end
   end
 
-  // count times step as 16x8 products, so no full 16x16 multiply sits in one stage
+  // count times step, 16x8 products
   always_comb begin
     for (int unsigned p = 0; p < Pieces; p++) begin
       for (int unsigned i = 0; i < SpanParts; i++) begin
@@ -120,8 +120,7 @@ module mcs_piece_span
     end
   end
 
-  // rows of one byte and one parity of digit do not overlap, so four operands are placed by
-  // wiring alone and compressed to two ahead of the lower half add
+  // rows of one byte and digit parity never overlap, so they form four operands by wiring alone
   always_comb begin
     s_operand = '0;
     for (int unsigned p = 0; p < Pieces; p++) begin

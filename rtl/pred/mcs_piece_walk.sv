@@ -73,7 +73,7 @@ module mcs_piece_walk
   logic out_free;
   logic out_load;
 
-  // stage d: split decision and piece walk
+  // stage d: split and walk
   logic d_valid_q;
   elem_t d_elem_q;
   ramp_piece_t [1:0] d_piece_q;
@@ -112,7 +112,7 @@ module mcs_piece_walk
   logic [TimeWidth-1:0] remainder_q;
   logic [TimeWidth-1:0] first_last_inverse;
 
-  // values of a linear piece on both sides of a cut
+  // linear values at a cut
   logic [ValueWidth-1:0] piece_value_q;
   logic [ValueWidth-1:0] value_low_q;
   logic [SlopeHalf-1:0] value_high_q;
@@ -121,7 +121,7 @@ module mcs_piece_walk
   logic [ValueWidth-1:0] word_last;
   logic [ValueWidth-1:0] sum_last;
 
-  // bucket cursor and cuts by addition
+  // bucket cursor and cuts
   logic cursor_step;
   logic [BucketCountWidth-1:0] cursor_pos;
   logic [TimeWidth-1:0] cursor_edge;
@@ -145,10 +145,7 @@ module mcs_piece_walk
   logic [TimeWidth-1:0] end_even;
   logic [TimeWidth-1:0] end_odd;
   logic [TimeWidth-1:0] end_sum;
-  // the top carry leaves the 64-bit sum, which wraps like the plain operator
-  // verilator lint_off UNUSEDSIGNAL
   logic [TimeWidth-1:0] end_majority;
-  // verilator lint_on UNUSEDSIGNAL
   logic [TimeWidth-1:0] end_carry;
   logic [TimeWidth-1:0] piece_end;
 
@@ -208,7 +205,7 @@ module mcs_piece_walk
     end
   end
 
-  // stage d: a run or linear word with an edge strictly inside goes to the piece walk
+  // stage d: split decision
   assign d_linear = (d_elem_q.kind == ElemLinear);
   assign d_split = ((d_elem_q.kind == ElemRun) || d_linear) &&
       ((d_after_start_q & d_before_last) != '0);
@@ -219,7 +216,7 @@ module mcs_piece_walk
     assign piece_after[k]   = term_edge_i[k] > piece_time_q;
   end
 
-  // next edge after the piece start, the sorted list makes the hits a thermometer code
+  // first edge past the piece start
   for (genvar k = 0; k < Edges; k++) begin : g_scan
     assign scan_after[k] = sorted_valid_i[k] && (sorted_edge_i[k] > piece_time_q);
     if (k == 0) begin : g_bottom
@@ -241,7 +238,7 @@ module mcs_piece_walk
   );
   assign quotient_fits = quotient_q < TimeWidth'(piece_left_q - 1'b1);
 
-  // last sample of the first of two pieces, one step before the second starts
+  // last sample of piece 0
   mcs_carry_select #(
     .Width  (TimeWidth),
     .Segment(LoopSegment)
@@ -310,7 +307,7 @@ module mcs_piece_walk
   assign pair_split = (((d_elem_q.kind == ElemSamples) && (d_elem_q.count > SampleCountWidth'(1))) ||
                        d_second_piece_q) && second_past_q;
 
-  // the next piece start takes three operands, so they are compressed to two ahead of one add
+  // next start, three operands to two
   assign end_even = span_even(piece_parts_q);
   assign end_odd = span_odd(piece_parts_q);
   assign end_sum = piece_time_q ^ end_even ^ end_odd;
@@ -326,10 +323,10 @@ module mcs_piece_walk
     .sum_o(piece_end)
   );
 
-  // the piece start is subtracted in two halves, the upper one in its own state
+  // dividend from the cut point
   assign cut_end   = bucket_cut ? cursor_edge : next_edge_q;
 
-  // the last value of a piece sent whole is the one the splitter gave it
+  // last value of a whole piece
   assign word_last = piece_index_q ? d_piece_q[1].last : d_piece_q[0].last;
   assign sum_last  = (piece_state_q == PieceEmit) ? value_last_q : word_last;
 
@@ -439,7 +436,7 @@ module mcs_piece_walk
               piece_state_q <= bucket_cut_q ? PieceReach : PieceScan;
             end
           end
-          // further bucket edges of a linear piece are cut by division one at a time
+          // later bucket edges by division
           PieceReach: begin
             if (!(last_past && edge_first) || d_linear) begin
               piece_state_q <= PieceScan;
@@ -481,7 +478,7 @@ module mcs_piece_walk
         endcase
       end
 
-      // a division granted before a flush still answers, and that answer is dropped
+      // drop the answer to a division granted before the flush, which still arrives
       if (discard_q && div_rsp_valid_i) begin
         discard_q <= 1'b0;
       end else if (flush_i && ((((piece_state_q == PieceWait) || (piece_state_q == PieceRateWait)) &&
@@ -507,7 +504,7 @@ module mcs_piece_walk
         piece_after_q <= piece_after;
       end
 
-      // the edge compare and the product terms take a cycle each
+      // edge compare and product terms
       PieceCheck: begin
         piece_match_q <= evaluate(piece_hit, product_used_i, product_use_i, product_negate_i);
         term_cut_q <= next_found_q && (next_edge_q <= piece_last_q);
@@ -526,11 +523,10 @@ module mcs_piece_walk
         quotient_q  <= div_quotient_i;
         remainder_q <= div_remainder_i;
       end
-      // the quotient is the piece count less one, so the value span starts from it as the two
-      // halves of a 16 x 32 product, wrapping to 32 bits like the samples
+      // the quotient is the piece count less one, which times the slope gives the value span
       PieceCount: begin
         piece_count_q <= quotient_q[SampleCountWidth-1:0] + 1'b1;
-        // one copy of the count for each digit of the step, to keep the fan-out of the products low
+        // a count copy per step digit, to keep the fan-out of the products low
         piece_factor_q <= {SpanParts{quotient_q[SampleCountWidth-1:0] + 1'b1}};
         value_low_q <= ValueWidth'(quotient_q[SampleCountWidth-1:0]) *
             ValueWidth'(d_elem_q.slope[SlopeHalf-1:0]);
@@ -543,7 +539,7 @@ module mcs_piece_walk
         end
         value_span_q <= value_low_q + {value_high_q, SlopeHalf'(0)};
       end
-      // the next piece start is summed here, so the emit cycle only moves registers
+      // next start summed ahead of emit
       PieceSum: begin
         piece_end_q  <= piece_end;
         value_last_q <= piece_value_q + value_span_q;
@@ -568,7 +564,7 @@ module mcs_piece_walk
       PieceResume: begin
         piece_time_q <= resume_time;
       end
-      // the second piece of a linear word is walked after the first
+      // second piece of a linear word
       PieceLast: begin
         if (out_free && piece_second_q) begin
           piece_time_q   <= d_piece_q[1].time_start;

@@ -10,10 +10,7 @@ module mcs_piece_word
   input  logic                               walk_i,
   input  logic                               bucket_i,
   input  logic                               second_i,
-  // slope, quality and bucket fields were consumed upstream
-  /* verilator lint_off UNUSEDSIGNAL */
   input  elem_t                              elem_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  ramp_piece_t [                 1:0] piece_i,
   input  logic                               second_piece_i,
   input  logic        [                 1:0] match_i,
@@ -38,7 +35,7 @@ module mcs_piece_word
   pred_out_t out_q;
   pred_out_t out_next;
 
-  // a piece that is not linear keeps its value at both ends
+  // flat piece
   function automatic piece_t flat_piece(input logic match, input logic [TimeWidth-1:0] time_start,
                                         input logic [SampleCountWidth-1:0] count,
                                         input logic [ValueWidth-1:0] value);
@@ -56,6 +53,7 @@ module mcs_piece_word
     return piece;
   endfunction
 
+  // piece from the splitter
   function automatic piece_t ramp_piece(input logic match, input ramp_piece_t ramp);
     piece_t piece;
     piece.valid = 1'b1;
@@ -76,6 +74,7 @@ module mcs_piece_word
   assign walk_sum = {walk_value_i[ValueWidth-1], walk_value_i} +
       {walk_last_i[ValueWidth-1], walk_last_i};
 
+  // next word by source
   always_comb begin
     out_next = '0;
     out_next.piece[0].bucket_pos = pos_i;

@@ -49,10 +49,7 @@ module mcs_pred_eval
 
   // stage a: element, value and quality terms
   logic a_valid_q;
-  // the word flags only order the pieces of one segment, which the walk keeps in order anyway
-  /* verilator lint_off UNUSEDSIGNAL */
   split_word_t a_word_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic a_linear;
   logic a_second_piece;
   elem_t a_elem;
@@ -145,8 +142,7 @@ module mcs_pred_eval
     end
   end
 
-  // a linear word is seen as a run over its first piece, with the second piece's first value and
-  // start in place of the second literal sample
+  // a linear word is evaluated as a run, its second piece standing in for the second sample
   assign a_linear = (a_word_q.elem.kind == ElemLinear);
   assign a_second_piece = a_linear && a_word_q.piece_valid[1];
 
@@ -193,7 +189,7 @@ module mcs_pred_eval
 
   assign a_next_time = a_linear ? a_word_q.piece[1].time_start : a_second_time;
 
-  // the last sample of the word lies in its second piece when there is one
+  // last sample of the word
   assign a_last_count = a_second_piece ? a_word_q.piece[1].count : a_elem.count;
   assign a_parts = span_parts(a_last_count - 1'b1, a_elem.step);
 

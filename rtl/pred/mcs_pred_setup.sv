@@ -7,10 +7,7 @@ module mcs_pred_setup
 ) (
   input  logic                                              clk_i,
   input  logic                                              rst_ni,
-  // only the predicate fields of the job are read
-  /* verilator lint_off UNUSEDSIGNAL */
   input  job_t                                              job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                              job_start_i,
   output logic                                              ready_o,
   output logic                                              value_int_o,
@@ -87,7 +84,7 @@ module mcs_pred_setup
 
     assign term_used[t] = (4'(t) < job_i.term_count);
 
-    // an edge of 0 or 2^64 can never fall strictly inside a run
+    // edges of 0 and 2^64 are left out, because neither can fall strictly inside a run
     assign job_edge[2*t] = job_i.terms[t].low;
     assign job_edge[2*t+1] = job_i.terms[t].high;
     assign job_edge_valid[2*t] = term_used[t] && (job_i.terms[t].kind == TermTime) &&
@@ -145,8 +142,8 @@ module mcs_pred_setup
     end
   end
 
-  // high bounds are loaded as they are and take their + 1 in the next cycle, away from the job
-  // port; the edge sort follows, one odd-even transposition pass per cycle
+  // bound bump and odd-even edge sort
+  // the high bounds take their + 1 a cycle after loading, to keep the add off the job port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bump_q <= 1'b0;
@@ -193,8 +190,7 @@ module mcs_pred_setup
     end
   end
 
-  // value edges of an integer job: low and high + 1 of every value term that is not empty,
-  // sorted with the time edges and then packed without repeats in one more cycle
+  // integer value edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compact_q <= 1'b0;
@@ -253,7 +249,7 @@ module mcs_pred_setup
     end
   end
 
-  // repeats sit next to each other once sorted; each kept edge moves down past the repeats below
+  // drop repeats and pack down
   always_comb begin
     logic [PassWidth-1:0] place;
     place = '0;

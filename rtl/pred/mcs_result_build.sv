@@ -2,20 +2,14 @@ module mcs_result_build
   import mcs_pkg::*;
   import mcs_pred_pkg::*;
 #(
-  // the builder has no configurable size
-  /* verilator lint_off UNUSEDPARAM */
   parameter mcs_cfg_t Cfg = DefaultCfg
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
   input  logic       job_start_i,
   input  logic       abort_i,
   input  logic       in_valid_i,
-  // status and offset reach the queue through the summary, and the other spans serve the aggregate lane
-  /* verilator lint_off UNUSEDSIGNAL */
   input  span_word_t in_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic       in_ready_o,
   output logic       rec_valid_o,
   output record_t    rec_o,
