@@ -5,11 +5,8 @@ module mcs_rd_dma
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  // only the region and watchdog fields of the shared structs are read
-  /* verilator lint_off UNUSEDSIGNAL */
   input  reg_cfg_t                        cfg_i,
   input  job_t                            job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                            job_start_i,
   input  logic                            abort_i,
   output axi_ax_t                         ar_o,
@@ -203,10 +200,7 @@ module mcs_rd_dma
 
   // payload splitters and credits
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    // A lane holds up to Cfg.lane_blocks blocks, each with one payload command, and the
-    // splitter keeps one being split and the rest queued. With fewer, the payload port of a
-    // lane whose first payload waits for line credit would hold the dispatcher's single offer,
-    // and with it every other lane, until that lane drained its input FIFO.
+    // a command per held block, so a lane short of line credit never holds the dispatcher's offer
     mcs_rd_split #(
       .QueueDepth((Cfg.lane_blocks > 1) ? Cfg.lane_blocks - 1 : 1)
     ) u_split (
@@ -274,9 +268,8 @@ module mcs_rd_dma
     end
   end
 
-  // Header clients win over payload bursts. Candidates are only produced as header reads
-  // return, and a header read that waits behind payload bursts leaves lanes without blocks.
-  // Among payload bursts, lanes about to run dry go first.
+  // header clients first, then lanes about to run dry
+  // a header read left behind payload bursts would leave lanes without blocks
   assign header_request = request[ReadClients-1:0] != '0;
   assign lane_request = request[Sources-1:ReadClients];
   assign starving_request = lane_request & starving_q;

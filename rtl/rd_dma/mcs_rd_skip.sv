@@ -24,11 +24,7 @@ module mcs_rd_skip
   logic [Lanes-1:0][Positions-1:0] skipped_q;
   logic [Lanes-1:0] skip_taken;
 
-  // A lane holds at most Cfg.lane_blocks blocks (four in the product), so its payloads that
-  // have not granted their last beat lie in the Window positions (five) from next_q on. A skip
-  // names the lane's decoding block, which is at most Cfg.lane_blocks payloads behind next_q
-  // once drained, and those positions lie outside the window because the positions count
-  // modulo 2 ** PayloadPosWidth (16), at least Window + Cfg.lane_blocks.
+  // a drained payload lies at most lane_blocks positions behind next_q, outside the window
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     pos_t offset;
 
