@@ -281,6 +281,12 @@ idle machine. The first layout of ``mcs_pred_lane`` was stopped by the kernel
 in detailed routing when the machine ran out of memory, and the row is from
 the second.
 
+``mcs_agg_lane`` was laid out again on ``54aeba5`` with ``make
+PNR_THREADS=4 pnr-mcs_agg_lane``, after its job copies lost their reset
+(``eb40851``), and its rows are from that run. Its run time is listed beside
+that of ``75fb52d`` but was taken with four threads, so it does not compare
+with the two-thread times of the other rows.
+
 .. list-table:: Size and routing
    :header-rows: 1
 
@@ -373,11 +379,11 @@ the second.
      - 0
      - 0
    * - ``mcs_agg_lane``
-     - ``75fb52d``
-     - 13,773
-     - 20,177
+     - ``54aeba5``
+     - 13,590
+     - 20,266
      - 0
-     - 2,522.2
+     - 2,540.1
      - 0
      - 0
    * - ``mcs_div64``
@@ -528,10 +534,10 @@ the second.
      - 989.27 / 0
      - 18.47 / 0
    * - ``mcs_agg_lane``
-     - 512.90 / 0
-     - 41.21 / 0
-     - 871.39 / 0
-     - 16.81 / 0
+     - 454.22 / 0
+     - 35.18 / 0
+     - 861.77 / 0
+     - 17.54 / 0
    * - ``mcs_div64``
      - 340.92 / 0
      - 94.98 / 0
@@ -711,6 +717,9 @@ the second.
    * - ``mcs_agg_lane``
      - ``75fb52d``
      - 8 min 41 s
+   * - ``mcs_agg_lane``
+     - ``54aeba5``
+     - 3 min 11 s with ``PNR_THREADS=4``
    * - ``mcs_piece_span``
      - ``491899d``
      - 19 min 45 s
@@ -780,9 +789,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``rec_ready_i``
      - ``in_ready_o``
    * - ``mcs_agg_lane``
-     - 512.90
-     - ``f_block_end_q``
-     - ``summary_q[0]``
+     - 454.22
+     - ``b_product_low_q[32]``
+     - ``f_pair_total_q[50]``
    * - ``mcs_div64``
      - 340.92
      - ``req_valid_i[5]``
