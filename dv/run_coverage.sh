@@ -107,7 +107,10 @@ if [ -z "$files" ]; then
 fi
 python3 dv/coverage.py --report "$out/uncovered.txt" $files
 result=$?
-echo "make coverage took $((SECONDS / 60)) min $((SECONDS % 60)) s"
+times > "$out/times.txt"
+echo "make coverage took $((SECONDS / 60)) min $((SECONDS % 60)) s, with $(tail -n 1 "$out/times.txt" \
+  | awk '{ split($1, user, "m"); split($2, kernel, "m")
+           printf "%.0f", (user[1] + kernel[1]) + (user[2] + kernel[2]) / 60 }') min of processor time"
 if [ $result -ne 0 ] && awk '$1 == "coverage"' dv/known_issues.txt | grep -q .; then
   echo "KNOWN coverage below target: $(awk '$1 == "coverage" { $1 = ""; print }' dv/known_issues.txt)"
   result=0

@@ -282,5 +282,8 @@ passed=$(grep -c '^PASS ' "$results")
 failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
 blocking=$(grep -c '^FAIL ' "$results")
 echo "$passed passed, $failed failed"
-echo "make test took $((SECONDS / 60)) min $((SECONDS % 60)) s"
+times > "$out/times.txt"
+echo "make test took $((SECONDS / 60)) min $((SECONDS % 60)) s, with $(tail -n 1 "$out/times.txt" \
+  | awk '{ split($1, user, "m"); split($2, kernel, "m")
+           printf "%.0f", (user[1] + kernel[1]) + (user[2] + kernel[2]) / 60 }') min of processor time"
 [ "$blocking" -eq 0 ]

@@ -32,5 +32,8 @@ formal:
 	done; \
 	cat $(FORMAL_DIR)/equiv.log; \
 	[ $$(grep -c "DONE (PASS" $(FORMAL_DIR)/equiv.log) -eq 2 ] || status=1; \
-	echo "make formal took $$(( $$(date +%s) - start )) s"; \
+	times > $(FORMAL_DIR)/times.txt; \
+	echo "make formal took $$(( $$(date +%s) - start )) s, with $$(tail -n 1 $(FORMAL_DIR)/times.txt \
+	  | awk '{ split($$1, user, "m"); split($$2, kernel, "m"); \
+	    printf "%.0f", (user[1] + kernel[1]) + (user[2] + kernel[2]) / 60 }') min of processor time"; \
 	exit $$status

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -175,8 +176,10 @@ def main():
         print(f"{row['id']} {row['unit']:7} {outcome}{note}, {durations[row['id']]:.0f} s")
     killed = sum(1 for outcome in results.values() if outcome.startswith("killed"))
     print(f"mutants: {killed} killed of {len(rows)}, {failed} unresolved")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"make mutants took {int(time.monotonic() - started) // 60} min "
-          f"{int(time.monotonic() - started) % 60} s")
+          f"{int(time.monotonic() - started) % 60} s, with "
+          f"{(usage.ru_utime + usage.ru_stime) / 60:.0f} min of processor time")
     return 1 if failed else 0
 
 
