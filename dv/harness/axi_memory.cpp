@@ -288,6 +288,7 @@ void AxiMemory::update(uint64_t cycle) {
     if (burst.sent + 1 == burst.beats && r_burst_ > 0) cover("read_out_of_order");
     if (burst.held_until && !held_beats_sent_++) first_held_beat_ = cycle;
     ++beat_reads_[burst.addr + uint64_t(burst.sent) * kBeatBytes];
+    if (on_read_beat) on_read_beat(burst.addr + uint64_t(burst.sent) * kBeatBytes, cycle);
     ++burst.sent;
     ++read_beats_;
     if (burst.sent == burst.beats) {

@@ -94,6 +94,7 @@ class AxiMemory {
   std::function<void(uint64_t addr)> on_write_meter;
   std::function<void(const WriteBeat& beat, uint64_t cycle)> on_write;
   std::function<void(uint64_t addr, unsigned response, uint64_t cycle)> on_write_response;
+  std::function<void(uint64_t addr, uint64_t cycle)> on_read_beat;
 
  private:
   struct Burst {

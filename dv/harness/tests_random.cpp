@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <memory>
+#include <vector>
 
 #include "host.h"
 #include "lane_meter.h"
@@ -420,4 +422,296 @@ TB_TEST(pruning_measure) {
                      format("zone maps admit %.1f%%, not about 5%% (test construction)", admitted));
   bench.checks.equal(meter.bytes, run.expected.payload_bytes, "payload bytes read on the bus");
   bench.checks.check(fetched < 8.0, format("%.2f%% of the archive fetched, not under 8%%", fetched));
+}
+
+namespace {
+
+constexpr uint32_t kAbortRequest = 1u << 31;
+constexpr uint32_t kLongPayloadBytes = 16384;
+
+// short blocks with one or two near-full ones among them, drawn again until a long block has a
+// full credit of blocks for every lane behind it. The long blocks set the run time, because each
+// decodes alone for about 16,000 cycles while the other lanes wait on their credits.
+mcs::Archive four_block_archive(Random& random, uint64_t base, unsigned most_long,
+                                unsigned& long_blocks) {
+  for (;;) {
+    mcs::ArchiveSpec spec;
+    spec.blocks = uint32_t(random.range(40, 72));
+    spec.value_int = random.chance(0.6);
+    spec.mean_payload_bytes = uint32_t(random.range(64, 384));
+    spec.large_block_probability = 0.02 + random.below(4) / 100.0;
+    spec.mean_run_bytes = 2.0 + random.below(8);
+    spec.literal_probability = random.below(50) / 100.0;
+    spec.step_change_probability = random.below(20) / 100.0;
+    spec.quality_change_probability = random.below(20) / 100.0;
+    spec.special_value_probability = spec.value_int ? 0.0 : random.below(10) / 100.0;
+    spec.padding_probability = random.below(20) / 100.0;
+    spec.long_gap_probability = random.below(20) / 100.0;
+    spec.window_base = spec.directory_addr = base;
+    spec.window_slack = random.chance(0.5) ? 32 * random.below(8) : 0;
+    spec.xor_groups = !spec.value_int && random.chance(0.5);
+    spec.linear_segments = spec.value_int && random.chance(0.5);
+    mcs::Archive archive = mcs::make_archive(spec, random.next());
+
+    long_blocks = 0;
+    bool headed = false;
+    uint32_t behind = 4 * MCS_TB_LANES;
+    for (uint32_t k = 0; k < archive.headers.size(); ++k) {
+      if (archive.headers[k].payload_length < kLongPayloadBytes) continue;
+      ++long_blocks;
+      if (k + behind < archive.headers.size()) headed = true;
+    }
+    if (headed && long_blocks <= most_long) return archive;
+  }
+}
+
+uint64_t block_payload_addr(const mcs::Archive& archive, uint32_t block) {
+  return archive.window_base + archive.headers[block].payload_offset;
+}
+
+// most jobs admit every block, so the long blocks reach the lanes
+void four_block_predicate(Random& random, mcs::Job& job, const mcs::Archive& archive) {
+  double pick = random.next() * (1.0 / 18446744073709551616.0);
+  if (pick < 0.3) {
+    random_predicate(random, job, archive);
+  } else if (pick < 0.5) {
+    middle_value_term(job, archive);
+  }
+}
+
+// fuzzed payloads and read errors in some blocks, the faults handed to the model
+mcs::Faults four_block_faults(Bench& bench, mcs::Archive& archive, bool& fuzzed) {
+  mcs::Faults faults;
+  Random& random = bench.random;
+  fuzzed = random.chance(0.5);
+  if (fuzzed) mcs::fuzz_archive(archive, 0.1, random.chance(0.6), random.next());
+  if (random.chance(0.6)) {
+    unsigned errors = unsigned(random.range(1, 4));
+    for (unsigned e = 0; e < errors; ++e) {
+      uint32_t block = uint32_t(random.below(archive.headers.size()));
+      uint64_t beat = (block_payload_addr(archive, block) +
+                       random.below(archive.headers[block].payload_length)) & ~uint64_t(31);
+      faults.bad_beats.insert(beat);
+      bench.axi.options.read_errors.insert(beat);
+    }
+  }
+  return faults;
+}
+
+// an upper bound on a long block's wait time: the cycles in which its lowest beat not yet
+// returned belongs to a read already taken on AR, whatever the lane still holds
+struct WaitBound {
+  uint16_t job_id = 0;
+  uint32_t block = 0;
+  uint64_t first = 0;
+  std::vector<uint64_t> issued;
+  std::vector<bool> returned;
+  size_t next = 0;
+  uint64_t bound = 0;
+  uint64_t longest_read = 0;
+};
+
+void track_long_blocks(Bench& bench, std::vector<WaitBound>& tracked) {
+  bench.axi.on_read = [&tracked](uint64_t addr, unsigned beats, uint64_t cycle) {
+    for (WaitBound& block : tracked) {
+      for (unsigned beat = 0; beat < beats; ++beat) {
+        uint64_t index = (addr - block.first) / 32 + beat;
+        if (addr >= block.first && index < block.issued.size()) block.issued[index] = cycle;
+      }
+    }
+  };
+  bench.axi.on_read_beat = [&tracked](uint64_t addr, uint64_t cycle) {
+    for (WaitBound& block : tracked) {
+      uint64_t index = (addr - block.first) / 32;
+      if (addr < block.first || index >= block.issued.size()) continue;
+      block.returned[index] = true;
+      block.longest_read = std::max(block.longest_read, cycle - block.issued[index]);
+    }
+  };
+  auto previous = bench.on_cycle;
+  bench.on_cycle = [&tracked, previous](uint64_t cycle) {
+    if (previous) previous(cycle);
+    for (WaitBound& block : tracked) {
+      while (block.next < block.returned.size() && block.returned[block.next]) ++block.next;
+      if (block.next < block.returned.size() && block.issued[block.next]) ++block.bound;
+    }
+  };
+}
+
+enum class Round { Jobs, Abort, Reset };
+
+const char* round_name(Round round) {
+  switch (round) {
+    case Round::Jobs: return "jobs";
+    case Round::Abort: return "host abort";
+    default: return "reset";
+  }
+}
+
+}  // namespace
+
+TB_TEST(random_four_blocks) {
+  Layout layout;
+  auto host = std::make_unique<Host>(bench, layout);
+  start(bench, *host);
+  bench.set_watchdog(100000);
+  LaneMeter lanes;
+  lanes.attach(bench);
+  std::vector<WaitBound> tracked;
+  track_long_blocks(bench, tracked);
+  Random& random = bench.random;
+  Checks& checks = bench.checks;
+
+  // jobs, a host abort and a reset in random order, then jobs again after all of them
+  std::vector<Round> rounds = {Round::Jobs, Round::Jobs, Round::Abort, Round::Reset};
+  for (size_t i = rounds.size() - 1; i > 0; --i) std::swap(rounds[i], rounds[random.below(i + 1)]);
+  rounds.push_back(Round::Jobs);
+
+  uint16_t job_id = 0x7400;
+  unsigned resets = 0;
+  unsigned flagged = 0;
+  for (Round round : rounds) {
+    // slow memory, backpressure on every channel and slow write responses
+    random_traffic(bench, 0.1 + random.below(40) / 100.0);
+    bench.axi.options.read_latency = uint32_t(random.range(300, 900));
+    bench.axi.options.w_ready = 0.3 + random.below(50) / 100.0;
+    bench.axi.options.write_latency_max = uint32_t(random.range(40, 200));
+    bench.axi.options.read_errors.clear();
+    uint64_t full_before = lanes.any_full;
+    uint64_t cycle_before = bench.cycle();
+
+    std::printf("%s round: read latency %u, pressure %.2f, w_ready %.2f, write latency up to %u\n",
+                round_name(round), bench.axi.options.read_latency, 1.0 - bench.axi.options.r_valid,
+                bench.axi.options.w_ready, bench.axi.options.write_latency_max);
+    tracked.clear();
+    unsigned jobs = round == Round::Jobs ? unsigned(random.range(1, 2)) : 1;
+    std::vector<size_t> submitted;
+    for (unsigned i = 0; i < jobs; ++i) {
+      unsigned long_blocks = 0;
+      mcs::Archive archive = four_block_archive(random, 0x1000000 * (1 + i), 2 - i, long_blocks);
+      bool fuzzed = false;
+      mcs::Faults faults = four_block_faults(bench, archive, fuzzed);
+      archive.store(bench.memory);
+      mcs::Job job = job_for(archive, job_id++);
+      // no pruning under the abort and the reset, so their wait for full lanes is not in vain
+      if (round == Round::Jobs) four_block_predicate(random, job, archive);
+      job.abort_on_error = round == Round::Jobs && random.chance(0.25);
+      random_buckets(random, job, archive);
+      prepare_area(*host, job);
+      std::printf("%s round, job %u: %zu %s blocks, %u long, %s, %zu read errors, %s policy, "
+                  "%u buckets\n",
+                  round_name(round), job.job_id, archive.headers.size(),
+                  archive.value_int ? "integer" : "binary32", long_blocks,
+                  fuzzed ? "fuzzed" : "not fuzzed", faults.bad_beats.size(),
+                  job.abort_on_error ? "abort" : "skip", job.bucket_count);
+      host->submit(job, faults, false);
+      submitted.push_back(host->runs.size() - 1);
+      for (uint32_t k = 0; k < archive.headers.size(); ++k) {
+        const mcs::Header& header = archive.headers[k];
+        if (header.payload_length < kLongPayloadBytes) continue;
+        WaitBound block;
+        block.job_id = job.job_id;
+        block.block = k;
+        block.first = block_payload_addr(archive, k) & ~uint64_t(31);
+        uint64_t end = block_payload_addr(archive, k) + header.payload_length;
+        block.issued.assign((end - block.first + 31) / 32, 0);
+        block.returned.assign(block.issued.size(), false);
+        tracked.push_back(block);
+      }
+    }
+    bench.write(reg::kIrqStatus, reg::kIrqCompletion | reg::kIrqFatal | reg::kIrqQlogDrop);
+    host->ring_doorbell();
+
+    // every lane full, or the completion interrupt of a job that never filled them
+    uint32_t every = MCS_TB_LANES >= 32 ? ~0u : (1u << MCS_TB_LANES) - 1;
+    auto wait_full = [&](JobRun& run) {
+      try {
+        bench.wait([&] { return (bench.lanes_full() & every) == every || bench.irq(); }, 1000000,
+                   "every lane full");
+      } catch (const Abandon&) {
+        host->dump(run);
+        throw;
+      }
+      return checks.check(!bench.irq(), format("job %u ended before every lane was full",
+                                               run.job.job_id));
+    };
+    if (round == Round::Jobs) {
+      host->wait_all(4000000);
+      for (size_t index : submitted) {
+        JobRun& run = host->runs[index];
+        std::printf("%s\n", describe(run.completion).c_str());
+        check_run(*host, run);
+        for (uint8_t status : run.expected.status) flagged += mcs::status_flags(status) ? 1 : 0;
+      }
+    } else if (round == Round::Abort) {
+      // the abort lands while every lane holds four blocks behind a long one
+      JobRun& run = host->runs[submitted.front()];
+      bool aborting = wait_full(run);
+      if (aborting) {
+        bench.tick(uint32_t(random.range(0, 300)));
+        bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+      }
+      host->wait_done(run, 4000000);
+      std::printf("%s\n", describe(run.completion).c_str());
+      if (!aborting) {
+        check_run(*host, run);
+      } else {
+        checks.equal(run.completion.code, mcs::kJobAborted, "completion code after the host abort");
+        check_abort_anywhere(bench, *host, run, mcs::kJobAborted);
+      }
+    } else {
+      // reset once every lane is full and reads and writes are in flight, then a fresh host
+      JobRun& run = host->runs[submitted.front()];
+      if (wait_full(run)) bench.tick(uint32_t(random.range(0, 1500)));
+      for (unsigned wait = 0; wait < 20000 && !bench.irq(); ++wait) {
+        if (bench.axi.reads_outstanding() && bench.axi.writes_outstanding()) break;
+        bench.tick();
+      }
+      std::printf("reset at cycle %llu with %u reads and %u writes outstanding\n",
+                  (unsigned long long)bench.cycle(), bench.axi.reads_outstanding(),
+                  bench.axi.writes_outstanding());
+      bench.assert_reset();
+      bench.tick(uint32_t(random.range(1, 12)));
+      bench.release_reset();
+      bench.tick(2);
+      bench.writes.clear();
+      bench.writes.clear_status_counts();
+      ++resets;
+      // the old host goes first, since its destructor clears the bus meter the new one sets
+      host.reset();
+      layout.job_area = 0x40000000 + 0x1000000 * uint64_t(resets);
+      host = std::make_unique<Host>(bench, layout);
+      host->configure();
+    }
+    for (const WaitBound& block : tracked) {
+      uint8_t status = 0;
+      for (const JobRun& run : host->runs) {
+        if (run.job.job_id == block.job_id && run.done) {
+          status = bench.memory.read_u8(run.job.status_addr + block.block);
+        }
+      }
+      std::printf("job %u long block %u: %zu beats, wait bound %llu cycles, longest read %llu "
+                  "cycles, %s\n",
+                  block.job_id, block.block, block.issued.size(),
+                  (unsigned long long)block.bound, (unsigned long long)block.longest_read,
+                  status ? mcs::status_name(status) : "no status");
+    }
+    std::printf("%s round: %llu cycles, some lane full in %llu of them\n", round_name(round),
+                (unsigned long long)(bench.cycle() - cycle_before),
+                (unsigned long long)(lanes.any_full - full_before));
+  }
+  bench.on_cycle = nullptr;
+  bench.axi.on_read = nullptr;
+  bench.axi.on_read_beat = nullptr;
+  bench.axi.options.read_errors.clear();
+  lanes.print("four blocks");
+
+  // the test holds four blocks per lane often and on every lane, or it does not test its claim
+  for (int lane = 0; lane < MCS_TB_LANES; ++lane) {
+    checks.check(lanes.full[lane] > 0, format("lane %d never held four blocks", lane));
+  }
+  checks.check(lanes.any_full * 10 >= lanes.cycles,
+               format("some lane full in %llu of %llu cycles, under a tenth",
+                      (unsigned long long)lanes.any_full, (unsigned long long)lanes.cycles));
+  checks.check(flagged > 0, "the jobs hold flagged blocks");
 }
