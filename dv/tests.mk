@@ -143,6 +143,9 @@ TOP_TESTS := \
   linear_random_jobs:2 \
   linear_random_jobs:3 \
   linear_random_jobs:4 \
+  random_four_blocks:1 \
+  random_four_blocks:2 \
+  random_four_blocks:4 \
   credit_four_blocks
 
 # further seeds and sizes of the measurements, run by make test only; the corpus of 20,000
