@@ -322,6 +322,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - random jobs on archives of the model's swinging-door encoder and of crossing segments, with fuzzed blocks, read errors, policies, buckets and backpressure on every channel (seeds 1 to 4)
    * - ``credit_four_blocks``
      - short blocks behind a long head block under a read latency of 600 cycles and backpressure, so that every lane holds four blocks, with fuzzed blocks, read errors, a policy abort, a host abort and a reset
+   * - ``random_four_blocks``
+     - random archives of short blocks with one or two blocks of 16 KiB or more, one of them followed by at least 32 blocks, in rounds of random jobs, a host abort and a reset in random order and a last round of jobs, under read latencies of 300 to 900 cycles, backpressure on every channel and slow write responses, with fuzzed blocks, read errors and both policies (seeds 1, 2 and 4). The abort and the reset come once every lane holds four blocks. The test fails unless every lane held four blocks at some time and some lane held four in a tenth of the cycles or more. For each long block it prints the longest read and a bound on the block's wait time (the cycles in which its lowest beat not yet returned belongs to a read taken on AR)
    * - ``linear_throughput``, ``linear_dense``
      - the linear throughput target and the dense crossing rate (measurements)
 
@@ -433,9 +435,13 @@ compare the job with the model.
 
 ``throughput`` and the linear measurements also print, from probes of the
 testbench wrapper, each lane's busy fraction, the cycles in which some lane
-and every lane held its full credit of blocks, and the share of cycles in
-which the dispatcher held a candidate that no lane could take. The probes
-serve only these figures and the cover points. ``fuzz_corpus`` prints the
+and every lane held its full credit of blocks, the share of cycles in
+which the dispatcher held a candidate that no lane could take, and the share
+of lane cycles in which a lane held its full credit with no block left to
+decode (``idle with every credit held``). The probes
+serve only these figures, the cover points, and the timing of the abort and
+the reset and the occupancy checks of ``random_four_blocks``. No expected
+value comes from them. ``fuzz_corpus`` prints the
 share of integer blocks with linear segments, which must be a quarter or
 more, and its detection figure over those blocks alone, which must be 99%.
 
@@ -552,6 +558,8 @@ reached listed in the log.
      - an XOR fault whose status the model and the design both give, one point per fault kind
    * - ``lane_four_blocks``, ``credit_wait``
      - a lane holds its full credit of blocks, the dispatcher holds a candidate that no lane can take (from the wrapper's probes)
+   * - ``lane_idle_credits_held``
+     - a lane holds its full credit of blocks and has none left to decode, its blocks waiting to commit (from the wrapper's probes)
    * - ``linear_cuts_0``, ``linear_cuts_1``, ``linear_cuts_2``, ``linear_cuts_3_up``
      - a linear segment with that many distinct value cuts in a job's stimulus
    * - ``linear_cut_shared``
