@@ -468,9 +468,9 @@ Review of linear segments
        (``ramp_split``)
    * - L-2
      - A crossing divider of about 11 cycles on every element adds four or
-       more cycles between element and record, which cost 0.07 to 0.13 GB/s
-       on the throughput archive at three credits and put two seeds below
-       10.0 GB/s.
+       more cycles between element and record. Four registered cycles in the
+       lane slice, measured on the throughput archive at three credits, cost
+       0.07 to 0.13 GB/s and put two seeds below 10.0 GB/s.
      - major
      - The lane marks crossing elements, divisions issue as such an element
        enters the splitter, and an element that crosses nothing passes at

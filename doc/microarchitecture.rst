@@ -619,7 +619,7 @@ fills the whole ring with speculative partials waits only until the committed
 partials ahead of it have drained. A block pushes at most ``bucket_count``
 partials, no more than the ring holds, and ``commit_ready`` stays high for
 its other beats, so its ``CommitEnd`` is always taken and moves the mark. The committed partials and the mark
-replace the speculative written-bit vector of the plan: a partial of a
+take the place of a speculative written bit per bucket: a partial of a
 flagged block is dropped before it can reach the table, so a bucket that a
 committed block marked never holds samples of a flagged block. On ``finish``
 the aggregator waits until the ring and the three pipeline stages are empty,

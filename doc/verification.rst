@@ -817,7 +817,7 @@ Continuous integration
 
 CI runs ``.ci/run`` as root on a clean clone with an empty home folder. The
 script checks the tools that the checks use, installs the open ones that are
-missing, and runs the goals of the test command in ``README.md`` as one
+missing, and runs the goals of the test command of the README (Building and testing) as one
 ``make -j --output-sync=target lint elab test coverage formal mutants``. The
 six stages start together, each prints its output when it ends, and make
 fails when any of them fails. Every stage can also be run alone and gives the

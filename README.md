@@ -67,7 +67,7 @@ The test command, which CI runs:
     make lint elab test coverage formal mutants
 
 CI runs these goals in one `make -j --output-sync=target`, so the stages run
-side by side, as described in `doc/verification.rst`.
+side by side, as described in the verification plan (Continuous integration).
 
 `make test` runs the model self-test, the unit testbenches and the top-level
 tests on the product configuration of eight lanes, plus a subset on one lane
