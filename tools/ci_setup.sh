@@ -3,7 +3,7 @@
 set -euo pipefail
 
 missing=()
-for package_tool in "g++:g++" "make:make" "python3:python3"; do
+for package_tool in "g++:g++" "make:make" "python3:python3" "ccache:ccache"; do
   tool=${package_tool%%:*}
   package=${package_tool##*:}
   command -v "$tool" >/dev/null 2>&1 || missing+=("$package")

@@ -4,6 +4,10 @@ SIM_OPTS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 SIM_RUN_OPTS := +verilator+rand+reset+2
+# builds of mutated copies share their harness objects through the compiler cache
+ifneq ($(SIM_CCACHE),)
+export OBJCACHE := ccache
+endif
 
 # line and branch coverage build
 COV_VERILATE := verilator
