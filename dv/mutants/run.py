@@ -94,8 +94,8 @@ def run_steps(root, work, row, timeout, build_slots):
                                 for target in targets})
         for build_target in build_targets:
             with build_slots:
-                built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2"],
-                                   destination, log)
+                built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2",
+                                    "SIM_CCACHE=1"], destination, log)
             if built != 0:
                 return row["id"], "does not build", log_path
         for target in targets:
@@ -143,6 +143,30 @@ def main():
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     os.makedirs(args.work, exist_ok=True)
+    work = os.path.abspath(args.work)
+
+    # The harness objects are the same in every copy, so the compiler cache holds them once
+    # the unmutated tree has been built. Paths below the tree are hashed relative to it.
+    MAKE_ENV["CCACHE_DIR"] = os.path.join(work, "ccache")
+    MAKE_ENV["CCACHE_BASEDIR"] = work
+    base = os.path.join(work, "base")
+    copy_tree(root, base)
+    build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
+                            for row in rows for target in row["test"].split("+")})
+
+    def build_base(build_target):
+        log_path = os.path.join(work, "base-" + build_target + ".log")
+        with open(log_path, "wb") as log:
+            status = run_capped(["make", "-s", build_target, "BUILD=" + os.path.join(base, "build"),
+                                 "JOBS=2", "SIM_CCACHE=1"], base, log)
+        return build_target, status, log_path
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for build_target, status, log_path in pool.map(build_base, build_targets):
+            if status != 0:
+                print(f"the unmutated tree does not build {build_target}, see {log_path}")
+                return 1
+    shutil.rmtree(base, ignore_errors=True)
     results = {}
     durations = {}
     # Builds run half as many at a time as mutants, because at low priority a build can
@@ -155,7 +179,7 @@ def main():
         return (any(target.startswith("top-") for target in targets), len(targets))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, os.path.abspath(args.work), row, args.timeout,
+        futures = [pool.submit(run_one, root, work, row, args.timeout,
                                build_slots)
                    for row in sorted(rows, key=cost, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
