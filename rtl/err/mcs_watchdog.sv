@@ -48,6 +48,8 @@ module mcs_watchdog
   // a limit lowered below the count expires at once
   assign expired = enabled_q && (count_q >= limit_q);
 
+  // any cycle not spent waiting on an issued read restarts the count, so only one
+  // unbroken wait is measured and the waits of a long block's many reads never add up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q   <= '0;
@@ -66,6 +68,8 @@ module mcs_watchdog
           timeout_q <= 1'b1;
         end else if (waiting_q) begin
           count_q <= count_q + 32'd1;
+        end else begin
+          count_q <= '0;
         end
       end
     end
@@ -80,5 +84,9 @@ module mcs_watchdog
 
   never_expires_when_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enabled_q |-> !expired);
+
+  restarts_after_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !waiting_q && !stopped_q && !expired |=> count_q == '0);
 
 endmodule
