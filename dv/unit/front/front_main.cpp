@@ -312,7 +312,19 @@ class Bench {
   bool quick_writes = false;
   uint64_t read_busy_until = 0;
   bool lanes_active = false;
+  bool lanes_directed = false;
   uint32_t watchdog_limit = 0x00100000;
+
+  // directed lane inputs, held until changed, with a block start for the next cycle only
+  void set_lane(int lane, bool busy, bool starved, bool mem_wait) {
+    lane_busy_[lane] = busy;
+    lane_starved_[lane] = starved;
+    lane_mem_wait_[lane] = mem_wait;
+  }
+  void start_lane_block(int lane, uint32_t number) {
+    directed_start_[lane] = true;
+    directed_number_[lane] = number & 15u;
+  }
 
   // observations
   uint64_t cycle() const { return cycle_; }
@@ -325,6 +337,8 @@ class Bench {
   uint32_t jobs_started() const { return jobs_started_; }
   uint64_t host_abort_pulses() const { return host_abort_pulses_; }
   uint64_t lane_timeouts() const { return lane_timeouts_; }
+  uint64_t lane_timeouts(int lane) const { return lane_timeout_count_[lane]; }
+  uint32_t last_timeout_number(int lane) const { return last_timeout_number_[lane]; }
   uint64_t cq_beats() const { return cq_beats_; }
   bool job_running() const { return job_running_; }
   uint64_t query_done_cycle() const { return query_done_cycle_; }
@@ -464,7 +478,11 @@ class Bench {
     // lanes: long busy stretches, starved and waiting spells, and block starts with numbers
     uint32_t busy = 0, starved = 0, mem_wait = 0, block_start = 0, numbers = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
-      if (lanes_active) {
+      if (lanes_directed) {
+        if (directed_start_[lane]) block_start |= 1u << lane;
+        numbers |= directed_number_[lane] << (4 * lane);
+        directed_start_[lane] = false;
+      } else if (lanes_active) {
         if (chance(2)) lane_busy_[lane] = !lane_busy_[lane];
         if (chance(20)) lane_starved_[lane] = !lane_starved_[lane];
         if (chance(15)) lane_mem_wait_[lane] = !lane_mem_wait_[lane];
@@ -477,7 +495,7 @@ class Bench {
       if (lane_busy_[lane]) busy |= 1u << lane;
       if (lane_starved_[lane]) starved |= 1u << lane;
       if (lane_mem_wait_[lane]) mem_wait |= 1u << lane;
-      numbers |= random(16) << (4 * lane);
+      if (!lanes_directed) numbers |= random(16) << (4 * lane);
     }
     t->lane_busy_i = busy;
     t->lane_starved_i = starved;
@@ -976,11 +994,12 @@ class Bench {
     stats_plan_ = JobPlan();
   }
 
-  // The decode watchdog: a count of cycles in which the lane is busy, starved and waits for
-  // memory, cleared at the lane's block start and at job start, that times out at or above
-  // the limit with the number of the block it counted for and then stops until the next block
-  // start. The watchdog registers its inputs, so the model runs one cycle behind the pins and
-  // its pulse shows at the pins a cycle later.
+  // The decode watchdog: a count of consecutive cycles in which the lane is busy, starved and
+  // waits for memory, restarted from zero by any other cycle and cleared at the lane's block
+  // start and at job start, that times out at or above the limit with the number of the block
+  // it counted for and then stops until the next block start. The watchdog registers its
+  // inputs, so the model runs one cycle behind the pins and its pulse shows at the pins a cycle
+  // later.
   void sample_watchdog() {
     Vtb_front* t = top_;
     const uint32_t limit = limit_seen_;
@@ -991,6 +1010,8 @@ class Bench {
         check_eq((t->lane_timeout_number_o >> (4 * lane)) & 15u, watchdog_number_[lane], "lane timeout number");
       }
       lane_timeouts_ += timeout;
+      lane_timeout_count_[lane] += timeout;
+      if (timeout) last_timeout_number_[lane] = (t->lane_timeout_number_o >> (4 * lane)) & 15u;
       bool due = false;
       if (lane_clear_seen_ || lane_start_seen_[lane]) {
         watchdog_count_[lane] = 0;
@@ -1002,6 +1023,8 @@ class Bench {
           watchdog_stopped_[lane] = true;
         } else if (lane_waiting_seen_[lane]) {
           ++watchdog_count_[lane];
+        } else {
+          watchdog_count_[lane] = 0;
         }
       }
       watchdog_due_[lane] = due;
@@ -1049,6 +1072,8 @@ class Bench {
       lane_busy_[lane] = false;
       lane_starved_[lane] = false;
       lane_mem_wait_[lane] = false;
+      directed_start_[lane] = false;
+      directed_number_[lane] = 0;
       lane_waiting_seen_[lane] = false;
       lane_start_seen_[lane] = false;
       lane_number_seen_[lane] = 0;
@@ -1156,6 +1181,10 @@ class Bench {
   bool lane_clear_seen_ = false;
   uint32_t limit_seen_ = 0;
   uint64_t lane_timeouts_ = 0;
+  uint64_t lane_timeout_count_[kLanes] = {};
+  uint32_t last_timeout_number_[kLanes] = {};
+  bool directed_start_[kLanes] = {};
+  uint32_t directed_number_[kLanes] = {};
   bool lane_busy_[kLanes] = {};
   bool lane_starved_[kLanes] = {};
   bool lane_mem_wait_[kLanes] = {};
@@ -1671,6 +1700,62 @@ void test_watchdog(Bench& bench) {
   bench.watchdog_limit = 0x00100000;
 }
 
+// waits broken by progress add up past the limit without a timeout, and unbroken ones time out
+void test_watchdog_restart(Bench& bench) {
+  constexpr uint32_t kLimit = 60;
+  bench.write(kRegCtrl, 0);
+  bench.write(kRegWatchdog, kLimit);
+  bench.watchdog_limit = kLimit;
+  bench.lanes_directed = true;
+  for (int lane = 0; lane < kLanes; ++lane) bench.set_lane(lane, false, false, false);
+  bench.idle(5);
+  uint64_t before[kLanes];
+  for (int lane = 0; lane < kLanes; ++lane) before[lane] = bench.lane_timeouts(lane);
+
+  // lane 0: 40 stretches of one cycle short of the limit
+  bench.start_lane_block(0, 5);
+  bench.start_lane_block(1, 9);
+  bench.step();
+  bench.set_lane(1, true, true, true);
+  for (int stretch = 0; stretch < 40; ++stretch) {
+    bench.set_lane(0, true, true, true);
+    bench.idle(kLimit - 1);
+    switch (stretch % 4) {
+      case 0: bench.set_lane(0, true, false, true); break;
+      case 1: bench.set_lane(0, true, true, false); break;
+      case 2: bench.set_lane(0, true, false, false); break;
+      default: bench.set_lane(0, false, true, true); break;
+    }
+    bench.idle(1 + bench.random(3));
+  }
+  bench.set_lane(0, true, true, false);
+  bench.idle(3 * kLimit);
+  bench.check_eq(bench.lane_timeouts(0) - before[0], 0, "summed waits past the limit do not time out");
+  bench.check_eq(bench.lane_timeouts(1) - before[1], 1, "an unbroken wait times out once and stops");
+  bench.check_eq(bench.last_timeout_number(1), 9, "unbroken wait timeout number");
+
+  // lane 0: one stretch exactly at the limit
+  bench.set_lane(0, true, true, true);
+  bench.idle(kLimit);
+  bench.set_lane(0, true, false, true);
+  bench.idle(10);
+  bench.check_eq(bench.lane_timeouts(0) - before[0], 1, "a single wait at the limit times out");
+  bench.check_eq(bench.last_timeout_number(0), 5, "single wait timeout number");
+
+  // a new block counts afresh from its start
+  bench.start_lane_block(0, 6);
+  bench.set_lane(0, true, true, true);
+  bench.idle(kLimit + 10);
+  bench.check_eq(bench.lane_timeouts(0) - before[0], 2, "the next block times out on its own wait");
+  bench.check_eq(bench.last_timeout_number(0), 6, "next block timeout number");
+
+  for (int lane = 0; lane < kLanes; ++lane) bench.set_lane(lane, false, false, false);
+  bench.idle(5);
+  bench.lanes_directed = false;
+  bench.write(kRegWatchdog, 0x00100000);
+  bench.watchdog_limit = 0x00100000;
+}
+
 // ring bases just below a 2^32 boundary, so slot addresses carry into the high half
 void test_address_carries(Bench& bench) {
   bench.reset();
@@ -1744,6 +1829,7 @@ int main(int argc, char** argv) {
   run("writes while busy", [&] { test_busy_writes(bench); });
   run("completion ring", [&] { test_completion_ring(bench); });
   run("watchdog", [&] { test_watchdog(bench); });
+  run("watchdog restart", [&] { test_watchdog_restart(bench); });
   run("address carries", [&] { test_address_carries(bench); });
   run("reset in mid-job", [&] { test_reset_mid_job(bench); });
   run("completion error", [&] { test_fatal(bench, true); });
