@@ -293,15 +293,17 @@ counted in the completion entry.
 Decode watchdog
 ~~~~~~~~~~~~~~~
 
-Each lane decodes one block at a time. A block's wait time counts the cycles,
-from the one in which it becomes its lane's decoding block, in which the lane
-has no input to decode and the next beat of the block's payload belongs to a
-read that has been issued on AR but has not returned that beat. Decode work,
-a full result queue, a read not yet issued for want of a slot, and beats that
-have returned but wait for the read DMA's output are not counted, so a
-healthy block's wait time is bounded by the memory latency. When the wait
-time is at or above ``WATCHDOG``, the block ends with ``WATCHDOG`` at once,
-unless a fault has already been found in it, in which case it keeps that
+Each lane decodes one block at a time. A wait cycle of the decoding block is
+a cycle in which the lane has no input to decode and the next beat of the
+block's payload belongs to a read that has been issued on AR but has not
+returned that beat. Decode work, a full result queue, a read not yet issued
+for want of a slot, and beats that have returned but wait for the read DMA's
+output are not wait cycles. The block's wait count starts at zero when it
+becomes its lane's decoding block, grows by one in every wait cycle and
+returns to zero in every other cycle, so it is the length of the block's
+current unbroken wait and never the sum of the waits for its reads. When the
+wait count is at or above ``WATCHDOG``, the block ends with ``WATCHDOG`` at
+once, unless a fault has already been found in it, in which case it keeps that
 fault's code and offset. It gets its status byte and a quarantine entry,
 contributes no match, and the lane goes on with its next block. The offset of
 ``WATCHDOG`` is the decode position, which is at most the offset of the first
@@ -312,12 +314,16 @@ when its last beat arrives. Under the abort policy the job then ends with
 ``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts
 the engine instead, so a late payload below that limit is contained by the decode
 watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
-already decoding. A nonzero ``WATCHDOG`` must be larger than the longest time
-that the memory takes from the AR handshake of a read to its last beat,
-including the time that read spends behind the other 15 reads, or a healthy
-block can time out. With the 200-cycle memory of the testbench the smallest
-such value is 712 cycles (200 cycles of latency and 512 beats of the other
-reads).
+already decoding.
+
+An unbroken wait begins no earlier than the AR handshake of the read it waits
+for and ends when the awaited beat reaches the lane. A nonzero ``WATCHDOG``
+must therefore be larger than the longest time that the memory takes from the
+AR handshake of a read to its last beat, including the time that read spends
+behind the other 15 reads, or a healthy block can time out. The number of
+reads in a block does not matter. With the 200-cycle memory of the testbench
+the smallest such value is 712 cycles (200 cycles of latency and 512 beats of
+the other reads).
 
 Job descriptor
 --------------

@@ -432,8 +432,8 @@ strobed write), writes a quarantine entry (``mcs_qlog``) for every flagged
 block, and counts the outcomes for the completion entry. It decides aborts
 (host abort, policy abort, write error) and raises ``abort``. It runs one
 ``mcs_watchdog`` per lane, which measures how long the lane's decoding
-block waits for memory (see `Decode watchdog`_) and pulses ``timeout`` when it
-reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
+block has waited for memory without a break (see `Decode watchdog`_) and
+pulses ``timeout`` when that wait reaches ``WATCHDOG``. ``query_done`` pulses once the scanner is
 done, the dispatcher and reorder unit are idle in the same cycle, the read DMA is idle and every
 status byte has been taken by the write DMA. ``query_code`` holds the job's
 completion code from then on.
@@ -658,9 +658,14 @@ it takes to decode. Three signals per lane feed the error manager's
      - the lane's oldest beat not yet drained belongs to a slot whose AR
        handshake is done and whose beat has not returned
 
-The counter counts the cycles in which ``busy``, ``starved`` and ``mem_wait``
-are all high. It clears at ``block_start`` and at ``job_start``, and stops
-after a timeout until the next ``block_start``. When the count is at or above
+The counter counts the consecutive cycles in which ``busy``, ``starved`` and
+``mem_wait`` are all high and returns to zero in any cycle in which one of
+them is low. A beat that reaches the lane clears ``starved``, so the count
+restarts whenever the block makes progress and measures one unbroken wait,
+never the sum over the block's reads. The counter also clears at
+``block_start`` and at ``job_start``, and stops after a timeout until the next
+``block_start``. The lane signals and the limit are registered before the
+counter, so the count lags the lane by one cycle. When the count is at or above
 ``WATCHDOG`` it pulses the lane's ``timeout`` with the block number it
 counted for. While the lane is starved its FIFO is empty, so the oldest
 undrained beat of the lane is the decoding block's own, and ``mem_wait``

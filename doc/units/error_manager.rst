@@ -149,12 +149,15 @@ and stays high until the next ``job_start_i``.
 Decode watchdog
 ---------------
 
-Each ``mcs_watchdog`` measures how long its lane's decoding block waits for
-memory. It counts the cycles in which ``lane_busy_i``, ``lane_starved_i`` and
-``lane_mem_wait_i`` are all high, so decode work, a full result queue, a read
-that has no slot yet and beats that wait for the drain are never counted. The
-count clears at ``lane_block_start_i``, when the watchdog also keeps the
-block's number, and at ``job_start_i``. When the count is at or above
+Each ``mcs_watchdog`` measures how long its lane's decoding block has waited
+for memory without a break. It counts the consecutive cycles in which
+``lane_busy_i``, ``lane_starved_i`` and ``lane_mem_wait_i`` are all high, and
+the count returns to zero in any cycle in which one of them is low. Decode
+work, a full result queue, a read that has no slot yet and beats that wait for
+the drain are never counted, and every beat that reaches the lane restarts
+the count, so the waits for the many reads of a long block never add up. The
+count clears at ``lane_block_start_i`` as well, when the watchdog also keeps
+the block's number, and at ``job_start_i``. When the count is at or above
 ``WATCHDOG``, ``lane_timeout_o`` pulses with that number on
 ``lane_timeout_number_o``, and the counter stops until the next block start.
 A ``WATCHDOG`` lowered below a running count therefore times the block out at
@@ -181,7 +184,13 @@ lane timeout and its block number cycle by cycle, with busy, starved and
 memory-wait spells and numbered block starts driven at random, while
 ``WATCHDOG`` is written to 0, 1, 2, 7, 40, 5,000, 3, 0 and 12 with the lanes
 counting. The step from 5,000 to 3 times out the lanes whose count is above
-the new limit at once.
+the new limit at once. A directed case then sets ``WATCHDOG`` to 60 and gives
+one lane 40 waits of 59 cycles, each ended by one of the four kinds of cycle
+that is not a wait (a beat in hand, a read without a slot, both, or the lane
+not busy) in turn, followed by 180 cycles of waiting for a slot. The waits add up to 2,360 cycles and must not
+time out. A single wait of 60 cycles on that lane, and an unbroken wait from
+the block start on the other lane, must each time out once with their block
+numbers, and the next block must time out on its own wait.
 
 Timing
 ------
