@@ -333,6 +333,15 @@ Review of time buckets and the decode watchdog
      - minor
      - Chapters updated, and the read timeout counts from the AR handshake.
      - ``watchdog_read_timeout``, ``dropped_read``, ``unit-rd_dma``
+   * - W-10
+     - A healthy 64 KiB block whose 64 reads competed for the read slots
+       with seven lanes of four blocks ended ``WATCHDOG``, because its waits
+       added up to the limit although no read took more than 1,222 cycles
+       against a limit of 8,192.
+     - major
+     - The wait count restarts in every cycle in which the block is not
+       waiting, so the limit applies to the longest single wait.
+     - ``random_four_blocks`` (seed 4), ``unit-front``
 
 Review of XOR groups
 --------------------
