@@ -283,9 +283,11 @@ the second.
 
 ``mcs_agg_lane`` was laid out again on ``54aeba5`` with ``make
 PNR_THREADS=4 pnr-mcs_agg_lane``, after its job copies lost their reset
-(``eb40851``), and its rows are from that run. Its run time is listed beside
-that of ``75fb52d`` but was taken with four threads, so it does not compare
-with the two-thread times of the other rows.
+(``eb40851``), and ``mcs_err_mgr`` on ``3caa434`` in the same way, after the
+decode watchdog came to restart its count whenever the lane is not waiting on
+an issued read. Their rows are from these runs. Their run times are listed
+beside those of the earlier runs but were taken with four threads, so they do
+not compare with the two-thread times of the other rows.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -443,11 +445,11 @@ with the two-thread times of the other rows.
      - 0
      - 0
    * - ``mcs_err_mgr``
-     - ``5c2d2ba``
-     - 7,849
-     - 13,632
+     - ``3caa434``
+     - 7,813
+     - 13,161
      - 0
-     - 1,656.8
+     - 1,634.9
      - 0
      - 0
    * - ``mcs_rst_sync``
@@ -574,10 +576,10 @@ with the two-thread times of the other rows.
      - 904.35 / 0
      - 8.22 / 0
    * - ``mcs_err_mgr``
-     - 926.24 / 0
-     - 54.32 / 0
-     - 1,443.00 / 0
-     - 18.72 / 0
+     - 908.89 / 0
+     - 46.17 / 0
+     - 1,451.87 / 0
+     - 17.80 / 0
    * - ``mcs_rst_sync``
      - 1,750.04 / 0
      - 109.24 / 0
@@ -708,6 +710,9 @@ with the two-thread times of the other rows.
    * - ``mcs_err_mgr``
      - ``5c2d2ba``
      - 6 min 15 s
+   * - ``mcs_err_mgr``
+     - ``3caa434``
+     - 2 min 19 s with ``PNR_THREADS=4``
    * - ``mcs_lane``
      - ``75fb52d``
      - 65 min 55 s
@@ -821,9 +826,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``time_in_range_q[0]``
      - ``time_in_range_q[62]``
    * - ``mcs_err_mgr``
-     - 926.24
-     - ``cfg_i[91]``
-     - ``u_qlog.visible_q[0]``
+     - 908.89
+     - ``select_q[25]``
+     - ``byte_addr_q[46]``
    * - ``mcs_rst_sync``
      - 1,750.04
      - ``sync_q[1]``
