@@ -323,7 +323,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``credit_four_blocks``
      - short blocks behind a long head block under a read latency of 600 cycles and backpressure, so that every lane holds four blocks, with fuzzed blocks, read errors, a policy abort, a host abort and a reset
    * - ``random_four_blocks``
-     - random archives of short blocks with one or two blocks of 16 KiB or more, one of them followed by at least 32 blocks, in rounds of random jobs, a host abort and a reset in random order and a last round of jobs, under read latencies of 300 to 900 cycles, backpressure on every channel and slow write responses, with fuzzed blocks, read errors and both policies (seeds 1, 2 and 4). The abort and the reset come once every lane holds four blocks. The test fails unless every lane held four blocks at some time and some lane held four in a tenth of the cycles or more. For each long block it prints the longest read and a bound on the block's wait time (the cycles in which its lowest beat not yet returned belongs to a read taken on AR)
+     - random archives of short blocks with one or two blocks of 16 KiB or more, one of them followed by at least 32 blocks, in rounds of random jobs, a host abort and a reset in random order and a last round of jobs, under read latencies of 300 to 900 cycles, backpressure on every channel and slow write responses, with fuzzed blocks, read errors and both policies (seeds 1, 2 and 4). The abort and the reset come once every lane holds four blocks. The test fails unless every lane held four blocks at some time and some lane held four in a tenth of the cycles or more. For each long block it prints its longest read from the AR handshake to a beat, which must stay below ``WATCHDOG`` for a healthy block (seed 4 holds two blocks whose waits add up past ``WATCHDOG``)
    * - ``linear_throughput``, ``linear_dense``
      - the linear throughput target and the dense crossing rate (measurements)
 

@@ -498,22 +498,18 @@ mcs::Faults four_block_faults(Bench& bench, mcs::Archive& archive, bool& fuzzed)
   return faults;
 }
 
-// an upper bound on a long block's wait time: the cycles in which its lowest beat not yet
-// returned belongs to a read already taken on AR, whatever the lane still holds
-struct WaitBound {
+// the longest read of a long block, from its AR handshake to each of its beats
+struct LongBlock {
   uint16_t job_id = 0;
   uint32_t block = 0;
   uint64_t first = 0;
   std::vector<uint64_t> issued;
-  std::vector<bool> returned;
-  size_t next = 0;
-  uint64_t bound = 0;
   uint64_t longest_read = 0;
 };
 
-void track_long_blocks(Bench& bench, std::vector<WaitBound>& tracked) {
+void track_long_blocks(Bench& bench, std::vector<LongBlock>& tracked) {
   bench.axi.on_read = [&tracked](uint64_t addr, unsigned beats, uint64_t cycle) {
-    for (WaitBound& block : tracked) {
+    for (LongBlock& block : tracked) {
       for (unsigned beat = 0; beat < beats; ++beat) {
         uint64_t index = (addr - block.first) / 32 + beat;
         if (addr >= block.first && index < block.issued.size()) block.issued[index] = cycle;
@@ -521,19 +517,10 @@ void track_long_blocks(Bench& bench, std::vector<WaitBound>& tracked) {
     }
   };
   bench.axi.on_read_beat = [&tracked](uint64_t addr, uint64_t cycle) {
-    for (WaitBound& block : tracked) {
+    for (LongBlock& block : tracked) {
       uint64_t index = (addr - block.first) / 32;
       if (addr < block.first || index >= block.issued.size()) continue;
-      block.returned[index] = true;
       block.longest_read = std::max(block.longest_read, cycle - block.issued[index]);
-    }
-  };
-  auto previous = bench.on_cycle;
-  bench.on_cycle = [&tracked, previous](uint64_t cycle) {
-    if (previous) previous(cycle);
-    for (WaitBound& block : tracked) {
-      while (block.next < block.returned.size() && block.returned[block.next]) ++block.next;
-      if (block.next < block.returned.size() && block.issued[block.next]) ++block.bound;
     }
   };
 }
@@ -557,7 +544,7 @@ TB_TEST(random_four_blocks) {
   bench.set_watchdog(100000);
   LaneMeter lanes;
   lanes.attach(bench);
-  std::vector<WaitBound> tracked;
+  std::vector<LongBlock> tracked;
   track_long_blocks(bench, tracked);
   Random& random = bench.random;
   Checks& checks = bench.checks;
@@ -609,13 +596,12 @@ TB_TEST(random_four_blocks) {
       for (uint32_t k = 0; k < archive.headers.size(); ++k) {
         const mcs::Header& header = archive.headers[k];
         if (header.payload_length < kLongPayloadBytes) continue;
-        WaitBound block;
+        LongBlock block;
         block.job_id = job.job_id;
         block.block = k;
         block.first = block_payload_addr(archive, k) & ~uint64_t(31);
         uint64_t end = block_payload_addr(archive, k) + header.payload_length;
         block.issued.assign((end - block.first + 31) / 32, 0);
-        block.returned.assign(block.issued.size(), false);
         tracked.push_back(block);
       }
     }
@@ -683,17 +669,16 @@ TB_TEST(random_four_blocks) {
       host = std::make_unique<Host>(bench, layout);
       host->configure();
     }
-    for (const WaitBound& block : tracked) {
+    for (const LongBlock& block : tracked) {
       uint8_t status = 0;
       for (const JobRun& run : host->runs) {
         if (run.job.job_id == block.job_id && run.done) {
           status = bench.memory.read_u8(run.job.status_addr + block.block);
         }
       }
-      std::printf("job %u long block %u: %zu beats, wait bound %llu cycles, longest read %llu "
-                  "cycles, %s\n",
+      std::printf("job %u long block %u: %zu beats, longest read %llu cycles, %s\n",
                   block.job_id, block.block, block.issued.size(),
-                  (unsigned long long)block.bound, (unsigned long long)block.longest_read,
+                  (unsigned long long)block.longest_read,
                   status ? mcs::status_name(status) : "no status");
     }
     std::printf("%s round: %llu cycles, some lane full in %llu of them\n", round_name(round),
