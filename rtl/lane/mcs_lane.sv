@@ -35,9 +35,11 @@ module mcs_lane
   output payload_skip_t                       skip_o
 );
 
-  // room for every group in the decode pipeline plus three
+  // room for every group in the decode pipeline plus three, the oldest in a head register
   localparam int unsigned ElemDepth = 13;
   localparam int unsigned ElemLevelWidth = $clog2(ElemDepth + 1);
+  localparam int unsigned ElemQueueDepth = ElemDepth - 1;
+  localparam int unsigned ElemQueueLevelWidth = $clog2(ElemQueueDepth + 1);
   localparam int unsigned BlockDepth = Cfg.lane_blocks;
   localparam int unsigned VerdictDepth = BlockDepth + 1;
   localparam int unsigned VerdictLevelWidth = $clog2(VerdictDepth + 1);
@@ -138,13 +140,20 @@ module mcs_lane
   logic [OffsetWidth-1:0] outcome_offset;
   logic [3:0] in_flight;
 
-  logic elem_queued;
   logic elem_push;
   elem_t elem_push_data;
   logic elem_push_ready;
   logic [ElemLevelWidth-1:0] elem_level;
-  elem_body_t elem_body;
   elem_body_t push_body;
+  logic elem_queue_push;
+  logic elem_queue_valid;
+  elem_body_t elem_queue_head;
+  logic [ElemQueueLevelWidth-1:0] elem_queue_level;
+  logic elem_head_free;
+  logic elem_head_from_queue;
+  logic elem_head_from_push;
+  logic elem_head_valid_q;
+  elem_body_t elem_head_q;
   end_info_t elem_end_info;
   logic elem_take;
 
@@ -186,8 +195,13 @@ module mcs_lane
 
   assign flush = flush_q;
 
+  // Loaded once per job, in the flush cycle, where no block or beat enters. A copy loaded every
+  // cycle equals the aggregate lanes' own, and synthesis merged all sixteen into one register
+  // whose fan-out then failed the clock.
   always_ff @(posedge clk_i) begin
-    value_int_q <= job_i.value_int;
+    if (restart_q) begin
+      value_int_q <= job_i.value_int;
+    end
   end
 
   // blocks, the one decoding at the head and those behind it
@@ -473,25 +487,52 @@ module mcs_lane
     push_body.quality = elem_push_data.quality;
   end
 
+  // The oldest element waits in a register, so the slice downstream sees flops and not the
+  // queue's read multiplexer. A push into an empty queue fills a free head directly, which
+  // keeps the queue's one cycle from push to output.
+  assign elem_take = elem_valid_o && elem_ready_i;
+  assign elem_head_free = !elem_head_valid_q || elem_take;
+  assign elem_head_from_queue = elem_head_free && elem_queue_valid;
+  assign elem_head_from_push = elem_head_free && !elem_queue_valid && elem_push;
+  assign elem_queue_push = elem_push && !elem_head_from_push;
+
   mcs_fifo #(
     .data_t(elem_body_t),
-    .Depth (ElemDepth)
+    .Depth (ElemQueueDepth)
   ) u_elem_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (flush),
-    .push_valid_i(elem_push),
+    .push_valid_i(elem_queue_push),
     .push_data_i (push_body),
     .push_ready_o(elem_push_ready),
-    .pop_valid_o (elem_queued),
-    .pop_data_o  (elem_body),
-    .pop_ready_i (elem_ready_i),
-    .level_o     (elem_level)
+    .pop_valid_o (elem_queue_valid),
+    .pop_data_o  (elem_queue_head),
+    .pop_ready_i (elem_head_from_queue),
+    .level_o     (elem_queue_level)
   );
 
-  // bucket fields of every block with queued elements, oldest first
-  assign elem_take = elem_valid_o && elem_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_head_valid_q <= 1'b0;
+    end else if (flush) begin
+      elem_head_valid_q <= 1'b0;
+    end else if (elem_head_free) begin
+      elem_head_valid_q <= elem_queue_valid || elem_push;
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (elem_head_from_queue) begin
+      elem_head_q <= elem_queue_head;
+    end else if (elem_head_from_push) begin
+      elem_head_q <= push_body;
+    end
+  end
+
+  assign elem_level = ElemLevelWidth'(elem_queue_level) + ElemLevelWidth'(elem_head_valid_q);
+
+  // bucket fields of every block with queued elements, oldest first
   mcs_fifo #(
     .data_t(bucket_t),
     .Depth (BucketDepth)
@@ -511,30 +552,30 @@ module mcs_lane
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign elem_end_info = end_info_t'(elem_body.slope_or_end[$bits(end_info_t)-1:0]);
+  assign elem_end_info = end_info_t'(elem_head_q.slope_or_end[$bits(end_info_t)-1:0]);
 
   always_comb begin
-    elem_o.kind = elem_body.kind;
-    elem_o.count = elem_body.count;
-    elem_o.value0 = elem_body.value0;
-    elem_o.value1 = elem_body.value1;
-    elem_o.crossing = elem_body.crossing;
-    elem_o.time_start = elem_body.time_start;
-    elem_o.step = elem_body.step;
-    elem_o.quality = elem_body.quality;
+    elem_o.kind = elem_head_q.kind;
+    elem_o.count = elem_head_q.count;
+    elem_o.value0 = elem_head_q.value0;
+    elem_o.value1 = elem_head_q.value1;
+    elem_o.crossing = elem_head_q.crossing;
+    elem_o.time_start = elem_head_q.time_start;
+    elem_o.step = elem_head_q.step;
+    elem_o.quality = elem_head_q.quality;
     elem_o.bucket_pos = bucket_head.pos;
     elem_o.bucket_edge = bucket_head.bucket_edge;
-    if (elem_body.kind == ElemEnd) begin
+    if (elem_head_q.kind == ElemEnd) begin
       elem_o.slope  = '0;
       elem_o.status = elem_end_info.status;
       elem_o.offset = elem_end_info.offset;
     end else begin
-      elem_o.slope  = elem_body.slope_or_end;
+      elem_o.slope  = elem_head_q.slope_or_end;
       elem_o.status = StatusNone;
       elem_o.offset = '0;
     end
   end
-  assign elem_valid_o = elem_queued && !flush;
+  assign elem_valid_o = elem_head_valid_q && !flush;
   assign busy_o = block_valid && !flush;
   assign block_start_o = start;
   assign block_number_o = next_number_q;
@@ -571,6 +612,12 @@ module mcs_lane
   elem_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);
 
+  elem_queue_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_queue_valid |-> elem_head_valid_q);
+
+  elem_level_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_level <= ElemLevelWidth'(ElemDepth));
+
   one_group_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(parse_group_valid && xor_group_valid));
 
@@ -593,6 +640,10 @@ module mcs_lane
   verdicts_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     verdict_level <= VerdictLevelWidth'(block_level) + VerdictLevelWidth'(1));
+
+  value_int_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q != PhaseIdle && !restart_q |-> value_int_q == job_i.value_int);
 
   decode_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != PhaseIdle |-> block_valid);
