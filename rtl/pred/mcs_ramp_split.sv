@@ -28,6 +28,7 @@ module mcs_ramp_split
   localparam int unsigned IndexBits = CountBits + 1;
   localparam int unsigned CreditWidth = $clog2(CutDepth + 1);
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned SumSegment = 11;
 
   typedef logic signed [EdgeBits-1:0] edge_value_t;
   typedef logic signed [WideBits-1:0] wide_value_t;
@@ -79,6 +80,15 @@ module mcs_ramp_split
     return count;
   endfunction
 
+  function automatic logic [EdgeIndexWidth-1:0] index_of(input logic [Edges-1:0] one_hot);
+    logic [EdgeIndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned j = 0; j < Edges; j++) begin
+      index |= one_hot[j] ? EdgeIndexWidth'(j) : '0;
+    end
+    return index;
+  endfunction
+
   function automatic ramp_piece_t make_piece(input logic [CountBits-1:0] count, input value_t first,
                                              input value_t last, input edge_value_t sum,
                                              input logic [TimeWidth-1:0] time_start);
@@ -96,10 +106,8 @@ module mcs_ramp_split
   endfunction
 
   // an element with no cut leaves whole, a linear one as a single piece
-  function automatic split_word_t whole_word(input elem_t element);
+  function automatic split_word_t whole_word(input elem_t element, input edge_value_t sum);
     split_word_t word;
-    edge_value_t sum;
-    sum = value_sum(element.value0[ValueBits-1:0], element.value1[ValueBits-1:0]);
     word = '0;
     word.elem = element;
     word.first_word = 1'b1;
@@ -134,8 +142,12 @@ module mcs_ramp_split
   logic [Edges-1:0] below_last;
   logic [Edges-1:0] crossed;
   logic [EdgeCountWidth-1:0] below_first_count;
+  logic [Edges-1:0] first_above;
+  logic [Edges-1:0] last_below;
+  logic [EdgeIndexWidth-1:0] in_index;
   logic [EdgeCountWidth-1:0] cut_count;
   value_t in_magnitude;
+  edge_value_t in_sum;
 
   entry_t in_entry;
   logic queue_empty;
@@ -227,6 +239,9 @@ module mcs_ramp_split
   edge_value_t after_sum;
   edge_value_t start_sum;
   edge_value_t cut_sum;
+  edge_value_t head_first;
+  edge_value_t head_last;
+  edge_value_t head_sum;
   ramp_piece_t cut_piece;
   ramp_piece_t final_piece;
   split_word_t head_word;
@@ -249,8 +264,37 @@ module mcs_ramp_split
   end
 
   assign crossed = below_first ^ below_last;
+
+  // The sums of whole elements use carry-select adders. A plain add ripples through all 33
+  // bits, and behind the element skid or the queue read that did not fit the clock.
+  mcs_carry_select #(
+    .Width  (EdgeBits),
+    .Segment(SumSegment)
+  ) u_in_sum (
+    .a_i  (in_first),
+    .b_i  (in_last),
+    .sum_o(in_sum)
+  );
   assign below_first_count = ones(below_first);
   assign cut_count = ones(crossed);
+
+  // The first edge to divide by is the lowest one above the first sample when rising and the
+  // highest one at or below it when falling. Both are found from the prefix mask without a
+  // count, because a count and its decrement do not fit behind the compares.
+  for (genvar j = 0; j < Edges; j++) begin : g_first_edge
+    if (j == 0) begin : g_low
+      assign first_above[j] = !below_first[j];
+    end else begin : g_above
+      assign first_above[j] = below_first[j-1] && !below_first[j];
+    end
+    if (j == Edges - 1) begin : g_high
+      assign last_below[j] = below_first[j];
+    end else begin : g_below
+      assign last_below[j] = below_first[j] && !below_first[j+1];
+    end
+  end
+
+  assign in_index = in_falling ? index_of(last_below) : index_of(first_above);
 
   // the decode lane's crossing flag picks the path, so the pass-through waits on no compare
   assign in_plain = !(elem_i.kind == ElemLinear && elem_i.crossing);
@@ -260,7 +304,7 @@ module mcs_ramp_split
   assign queue_empty = (queue_level == '0);
   assign out_free = !out_valid_q || word_ready_i;
   assign bypass_valid = elem_valid_i && queue_empty && !out_valid_q && in_plain;
-  assign bypass_word = whole_word(elem_i);
+  assign bypass_word = whole_word(elem_i, in_sum);
 
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
   assign issue_go = (issue_left_q != '0) && credit_ok;
@@ -317,8 +361,7 @@ module mcs_ramp_split
       issue_left_q <= '0;
     end else if (take && in_split) begin
       issue_left_q <= cut_count;
-      issue_index_q <= in_falling ? EdgeIndexWidth'(below_first_count - 1'b1)
-                                  : EdgeIndexWidth'(below_first_count);
+      issue_index_q <= in_index;
       issue_falling_q <= in_falling;
     end else if (issue_go) begin
       issue_left_q  <= issue_left_q - 1'b1;
@@ -468,6 +511,17 @@ module mcs_ramp_split
   assign start_sum = value_sum(start_value, head.elem.value1[ValueBits-1:0]);
   assign final_sum = keep ? after_sum : start_sum;
   assign cut_sum = value_sum(start_value, cut.value_before);
+  assign head_first = sample_value(head.elem.value0);
+  assign head_last = sample_value(head.elem.value1);
+
+  mcs_carry_select #(
+    .Width  (EdgeBits),
+    .Segment(SumSegment)
+  ) u_head_sum (
+    .a_i  (head_first),
+    .b_i  (head_last),
+    .sum_o(head_sum)
+  );
 
   assign cut_piece = make_piece(
     CountBits'(cut.index - start_index), start_value, cut.value_before, cut_sum, start_time
@@ -490,7 +544,7 @@ module mcs_ramp_split
       head_word.first_word = !emitted_q;
       head_word.last_word = cut.last;
     end else begin
-      head_word = whole_word(head.elem);
+      head_word = whole_word(head.elem, head_sum);
     end
   end
 
@@ -618,6 +672,23 @@ module mcs_ramp_split
   first_word_opens :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     word_taken |-> word_o.first_word == (sent_q == '0));
+
+  whole_sums_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_sum == in_first + in_last && head_sum == head_first + head_last);
+
+  below_first_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take |-> ((below_first + 1'b1) & below_first) == '0);
+
+  below_last_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take |-> ((below_last + 1'b1) & below_last) == '0);
+
+  first_edge_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && in_split |-> in_index == (in_falling ? EdgeIndexWidth'(below_first_count - 1'b1) :
+      EdgeIndexWidth'(below_first_count)));
 
   crossing_flag_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
