@@ -216,7 +216,9 @@ other than ``ElemLinear`` passes through it unchanged as a ``split_word_t``
 with no piece. A linear element whose ``crossing`` is clear leaves as one word
 with one piece, in the cycle it arrives when the splitter's queue is empty.
 The splitter repeats the edge compares itself and uses the mark only to take
-this bypass. A crossing element issues one division per crossed edge into its
+this bypass. The piece sum of the bypass is formed on a carry-select adder,
+and the first edge of a crossing element is taken from the compare mask
+without counting the edges below its first sample. A crossing element issues one division per crossed edge into its
 own pipelined ``mcs_cross_div``, which accepts one division per cycle, and
 waits in an in-order queue at least as deep as the divider's latency while
 later elements enter behind it. A division is issued only against a reserved
@@ -300,8 +302,12 @@ buffer. Its ``in_ready`` is the inverse of the valid flop of its one spare
 entry, so no ready crosses a unit boundary without a flop. A word passes
 straight through while the spare is empty, and the spare catches it only in a
 cycle where the receiver stalls. Every sender of the slice drives its valid
-and payload from flops (or a FIFO read of flops), so a valid also crosses at
-most one unit between flops, and the buffer adds no latency. The spare and the
+and payload from flops, so a valid also crosses at most one unit between
+flops, and the buffer adds no latency. The decode lane keeps the oldest
+element of its element queue in a head register for this, because the queue's
+read multiplexer ahead of the splitter's pass-through did not meet the clock.
+A push into an empty queue fills a free head directly, so an element still
+leaves the lane in the cycle after its push. The spare and the
 receiver's input stage together hold two words, so the slice still carries one
 element per cycle.
 

@@ -1709,6 +1709,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 112,763
      - 66
      - -257.8
+   * - ``make synth``, ``4733e49``
+     - 439,390
+     - 101,048
+     - 0
+     - +128.3
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -1872,6 +1877,39 @@ lane into the predicate lane has 354.0 ps of slack at WC (to
 crossing has 347.5 ps at WC (``mcs_err_mgr`` into ``mcs_wr_dma``) and every
 crossing has at least 10.0 ps of hold margin at BC (the dispatcher into the
 decode lane).
+
+On ``4733e49`` no crossing fails. The decode lane keeps the oldest element of
+its element queue in a head register, which a push into an empty queue fills
+directly, so the lane still delivers an element in the cycle after its push
+and the read index drives only the refill of the head. The splitter finds the
+first edge to divide by from the compare mask, as the lowest edge above the
+first sample of a rising segment or the highest edge at or below it of a
+falling one, instead of counting the edges below the first sample. The sum of
+a whole element, in the pass-through and at the queue head, is formed on a
+carry-select adder, because the plain add ripples through all 33 bits. The
+worst path from the decode lane into the predicate lane now starts at the
+element skid's spare valid and has 271.1 ps of slack (to
+``u_split.issue_index_q``), and 281.9 ps into ``u_eval.a_word_q``. The worst
+crossing of the run has 128.3 ps (``u_front_end`` into the zone evaluation of
+``mcs_dir_scan``). The decode lane's copy of the job's value type is loaded
+once per job, in its flush cycle. Loaded in every cycle it equalled the
+aggregate lanes' copies, and in one run synthesis merged all sixteen into a
+register of one decode lane, whose fan-out failed 29 endpoints of the
+aggregate lanes by up to 34.6 ps.
+
+The plain report of ``4733e49`` fails 5,321 endpoints, all inside units: 3,952
+in the decode lanes (worst -237.2 ps, ``u_xor.position_q`` to
+``u_xor.group_o``), 1,257 in the predicate lanes (-256.4 ps, from the read
+index of the splitter's cut queue to ``u_split.out_q``) and 112 in the
+aggregate lanes (-120.0 ps, the count times sum product). The layout estimate
+meets the clock by 33 ps. The same flow on ``8948ed8``, before these changes,
+gave 59 failing crossings (-256.6 ps) and 1,700 failing endpoints inside units
+(worst -303.5 ps in the splitter). Five runs of this work moved paths
+that the changes did not touch by up to 144 ps (the crossing from
+``u_front_end`` into ``mcs_dir_scan`` between -7.8 and +136.5 ps) and the
+failing endpoints of the decode lanes between 837 and 3,974, so single
+figures of the plain report carry that much noise. ``make synth`` took 9 min
+2 s with ``SYNTH_THREADS=4``.
 
 In the routed top the hold margin of every crossing is at least 6.7 ps at BC
 (``u_integrity.beat_q`` into an input FIFO macro of the decode lane), against
