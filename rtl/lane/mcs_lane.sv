@@ -46,7 +46,7 @@ module mcs_lane
 
   // all elements of a block carry the same bucket fields, so these wait in a queue of
   // their own, one entry per block, and the element queue stays small enough for flops
-  localparam int unsigned BucketDepth = 4;
+  localparam int unsigned BucketDepth = Cfg.lane_blocks;
 
   typedef struct packed {
     logic [BucketCountWidth-1:0] pos;
