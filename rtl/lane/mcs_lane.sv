@@ -645,6 +645,15 @@ module mcs_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     phase_q != PhaseIdle && !restart_q |-> value_int_q == job_i.value_int);
 
+  // the range check reads the value edges unregistered, so they must hold while a block decodes
+  value_edges_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    phase_q != PhaseIdle ##1 phase_q != PhaseIdle |-> $stable(
+    value_edge_i
+  ) && $stable(
+    value_edge_valid_i
+  ));
+
   decode_needs_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != PhaseIdle |-> block_valid);
 
