@@ -1640,6 +1640,7 @@ int main(int argc, char** argv) {
       {"faults float", false, 0.5, {30, 90, 3, false, 300}, 0, 0},
       {"timeouts", true, 0.2, {15, 60, 10, true, 60, 2, 20}, 40, 0},
       {"three blocks held", true, 0.3, {10, 70, 10, true, 300, 3, 5}, 10, 0},
+      {"four blocks held", true, 0.3, {10, 70, 10, true, 300, 4, 5}, 10, 0},
       {"memory holds", true, 0.5, {10, 80, 10, true, 300, 3, 5}, 0, 50},
       {"memory holds, clean", false, 0.0, {5, 90, 4, false, 300, 3, 0}, 0, 40},
   };
