@@ -161,12 +161,16 @@ Verification
    * - Seeds
      - Most top-level tests run on seed 1 only. Random jobs and the
        throughput measurement run on eight seeds, random jobs with XOR groups
-       or linear segments and dense bucket jobs on four, and reset under
-       traffic on three.
+       or linear segments and dense bucket jobs on four, and random
+       four-block jobs and reset under traffic on three.
    * - Four blocks per lane in random traffic
-     - A lane holds its fourth block in ``credit_four_blocks`` and in the
-       rate measurements, but never in the random job tests, whose archives
-       are too small to fill a lane behind a long head block.
+     - ``random_four_blocks`` holds four blocks on every lane in random jobs
+       with faults, read errors, a host abort and a reset, on three seeds.
+       The job cut off by the reset has no completion entry, so it is not
+       checked, and most resets land with no write or one write in flight.
+       The lane meter counts a block that a lane has taken from the
+       dispatcher but not yet accepted as held. ``unit-lane`` holds four
+       blocks in a mix of its own.
    * - Linear segments
      - A time-term or bucket edge inside a matching linear piece costs one
        division on the divider that the eight lanes share, about 22 cycles,
@@ -177,8 +181,8 @@ Verification
        compares. The lane reads the value edges without a register of its
        own, so they must be stable before the first linear element of a job
        reaches its range check. The setup stage has them 19 cycles after
-       ``job_start``, and the directory pass takes far longer, but no
-       assertion checks it. The fuzz kinds ``linear_slope`` and
+       ``job_start``, and the directory pass takes far longer. An assertion
+       in the decode lane checks that they hold while a block decodes. The fuzz kinds ``linear_slope`` and
        ``linear_tag`` can leave a legal block, which the model then predicts
        as ``OK``. ``linear_sum_extreme`` reaches 1/64 of 2^63, because the
        model decodes sample by sample. ``unit-agg_lane`` forms the span
