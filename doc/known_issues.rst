@@ -45,23 +45,22 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` meets 2,778 ps with 49 ps to spare in its layout
-       estimate at 1,796,777 cells, a figure that moves by tens of
+     - ``make synth`` on ``4733e49`` meets 2,778 ps with 33 ps to spare in
+       its layout estimate at 1,787,228 cells, a figure that moves by tens of
        picoseconds from one revision to the next with unrelated changes. Its
-       plain path report, which buffers no net, fails on 3,354 endpoints, all
-       inside the lane slices: 2,104 in the decode lanes (worst -198.1 ps,
-       from the bit decoder's position to its group register), 1,226 in the
-       predicate lanes (-361.4 ps, from the evaluation stage's input word to
-       its partial products), 17 in the aggregate lanes (-74.4 ps), 6 in the
-       piece spans (-67.5 ps) and 1 in ``mcs_agg``. 66 of them cross from
-       one unit into another, at worst -257.8 ps, from the read index of the
-       decode lane's element FIFO through the element skid buffer and the
-       splitter's pass-through into the splitter's output word and the
-       evaluation stage's input register. The read index drives 99 loads
-       unbuffered there. The same path has +354.0 ps in the routed top, and
-       the estimate lists none of these paths among its worst, but the
-       release 1.1 state, in which no path between units failed in the plain
-       report, no longer holds. The decode lane synthesized alone fails its
+       plain path report, which buffers no net, fails on 5,321 endpoints, all
+       inside units: 3,952 in the decode lanes (worst -237.2 ps, from the bit
+       decoder's position to its group register), 1,257 in the predicate
+       lanes (-256.4 ps, from the read index of the splitter's cut queue to
+       its output word, whose sums are still plain adds) and 112 in the
+       aggregate lanes (-120.0 ps). No path between units fails (worst
+       crossing +128.3 ps). Five runs of that work moved untouched paths by
+       up to 144 ps, and one of them put the crossing from the front end
+       into the directory scan at -7.8 ps, so a single run of the plain
+       report does not settle a path within that margin. Synthesis merges
+       equal job copies of several lanes into one register (the aggregate
+       lanes' value type, the setup stage's edges), whose fan-out layout
+       must then repair. The decode lane synthesized alone fails its
        plain report by 41 ps on the parse pointer loop and routes with
        +359.5 ps at the slow corner.
    * - Layout of the whole design

@@ -71,7 +71,7 @@ Structure
      - Contents
    * - ``mcs_lane``
      - block queue (``Cfg.lane_blocks`` entries, four), verdict queue (five
-       entries), element queue (13 entries), bucket queue (four entries),
+       entries), element queue (12 entries behind a head register), bucket queue (``Cfg.lane_blocks`` entries, four),
        block sequencing, block numbers, discard, end element, payload skip
    * - ``mcs_lane_window``
      - input FIFO, predecode, line FIFO (two entries), byte window
@@ -97,8 +97,8 @@ below the size at which ``mcs_fifo`` moves to RAM. A RAM-backed element queue
 answers a cycle later and cost about 7% of the lane's rate. Only an end
 element has a status and offset, and it has no slope, so the queue keeps both
 in one 32-bit field and rebuilds the element at its output. An entry is then
-251 bits, and the 16 flop entries that the queue allocates for 13 hold 4,016
-bits, below the 4,096 bits that synthesis keeps in flops. The bucket queue
+251 bits. The queue keeps its oldest element in a head register, and the 16
+flop entries that it allocates for the 12 behind it hold 4,016 bits, below the 4,096 bits that synthesis keeps in flops. The bucket queue
 takes a block's ``bucket_pos`` and ``bucket_edge`` when the block starts, and
 its head is attached to every element that leaves the lane. The entry leaves
 with the block's end element. A block starts only when the bucket queue has
