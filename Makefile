@@ -95,9 +95,10 @@ endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
 # Coverage and mutants run at low priority, so that beside make test under make -j they
-# take only the cores that its long measurements leave.
+# take only the cores that its long measurements leave. The coverage build of the top level
+# alone runs at normal priority, because every coverage run waits for it.
 coverage:
-	nice -n 10 bash dv/run_coverage.sh $(BUILD)/cov
+	bash dv/run_coverage.sh $(BUILD)/cov
 
 # one-line faults of the mutant table, each on a copy of the tree
 mutants:

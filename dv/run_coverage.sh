@@ -25,7 +25,7 @@ make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log
 top_build=$!
 units=$(make_var UNIT_TESTS)
 export build_root out
-printf '%s\n' $units | xargs -P 2 -I{} bash -c '
+printf '%s\n' $units | nice -n 10 xargs -P 2 -I{} bash -c '
   make --no-print-directory BUILD="$build_root" JOBS=2 cov-unit-{} > "$out/logs/unit-{}-build.log" 2>&1
   echo $? > "$out/logs/unit-{}-build.status"' &
 
@@ -82,7 +82,7 @@ measures=$(make_var TOP_TESTS_MEASURE)
     args=$(make_var "${unit}_ARGS")
     echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
   done
-} | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+} | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 
 status=0
