@@ -71,8 +71,8 @@ Structure
      - Contents
    * - ``mcs_lane``
      - block queue (``Cfg.lane_blocks`` entries, four), verdict queue (five
-       entries), element queue (12 entries behind a head register), bucket queue (``Cfg.lane_blocks`` entries, four),
-       block sequencing, block numbers, discard, end element, payload skip
+       entries), element queue (12 entries behind a head register), bucket
+       queue (``Cfg.lane_blocks`` entries, four), block sequencing, block numbers, discard, end element, payload skip
    * - ``mcs_lane_window``
      - input FIFO, predecode, line FIFO (two entries), byte window
    * - ``mcs_lane_predecode``
@@ -84,9 +84,12 @@ Structure
        release in bit-stream mode
    * - ``mcs_lane_extract``
      - field values of each retired element
+   * - ``mcs_lane_range``
+     - value and quality range checks, value edge compares, count times step
+       sums, crossing mark
    * - ``mcs_lane_decode``
-     - running state, count times slope, range, count and time checks,
-       crossing mark, fault order, elements
+     - running state, count times slope, count and time checks, fault order,
+       elements
 
 Every queue is an ``mcs_fifo``. The input FIFO holds ``Cfg.lane_fifo_lines``
 lines and is RAM-backed. The verdict queue has one entry more than the block
