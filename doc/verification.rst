@@ -196,6 +196,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - each validation rule, near misses that must run, and a descriptor read error
    * - ``config_error``
      - ``RR_SIZE`` of 1, 32,768 and 32,769
+   * - ``header_changed``
+     - three directory entries changed between the passes (a bad header CRC, a wrong tag, a range that the predicate now rules out), each reported ``HEADER_CHANGED`` by the candidate pass
    * - ``payload_read_error``
      - read errors on a middle beat, a first beat and the beat after a 1 KiB boundary of payload bursts
    * - ``directory_read_error``
@@ -398,8 +400,9 @@ recompute their CRCs. The corpus is split into two jobs, the first half of
 the blocks scaled-integer and the second half binary32, of which at least a
 quarter must hold XOR groups. The detection figure is the share of faulty blocks whose
 status equals the model's, over both jobs and over the blocks with XOR groups
-alone, and every miss is printed. ``make test`` runs both the 1,000-block
-corpus and the full corpus of 20,000 blocks.
+alone, and every miss is printed. ``make test`` runs the 1,000-block corpus
+on seed 1 and four corpora of 5,000 blocks on seeds 2 to 5 side by side,
+whose detections it sums into the figure of 20,000 blocks.
 
 The ``throughput`` archive holds runs, literal groups, step changes and quality
 changes and no XOR group, which the test checks and prints.
@@ -600,6 +603,11 @@ parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
      - builds the harness with one lane
    * - ``make top TB_QUEUE_DEPTH=8 BUILD=build/queue8``
      - builds the harness with result queues of eight records
+   * - ``make top TB_LANE_BLOCKS=3 BUILD=build/blocks3``
+     - builds the harness with three blocks per lane instead of four
+   * - ``make credit-compare``
+     - the ``throughput`` test on seeds 1 to 8 with three and with four
+       blocks per lane, each count built in a folder of its own
    * - ``make print-TOP_TESTS``
      - lists the top-level tests of the suite
 
@@ -648,10 +656,15 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys jobs in ``formal/`` on reduced sizes, set
 through ``mcs_cfg_t`` and module parameters without changes to the logic.
-Each property also runs in every simulation as a concurrent assertion in the
-RTL. The times are wall-clock seconds of one ``make formal`` on the shared
-build machine at a load of about 10 on eight cores, 317 s in all. The two
-``bucket`` tasks run side by side.
+Each property also runs in simulation as a concurrent assertion in the RTL,
+or for the ramp splitter's piece values and edges in its unit testbench. The
+jobs run side by side. The times in the table are wall-clock seconds of
+earlier runs, noted under the table. In a CI rehearsal on ``93a0b5b`` every
+job passed with all stages and a whole-top layout running beside it, at a
+load of 40 to 60 on eight cores. ``make formal`` then took 1,846 s of wall
+time and 16 min of processor time, and the longest tasks were ``values``
+(about 1,850 s), ``reorder_bmc`` (about 1,590 s) and ``bucket_prove`` (about
+980 s).
 
 .. list-table::
    :header-rows: 1
@@ -810,7 +823,16 @@ splitter, the crossing divider and the aggregate lane, and committed before
 they were run. All eight were killed, by ``unit-lane``, ``unit-ramp_split``
 and ``unit-agg_lane``. The table holds 47 rows. Two
 survivors are waived as equivalent: M25 by argument, and M07 by the
-``flush`` proof of ``make formal``.
+``flush`` proof of ``make formal``. In a CI rehearsal on ``93a0b5b``
+``make mutants`` ran all 47 rows: 45 were killed and the two waived ones
+survived.
+
+Before the mutants, ``make mutants`` builds the unmutated tree once with a
+compiler cache, which then holds the harness and model objects. Every mutated
+copy builds against the same cache, whose paths are taken relative to the
+mutants' folder, so only the simulator's own part of the model is rebuilt,
+about 10 s of processor time for the eight-lane harness instead of about
+95 s. In the rehearsal the stage took 15 min of processor time.
 
 Continuous integration
 ----------------------
