@@ -889,6 +889,18 @@ layouts, the whole-design synthesis and the other engineers' simulations, and
 also passed in one pass. It does not hold the read DMA change of ``37ed1e4``,
 which landed after the run had started, but the unit layout of
 ``mcs_rd_dma`` does.
+
+The last column is from ``9833f22``. It was run with ``make PNR_THREADS=4
+pnr-top`` while the other engineers' runs kept the load average at about 40
+on 8 cores, and it also passed in one pass. Its RTL holds the read DMA change, the
+aggregate lane's job copies without reset (``eb40851``), the decode
+watchdog's restart outside read waits (``3caa434``), the decode lane's
+element head register (``09ab14e``) and the splitter's faster pass-through
+(``4733e49``). A first run on ``f257065``, which held neither of the last two,
+was stopped after detailed routing when they landed. The later decode lane
+changes (``93a0b5b``, which sizes the bucket queue by the block count, and
+``fda62ec``, which moves the range checks into ``mcs_lane_range``) are meant
+to leave the netlist unchanged and are not in this layout.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -900,32 +912,38 @@ Utilization is the cell area, macros included, over the core area.
      - Merged RTL (``987e912``)
      - Latest RTL (``ee01483``)
      - Linear RTL (``71b59de``)
+     - Head register RTL (``9833f22``)
    * - synthesized cells (registers)
      - ``pnr-synth-mcs_top``
      - 322,462 (79,987)
      - 337,766 (83,333)
      - 336,752 (83,333)
      - 415,344 (100,543)
+     - 411,970 (100,959)
    * - synthesized area, layout estimate
      - ``pnr-synth-mcs_top``
      - 75,321.2 um2, met by 30 ps
      - 77,305.6 um2, met by 13 ps
      - 77,367.3 um2, met by 34 ps
      - 88,706.2 um2, met by 13 ps
+     - 88,805.6 um2, met by 7 ps
    * - routed cells, macros
      - ``pnr-signoff-mcs_top``
      - 459,736, 76
      - 481,711, 76
      - 478,678, 76
      - 584,210, 76
+     - 585,763, 76
    * - cell area, die, utilization
      - ``pnr-signoff-mcs_top``
      - 85,994.4 um2, 430.8 x 430.8 um, 47.2%
      - 88,203.7 um2, 435.8 x 435.8 um, 47.4%
      - 88,223.3 um2, 436.0 x 436.0 um, 47.3%
      - 101,590.9 um2, 466.3 x 466.3 um, 47.5%
+     - 102,104.2 um2, 466.6 x 466.6 um, 47.8%
    * - unrouted nets, router DRC
      - ``pnr-signoff-mcs_top``
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -936,32 +954,38 @@ Utilization is the cell area, macros included, over the core area.
      - 146.83 / 0
      - 288.53 / 0
      - 325.00 / 0
+     - 274.01 / 0
    * - WC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 59.68 / 0
      - 48.53 / 0
      - 54.03 / 0
      - 55.16 / 0
+     - 65.90 / 0
    * - BC setup slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 1,158.45 / 0
      - 1,095.46 / 0
      - 1,122.66 / 0
      - 1,154.93 / 0
+     - 1,126.65 / 0
    * - BC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 9.65 / 0
      - 4.94 / 0
      - 8.37 / 0
      - 7.93 / 0
+     - 6.37 / 0
    * - equivalence of the routed netlist
      - ``pnr-eq-mcs_top``
      - equivalent, without the control rule (214 s, 8.9 GB)
      - equivalent, without the control rule (283 s, 9.5 GB)
      - equivalent, without the control rule
      - equivalent, without the control rule (620 s)
+     - equivalent, without the control rule (482 s, 11.5 GB)
    * - gate-level reset test
      - ``pnr-gate-mcs_top``
+     - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
@@ -972,12 +996,14 @@ Utilization is the cell area, macros included, over the core area.
      - pass
      - pass
      - pass
+     - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
      - 31 min, 5.3 GB (detailed routing)
      - 16 min, 5.6 GB (detailed routing)
      - 19 min 39 s for the whole target, equivalence included
      - 85 min 44 s for the whole target, 6.3 GB (detailed routing)
+     - 30 min 51 s for the whole target, 6.1 GB (detailed routing)
 
 On the merged RTL the clock tree has a latency of 445 to 558 ps with 113 ps
 of skew (387 to 504 ps and 117 ps on the release RTL). Hold repair inserted
@@ -994,6 +1020,14 @@ On ``71b59de`` the worst setup path at WC lies inside ``mcs_agg``, from
 hold path at BC inside the dispatcher, from ``hold_q`` to ``offer_q`` (7.93
 ps). Reset recovery has at least 1,251.19 ps of slack at WC and removal at
 least 73.73 ps at BC.
+
+On ``9833f22`` the worst setup path at WC lies inside ``mcs_agg``, from
+``addr_ahead_q[5]`` to ``addr_ahead_q[63]`` (274.01 ps). The worst hold path
+at BC runs between units, from the commit word of ``mcs_reorder``
+(``commit_q``) into a bucket ring macro of ``mcs_agg`` (6.37 ps). Reset
+recovery has at least 1,208.96 ps of slack at WC (into the scanner's
+``remaining_q``) and removal at least 26.72 ps at BC (into the aggregate
+lane's ``open_max_q``).
 
 ``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
 at both corners and lists those that cross units (see `Paths between units`_).
@@ -1048,7 +1082,9 @@ The following checks were not run, or not run in full.
   merged RTL the synchronizer output reaches 7,924 clear and 8 set pins
   through 411 buffers and inverters and nothing else, and its one further load
   is an AND gate of a data path. On ``71b59de`` it reaches 8,042 clear and 8
-  set pins through 447 buffers and inverters, with the same AND gate.
+  set pins through 447 buffers and inverters, with the same AND gate, and on
+  ``9833f22`` 8,033 clear and 8 set pins through 412 buffers and inverters,
+  with one AND gate of a data path.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
@@ -1729,6 +1765,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 40,971
      - 0
      - +347.5
+   * - routed top, WC setup, ``9833f22``
+     - 107,573
+     - 30,358
+     - 0
+     - +287.7
    * - routed top, BC hold, release RTL
      - 87,774
      - 8,555
@@ -1744,6 +1785,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 9,481
      - 0
      - +10.0
+   * - routed top, BC hold, ``9833f22``
+     - 107,573
+     - 9,513
+     - 0
+     - +6.4
 
 On the release RTL every failing crossing ran from the piece state of a
 predicate lane into the negated divisor of the shared divider
