@@ -285,9 +285,13 @@ the second.
 PNR_THREADS=4 pnr-mcs_agg_lane``, after its job copies lost their reset
 (``eb40851``), and ``mcs_err_mgr`` on ``3caa434`` in the same way, after the
 decode watchdog came to restart its count whenever the lane is not waiting on
-an issued read. Their rows are from these runs. Their run times are listed
-beside those of the earlier runs but were taken with four threads, so they do
-not compare with the two-thread times of the other rows.
+an issued read. ``mcs_lane`` and ``mcs_ramp_split`` were laid out again in the
+same way on ``4733e49``, after the decode lane's element head register and the
+splitter's faster pass-through, and ``mcs_pred_lane``, which holds the
+splitter, on ``b36f649``. The rows of these five units are from these runs.
+Their run times are listed beside those of the earlier runs but were taken
+with four threads, so they do not compare with the two-thread times of the
+other rows.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -349,19 +353,19 @@ not compare with the two-thread times of the other rows.
      - 0
      - 0
    * - ``mcs_lane``
-     - ``75fb52d``
-     - 70,006
-     - 107,071
+     - ``4733e49``
+     - 66,577
+     - 105,785
      - 5
-     - 14,785.9
+     - 15,079.3
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``e85635b``
-     - 101,020
-     - 164,811
+     - ``b36f649``
+     - 101,317
+     - 160,580
      - 0
-     - 19,926.3
+     - 19,601.6
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -461,11 +465,11 @@ not compare with the two-thread times of the other rows.
      - 0
      - 0
    * - ``mcs_ramp_split``
-     - ``2d2853c``
-     - 45,986
-     - 73,252
+     - ``4733e49``
+     - 46,038
+     - 74,155
      - 0
-     - 9,262.4
+     - 9,319.1
      - 0
      - 0
    * - ``mcs_cross_div``
@@ -516,15 +520,15 @@ not compare with the two-thread times of the other rows.
      - 871.10 / 0
      - 16.09 / 0
    * - ``mcs_lane``
-     - 359.50 / 0
-     - 36.22 / 0
-     - 1,206.92 / 0
-     - 13.31 / 0
+     - 483.21 / 0
+     - 27.54 / 0
+     - 1,310.02 / 0
+     - 11.99 / 0
    * - ``mcs_pred_lane``
-     - 140.72 / 0
-     - 52.90 / 0
-     - 822.17 / 0
-     - 16.83 / 0
+     - 264.27 / 0
+     - 48.95 / 0
+     - 901.28 / 0
+     - 14.00 / 0
    * - ``mcs_piece_span``
      - 763.14 / 0
      - 41.34 / 0
@@ -586,10 +590,10 @@ not compare with the two-thread times of the other rows.
      - 1,828.27 / 0
      - 23.00 / 0
    * - ``mcs_ramp_split``
-     - 244.41 / 0
-     - 41.28 / 0
-     - 673.16 / 0
-     - 12.90 / 0
+     - 193.70 / 0
+     - 35.10 / 0
+     - 639.95 / 0
+     - 17.13 / 0
    * - ``mcs_cross_div``
      - 226.53 / 0
      - 50.85 / 0
@@ -716,9 +720,15 @@ not compare with the two-thread times of the other rows.
    * - ``mcs_lane``
      - ``75fb52d``
      - 65 min 55 s
+   * - ``mcs_lane``
+     - ``4733e49``
+     - 10 min 10 s with ``PNR_THREADS=4``
    * - ``mcs_pred_lane``
      - ``e85635b``
      - 39 min 20 s
+   * - ``mcs_pred_lane``
+     - ``b36f649``
+     - 9 min 16 s with ``PNR_THREADS=4``
    * - ``mcs_agg_lane``
      - ``75fb52d``
      - 8 min 41 s
@@ -734,6 +744,9 @@ not compare with the two-thread times of the other rows.
    * - ``mcs_ramp_split``
      - ``2d2853c``
      - 12 min 58 s
+   * - ``mcs_ramp_split``
+     - ``4733e49``
+     - 5 min 33 s with ``PNR_THREADS=4``
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4 min 23 s
@@ -778,13 +791,13 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``high_q[0]``
      - ``high_q[56]``
    * - ``mcs_lane``
-     - 359.50
-     - ``u_decode.time_high_q[0]``
-     - ``u_decode.ordered_q[332]``
+     - 483.21
+     - ``u_xor.position_q[2]``
+     - ``u_xor.group_o[57]``
    * - ``mcs_pred_lane``
-     - 140.72
+     - 264.27
      - ``u_setup.bump_q``
-     - ``u_setup.edge_o[255]``
+     - ``u_setup.edge_o[639]``
    * - ``mcs_piece_span``
      - 763.14
      - ``e_span_q[32]``
@@ -834,9 +847,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``sync_q[1]``
      - ``rst_no``
    * - ``mcs_ramp_split``
-     - 244.41
-     - ``value_edge_i[363]``
-     - ``p1_before_q[30]``
+     - 193.70
+     - ``elem_i[272]``
+     - ``issue_index_q[2]``
    * - ``mcs_cross_div``
      - 226.53
      - ``divisor_i[1]``
@@ -1097,7 +1110,7 @@ The following checks were not run, or not run in full.
   abstract views of the macros.
 * The power grid over and around the macros was not analysed for voltage
   drop.
-* ``mcs_lane`` (about 70,000 cells), ``mcs_dir_scan`` (about 96,000),
+* ``mcs_lane`` (about 67,000 cells), ``mcs_dir_scan`` (about 96,000),
   ``mcs_pred_lane`` (about 101,000) and ``mcs_ramp_split`` (about 46,000) are
   more than the 40,000 cells up to which a block is normally laid out whole.
   The first three were laid out whole because each is a single unit with no
