@@ -2055,9 +2055,10 @@ test prints how many samples showed it unknown.
 
 The figures below were measured with ``make JOBS=4 gate-top`` and
 ``GATE_TOP_REVISION`` set to the commit in the column heading. The run on
-``990cd43`` (release 1.1) shared the machine with the test suite. The run on
-``14494a9`` shared it with the test suite, a whole-design synthesis and the
-other engineers' simulations, at a load average of about 44 on 8 cores.
+``990cd43`` (release 1.1) shared the machine with the test suite. The runs on
+``14494a9`` and ``9833f22`` shared it with the other engineers' runs, at a
+load average of about 40 on 8 cores.
+``9833f22`` is the revision of the whole-top layout (see `Whole top`_).
 
 .. list-table::
    :header-rows: 1
@@ -2065,30 +2066,36 @@ other engineers' simulations, at a load average of about 44 on 8 cores.
    * - Figure
      - ``990cd43``
      - ``14494a9``
+     - ``9833f22``
    * - one-lane netlist
      - 337,766 cells (83,333 registers), 77,305.6 um2, layout estimate met
        with 13 ps to spare
      - 411,144 cells (100,707 registers), 88,708.4 um2, layout estimate met
        with 13 ps to spare
+     - 411,970 cells (100,959 registers), 88,805.6 um2, layout estimate met
+       with 7 ps to spare
    * - ``basic_job`` on the netlist (seed 1)
      - 6,542 checks, 0 failed
      - 6,491 checks, 0 failed
+     - 6,491 checks, 0 failed
    * - reset from an unknown state
+     - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
    * - run time of ``make gate-top``
      - 2 min 19 s on 4 threads; 1 min 34 s on 8 cores on ``28ae690`` at
        release 1.0
      - 3 min 15 s on 4 threads, 2.9 GB peak memory
+     - 1 min 53 s on 4 threads, 3.0 GB peak memory
 
 On both revisions the other seven entries of the harness's one-lane list
 (``structural_codes``, ``directory_codes``, ``interval_multi_block``,
 ``host_abort``, ``payload_read_error`` and ``random_jobs`` with seeds 1 and 2)
 were also run by hand on the same build, outside the target, and all passed
-with no failed check. On ``14494a9`` the eight tests were also run on the
-one-lane RTL build (``TB_LANES=1``) of the same commit. Every test took the
-same number of cycles and made the same number of checks on the netlist as on
-the RTL. ``basic_job`` makes fewer checks than on ``990cd43`` because the
+with no failed check. On ``14494a9`` and ``9833f22`` the eight tests were
+also run on the one-lane RTL build (``TB_LANES=1``) of the same commit. Every
+test took the same number of cycles and made the same number of checks on the
+netlist as on the RTL, and the same on both commits. ``basic_job`` makes fewer checks than on ``990cd43`` because the
 RTL, the harness and the model changed between the two revisions.
 
 The worst path of the layout estimate on ``14494a9`` runs from the read index
@@ -2096,7 +2103,10 @@ of the decode lane's element FIFO into the splitter's issue index
 (``u_split.issue_index_q``), the crossing described in `Paths between units`_.
 Without the estimate's buffering, with ideal clocks and wires by fan-out
 alone, the same path misses the clock by 435.7 ps, because the read index
-reaches about 250 loads through one inverter and one buffer.
+reaches about 250 loads through one inverter and one buffer. On ``9833f22``,
+with the element head register, the worst path of the estimate stays inside
+the splitter, from the read index of its upper queue to its output word
+(``u_split.out_q``).
 
 A netlist with one register input of the integrity checker's CRC inverted by
 hand failed ``basic_job`` with 23 failed checks, so the harness build
