@@ -2056,8 +2056,8 @@ test prints how many samples showed it unknown.
 The figures below were measured with ``make JOBS=4 gate-top`` and
 ``GATE_TOP_REVISION`` set to the commit in the column heading. The run on
 ``990cd43`` (release 1.1) shared the machine with the test suite. The runs on
-``14494a9`` and ``9833f22`` shared it with the other engineers' runs, at a
-load average of about 40 on 8 cores.
+``14494a9`` and ``9833f22`` shared it with the other engineers' runs, and the
+load average was about 44 on 8 cores during the first.
 ``9833f22`` is the revision of the whole-top layout (see `Whole top`_).
 
 .. list-table::
