@@ -455,7 +455,9 @@ bits. Each group also holds its lane for about three cycles beyond its codes
 (header, handover to the bit decoder and pad check), so archives of short
 groups or long codes stay below the figure.
 
-The figures below were measured with the make target named in each row.
+The figures below were measured with the make target named in each row, on
+the revision named in its result. The rehearsal of CI on ``93a0b5b`` gave every
+figure of ``make test`` there.
 
 .. list-table::
    :header-rows: 1
@@ -465,46 +467,51 @@ The figures below were measured with the make target named in each row.
      - Result
      - Target
    * - throughput, eight lanes, four blocks per lane
-     - ``make credit-compare`` (``throughput``, seeds 1 to 8)
-     - 10.13 to 10.34 GB/s
+     - ``make test`` (``throughput``, seeds 1 to 8)
+     - 10.13 to 10.34 GB/s, lowest on seed 5; lanes idle with every credit
+       held in 1.02% to 1.64% of lane cycles (``93a0b5b``)
      - 10.0 GB/s
-   * - throughput, eight lanes, three blocks per lane
+   * - throughput, eight lanes, three and four blocks per lane
      - ``make credit-compare`` (``throughput``, seeds 1 to 8)
-     - 10.03 to 10.15 GB/s
+     - 10.03 to 10.15 GB/s with three, 10.13 to 10.34 GB/s with four, on the
+       RTL of ``37ed1e4``
      - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make test`` (``bucket_throughput``)
-     - 9.49 GB/s
+     - 9.80 GB/s (``93a0b5b``), 9.49 GB/s at release 1.1
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive
+     - 6.07% of the archive (``93a0b5b``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them)
+       linear segments (227 of 500 integer blocks hold them) (``93a0b5b``)
      - 99%
    * - structural detection, 20,000 blocks
-     - ``make test`` (``fuzz_corpus:1:+blocks=20000``)
-     - 9,052 of 9,052 faulty blocks, 2,311 of 2,311 with XOR groups
+     - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
+     - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
+       of 2,303 with linear segments (``93a0b5b``)
      - 99%
    * - decode lane rate on runs
-     - ``make test`` (``unit-lane``)
-     - 4.13 bytes per cycle
+     - ``make unit-lane SEED=1`` to ``8``
+     - 4.13 bytes per cycle, the lowest of the eight seeds
      - 4.0 bytes per cycle
    * - XOR decode rate, eight lanes
      - ``make test`` (``xor_rate``)
-     - 8.50 samples per cycle, with codes of 7.5 bits on average and 40% of them repeat codes
+     - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
+       them repeat codes (``93a0b5b``), 8.50 at release 1.1
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make test`` (``linear_throughput``)
      - 11.17 GB/s, 7.64 pieces per cycle, segments of 4.04 bytes, an edge
-       inside one segment in 34 and none with two
+       inside one segment in 34 and none with two (``93a0b5b``)
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
      - ``make test`` (``linear_dense``)
      - 0.87 GB/s, 1.71 pieces per cycle, 0.57 records per cycle
+       (``93a0b5b``)
      - none
 
 Cover points
@@ -631,9 +638,10 @@ counting toward the same source point. It fails below 90% of lines or of
 branches. Points that cannot be reached may be excluded in
 ``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
 The uncovered points are written to ``uncovered.txt`` in the output folder.
-The figures below are those of release 1.1. Coverage was not measured again
-on the RTL with linear segments and four blocks per lane, and the cover
-points added with them are not in the count.
+The figures below come from the CI rehearsal on ``93a0b5b``, with the cover
+points of linear segments, four blocks per lane and the lane meter counted.
+Release 1.1 reached 97.9% of lines and 98.7% of branches, and 82 of 82 cover
+points.
 
 .. list-table::
    :header-rows: 1
@@ -642,13 +650,13 @@ points added with them are not in the count.
      - Result
      - Target
    * - line coverage
-     - 943 of 963 points, 97.9%
+     - 1,056 of 1,077 points, 98.1% (``93a0b5b``)
      - 90%
    * - branch coverage
-     - 1,356 of 1,374 points, 98.7%
+     - 1,501 of 1,514 points, 99.1% (``93a0b5b``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 82 of 82
+     - 112 of 112 (``93a0b5b``)
      - all
 
 Formal proofs

@@ -86,22 +86,25 @@ These run outside CI. The tools behind each target are listed in
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make credit-compare` (the `throughput` test of `make test`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 | 10.0 GB/s |
-| Throughput with three blocks per lane, same build | `make credit-compare` | 10.03 to 10.15 GB/s, lowest on seed 1 | none |
-| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge | 10.0 GB/s |
-| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 0.57 records per cycle | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | not measured on this release (9.49 GB/s at release 1.1) | none |
-| XOR decode rate, eight lanes | `make test` (`xor_rate`) | not measured on this release (8.50 samples per cycle at release 1.1) | 7.0 |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | not measured on this release (6.07% at release 1.1) | under 8% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:1:+blocks=20000`) | not measured on this release (9,052 of 9,052 at release 1.1); the 1,000-block corpus of `fuzz_corpus` detects 464 of 464, and 113 of 113 in blocks with linear segments | 99% |
-| Decode lane rate on runs and on linear segments | `make test` (`unit-lane`) | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle | 4.0 bytes |
-| Line and branch coverage | `make coverage` | not measured on this release (97.9% and 98.7% at release 1.1) | 90% |
-| Cover points of the test plan | `make test` | not summed on this release (82 of 82 at release 1.1) | all |
-| Formal proofs | `make formal` | 11 jobs; a run of every stage side by side passed all but `bucket_prove` and the splitter's `values`, which hit their time limits under a load of about 50 (both limits are now higher, and `values` passed alone in 371 s); the splitter is bounded at 14 and 10 cycles and its divider proved | |
-| Mutants killed | `make mutants` | 47 rows; the 8 new rows (M50 to M57) were run and all killed, the 39 earlier rows were not run on this release (37 killed and two waived at release 1.1) | 30 |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +49 ps, 1,796,777 cells | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | 0 router DRC, setup and hold met at both corners (worst hold 7.93 ps), equivalent with the checker's control rule off | all |
-| Units placed and routed clean | `make pnr` | 22 of 22 unit tops, 11 of them laid out on this release's RTL | all |
-| Gate-level top test, one lane | `make gate-top` | not run on this release, passed on release 1.1 | pass |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 (`93a0b5b`) | 10.0 GB/s |
+| Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 1.02% to 1.64% (`93a0b5b`) | none |
+| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`93a0b5b`) | 10.0 GB/s |
+| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`93a0b5b`) | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.80 GB/s (`93a0b5b`), 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.57 samples per cycle (`93a0b5b`), 8.50 at release 1.1 | 7.0 |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`93a0b5b`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`93a0b5b`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`93a0b5b`) | 99% |
+| Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
+| Line and branch coverage | `make coverage` | 98.1% of lines (1,056 of 1,077) and 99.1% of branches (1,501 of 1,514) (`93a0b5b`) | 90% |
+| Cover points of the test plan | `make test` | 112 of 112 (`93a0b5b`) | all |
+| Formal proofs | `make formal` | 11 jobs, all passed (`93a0b5b`); the splitter is bounded at 14 and 10 cycles and the reorder credits at 20, the other jobs are unbounded proofs | |
+| Mutants killed | `make mutants` | 47 rows, 45 killed and two waived as equivalent (`93a0b5b`) | 30 |
+| CI on a clean clone | `.ci/run` | 60 min 31 s beside a whole-top layout, with 283 min of processor time, at least 35 min on eight idle cores (`93a0b5b`) | half an hour |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +33 ps, 1,787,228 cells, no failing path between units in the plain report (`4733e49`) | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | PNR_TOP_RESULT | all |
+| Units placed and routed clean | `make pnr` | 22 of 22 unit tops; the decode lane, the splitter and the predicate lane were laid out again after the timing change between them, and the aggregate lane and the error manager after their own changes | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist (`14494a9`) | pass |
 
 Open items are listed in the known issues document.
