@@ -851,8 +851,18 @@ missing, and runs the goals of the test command of the README (Building and test
 ``make -j --output-sync=target lint elab test coverage formal mutants``. The
 six stages start together, each prints its output when it ends, and make
 fails when any of them fails. Every stage can also be run alone and gives the
-same results. With the stages one after another, CI took 40 min 37 s on a
-clean clone at the last release.
+same results. Each stage prints its wall time and the processor time of its
+runs when it ends, and ``make test`` also lists the processor time of every
+top-level run (``processor_time.txt`` in its output folder).
+
+A rehearsal of ``.ci/run`` on a clean clone of ``93a0b5b`` passed in 60 min
+31 s, on eight cores that also ran a whole-top layout on four threads. The
+stages used 283 min of processor time: 207 in ``make test`` (197 of them in
+the top-level runs, about 141 in the measurements), 45 in ``make coverage``,
+16 in ``make formal`` and 15 in ``make mutants``. Eight idle cores therefore
+need at least 35 min, against the half hour that CI aims at. The eight
+``throughput`` seeds alone take about 90 min of processor time, because the
+simulator runs the eight-lane design at about 480 cycles per second.
 
 The stages share the cores by priority. ``make test`` starts its builds
 together, the eight-lane top-level harness at normal priority and the
@@ -860,10 +870,13 @@ one-lane and small-queue harnesses, the unit testbenches and the model
 self-test at low priority (nice 10). When the eight-lane build is done, every
 entry of ``TOP_TESTS_MEASURE`` and every eight-lane test that a measurement
 repeats on another seed or size start together at normal priority, because
-they are the longest runs. The other top-level tests and the unit tests run
+they are the longest runs. The corpus of 20,000 blocks runs as four corpora of
+5,000 for the same reason, so that no single run needs more than about 300 s
+of processor time. The other top-level tests and the unit tests run
 at low priority, one per core. ``make coverage`` and ``make mutants`` run at
 low priority as well, so beside ``make test`` they take only the cores that
-the measurements leave. ``make formal`` runs its jobs side by side at normal
+the measurements leave, except the coverage build of the top level, which
+runs at normal priority because every coverage run waits for it. ``make formal`` runs its jobs side by side at normal
 priority, because SymbiYosys stops a job after a wall-clock limit. ``make
 test`` prints its results in the order of the test lists, whatever the order
 in which the runs end.
