@@ -912,8 +912,11 @@ element head register (``09ab14e``) and the splitter's faster pass-through
 (``4733e49``). A first run on ``f257065``, which held neither of the last two,
 was stopped after detailed routing when they landed. The later decode lane
 changes (``93a0b5b``, which sizes the bucket queue by the block count, and
-``fda62ec``, which moves the range checks into ``mcs_lane_range``) are meant
-to leave the netlist unchanged and are not in this layout.
+``fda62ec``, which moves the range checks into ``mcs_lane_range``) are not
+in this layout. They are meant to leave the netlist unchanged, and the
+one-lane synthesis of ``make gate-top`` gives the same count of every cell
+type, the same area and the same slack on ``fda62ec`` as on ``9833f22``. The
+netlists were not compared by the equivalence checker.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
