@@ -862,7 +862,7 @@ the top-level runs, about 141 in the measurements), 45 in ``make coverage``,
 16 in ``make formal`` and 15 in ``make mutants``. Eight idle cores therefore
 need at least 35 min, against the half hour that CI aims at. The eight
 ``throughput`` seeds alone take about 90 min of processor time, because the
-simulator runs the eight-lane design at about 480 cycles per second.
+simulator runs the eight-lane design at about 500 cycles per second.
 
 The stages share the cores by priority. ``make test`` starts its builds
 together, the eight-lane top-level harness at normal priority and the
