@@ -904,19 +904,19 @@ which landed after the run had started, but the unit layout of
 ``mcs_rd_dma`` does.
 
 The last column is from ``9833f22``. It was run with ``make PNR_THREADS=4
-pnr-top`` while the other engineers' runs kept the load average at about 40
-on 8 cores, and it also passed in one pass. Its RTL holds the read DMA change, the
-aggregate lane's job copies without reset (``eb40851``), the decode
-watchdog's restart outside read waits (``3caa434``), the decode lane's
-element head register (``09ab14e``) and the splitter's faster pass-through
+pnr-top`` while the other engineers' runs kept the load average at about 40 on
+8 cores, and it also passed in one pass. Its RTL holds the read DMA change,
+the aggregate lane's job copies without reset (``eb40851``), the decode
+watchdog's restart outside read waits (``3caa434``), the decode lane's element
+head register (``09ab14e``) and the splitter's faster pass-through
 (``4733e49``). A first run on ``f257065``, which held neither of the last two,
 was stopped after detailed routing when they landed. The later decode lane
 changes (``93a0b5b``, which sizes the bucket queue by the block count, and
-``fda62ec``, which moves the range checks into ``mcs_lane_range``) are not
-in this layout. They are meant to leave the netlist unchanged, and the
-one-lane synthesis of ``make gate-top`` gives the same count of every cell
-type, the same area and the same slack on ``fda62ec`` as on ``9833f22``. The
-netlists were not compared by the equivalence checker.
+``fda62ec``, which moves the range checks into ``mcs_lane_range``) are not in
+this layout. They are meant to leave the netlist unchanged, and the one-lane
+synthesis of ``make gate-top`` gives the same count of every cell type, the
+same area and the same slack on ``fda62ec`` as on ``9833f22``. The netlists
+were not compared by the equivalence checker.
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
