@@ -17,20 +17,22 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make credit-compare`` runs the ``throughput`` test of ``make test``
-       on seeds 1 to 8 with three and with four blocks per lane, each count
-       built from the same revision. With four, the product's count, it
-       measures 10.13 to 10.34 GB/s against the 10.0 GB/s target, lowest on
-       seed 5. With three it measures 10.03 to 10.15 GB/s, lowest on seed 1.
-       A lane still has no block to decode while all its credits are held
-       for 1.0 to 1.6% of lane cycles with four blocks, against 1.6 to 2.4%
-       with three, so the credit loop still costs a little. Lanes are busy
-       93 to 98% of cycles.
+     - ``make test`` measures 10.13 to 10.34 GB/s on the eight seeds of
+       ``throughput`` (``93a0b5b``) against the 10.0 GB/s target, lowest on
+       seed 5, a margin of 1.3%. ``make credit-compare`` on the RTL of
+       ``37ed1e4`` measured the same figures with four blocks per lane and
+       10.03 to 10.15 GB/s with three. A lane has no block to decode while
+       all four of its credits are held in 1.02% to 1.64% of lane cycles,
+       and the dispatcher waits for a credit in 73% to 78% of cycles, so the
+       read port and the lanes' decode rate, not the credit loop, now bound
+       the figure. Lanes are busy 93 to 98% of cycles. The three-block
+       figures were measured while the decode lane's bucket queue kept four
+       entries, which it now sizes from the block count.
        Archives with many literal groups stay below the target by design,
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
-     - ``make test`` (``bucket_throughput``) measures 9.49 GB/s with
-       1,024 buckets and an edge every three runs, against 10.0 GB/s without
+     - ``make test`` (``bucket_throughput``) measures 9.80 GB/s
+       (``93a0b5b``, 9.49 GB/s at release 1.1) with 1,024 buckets and an edge every three runs, against 10.0 GB/s without
        buckets. The specification sets no target for this case. Each edge
        that falls inside a matching run costs one division on the divider
        that the eight lanes share. The registered divider port adds four
@@ -38,7 +40,8 @@ Targets and sign-off
        instead of 18, so a cut with the divider free takes 22 cycles instead
        of 27.
    * - XOR decode rate
-     - ``make test`` (``xor_rate``) measures 8.50 samples per cycle on an
+     - ``make test`` (``xor_rate``) measures 8.57 samples per cycle
+       (``93a0b5b``, 8.50 at release 1.1) on an
        archive whose codes average 7.5 bits, 40% of them repeat codes. The
        read port bounds the figure at about 31 bits per sample, and each
        group holds its lane for about three cycles beyond its codes, so
@@ -66,9 +69,12 @@ Targets and sign-off
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value, which meets timing at both corners with
-       0 router DRC (584,210 cells). It ran on the RTL before the read DMA's
-       splitter gained a command per held block, a change that the read DMA's
-       own layout (``make pnr-mcs_rd_dma``) includes. Paths that exist only
+       0 router DRC (585,763 cells) on ``9833f22``, which holds the read DMA's
+       command per held block and the splitter timing change. The later
+       decode lane commits (``93a0b5b``, ``fda62ec``) are not in the layout.
+       Their one-lane synthesis gives the same cells, area and slack, and the
+       range stage's move was proved equivalent on the RTL, but the two
+       netlists were not compared. Paths that exist only
        with several lanes (seven more slices into the divider port, the
        dispatcher, the reorder stage and the error manager) are timed only by
        synthesis. The equivalence check of the top runs without the checker's
@@ -76,21 +82,33 @@ Targets and sign-off
        glitches on the reset net are not proved. The reset net was traced
        apart and reaches every clear and set pin through buffers and
        inverters only. The thinnest hold margin at the fast corner is
-       7.93 ps. The decode lane (70,006 cells), the predicate lane (about
-       101,000) and the ramp splitter (45,986) are laid out whole although
+       6.37 ps, against the 20 ps that the repair aims at, and the reset
+       removal margin fell from 73.73 ps to 26.72 ps. The decode lane
+       (66,577 cells), the predicate lane (about 101,000) and the ramp
+       splitter (46,038) are laid out whole although
        they are above 40,000 cells. The crossing divider is laid out as a
        unit top with a one-bit tag, while the splitter gives it a wide one.
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` was not run on this revision, because memory was
-       short while the layouts and simulations ran. Its last run, on the
-       release 1.1 RTL, passed ``basic_job`` and reset from X on the one-lane
-       netlist. It runs the one-lane configuration, because the eight-lane
-       netlist of over a million cells is too slow to build and simulate. The
+     - ``make gate-top`` passed on ``9833f22``, the revision of the
+       whole-top layout, with ``basic_job`` and reset from an unknown state on
+       the one-lane netlist. It runs the one-lane configuration, because the
+       eight-lane netlist of over a million cells is too slow to build and simulate. The
        netlist runs without delays, and the AXI address, length and write data
        fields, whose FIFO storage is not reset, stay unknown after reset until
        their valid is raised.
+   * - CI time
+     - A rehearsal of ``.ci/run`` on a clean clone of ``93a0b5b`` passed in
+       60 min 31 s on eight cores that also ran a whole-top layout, with
+       283 min of processor time, so eight idle cores need at least 35 min
+       against the half hour that CI aims at. The measurements that the
+       requirements set (eight ``throughput`` seeds and the linear, bucket,
+       XOR and corpus runs) take about 141 min of it on the simulator, and
+       the other top-level tests about 56 min. No test was dropped to shorten
+       the run. A CI run of the previous revision, with the corpus of 20,000
+       blocks in one run, took 42 min 53 s and stopped that run at its
+       900 s processor limit.
 
 Verification
 ------------
@@ -196,8 +214,8 @@ Verification
    * - Splitter area
      - The ramp splitter keeps its element queue and cut queue in flops,
        because a RAM macro there would add a read cycle to the zero-latency
-       path. It synthesizes to 45,986 cells per lane, about 370,000 of the
-       whole design's 1,796,777.
+       path. It synthesizes to 46,038 cells per lane, about 370,000 of the
+       whole design's 1,787,228.
    * - Read DMA skip window
      - The read DMA's skip lookup takes the five payloads from a lane's
        oldest undrained one as not yet drained, which holds because a lane

@@ -275,7 +275,7 @@ brought up to their ports in the same round. They now drive the value edges,
 the divider remainder and the skip inputs, which earlier versions left
 unconnected, and also check the value edge valids, the bucket partial valid
 and the memory waits, so the check counts of the last three grew. The run
-times of this round are listed after the checks. The machine was kept fully loaded by other
+times of these runs are listed after the checks. The machine was kept fully loaded by other
 builds and simulations during these runs, so the times are longer than on an
 idle machine. The first layout of ``mcs_pred_lane`` was stopped by the kernel
 in detailed routing when the machine ran out of memory, and the row is from
@@ -898,13 +898,13 @@ pnr-top`` and ``PNR_THREADS=4``. The latest RTL, with the predicate lane's last
 carry-select adders, was run once with ``make PNR_THREADS=4 pnr-top``, which
 passed every step in one pass. The RTL with four lane credits and linear
 segments (``52b7508``) was run the same way on ``71b59de``, beside three unit
-layouts, the whole-design synthesis and the other engineers' simulations, and
+layouts, the whole-design synthesis and other simulations, and
 also passed in one pass. It does not hold the read DMA change of ``37ed1e4``,
 which landed after the run had started, but the unit layout of
 ``mcs_rd_dma`` does.
 
 The last column is from ``9833f22``. It was run with ``make PNR_THREADS=4
-pnr-top`` while the other engineers' runs kept the load average at about 40 on
+pnr-top`` while other runs kept the load average at about 40 on
 8 cores, and it also passed in one pass. Its RTL holds the read DMA change,
 the aggregate lane's job copies without reset (``eb40851``), the decode
 watchdog's restart outside read waits (``3caa434``), the decode lane's element
@@ -1303,7 +1303,7 @@ decode lanes (worst -198.1 ps, ``u_xor.position_q`` to ``u_xor.group_o``),
 ``u_eval.b_parts_q``), 17 in the aggregate lanes (-74.4 ps, the count times
 sum product), 6 in the piece spans (-67.5 ps) and 1 in ``mcs_agg`` (-0.0
 ps). The run took 48 min 43 s with a peak memory of 10.2 GB, while three
-layouts and the other engineers' simulations filled the machine's memory.
+layouts and other simulations filled the machine's memory.
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
@@ -2059,7 +2059,7 @@ test prints how many samples showed it unknown.
 The figures below were measured with ``make JOBS=4 gate-top`` and
 ``GATE_TOP_REVISION`` set to the commit in the column heading. The run on
 ``990cd43`` (release 1.1) shared the machine with the test suite. The runs on
-``14494a9`` and ``9833f22`` shared it with the other engineers' runs, and the
+``14494a9`` and ``9833f22`` shared it with other runs, and the
 load average was about 44 on 8 cores during the first.
 ``9833f22`` is the revision of the whole-top layout (see `Whole top`_).
 
