@@ -1,10 +1,4 @@
-# make credit-compare: the throughput test on seeds 1 to 8 with three and with four blocks per
-# lane (lane credits). Each count is built in a folder of its own under $(BUILD)/credit_compare,
-# the runs go CREDIT_PARALLEL at a time, and each prints its figure and two waits from the
-# lane meter's lines in the test's log: the share of cycles in which the dispatcher holds a
-# candidate that no lane has a credit for ("credit wait"), and the share of lane cycles in
-# which a lane has no block to decode while every one of its credits is held ("every credit
-# held", "not reported" where the harness does not print it).
+# throughput with three and with four blocks per lane
 CREDIT_COUNTS ?= 3 4
 CREDIT_SEEDS ?= 1 2 3 4 5 6 7 8
 CREDIT_PARALLEL ?= 8

@@ -503,7 +503,8 @@ Verification
 The unit testbench (``dv/unit/lane``) drives ``mcs_lane`` through a small
 wrapper from a C++ harness. Expected samples, statuses and offsets come from
 ``mcs::decode_block`` of the reference model. The harness sends at most two
-or three blocks ahead of the last end element, keeps the 128-line credit,
+or three blocks ahead of the last end element, and up to four in the mix
+``four blocks held``, in which the lane's four block slots fill, keeps the 128-line credit,
 fills bytes past the payload with random values, marks read errors from a
 chosen beat to the end of its 32-beat burst, and sends each verdict after the
 block's last beat. It gives every block random bucket fields and checks them
@@ -579,7 +580,7 @@ where it must be low, and checks every ``block_start_o`` number.
        run count only by the changes that follow another change and 20 per
        block
    * - linear rate
-     - six blocks of about 12 KB of linear segments of 1 to 16 samples with
+     - six blocks of about 12 KiB of linear segments of 1 to 16 samples with
        slopes of two varint bytes, 2 % step and 3 % quality changes, no
        backpressure, with the samples expanded by the harness and checked
        against the model. The cycles may exceed the segments only by the

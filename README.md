@@ -99,12 +99,12 @@ These run outside CI. The tools behind each target are listed in
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
 | Line and branch coverage | `make coverage` | 98.1% of lines (1,056 of 1,077) and 99.1% of branches (1,501 of 1,514) (`93a0b5b`) | 90% |
 | Cover points of the test plan | `make test` | 112 of 112 (`93a0b5b`) | all |
-| Formal proofs | `make formal` | 11 jobs, all passed (`93a0b5b`); the splitter is bounded at 14 and 10 cycles and the reorder credits at 20, the other jobs are unbounded proofs | |
+| Formal proofs | `make formal` | 11 jobs, all passed (`93a0b5b`). The splitter is bounded at 14 and 10 cycles and the reorder credits at 20, and the other jobs are unbounded proofs | |
 | Mutants killed | `make mutants` | 47 rows, 45 killed and two waived as equivalent (`93a0b5b`) | 30 |
 | CI on a clean clone | `.ci/run` | 60 min 31 s beside a whole-top layout, with 283 min of processor time, at least 35 min on eight idle cores (`93a0b5b`) | half an hour |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +33 ps, 1,787,228 cells, no failing path between units in the plain report (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
-| Units placed and routed clean | `make pnr` | 22 of 22 unit tops; the decode lane, the splitter and the predicate lane were laid out again after the timing change between them, and the aggregate lane and the error manager after their own changes | all |
+| Units placed and routed clean | `make pnr` | 22 of 22 unit tops. The decode lane, the splitter and the predicate lane were laid out again after the timing change between them, and the aggregate lane and the error manager after their own changes | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist (`9833f22`) | pass |
 
 Open items are listed in the known issues document.
