@@ -58,9 +58,8 @@ module mcs_lane
     logic [OffsetWidth-1:0] offset;
   } end_info_t;
 
-  // Only an end element has a status and offset, and it has no slope, so both share one
-  // field in the queue. The queue's 16 padded entries then stay within the 4,096 bits that
-  // synthesis keeps in flops.
+  // only end elements carry status and offset, and never a slope, so they share a field and
+  // the queue's 16 padded entries stay within the 4,096 bits that synthesis keeps in flops
   typedef struct packed {
     elem_kind_e kind;
     logic [SampleCountWidth-1:0] count;

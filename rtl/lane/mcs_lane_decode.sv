@@ -269,8 +269,7 @@ module mcs_lane_decode
       state.sample.count = '0;
     end
 
-    // a count above 65,535 has faulted, so its upper bits never matter. The product fits
-    // 48 bits, so the rows may wrap.
+    // a count above 65,535 has faulted and the product fits 48 bits, so the rows may wrap
     slope_wide = SlopeProductWidth'(signed'(fields_q.b_delta));
     for (int unsigned bit_index = 0; bit_index < SampleCountWidth; bit_index++) begin
       rows[bit_index] = fields_q.run_count[bit_index] ? slope_wide << bit_index : '0;

@@ -252,7 +252,7 @@ module mcs_ramp_split
   logic out_valid_q;
   split_word_t out_q;
 
-  // edge compares at arrival; valid edges come first and ascend, so both masks are prefixes
+  // edge compares at arrival, valid edges first and ascending so both masks are prefixes
   assign in_first = sample_value(elem_i.value0);
   assign in_last = sample_value(elem_i.value1);
   assign in_falling = elem_i.slope[ValueBits-1];
@@ -265,8 +265,8 @@ module mcs_ramp_split
 
   assign crossed = below_first ^ below_last;
 
-  // The sums of whole elements use carry-select adders. A plain add ripples through all 33
-  // bits, and behind the element skid or the queue read that did not fit the clock.
+  // whole-element sums on carry-select adders, since a 33-bit ripple behind the element skid
+  // or the queue read missed the clock
   mcs_carry_select #(
     .Width  (EdgeBits),
     .Segment(SumSegment)
@@ -278,9 +278,9 @@ module mcs_ramp_split
   assign below_first_count = ones(below_first);
   assign cut_count = ones(crossed);
 
-  // The first edge to divide by is the lowest one above the first sample when rising and the
-  // highest one at or below it when falling. Both are found from the prefix mask without a
-  // count, because a count and its decrement do not fit behind the compares.
+  // first edge to divide by, the lowest above the first sample when rising and the highest at
+  // or below it when falling, taken from the prefix mask since a count and its decrement miss
+  // the clock behind the compares
   for (genvar j = 0; j < Edges; j++) begin : g_first_edge
     if (j == 0) begin : g_low
       assign first_above[j] = !below_first[j];
