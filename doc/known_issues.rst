@@ -129,6 +129,21 @@ Verification
        until the next line arrives, so the reported position can lie up to a
        line before the first missing byte, and a fault still in the check
        pipeline when the timeout comes is reported as ``WATCHDOG``.
+   * - Decode watchdog restart
+     - The wait count restarts in every cycle in which a block is not
+       waiting on an issued read. ``unit-front`` reaches long waits only in a
+       directed case (waits of 59 cycles against a limit of 60, separated by
+       each kind of non-waiting cycle), because its random inputs change
+       every few cycles, so only limits of 1 to 12 time out there. At the top
+       level ``random_four_blocks`` on seed 4 is the test whose healthy long
+       blocks would time out under a summed count.
+   * - Simulation-only assertions
+     - The formal flow drops concurrent assertions from its copies of the
+       sources, so the assertions of the crossing divider (requests, latency,
+       flush), the predicate lane's element gate and the decode lane's range
+       stage run only in simulation. The lint waivers match signals by name
+       within a file, so a waiver also hides later unused bits of the same
+       signal.
    * - Partial ring hold-back
      - No legal commit stream in simulation fills the aggregator's partial
        ring while a bucket record waits, so the path that holds
