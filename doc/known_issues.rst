@@ -18,7 +18,7 @@ Targets and sign-off
      - Reason and effect
    * - Throughput margin
      - ``make test`` measures 10.13 to 10.34 GB/s on the eight seeds of
-       ``throughput`` (``93a0b5b``) against the 10.0 GB/s target, lowest on
+       ``throughput`` (``6e097d9``) against the 10.0 GB/s target, lowest on
        seed 5, a margin of 1.3%. ``make credit-compare`` on the RTL of
        ``37ed1e4`` measured the same figures with four blocks per lane and
        10.03 to 10.15 GB/s with three. A lane has no block to decode while
@@ -32,7 +32,7 @@ Targets and sign-off
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
      - ``make test`` (``bucket_throughput``) measures 9.80 GB/s
-       (``93a0b5b``, 9.49 GB/s at release 1.1) with 1,024 buckets and an edge every three runs, against 10.0 GB/s without
+       (``6e097d9``, 9.49 GB/s at release 1.1) with 1,024 buckets and an edge every three runs, against 10.0 GB/s without
        buckets. The specification sets no target for this case. Each edge
        that falls inside a matching run costs one division on the divider
        that the eight lanes share. The registered divider port adds four
@@ -41,7 +41,7 @@ Targets and sign-off
        of 27.
    * - XOR decode rate
      - ``make test`` (``xor_rate``) measures 8.57 samples per cycle
-       (``93a0b5b``, 8.50 at release 1.1) on an
+       (``6e097d9``, 8.50 at release 1.1) on an
        archive whose codes average 7.5 bits, 40% of them repeat codes. The
        read port bounds the figure at about 31 bits per sample, and each
        group holds its lane for about three cycles beyond its codes, so
@@ -71,7 +71,7 @@ Targets and sign-off
        size at its product value, which meets timing at both corners with
        0 router DRC (585,763 cells) on ``9833f22``, which holds the read DMA's
        command per held block and the splitter timing change. The later
-       decode lane commits (``93a0b5b``, ``fda62ec``) are not in the layout.
+       decode lane commits (``6e097d9``, ``fda62ec``) are not in the layout.
        Their one-lane synthesis gives the same cells, area and slack, and the
        range stage's move was proved equivalent on the RTL, but the two
        netlists were not compared. Paths that exist only
@@ -99,16 +99,16 @@ Targets and sign-off
        fields, whose FIFO storage is not reset, stay unknown after reset until
        their valid is raised.
    * - CI time
-     - A rehearsal of ``.ci/run`` on a clean clone of ``93a0b5b`` passed in
-       60 min 31 s on eight cores that also ran a whole-top layout, with
-       283 min of processor time, so eight idle cores need at least 35 min
-       against the half hour that CI aims at. The measurements that the
-       requirements set (eight ``throughput`` seeds and the linear, bucket,
-       XOR and corpus runs) take about 141 min of it on the simulator, and
-       the other top-level tests about 56 min. No test was dropped to shorten
-       the run. A CI run of the previous revision, with the corpus of 20,000
-       blocks in one run, took 42 min 53 s and stopped that run at its
-       900 s processor limit.
+     - A rehearsal of ``.ci/run`` on a clean clone of ``6e097d9`` passed in
+       34 min 13 s on eight otherwise idle cores, with 259 min of processor
+       time, against the half hour that CI aims at. The measurements that
+       the requirements set (eight ``throughput`` seeds and the linear,
+       bucket, XOR and corpus runs) take about 130 min of it on the
+       simulator, and the other top-level tests about 48 min, so eight cores
+       need at least 32 min. No test was dropped to shorten the run. The CI
+       run of the previous landing, with the corpus of 20,000 blocks in one
+       run, took 42 min 53 s and stopped that run at its 900 s processor
+       limit.
 
 Verification
 ------------

@@ -456,7 +456,7 @@ bits. Each group also holds its lane for about three cycles beyond its codes
 groups or long codes stay below the figure.
 
 The figures below were measured with the make target named in each row, on
-the revision named in its result. The rehearsal of CI on ``93a0b5b`` gave every
+the revision named in its result. The rehearsal of CI on ``6e097d9`` gave every
 figure of ``make test`` there.
 
 .. list-table::
@@ -469,7 +469,7 @@ figure of ``make test`` there.
    * - throughput, eight lanes, four blocks per lane
      - ``make test`` (``throughput``, seeds 1 to 8)
      - 10.13 to 10.34 GB/s, lowest on seed 5; lanes idle with every credit
-       held in 1.02% to 1.64% of lane cycles (``93a0b5b``)
+       held in 1.02% to 1.64% of lane cycles (``6e097d9``)
      - 10.0 GB/s
    * - throughput, eight lanes, three and four blocks per lane
      - ``make credit-compare`` (``throughput``, seeds 1 to 8)
@@ -478,21 +478,21 @@ figure of ``make test`` there.
      - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make test`` (``bucket_throughput``)
-     - 9.80 GB/s (``93a0b5b``), 9.49 GB/s at release 1.1
+     - 9.80 GB/s (``6e097d9``), 9.49 GB/s at release 1.1
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive (``93a0b5b``)
+     - 6.07% of the archive (``6e097d9``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them) (``93a0b5b``)
+       linear segments (227 of 500 integer blocks hold them) (``6e097d9``)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
      - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
-       of 2,303 with linear segments (``93a0b5b``)
+       of 2,303 with linear segments (``6e097d9``)
      - 99%
    * - decode lane rate on runs
      - ``make unit-lane SEED=1`` to ``8``
@@ -501,17 +501,17 @@ figure of ``make test`` there.
    * - XOR decode rate, eight lanes
      - ``make test`` (``xor_rate``)
      - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
-       them repeat codes (``93a0b5b``), 8.50 at release 1.1
+       them repeat codes (``6e097d9``), 8.50 at release 1.1
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make test`` (``linear_throughput``)
      - 11.17 GB/s, 7.64 pieces per cycle, segments of 4.04 bytes, an edge
-       inside one segment in 34 and none with two (``93a0b5b``)
+       inside one segment in 34 and none with two (``6e097d9``)
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
      - ``make test`` (``linear_dense``)
      - 0.87 GB/s, 1.71 pieces per cycle, 0.57 records per cycle
-       (``93a0b5b``)
+       (``6e097d9``)
      - none
 
 Cover points
@@ -638,7 +638,7 @@ counting toward the same source point. It fails below 90% of lines or of
 branches. Points that cannot be reached may be excluded in
 ``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
 The uncovered points are written to ``uncovered.txt`` in the output folder.
-The figures below come from the CI rehearsal on ``93a0b5b``, with the cover
+The figures below come from the CI rehearsal on ``6e097d9``, with the cover
 points of linear segments, four blocks per lane and the lane meter counted.
 Release 1.1 reached 97.9% of lines and 98.7% of branches, and 82 of 82 cover
 points.
@@ -650,13 +650,13 @@ points.
      - Result
      - Target
    * - line coverage
-     - 1,056 of 1,077 points, 98.1% (``93a0b5b``)
+     - 1,058 of 1,079 points, 98.1% (``6e097d9``)
      - 90%
    * - branch coverage
-     - 1,501 of 1,514 points, 99.1% (``93a0b5b``)
+     - 1,498 of 1,514 points, 98.9% (``6e097d9``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 112 of 112 (``93a0b5b``)
+     - 112 of 112 (``6e097d9``)
      - all
 
 Formal proofs
@@ -667,12 +667,11 @@ through ``mcs_cfg_t`` and module parameters without changes to the logic.
 Each property also runs in simulation as a concurrent assertion in the RTL,
 or for the ramp splitter's piece values and edges in its unit testbench. The
 jobs run side by side. The times in the table are wall-clock seconds of
-earlier runs, noted under the table. In a CI rehearsal on ``93a0b5b`` every
-job passed with all stages and a whole-top layout running beside it, at a
-load of 40 to 60 on eight cores. ``make formal`` then took 1,846 s of wall
-time and 16 min of processor time, and the longest tasks were ``values``
-(about 1,850 s), ``reorder_bmc`` (about 1,590 s) and ``bucket_prove`` (about
-980 s).
+earlier runs, noted under the table. In a CI rehearsal on ``6e097d9`` every
+job passed with all stages running beside it on eight cores. ``make formal``
+then took 882 s of wall time and 14 min of processor time, and the longest
+tasks were ``values`` (881 s), ``reorder_bmc`` (724 s) and ``bucket_prove``
+(477 s).
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +830,7 @@ splitter, the crossing divider and the aggregate lane, and committed before
 they were run. All eight were killed, by ``unit-lane``, ``unit-ramp_split``
 and ``unit-agg_lane``. The table holds 47 rows. Two
 survivors are waived as equivalent: M25 by argument, and M07 by the
-``flush`` proof of ``make formal``. In a CI rehearsal on ``93a0b5b``
+``flush`` proof of ``make formal``. In a CI rehearsal on ``6e097d9``
 ``make mutants`` ran all 47 rows: 45 were killed and the two waived ones
 survived.
 
@@ -840,7 +839,7 @@ compiler cache, which then holds the harness and model objects. Every mutated
 copy builds against the same cache, whose paths are taken relative to the
 mutants' folder, so only the simulator's own part of the model is rebuilt,
 about 10 s of processor time for the eight-lane harness instead of about
-95 s. In the rehearsal the stage took 15 min of processor time.
+95 s. In the rehearsal the stage took 13 min of processor time.
 
 Continuous integration
 ----------------------
@@ -855,14 +854,14 @@ same results. Each stage prints its wall time and the processor time of its
 runs when it ends, and ``make test`` also lists the processor time of every
 top-level run (``processor_time.txt`` in its output folder).
 
-A rehearsal of ``.ci/run`` on a clean clone of ``93a0b5b`` passed in 60 min
-31 s, on eight cores that also ran a whole-top layout on four threads. The
-stages used 283 min of processor time: 207 in ``make test`` (197 of them in
-the top-level runs, about 141 in the measurements), 45 in ``make coverage``,
-16 in ``make formal`` and 15 in ``make mutants``. Eight idle cores therefore
-need at least 35 min, against the half hour that CI aims at. The eight
-``throughput`` seeds alone take about 90 min of processor time, because the
-simulator runs the eight-lane design at about 500 cycles per second.
+A rehearsal of ``.ci/run`` on a clean clone of ``6e097d9`` passed in 34 min
+13 s on eight otherwise idle cores, against the half hour that CI aims at and
+42 min 53 s for the previous landing. The stages used 259 min of processor
+time: 186 in ``make test`` (177 of them in the top-level runs, about 130 in
+the measurements), 45 in ``make coverage``, 14 in ``make formal`` and 13 in
+``make mutants``, so eight cores need at least 32 min. The eight
+``throughput`` seeds alone take about 72 min of processor time, because the
+simulator runs the eight-lane design at about 540 cycles per second.
 
 The stages share the cores by priority. ``make test`` starts its builds
 together, the eight-lane top-level harness at normal priority and the
@@ -871,8 +870,8 @@ self-test at low priority (nice 10). When the eight-lane build is done, every
 entry of ``TOP_TESTS_MEASURE`` and every eight-lane test that a measurement
 repeats on another seed or size start together at normal priority, because
 they are the longest runs. The corpus of 20,000 blocks runs as four corpora of
-5,000 for the same reason, so that no single run needs more than about 300 s
-of processor time. The other top-level tests and the unit tests run
+5,000 for the same reason, each needing 320 to 410 s of processor time
+instead of about 1,400 s for the whole corpus. The other top-level tests and the unit tests run
 at low priority, one per core. ``make coverage`` and ``make mutants`` run at
 low priority as well, so beside ``make test`` they take only the cores that
 the measurements leave, except the coverage build of the top level, which

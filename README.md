@@ -86,22 +86,22 @@ These run outside CI. The tools behind each target are listed in
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 (`93a0b5b`) | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 (`6e097d9`) | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 1.02% to 1.64% (`93a0b5b`) | none |
-| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`93a0b5b`) | 10.0 GB/s |
-| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`93a0b5b`) | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.80 GB/s (`93a0b5b`), 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.57 samples per cycle (`93a0b5b`), 8.50 at release 1.1 | 7.0 |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`93a0b5b`) | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`93a0b5b`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`93a0b5b`) | 99% |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 1.02% to 1.64% (`6e097d9`) | none |
+| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`6e097d9`) | 10.0 GB/s |
+| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`6e097d9`) | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.80 GB/s (`6e097d9`), 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.57 samples per cycle (`6e097d9`), 8.50 at release 1.1 | 7.0 |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`6e097d9`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`6e097d9`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`6e097d9`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.1% of lines (1,056 of 1,077) and 99.1% of branches (1,501 of 1,514) (`93a0b5b`) | 90% |
-| Cover points of the test plan | `make test` | 112 of 112 (`93a0b5b`) | all |
-| Formal proofs | `make formal` | 11 jobs, all passed (`93a0b5b`). The splitter is bounded at 14 and 10 cycles and the reorder credits at 20, and the other jobs are unbounded proofs | |
-| Mutants killed | `make mutants` | 47 rows, 45 killed and two waived as equivalent (`93a0b5b`) | 30 |
-| CI on a clean clone | `.ci/run` | 60 min 31 s beside a whole-top layout, with 283 min of processor time, at least 35 min on eight idle cores (`93a0b5b`) | half an hour |
+| Line and branch coverage | `make coverage` | 98.1% of lines (1,058 of 1,079) and 98.9% of branches (1,498 of 1,514) (`6e097d9`) | 90% |
+| Cover points of the test plan | `make test` | 112 of 112 (`6e097d9`) | all |
+| Formal proofs | `make formal` | 11 jobs, all passed (`6e097d9`). The splitter is bounded at 14 and 10 cycles and the reorder credits at 20, and the other jobs are unbounded proofs | |
+| Mutants killed | `make mutants` | 47 rows, 45 killed and two waived as equivalent (`6e097d9`) | 30 |
+| CI on a clean clone | `.ci/run` | 34 min 13 s on eight cores with 259 min of processor time (`6e097d9`), 42 min 53 s for the previous landing | half an hour |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +33 ps, 1,787,228 cells, no failing path between units in the plain report (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
 | Units placed and routed clean | `make pnr` | 22 of 22 unit tops. The decode lane, the splitter and the predicate lane were laid out again after the timing change between them, and the aggregate lane and the error manager after their own changes | all |
