@@ -72,6 +72,8 @@ package mcs_pkg;
   localparam int unsigned QlogEntryBytes = 16;
   localparam int unsigned AggregateBytes = 64;
   localparam int unsigned BucketBytes = 32;
+  localparam int unsigned JoinWindowBytes = 16;
+  localparam int unsigned JoinWindowIndexWidth = 32;
 
   localparam logic [31:0] BlockMagic = 32'h4253_434d;
   localparam logic [7:0] DescriptorVersion = 8'd1;
@@ -217,6 +219,7 @@ package mcs_pkg;
     StatusHeaderReadError = 8'h20,
     StatusHeaderChanged = 8'h21,
     StatusPayloadReadError = 8'h28,
+    StatusJoinWindows = 8'h29,
     StatusUnknownSegment = 8'h30,
     StatusTruncated = 8'h31,
     StatusBadVarint = 8'h32,
@@ -241,7 +244,9 @@ package mcs_pkg;
     JobAborted = 8'h03,
     JobPolicyAborted = 8'h04,
     JobWriteError = 8'h05,
-    JobReadError = 8'h06
+    JobReadError = 8'h06,
+    JobJoinOverflow = 8'h07,
+    JobWindowReadError = 8'h08
   } job_code_e;
 
   // payload segment tags
@@ -296,7 +301,22 @@ package mcs_pkg;
     logic [3:0] product_count;
     term_t [MaxTerms-1:0] terms;
     product_t [MaxProducts-1:0] products;
+    logic join_job;
+    logic join_phase_b;
+    logic abort_at_start;
+    logic [AddrWidth-1:0] join_base;
+    logic [AddrWidth-1:0] join_size;
+    logic [TimeWidth-1:0] asof_limit;
+    logic [JoinWindowIndexWidth-1:0] window_total;
   } job_t;
+
+  // as-of join window, end exclusive
+  typedef struct packed {
+    logic [TimeWidth-1:0] end_time;
+    logic [TimeWidth-1:0] start_time;
+  } window_t;
+
+  localparam int unsigned JoinWindowsPerBeat = BeatBytes / JoinWindowBytes;
 
   // register settings seen by the units
   typedef struct packed {
@@ -407,7 +427,22 @@ package mcs_pkg;
     logic filler;
     logic first;
     logic last;
+    logic window;
   } drain_beat_t;
+
+  // window reads of one block, from the dispatcher to the read dma
+  typedef struct packed {
+    logic [AddrWidth-1:0] addr;
+    logic [JoinWindowIndexWidth-1:0] count;
+  } window_cmd_t;
+
+  // window beat into a lane; valid marks the windows of the beat that belong to the block
+  typedef struct packed {
+    logic [DataWidth-1:0] data;
+    logic [JoinWindowsPerBeat-1:0] valid;
+    logic read_error;
+    logic last;
+  } window_beat_t;
 
   typedef struct packed {
     logic [DataWidth-1:0] data;
@@ -439,9 +474,12 @@ package mcs_pkg;
     logic [CrcWidth-1:0] block_crc;
     logic [CrcWidth-1:0] header_state;
     logic next_valid;
+    logic next_trusted;
     logic [TimeWidth-1:0] next_base;
     logic [BucketCountWidth-1:0] bucket_pos;
     logic [BucketEdgeWidth-1:0] bucket_edge;
+    logic [JoinWindowIndexWidth-1:0] first_window;
+    logic [JoinWindowIndexWidth-1:0] window_count;
   } block_t;
 
   typedef struct packed {
@@ -478,6 +516,7 @@ package mcs_pkg;
     logic [PayloadLengthWidth-1:0] offset;
     logic [BucketCountWidth-1:0] bucket_pos;
     logic [BucketEdgeWidth-1:0] bucket_edge;
+    logic [1:0] in_window;
   } elem_t;
 
   // predicate output, one run or linear piece or up to two samples; a linear piece holds its

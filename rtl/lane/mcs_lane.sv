@@ -564,6 +564,7 @@ module mcs_lane
     elem_o.quality = elem_head_q.quality;
     elem_o.bucket_pos = bucket_head.pos;
     elem_o.bucket_edge = bucket_head.bucket_edge;
+    elem_o.in_window = '1;
     if (elem_head_q.kind == ElemEnd) begin
       elem_o.slope  = '0;
       elem_o.status = elem_end_info.status;
@@ -588,7 +589,7 @@ module mcs_lane
 
   assign unused_fields = ^{job_i, block.index, block.status, block.seq, block.payload_addr,
                            block.block_crc, block.header_state, elem_push_data.bucket_pos,
-                           elem_push_data.bucket_edge};
+                           elem_push_data.bucket_edge, elem_push_data.in_window};
 
   // handshakes and queue invariants
   elem_stable :

@@ -607,7 +607,8 @@ module mcs_lane_decode
 
   assign unused_fields = ^{block_i.index, block_i.status, block_i.seq, block_i.payload_addr,
                            block_i.block_crc, block_i.header_state, block_i.bucket_pos,
-                           block_i.bucket_edge, block_i.payload_length, ordered_q.slots.a_kind};
+                           block_i.bucket_edge, block_i.payload_length, ordered_q.slots.a_kind,
+                           block_i.next_trusted, block_i.first_window, block_i.window_count};
 
   assign outcome_valid_o = outcome_q;
   assign outcome_status_o = outcome_status_q;

@@ -594,7 +594,8 @@ module mcs_rd_reasm
       read_error: out_read_error_q,
       filler: out_filler_q,
       first: out_first_q,
-      last: out_last_q
+      last: out_last_q,
+      window: 1'b0
     };
 
   // payload framing on the drain, for the checks only

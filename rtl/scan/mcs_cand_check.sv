@@ -221,9 +221,14 @@ module mcs_cand_check
         block_crc: release_header_q.block_crc,
         header_state: release_state_q,
         next_valid: release_next_usable_q && (release_next_base_q > release_header_q.base_time),
+        next_trusted:
+        release_next_usable_q
+        || (BlockCountWidth'(release_index_q) + 1'b1 == job_i.block_count),
         next_base: release_next_base_q,
         bucket_pos: '0,
-        bucket_edge: '0
+        bucket_edge: '0,
+        first_window: '0,
+        window_count: '0
       };
     end
   end

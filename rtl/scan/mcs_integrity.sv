@@ -46,7 +46,8 @@ module mcs_integrity
   logic [ByteCountWidth-1:0] beat_bytes;
 
   assign flush = job_start_i || abort_i;
-  assign drain_take = drain_valid_i && !abort_i;
+  // window beats go to the lanes' window queues and carry no payload
+  assign drain_take = drain_valid_i && !drain_i.window && !abort_i;
   assign drain_lane = drain_i.lane;
 
   // block info per lane, in dispatch order
