@@ -29,7 +29,8 @@ module fv_bucket
     terms: 8,
     products: 8,
     max_buckets: Buckets,
-    lane_blocks: 4
+    lane_blocks: 4,
+    window_fifo_lines: 16
   };
   // three cycles through the drain, and one for each of up to seven entries ahead
   localparam int unsigned ArrivalBound = Buckets + 2;

@@ -28,7 +28,8 @@ module fv_dispatch
     terms: 8,
     products: 8,
     max_buckets: 1024,
-    lane_blocks: 4
+    lane_blocks: 4,
+    window_fifo_lines: 16
   };
   // candidates are numbered modulo 8, more than can be between the ports and the queue output
   localparam int unsigned CountWidth = 3;

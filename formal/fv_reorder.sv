@@ -29,7 +29,8 @@ module fv_reorder
     terms: 8,
     products: 8,
     max_buckets: 1024,
-    lane_blocks: 4
+    lane_blocks: 4,
+    window_fifo_lines: 16
   };
   // fetch and start, three records, the block end and the commit end
   localparam int unsigned CommitBound = QueueDepth + 2;

@@ -13,6 +13,7 @@ package mcs_pkg;
     int unsigned products;
     int unsigned max_buckets;
     int unsigned lane_blocks;
+    int unsigned window_fifo_lines;
   } mcs_cfg_t;
 
   localparam mcs_cfg_t DefaultCfg = '{
@@ -26,7 +27,8 @@ package mcs_pkg;
     terms: 8,
     products: 8,
     max_buckets: 1024,
-    lane_blocks: 4
+    lane_blocks: 4,
+    window_fifo_lines: 16
   };
 
   // fixed widths
@@ -398,10 +400,11 @@ package mcs_pkg;
   endfunction
 
   // read dma
-  localparam int unsigned ReadClients = 3;
+  localparam int unsigned ReadClients = 4;
   localparam int unsigned ReadClientDescriptor = 0;
   localparam int unsigned ReadClientDirectory = 1;
   localparam int unsigned ReadClientCandidate = 2;
+  localparam int unsigned ReadClientWindowList = 3;
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
@@ -629,12 +632,13 @@ package mcs_pkg;
   } status_event_t;
 
   // write dma
-  localparam int unsigned WriteClients = 5;
+  localparam int unsigned WriteClients = 6;
   localparam int unsigned WriteClientResult = 0;
   localparam int unsigned WriteClientStatus = 1;
   localparam int unsigned WriteClientQlog = 2;
   localparam int unsigned WriteClientAggregate = 3;
   localparam int unsigned WriteClientCompletion = 4;
+  localparam int unsigned WriteClientWindow = 5;
 
   typedef struct packed {
     logic [AddrWidth-1:0] addr;

@@ -176,6 +176,12 @@ module mcs_top
       header_bytes: header_bytes
     };
 
+  // join clients, not yet connected
+  assign rd_cmd_valid[ReadClientWindowList] = 1'b0;
+  assign rd_cmd[ReadClientWindowList] = '0;
+  assign wr_valid[WriteClientWindow] = 1'b0;
+  assign wr_cmd[WriteClientWindow] = '0;
+
   // reset
   mcs_rst_sync u_rst_sync (
     .clk_i (clk_i),

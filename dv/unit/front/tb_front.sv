@@ -129,7 +129,8 @@ module tb_front
     terms: DefaultCfg.terms,
     products: DefaultCfg.products,
     max_buckets: DefaultCfg.max_buckets,
-    lane_blocks: DefaultCfg.lane_blocks
+    lane_blocks: DefaultCfg.lane_blocks,
+    window_fifo_lines: DefaultCfg.window_fifo_lines
   };
 
   axil_req_t axil_req;
