@@ -7,7 +7,9 @@ doorbell. For each job the engine reads the block directory, prunes blocks with
 their zone maps, fetches and checks the remaining payloads, decodes them, and
 writes match intervals, one status byte per block, an aggregate area and a
 completion entry back to memory. A damaged block is reported and skipped. It
-contributes nothing to the results.
+contributes nothing to the results. A join job first evaluates a second tag
+and then keeps only the samples of its own tag at which the second tag, as last
+recorded, also matched (`As-of join`_).
 
 All multi-byte fields in memory are little-endian. Offsets are in bytes.
 Timestamps are unsigned 64-bit nanosecond counts.
@@ -343,7 +345,7 @@ A descriptor is 256 bytes at a 256-byte aligned address.
      - 1
      - flags: bit 0 value type (0 binary32, 1 signed 32-bit integer), bit 1 NaN
        policy (0 a NaN fails every value term, 1 NaNs are ordered by their key),
-       bit 2 error policy (0 skip, 1 abort), bits 7:3 zero
+       bit 2 error policy (0 skip, 1 abort), bit 3 join, bits 7:4 zero
    * - 0x03
      - 1
      - version, must be 1
@@ -385,7 +387,8 @@ A descriptor is 256 bytes at a 256-byte aligned address.
      - aggregate area address, 32-byte aligned
    * - 0x48
      - 8
-     - reserved, zero
+     - B descriptor address of a join job, 256-byte aligned, otherwise
+       reserved, zero
    * - 0x50
      - 16
      - products 0 to 7, two bytes each: byte 0 term use mask, byte 1 negate mask
@@ -410,12 +413,15 @@ A descriptor is invalid, and the job completes at once with
 - the directory address is not 64-byte aligned, or the directory
   (``64 * block count`` bytes) is not inside the window;
 - the aggregate area address is not 32-byte aligned, or the area
-  (``64 + 32 * bucket count`` bytes) passes 2^64.
+  (``64 + 32 * bucket count`` bytes) passes 2^64;
+- the join flag is set and the B descriptor address is zero or not 256-byte
+  aligned, or the B descriptor is invalid (see `B descriptor`_).
 
 A job whose descriptor passes, but that starts while ``RR_SIZE`` is below
 32,769, completes at once with ``CONFIG_ERROR`` and writes no block status.
 A descriptor read that returns a read error completes the job with
-``READ_ERROR`` and writes no block status.
+``READ_ERROR`` and writes no block status. Both rules apply to the B
+descriptor of a join job as well.
 
 Predicate
 ---------
@@ -812,7 +818,7 @@ Block status
 ------------
 
 Every block of a job that passed descriptor validation ends with exactly one
-status, written once as one byte at ``status address + block index``. The
+status (in a join job, every block of both tags), written once as one byte at ``status address + block index``. The
 status array is written with byte strobes, so neighbouring bytes are never
 disturbed.
 
@@ -867,6 +873,9 @@ disturbed.
    * - 0x28
      - ``PAYLOAD_READ_ERROR``
      - payload fetch
+   * - 0x29
+     - ``JOIN_WINDOWS``
+     - window check in the A phase of a join job, see `Window checks`_
    * - 0x30
      - ``UNKNOWN_SEGMENT``
      - decoder
@@ -1098,7 +1107,7 @@ Quarantine log
      - status code
    * - 0x03
      - 1
-     - zero
+     - bit 0 set for a block of tag B in a join job, bits 7:1 zero
    * - 0x04
      - 4
      - block index
@@ -1134,7 +1143,8 @@ Completion entry
    * - 0x03
      - 1
      - bit 0 phase, 1 on the first pass through the ring and inverted on each
-       wrap
+       wrap, bit 1 join, a copy of the job descriptor's join flag (zero when
+       the job descriptor read failed), bits 7:2 zero
    * - 0x04
      - 2
      - submission ring index
@@ -1172,8 +1182,11 @@ Completion entry
      - 8
      - directory and candidate-pass header bytes read
    * - 0x38
-     - 8
-     - zero
+     - 4
+     - windows written, zero in a job without the join flag
+   * - 0x3C
+     - 4
+     - blocks of tag B flagged, zero in a job without the join flag
 
 .. list-table::
    :header-rows: 1
@@ -1194,6 +1207,10 @@ Completion entry
      - ``WRITE_ERROR``
    * - 0x06
      - ``READ_ERROR``, on the descriptor
+   * - 0x07
+     - ``JOIN_OVERFLOW``, the window list did not fit in the join area
+   * - 0x08
+     - ``WINDOW_READ_ERROR``, a read error on the window list
 
 The completion entry is written after every other write of the job has its B
 response, and ``CQ_TAIL`` advances after the entry's own B response. When the
@@ -1203,7 +1220,7 @@ Jobs run one at a time in submission order.
 A write error on any job write ends the job as an abort would, with code
 ``WRITE_ERROR``. Otherwise a job in which a block was flagged under the
 abort policy completes with ``POLICY_ABORTED``, even when a host abort arrived
-as well. A write error on a completion entry sets
+as well. The join codes come next, as given in `Join completion`_. A write error on a completion entry sets
 ``CQ_WRITE_ERROR`` and halts the engine until reset, and neither ``CQ_TAIL``,
 ``JOBS_DONE`` nor ``COMPLETION`` advances for that entry. A job that ends
 with ``READ_ERROR`` reports zero in every field that the failed descriptor
@@ -1215,3 +1232,301 @@ trust the job's results. A read outstanding
 for more than ``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts the engine
 until reset, because AXI gives a master no way to cancel a read. The running
 job then never completes.
+
+As-of join
+----------
+
+A join job answers when its own tag, A, met its predicate while a second tag,
+B, as last recorded, met a predicate of its own (for example a discharge
+temperature above its limit while the load was below half). The job sets the
+join flag and points at a B descriptor. It runs in two phases through the same
+pipeline. The B phase evaluates tag B and writes the times at which B's
+predicate held as a list of windows into a join area in host memory. The A
+phase then evaluates tag A and keeps only the samples that lie inside a
+window. The join is decided per A sample, so every aggregate stays exact.
+
+In this section a window is a time interval of that list, not the memory
+window of a descriptor.
+
+B descriptor
+~~~~~~~~~~~~
+
+The B descriptor is 256 bytes at a 256-byte aligned address. A field that
+it shares with the job descriptor has the same meaning and the same rules,
+applied to tag B.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 2
+     - zero
+   * - 0x02
+     - 1
+     - flags: bit 0 value type (0 binary32, 1 signed 32-bit integer), bit 1 NaN
+       policy, bits 7:2 zero
+   * - 0x03
+     - 1
+     - version, must be 1
+   * - 0x04
+     - 4
+     - tag ID of B
+   * - 0x08
+     - 8
+     - window base of B, 32-byte aligned
+   * - 0x10
+     - 8
+     - window size of B in bytes
+   * - 0x18
+     - 8
+     - directory address of B, 64-byte aligned
+   * - 0x20
+     - 4
+     - block count of B, 1 to 65,536
+   * - 0x24
+     - 2
+     - zero
+   * - 0x26
+     - 1
+     - term count of B, 0 to 8
+   * - 0x27
+     - 1
+     - product count of B, 1 to 8
+   * - 0x28
+     - 8
+     - join area base, 32-byte aligned
+   * - 0x30
+     - 8
+     - join area size in bytes
+   * - 0x38
+     - 8
+     - status array address of B
+   * - 0x40
+     - 8
+     - as-of limit in nanoseconds, all ones for none
+   * - 0x48
+     - 8
+     - zero
+   * - 0x50
+     - 16
+     - products of B, as in the job descriptor
+   * - 0x60
+     - 160
+     - terms of B, as in the job descriptor
+
+The B descriptor is invalid when one of its fields breaks a rule that the
+job descriptor's list gives for the same field, or when any of these holds:
+
+- bytes 0x00, 0x01, 0x24, 0x25 or 0x48 to 0x4F are not zero, or a flag bit
+  from 2 to 7 is set;
+- the join area base is not 32-byte aligned, the size is zero or not a
+  multiple of 16, or base plus size is above 2^64.
+
+The engine reads and validates the job descriptor, then reads the B
+descriptor as one 8-beat read and validates it, before it reads anything
+else. When the job descriptor fails, or its B descriptor address is zero or
+not 256-byte aligned, the B descriptor is not read. A failed validation of
+either descriptor completes the job with ``DESCRIPTOR_ERROR``, a read error on
+the B descriptor completes it with ``READ_ERROR``, and neither writes a block
+status for either tag. Such a completion entry carries the job ID and block
+count of the job descriptor and zero in every count. The ``RR_SIZE`` check
+follows both validations.
+
+The error policy of the job descriptor applies in both phases. The result
+ring, the buckets and the aggregate area belong to tag A alone.
+
+As-of value
+~~~~~~~~~~~
+
+B's as-of value at time ``t`` is the value of B's latest sample at or before
+``t``, taken only from a block that ends ``OK``. A sample holds from its
+timestamp for one step. The samples of a block follow each other without
+gaps, so only the last sample of a block needs a rule of its own. The last
+sample of block ``k`` holds from its timestamp ``t`` until the earlier of:
+
+- ``t + step + limit``, held at 2^64 - 1, where ``limit`` is the as-of limit;
+- the base timestamp of block ``k + 1``, when that base is trusted.
+
+The base of block ``k + 1`` is trusted when block ``k + 1`` passed every
+directory-pass check and its entry, re-read with block ``k`` in the candidate
+pass, returned no read error and matched its header CRC. A trusted base then
+lies above every sample of block ``k``, but it may come before ``t + step``,
+and it still ends the hold there, because block ``k + 1``'s first sample is
+B's latest from that base on. When block ``k`` is the last block, there is no
+such base and the limit alone applies. When block ``k + 1`` exists but its
+base is not trusted, the last sample holds only until ``t + step``, with no
+limit added. A limit of all ones means no limit, which the saturation gives
+without a special case.
+
+Where no sample holds, B is absent and B's predicate is false. This is the
+case before B's first sample, inside the span of a B block that did not end
+``OK`` (pruned blocks included), and past the hold of a block's last sample.
+
+For example, when block 7's last sample lies at 995 with step 10 and matches,
+and block 8 has a trusted base of 1000 and a first sample that fails, the
+window ends at 1000 whatever the limit.
+
+Windows
+~~~~~~~
+
+The B phase forms B's intervals as any job does (see `Intervals`_). An
+interval that ends at the last sample of its block takes the end of that
+sample's hold instead. The join rule for blocks ``k`` and ``k + 1`` is then
+applied to these ends, so an interval that ends at the last sample of block
+``k`` joins one that starts at the first sample of block ``k + 1`` when both
+blocks end ``OK`` and the hold reaches that sample. Every interval after joining is one window, which starts at
+its first sample's timestamp and ends, exclusive, where the interval ends. A
+window end is at most 2^64 - 1.
+
+Time steps back only across a block flagged ``ORDER``, and only a block
+whose next base is not trusted can reach into a later block's span.
+Only in these two cases can a window start before the end of the window
+written before it. The engine then moves the window's start to that end, and
+drops the window when nothing remains. The list is therefore sorted by time,
+its windows never overlap and none is empty. Outside these two cases no two
+windows abut either, because abutting intervals join.
+
+A window is one 16-byte record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - start time
+   * - 0x08
+     - 8
+     - end time, exclusive
+
+The list is a linear array from the join area base, window ``i`` at
+``join base + 16 * i``, so the area holds at most ``size / 16`` windows.
+Window writes use byte strobes and never leave the join area. During the B
+phase the engine may write any part of the area, so the bytes after the final
+list are undefined when the job ends. The join area must not overlap any
+other structure that the job reads or writes.
+
+When the windows of the B blocks that ended ``OK`` need more than
+``size / 16`` records, the job completes with ``JOIN_OVERFLOW`` and the A
+phase never runs. A window that does not fit is not written, and the windows
+of a block that ends flagged or ``ABORTED`` never count toward an overflow.
+The engine finds the overflow when the B block whose windows first pass the
+area's end commits with ``OK``, or at the end of the B phase when the last
+window passes it. It then ends the B phase as an abort would, and the list
+holds ``size / 16`` windows. The engine never waits for join area space,
+because nothing frees it.
+
+Phases
+~~~~~~
+
+The B phase is an ordinary job on tag B under the B descriptor. It runs B's
+directory pass, candidate pass and decoding, writes a status byte for every B
+block into B's status array and a quarantine entry for every flagged B block,
+with bit 0 of byte 0x03 set. It writes the window list in place of result
+records and contributes nothing to the aggregates or buckets.
+
+The A phase starts once every B block has its status and every window write
+has its B response, so the list in memory is complete. Status bytes and
+quarantine entries of tag B may still be in flight, and the order of the
+status and quarantine writes of the two tags is free. The A phase is an
+ordinary job on tag A under the job descriptor, except in these points:
+
+- A candidate that passed the candidate pass but whose decoding span holds no
+  part of any window gets ``PRUNED``, and its payload is not read. Its decoding
+  span runs from its base timestamp to just before its next bound for
+  decoding (see `Candidate pass`_), or to 2^64 - 1 when it has none. A candidate that failed
+  the candidate pass keeps that status. An empty list prunes every candidate.
+- A sample matches when A's predicate holds for it and some window holds its
+  timestamp (``start <= t < end``). Intervals, aggregates and buckets are
+  formed over these samples as in any job. A matching sample keeps its whole
+  step in its interval and in the time in range, even where the step passes
+  the end of the window that holds it, and matching samples that follow each
+  other join across a gap between windows.
+- A block's windows are checked as it is decoded (see `Window checks`_).
+
+For example, an integer block whose linear segment has the values 10 to 50
+at timestamps 100 to 104 with step 1, a value term [0, 100] and a single
+window [102, 200) has the matching samples 30, 40 and 50. They give one
+interval from 102 to 105, a matching sample count of 3 and a sum of 120.
+
+The aggregate area, the buckets and the completion entry follow the A phase
+as in any job. When the A phase never runs, every A block gets ``ABORTED``,
+no result record is written, and the aggregate area and buckets are written
+as for a job without a match. The completion entry is written once every
+write of both phases has its B response.
+
+Window checks
+~~~~~~~~~~~~~
+
+The windows of an A block are those from the first that ends after its base
+timestamp up to the last that starts before its next bound for decoding, or
+to the end of the list when it has none. Each decoded A block reads its own
+windows again, and gets ``JOIN_WINDOWS`` at offset 0 when any of these holds:
+
+- a window ends at or before its start;
+- a window starts before the end of the block's window before it;
+- a beat that holds one of the block's windows returns a read error.
+
+Every window of the block is checked, including those that follow its last
+sample or a fault. ``JOIN_WINDOWS`` takes the place of any status that the
+payload gives, ``CRC_MISMATCH`` included. A cycle in which the decoding block
+waits for an issued read of its windows is a wait cycle of the decode
+watchdog (see `Decode watchdog`_), and a timeout keeps ``JOIN_WINDOWS`` only
+when it was found first, as for any fault. A list that the engine wrote
+itself always passes, so the check finds memory faults and host writes into
+the join area.
+
+Window list read errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In the A phase the engine reads the whole list once, in order, to find each
+candidate's windows. A window that lies in a beat that returned a read error
+is bad. A candidate is settled by the windows below the first bad window when
+it failed the candidate pass, or when it has a next bound for decoding and one
+of those windows starts at or after that bound. The candidates before the
+first unsettled candidate in block order are processed as usual. Once they
+all have their status, the A phase ends as an abort would, the unsettled
+candidate and every block without a status get ``ABORTED``, and the job
+completes with ``WINDOW_READ_ERROR``. Where the job stops therefore depends
+on the data alone.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+The query phase of a join job runs from the end of both validations until
+the last A block has its status, and a host abort that names the job's
+submission ring index applies anywhere in it. In the B phase it ends the B
+phase as described in `Abort`_, and the A phase never runs. Between the
+phases (every B block has its status, the A phase has not started) it
+keeps the A phase from running. In the A phase it acts as in any job. A
+policy abort, a write error or a join overflow in the B phase ends the job
+in the same way. A write error on a window write is always known before the
+A phase starts, because the A phase waits for every window's B response.
+
+A reset in either phase discards the join job like any other. Both status
+arrays, the quarantine log, the join area and the result ring may then hold
+any part of what the job had written.
+
+Join completion
+~~~~~~~~~~~~~~~
+
+The block counts of the completion entry (0x08 to 0x18) and the result
+record counts are those of tag A. The quarantine entry count covers both
+tags, and so do the payload and header byte counts, which exclude every read
+of the window list and the B descriptor. Windows written (0x38) is the length
+of the list in the join area when the job ends, zero when the B phase did not
+start. Blocks of tag B flagged (0x3C) counts B blocks that ended with a
+status from 0x10 up.
+
+``WRITE_ERROR`` and ``POLICY_ABORTED`` are given first as for any job, and a
+block flagged under the abort policy counts in either tag. Otherwise the job
+completes with ``JOIN_OVERFLOW`` when an overflow was found, and with
+``WINDOW_READ_ERROR`` when the A phase stopped at a bad window, even when a
+host abort arrived later. A host abort that takes effect first completes the
+job with ``ABORTED``. It ends the head block with ``ABORTED``, so that block's
+windows never count toward an overflow.
