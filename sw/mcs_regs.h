@@ -103,6 +103,7 @@
 #define MCS_DESC_BUCKET_WIDTH 0x30u
 #define MCS_DESC_STATUS_ADDR 0x38u
 #define MCS_DESC_AGGREGATE_ADDR 0x40u
+#define MCS_DESC_JOIN_DESC 0x48u
 #define MCS_DESC_PRODUCTS 0x50u
 #define MCS_DESC_TERMS 0x60u
 
@@ -110,6 +111,7 @@
 #define MCS_FLAG_VALUE_INT (1u << 0)
 #define MCS_FLAG_NAN_ORDERED (1u << 1)
 #define MCS_FLAG_ABORT_ON_ERROR (1u << 2)
+#define MCS_FLAG_JOIN (1u << 3)
 
 #define MCS_MAX_BLOCKS 65536u
 #define MCS_MAX_BUCKETS 1024u
@@ -119,6 +121,29 @@
 #define MCS_TERM_VALUE 0u
 #define MCS_TERM_TIME 1u
 #define MCS_TERM_QUALITY 2u
+
+/* join B descriptor */
+#define MCS_JDESC_FLAGS 0x02u
+#define MCS_JDESC_VERSION 0x03u
+#define MCS_JDESC_TAG 0x04u
+#define MCS_JDESC_WINDOW_BASE 0x08u
+#define MCS_JDESC_WINDOW_SIZE 0x10u
+#define MCS_JDESC_DIRECTORY 0x18u
+#define MCS_JDESC_BLOCK_COUNT 0x20u
+#define MCS_JDESC_TERM_COUNT 0x26u
+#define MCS_JDESC_PRODUCT_COUNT 0x27u
+#define MCS_JDESC_JOIN_BASE 0x28u
+#define MCS_JDESC_JOIN_SIZE 0x30u
+#define MCS_JDESC_STATUS_ADDR 0x38u
+#define MCS_JDESC_ASOF_LIMIT 0x40u
+#define MCS_JDESC_PRODUCTS 0x50u
+#define MCS_JDESC_TERMS 0x60u
+
+#define MCS_JDESC_ALIGN 256u
+#define MCS_JDESC_FLAGS_MASK 0x03u
+#define MCS_JOIN_BASE_ALIGN 32u
+#define MCS_JOIN_WINDOW_BYTES 16u
+#define MCS_ASOF_NO_LIMIT 0xFFFFFFFFFFFFFFFFull
 
 /* directory entry */
 #define MCS_BLOCK_MAGIC 0x4253434Du
@@ -141,6 +166,7 @@
 #define MCS_ST_HEADER_READ_ERROR 0x20u
 #define MCS_ST_HEADER_CHANGED 0x21u
 #define MCS_ST_PAYLOAD_READ_ERROR 0x28u
+#define MCS_ST_JOIN_WINDOWS 0x29u
 #define MCS_ST_UNKNOWN_SEGMENT 0x30u
 #define MCS_ST_TRUNCATED 0x31u
 #define MCS_ST_BAD_VARINT 0x32u
@@ -165,6 +191,8 @@
 #define MCS_CC_POLICY_ABORTED 0x04u
 #define MCS_CC_WRITE_ERROR 0x05u
 #define MCS_CC_READ_ERROR 0x06u
+#define MCS_CC_JOIN_OVERFLOW 0x07u
+#define MCS_CC_WINDOW_READ_ERROR 0x08u
 
 /* payload segment tags */
 #define MCS_TAG_RUN 0x01u
@@ -206,7 +234,28 @@ struct mcs_descriptor {
   uint64_t bucket_width;
   uint64_t status_addr;
   uint64_t aggregate_addr;
-  uint64_t reserved;
+  uint64_t join_desc;
+  struct mcs_product products[MCS_MAX_PRODUCTS];
+  struct mcs_term terms[MCS_MAX_TERMS];
+};
+
+struct mcs_join_descriptor {
+  uint16_t reserved0;
+  uint8_t flags;
+  uint8_t version;
+  uint32_t tag;
+  uint64_t window_base;
+  uint64_t window_size;
+  uint64_t directory;
+  uint32_t block_count;
+  uint16_t reserved1;
+  uint8_t term_count;
+  uint8_t product_count;
+  uint64_t join_base;
+  uint64_t join_size;
+  uint64_t status_addr;
+  uint64_t asof_limit;
+  uint64_t reserved2;
   struct mcs_product products[MCS_MAX_PRODUCTS];
   struct mcs_term terms[MCS_MAX_TERMS];
 };
@@ -245,7 +294,8 @@ struct mcs_completion {
   uint32_t qlog_written;
   uint64_t payload_bytes;
   uint64_t header_bytes;
-  uint64_t reserved1;
+  uint32_t windows_written;
+  uint32_t b_blocks_flagged;
 };
 
 struct mcs_result_record {
@@ -256,6 +306,11 @@ struct mcs_result_record {
   uint32_t sample_count;
   uint16_t job_id;
   uint16_t reserved;
+};
+
+struct mcs_window {
+  uint64_t start_time;
+  uint64_t end_time;
 };
 
 struct mcs_aggregate {
@@ -283,7 +338,7 @@ struct mcs_bucket {
 struct mcs_qlog_entry {
   uint16_t job_id;
   uint8_t status;
-  uint8_t reserved0;
+  uint8_t flags;
   uint32_t block_index;
   uint32_t offset;
   uint32_t reserved1;
@@ -292,11 +347,15 @@ struct mcs_qlog_entry {
 #pragma pack(pop)
 
 #define MCS_COMPLETION_PHASE (1u << 0)
+#define MCS_COMPLETION_JOIN (1u << 1)
+#define MCS_QLOG_TAG_B (1u << 0)
 #define MCS_AGG_SUM_OVERFLOW (1u << 0)
 #define MCS_AGG_ANY_MATCH (1u << 1)
 
 #ifdef __cplusplus
 static_assert(sizeof(struct mcs_descriptor) == 256, "descriptor size");
+static_assert(sizeof(struct mcs_join_descriptor) == 256, "join descriptor size");
+static_assert(sizeof(struct mcs_window) == 16, "window size");
 static_assert(sizeof(struct mcs_dir_entry) == 64, "directory entry size");
 static_assert(sizeof(struct mcs_completion) == 64, "completion entry size");
 static_assert(sizeof(struct mcs_result_record) == 32, "result record size");
@@ -305,6 +364,8 @@ static_assert(sizeof(struct mcs_bucket) == 32, "bucket entry size");
 static_assert(sizeof(struct mcs_qlog_entry) == 16, "quarantine entry size");
 #else
 _Static_assert(sizeof(struct mcs_descriptor) == 256, "descriptor size");
+_Static_assert(sizeof(struct mcs_join_descriptor) == 256, "join descriptor size");
+_Static_assert(sizeof(struct mcs_window) == 16, "window size");
 _Static_assert(sizeof(struct mcs_dir_entry) == 64, "directory entry size");
 _Static_assert(sizeof(struct mcs_completion) == 64, "completion entry size");
 _Static_assert(sizeof(struct mcs_result_record) == 32, "result record size");
