@@ -1353,7 +1353,8 @@ sample of block ``k`` holds from its timestamp ``t`` until the earlier of:
 The base of block ``k + 1`` is trusted when block ``k + 1`` passed every
 directory-pass check and its entry, re-read with block ``k`` in the candidate
 pass, returned no read error and matched its header CRC. A trusted base then
-lies above every sample of block ``k``, but it may come before ``t + step``,
+lies above every sample of block ``k`` when that block ends ``OK``, but it may
+come before ``t + step``,
 and it still ends the hold there, because block ``k + 1``'s first sample is
 B's latest from that base on. When block ``k`` is the last block, there is no
 such base and the limit alone applies. When block ``k + 1`` exists but its
