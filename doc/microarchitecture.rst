@@ -3,20 +3,21 @@ Mineral-CSE microarchitecture
 
 The engine is one clock domain. ``mcs_top`` instantiates one module per unit
 and connects them by name. The lane slice (``mcs_lane_slice``: decoder,
-predicate lane, span stage, interval builder, aggregate lane, partial arbiter
-and result queue) is replicated ``Cfg.lanes`` times, and nothing else is.
-Widths and record layouts are in ``mcs_pkg``.
+window splitter, predicate lane, span stage, interval builder, aggregate lane,
+partial arbiter and result queue) is replicated ``Cfg.lanes`` times, and
+nothing else is. Widths and record layouts are in ``mcs_pkg``.
 
 .. code-block:: text
 
-     AXI4-Lite ──► front end ──────────────────────────────► completion, irq
-                      │ job                     ▲ query done
-                      ▼                         │
-   AXI4 R ◄──► read DMA ◄── directory scanner ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 W
-                  │  ▲            │ statuses       │ blocks   ▲      │          agg ──┘   ▲
-                  │  └ payload ◄──┼────────────────┘          │      └─► error manager ───┘
-                  ▼               ▼                           │
-              integrity ──► lane x N ──► predicate ──► build/agg lane ──► result queue
+     AXI4-Lite ──► front end ──────────────────────────────────────────────────► completion, irq
+                      │ job, phase                                ▲ query done
+                      ▼                                           │
+   AXI4 R ◄──► read DMA ◄── directory scanner ──► join walk ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 W
+                  │  ▲            │ statuses                      │ blocks   ▲   │           │   agg ──┘ ▲
+                  │  └ payload, windows ◄─────────────────────────┘          │   └─► error manager ─────┘
+                  │               │                                          │               └─► window writer ──► write DMA
+                  ▼               ▼                                          │
+              integrity ──► lane x N ──► window split ──► predicate ──► build/agg lane ──► result queue
 
 Conventions
 -----------
@@ -50,7 +51,9 @@ running job while ``job_active`` is high. After ``query_done`` it pulses
 then writes the completion entry on write client 4, waits for its
 acknowledgement, advances ``CQ_TAIL`` and updates the interrupt. A job that
 fails validation, or a descriptor read error, goes straight to the completion
-entry without ``job_start``.
+entry without ``job_start``. A join job reads and validates its B descriptor
+on the same client before the first ``job_start``, and runs as two jobs
+back to back, one per phase (see `As-of join`_).
 
 Read DMA
 ~~~~~~~~
@@ -60,13 +63,14 @@ buffer (``mcs_rd_reasm``). ``ARID`` is the slot number. A read is issued only
 when a slot is free, and for payloads only when the lane's input FIFO has
 room for the whole burst reserved.
 
-Header clients (0 descriptor, 1 directory, 2 candidate) send ``rd_cmd_t``
+Header clients (0 descriptor, 1 directory, 2 candidate, 3 window list) send ``rd_cmd_t``
 commands of 1 to 32 beats that never cross a 1 KiB boundary. Their data comes
 back on ``rd_data`` in command order per client, one beat per cycle at most,
 with ``last`` on the final beat of each command. ``error`` is the beat's own
 ``RRESP`` and is not carried to later beats. A command outside its region
-(the job window for clients 1 and 2, the submission ring for client 0) is not
-issued and returns all its beats with ``error`` set.
+(the job window for clients 1 and 2, the submission ring or the B
+descriptor of a validated join job for client 0, the join area for client 3)
+is not issued and returns all its beats with ``error`` set.
 
 The dispatcher sends one ``payload_cmd_t`` per block on the lane's payload
 port. The read DMA fetches ``ceil(length / 32)`` beats from ``addr`` in bursts
@@ -86,6 +90,11 @@ so a slot does not wait for its last beat. A lane whose block timed out sends
 a payload skip, and the read DMA then completes that payload with filler
 beats. ``mem_wait`` tells the watchdog, per lane, that the lane's oldest
 undrained beat waits for memory on an issued read (see `Decode watchdog`_).
+
+In the A phase of a join job the dispatcher also sends each block's window
+range, and the read DMA fetches those windows into the lane's window queue
+(see `Window fetch`_). Window beats share the drain with payload beats and
+carry ``window``.
 
 On ``abort`` the read DMA issues nothing more, drops queued payload commands
 and drops the data of payload reads still in flight. Header reads in flight
@@ -463,9 +472,103 @@ still in flight. Clients 1 to 4 (status, quarantine,
 aggregate, completion) send complete ``wr_cmd_t`` beats. Every address is
 checked against its structure, and a write outside it is not issued and is
 acknowledged with an error. Each B response is returned to its client as one
-``ack_valid`` pulse with ``ack_error``. A B error on clients 0 to 3 sets
-``write_error`` until the next ``job_start``. ``idle`` is high when nothing is
+``ack_valid`` pulse with ``ack_error``. A B error on clients 0 to 3 or 5 sets
+``write_error`` until the next ``job_start``. Client 5 takes windows from the
+window writer and places them at a speculative tail in the join area, with
+the same commit and rewind as the result port. It never waits for space,
+because nothing frees join area space, and the window writer drops a window
+that would pass the area's end. ``idle`` is high when nothing is
 queued or outstanding.
+
+As-of join
+~~~~~~~~~~
+
+A join job runs as two jobs back to back through the same units, first on
+tag B and then on tag A (interface specification, section As-of join). Three
+units serve only the join, and in a plain job each passes its traffic
+unchanged without an added cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Place
+     - Function
+   * - ``mcs_window_writer``
+     - between the merge and write client 5, B phase
+     - widens each interval that ends at its block's last sample by the
+       as-of rule, clips a window that starts before the previous window's
+       end, and writes the list into the join area with a speculative
+       overflow flag
+   * - ``mcs_join_walk``
+     - between the candidate walk and the dispatcher, A phase
+     - reads the window list once on read client 3, gives every candidate
+       its window range (``first_window``, ``window_count``) and sends a
+       candidate without a window on as ``PRUNED``
+   * - ``mcs_window_split``
+     - in every lane slice, between ``mcs_lane`` and ``mcs_pred_lane``
+     - cuts elements at window edges and sets ``in_window``, and checks the
+       block's windows
+
+The front end sequences the phases. It validates both descriptors, pulses
+``job_start`` with the B phase's fields (``join_phase_b`` set) and, after
+that phase's ``query_done`` and ``finish``, waits for the B response of the
+last window. It then pulses ``job_start`` again with tag A's fields and the
+list length in ``window_total``, or with ``abort_at_start`` set when the B
+phase ended in an abort, in which case the scanner sends ``ABORTED`` for
+every A block. The completion entry follows the A phase. Merge, aggregate
+and bucket state clear at each ``job_start``, and the aggregator takes no
+part in the B phase. The phase fields and the units' per-phase behaviour are
+described in the join chapter of the unit documents.
+
+Window fetch
+~~~~~~~~~~~~
+
+The dispatch entry of an A block carries its window range, and the read DMA
+fetches those windows (16 bytes each, two per beat) into the lane's window
+queue of ``Cfg.window_fifo_lines`` lines, 16 lines or 32 windows, which sits
+beside the input FIFO. A window burst never crosses a 1 KiB boundary and
+never exceeds the queue (512 bytes). Window commands wait in a queue of their
+own with their own credit of window queue lines, taken at issue and returned
+one per line consumed, in the same way as for payload. The two reservations
+must stay apart, because a payload read that waits for window space behind a
+window read that waits for payload space, or the other way round, deadlocks
+the lane. Window reads are checked against the join area. A lane never waits
+on a central feeder, and the decode watchdog counts a cycle starved for an
+issued window read as it counts one starved for payload.
+
+The window splitter keeps the current window and pops every window that ends
+at or before an element's first timestamp. A run, a repeat string or a
+linear segment that passes a window edge ``E`` is cut before sample ``k``
+with ``k - 1 = ceil((E - t0) / step)``, from its own pipelined divider that
+accepts one division per cycle. Behind the divider sits an in-order queue,
+so an element that crosses no edge leaves in the cycle it arrives while the
+queue is empty. A literal pair whose second sample lies at or past the
+current window's end leaves as two elements. Each part takes its in-window
+bit from its own first timestamp, and the predicate lane's evaluation stage
+ANDs ``in_window`` into the sum of products.
+
+Join budgets
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Budget
+   * - window traffic, list read plus per-block window reads
+     - about 7 % of the A phase's read bytes, with at most one window per
+       512 bytes of A payload
+   * - read slots held by window reads
+     - about 2 of the 16, because a short window read holds its slot for the
+       whole memory latency
+   * - window queue
+     - 16 lines of 32 bytes per lane
+   * - window splitter rate
+     - one element or one part per cycle, no added latency with its queue
+       empty
+   * - jobs without the join flag
+     - never wait on the window path, so every earlier figure holds
 
 Time buckets
 ------------
@@ -663,6 +766,10 @@ it takes to decode. Three signals per lane feed the error manager's
      - read DMA
      - the lane's oldest beat not yet drained belongs to a slot whose AR
        handshake is done and whose beat has not returned
+
+In the A phase of a join job ``starved`` and ``mem_wait`` also cover the
+decoding block's window beats, so a window read that never returns times the
+block out as a payload read would.
 
 The counter counts the consecutive cycles in which ``busy``, ``starved`` and
 ``mem_wait`` are all high and returns to zero in any cycle in which one of
