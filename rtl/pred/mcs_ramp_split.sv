@@ -32,8 +32,10 @@ module mcs_ramp_split
 
   typedef logic signed [EdgeBits-1:0] edge_value_t;
   typedef logic signed [WideBits-1:0] wide_value_t;
+
   typedef logic [IndexBits-1:0] index_t;
   typedef logic [ValueBits-1:0] value_t;
+  typedef logic [CountBits-1:0] count_t;
 
   typedef struct packed {
     logic [EdgeIndexWidth-1:0] edge_index;
@@ -41,6 +43,9 @@ module mcs_ramp_split
     logic last;
     logic [TimeWidth-1:0] time_start;
     logic [TimeWidth-1:0] step;
+    count_t count;
+    value_t value_first;
+    value_t value_last;
   } cut_tag_t;
 
   typedef struct packed {
@@ -54,13 +59,18 @@ module mcs_ramp_split
   typedef logic [EntryLowBits-1:0] entry_low_t;
   typedef logic [EntryBits-EntryLowBits-1:0] entry_high_t;
 
-  // a cut falls before sample index, between the values before and after
+  // a cut with the count and sum of the piece it closes and of the rest of the segment, formed
+  // on the push side so that the head only selects
   typedef struct packed {
-    index_t index;
-    value_t value_before;
-    value_t value_after;
-    logic [TimeWidth-1:0] time_after;
+    logic keep;
     logic last;
+    count_t before_count;
+    value_t value_before;
+    edge_value_t before_sum;
+    count_t rest_count;
+    value_t value_after;
+    edge_value_t rest_sum;
+    logic [TimeWidth-1:0] time_after;
   } cut_t;
 
   function automatic edge_value_t sample_value(input logic [ValueWidth-1:0] value);
@@ -101,8 +111,12 @@ module mcs_ramp_split
     return piece;
   endfunction
 
+  function automatic edge_value_t extend(input value_t value);
+    return edge_value_t'($signed(value));
+  endfunction
+
   function automatic edge_value_t value_sum(input value_t first, input value_t last);
-    return edge_value_t'($signed(first)) + edge_value_t'($signed(last));
+    return extend(first) + extend(last);
   endfunction
 
   // an element with no cut leaves whole, a linear one as a single piece
@@ -166,6 +180,8 @@ module mcs_ramp_split
   value_t issue_divisor_q;
   logic [TimeWidth-1:0] issue_time_q;
   logic [TimeWidth-1:0] issue_step_q;
+  count_t issue_count_q;
+  value_t issue_last_q;
   logic issue_go;
   logic credit_ok;
   logic [CreditWidth-1:0] credit_q;
@@ -196,6 +212,9 @@ module mcs_ramp_split
   span_parts_t p1_parts_q;
   logic [TimeWidth-1:0] p1_time_q;
   logic p1_last_q;
+  count_t p1_count_q;
+  value_t p1_first_q;
+  value_t p1_value_last_q;
 
   value_t p2_after;
   logic [TimeWidth-1:0] p2_even;
@@ -205,6 +224,25 @@ module mcs_ramp_split
   logic [TimeWidth-1:0] p2_time;
   cut_t p2_cut;
   logic cut_push_ready;
+
+  // start of the open piece as the head will see it
+  logic push_fresh_q;
+  index_t push_index_q;
+  value_t push_value_q;
+  index_t push_start_index;
+  value_t push_start_value;
+  index_t push_count;
+  logic p2_keep;
+  count_t p2_after_count;
+  count_t p2_start_count;
+  value_t p2_addend;
+  value_t p2_after_save;
+  value_t p2_after_carry;
+  value_t p2_after_low;
+  logic p2_after_top;
+  edge_value_t p2_after_sum;
+  edge_value_t p2_start_sum;
+  edge_value_t p2_before_sum;
 
   // queue head and assembly
   logic queue_push_ready;
@@ -224,21 +262,13 @@ module mcs_ramp_split
 
   logic fresh_q;
   logic emitted_q;
-  index_t start_index_q;
   value_t start_value_q;
   logic [TimeWidth-1:0] start_time_q;
-  index_t start_index;
   value_t start_value;
   logic [TimeWidth-1:0] start_time;
-  index_t head_count;
   logic keep;
-  index_t final_index;
   value_t final_first;
   logic [TimeWidth-1:0] final_time;
-  edge_value_t final_sum;
-  edge_value_t after_sum;
-  edge_value_t start_sum;
-  edge_value_t cut_sum;
   edge_value_t head_first;
   edge_value_t head_last;
   edge_value_t head_sum;
@@ -375,6 +405,8 @@ module mcs_ramp_split
       issue_divisor_q <= in_magnitude;
       issue_time_q <= elem_i.time_start;
       issue_step_q <= elem_i.step;
+      issue_count_q <= elem_i.count[CountBits-1:0];
+      issue_last_q <= elem_i.value1[ValueBits-1:0];
     end
   end
 
@@ -403,7 +435,10 @@ module mcs_ramp_split
         falling: issue_falling_q,
         last: (issue_left_q == EdgeCountWidth'(1)),
         time_start: issue_time_q,
-        step: issue_step_q
+        step: issue_step_q,
+        count: issue_count_q,
+        value_first: value_t'(issue_first_q),
+        value_last: issue_last_q
       };
     end
   end
@@ -453,6 +488,9 @@ module mcs_ramp_split
       p1_parts_q <= span_parts(SampleCountWidth'(rsp_quotient + 1'b1), rsp_tag.step);
       p1_time_q <= rsp_tag.time_start;
       p1_last_q <= rsp_tag.last;
+      p1_count_q <= rsp_tag.count;
+      p1_first_q <= rsp_tag.value_first;
+      p1_value_last_q <= rsp_tag.value_last;
     end
   end
 
@@ -472,12 +510,86 @@ module mcs_ramp_split
     .sum_o(p2_time)
   );
 
+  // the head takes the cuts in push order, so the start of its open piece is tracked here
+  assign push_start_index = push_fresh_q ? index_t'(1) : push_index_q;
+  assign push_start_value = push_fresh_q ? p1_first_q : push_value_q;
+  assign push_count = index_t'(p1_count_q);
+
+  // cuts that do not rise above the last one kept, or that leave no sample after them, are
+  // dropped, so no piece is empty even when two edges fall between the same samples
+  assign p2_keep = (p1_index_q > push_start_index) && (p1_index_q <= push_count);
+  assign p2_after_count = count_t'(push_count + index_t'(1) - p1_index_q);
+  assign p2_start_count = count_t'(push_count + index_t'(1) - push_start_index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_fresh_q <= 1'b1;
+    end else if (flush_i) begin
+      push_fresh_q <= 1'b1;
+    end else if (p1_valid_q) begin
+      push_fresh_q <= p1_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      push_index_q <= p2_keep ? p1_index_q : push_start_index;
+      push_value_q <= p2_keep ? p2_after : push_start_value;
+    end
+  end
+
+  // value after the cut plus the segment's last value in one carry-save step, with the top bit
+  // taken from the signs since the value after the cut wraps at its own width
+  assign p2_addend = p1_falling_q ? ~p1_divisor_q : p1_divisor_q;
+  assign p2_after_save = p1_before_q ^ p2_addend ^ p1_value_last_q;
+  assign p2_after_carry = {
+    (p1_before_q[ValueBits-2:0] & p2_addend[ValueBits-2:0]) |
+        (p1_before_q[ValueBits-2:0] & p1_value_last_q[ValueBits-2:0]) |
+        (p2_addend[ValueBits-2:0] & p1_value_last_q[ValueBits-2:0]),
+    p1_falling_q
+  };
+
+  mcs_carry_select #(
+    .Width  (ValueBits),
+    .Segment(SumSegment)
+  ) u_after_sum (
+    .a_i  (p2_after_save),
+    .b_i  (p2_after_carry),
+    .sum_o(p2_after_low)
+  );
+
+  assign p2_after_top = (p2_after[ValueBits-1] == p1_value_last_q[ValueBits-1]) ?
+      p2_after[ValueBits-1] : p2_after_low[ValueBits-1];
+  assign p2_after_sum = {p2_after_top, p2_after_low};
+
+  mcs_carry_select #(
+    .Width  (EdgeBits),
+    .Segment(SumSegment)
+  ) u_start_sum (
+    .a_i  (extend(push_start_value)),
+    .b_i  (extend(p1_value_last_q)),
+    .sum_o(p2_start_sum)
+  );
+
+  mcs_carry_select #(
+    .Width  (EdgeBits),
+    .Segment(SumSegment)
+  ) u_before_sum (
+    .a_i  (extend(push_start_value)),
+    .b_i  (extend(p1_before_q)),
+    .sum_o(p2_before_sum)
+  );
+
   assign p2_cut = '{
-      index: p1_index_q,
+      keep: p2_keep,
+      last: p1_last_q,
+      before_count: count_t'(p1_index_q - push_start_index),
       value_before: p1_before_q,
+      before_sum: p2_before_sum,
+      rest_count: p2_keep ? p2_after_count : p2_start_count,
       value_after: p2_after,
-      time_after: p2_time,
-      last: p1_last_q
+      rest_sum: p2_keep ? p2_after_sum : p2_start_sum,
+      time_after: p2_time
     };
 
   mcs_fifo #(
@@ -496,21 +608,12 @@ module mcs_ramp_split
     .level_o     (cut_level)
   );
 
-  // cuts that do not rise above the last one kept, or that leave no sample after them, are
-  // dropped, so no piece is empty even when two edges fall between the same samples
-  assign head_count = index_t'(head.elem.count[CountBits-1:0]);
-  assign start_index = fresh_q ? index_t'(1) : start_index_q;
+  // head
   assign start_value = fresh_q ? head.elem.value0[ValueBits-1:0] : start_value_q;
   assign start_time = fresh_q ? head.elem.time_start : start_time_q;
-  assign keep = (cut.index > start_index) && (cut.index <= head_count);
-
-  assign final_index = keep ? cut.index : start_index;
+  assign keep = cut.keep;
   assign final_first = keep ? cut.value_after : start_value;
   assign final_time = keep ? cut.time_after : start_time;
-  assign after_sum = value_sum(cut.value_after, head.elem.value1[ValueBits-1:0]);
-  assign start_sum = value_sum(start_value, head.elem.value1[ValueBits-1:0]);
-  assign final_sum = keep ? after_sum : start_sum;
-  assign cut_sum = value_sum(start_value, cut.value_before);
   assign head_first = sample_value(head.elem.value0);
   assign head_last = sample_value(head.elem.value1);
 
@@ -524,14 +627,10 @@ module mcs_ramp_split
   );
 
   assign cut_piece = make_piece(
-    CountBits'(cut.index - start_index), start_value, cut.value_before, cut_sum, start_time
+    cut.before_count, start_value, cut.value_before, cut.before_sum, start_time
   );
   assign final_piece = make_piece(
-    CountBits'(head_count + index_t'(1) - final_index),
-    final_first,
-    head.elem.value1[ValueBits-1:0],
-    final_sum,
-    final_time
+    cut.rest_count, final_first, head.elem.value1[ValueBits-1:0], cut.rest_sum, final_time
   );
 
   always_comb begin
@@ -569,7 +668,6 @@ module mcs_ramp_split
 
   always_ff @(posedge clk_i) begin
     if (cut_pop) begin
-      start_index_q <= final_index;
       start_value_q <= final_first;
       start_time_q  <= final_time;
     end
@@ -620,6 +718,19 @@ module mcs_ramp_split
   assign word_held = word_valid_o && !word_ready_i;
   assign word_samples = (word_o.piece_valid[0] ? (CountBits + 1)'(word_o.piece[0].count) : '0) +
       (word_o.piece_valid[1] ? (CountBits + 1)'(word_o.piece[1].count) : '0);
+
+  // sums formed before the cut fifo, against plain adds at both ends
+  edge_value_t after_sum_check;
+  edge_value_t start_sum_check;
+  edge_value_t before_sum_check;
+  edge_value_t head_before_check;
+  edge_value_t head_rest_check;
+
+  assign after_sum_check   = value_sum(p2_after, p1_value_last_q);
+  assign start_sum_check   = value_sum(push_start_value, p1_value_last_q);
+  assign before_sum_check  = value_sum(push_start_value, p1_before_q);
+  assign head_before_check = value_sum(start_value, cut.value_before);
+  assign head_rest_check   = value_sum(final_first, head.elem.value1[ValueBits-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -677,6 +788,22 @@ module mcs_ramp_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_sum == in_first + in_last && head_sum == head_first + head_last);
 
+  after_sum_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q |-> p2_after_sum == after_sum_check);
+
+  start_sums_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p1_valid_q |-> p2_start_sum == start_sum_check && p2_before_sum == before_sum_check);
+
+  head_start_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head.split && cut_valid |-> cut.before_sum == head_before_check);
+
+  head_last_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head.split && cut_valid |-> cut.rest_sum == head_rest_check);
+
   below_first_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take |-> ((below_first + 1'b1) & below_first) == '0);
@@ -703,7 +830,7 @@ module mcs_ramp_split
 
   repeated_cut_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    cut_pop && !keep && cut.index == start_index);
+    p1_valid_q && !p2_keep && p1_index_q == push_start_index);
 
   flush_in_flight :
   cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && credit_q != cut_level);
