@@ -5,7 +5,7 @@ module mcs_agg
 ) (
   input  logic    clk_i,
   input  logic    rst_ni,
-  // only the value type, the bucket count and the aggregate area fields of the job are used
+  // only the value type, the bucket count, the aggregate area and the join phase are used
   // verilator lint_off UNUSEDSIGNAL
   input  job_t    job_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -330,7 +330,7 @@ module mcs_agg
         AggCollect: begin
           if ((finish_pending_q || finish_i) && !fold_valid_q && !commit_valid_i && ring_drained &&
               table_idle) begin
-            state_q <= AggStart;
+            state_q <= job_i.join_phase_b ? AggDone : AggStart;
             addr_q <= job_i.aggregate_addr;
             buckets_left_q <= job_i.bucket_count;
           end
@@ -392,6 +392,10 @@ module mcs_agg
   no_partial_after_finish :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     state_q != AggCollect |-> !part_valid && table_idle && ring_drained);
+
+  no_write_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    job_i.join_phase_b |-> !wr_valid_o);
 
   ready_only_for_full_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

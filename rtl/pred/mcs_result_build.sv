@@ -6,8 +6,17 @@ module mcs_result_build
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
+  // only the join phase and the as-of limit are read
+  // verilator lint_off UNUSEDSIGNAL
+  input  job_t       job_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic       job_start_i,
   input  logic       abort_i,
+  input  logic       block_take_i,
+  // only the next block's base and its flags are read
+  // verilator lint_off UNUSEDSIGNAL
+  input  block_t     block_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic       in_valid_i,
   input  span_word_t in_i,
   output logic       in_ready_o,
@@ -18,6 +27,7 @@ module mcs_result_build
 
   localparam int unsigned Pieces = 2;
   localparam int unsigned IntervalCountWidth = SampleCountWidth + 1;
+  localparam int unsigned NextDepth = Cfg.lane_blocks;
 
   typedef struct packed {
     logic valid;
@@ -26,6 +36,11 @@ module mcs_result_build
     logic [TimeWidth-1:0] stop;
     logic [SampleCountWidth-1:0] count;
   } span_t;
+
+  typedef struct packed {
+    logic trusted;
+    logic [TimeWidth-1:0] cap;
+  } next_t;
 
   logic flush;
   logic take;
@@ -60,9 +75,32 @@ module mcs_result_build
   record_t rec_q;
   record_t rec_next;
 
+  // as-of widening, b phase only
+  logic phase_b_q;
+  logic [TimeWidth-1:0] limit_q;
+  logic next_push;
+  next_t next_entry;
+  logic next_ready;
+  logic next_valid;
+  next_t next_head;
+  logic next_pop;
+  logic widen_free;
+  logic [TimeWidth:0] limit_sum;
+
+  logic sum_valid_q;
+  record_t sum_rec_q;
+  logic sum_widen_q;
+  logic [TimeWidth-1:0] sum_end_q;
+  logic [TimeWidth-1:0] sum_cap_q;
+  logic sum_free;
+
+  logic out_valid_q;
+  record_t out_q;
+  logic out_free;
+
   // handshakes
   assign flush = abort_i || job_start_i;
-  assign rec_free = !rec_valid_q || rec_ready_i;
+  assign rec_free = !rec_valid_q || (phase_b_q ? widen_free : rec_ready_i);
   assign f_ready = !f_valid_q || f_done;
   assign in_ready_o = f_ready;
   assign take = in_valid_i && in_ready_o && !flush;
@@ -207,8 +245,93 @@ module mcs_result_build
     end
   end
 
-  assign rec_valid_o = rec_valid_q;
-  assign rec_o = rec_q;
+  // the job is stable from job_start, and no block comes in the cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_b_q <= 1'b0;
+    end else begin
+      phase_b_q <= job_i.join_phase_b;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    limit_q <= job_i.asof_limit;
+  end
+
+  // widening bounds of every block the lane holds, oldest first
+  assign next_push = block_take_i && phase_b_q && !flush;
+  assign next_entry = '{
+      trusted: block_i.next_trusted,
+      cap: block_i.next_valid ? block_i.next_base : '1
+    };
+
+  mcs_fifo #(
+    .data_t(next_t),
+    .Depth (NextDepth)
+  ) u_next_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(next_push),
+    .push_data_i (next_entry),
+    .push_ready_o(next_ready),
+    .pop_valid_o (next_valid),
+    .pop_data_o  (next_head),
+    .pop_ready_i (next_pop),
+    // verilator lint_off PINCONNECTEMPTY
+    // the dispatcher's credits bound the blocks a lane holds
+    .level_o     ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // stage w1: end plus limit, saturated
+  assign out_free   = !out_valid_q || rec_ready_i;
+  assign sum_free   = !sum_valid_q || out_free;
+  assign widen_free = sum_free;
+  assign limit_sum  = {1'b0, rec_q.end_time} + {1'b0, limit_q};
+  assign next_pop   = phase_b_q && rec_valid_q && sum_free && (rec_q.kind == RecordBlockEnd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else if (flush) begin
+      sum_valid_q <= 1'b0;
+    end else if (sum_free) begin
+      sum_valid_q <= phase_b_q && rec_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_free && rec_valid_q && phase_b_q) begin
+      sum_rec_q   <= rec_q;
+      sum_widen_q <= (rec_q.kind == RecordInterval) && rec_q.at_last && next_head.trusted;
+      sum_end_q   <= limit_sum[TimeWidth] ? '1 : limit_sum[TimeWidth-1:0];
+      sum_cap_q   <= next_head.cap;
+    end
+  end
+
+  // stage w2: the earlier of that and the next block's base
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (flush) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free && sum_valid_q) begin
+      out_q <= sum_rec_q;
+      if (sum_widen_q) begin
+        out_q.end_time <= (sum_end_q < sum_cap_q) ? sum_end_q : sum_cap_q;
+      end
+    end
+  end
+
+  assign rec_valid_o = phase_b_q ? out_valid_q : rec_valid_q;
+  assign rec_o = phase_b_q ? out_q : rec_q;
 
   rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
@@ -231,5 +354,20 @@ module mcs_result_build
   interval_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_o && rec_o.kind == RecordInterval |-> rec_o.count != '0);
+
+  // widening
+  next_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_push |-> next_ready);
+
+  block_end_has_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    phase_b_q && rec_valid_q && rec_q.kind == RecordInterval && rec_q.at_last |-> next_valid);
+
+  block_bounds_popped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) next_pop |-> next_valid);
+
+  widen_only_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !phase_b_q |-> !sum_valid_q && !out_valid_q);
 
 endmodule

@@ -94,13 +94,18 @@ module mcs_wr_dma
   bound_t [WriteClients-1:1] start_q;
   bound_t [WriteClients-1:1] end_q;
   logic [HalfWidth-1:0] aggregate_size;
+  logic [HalfWidth-1:0] join_low_q;
+  logic join_carry_q;
+  logic [AddrWidth-HalfWidth:0] join_high;
 
   // client registers
   logic [WriteClients-1:1] client_valid_q;
   wr_cmd_t [WriteClients-1:1] client_cmd_q;
   logic [WriteClients-1:1] client_inside_q;
 
-  // result ring
+  // result ring, unused in the b phase of a join
+  logic ring_enable;
+  logic ring_res_valid;
   logic ring_valid;
   logic [AddrWidth-1:BeatShift] ring_line;
   result_record_t ring_data;
@@ -135,12 +140,15 @@ module mcs_wr_dma
   logic track_pop;
   logic [TrackLevelWidth-1:0] track_level;
   logic ack_error;
+  logic completion_head;
   logic [WriteClients-1:0] ack_valid_q;
   logic [WriteClients-1:0] ack_error_q;
   logic write_error_q;
   logic idle_q;
 
   // bounds, stable while a job runs
+  assign join_high = {1'b0, job_i.join_base[AddrWidth-1:HalfWidth]}
+      + {1'b0, job_i.join_size[AddrWidth-1:HalfWidth]} + (AddrWidth - HalfWidth + 1)'(join_carry_q);
   assign aggregate_size = HalfWidth'(AggregateBytes) + (HalfWidth'(job_i.bucket_count) << BucketShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,6 +166,20 @@ module mcs_wr_dma
       end_q[WriteClientAggregate] <= short_end(job_i.aggregate_addr, aggregate_size);
       start_q[WriteClientCompletion] <= {1'b0, cfg_i.cq_base};
       end_q[WriteClientCompletion] <= short_end(cfg_i.cq_base, HalfWidth'(CqRingBytes));
+      start_q[WriteClientWindow] <= {1'b0, job_i.join_base};
+      end_q[WriteClientWindow] <= {join_high, join_low_q};
+    end
+  end
+
+  // The join area may exceed the lower half, so its end is a full sum taken over two cycles. The
+  // first window write comes long after the job starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_low_q   <= '0;
+      join_carry_q <= 1'b0;
+    end else begin
+      {join_carry_q, join_low_q} <= {1'b0, job_i.join_base[HalfWidth-1:0]}
+          + {1'b0, job_i.join_size[HalfWidth-1:0]};
     end
   end
 
@@ -201,6 +223,9 @@ module mcs_wr_dma
   end
 
   // result ring
+  assign ring_enable = !job_i.join_phase_b;
+  assign ring_res_valid = res_valid_i && ring_enable;
+
   mcs_wr_ring #(
     .Cfg(Cfg)
   ) u_ring (
@@ -211,11 +236,11 @@ module mcs_wr_dma
     .result_line_i    (cfg_i.result_base[AddrWidth-1:BeatShift]),
     .result_size_i    (cfg_i.result_size),
     .result_head_i    (cfg_i.result_head),
-    .res_valid_i      (res_valid_i),
+    .res_valid_i      (ring_res_valid),
     .res_i            (res_i),
     .res_ready_o      (res_ready_o),
-    .res_commit_i     (res_commit_i),
-    .res_rewind_i     (res_rewind_i),
+    .res_commit_i     (res_commit_i && ring_enable),
+    .res_rewind_i     (res_rewind_i && ring_enable),
     .write_valid_o    (ring_valid),
     .write_line_o     (ring_line),
     .write_data_o     (ring_data),
@@ -231,7 +256,7 @@ module mcs_wr_dma
   assign source_valid[WriteClientResult] = ring_valid;
   assign source_inside[WriteClientResult] = ring_inside;
 
-  // round-robin over the result port and the four clients
+  // round-robin over the result port and the five clients
   assign request = source_valid & {WriteClients{track_space}}
       & (~source_inside | {WriteClients{aw_space && w_space}});
 
@@ -348,7 +373,8 @@ module mcs_wr_dma
   assign b_ready_o = track_valid && !track_head.local_error;
   assign track_pop = track_valid && (track_head.local_error || b_valid_i);
   assign ack_error = track_head.local_error || b_i.resp[1];
-  assign ring_ack  = track_pop && (track_head.client == ClientWidth'(WriteClientResult));
+  assign ring_ack = track_pop && (track_head.client == ClientWidth'(WriteClientResult));
+  assign completion_head = (track_head.client == ClientWidth'(WriteClientCompletion));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,7 +386,7 @@ module mcs_wr_dma
         ack_valid_q[c] <= track_pop && (track_head.client == ClientWidth'(c));
         ack_error_q[c] <= track_pop && (track_head.client == ClientWidth'(c)) && ack_error;
       end
-      if (track_pop && ack_error && (track_head.client < ClientWidth'(WriteClientCompletion))) begin
+      if (track_pop && ack_error && !completion_head) begin
         write_error_q <= 1'b1;
       end else if (job_start_i) begin
         write_error_q <= 1'b0;
@@ -377,7 +403,7 @@ module mcs_wr_dma
     if (!rst_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= ring_idle && (client_valid_q == '0) && (wr_valid_i == '0) && !res_valid_i
+      idle_q <= ring_idle && (client_valid_q == '0) && (wr_valid_i == '0) && !ring_res_valid
           && (aw_level == '0) && (w_level == '0) && (track_level == '0) && !grant_valid;
     end
   end
@@ -399,6 +425,10 @@ module mcs_wr_dma
 
   issue_inside_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> grant_inside);
+
+  no_ring_write_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    job_i.join_phase_b |-> !grant[WriteClientResult]);
 
   outstanding_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
