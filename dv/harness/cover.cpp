@@ -51,8 +51,6 @@ void print_cover() {
   std::map<std::string, uint64_t> all;
   for (const char* point : kPoints) all[point] = 0;
   for (unsigned code = 1; code < 0x50; ++code) {
-    // the model still names the payload window code, which the specification no longer has
-    if (code == mcs::kStatusPayloadWindow) continue;
     const char* name = mcs::status_name(uint8_t(code));
     if (std::string(name) != "UNDEFINED" && std::string(name) != "NONE") {
       all[std::string("status_") + name] = 0;

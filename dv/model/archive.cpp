@@ -432,6 +432,48 @@ Archive make_archive(const ArchiveSpec& spec, uint64_t seed) {
   return archive;
 }
 
+uint64_t archive_end(const Archive& archive) {
+  size_t last = archive.headers.size() - 1;
+  const Header& h = archive.headers[last];
+  std::vector<DecodedSample> samples = expand_segments(archive.segments[last], h.base_time, h.quality_low);
+  return samples.back().time + samples.back().step;
+}
+
+ArchivePair make_archive_pair(const PairSpec& spec, uint64_t seed) {
+  ArchivePair pair;
+  pair.a = make_archive(spec.a, seed);
+
+  ArchiveSpec b_spec = spec.b;
+  int64_t first = static_cast<int64_t>(pair.a.headers.front().base_time) + spec.b_shift;
+  b_spec.first_base_time = static_cast<uint64_t>(std::max<int64_t>(0, first));
+  std::mt19937_64 rng(seed ^ 0x5bd1e9955bd1e995ull);
+  pair.b = make_archive(b_spec, rng());
+  Archive& b = pair.b;
+
+  // gaps move every later block by the same amount, so the archive stays in time order
+  uint64_t moved = 0;
+  std::uniform_real_distribution<double> share(0.0, 1.0);
+  for (size_t k = 1; k < b.headers.size(); ++k) {
+    if (spec.b_gap_probability > 0 && share(rng) < spec.b_gap_probability) {
+      moved += std::uniform_int_distribution<uint64_t>(spec.b_gap_min, spec.b_gap_max)(rng);
+    }
+    b.headers[k].base_time += moved;
+  }
+
+  if (spec.b_cut_to_a) {
+    uint64_t limit = archive_end(pair.a) + spec.b_tail;
+    size_t keep = 1;
+    while (keep < b.headers.size() && b.headers[keep].base_time <= limit) ++keep;
+    b.headers.resize(keep);
+    b.payloads.resize(keep);
+    b.segments.resize(keep);
+    b.xor_blocks.resize(keep);
+    b.linear_blocks.resize(keep);
+  }
+  b.repack();
+  return pair;
+}
+
 }  // namespace mcs
 
 namespace mcs {

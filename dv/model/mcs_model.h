@@ -22,6 +22,7 @@ constexpr uint32_t kBucketBytes = 32;
 constexpr uint32_t kResultRecordBytes = 32;
 constexpr uint32_t kQlogEntryBytes = 16;
 constexpr uint32_t kCompletionBytes = 64;
+constexpr uint32_t kWindowBytes = 16;
 constexpr uint32_t kMaxBlocks = 65536;
 constexpr uint32_t kMaxSamples = 65535;
 constexpr uint32_t kMaxPayloadBytes = 65536;
@@ -46,7 +47,7 @@ enum BlockStatus : uint8_t {
   kStatusHeaderReadError = 0x20,
   kStatusHeaderChanged = 0x21,
   kStatusPayloadReadError = 0x28,
-  kStatusPayloadWindow = 0x29,
+  kStatusJoinWindows = 0x29,
   kStatusUnknownSegment = 0x30,
   kStatusTruncated = 0x31,
   kStatusBadVarint = 0x32,
@@ -70,7 +71,9 @@ enum JobCode : uint8_t {
   kJobAborted = 0x03,
   kJobPolicyAborted = 0x04,
   kJobWriteError = 0x05,
-  kJobReadError = 0x06
+  kJobReadError = 0x06,
+  kJobJoinOverflow = 0x07,
+  kJobWindowReadError = 0x08
 };
 
 enum SegmentTag : uint8_t {
@@ -266,7 +269,10 @@ struct Job {
   uint16_t job_id = 0;
   bool value_int = false, nan_ordered = false, abort_on_error = false;
   uint8_t version = 1;
-  uint8_t reserved_flags = 0;  // flag bits 7:3, shifted down
+  // flag bits 7:3 as written, shifted down; bit 0 of it is the join flag, which join also sets
+  uint8_t reserved_flags = 0;
+  bool join = false;
+  uint64_t join_addr = 0;  // second descriptor, for tag B
   uint32_t tag = 0;
   uint64_t window_base = 0, window_size = 0, directory_addr = 0;
   uint32_t block_count = 0;
@@ -279,7 +285,33 @@ struct Job {
 
 void write_descriptor(uint8_t out[256], const Job& job);
 Job read_descriptor(const uint8_t in[256]);
+// the job's own fields and, for a join job, the second descriptor's address
 bool descriptor_valid(const Job& job);
+bool is_join(const Job& job);
+
+// second descriptor of a join job, for tag B
+struct JoinDescriptor {
+  uint16_t zero0 = 0;
+  bool value_int = false, nan_ordered = false;
+  uint8_t reserved_flags = 0;  // flag bits 7:2, shifted down
+  uint8_t version = 1;
+  uint32_t tag = 0;
+  uint64_t window_base = 0, window_size = 0, directory_addr = 0;
+  uint32_t block_count = 0;
+  uint16_t zero24 = 0;
+  uint8_t term_count = 0, product_count = 1;
+  uint64_t join_base = 0, join_size = 0, status_addr = 0;
+  uint64_t asof_limit = ~0ull;  // all ones: no limit
+  uint64_t zero48 = 0;
+  Product products[8];
+  Term terms[8];
+};
+
+void write_join_descriptor(uint8_t out[256], const JoinDescriptor& b);
+JoinDescriptor read_join_descriptor(const uint8_t in[256]);
+bool join_descriptor_valid(const JoinDescriptor& b);
+// the B phase as a job of its own: B's fields under the job's ID and error policy
+Job join_b_job(const Job& job, const JoinDescriptor& b);
 
 // predicate on one sample
 bool sample_matches(const Job& job, uint32_t value, uint64_t time, uint8_t quality);
@@ -311,12 +343,14 @@ struct RegConfig {
 struct Faults {
   // 32-byte aligned addresses whose read returns SLVERR or DECERR
   std::set<uint64_t> bad_beats;
-  // directory beats that read back correctly in the directory pass and fail from the candidate pass on
+  // directory beats that read back correctly in the directory pass and fail from the candidate pass on;
+  // join area beats that the A phase's walk reads correctly and a lane's window read does not
   std::set<uint64_t> reread_bad_beats;
   // memory seen from the candidate pass on, when it differs from the directory pass
   const Memory* reread_memory = nullptr;
   // candidates whose payload is held past the decode watchdog, with the parse position reported
   std::map<uint32_t, uint32_t> watchdog_blocks;
+  std::map<uint32_t, uint32_t> watchdog_blocks_b;  // of tag B in a join job
 };
 
 struct Interval {
@@ -355,6 +389,13 @@ std::vector<uint8_t> bucket_bytes(const std::vector<Bucket>& buckets);
 struct QlogEntry {
   uint8_t status;
   uint32_t block_index, offset;
+  bool tag_b = false;  // byte 0x03 bit 0
+};
+
+// as-of join window, end exclusive
+struct Window {
+  uint64_t start, end;
+  bool operator==(const Window& other) const { return start == other.start && end == other.end; }
 };
 
 struct Expected {
@@ -375,12 +416,57 @@ struct Expected {
   uint64_t directory_bytes = 0;
   // blocks whose outcome the specification leaves open, predicted by the model's own reading
   std::vector<uint32_t> unspecified_blocks;
+
+  // join job; block counts above are A's, payload and directory bytes cover both tags
+  bool join = false;
+  std::vector<uint8_t> b_status;   // empty when no status is written for tag B
+  std::vector<uint32_t> b_offset;
+  uint32_t b_blocks_ok = 0, b_blocks_pruned = 0, b_blocks_flagged = 0, b_blocks_aborted = 0;
+  std::vector<uint32_t> b_unspecified_blocks;
+  // the window list the B phase leaves in the join area, windows_written of them
+  std::vector<Window> windows;
+  uint32_t windows_written = 0;
+  // the B phase ended the job, so the A phase never ran
+  bool b_phase_ended = false;
+  // under a join overflow the B block whose commit makes it final; later B candidates may
+  // already be ABORTED or still commit, which the specification leaves to the engine
+  uint32_t overflow_block = 0;
+  uint64_t a_payload_bytes = 0, b_payload_bytes = 0;
+};
+
+// samples of tag B and the rules that widen or cut the last sample of each block
+struct AsOfBlock {
+  uint32_t index;
+  std::vector<DecodedSample> samples;  // of a block that ended OK
+  uint64_t hold_end;                   // end of the last sample's hold, exclusive
 };
 
 Expected run_reference(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults);
-// host abort: candidates with block index >= abort_from are ABORTED and the completion code is ABORTED
+// host abort: candidates with block index >= abort_from are ABORTED and the completion code is ABORTED;
+// for a join job this is an abort in the A phase
 Expected run_reference_aborted(const Memory& mem, const Job& job, const RegConfig& regs,
                                const Faults& faults, uint32_t abort_from);
+// host abort of a join job in its B phase: B candidates from abort_from on are ABORTED, and every A
+// block with them; abort_from equal to B's block count is an abort between the phases
+Expected run_reference_aborted_b(const Memory& mem, const Job& job, const RegConfig& regs,
+                                 const Faults& faults, uint32_t abort_from);
+
+// as-of join from its definition
+constexpr uint64_t kTimeMax = ~0ull;
+// last sample's hold end: end plus limit, saturating, cut at a trusted next base; with next_trusted
+// false the hold ends at the sample's own end unless the block is the directory's last
+uint64_t asof_hold_end(uint64_t last_end, uint64_t limit, bool directory_last, bool next_trusted,
+                       uint64_t next_base);
+// windows of tag B: its match intervals with the last sample of each block held to hold_end, joined
+// across adjacent OK blocks as result records join, then clipped in block order
+std::vector<Window> join_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks);
+// the window writer's rule: a window that starts before the previous window's end starts there, and
+// one that is left empty is dropped; a window that then touches the previous one extends it
+std::vector<Window> clip_windows(const std::vector<Window>& windows);
+bool in_windows(const std::vector<Window>& windows, uint64_t time);
+// B's as-of value at t straight from the definition: the latest sample at or before t whose hold
+// covers t; false when B is absent
+bool asof_sample(const std::vector<AsOfBlock>& blocks, uint64_t time, DecodedSample& sample);
 
 // archives
 struct ArchiveSpec {
@@ -432,6 +518,27 @@ struct Archive {
 };
 
 Archive make_archive(const ArchiveSpec& spec, uint64_t seed);  // every block valid and packed as specified
+
+// two archives for a join job: A as make_archive gives it, and B with its own tag, value type, steps and
+// memory window, moved in time against A
+struct PairSpec {
+  ArchiveSpec a, b;
+  int64_t b_shift = 0;  // B's first base minus A's
+  // a gap of b_gap_min to b_gap_max ns before a B block, in the given share of blocks
+  double b_gap_probability = 0.0;
+  uint64_t b_gap_min = 1, b_gap_max = 1000;
+  // B's blocks are cut once their base passes the end of A's last sample plus b_tail
+  bool b_cut_to_a = true;
+  uint64_t b_tail = 0;
+};
+
+struct ArchivePair {
+  Archive a, b;
+};
+
+ArchivePair make_archive_pair(const PairSpec& spec, uint64_t seed);
+// end of an archive's last sample
+uint64_t archive_end(const Archive& archive);
 std::vector<Segment> random_segments(std::mt19937_64& rng, const ArchiveSpec& spec, uint32_t samples);
 // samples of a segment list, worked out from the segments without encoding them; start_quality
 // stands for the header's lowest quality

@@ -10,7 +10,6 @@ namespace {
 using u128 = unsigned __int128;
 
 constexpr uint32_t kNoBlock = 0xFFFFFFFFu;
-constexpr uint64_t kTimeMax = ~0ull;
 
 uint64_t round_up32(uint64_t value) { return (value + 31) & ~31ull; }
 
@@ -91,58 +90,68 @@ struct Candidate {
   uint32_t offset = 0;
   uint64_t fetch_bytes = 0;
   std::vector<DecodedSample> samples;
+  // next bound for decoding, and whether the following entry came back clean in the candidate pass
+  bool has_next = false;
+  uint64_t next_bound = 0;
+  bool next_clean = false;
+  Header header;
+  uint8_t entry[kHeaderBytes];
 };
 
-// candidate pass, payload fetch and decode of one candidate
-Candidate process_candidate(const Memory& mem, const Job& job, const Faults& faults,
-                            const DirectoryState& dir, uint32_t index, Expected& expected) {
-  Candidate result;
+// candidate pass of one candidate; false when it fails
+bool candidate_pass(const Memory& mem, const Job& job, const Faults& faults, const DirectoryState& dir,
+                    uint32_t index, Candidate& result) {
   result.index = index;
   const Memory& later = faults.reread_memory ? *faults.reread_memory : mem;
 
   Entry entry = read_entry(later, job, index, faults.bad_beats, &faults.reread_bad_beats);
   if (entry.read_error) {
     result.status = kStatusHeaderReadError;
-    return result;
+    return false;
   }
+  result.header = entry.header;
+  std::memcpy(result.entry, entry.bytes, kHeaderBytes);
   const Header& h = entry.header;
 
   // following entry, only when the directory pass found it header-valid
-  bool has_next = false;
-  uint64_t next_bound = 0;
   if (index + 1 < job.block_count && dir.header_valid[index + 1]) {
     Entry next = read_entry(later, job, index + 1, faults.bad_beats, &faults.reread_bad_beats);
+    result.next_clean = !next.read_error && next.header.header_crc == header_crc(next.bytes);
     // a following entry that changed but still passes its crc gives its new base as the bound
-    if (!next.read_error && next.header.header_crc == header_crc(next.bytes) &&
-        next.header.base_time > h.base_time) {
-      has_next = true;
-      next_bound = next.header.base_time;
+    if (result.next_clean && next.header.base_time > h.base_time) {
+      result.has_next = true;
+      result.next_bound = next.header.base_time;
     }
   }
 
   if (entry_checks(job, entry) != kStatusNone || neighbour_checks(dir, index, h) != kStatusNone ||
-      zone_predicate(job, zone_of(h, has_next, next_bound)) == kFalse) {
+      zone_predicate(job, zone_of(h, result.has_next, result.next_bound)) == kFalse) {
     result.status = kStatusHeaderChanged;
-    return result;
+    return false;
   }
+  return true;
+}
 
-  // payload fetch
-  // unreachable while the re-read entry passes WINDOW, kept for a changed entry that still does
+// payload fetch and decode of a candidate that passed the candidate pass
+void fetch_and_decode(const Memory& mem, const Job& job, const Faults& faults, Candidate& result,
+                      std::vector<uint32_t>& unspecified) {
+  const Memory& later = faults.reread_memory ? *faults.reread_memory : mem;
+  const Header& h = result.header;
+  uint32_t index = result.index;
+
+  // the re-read entry passed WINDOW, so the payload lies inside the window
   uint64_t fetch = round_up32(h.payload_length);
-  if (static_cast<u128>(h.payload_offset) + fetch > job.window_size) {
-    result.status = kStatusPayloadWindow;
-    return result;
-  }
+  if (static_cast<u128>(h.payload_offset) + fetch > job.window_size) model_fatal("payload past the window");
   result.fetch_bytes = fetch;
   auto held = faults.watchdog_blocks.find(index);
   if (held != faults.watchdog_blocks.end()) {
     result.status = kStatusWatchdog;
     result.offset = held->second;
-    return result;
+    return;
   }
   uint64_t addr = job.window_base + h.payload_offset;
   // the k - 1 layout rule passes an offset that is not a multiple of 32 when block k - 1 has one
-  if (addr % 32 != 0) expected.unspecified_blocks.push_back(index);
+  if (addr % 32 != 0) unspecified.push_back(index);
 
   uint64_t first_beat = addr & ~31ull;
   uint32_t first_bad = kNoBadOffset;
@@ -155,7 +164,7 @@ Candidate process_candidate(const Memory& mem, const Job& job, const Faults& fau
 
   std::vector<uint8_t> payload(h.payload_length);
   later.read(addr, h.payload_length, payload.data());
-  bool crc_ok = block_crc(entry.bytes, payload.data(), h.payload_length) == h.block_crc;
+  bool crc_ok = block_crc(result.entry, payload.data(), h.payload_length) == h.block_crc;
 
   BlockInfo info;
   info.base_time = h.base_time;
@@ -165,14 +174,13 @@ Candidate process_candidate(const Memory& mem, const Job& job, const Faults& fau
   info.quality_low = h.quality_low;
   info.quality_high = h.quality_high;
   info.value_int = job.value_int;
-  info.has_next = has_next;
-  info.next_bound = next_bound;
+  info.has_next = result.has_next;
+  info.next_bound = result.next_bound;
 
   DecodeResult decoded = decode_block(payload.data(), h.payload_length, info, first_bad, crc_ok);
   result.status = decoded.status;
   result.offset = decoded.offset;
   result.samples = std::move(decoded.samples);
-  return result;
 }
 
 void add_sample(Aggregates& a, const Job& job, const DecodedSample& sample, __int128& sum) {
@@ -210,10 +218,11 @@ void add_bucket_sample(Bucket& bucket, const Job& job, const DecodedSample& samp
   bucket.time_in_range += sample.step;
 }
 
-// intervals, aggregates and buckets, sample by sample over the blocks that ended OK, in block order
+// intervals, aggregates and buckets, sample by sample over the blocks that ended OK, in block order;
+// in the A phase of a join a sample matches only inside a window
 class Results {
  public:
-  explicit Results(const Job& job) : job_(job) {}
+  Results(const Job& job, const std::vector<Window>* windows) : job_(job), windows_(windows) {}
 
   void add_block(uint32_t index, const std::vector<DecodedSample>& samples, Expected& expected) {
     if (previous_ok_ != kNoBlock && !samples.empty() && samples.front().time <= previous_last_time_) {
@@ -225,7 +234,8 @@ class Results {
     bool in_match = false;
     for (size_t i = 0; i < samples.size(); ++i) {
       const DecodedSample& sample = samples[i];
-      bool match = sample_matches(job_, sample.value, sample.time, sample.quality);
+      bool match = sample_matches(job_, sample.value, sample.time, sample.quality) &&
+                   (!windows_ || in_windows(*windows_, sample.time));
       if (match) {
         add_sample(expected.aggregates, job_, sample, sum_);
         uint32_t bucket = bucket_index(job_, sample.time);
@@ -266,6 +276,7 @@ class Results {
 
  private:
   const Job& job_;
+  const std::vector<Window>* windows_;
   __int128 sum_ = 0;
   Interval open_{};
   bool have_open_ = false;
@@ -274,125 +285,205 @@ class Results {
   uint64_t previous_last_time_ = 0;
 };
 
-Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults,
-             uint32_t abort_from) {
-  Expected expected;
-  if (!descriptor_valid(job)) {
-    expected.completion_code = kJobDescriptorError;
-    return expected;
-  }
-  // the aggregate area is taken as not written for a job that ends in CONFIG_ERROR
-  if (regs.result_size < kMinResultRecords) {
-    expected.completion_code = kJobConfigError;
-    return expected;
+// the A phase's view of the window list
+struct WindowList {
+  const std::vector<Window>* windows = nullptr;
+  uint64_t join_base = 0;
+  uint32_t first_bad = kNoBlock;  // first window in a beat that fails the walk's read
+
+  uint64_t beat_of(uint32_t window) const { return (join_base + uint64_t(kWindowBytes) * window) & ~31ull; }
+
+  // windows that hold part of the span from base to just before the next bound
+  void range(uint64_t base, bool has_next, uint64_t next_bound, uint32_t& first, uint32_t& count) const {
+    const std::vector<Window>& list = *windows;
+    first = 0;
+    while (first < list.size() && list[first].end <= base) ++first;
+    count = 0;
+    while (first + count < list.size() && (!has_next || list[first + count].start < next_bound)) ++count;
   }
 
+  // settled by the windows below the first bad one: some of them starts at or after the bound
+  bool settled(bool has_next, uint64_t next_bound) const {
+    if (first_bad == kNoBlock) return true;
+    if (!has_next) return false;
+    for (uint32_t i = 0; i < first_bad; ++i) {
+      if ((*windows)[i].start >= next_bound) return true;
+    }
+    return false;
+  }
+};
+
+// what one tag's pass over its directory and candidates leaves
+struct Phase {
+  std::vector<uint8_t> status;
+  std::vector<uint32_t> offset;
+  DirectoryState dir;
+  std::vector<uint8_t> first_status;
+  std::vector<bool> candidate;
+  std::vector<Candidate> done;  // candidates that went through the candidate pass, in block order
+  uint64_t payload_bytes = 0, payload_bytes_max = 0;
+  uint32_t lowest_flag = kNoBlock;
+  bool policy_abort = false, host_abort = false, window_read_error = false;
+  std::vector<uint32_t> unspecified;
+};
+
+// abort_from is a host abort when abort_is_host, and otherwise the end of a B phase that overflowed
+Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_t abort_from, bool abort_is_host,
+                const WindowList* list, Results* results, Expected& expected) {
+  Phase phase;
   const uint32_t count = job.block_count;
-  expected.buckets.assign(job.bucket_count, Bucket());
-  expected.status.assign(count, kStatusNone);
-  expected.offset.assign(count, 0);
-  expected.directory_bytes = 64ull * count;
+  phase.status.assign(count, kStatusNone);
+  phase.offset.assign(count, 0);
 
   // directory pass
-  DirectoryState dir;
+  DirectoryState& dir = phase.dir;
   dir.headers.resize(count);
   dir.header_valid.assign(count, false);
   dir.previous_valid.assign(count, kNoBlock);
-  std::vector<uint8_t> first_status(count, kStatusNone);
+  phase.first_status.assign(count, kStatusNone);
   uint32_t last_valid = kNoBlock;
   for (uint32_t k = 0; k < count; ++k) {
     Entry entry = read_entry(mem, job, k, faults.bad_beats, nullptr);
     dir.headers[k] = entry.header;
     dir.previous_valid[k] = last_valid;
-    first_status[k] = entry_checks(job, entry);
-    if (first_status[k] == kStatusNone) {
+    phase.first_status[k] = entry_checks(job, entry);
+    if (phase.first_status[k] == kStatusNone) {
       dir.header_valid[k] = true;
-      first_status[k] = neighbour_checks(dir, k, entry.header);
+      phase.first_status[k] = neighbour_checks(dir, k, entry.header);
       last_valid = k;
     }
   }
 
-  std::vector<bool> candidate(count, false);
-  uint32_t lowest_flag = kNoBlock;
+  phase.candidate.assign(count, false);
   for (uint32_t k = 0; k < count; ++k) {
-    if (first_status[k] != kStatusNone) {
-      expected.status[k] = first_status[k];
-      if (lowest_flag == kNoBlock) lowest_flag = k;
+    if (phase.first_status[k] != kStatusNone) {
+      phase.status[k] = phase.first_status[k];
+      if (phase.lowest_flag == kNoBlock) phase.lowest_flag = k;
       continue;
     }
     const Header& h = dir.headers[k];
     bool has_next = k + 1 < count && dir.header_valid[k + 1] && dir.headers[k + 1].base_time > h.base_time;
     uint64_t next_bound = has_next ? dir.headers[k + 1].base_time : 0;
     if (zone_predicate(job, zone_of(h, has_next, next_bound)) == kFalse) {
-      expected.status[k] = kStatusPruned;
+      phase.status[k] = kStatusPruned;
     } else {
-      candidate[k] = true;
+      phase.candidate[k] = true;
     }
   }
 
   // any flag under the abort policy gives POLICY_ABORTED, even with no candidate above it
-  bool policy_abort = job.abort_on_error && lowest_flag != kNoBlock;
-  uint32_t stop = job.abort_on_error ? lowest_flag : kNoBlock;
-  bool host_abort = false;
-  Results results(job);
+  phase.policy_abort = job.abort_on_error && phase.lowest_flag != kNoBlock;
+  uint32_t stop = job.abort_on_error ? phase.lowest_flag : kNoBlock;
   for (uint32_t k = 0; k < count; ++k) {
-    if (!candidate[k]) continue;
+    if (!phase.candidate[k]) continue;
     if (k >= stop) {
-      expected.status[k] = kStatusAborted;
+      phase.status[k] = kStatusAborted;
       continue;
     }
     if (k >= abort_from) {
-      host_abort = true;
-      expected.status[k] = kStatusAborted;
+      phase.host_abort = true;
+      phase.status[k] = kStatusAborted;
       continue;
     }
-    Candidate done = process_candidate(mem, job, faults, dir, k, expected);
-    expected.payload_bytes += done.fetch_bytes;
-    expected.status[k] = done.status;
-    expected.offset[k] = done.offset;
+    Candidate done;
+    bool passed = candidate_pass(mem, job, faults, dir, k, done);
+
+    // the walk stops at the first candidate that the windows below the first bad one leave open
+    if (list && !(passed ? list->settled(done.has_next, done.next_bound) : true)) {
+      phase.window_read_error = true;
+      stop = k;
+      phase.status[k] = kStatusAborted;
+      continue;
+    }
+
+    uint32_t first_window = 0;
+    uint32_t window_count = 0;
+    if (passed && list) {
+      list->range(done.header.base_time, done.has_next, done.next_bound, first_window, window_count);
+      if (window_count == 0) {
+        phase.status[k] = kStatusPruned;
+        phase.done.push_back(done);
+        continue;
+      }
+    }
+    if (passed) fetch_and_decode(mem, job, faults, done, phase.unspecified);
+
+    // a decoded A block reads its windows again; any fault there takes the place of the payload's status
+    if (passed && list) {
+      const Memory* view = faults.reread_memory;
+      bool bad = false;
+      uint64_t previous_end = 0;
+      for (uint32_t i = first_window; i < first_window + window_count; ++i) {
+        uint64_t beat = list->beat_of(i);
+        if (faults.bad_beats.count(beat) || faults.reread_bad_beats.count(beat)) bad = true;
+        Window window = (*list->windows)[i];
+        if (view) {
+          uint64_t addr = list->join_base + uint64_t(kWindowBytes) * i;
+          window = {view->read_u64(addr), view->read_u64(addr + 8)};
+        }
+        if (window.end <= window.start) bad = true;
+        if (i > first_window && window.start < previous_end) bad = true;
+        previous_end = window.end;
+      }
+      if (bad) {
+        // a timeout keeps JOIN_WINDOWS only when the window fault was found first
+        if (done.status == kStatusWatchdog) phase.unspecified.push_back(k);
+        done.status = kStatusJoinWindows;
+        done.offset = 0;
+        done.samples.clear();
+      }
+    }
+
+    phase.payload_bytes += done.fetch_bytes;
+    phase.status[k] = done.status;
+    phase.offset[k] = done.offset;
     if (done.status == kStatusOk) {
-      results.add_block(done.index, done.samples, expected);
+      if (results) results->add_block(k, done.samples, expected);
     } else if (job.abort_on_error) {
-      policy_abort = true;
+      phase.policy_abort = true;
       stop = k;
     }
+    phase.done.push_back(std::move(done));
   }
 
-  // aborted candidates that the engine may have fetched ahead of the abort
-  expected.payload_bytes_max = expected.payload_bytes;
-  for (uint32_t k = 0; k < count; ++k) {
-    bool reachable = !job.abort_on_error || lowest_flag == kNoBlock || k < lowest_flag;
-    if (candidate[k] && expected.status[k] == kStatusAborted && reachable) {
-      expected.payload_bytes_max += round_up32(dir.headers[k].payload_length);
+  // aborted candidates that the engine may have fetched ahead of the abort; the walk fetches
+  // nothing past the candidate it stops at
+  phase.payload_bytes_max = phase.payload_bytes;
+  for (uint32_t k = 0; k < count && !phase.window_read_error; ++k) {
+    bool reachable = !job.abort_on_error || phase.lowest_flag == kNoBlock || k < phase.lowest_flag;
+    if (phase.candidate[k] && phase.status[k] == kStatusAborted && reachable) {
+      phase.payload_bytes_max += round_up32(dir.headers[k].payload_length);
     }
   }
 
   // a policy abort that the host abort overlaps has no specified code
-  if (host_abort && policy_abort) {
+  if (phase.host_abort && phase.policy_abort && abort_is_host) {
     for (uint32_t k = 0; k < count; ++k) {
-      if (expected.status[k] == kStatusAborted) expected.unspecified_blocks.push_back(k);
+      if (phase.status[k] == kStatusAborted) phase.unspecified.push_back(k);
     }
   }
-  if (policy_abort) {
-    expected.completion_code = kJobPolicyAborted;
-  } else if (abort_from != kNoBlock) {
-    expected.completion_code = kJobAborted;
+  return phase;
+}
+
+void count_outcomes(const std::vector<uint8_t>& status, uint32_t& ok, uint32_t& pruned, uint32_t& flagged,
+                    uint32_t& aborted) {
+  ok = pruned = flagged = aborted = 0;
+  for (uint8_t code : status) {
+    if (code == kStatusOk) ++ok;
+    if (code == kStatusPruned) ++pruned;
+    if (code == kStatusAborted) ++aborted;
+    if (status_flags(code)) ++flagged;
   }
+}
 
-  results.finish(expected);
-
-  // outcome counts and quarantine entries
-  for (uint32_t k = 0; k < count; ++k) {
-    uint8_t status = expected.status[k];
-    if (status == kStatusOk) ++expected.blocks_ok;
-    if (status == kStatusPruned) ++expected.blocks_pruned;
-    if (status == kStatusAborted) ++expected.blocks_aborted;
-    if (status_flags(status)) {
-      ++expected.blocks_flagged;
-      expected.qlog.push_back({status, k, expected.offset[k]});
-    }
+void add_quarantine(Expected& expected, const std::vector<uint8_t>& status, const std::vector<uint32_t>& offset,
+                    bool tag_b) {
+  for (uint32_t k = 0; k < status.size(); ++k) {
+    if (status_flags(status[k])) expected.qlog.push_back({status[k], k, offset[k], tag_b});
   }
+}
 
+void split_quarantine(Expected& expected, const RegConfig& regs) {
   uint64_t free_entries = 0;
   if (regs.qlog_size != 0) {
     uint64_t used = regs.qlog_tail_phase == regs.qlog_head_phase
@@ -402,11 +493,228 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
   }
   expected.qlog_written = static_cast<uint32_t>(std::min<uint64_t>(expected.qlog.size(), free_entries));
   expected.qlog_dropped = static_cast<uint32_t>(expected.qlog.size()) - expected.qlog_written;
+}
 
-  std::sort(expected.unspecified_blocks.begin(), expected.unspecified_blocks.end());
-  expected.unspecified_blocks.erase(
-      std::unique(expected.unspecified_blocks.begin(), expected.unspecified_blocks.end()),
-      expected.unspecified_blocks.end());
+void sort_unique(std::vector<uint32_t>& blocks) {
+  std::sort(blocks.begin(), blocks.end());
+  blocks.erase(std::unique(blocks.begin(), blocks.end()), blocks.end());
+}
+
+// a window of the list with the blocks that made it: the block of its last sample, and the block
+// during whose streaming the engine writes it, which is the next block that ends OK when the window
+// runs to the end of its block's hold (kNoBlock: at the end of the B phase)
+struct TracedWindow {
+  Window window;
+  uint32_t last_block;
+  uint32_t written_in;
+};
+
+std::vector<TracedWindow> trace_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks) {
+  std::vector<TracedWindow> raw;
+  bool open = false;
+  bool open_at_last = false;
+  uint32_t previous = kNoBlock;
+  for (size_t n = 0; n < blocks.size(); ++n) {
+    const AsOfBlock& block = blocks[n];
+    bool in_match = false;
+    for (size_t i = 0; i < block.samples.size(); ++i) {
+      const DecodedSample& sample = block.samples[i];
+      bool last = i + 1 == block.samples.size();
+      bool match = sample_matches(b_job, sample.value, sample.time, sample.quality);
+      uint64_t end = last ? block.hold_end : sample.time + sample.step;
+      if (match) {
+        if (in_match) {
+          raw.back().window.end = end;
+          raw.back().last_block = block.index;
+        } else if (i == 0 && open && open_at_last && previous + 1 == block.index &&
+                   raw.back().window.end >= sample.time) {
+          raw.back().window.end = end;
+          raw.back().last_block = block.index;
+        } else {
+          if (open && open_at_last) raw.back().written_in = block.index;
+          raw.push_back({{sample.time, end}, block.index, block.index});
+          open = true;
+        }
+      } else if (in_match || (i == 0 && open && open_at_last)) {
+        raw.back().written_in = block.index;
+      }
+      in_match = match;
+      open_at_last = match && last;
+    }
+    if (block.samples.empty()) open_at_last = false;
+    previous = block.index;
+  }
+  if (open && open_at_last) raw.back().written_in = kNoBlock;
+  return raw;
+}
+
+std::vector<TracedWindow> clip_traced(const std::vector<TracedWindow>& raw) {
+  std::vector<TracedWindow> list;
+  for (TracedWindow traced : raw) {
+    if (!list.empty() && traced.window.start < list.back().window.end) {
+      traced.window.start = list.back().window.end;
+      if (traced.window.start >= traced.window.end) continue;
+    }
+    list.push_back(traced);
+  }
+  return list;
+}
+
+struct JoinSetup {
+  bool ok = false;
+  JoinDescriptor b;
+  Job b_job;
+};
+
+// the B phase's OK blocks with the hold of each last sample
+std::vector<AsOfBlock> asof_blocks(const Phase& phase, const Job& b_job, uint64_t limit) {
+  std::vector<AsOfBlock> blocks;
+  const uint32_t count = b_job.block_count;
+  for (const Candidate& done : phase.done) {
+    if (phase.status[done.index] != kStatusOk || done.samples.empty()) continue;
+    uint32_t k = done.index;
+    const DecodedSample& last = done.samples.back();
+    bool directory_last = k + 1 == count;
+    bool trusted = !directory_last && phase.first_status[k + 1] == kStatusNone && done.next_clean && done.has_next;
+    AsOfBlock block;
+    block.index = k;
+    block.samples = done.samples;
+    block.hold_end = asof_hold_end(last.time + last.step, limit, directory_last, trusted, done.next_bound);
+    blocks.push_back(std::move(block));
+  }
+  return blocks;
+}
+
+Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults,
+             uint32_t abort_from, uint32_t abort_from_b) {
+  Expected expected;
+  expected.join = is_join(job);
+  if (!descriptor_valid(job)) {
+    expected.completion_code = kJobDescriptorError;
+    return expected;
+  }
+
+  // second descriptor, read as one 8-beat read
+  JoinSetup join;
+  if (expected.join) {
+    for (uint64_t beat = 0; beat < kDescriptorBytes; beat += 32) {
+      if (faults.bad_beats.count(job.join_addr + beat)) {
+        expected.completion_code = kJobReadError;
+        return expected;
+      }
+    }
+    uint8_t bytes[kDescriptorBytes];
+    mem.read(job.join_addr, kDescriptorBytes, bytes);
+    join.b = read_join_descriptor(bytes);
+    if (!join_descriptor_valid(join.b)) {
+      expected.completion_code = kJobDescriptorError;
+      return expected;
+    }
+    join.b_job = join_b_job(job, join.b);
+    join.ok = true;
+  }
+
+  // the aggregate area is taken as not written for a job that ends in CONFIG_ERROR
+  if (regs.result_size < kMinResultRecords) {
+    expected.completion_code = kJobConfigError;
+    return expected;
+  }
+
+  const uint32_t count = job.block_count;
+  expected.buckets.assign(job.bucket_count, Bucket());
+  Results results(job, join.ok ? &expected.windows : nullptr);
+
+  // B phase
+  bool b_ended = false;
+  uint8_t b_code = kJobOk;
+  if (join.ok) {
+    const Job& b_job = join.b_job;
+    Faults b_faults = faults;
+    b_faults.watchdog_blocks = faults.watchdog_blocks_b;
+    Phase b = run_phase(mem, b_job, b_faults, abort_from_b, true, nullptr, nullptr, expected);
+    std::vector<TracedWindow> traced =
+        clip_traced(trace_windows(b_job, asof_blocks(b, b_job, join.b.asof_limit)));
+    uint64_t capacity = join.b.join_size / kWindowBytes;
+    bool overflow = false;
+    if (traced.size() > capacity) {
+      const TracedWindow& first_out = traced[capacity];
+      // found at the commit of the block that writes the first window past the end, or at the end of
+      // the phase, which a host abort that took effect first never reaches
+      overflow = first_out.written_in != kNoBlock || !b.host_abort;
+      expected.overflow_block = first_out.written_in;
+      if (overflow && first_out.written_in != kNoBlock && first_out.written_in + 1 < b_job.block_count) {
+        b = run_phase(mem, b_job, b_faults, first_out.written_in + 1, false, nullptr, nullptr, expected);
+        // the engine may count the window with the block of its last sample instead
+        for (uint32_t k = first_out.last_block + 1; k <= first_out.written_in; ++k) {
+          if (b.candidate[k]) b.unspecified.push_back(k);
+        }
+      }
+      traced.resize(capacity);
+    }
+    for (const TracedWindow& entry : traced) expected.windows.push_back(entry.window);
+    expected.windows_written = static_cast<uint32_t>(expected.windows.size());
+
+    expected.b_status = b.status;
+    expected.b_offset = b.offset;
+    expected.b_payload_bytes = b.payload_bytes;
+    expected.payload_bytes_max += b.payload_bytes_max;
+    expected.directory_bytes += 64ull * b_job.block_count;
+    expected.b_unspecified_blocks = b.unspecified;
+    sort_unique(expected.b_unspecified_blocks);
+    add_quarantine(expected, b.status, b.offset, true);
+    count_outcomes(b.status, expected.b_blocks_ok, expected.b_blocks_pruned, expected.b_blocks_flagged,
+                   expected.b_blocks_aborted);
+
+    if (b.policy_abort) {
+      b_code = kJobPolicyAborted;
+    } else if (overflow) {
+      b_code = kJobJoinOverflow;
+    } else if (abort_from_b != kNoBlock) {
+      b_code = kJobAborted;
+    }
+    b_ended = b_code != kJobOk;
+  }
+
+  if (b_ended) {
+    // the A phase never runs
+    expected.b_phase_ended = true;
+    expected.status.assign(count, kStatusAborted);
+    expected.offset.assign(count, 0);
+    expected.completion_code = b_code;
+  } else {
+    WindowList list;
+    if (join.ok) {
+      list.windows = &expected.windows;
+      list.join_base = join.b.join_base;
+      for (uint32_t i = 0; i < expected.windows.size() && list.first_bad == kNoBlock; ++i) {
+        if (faults.bad_beats.count(list.beat_of(i))) list.first_bad = i;
+      }
+    }
+    Phase a = run_phase(mem, job, faults, abort_from, true, join.ok ? &list : nullptr, &results, expected);
+    expected.status = a.status;
+    expected.offset = a.offset;
+    expected.a_payload_bytes = a.payload_bytes;
+    expected.payload_bytes_max += a.payload_bytes_max;
+    expected.directory_bytes += 64ull * count;
+    for (uint32_t k : a.unspecified) expected.unspecified_blocks.push_back(k);
+    if (a.policy_abort) {
+      expected.completion_code = kJobPolicyAborted;
+    } else if (a.window_read_error) {
+      expected.completion_code = kJobWindowReadError;
+    } else if (abort_from != kNoBlock) {
+      expected.completion_code = kJobAborted;
+    }
+  }
+  expected.payload_bytes = expected.a_payload_bytes + expected.b_payload_bytes;
+
+  results.finish(expected);
+
+  // outcome counts and quarantine entries; tag B's entries come first, since its blocks end first
+  count_outcomes(expected.status, expected.blocks_ok, expected.blocks_pruned, expected.blocks_flagged,
+                 expected.blocks_aborted);
+  add_quarantine(expected, expected.status, expected.offset, false);
+  split_quarantine(expected, regs);
+  sort_unique(expected.unspecified_blocks);
   return expected;
 }
 
@@ -436,12 +744,61 @@ uint32_t bucket_index(const Job& job, uint64_t time) {
 }
 
 Expected run_reference(const Memory& mem, const Job& job, const RegConfig& regs, const Faults& faults) {
-  return run(mem, job, regs, faults, kNoBlock);
+  return run(mem, job, regs, faults, kNoBlock, kNoBlock);
 }
 
 Expected run_reference_aborted(const Memory& mem, const Job& job, const RegConfig& regs,
                                const Faults& faults, uint32_t abort_from) {
-  return run(mem, job, regs, faults, abort_from);
+  return run(mem, job, regs, faults, abort_from, kNoBlock);
+}
+
+Expected run_reference_aborted_b(const Memory& mem, const Job& job, const RegConfig& regs,
+                                 const Faults& faults, uint32_t abort_from) {
+  return run(mem, job, regs, faults, kNoBlock, abort_from);
+}
+
+uint64_t asof_hold_end(uint64_t last_end, uint64_t limit, bool directory_last, bool next_trusted,
+                       uint64_t next_base) {
+  if (!directory_last && !next_trusted) return last_end;
+  u128 held = static_cast<u128>(last_end) + limit;
+  uint64_t end = held > kTimeMax ? kTimeMax : static_cast<uint64_t>(held);
+  if (next_trusted && next_base < end) end = next_base;
+  return end;
+}
+
+std::vector<Window> join_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks) {
+  std::vector<Window> windows;
+  for (const TracedWindow& traced : clip_traced(trace_windows(b_job, blocks))) windows.push_back(traced.window);
+  return windows;
+}
+
+std::vector<Window> clip_windows(const std::vector<Window>& windows) {
+  std::vector<TracedWindow> raw;
+  for (const Window& window : windows) raw.push_back({window, 0, 0});
+  std::vector<Window> list;
+  for (const TracedWindow& traced : clip_traced(raw)) list.push_back(traced.window);
+  return list;
+}
+
+bool in_windows(const std::vector<Window>& windows, uint64_t time) {
+  auto after = std::upper_bound(windows.begin(), windows.end(), time,
+                                [](uint64_t t, const Window& window) { return t < window.start; });
+  return after != windows.begin() && time < (after - 1)->end;
+}
+
+bool asof_sample(const std::vector<AsOfBlock>& blocks, uint64_t time, DecodedSample& sample) {
+  bool found = false;
+  for (const AsOfBlock& block : blocks) {
+    for (size_t i = 0; i < block.samples.size(); ++i) {
+      const DecodedSample& candidate = block.samples[i];
+      if (candidate.time > time) break;
+      uint64_t end = i + 1 == block.samples.size() ? block.hold_end : candidate.time + candidate.step;
+      if (time >= end) continue;
+      if (!found || candidate.time > sample.time) sample = candidate;
+      found = true;
+    }
+  }
+  return found;
 }
 
 }  // namespace mcs

@@ -59,11 +59,12 @@ struct HandBlock {
   std::vector<Segment> segments;
 };
 
-Archive hand_archive(bool value_int, const std::vector<HandBlock>& blocks) {
+Archive hand_archive(bool value_int, const std::vector<HandBlock>& blocks, uint64_t window_base = 0x10000,
+                     uint32_t tag = 0x1234) {
   Archive archive;
-  archive.window_base = 0x10000;
-  archive.directory_addr = 0x10000;
-  archive.tag = 0x1234;
+  archive.window_base = window_base;
+  archive.directory_addr = window_base;
+  archive.tag = tag;
   archive.value_int = value_int;
   for (const HandBlock& block : blocks) {
     Header h = summarize_block(block.segments, block.base, value_int, 0);
@@ -2023,6 +2024,582 @@ void test_linear_review_cases() {
 
 }  // namespace
 
+// as-of join
+constexpr uint64_t kJoinDescriptor = 0x940000;
+constexpr uint64_t kJoinArea = 0x930000;
+constexpr uint64_t kBStatus = 0x920000;
+constexpr uint64_t kNoLimit = ~0ull;
+
+Archive b_archive(bool value_int, const std::vector<HandBlock>& blocks) {
+  return hand_archive(value_int, blocks, 0x200000, 0x4242);
+}
+
+JoinDescriptor b_descriptor(const Archive& b, uint64_t limit, uint32_t value_low, uint32_t value_high) {
+  JoinDescriptor d;
+  d.value_int = b.value_int;
+  d.tag = b.tag;
+  d.window_base = b.window_base;
+  d.window_size = b.window_size;
+  d.directory_addr = b.directory_addr;
+  d.block_count = static_cast<uint32_t>(b.headers.size());
+  d.status_addr = kBStatus;
+  d.join_base = kJoinArea;
+  d.join_size = 16 * 256;
+  d.asof_limit = limit;
+  d.term_count = 1;
+  d.terms[0] = value_term(value_low, value_high);
+  d.products[0].use_mask = 1;
+  return d;
+}
+
+Expected run_join(const Archive& a, const Archive& b, Job job, const JoinDescriptor& d,
+                  const Faults& faults = Faults(), Memory* image = nullptr, const RegConfig& regs = default_regs()) {
+  Memory own;
+  Memory& mem = image ? *image : own;
+  a.store(mem);
+  b.store(mem);
+  uint8_t bytes[kDescriptorBytes];
+  write_join_descriptor(bytes, d);
+  mem.write(kJoinDescriptor, kDescriptorBytes, bytes);
+  job.join = true;
+  job.join_addr = kJoinDescriptor;
+  return run_reference(mem, job, regs, faults);
+}
+
+void check_windows(const Expected& got, const std::vector<Window>& want, const std::string& what) {
+  check_equal<size_t>(got.windows.size(), want.size(), what + " window count");
+  check_equal<uint32_t>(got.windows_written, static_cast<uint32_t>(want.size()), what + " windows written");
+  for (size_t i = 0; i < want.size() && i < got.windows.size(); ++i) {
+    bool same = got.windows[i] == want[i];
+    if (!same) {
+      std::printf("  window %zu: got [%llu, %llu)\n", i, static_cast<unsigned long long>(got.windows[i].start),
+                  static_cast<unsigned long long>(got.windows[i].end));
+    }
+    check(same, what + " window " + std::to_string(i));
+  }
+}
+
+void check_b_statuses(const Expected& got, const std::vector<uint8_t>& want, const std::string& what) {
+  check_equal<size_t>(got.b_status.size(), want.size(), what + " B status count");
+  for (size_t k = 0; k < want.size() && k < got.b_status.size(); ++k) {
+    check_equal<unsigned>(got.b_status[k], want[k], what + " B block " + std::to_string(k));
+  }
+}
+
+void check_matches(const Expected& got, uint64_t count, int64_t sum, const std::string& what) {
+  check_equal<uint64_t>(got.aggregates.count, count, what + " matching samples");
+  check_equal<int64_t>(got.aggregates.sum, sum, what + " sum");
+}
+
+void test_join_descriptor() {
+  Archive a = hand_archive(true, {{1000, {run_segment(1, 10), end_segment()}}});
+  Archive b = b_archive(true, {{1000, {run_segment(1, 10), end_segment()}}});
+  Job job = match_all_job(a);
+  JoinDescriptor good = b_descriptor(b, kNoLimit, 1, 1);
+  Expected fine = run_join(a, b, job, good);
+  check_equal<unsigned>(fine.completion_code, kJobOk, "join descriptor: valid pair runs");
+  check(fine.join && fine.b_status.size() == 1, "join descriptor: B status expected");
+
+  uint8_t bytes[kDescriptorBytes];
+  write_join_descriptor(bytes, good);
+  JoinDescriptor back = read_join_descriptor(bytes);
+  uint8_t again[kDescriptorBytes];
+  write_join_descriptor(again, back);
+  check(std::memcmp(bytes, again, kDescriptorBytes) == 0, "B descriptor round trip");
+  check_equal<uint64_t>(load_u64(bytes + 0x40), kNoLimit, "B descriptor limit at 0x40");
+  check_equal<uint64_t>(load_u64(bytes + 0x28), kJoinArea, "B descriptor join base at 0x28");
+
+  Job joined = job;
+  joined.join = true;
+  joined.join_addr = kJoinDescriptor;
+  uint8_t job_bytes[kDescriptorBytes];
+  write_descriptor(job_bytes, joined);
+  check_equal<unsigned>(job_bytes[0x02], 0x09, "join flag in bit 3");
+  check_equal<uint64_t>(load_u64(job_bytes + 0x48), kJoinDescriptor, "B descriptor address at 0x48");
+  Job read_back = read_descriptor(job_bytes);
+  check(read_back.join && read_back.reserved_flags == 0 && read_back.join_addr == kJoinDescriptor,
+        "job descriptor with the join flag read back");
+
+  struct Broken {
+    const char* name;
+    void (*edit)(JoinDescriptor&);
+  };
+  const Broken broken[] = {
+      {"bytes 0x00-0x01", [](JoinDescriptor& d) { d.zero0 = 0x100; }},
+      {"bytes 0x24-0x25", [](JoinDescriptor& d) { d.zero24 = 1; }},
+      {"bytes 0x48-0x4f", [](JoinDescriptor& d) { d.zero48 = 1ull << 63; }},
+      {"flag bit 2", [](JoinDescriptor& d) { d.reserved_flags = 1; }},
+      {"flag bit 7", [](JoinDescriptor& d) { d.reserved_flags = 0x20; }},
+      {"version", [](JoinDescriptor& d) { d.version = 0; }},
+      {"block count 0", [](JoinDescriptor& d) { d.block_count = 0; }},
+      {"block count 65537", [](JoinDescriptor& d) { d.block_count = 65537; }},
+      {"term count 9", [](JoinDescriptor& d) { d.term_count = 9; }},
+      {"product count 0", [](JoinDescriptor& d) { d.product_count = 0; }},
+      {"product count 9", [](JoinDescriptor& d) { d.product_count = 9; }},
+      {"term kind 3", [](JoinDescriptor& d) { d.terms[0].kind = 3; }},
+      {"quality bound 256", [](JoinDescriptor& d) { d.terms[0] = {kTermQuality, 0, 256}; }},
+      {"term past the count", [](JoinDescriptor& d) { d.products[0].use_mask = 2; }},
+      {"negate past the count", [](JoinDescriptor& d) { d.products[0].negate_mask = 0x80; }},
+      {"window base", [](JoinDescriptor& d) { d.window_base += 16; }},
+      {"window size 0", [](JoinDescriptor& d) { d.window_size = 0; }},
+      {"window past 2^64", [](JoinDescriptor& d) { d.window_size = ~0ull; }},
+      {"directory alignment", [](JoinDescriptor& d) { d.directory_addr += 32; }},
+      {"directory past the window", [](JoinDescriptor& d) { d.window_size = 32; }},
+      {"join base alignment", [](JoinDescriptor& d) { d.join_base += 16; }},
+      {"join size 0", [](JoinDescriptor& d) { d.join_size = 0; }},
+      {"join size 24", [](JoinDescriptor& d) { d.join_size = 24; }},
+      {"join area past 2^64", [](JoinDescriptor& d) { d.join_base = 0xFFFFFFFFFFFFFFE0ull; d.join_size = 48; }},
+  };
+  for (const Broken& rule : broken) {
+    JoinDescriptor d = good;
+    rule.edit(d);
+    check(!join_descriptor_valid(d), std::string("B descriptor invalid: ") + rule.name);
+    Expected result = run_join(a, b, job, d);
+    check(result.completion_code == kJobDescriptorError && result.status.empty() && result.b_status.empty() &&
+              result.windows_written == 0 && result.join,
+          std::string("B descriptor error: ") + rule.name);
+  }
+
+  JoinDescriptor edge = good;
+  edge.join_base = 0xFFFFFFFFFFFFFFE0ull;
+  edge.join_size = 32;
+  check(join_descriptor_valid(edge), "join area ending at 2^64");
+  edge = good;
+  edge.join_size = 16;
+  check(join_descriptor_valid(edge), "join area of one window");
+
+  // the second descriptor's address, and a read error on it
+  for (uint64_t address : {uint64_t(0), kJoinDescriptor + 128}) {
+    Job bad = job;
+    bad.join = true;
+    bad.join_addr = address;
+    check(!descriptor_valid(bad), "B descriptor address rule");
+    Memory mem;
+    check_equal<unsigned>(run_reference(mem, bad, default_regs(), Faults()).completion_code, kJobDescriptorError,
+                          "B descriptor address completion");
+  }
+  Faults unreadable;
+  unreadable.bad_beats.insert(kJoinDescriptor + 0xE0);
+  Expected read_error = run_join(a, b, job, good, unreadable);
+  check(read_error.completion_code == kJobReadError && read_error.status.empty() && read_error.b_status.empty(),
+        "B descriptor read error");
+  RegConfig small = default_regs();
+  small.result_size = kMinResultRecords - 1;
+  Expected config = run_join(a, b, job, good, Faults(), nullptr, small);
+  check(config.completion_code == kJobConfigError && config.b_status.empty(), "join job below 32,769 records");
+  JoinDescriptor broken_b = good;
+  broken_b.version = 2;
+  check_equal<unsigned>(run_join(a, b, job, broken_b, Faults(), nullptr, small).completion_code,
+                        kJobDescriptorError, "B descriptor checked before the ring size");
+}
+
+void test_join_review_cases() {
+  // J-1: windows [0, 10) and [12, 20); A samples at 8 and 12 join across the gap
+  Archive b = b_archive(true, {{0, {run_segment(1, 10), run_segment(-1, 2), run_segment(1, 8), run_segment(-1, 1),
+                                     end_segment()}}});
+  Archive a = hand_archive(true, {{8, {step_segment(4), literal_segment({5, 1}), end_segment()}}});
+  Expected pair = run_join(a, b, match_all_job(a), b_descriptor(b, kNoLimit, 1, 1));
+  check_windows(pair, {{0, 10}, {12, 20}}, "J-1 pair");
+  check_statuses(pair, {kStatusOk}, "J-1 pair");
+  check_intervals(pair, {{8, 16, 0, 0, 2}}, "J-1 pair");
+  check_matches(pair, 2, 11, "J-1 pair");
+  check_equal<uint64_t>(pair.aggregates.time_in_range, 8, "J-1 pair time in range");
+
+  // a run at 0, 10 and 20 against [3, 7): no timestamp inside, though the first sample's step covers it
+  Archive b_short = b_archive(true, {{0, {run_segment(0, 3), run_segment(1, 4), run_segment(-1, 1), end_segment()}}});
+  Archive a_run = hand_archive(true, {{0, {step_segment(10), run_segment(4, 3), end_segment()}}});
+  Expected run = run_join(a_run, b_short, match_all_job(a_run), b_descriptor(b_short, 0, 1, 1));
+  check_windows(run, {{3, 7}}, "J-1 run");
+  check_statuses(run, {kStatusOk}, "J-1 run");
+  check_intervals(run, {}, "J-1 run");
+  check(!run.aggregates.any_match, "J-1 run has no match");
+
+  // J-2: B block 0's last sample at 995 with step 10 matches, block 1's trusted base is 1000
+  Archive b_next = b_archive(true, {{975, {step_segment(10), run_segment(1, 3), end_segment()}},
+                                    {1000, {run_segment(0, 5), end_segment()}}});
+  Archive a_edge = hand_archive(true, {{990, {step_segment(5), run_segment(7, 4), end_segment()}}});
+  for (uint64_t limit : {uint64_t(0), uint64_t(3), uint64_t(100), kNoLimit}) {
+    std::string what = "J-2 limit " + std::to_string(limit);
+    Expected edge = run_join(a_edge, b_next, match_all_job(a_edge), b_descriptor(b_next, limit, 1, 1));
+    check_b_statuses(edge, {kStatusOk, kStatusPruned}, what);
+    check_windows(edge, {{975, 1000}}, what);
+    check_intervals(edge, {{990, 1000, 0, 0, 2}}, what);
+  }
+
+  // J-6: the specification's linear example, and the first part of the same segment
+  Archive line = hand_archive(true, {{100, {linear_segment(10, 5), end_segment()}}});
+  Job value = match_all_job(line);
+  value.term_count = 1;
+  value.terms[0] = value_term(0, 100);
+  value.products[0].use_mask = 1;
+  Archive b_late = b_archive(true, {{102, {run_segment(1, 98), end_segment()}}});
+  Expected second = run_join(line, b_late, value, b_descriptor(b_late, 0, 1, 1));
+  check_windows(second, {{102, 200}}, "J-6 second part");
+  check_intervals(second, {{102, 105, 0, 0, 3}}, "J-6 second part");
+  check_matches(second, 3, 120, "J-6 second part");
+  check_equal<uint32_t>(second.aggregates.min_value, 30, "J-6 second part minimum");
+  check_equal<uint32_t>(second.aggregates.max_value, 50, "J-6 second part maximum");
+  check_equal<uint32_t>(second.aggregates.first_value, 30, "J-6 second part first value");
+  check_equal<uint64_t>(second.aggregates.first_time, 102, "J-6 second part first time");
+  check_equal<uint64_t>(second.aggregates.last_time, 104, "J-6 second part last time");
+  Archive b_early = b_archive(true, {{100, {run_segment(1, 2), end_segment()}}});
+  Expected first = run_join(line, b_early, value, b_descriptor(b_early, 0, 1, 1));
+  check_windows(first, {{100, 102}}, "J-6 first part");
+  check_intervals(first, {{100, 102, 0, 0, 2}}, "J-6 first part");
+  check_matches(first, 2, 30, "J-6 first part");
+  check_equal<uint32_t>(first.aggregates.max_value, 20, "J-6 first part maximum");
+  check_equal<uint32_t>(first.aggregates.last_value, 20, "J-6 first part last value");
+}
+
+void test_join_limits() {
+  // one B block of two matching samples at 1000 and 1010, step 10; A every 25 ns from 1000
+  Archive b = b_archive(true, {{1000, {step_segment(10), run_segment(1, 2), end_segment()}}});
+  Archive a = hand_archive(true, {{1000, {step_segment(25), run_segment(3, 20), end_segment()}}});
+  Job job = match_all_job(a);
+  const std::pair<uint64_t, uint64_t> last_block[] = {{0, 1}, {1, 1}, {100, 5}, {kNoLimit, 20}};
+  for (const auto& limit : last_block) {
+    std::string what = "limit " + std::to_string(limit.first) + " on the last block";
+    Expected result = run_join(a, b, job, b_descriptor(b, limit.first, 1, 1));
+    uint64_t end = limit.first == kNoLimit ? kTimeMax : 1020 + limit.first;
+    check_windows(result, {{1000, end}}, what);
+    check_equal<uint64_t>(result.aggregates.count, limit.second, what + " matches");
+  }
+
+  // a trusted next base at 1050 whose block fails B's predicate
+  Archive b_next = b_archive(true, {{1000, {step_segment(10), run_segment(1, 2), end_segment()}},
+                                    {1050, {run_segment(2, 4), end_segment()}}});
+  const std::pair<uint64_t, uint64_t> trusted[] = {{0, 1020}, {10, 1030}, {29, 1049}, {30, 1050}, {kNoLimit, 1050}};
+  for (const auto& limit : trusted) {
+    std::string what = "limit " + std::to_string(limit.first) + " before a trusted base";
+    Expected result = run_join(a, b_next, job, b_descriptor(b_next, limit.first, 1, 1));
+    check_windows(result, {{1000, limit.second}}, what);
+    check_equal<uint64_t>(result.aggregates.count, (limit.second - 1000 + 24) / 25, what + " matches");
+  }
+
+  // a base that is not trusted: the hold ends at the sample's own end whatever the limit
+  for (uint64_t limit : {uint64_t(0), uint64_t(500), kNoLimit}) {
+    Memory mem;
+    JoinDescriptor d = b_descriptor(b_next, limit, 1, 1);
+    Faults faults;
+    faults.bad_beats.insert(b_next.directory_addr + 64);
+    Expected result = run_join(a, b_next, job, d, faults, &mem);
+    std::string what = "limit " + std::to_string(limit) + " before an unreadable header";
+    check_b_statuses(result, {kStatusOk, kStatusDirReadError}, what);
+    check_windows(result, {{1000, 1020}}, what);
+    check_equal<uint64_t>(result.aggregates.count, 1, what + " matches");
+    check(result.qlog.size() == 1 && result.qlog[0].tag_b && result.qlog[0].block_index == 1,
+          what + " quarantine entry of tag B");
+    check_equal<uint32_t>(result.b_blocks_flagged, 1, what + " B blocks flagged");
+    check_equal<uint32_t>(result.blocks_flagged, 0, what + " A blocks flagged");
+  }
+
+  // the hold saturates at 2^64 - 1
+  Archive b_top = b_archive(true, {{kTimeMax - 100, {run_segment(1, 10), end_segment()}}});
+  Archive a_top = hand_archive(true, {{kTimeMax - 100, {step_segment(20), run_segment(1, 5), end_segment()}}});
+  Expected top = run_join(a_top, b_top, match_all_job(a_top), b_descriptor(b_top, 1000, 1, 1));
+  check_windows(top, {{kTimeMax - 100, kTimeMax}}, "saturated hold");
+  check_equal<uint64_t>(top.aggregates.count, 5, "saturated hold matches");
+}
+
+void test_join_neighbours() {
+  // B blocks 0 and 2 match throughout; block 1 is pruned, flagged by its crc, or has a bad magic
+  std::vector<HandBlock> blocks = {{1000, {step_segment(10), run_segment(1, 10), end_segment()}},
+                                   {1200, {step_segment(10), run_segment(5, 10), end_segment()}},
+                                   {1300, {step_segment(10), run_segment(1, 10), end_segment()}}};
+  Archive a = hand_archive(true, {{1000, {step_segment(50), run_segment(9, 12), end_segment()}}});
+  Job job = match_all_job(a);
+
+  Archive pruned = b_archive(true, blocks);
+  Expected p = run_join(a, pruned, job, b_descriptor(pruned, kNoLimit, 1, 1));
+  check_b_statuses(p, {kStatusOk, kStatusPruned, kStatusOk}, "pruned B neighbour");
+  check_windows(p, {{1000, 1200}, {1300, kTimeMax}}, "pruned B neighbour");
+  check_equal<uint64_t>(p.aggregates.count, 10, "pruned B neighbour matches");
+  check_intervals(p, {{1000, 1200, 0, 0, 4}, {1300, 1600, 0, 0, 6}}, "pruned B neighbour");
+  check_equal<uint64_t>(p.b_payload_bytes, 64, "pruned B neighbour B payload bytes");
+
+  // the flagged block matches everywhere, yet leaves B absent inside its span
+  blocks[1].segments = {step_segment(10), run_segment(1, 10), end_segment()};
+  Archive flagged = b_archive(true, blocks);
+  flagged.headers[1].block_crc ^= 0x10000;
+  uint8_t entry[kHeaderBytes];
+  write_header(entry, flagged.headers[1]);
+  flagged.headers[1].header_crc = header_crc(entry);
+  Expected f = run_join(a, flagged, job, b_descriptor(flagged, kNoLimit, 1, 1));
+  check_b_statuses(f, {kStatusOk, kStatusCrcMismatch, kStatusOk}, "flagged B neighbour");
+  check_windows(f, {{1000, 1200}, {1300, kTimeMax}}, "flagged B neighbour");
+  check_equal<uint64_t>(f.aggregates.count, 10, "flagged B neighbour matches");
+  check(f.qlog.size() == 1 && f.qlog[0].tag_b && f.qlog[0].status == kStatusCrcMismatch, "flagged B quarantine");
+
+  // a bad magic leaves block 0's base untrusted, so its hold ends at its own end
+  Memory mem;
+  Archive magic = b_archive(true, blocks);
+  Job a_job = job;
+  a_job.join = true;
+  a_job.join_addr = kJoinDescriptor;
+  a.store(mem);
+  magic.store(mem);
+  mem.write_u32(magic.directory_addr + 64, 0);
+  uint8_t bytes[kDescriptorBytes];
+  write_join_descriptor(bytes, b_descriptor(magic, kNoLimit, 1, 1));
+  mem.write(kJoinDescriptor, kDescriptorBytes, bytes);
+  Expected m = run_reference(mem, a_job, default_regs(), Faults());
+  check_b_statuses(m, {kStatusOk, kStatusBadMagic, kStatusOk}, "bad magic B neighbour");
+  check_windows(m, {{1000, 1100}, {1300, kTimeMax}}, "bad magic B neighbour");
+  check_equal<uint64_t>(m.aggregates.count, 8, "bad magic B neighbour matches");
+
+  // B blocks that meet join their windows, and a pruned A candidate holds no window
+  Archive touching = b_archive(true, {{1000, {step_segment(10), run_segment(1, 10), end_segment()}},
+                                      {1100, {step_segment(10), run_segment(1, 5), run_segment(-1, 5), end_segment()}}});
+  Archive a_two = hand_archive(true, {{1000, {step_segment(50), run_segment(9, 6), end_segment()}},
+                                      {1400, {step_segment(50), run_segment(9, 4), end_segment()}}});
+  Expected t = run_join(a_two, touching, match_all_job(a_two), b_descriptor(touching, 0, 1, 1));
+  check_windows(t, {{1000, 1150}}, "touching B blocks");
+  check_statuses(t, {kStatusOk, kStatusPruned}, "A block without a window");
+  check_intervals(t, {{1000, 1150, 0, 0, 3}}, "touching B blocks");
+}
+
+void test_join_step_back() {
+  // block 1 steps back to 900 and is flagged ORDER; block 2 at 950 passes against it, so its
+  // windows start before the end of block 0's window and are clipped or dropped
+  Archive b = b_archive(true, {{1000, {step_segment(10), run_segment(1, 5), run_segment(-1, 5), end_segment()}},
+                               {900, {run_segment(1, 1), end_segment()}},
+                               {950, {step_segment(10), run_segment(1, 3), run_segment(-1, 1), run_segment(1, 10),
+                                      end_segment()}}});
+  Archive a = hand_archive(true, {{940, {step_segment(10), run_segment(2, 17), end_segment()}}});
+  Expected back = run_join(a, b, match_all_job(a), b_descriptor(b, 0, 1, 1));
+  check_b_statuses(back, {kStatusOk, kStatusOrder, kStatusOk}, "step back");
+  check_windows(back, {{1000, 1050}, {1050, 1090}}, "step back");
+  // 950 to 990 have a matching latest sample in block 2, but the clip leaves them outside
+  check_intervals(back, {{1000, 1090, 0, 0, 9}}, "step back");
+  check_equal<uint64_t>(back.aggregates.first_time, 1000, "step back first time");
+
+  check(clip_windows({{10, 20}, {15, 30}, {5, 12}, {30, 31}}) == std::vector<Window>({{10, 20}, {20, 30}, {30, 31}}),
+        "clip rule");
+}
+
+void test_join_phases() {
+  // six windows in three beats; A block 0 spans windows 0 and 1, block 1 the others
+  std::vector<Segment> pulses = {step_segment(10)};
+  for (int i = 0; i < 6; ++i) {
+    pulses.push_back(run_segment(1, 2));
+    pulses.push_back(run_segment(-1, 2));
+  }
+  pulses.push_back(end_segment());
+  Archive b = b_archive(true, {{1000, pulses}});
+  Archive a = hand_archive(true, {{1000, {step_segment(10), run_segment(1, 8), end_segment()}},
+                                  {1080, {step_segment(10), run_segment(1, 16), end_segment()}}});
+  Job job = match_all_job(a);
+  JoinDescriptor d = b_descriptor(b, 0, 1, 1);
+  Expected plain = run_join(a, b, job, d);
+  check_windows(plain, {{1000, 1020}, {1040, 1060}, {1080, 1100}, {1120, 1140}, {1160, 1180}, {1200, 1220}},
+                "phases");
+  check_intervals(plain, {{1000, 1020, 0, 0, 2}, {1040, 1060, 0, 0, 2}, {1080, 1100, 1, 1, 2}, {1120, 1140, 1, 1, 2},
+                          {1160, 1180, 1, 1, 2}, {1200, 1220, 1, 1, 2}},
+                  "phases");
+  check_equal<uint64_t>(plain.payload_bytes, plain.a_payload_bytes + plain.b_payload_bytes, "phases payload bytes");
+  check_equal<uint64_t>(plain.directory_bytes, 64 * 3, "phases directory bytes");
+
+  // a bad third beat: block 0 is settled by window 2, which starts at its bound, block 1 is not
+  Faults walk;
+  walk.bad_beats.insert(kJoinArea + 64);
+  Expected stopped = run_join(a, b, job, d, walk);
+  check_equal<unsigned>(stopped.completion_code, kJobWindowReadError, "list read error code");
+  check_statuses(stopped, {kStatusOk, kStatusAborted}, "list read error");
+  check_equal<uint64_t>(stopped.aggregates.count, 4, "list read error matches");
+  check_equal<uint64_t>(stopped.payload_bytes_max, stopped.payload_bytes, "list read error fetches nothing more");
+  // a bad second beat leaves block 0 unsettled, since window 2 is bad
+  Faults early;
+  early.bad_beats.insert(kJoinArea + 32);
+  Expected first = run_join(a, b, job, d, early);
+  check_equal<unsigned>(first.completion_code, kJobWindowReadError, "list read error at the second beat");
+  check_statuses(first, {kStatusAborted, kStatusAborted}, "list read error at the second beat");
+  check(first.aggregates_written && !first.aggregates.any_match, "list read error at the second beat aggregates");
+  // a bad beat past the list is never met
+  Faults past;
+  past.bad_beats.insert(kJoinArea + 96);
+  check_equal<unsigned>(run_join(a, b, job, d, past).completion_code, kJobOk, "bad beat past the list");
+
+  // a lane's own read of its windows
+  Faults lane;
+  lane.reread_bad_beats.insert(kJoinArea + 32);
+  Expected windows = run_join(a, b, job, d, lane);
+  check_equal<unsigned>(windows.completion_code, kJobOk, "lane window read error code");
+  check_statuses(windows, {kStatusOk, kStatusJoinWindows}, "lane window read error");
+  check(windows.qlog.size() == 1 && windows.qlog[0].status == kStatusJoinWindows && windows.qlog[0].offset == 0 &&
+            !windows.qlog[0].tag_b,
+        "lane window read error quarantine");
+  check_equal<uint64_t>(windows.payload_bytes, plain.payload_bytes, "JOIN_WINDOWS block still fetched");
+
+  // a host write into the join area between the phases, seen by the lane's read
+  Memory image;
+  run_join(a, b, job, d, Faults(), &image);
+  Memory changed = image;
+  for (size_t i = 0; i < plain.windows.size(); ++i) {
+    changed.write_u64(kJoinArea + 16 * i, plain.windows[i].start);
+    changed.write_u64(kJoinArea + 16 * i + 8, plain.windows[i].end);
+  }
+  Faults edited;
+  edited.reread_memory = &changed;
+  check_statuses(run_join(a, b, job, d, edited, &image), {kStatusOk, kStatusOk}, "list read back unchanged");
+  changed.write_u64(kJoinArea + 16 * 4, 1130);
+  check_statuses(run_join(a, b, job, d, edited, &image), {kStatusOk, kStatusJoinWindows}, "window out of order");
+  changed.write_u64(kJoinArea + 16 * 4, 1180);
+  check_statuses(run_join(a, b, job, d, edited, &image), {kStatusOk, kStatusJoinWindows}, "empty window");
+
+  // six windows in an area of five: the B phase ends with JOIN_OVERFLOW
+  JoinDescriptor tight = d;
+  tight.join_size = 80;
+  Expected overflow = run_join(a, b, job, tight);
+  check_equal<unsigned>(overflow.completion_code, kJobJoinOverflow, "overflow code");
+  check_windows(overflow, {{1000, 1020}, {1040, 1060}, {1080, 1100}, {1120, 1140}, {1160, 1180}}, "overflow");
+  check_statuses(overflow, {kStatusAborted, kStatusAborted}, "overflow");
+  check(overflow.aggregates_written && !overflow.aggregates.any_match && overflow.intervals.empty(),
+        "overflow aggregates");
+  check_b_statuses(overflow, {kStatusOk}, "overflow");
+  tight.join_size = 96;
+  check_equal<unsigned>(run_join(a, b, job, tight).completion_code, kJobOk, "an area of exactly six windows");
+
+  // a seventh window that stays open to the end of the B phase; in an area of five the overflow is
+  // found at block 0's commit, in an area of six only at the end
+  Archive b_open = b_archive(true, {{1000, pulses}, {1300, {step_segment(10), run_segment(1, 5), end_segment()}}});
+  JoinDescriptor five = b_descriptor(b_open, 0, 1, 1);
+  five.join_size = 80;
+  Expected at_commit = run_join(a, b_open, job, five);
+  check_equal<unsigned>(at_commit.completion_code, kJobJoinOverflow, "overflow at a commit");
+  check_b_statuses(at_commit, {kStatusOk, kStatusAborted}, "overflow at a commit");
+  check_equal<uint32_t>(at_commit.windows_written, 5, "overflow at a commit windows");
+  JoinDescriptor six = five;
+  six.join_size = 96;
+  Expected at_end = run_join(a, b_open, job, six);
+  check_equal<unsigned>(at_end.completion_code, kJobJoinOverflow, "overflow at the end");
+  check_b_statuses(at_end, {kStatusOk, kStatusOk}, "overflow at the end");
+  check_equal<uint32_t>(at_end.windows_written, 6, "overflow at the end windows");
+  check_equal<unsigned>(at_end.overflow_block, 0xFFFFFFFFu, "overflow at the end block");
+
+  // the same block flagged: its window never counts, so an area of six is enough
+  Archive b_spec = b_open;
+  b_spec.headers[1].block_crc ^= 1;
+  uint8_t sealed[kHeaderBytes];
+  write_header(sealed, b_spec.headers[1]);
+  b_spec.headers[1].header_crc = header_crc(sealed);
+  Expected speculative = run_join(a, b_spec, job, six);
+  check_equal<unsigned>(speculative.completion_code, kJobOk, "flagged last B block");
+  check_b_statuses(speculative, {kStatusOk, kStatusCrcMismatch}, "flagged last B block");
+  check_equal<uint32_t>(speculative.windows_written, 6, "flagged last B block windows");
+
+  // a flagged B block under the abort policy ends the job before the A phase
+  Archive b_bad = b_archive(true, {{1000, {step_segment(10), run_segment(1, 2), run_segment(-1, 2), end_segment()}},
+                                   {1040, {step_segment(10), run_segment(1, 4), end_segment()}}});
+  b_bad.headers[1].block_crc ^= 1;
+  uint8_t entry[kHeaderBytes];
+  write_header(entry, b_bad.headers[1]);
+  b_bad.headers[1].header_crc = header_crc(entry);
+  Job strict = job;
+  strict.abort_on_error = true;
+  Expected policy = run_join(a, b_bad, strict, b_descriptor(b_bad, 0, 1, 1));
+  check_equal<unsigned>(policy.completion_code, kJobPolicyAborted, "B policy abort code");
+  check_b_statuses(policy, {kStatusOk, kStatusCrcMismatch}, "B policy abort");
+  check_statuses(policy, {kStatusAborted, kStatusAborted}, "B policy abort");
+  check_windows(policy, {{1000, 1020}}, "B policy abort");
+
+  // host aborts in either phase and between them
+  Memory mem;
+  run_join(a, b, job, d, Faults(), &mem);
+  Job joined = job;
+  joined.join = true;
+  joined.join_addr = kJoinDescriptor;
+  Expected between = run_reference_aborted_b(mem, joined, default_regs(), Faults(), 1);
+  check_equal<unsigned>(between.completion_code, kJobAborted, "abort between the phases");
+  check_b_statuses(between, {kStatusOk}, "abort between the phases");
+  check_statuses(between, {kStatusAborted, kStatusAborted}, "abort between the phases");
+  check_equal<uint32_t>(between.windows_written, 6, "abort between the phases windows");
+  Expected in_b = run_reference_aborted_b(mem, joined, default_regs(), Faults(), 0);
+  check_b_statuses(in_b, {kStatusAborted}, "abort in the B phase");
+  check_equal<uint32_t>(in_b.windows_written, 0, "abort in the B phase windows");
+  Expected in_a = run_reference_aborted(mem, joined, default_regs(), Faults(), 1);
+  check_statuses(in_a, {kStatusOk, kStatusAborted}, "abort in the A phase");
+  check_equal<uint64_t>(in_a.aggregates.count, 4, "abort in the A phase matches");
+}
+
+// the window list against B's as-of value worked out per timestamp, on generated pairs that never
+// step back in time
+void test_join_definition() {
+  unsigned compared = 0;
+  unsigned inside = 0;
+  for (uint64_t seed = 1; seed <= 40; ++seed) {
+    std::mt19937_64 rng(seed);
+    PairSpec spec;
+    spec.a.blocks = 6;
+    spec.a.mean_payload_bytes = 160;
+    spec.a.value_int = true;
+    spec.a.mean_step = 700;
+    spec.b.blocks = 40;
+    spec.b.mean_payload_bytes = 96;
+    spec.b.value_int = seed % 2 == 0;
+    spec.b.mean_step = 300 + rng() % 3000;
+    spec.b.window_base = spec.b.directory_addr = 0x400000;
+    spec.b.tag = 0x4242;
+    spec.b_shift = static_cast<int64_t>(rng() % 40000) - 20000;
+    spec.b_gap_probability = 0.3;
+    spec.b_gap_max = 20000;
+    ArchivePair pair = make_archive_pair(spec, seed);
+
+    // B's predicate from a key range around the middle of its values
+    std::vector<uint32_t> keys;
+    for (const Header& h : pair.b.headers) {
+      keys.push_back(value_key(pair.b.value_int, h.min_value));
+      keys.push_back(value_key(pair.b.value_int, h.max_value));
+    }
+    std::sort(keys.begin(), keys.end());
+    auto pattern = [&](uint32_t key) -> uint32_t {
+      if (pair.b.value_int) return key ^ 0x80000000u;
+      return (key & 0x80000000u) ? (key & 0x7fffffffu) : ~key;
+    };
+    const uint64_t limits[] = {0, rng() % 5000, kNoLimit};
+    uint64_t limit = limits[seed % 3];
+    JoinDescriptor d = b_descriptor(pair.b, limit, pattern(keys[keys.size() / 3]), pattern(keys[2 * keys.size() / 3]));
+    d.nan_ordered = true;
+    Job job = match_all_job(pair.a);
+    Expected result = run_join(pair.a, pair.b, job, d);
+    check_equal<unsigned>(result.completion_code, kJobOk, "definition seed " + std::to_string(seed) + " code");
+
+    // every B block decoded straight from its segments, each last sample held by the rule
+    Job b_job = join_b_job(job, d);
+    std::vector<AsOfBlock> blocks;
+    for (size_t k = 0; k < pair.b.headers.size(); ++k) {
+      const Header& h = pair.b.headers[k];
+      AsOfBlock block;
+      block.index = static_cast<uint32_t>(k);
+      block.samples = expand_segments(pair.b.segments[k], h.base_time, h.quality_low);
+      const DecodedSample& last = block.samples.back();
+      bool directory_last = k + 1 == pair.b.headers.size();
+      uint64_t next = directory_last ? 0 : pair.b.headers[k + 1].base_time;
+      block.hold_end = asof_hold_end(last.time + last.step, limit, directory_last, !directory_last, next);
+      blocks.push_back(std::move(block));
+    }
+    check(join_windows(b_job, blocks) == result.windows, "definition seed " + std::to_string(seed) + " windows");
+
+    uint64_t matches = 0;
+    unsigned differ = 0;
+    for (size_t k = 0; k < pair.a.headers.size(); ++k) {
+      const Header& h = pair.a.headers[k];
+      for (const DecodedSample& sample : expand_segments(pair.a.segments[k], h.base_time, h.quality_low)) {
+        DecodedSample held{};
+        bool present = asof_sample(blocks, sample.time, held);
+        bool want = present && sample_matches(b_job, held.value, held.time, held.quality);
+        matches += want;
+        differ += want != in_windows(result.windows, sample.time);
+        ++compared;
+      }
+    }
+    inside += static_cast<unsigned>(matches);
+    check_equal<unsigned>(differ, 0, "definition seed " + std::to_string(seed) + " A samples against the windows");
+    check_equal<uint64_t>(result.aggregates.count, matches, "definition seed " + std::to_string(seed) + " matches");
+  }
+  std::printf("join definition: %u A samples compared, %u inside windows\n", compared, inside);
+  check(inside > compared / 10 && inside < compared * 9 / 10, "the generated pairs both match and miss");
+}
+
 int main() {
   test_crc();
   test_encoding();
@@ -2046,6 +2623,13 @@ int main() {
   test_linear_archives();
   test_linear_fuzz();
   test_linear_review_cases();
+  test_join_descriptor();
+  test_join_review_cases();
+  test_join_limits();
+  test_join_neighbours();
+  test_join_step_back();
+  test_join_phases();
+  test_join_definition();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
