@@ -30,7 +30,8 @@ module mcs_join_walk
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
   localparam int unsigned BufferBeats = 64;
   localparam int unsigned BufferLevelWidth = $clog2(BufferBeats + 1);
-  localparam int unsigned ListReads = (Cfg.read_slots < 4) ? Cfg.read_slots : 4;
+  // two 1 KiB reads fill the buffer and keep within the slots budgeted for window reads
+  localparam int unsigned ListReads = (Cfg.read_slots < 2) ? Cfg.read_slots : 2;
   localparam int unsigned ListReadWidth = $clog2(ListReads + 1);
   localparam int unsigned OutstandingWidth = $clog2(ListReads * BurstBeats + 1);
   localparam int unsigned HalfWidth = AddrWidth / 2;
@@ -61,15 +62,10 @@ module mcs_join_walk
     end
   end
 
-  // list geometry, window 0 sits in the upper half of its beat when the base is odd
-  logic list_odd;
-  logic [AddrWidth-1:0] list_start;
+  // the join area is 32-byte aligned, so window 0 opens the first beat
   logic [IndexWidth-1:0] list_beats;
 
-  assign list_odd = job_i.join_base[BeatShift-1];
-  assign list_start = {job_i.join_base[AddrWidth-1:BeatShift], BeatShift'(0)};
-  assign list_beats = (job_i.window_total == '0) ? '0
-                    : (job_i.window_total >> 1) + IndexWidth'(job_i.window_total[0] || list_odd);
+  assign list_beats = (job_i.window_total >> 1) + IndexWidth'(job_i.window_total[0]);
 
   // list read commands
   logic cmd_valid_q;
@@ -123,7 +119,7 @@ module mcs_join_walk
       bad_seen_q <= 1'b0;
     end else if (job_start_i) begin
       cmd_valid_q <= 1'b0;
-      next_addr_q <= list_start;
+      next_addr_q <= job_i.join_base;
       next_carry_q <= 1'b0;
       remaining_q <= list_beats;
       reads_q <= '0;
@@ -142,7 +138,7 @@ module mcs_join_walk
 
       // a restart leaves the command on offer, its beats and those in flight are dropped
       if (restart) begin
-        next_addr_q <= list_start;
+        next_addr_q <= job_i.join_base;
         next_carry_q <= 1'b0;
         remaining_q <= list_beats;
         drop_q <= beats_q + (cmd_valid_q ? OutstandingWidth'(cmd_q.beats) : '0)
@@ -255,7 +251,7 @@ module mcs_join_walk
       last_valid_q <= 1'b0;
       last_index_q <= '0;
     end else if (buffer_flush) begin
-      upper_q <= list_odd;
+      upper_q <= 1'b0;
       position_q <= '0;
       left_q <= job_i.window_total;
       last_valid_q <= 1'b0;
@@ -509,6 +505,10 @@ module mcs_join_walk
 
   no_read_outside_a_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !join_q |-> !cmd_valid_q);
+
+  list_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    join_q |-> job_i.join_base[BeatShift-1:0] == '0);
 
   address_carry_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> !next_carry_q);

@@ -520,9 +520,10 @@ JobSpec make_job(std::mt19937_64& rng, int number) {
   // the last window may reach the very end of time
   if (!spec.windows.empty() && rng() % 10 == 0) spec.windows.back().end = ~0ull;
 
-  spec.join_base = 0x200000ull + 16 * (rng() % 512);
-  if (rng() % 3 == 0) spec.join_base = 0xfffff000ull - 16 * (rng() % 300);
-  if (rng() % 6 == 0) spec.join_base = 0x7ffffffffffff000ull - 16 * (rng() % 300);
+  // 32-byte aligned areas, some just below a carry into the high address half
+  spec.join_base = 0x200000ull + 32 * (rng() % 512);
+  if (rng() % 3 == 0) spec.join_base = 0xfffff000ull - 32 * (rng() % 300);
+  if (rng() % 6 == 0) spec.join_base = 0x7ffffffffffff000ull - 32 * (rng() % 300);
 
   if (spec.mode == Mode::PhaseA && !spec.windows.empty() && rng() % 4 == 0) {
     int faults = 1 + rng() % 3;
