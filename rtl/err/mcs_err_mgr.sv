@@ -21,12 +21,15 @@ module mcs_err_mgr
   input  logic                                                     host_abort_i,
   input  logic                                                     policy_abort_i,
   input  logic                                                     write_error_i,
+  input  logic                                                     join_overflow_i,
+  input  logic                                                     window_error_i,
   input  logic                                                     mem_timeout_i,
   output logic                                                     abort_o,
   input  logic                                                     scan_done_i,
   input  logic                                                     dispatch_idle_i,
   input  logic                                                     reorder_idle_i,
   input  logic                                                     read_idle_i,
+  input  logic                                                     walk_idle_i,
   input  logic          [          Lanes-1:0]                      lane_busy_i,
   input  logic          [          Lanes-1:0]                      lane_starved_i,
   input  logic          [          Lanes-1:0]                      lane_mem_wait_i,
@@ -59,6 +62,7 @@ module mcs_err_mgr
   localparam int unsigned FlushIdleCycles = 4;
   localparam int unsigned IdleWidth = $clog2(FlushIdleCycles + 1);
   localparam int unsigned DoneIdleCycles = 2;
+  localparam int unsigned StopIdleCycles = 2;
   localparam int unsigned HalfWidth = AddrWidth / 2;
 
   // input queues
@@ -122,6 +126,12 @@ module mcs_err_mgr
   logic policy_cause;
   logic policy_flag;
   logic write_cause;
+  logic overflow_cause;
+  logic window_cause;
+  logic window_seen_q;
+  logic stop_idle;
+  logic [$clog2(StopIdleCycles+1)-1:0] stop_run_q;
+  logic window_stop;
   logic pipeline_empty;
   logic all_idle;
   logic [$clog2(DoneIdleCycles+1)-1:0] idle_run_q;
@@ -333,6 +343,7 @@ module mcs_err_mgr
     .rst_ni          (rst_ni),
     .job_start_i     (job_start_i),
     .job_id_i        (job_i.job_id),
+    .second_tag_i    (job_i.join_phase_b),
     .base_i          (cfg_i.qlog_base),
     .size_i          (cfg_i.qlog_size),
     .head_i          (cfg_i.qlog_head),
@@ -357,6 +368,31 @@ module mcs_err_mgr
   assign policy_cause = in_query && policy_abort_i;
   assign policy_flag = in_query && job_i.abort_on_error && select_move && select_flagged;
   assign write_cause = in_query && write_error_i;
+  assign overflow_cause = in_query && job_i.join_phase_b && join_overflow_i;
+  assign window_cause = in_query && job_i.join_job && !job_i.join_phase_b && window_error_i;
+
+  // a window read error stops the job only once every candidate passed on before it has committed
+  assign stop_idle = window_seen_q && walk_idle_i && dispatch_idle_i && reorder_idle_i;
+  assign window_stop = in_query && stop_run_q == $bits(stop_run_q)'(StopIdleCycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_seen_q <= 1'b0;
+      stop_run_q <= '0;
+    end else if (job_start_i) begin
+      window_seen_q <= 1'b0;
+      stop_run_q <= '0;
+    end else begin
+      if (window_cause) begin
+        window_seen_q <= 1'b1;
+      end
+      if (!stop_idle) begin
+        stop_run_q <= '0;
+      end else if (stop_run_q != $bits(stop_run_q)'(StopIdleCycles)) begin
+        stop_run_q <= stop_run_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,16 +400,21 @@ module mcs_err_mgr
       cause_q <= JobOk;
       write_error_q <= 1'b0;
     end else if (job_start_i) begin
-      abort_q <= host_cause;
+      // the A phase of a join whose B phase failed aborts at once, and the front end picks its code
+      abort_q <= host_cause || job_i.abort_at_start;
       cause_q <= host_cause ? JobAborted : JobOk;
       write_error_q <= 1'b0;
     end else begin
-      if (host_cause || policy_cause || write_cause) begin
+      if (host_cause || policy_cause || write_cause || overflow_cause || window_stop) begin
         abort_q <= 1'b1;
       end
       // a flag under the abort policy decides the code over a host abort
       if (policy_cause || policy_flag) begin
         cause_q <= JobPolicyAborted;
+      end else if (cause_q == JobOk && overflow_cause) begin
+        cause_q <= JobJoinOverflow;
+      end else if (cause_q == JobOk && window_cause) begin
+        cause_q <= JobWindowReadError;
       end else if (cause_q == JobOk && host_cause) begin
         cause_q <= JobAborted;
       end
@@ -390,7 +431,7 @@ module mcs_err_mgr
   // query done once every unit has stayed idle and every status write is out
   assign pipeline_empty = (scan_level == '0) && (commit_level == '0) && !select_valid_q && !count_valid_q
       && !event_valid_q && !line_valid_q && !out_valid_q && qlog_idle;
-  assign all_idle = scan_done_i && dispatch_idle_i && reorder_idle_i && read_idle_i
+  assign all_idle = scan_done_i && dispatch_idle_i && reorder_idle_i && read_idle_i && walk_idle_i
       && pipeline_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,6 +527,20 @@ module mcs_err_mgr
   no_status_after_query_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     query_over_q && !job_start_i |-> !scan_status_valid_i && !commit_status_valid_i);
+
+  // an A phase that never runs gives every block exactly one ABORTED
+  abort_at_start_only_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    select_valid_q && job_i.abort_at_start |-> select_q.status == StatusAborted);
+
+  abort_at_start_fills_every_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    query_done_o && job_i.abort_at_start |-> aborted_q == job_i.block_count
+      && ok_q == '0 && pruned_q == '0 && flagged_q == '0);
+
+  window_stop_only_in_a_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    window_seen_q |-> job_i.join_job && !job_i.join_phase_b);
 
   // a scan event that waited through a commit pick is taken before the next commit
   scan_not_starved :

@@ -5,6 +5,7 @@ module mcs_qlog
   input  logic                                  rst_ni,
   input  logic                                  job_start_i,
   input  logic          [                 15:0] job_id_i,
+  input  logic                                  second_tag_i,
   input  logic          [        AddrWidth-1:0] base_i,
   input  logic          [BigRingIndexWidth-1:0] size_i,
   input  logic          [  BigRingPtrWidth-1:0] head_i,
@@ -33,6 +34,7 @@ module mcs_qlog
     logic [AddrWidth-1:BeatShift] line;
     logic upper;
     logic [15:0] job_id;
+    logic second_tag;
     status_e status;
     logic [BlockIndexWidth-1:0] index;
     logic [PayloadLengthWidth-1:0] offset;
@@ -99,6 +101,7 @@ module mcs_qlog
     push_entry.line = entry_addr[AddrWidth-1:BeatShift];
     push_entry.upper = entry_addr[EntryShift];
     push_entry.job_id = job_id_i;
+    push_entry.second_tag = second_tag_i;
     push_entry.status = entry_i.status;
     push_entry.index = entry_i.index;
     // directory and candidate-pass codes carry no payload offset
@@ -155,6 +158,7 @@ module mcs_qlog
     entry_bytes = '0;
     entry_bytes[8*'h00+:16] = pop_entry.job_id;
     entry_bytes[8*'h02+:8] = pop_entry.status;
+    entry_bytes[8*'h03] = pop_entry.second_tag;
     entry_bytes[8*'h04+:32] = 32'(pop_entry.index);
     entry_bytes[8*'h08+:32] = 32'(pop_entry.offset);
   end

@@ -1,23 +1,26 @@
 module mcs_cq_write
   import mcs_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            start_i,
-  input  logic       [     AddrWidth-1:0] cq_base_i,
-  input  logic       [  RingPtrWidth-1:0] cq_tail_i,
-  input  logic       [              15:0] job_id_i,
-  input  job_code_e                       code_i,
-  input  logic       [RingIndexWidth-1:0] sq_index_i,
-  input  logic       [              31:0] block_count_i,
-  input  job_stats_t                      stats_i,
-  output logic                            cq_valid_o,
-  output wr_cmd_t                         cq_cmd_o,
-  input  logic                            cq_ready_i,
-  input  logic                            cq_ack_valid_i,
-  input  logic                            cq_ack_error_i,
-  output logic                            done_o,
-  output logic                            error_o
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  start_i,
+  input  logic       [           AddrWidth-1:0] cq_base_i,
+  input  logic       [        RingPtrWidth-1:0] cq_tail_i,
+  input  logic       [                    15:0] job_id_i,
+  input  job_code_e                             code_i,
+  input  logic       [      RingIndexWidth-1:0] sq_index_i,
+  input  logic       [                    31:0] block_count_i,
+  input  job_stats_t                            stats_i,
+  input  logic                                  join_i,
+  input  logic       [JoinWindowIndexWidth-1:0] windows_i,
+  input  logic       [     BlockCountWidth-1:0] second_flagged_i,
+  output logic                                  cq_valid_o,
+  output wr_cmd_t                               cq_cmd_o,
+  input  logic                                  cq_ready_i,
+  input  logic                                  cq_ack_valid_i,
+  input  logic                                  cq_ack_error_i,
+  output logic                                  done_o,
+  output logic                                  error_o
 );
 
   localparam int unsigned EntryBeats = CompletionBytes / BeatBytes;
@@ -46,6 +49,7 @@ module mcs_cq_write
     entry[8*'h00+:16] = job_id_i;
     entry[8*'h02+:8] = code_i;
     entry[8*'h03] = ~cq_tail_i[RingIndexWidth];
+    entry[8*'h03+1] = join_i;
     entry[8*'h04+:16] = 16'(sq_index_i);
     entry[8*'h08+:32] = block_count_i;
     entry[8*'h0c+:32] = 32'(stats_i.blocks_ok);
@@ -57,6 +61,8 @@ module mcs_cq_write
     entry[8*'h24+:32] = stats_i.qlog_written;
     entry[8*'h28+:64] = stats_i.payload_bytes;
     entry[8*'h30+:64] = stats_i.header_bytes;
+    entry[8*'h38+:32] = 32'(windows_i);
+    entry[8*'h3c+:32] = 32'(second_flagged_i);
   end
 
   // the slot is added to the low half, and the high half is picked from a precomputed increment

@@ -5,37 +5,39 @@ module mcs_front_end
   parameter type axil_req_t = mcs_pkg::axil_req_t,
   parameter type axil_rsp_t = mcs_pkg::axil_rsp_t
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  axil_req_t                        s_axil_req_i,
-  output axil_rsp_t                        s_axil_rsp_o,
-  output logic                             irq_o,
-  output reg_cfg_t                         cfg_o,
-  output logic                             rd_cmd_valid_o,
-  output rd_cmd_t                          rd_cmd_o,
-  input  logic                             rd_cmd_ready_i,
-  input  logic                             rd_data_valid_i,
-  input  rd_data_t                         rd_data_i,
-  output logic                             job_start_o,
-  output job_t                             job_o,
-  output logic                             job_active_o,
-  output logic                             host_abort_o,
-  input  logic                             query_done_i,
-  input  job_code_e                        query_code_i,
-  output logic                             finish_o,
-  input  logic                             finish_done_i,
-  input  logic                             write_idle_i,
-  input  job_stats_t                       stats_i,
-  output logic                             cq_valid_o,
-  output wr_cmd_t                          cq_cmd_o,
-  input  logic                             cq_ready_i,
-  input  logic                             cq_ack_valid_i,
-  input  logic                             cq_ack_error_i,
-  input  logic       [BigRingPtrWidth-1:0] result_tail_i,
-  input  logic       [BigRingPtrWidth-1:0] qlog_tail_i,
-  input  logic       [               31:0] qlog_drops_i,
-  input  logic                             qlog_drop_event_i,
-  input  logic                             mem_timeout_i
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  axil_req_t                             s_axil_req_i,
+  output axil_rsp_t                             s_axil_rsp_o,
+  output logic                                  irq_o,
+  output reg_cfg_t                              cfg_o,
+  output logic                                  rd_cmd_valid_o,
+  output rd_cmd_t                               rd_cmd_o,
+  input  logic                                  rd_cmd_ready_i,
+  input  logic                                  rd_data_valid_i,
+  input  rd_data_t                              rd_data_i,
+  output logic                                  job_start_o,
+  output job_t                                  job_o,
+  output logic                                  job_active_o,
+  output logic                                  host_abort_o,
+  input  logic                                  query_done_i,
+  input  job_code_e                             query_code_i,
+  output logic                                  finish_o,
+  input  logic                                  finish_done_i,
+  input  logic                                  write_idle_i,
+  input  job_stats_t                            stats_i,
+  input  logic       [JoinWindowIndexWidth-1:0] windows_written_i,
+  input  logic                                  join_overflow_i,
+  output logic                                  cq_valid_o,
+  output wr_cmd_t                               cq_cmd_o,
+  input  logic                                  cq_ready_i,
+  input  logic                                  cq_ack_valid_i,
+  input  logic                                  cq_ack_error_i,
+  input  logic       [     BigRingPtrWidth-1:0] result_tail_i,
+  input  logic       [     BigRingPtrWidth-1:0] qlog_tail_i,
+  input  logic       [                    31:0] qlog_drops_i,
+  input  logic                                  qlog_drop_event_i,
+  input  logic                                  mem_timeout_i
 );
 
   reg_cfg_t cfg;
@@ -57,6 +59,7 @@ module mcs_front_end
   logic fatal;
 
   logic fetch_start;
+  logic fetch_second;
   logic [AddrWidth-1:0] fetch_base;
   logic [RingIndexWidth-1:0] fetch_index;
   logic fetch_data_done;
@@ -65,6 +68,11 @@ module mcs_front_end
   job_t fetch_job;
   logic [15:0] fetch_job_id;
   logic [31:0] fetch_block_count;
+  logic fetch_join;
+  logic [AddrWidth-1:0] fetch_second_addr;
+  logic [AddrWidth-1:0] fetch_join_base;
+  logic [AddrWidth-1:0] fetch_join_size;
+  logic [TimeWidth-1:0] fetch_asof_limit;
 
   logic cq_start;
   logic [15:0] cq_job_id;
@@ -72,6 +80,9 @@ module mcs_front_end
   logic [RingIndexWidth-1:0] cq_sq_index;
   logic [31:0] cq_block_count;
   job_stats_t cq_stats;
+  logic cq_join;
+  logic [JoinWindowIndexWidth-1:0] cq_windows;
+  logic [BlockCountWidth-1:0] cq_second_flagged;
   logic cq_done;
   logic cq_error;
 
@@ -117,6 +128,7 @@ module mcs_front_end
     .abort_index_i      (abort_index),
     .mem_timeout_i      (mem_timeout_i),
     .fetch_start_o      (fetch_start),
+    .fetch_second_o     (fetch_second),
     .fetch_base_o       (fetch_base),
     .fetch_index_o      (fetch_index),
     .fetch_data_done_i  (fetch_data_done),
@@ -125,6 +137,11 @@ module mcs_front_end
     .fetch_job_i        (fetch_job),
     .fetch_job_id_i     (fetch_job_id),
     .fetch_block_count_i(fetch_block_count),
+    .fetch_join_i       (fetch_join),
+    .fetch_second_addr_i(fetch_second_addr),
+    .fetch_join_base_i  (fetch_join_base),
+    .fetch_join_size_i  (fetch_join_size),
+    .fetch_asof_limit_i (fetch_asof_limit),
     .job_start_o        (job_start_o),
     .job_o              (job_o),
     .job_active_o       (job_active_o),
@@ -135,6 +152,8 @@ module mcs_front_end
     .finish_done_i      (finish_done_i),
     .write_idle_i       (write_idle_i),
     .stats_i            (stats_i),
+    .windows_written_i  (windows_written_i),
+    .join_overflow_i    (join_overflow_i),
     .cq_start_o         (cq_start),
     .cq_tail_o          (cq_tail),
     .cq_job_id_o        (cq_job_id),
@@ -142,6 +161,9 @@ module mcs_front_end
     .cq_sq_index_o      (cq_sq_index),
     .cq_block_count_o   (cq_block_count),
     .cq_stats_o         (cq_stats),
+    .cq_join_o          (cq_join),
+    .cq_windows_o       (cq_windows),
+    .cq_second_flagged_o(cq_second_flagged),
     .cq_done_i          (cq_done),
     .cq_error_i         (cq_error),
     .busy_o             (busy),
@@ -158,6 +180,7 @@ module mcs_front_end
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .start_i        (fetch_start),
+    .second_i       (fetch_second),
     .base_i         (fetch_base),
     .index_i        (fetch_index),
     .result_size_i  (cfg.result_size),
@@ -171,28 +194,36 @@ module mcs_front_end
     .code_o         (fetch_code),
     .job_o          (fetch_job),
     .job_id_o       (fetch_job_id),
-    .block_count_o  (fetch_block_count)
+    .block_count_o  (fetch_block_count),
+    .join_o         (fetch_join),
+    .second_addr_o  (fetch_second_addr),
+    .join_base_o    (fetch_join_base),
+    .join_size_o    (fetch_join_size),
+    .asof_limit_o   (fetch_asof_limit)
   );
 
   // completion entry
   mcs_cq_write u_cq_write (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .start_i       (cq_start),
-    .cq_base_i     (cfg.cq_base),
-    .cq_tail_i     (cq_tail),
-    .job_id_i      (cq_job_id),
-    .code_i        (cq_code),
-    .sq_index_i    (cq_sq_index),
-    .block_count_i (cq_block_count),
-    .stats_i       (cq_stats),
-    .cq_valid_o    (cq_valid_o),
-    .cq_cmd_o      (cq_cmd_o),
-    .cq_ready_i    (cq_ready_i),
-    .cq_ack_valid_i(cq_ack_valid_i),
-    .cq_ack_error_i(cq_ack_error_i),
-    .done_o        (cq_done),
-    .error_o       (cq_error)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_i         (cq_start),
+    .cq_base_i       (cfg.cq_base),
+    .cq_tail_i       (cq_tail),
+    .job_id_i        (cq_job_id),
+    .code_i          (cq_code),
+    .sq_index_i      (cq_sq_index),
+    .block_count_i   (cq_block_count),
+    .stats_i         (cq_stats),
+    .join_i          (cq_join),
+    .windows_i       (cq_windows),
+    .second_flagged_i(cq_second_flagged),
+    .cq_valid_o      (cq_valid_o),
+    .cq_cmd_o        (cq_cmd_o),
+    .cq_ready_i      (cq_ready_i),
+    .cq_ack_valid_i  (cq_ack_valid_i),
+    .cq_ack_error_i  (cq_ack_error_i),
+    .done_o          (cq_done),
+    .error_o         (cq_error)
   );
 
   // interrupt

@@ -4,6 +4,7 @@ module mcs_sq_fetch
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  logic                              start_i,
+  input  logic                              second_i,
   input  logic      [        AddrWidth-1:0] base_i,
   input  logic      [   RingIndexWidth-1:0] index_i,
   input  logic      [BigRingIndexWidth-1:0] result_size_i,
@@ -17,7 +18,12 @@ module mcs_sq_fetch
   output job_code_e                         code_o,
   output job_t                              job_o,
   output logic      [                 15:0] job_id_o,
-  output logic      [                 31:0] block_count_o
+  output logic      [                 31:0] block_count_o,
+  output logic                              join_o,
+  output logic      [        AddrWidth-1:0] second_addr_o,
+  output logic      [        AddrWidth-1:0] join_base_o,
+  output logic      [        AddrWidth-1:0] join_size_o,
+  output logic      [        TimeWidth-1:0] asof_limit_o
 );
 
   localparam int unsigned DescriptorBeats = DescriptorBytes / BeatBytes;
@@ -26,7 +32,10 @@ module mcs_sq_fetch
   localparam int unsigned ProductBase = 'h50;
   localparam int unsigned TermBase = 'h60;
   localparam int unsigned MaxBlockCount = MaxBlocks;
-  localparam int unsigned FlagReservedLow = 3;
+  localparam int unsigned FlagJoin = 3;
+  localparam int unsigned FlagReservedLow = 4;
+  localparam int unsigned SecondFlagReservedLow = 2;
+  localparam int unsigned WindowRecordShift = $clog2(JoinWindowBytes);
   localparam logic [7:0] KindLimit = 8'd2;
   localparam logic [7:0] KindQuality = 8'd2;
   localparam int unsigned CheckStages = 4;
@@ -37,6 +46,7 @@ module mcs_sq_fetch
 
   logic [1:0] address_stage_q;
   logic [AddrWidth-1:0] base_q;
+  logic second_q;
   logic [HalfWidth:0] address_low_q;
   logic cmd_valid_q;
   logic [AddrWidth-1:0] cmd_addr_q;
@@ -67,6 +77,9 @@ module mcs_sq_fetch
   logic [AddrWidth:0] aggregate_end;
   logic [63:0] status_addr;
   logic [63:0] aggregate_addr;
+  logic [63:0] second_addr;
+  logic [63:0] join_base;
+  logic [63:0] join_size;
   logic [MaxTerms-1:0][7:0] term_kind;
   logic [MaxTerms-1:0][63:0] term_low;
   logic [MaxTerms-1:0][63:0] term_high;
@@ -90,7 +103,10 @@ module mcs_sq_fetch
   logic [HalfWidth:0] directory_low_q;
   logic [AddrWidth:0] window_end_q;
   logic [AddrWidth:0] directory_end_q;
+  logic [HalfWidth:0] join_low_q;
+  logic [AddrWidth:0] join_end_q;
   logic window_overflow_q;
+  logic join_overflow_q;
   logic below_high_q;
   logic below_equal_q;
   logic below_low_q;
@@ -108,9 +124,11 @@ module mcs_sq_fetch
       receiving_q <= 1'b0;
       beat_q <= '0;
       read_error_q <= 1'b0;
+      second_q <= 1'b0;
     end else begin
       address_stage_q <= {address_stage_q[0], start_i};
       if (start_i) begin
+        second_q <= second_i;
         receiving_q <= 1'b1;
         beat_q <= '0;
         read_error_q <= 1'b0;
@@ -176,6 +194,11 @@ module mcs_sq_fetch
   assign bucket_width = raw[8*'h30+:64];
   assign status_addr = raw[8*'h38+:64];
   assign aggregate_addr = raw[8*'h40+:64];
+  assign second_addr = raw[8*'h48+:64];
+
+  // a B descriptor holds its join area where the job descriptor holds the bucket origin and width
+  assign join_base = raw[8*'h28+:64];
+  assign join_size = raw[8*'h30+:64];
 
   for (genvar t = 0; t < MaxTerms; t++) begin : g_term
     assign term_kind[t] = raw[8*(TermBase+TermBytes*t)+:8];
@@ -197,13 +220,10 @@ module mcs_sq_fetch
   // single-field rules, registered in the first stage
   always_comb begin
     simple_error = 1'b0;
-    if (version != DescriptorVersion || flags[7:FlagReservedLow] != '0) begin
+    if (version != DescriptorVersion) begin
       simple_error = 1'b1;
     end
     if (block_count == '0 || block_count > MaxBlockCount) begin
-      simple_error = 1'b1;
-    end
-    if (bucket_count > 16'(MaxBuckets) || (bucket_count != '0 && bucket_width == '0)) begin
       simple_error = 1'b1;
     end
     if (term_count > 8'(MaxTerms) || product_count == '0 || product_count > 8'(MaxProducts)) begin
@@ -212,11 +232,31 @@ module mcs_sq_fetch
     if (window_base[4:0] != '0 || window_size == '0) begin
       simple_error = 1'b1;
     end
-    if (directory_addr[5:0] != '0 || aggregate_addr[4:0] != '0) begin
+    if (directory_addr[5:0] != '0) begin
       simple_error = 1'b1;
     end
-    if (aggregate_end > {1'b1, {AddrWidth{1'b0}}}) begin
-      simple_error = 1'b1;
+    if (second_q) begin
+      // join area in place of buckets and aggregates
+      if (job_id != '0 || flags[7:SecondFlagReservedLow] != '0 || bucket_count != '0
+          || second_addr != '0) begin
+        simple_error = 1'b1;
+      end
+      if (join_base[4:0] != '0 || join_size == '0 || join_size[WindowRecordShift-1:0] != '0) begin
+        simple_error = 1'b1;
+      end
+    end else begin
+      if (flags[7:FlagReservedLow] != '0) begin
+        simple_error = 1'b1;
+      end
+      if (bucket_count > 16'(MaxBuckets) || (bucket_count != '0 && bucket_width == '0)) begin
+        simple_error = 1'b1;
+      end
+      if (aggregate_addr[4:0] != '0 || aggregate_end > {1'b1, {AddrWidth{1'b0}}}) begin
+        simple_error = 1'b1;
+      end
+      if (flags[FlagJoin] && (second_addr == '0 || second_addr[DescriptorShift-1:0] != '0)) begin
+        simple_error = 1'b1;
+      end
     end
   end
 
@@ -248,7 +288,7 @@ module mcs_sq_fetch
     end
   end
 
-  // window rules, split into 32-bit halves over four stages
+  // window and join area rules, split into 32-bit halves over four stages
   assign directory_span = {block_count, {$clog2(HeaderBytes) {1'b0}}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -269,6 +309,7 @@ module mcs_sq_fetch
       window_low_q <= {1'b0, window_base[HalfWidth-1:0]} + {1'b0, window_size[HalfWidth-1:0]};
       directory_low_q <= {1'b0, directory_addr[HalfWidth-1:0]}
           + {1'b0, directory_span[HalfWidth-1:0]};
+      join_low_q <= {1'b0, join_base[HalfWidth-1:0]} + {1'b0, join_size[HalfWidth-1:0]};
     end
     if (check_q[1]) begin
       field_error_q <= simple_error_q || mask_error;
@@ -283,9 +324,15 @@ module mcs_sq_fetch
             + (HalfWidth + 1)'(directory_low_q[HalfWidth]),
         directory_low_q[HalfWidth-1:0]
       };
+      join_end_q <= {
+        {1'b0, join_base[AddrWidth-1:HalfWidth]} + {1'b0, join_size[AddrWidth-1:HalfWidth]}
+            + (HalfWidth + 1)'(join_low_q[HalfWidth]),
+        join_low_q[HalfWidth-1:0]
+      };
     end
     if (check_q[2]) begin
       window_overflow_q <= window_end_q[AddrWidth] && window_end_q[AddrWidth-1:0] != '0;
+      join_overflow_q <= second_q && join_end_q[AddrWidth] && join_end_q[AddrWidth-1:0] != '0;
       below_high_q <= directory_addr[AddrWidth-1:HalfWidth] < window_base[AddrWidth-1:HalfWidth];
       below_equal_q <= directory_addr[AddrWidth-1:HalfWidth] == window_base[AddrWidth-1:HalfWidth];
       below_low_q <= directory_addr[HalfWidth-1:0] < window_base[HalfWidth-1:0];
@@ -294,7 +341,7 @@ module mcs_sq_fetch
       beyond_low_q <= directory_end_q[HalfWidth-1:0] > window_end_q[HalfWidth-1:0];
     end
     if (check_q[3]) begin
-      descriptor_error_q <= field_error_q || window_overflow_q
+      descriptor_error_q <= field_error_q || window_overflow_q || join_overflow_q
           || below_high_q || (below_equal_q && below_low_q)
           || beyond_high_q || (beyond_equal_q && beyond_low_q);
     end
@@ -316,6 +363,11 @@ module mcs_sq_fetch
   assign code_o = code;
   assign job_id_o = job_id;
   assign block_count_o = block_count;
+  assign join_o = !second_q && flags[FlagJoin];
+  assign second_addr_o = second_addr;
+  assign join_base_o = join_base;
+  assign join_size_o = join_size;
+  assign asof_limit_o = aggregate_addr;
 
   // validated job, terms and products past their counts zeroed
   always_comb begin
