@@ -57,6 +57,8 @@ axil_req_t axil_req;
     .finish_done_i    (1'b0),
     .write_idle_i     (1'b1),
     .stats_i          (stats),
+    .windows_written_i('0),
+    .join_overflow_i  (1'b0),
     .cq_valid_o       (cq_valid),
     .cq_cmd_o         (cq_cmd),
     .cq_ready_i       (1'b0),
