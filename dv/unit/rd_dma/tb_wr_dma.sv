@@ -15,6 +15,9 @@ module tb_wr_dma
   input  logic [  BlockCountWidth-1:0]                block_count_i,
   input  logic [        AddrWidth-1:0]                aggregate_addr_i,
   input  logic [ BucketCountWidth-1:0]                bucket_count_i,
+  input  logic [        AddrWidth-1:0]                join_base_i,
+  input  logic [        AddrWidth-1:0]                join_size_i,
+  input  logic                                        join_phase_b_i,
   input  logic                                        job_start_i,
   input  logic                                        abort_i,
   output logic [       AxiIdWidth-1:0]                aw_id_o,
@@ -75,6 +78,10 @@ module tb_wr_dma
     job.block_count = block_count_i;
     job.aggregate_addr = aggregate_addr_i;
     job.bucket_count = bucket_count_i;
+    job.join_job = join_phase_b_i;
+    job.join_phase_b = join_phase_b_i;
+    job.join_base = join_base_i;
+    job.join_size = join_size_i;
   end
 
   assign b = '{id: b_id_i, resp: b_resp_i};

@@ -14,13 +14,14 @@
 
 namespace {
 
-constexpr int kSources = 5;
-constexpr int kClients = 4;
+constexpr int kSources = 6;
+constexpr int kClients = 5;
 constexpr int kResult = 0;
 constexpr int kStatus = 1;
 constexpr int kQlog = 2;
 constexpr int kAggregate = 3;
 constexpr int kCompletion = 4;
+constexpr int kWindow = 5;
 constexpr uint64_t kBeatBytes = 32;
 constexpr int kMaxOutstanding = 256;
 constexpr uint64_t kProgressLimit = 5000;
@@ -46,6 +47,8 @@ struct Layout {
   uint32_t block_count = 1000;
   uint64_t aggregate_addr = 0x0000'0024'0000'0040ull;
   uint32_t bucket_count = 10;
+  uint64_t join_base = 0x0000'0025'0000'0020ull;
+  uint64_t join_size = 0x400;
 };
 
 struct Settings {
@@ -113,6 +116,14 @@ class Bench {
     top_->block_count_i = layout.block_count;
     top_->aggregate_addr_i = layout.aggregate_addr;
     top_->bucket_count_i = layout.bucket_count;
+    top_->join_base_i = layout.join_base;
+    top_->join_size_i = layout.join_size;
+  }
+
+  // in the b phase of a join the result port belongs to the window writer
+  void set_phase_b(bool phase_b) {
+    phase_b_ = phase_b;
+    top_->join_phase_b_i = phase_b;
   }
 
   Region region(int source) const {
@@ -125,6 +136,8 @@ class Bench {
         return {layout_.qlog_base, layout_.qlog_base + 16ull * layout_.qlog_size};
       case kAggregate:
         return {layout_.aggregate_addr, layout_.aggregate_addr + 64 + 32ull * layout_.bucket_count};
+      case kWindow:
+        return {layout_.join_base, layout_.join_base + layout_.join_size};
       default:
         return {layout_.cq_base, layout_.cq_base + 64 * 64};
     }
@@ -177,6 +190,7 @@ class Bench {
     last_progress_ = cycle_;
   }
 
+  // the join area's end takes two cycles, and no window is written that early in a phase
   void job_start() {
     top_->job_start_i = 1;
     step();
@@ -185,6 +199,10 @@ class Bench {
     aborted_ = false;
     written_ = dropped_ = 0;
     write_error_ = false;
+    const bool held = hold_clients_;
+    hold_clients_ = true;
+    step();
+    hold_clients_ = held;
   }
 
   void abort() {
@@ -199,8 +217,13 @@ class Bench {
       uint64_t line;
       uint32_t strb;
       if (!outside) {
-        // strobes over a random run of bytes inside the structure
-        const uint64_t first = area.start + rng_() % (area.end - area.start);
+        // strobes over a random run of bytes inside the structure, for the join area often at
+        // either end, which may lie beyond the lower half of the address
+        uint64_t first = area.start + rng_() % (area.end - area.start);
+        if (client == kWindow && rng_() % 2 == 0) {
+          const uint64_t reach = std::min<uint64_t>(64, area.end - area.start);
+          first = (rng_() & 1) ? area.end - 1 - rng_() % reach : area.start + rng_() % reach;
+        }
         const uint64_t last = std::min(area.end - 1, first + rng_() % 40);
         line = first & ~uint64_t(31);
         const uint64_t stop = std::min(last, line + 31);
@@ -366,7 +389,10 @@ class Bench {
           top_->res_data_i[1] = static_cast<uint32_t>(next.tag >> 32);
         }
       } else if (percent() < 50) {
-        if (next.kind == Step::kCommit) {
+        if (phase_b_) {
+          top_->res_commit_i = next.kind == Step::kCommit;
+          top_->res_rewind_i = next.kind == Step::kRewind;
+        } else if (next.kind == Step::kCommit) {
           top_->res_commit_i = 1;
           commit_tail_ = spec_tail_;
           written_ += spec_count_;
@@ -383,8 +409,8 @@ class Bench {
 
     // client commands
     for (int c = 0; c < kClients; ++c) {
-      const bool offer =
-          !client_pending_[c].empty() && (client_held_[c] || percent() < settings_.offer_percent);
+      const bool offer = !hold_clients_ && !client_pending_[c].empty() &&
+                         (client_held_[c] || percent() < settings_.offer_percent);
       client_held_[c] = offer;
       put(top_->wr_valid_i, c, 1, offer);
       if (offer) {
@@ -439,8 +465,12 @@ class Bench {
       last_progress_ = cycle_;
     }
 
-    // result records
-    if (top_->res_valid_i && top_->res_ready_o) {
+    // result records, which the ring ignores in the b phase
+    if (top_->res_valid_i && top_->res_ready_o && phase_b_) {
+      records_pending_.pop_front();
+      res_held_ = false;
+      last_progress_ = cycle_;
+    } else if (top_->res_valid_i && top_->res_ready_o) {
       const uint64_t tag = records_pending_.front().tag;
       records_pending_.pop_front();
       res_held_ = false;
@@ -595,8 +625,26 @@ class Bench {
   uint64_t last_accept_cycle_ = 0;
   bool write_error_ = false;
   bool aborted_ = false;
+  bool phase_b_ = false;
+  bool hold_clients_ = false;
   bool hold_head_ = false;
 };
+
+// join areas across the lower half of the address and beyond its reach
+void random_join_area(Bench& bench, Layout& layout) {
+  auto& rng = bench.rng();
+  const int kind = static_cast<int>(rng() % 4);
+  layout.join_base = 0x0000'0025'0000'0000ull | (rng() & 0xffff'ffe0ull);
+  layout.join_size = 16 * (1 + rng() % 256);
+  if (kind == 1) {
+    layout.join_base = 0x0000'0025'ffff'ff00ull | (rng() & 0xe0ull);
+  } else if (kind == 2) {
+    layout.join_size = (1ull << 32) + 16 * (rng() % 4096);
+  } else if (kind == 3) {
+    layout.join_base = 0xffff'ff00'0000'0000ull | (rng() & 0x00ff'ffff'ffe0ull);
+    layout.join_size = 16 * (1 + rng() % (1ull << 30));
+  }
+}
 
 void test_random(Bench& bench, int jobs) {
   Settings settings;
@@ -609,6 +657,7 @@ void test_random(Bench& bench, int jobs) {
     layout.block_count = 1 + static_cast<uint32_t>(bench.rng()() % 5000);
     layout.qlog_size = 1 + static_cast<uint32_t>(bench.rng()() % 200);
     layout.bucket_count = static_cast<uint32_t>(bench.rng()() % 1025);
+    random_join_area(bench, layout);
     bench.set_layout(layout);
     bench.job_start();
     bench.add_records(2000);
@@ -689,6 +738,33 @@ void test_abort_full(Bench& bench) {
   bench.hold_head(false);
 }
 
+// in the b phase of a join the ring takes no record and moves no pointer
+void test_phase_b(Bench& bench, int jobs) {
+  Settings settings;
+  settings.b_error_permille = 5;
+  bench.configure(settings);
+  for (int job = 0; job < jobs; ++job) {
+    Layout layout;
+    layout.result_size = 97;
+    random_join_area(bench, layout);
+    bench.set_layout(layout);
+    const uint32_t tail = bench.top()->result_tail_o;
+    bench.set_phase_b(true);
+    bench.job_start();
+    bench.add_records(300);
+    bench.add_client_writes(kWindow, 400);
+    bench.add_client_writes(kStatus, 50);
+    bench.run_to_idle(1'000'000);
+    bench.check(bench.top()->result_tail_o == tail, "ring tail moved in the b phase",
+                bench.top()->result_tail_o);
+    bench.check(bench.top()->records_written_o == 0, "records counted in the b phase",
+                bench.top()->records_written_o);
+  }
+  bench.set_phase_b(false);
+  std::printf("phase b: %d jobs done at cycle %llu\n", jobs,
+              static_cast<unsigned long long>(bench.cycle()));
+}
+
 void test_reset_in_traffic(Bench& bench) {
   Settings settings;
   settings.b_error_permille = 5;
@@ -733,6 +809,7 @@ int main(int argc, char** argv) {
   bench.reset(4);
 
   test_random(bench, jobs);
+  test_phase_b(bench, jobs);
   test_result_rate(bench);
   test_abort_full(bench);
   test_reset_in_traffic(bench);
