@@ -91,4 +91,43 @@ package mcs_pred_pkg;
     logic [TimeWidth-1:0] stop1;
   } span_word_t;
 
+  // one window of a join block as the window queue hands it on, checked and made monotonic; a
+  // block without windows gives one token with none set
+  typedef struct packed {
+    window_t window;
+    logic bad;
+    logic last;
+    logic none;
+  } window_token_t;
+
+  // a cut of the window splitter at a window edge, or the close of an element's cuts, with what
+  // the assembly needs to place it
+  typedef struct packed {
+    logic close;
+    logic at_end;
+    window_t window;
+    logic [ValueWidth-1:0] first;
+    logic [ValueWidth-1:0] second;
+    logic [ValueWidth-1:0] slope;
+  } window_cut_tag_t;
+
+  // an element from the window walker to the assembly, with the value edges above its ends
+  typedef struct packed {
+    elem_t elem;
+    logic cut;
+    logic [MaxValueEdges-1:0] under_first;
+    logic [MaxValueEdges-1:0] under_last;
+  } window_plan_t;
+
+  // value edges above a sample, for the crossing mark of a linear part
+  function automatic logic [MaxValueEdges-1:0] edges_above(
+    input logic [ValueWidth-1:0] value, input value_edge_t [MaxValueEdges-1:0] edges,
+    input logic [MaxValueEdges-1:0] valid);
+    logic [MaxValueEdges-1:0] above;
+    for (int unsigned j = 0; j < MaxValueEdges; j++) begin
+      above[j] = valid[j] && ($signed({value[ValueWidth-1], value}) < $signed(edges[j]));
+    end
+    return above;
+  endfunction
+
 endpackage

@@ -1,0 +1,1000 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vtb_window_split.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kMaxEdges = 16;
+constexpr int kEdgeBits = 33;
+constexpr uint8_t kKindRun = 0;
+constexpr uint8_t kKindSamples = 1;
+constexpr uint8_t kKindEnd = 2;
+constexpr uint8_t kKindLinear = 3;
+constexpr uint8_t kStatusJoinWindows = 0x29;
+constexpr int kLines = 16;
+constexpr int kBlocksAhead = 6;
+// cycles after a block's last beat by which its windows are in the splitter's view
+constexpr uint64_t kSettle = 16;
+constexpr uint64_t kWatchdogCycles = 5000;
+
+struct Elem {
+  uint8_t kind = kKindRun;
+  uint32_t count = 1;
+  int32_t value0 = 0;
+  int32_t value1 = 0;
+  int32_t slope = 0;
+  bool crossing = false;
+  uint64_t time = 0;
+  uint64_t step = 1;
+  uint8_t quality = 0;
+  uint8_t status = 0;
+  uint32_t offset = 0;
+  uint16_t bucket_pos = 0;
+  uint64_t bucket_low = 0;
+  uint8_t bucket_high = 0;
+  uint8_t in_window = 3;
+};
+
+struct Window {
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+struct Block {
+  std::vector<Window> windows;
+  bool odd = false;
+  std::set<int> error_lines;
+  bool bad = false;
+  std::vector<Elem> elems;
+  uint64_t info_cycle = 0;
+  uint64_t beats_done_cycle = 0;
+  bool info_sent = false;
+  bool beats_sent = false;
+  int lines() const {
+    return windows.empty() ? 0 : (static_cast<int>(odd) + static_cast<int>(windows.size()) + 1) / 2;
+  }
+};
+
+struct Beat {
+  uint32_t data[8];
+  bool read_error;
+  bool first;
+  bool last;
+  int block;
+};
+
+struct Outstanding {
+  Elem elem;
+  int block = 0;
+  bool exact = true;
+  std::vector<Elem> parts;
+  size_t got = 0;
+  uint32_t sent = 0;
+};
+
+uint64_t last_time(const Elem& elem) { return elem.time + static_cast<uint64_t>(elem.count - 1) * elem.step; }
+
+int32_t wrap(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(static_cast<uint64_t>(value))); }
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_window_split(context)), rng_(seed) {}
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void check(bool condition, const char* what, int64_t detail = 0) {
+    ++checks_;
+    if (!condition) {
+      ++failed_;
+      if (failed_ <= 30) {
+        std::printf("FAIL cycle %llu: %s (%lld)\n", static_cast<unsigned long long>(cycle_), what,
+                    static_cast<long long>(detail));
+      }
+    }
+  }
+
+  uint64_t random(uint64_t limit) { return limit == 0 ? 0 : rng_() % limit; }
+  int64_t random_range(int64_t low, int64_t high) {
+    return low + static_cast<int64_t>(random(static_cast<uint64_t>(high - low) + 1));
+  }
+
+  void reset() {
+    top_->clk_i = 0;
+    top_->rst_ni = 0;
+    top_->flush_i = 0;
+    top_->join_i = 1;
+    top_->elem_valid_i = 0;
+    top_->out_ready_i = 0;
+    top_->block_valid_i = 0;
+    top_->beat_valid_i = 0;
+    top_->eval();
+    for (int i = 0; i < 3; ++i) tick();
+    top_->rst_ni = 1;
+    tick();
+  }
+
+  // ---------------------------------------------------------------- reference
+
+  // samples inside some window: start <= t < end, over windows sorted and apart
+  static bool inside(const std::vector<Window>& windows, uint64_t time) {
+    for (const Window& window : windows) {
+      if (window.start <= time && time < window.end) return true;
+      if (window.start > time) break;
+    }
+    return false;
+  }
+
+  // window edges at or below a time, starts and ends alike
+  static size_t edges_upto(const std::vector<uint64_t>& edges, uint64_t time) {
+    return static_cast<size_t>(std::upper_bound(edges.begin(), edges.end(), time) - edges.begin());
+  }
+
+  static std::vector<uint64_t> edge_list(const std::vector<Window>& windows) {
+    std::vector<uint64_t> edges;
+    for (const Window& window : windows) {
+      edges.push_back(window.start);
+      edges.push_back(window.end);
+    }
+    std::sort(edges.begin(), edges.end());
+    return edges;
+  }
+
+  bool value_crossing(int64_t first, int64_t last) const {
+    const int64_t low = std::min(first, last);
+    const int64_t high = std::max(first, last);
+    for (int64_t edge : value_edges_) {
+      if (low < edge && edge <= high) return true;
+    }
+    return false;
+  }
+
+  // A run or linear segment ends a part before every sample k for which some window edge lies
+  // after sample k - 1 and at or before sample k. Each part takes its window bit from its own
+  // first sample.
+  std::vector<Elem> reference_parts(const Elem& elem, const std::vector<Window>& windows) const {
+    std::vector<Elem> parts;
+    if (elem.kind == kKindEnd) {
+      parts.push_back(elem);
+      return parts;
+    }
+    if (elem.kind == kKindSamples) {
+      const bool first_in = inside(windows, elem.time);
+      if (elem.count == 1) {
+        Elem part = elem;
+        part.in_window = first_in ? 3 : 0;
+        parts.push_back(part);
+        return parts;
+      }
+      const uint64_t second = elem.time + elem.step;
+      const Window* current = nullptr;
+      for (const Window& window : windows) {
+        if (window.end > elem.time) {
+          current = &window;
+          break;
+        }
+      }
+      const bool second_in = inside(windows, second);
+      if (current != nullptr && second >= current->end) {
+        Elem part = elem;
+        part.count = 1;
+        part.value1 = elem.value0;
+        part.in_window = first_in ? 3 : 0;
+        parts.push_back(part);
+        part.time = second;
+        part.value0 = elem.value1;
+        part.value1 = elem.value1;
+        part.in_window = second_in ? 3 : 0;
+        parts.push_back(part);
+      } else {
+        Elem part = elem;
+        part.in_window = static_cast<uint8_t>((first_in ? 1 : 0) | (second_in ? 2 : 0));
+        parts.push_back(part);
+      }
+      return parts;
+    }
+    const std::vector<uint64_t> edges = edge_list(windows);
+    std::vector<uint32_t> starts{0};
+    if (edges_upto(edges, last_time(elem)) != edges_upto(edges, elem.time)) {
+      size_t below = edges_upto(edges, elem.time);
+      for (uint32_t index = 1; index < elem.count; ++index) {
+        const size_t here = edges_upto(edges, elem.time + static_cast<uint64_t>(index) * elem.step);
+        if (here != below) starts.push_back(index);
+        below = here;
+      }
+    }
+    for (size_t p = 0; p < starts.size(); ++p) {
+      const uint32_t begin = starts[p];
+      const uint32_t end = p + 1 < starts.size() ? starts[p + 1] : elem.count;
+      Elem part = elem;
+      part.count = end - begin;
+      part.time = elem.time + static_cast<uint64_t>(begin) * elem.step;
+      part.in_window = inside(windows, part.time) ? 3 : 0;
+      if (elem.kind == kKindLinear) {
+        part.value0 = wrap(static_cast<int64_t>(elem.value0) + static_cast<int64_t>(begin) * elem.slope);
+        part.value1 = wrap(static_cast<int64_t>(elem.value0) + static_cast<int64_t>(end - 1) * elem.slope);
+        part.crossing = value_crossing(part.value0, part.value1);
+      }
+      parts.push_back(part);
+    }
+    return parts;
+  }
+
+  // a block is flagged when a window of it is empty, goes back in time or sits in a bad beat
+  static bool block_bad(const Block& block) {
+    if (!block.error_lines.empty()) return true;
+    uint64_t previous = 0;
+    for (const Window& window : block.windows) {
+      if (window.end <= window.start || window.start < previous) return true;
+      previous = window.end;
+    }
+    return false;
+  }
+
+  // ---------------------------------------------------------------- stimulus
+
+  void random_value_edges() {
+    value_edges_.clear();
+    std::set<int64_t> chosen;
+    const int count = static_cast<int>(random(kMaxEdges + 1));
+    for (int i = 0; i < count; ++i) chosen.insert(random_range(-3000, 3000));
+    value_edges_.assign(chosen.begin(), chosen.end());
+  }
+
+  Elem common(uint8_t kind, uint64_t time, uint64_t step) {
+    Elem elem;
+    elem.kind = kind;
+    elem.time = time;
+    elem.step = step;
+    elem.quality = static_cast<uint8_t>(rng_());
+    elem.bucket_pos = static_cast<uint16_t>(random(1u << 11));
+    elem.bucket_low = rng_();
+    elem.bucket_high = static_cast<uint8_t>(random(2));
+    elem.value0 = static_cast<int32_t>(random_range(-4000, 4000));
+    elem.value1 = static_cast<int32_t>(rng_());
+    return elem;
+  }
+
+  // elements of one block in time order, with steps changing now and then
+  std::vector<Elem> random_elements(uint64_t start, int count, int style) {
+    std::vector<Elem> elems;
+    uint64_t time = start;
+    uint64_t step = random(4) == 0 ? 1 + random(5) : 1 + random(style == 2 ? 50 : 1000);
+    for (int i = 0; i < count; ++i) {
+      if (random(12) == 0) step = 1 + random(random(3) == 0 ? 100000 : 300);
+      const int choice = static_cast<int>(random(10));
+      Elem elem;
+      if (choice < 3) {
+        elem = common(kKindRun, time, step);
+        elem.count = random(30) == 0 ? 1 + static_cast<uint32_t>(random(65535)) : 1 + static_cast<uint32_t>(random(300));
+      } else if (choice < 4) {
+        // a repeat string of an xor group travels as a run
+        elem = common(kKindRun, time, step);
+        elem.count = 1 + static_cast<uint32_t>(random(256));
+      } else if (choice < 6) {
+        elem = common(kKindSamples, time, step);
+        elem.count = 1 + static_cast<uint32_t>(random(2));
+        elem.value1 = static_cast<int32_t>(random_range(-4000, 4000));
+      } else if (choice < 7) {
+        // a single xor code
+        elem = common(kKindSamples, time, step);
+        elem.count = 1;
+      } else {
+        elem = common(kKindLinear, time, step);
+        elem.count = random(20) == 0 ? 1 + static_cast<uint32_t>(random(65535)) : 1 + static_cast<uint32_t>(random(300));
+        int64_t slope = random(5) == 0 ? 0 : random_range(-40, 40);
+        if (elem.count > 1000) slope = random_range(-1, 1);
+        const int64_t first = random_range(-4000, 4000);
+        elem.slope = static_cast<int32_t>(slope);
+        elem.value0 = static_cast<int32_t>(first);
+        elem.value1 = static_cast<int32_t>(first + slope * static_cast<int64_t>(elem.count - 1));
+        elem.crossing = value_crossing(elem.value0, elem.value1);
+      }
+      elems.push_back(elem);
+      time = last_time(elem) + step + (random(8) == 0 ? random(3 * step) : 0);
+    }
+    return elems;
+  }
+
+  std::vector<uint64_t> sample_times(const std::vector<Elem>& elems, size_t limit) {
+    std::vector<uint64_t> times;
+    for (const Elem& elem : elems) {
+      const uint32_t take = std::min<uint32_t>(elem.count, 8);
+      for (uint32_t i = 0; i < take; ++i) times.push_back(elem.time + static_cast<uint64_t>(random(elem.count)) * elem.step);
+      if (times.size() > limit) break;
+    }
+    std::sort(times.begin(), times.end());
+    return times;
+  }
+
+  // windows sorted and apart, built from points on the block's time line
+  std::vector<Window> windows_from(std::vector<uint64_t> points) {
+    std::sort(points.begin(), points.end());
+    points.erase(std::unique(points.begin(), points.end()), points.end());
+    std::vector<Window> windows;
+    for (size_t i = 0; i + 1 < points.size(); i += 2) {
+      // adjacent windows now and then, end of one at the start of the next
+      if (!windows.empty() && random(6) == 0 && windows.back().end < points[i + 1]) {
+        windows.push_back({windows.back().end, points[i + 1]});
+      } else {
+        windows.push_back({points[i], points[i + 1]});
+      }
+    }
+    return windows;
+  }
+
+  std::vector<Window> random_windows(const std::vector<Elem>& elems, int style) {
+    const uint64_t begin = elems.front().time;
+    const Elem& last = elems[elems.size() - 2];
+    const uint64_t end = last_time(last) + last.step;
+    const uint64_t span = end - begin + 1;
+    std::vector<uint64_t> points;
+    switch (style) {
+      case 0:
+        return {};
+      case 1: {
+        // a few long windows
+        const int count = 1 + static_cast<int>(random(4));
+        for (int i = 0; i < 2 * count; ++i) points.push_back(begin - span / 4 + random(span + span / 2));
+        break;
+      }
+      case 2: {
+        // many windows shorter than one step, most between two samples
+        const int count = 5 + static_cast<int>(random(80));
+        uint64_t at = begin - random(20);
+        for (int i = 0; i < count; ++i) {
+          at += 1 + random(span / count + 1);
+          const uint64_t length = 1 + random(std::max<uint64_t>(1, elems[random(elems.size() - 1)].step - 1));
+          points.push_back(at);
+          points.push_back(at + length);
+          at += length;
+        }
+        break;
+      }
+      case 3: {
+        // edges exactly on samples, and one sample past them
+        std::vector<uint64_t> times = sample_times(elems, 60);
+        for (uint64_t time : times) points.push_back(random(4) == 0 ? time + 1 : time);
+        break;
+      }
+      case 4: {
+        // windows far apart, some before and after the block
+        const int count = 1 + static_cast<int>(random(6));
+        for (int i = 0; i < count; ++i) {
+          const uint64_t at = begin - span * 2 + random(span * 5);
+          points.push_back(at);
+          points.push_back(at + 1 + random(span / 8 + 1));
+        }
+        break;
+      }
+      case 5: {
+        // windows inside and many after the last sample, drained at the end element
+        std::vector<uint64_t> times = sample_times(elems, 10);
+        for (uint64_t time : times) points.push_back(time);
+        const int after = 10 + static_cast<int>(random(60));
+        uint64_t at = end + random(100);
+        for (int i = 0; i < after; ++i) {
+          points.push_back(at);
+          at += 1 + random(50);
+          points.push_back(at);
+          at += 1 + random(50);
+        }
+        break;
+      }
+      default: {
+        std::vector<uint64_t> times = sample_times(elems, 30);
+        for (uint64_t time : times) points.push_back(time + random_range(-2, 2));
+        for (int i = 0; i < 6; ++i) points.push_back(begin + random(span));
+      }
+    }
+    return windows_from(points);
+  }
+
+  Block random_block(uint64_t& time, int style) {
+    Block block;
+    int count = 1 + static_cast<int>(random(40));
+    if (random(10) == 0) count = 0;
+    std::vector<Elem> elems = random_elements(time, count, style);
+    Elem end = common(kKindEnd, 0, 0);
+    end.count = static_cast<uint32_t>(random(1u << 16));
+    end.status = static_cast<uint8_t>(random(2) ? 0x01 : 0x30 + random(12));
+    end.offset = static_cast<uint32_t>(random(1u << 17));
+    end.value0 = 0;
+    end.value1 = 0;
+    elems.push_back(end);
+    if (elems.size() > 1) {
+      block.windows = random_windows(elems, style);
+      const Elem& last = elems[elems.size() - 2];
+      time = last_time(last) + last.step + random(1000);
+    } else {
+      std::vector<uint64_t> points;
+      for (int i = 0; i < 2 * static_cast<int>(random(4)); ++i) points.push_back(time + random(1000));
+      block.windows = windows_from(points);
+    }
+    block.odd = random(2);
+    // faults: an empty window, one going back in time, a bad beat
+    if (!block.windows.empty() && random(8) == 0) {
+      const size_t at = random(block.windows.size());
+      switch (random(3)) {
+        case 0: block.windows[at].end = block.windows[at].start - random(2); break;
+        case 1:
+          if (at > 0) {
+            block.windows[at].start = block.windows[at - 1].end - 1 - random(5);
+          } else {
+            block.windows[at].end = block.windows[at].start;
+          }
+          break;
+        default: block.error_lines.insert(static_cast<int>(random(block.lines())));
+      }
+    }
+    block.bad = block_bad(block);
+    block.elems = elems;
+    return block;
+  }
+
+  // ---------------------------------------------------------------- driving
+
+  void new_job(bool join) {
+    top_->flush_i = 1;
+    top_->join_i = join;
+    top_->elem_valid_i = 0;
+    top_->block_valid_i = 0;
+    top_->beat_valid_i = 0;
+    random_value_edges();
+    set_value_edges();
+    top_->eval();
+    if (top_->in_flight_o) ++flush_in_flight_;
+    tick();
+    top_->flush_i = 0;
+    join_ = join;
+    blocks_.clear();
+    beats_.clear();
+    outstanding_.clear();
+    next_info_ = 0;
+    next_elem_block_ = 0;
+    next_elem_ = 0;
+    blocks_ended_ = 0;
+    credit_ = kLines;
+    ++flushes_;
+  }
+
+  void add_block(const Block& block) {
+    const int index = static_cast<int>(blocks_.size());
+    blocks_.push_back(block);
+    Block& added = blocks_.back();
+    const int lines = added.lines();
+    for (int line = 0; line < lines; ++line) {
+      Beat beat;
+      for (uint32_t& word : beat.data) word = static_cast<uint32_t>(rng_());
+      for (int half = 0; half < 2; ++half) {
+        const int window = 2 * line + half - static_cast<int>(added.odd);
+        if (window < 0 || window >= static_cast<int>(added.windows.size())) continue;
+        const Window& w = added.windows[window];
+        beat.data[4 * half + 0] = static_cast<uint32_t>(w.start);
+        beat.data[4 * half + 1] = static_cast<uint32_t>(w.start >> 32);
+        beat.data[4 * half + 2] = static_cast<uint32_t>(w.end);
+        beat.data[4 * half + 3] = static_cast<uint32_t>(w.end >> 32);
+      }
+      beat.read_error = added.error_lines.count(line) != 0;
+      beat.first = line == 0;
+      beat.last = line == lines - 1;
+      beat.block = index;
+      beats_.push_back(beat);
+    }
+    if (lines == 0) added.beats_sent = true;
+  }
+
+  void set_value_edges() {
+    uint32_t valid = 0;
+    for (int j = 0; j < kMaxEdges; ++j) {
+      uint64_t value = rng_();
+      if (j < static_cast<int>(value_edges_.size())) {
+        value = static_cast<uint64_t>(value_edges_[j]);
+        valid |= 1u << j;
+      }
+      set_bits(top_->value_edge_i.data(), j * kEdgeBits, kEdgeBits, value);
+    }
+    top_->value_edge_valid_i = valid;
+  }
+
+  bool busy() const { return next_elem_block_ < static_cast<int>(blocks_.size()) || !outstanding_.empty(); }
+
+  // gap_percent: idle input cycles, ready_percent: output ready, flush_per_mille: job starts
+  void run(int gap_percent, int ready_percent, int flush_per_mille = 0) {
+    uint64_t quiet = 0;
+    while (busy()) {
+      if (flush_per_mille != 0 && static_cast<int>(random(1000)) < flush_per_mille) {
+        new_job(join_);
+        return;
+      }
+      if (step(gap_percent, ready_percent)) {
+        quiet = 0;
+      } else if (++quiet > kWatchdogCycles) {
+        check(false, "watchdog: nothing moves", static_cast<int64_t>(outstanding_.size()));
+        return;
+      }
+    }
+  }
+
+  // back to back with the output ready: cycles from the first element taken to the last out
+  uint64_t run_stream(uint64_t& budget) {
+    budget = stream_budget();
+    uint64_t quiet = 0;
+    uint64_t start = 0;
+    while (busy()) {
+      const bool moved = step(0, 100);
+      if (start == 0 && !outstanding_.empty()) start = cycle_;
+      if (moved) {
+        quiet = 0;
+      } else if (++quiet > kWatchdogCycles) {
+        check(false, "watchdog in stream", static_cast<int64_t>(outstanding_.size()));
+        break;
+      }
+    }
+    return cycle_ - start;
+  }
+
+  // walker cycles of a good block by the reference: one per window popped, per edge crossed,
+  // per element and per window drained at the end
+  uint64_t stream_budget() const {
+    uint64_t budget = 0;
+    for (const Block& block : blocks_) {
+      const std::vector<uint64_t> edges = edge_list(block.windows);
+      uint64_t reached = 0;
+      bool started = false;
+      auto ends_upto = [&](uint64_t time) {
+        uint64_t count = 0;
+        for (const Window& window : block.windows) count += window.end <= time;
+        return count;
+      };
+      for (const Elem& elem : block.elems) {
+        if (elem.kind == kKindEnd) {
+          const uint64_t left = block.windows.size() - (started ? ends_upto(reached) : 0);
+          budget += std::max<uint64_t>(1, left);
+          continue;
+        }
+        const uint64_t popped = started ? ends_upto(reached) : 0;
+        budget += ends_upto(elem.time) - std::min(popped, ends_upto(elem.time)) + 1;
+        if (elem.kind == kKindSamples && elem.count == 2) {
+          const uint64_t between = ends_upto(elem.time + elem.step) - ends_upto(elem.time);
+          budget += between == 0 ? 0 : between + 1;
+        } else if (elem.kind != kKindSamples) {
+          budget += edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time);
+        }
+        reached = last_time(elem);
+        started = true;
+      }
+    }
+    return budget;
+  }
+
+  int checks() const { return checks_; }
+  int failed() const { return failed_; }
+  uint64_t cycles() const { return cycle_; }
+
+  uint64_t elements_ = 0;
+  uint64_t parts_ = 0;
+  uint64_t cut_elements_ = 0;
+  uint64_t repeated_cuts_ = 0;
+  uint64_t pair_splits_ = 0;
+  uint64_t bad_blocks_ = 0;
+  uint64_t drained_ends_ = 0;
+  uint64_t fast_checked_ = 0;
+  uint64_t plain_checked_ = 0;
+  uint64_t flushes_ = 0;
+  uint64_t flush_in_flight_ = 0;
+  uint64_t backpressured_ = 0;
+
+ private:
+  void tick() {
+    top_->clk_i = 1;
+    top_->eval();
+    ++cycle_;
+    top_->clk_i = 0;
+    top_->eval();
+  }
+
+  static void set_bits(uint32_t* words, int low, int width, uint64_t value) {
+    for (int bit = 0; bit < width; ++bit) {
+      const int at = low + bit;
+      const uint32_t mask = 1u << (at % 32);
+      if ((value >> bit) & 1) {
+        words[at / 32] |= mask;
+      } else {
+        words[at / 32] &= ~mask;
+      }
+    }
+  }
+
+  void drive(const Elem& elem) {
+    top_->elem_kind_i = elem.kind;
+    top_->elem_count_i = elem.count & 0xffff;
+    top_->elem_value0_i = static_cast<uint32_t>(elem.value0);
+    top_->elem_value1_i = static_cast<uint32_t>(elem.value1);
+    top_->elem_slope_i = static_cast<uint32_t>(elem.slope);
+    top_->elem_crossing_i = elem.crossing;
+    top_->elem_time_i = elem.time;
+    top_->elem_step_i = elem.step;
+    top_->elem_quality_i = elem.quality;
+    top_->elem_status_i = elem.status;
+    top_->elem_offset_i = elem.offset;
+    top_->elem_bucket_pos_i = elem.bucket_pos;
+    top_->elem_bucket_edge_i[0] = static_cast<uint32_t>(elem.bucket_low);
+    top_->elem_bucket_edge_i[1] = static_cast<uint32_t>(elem.bucket_low >> 32);
+    top_->elem_bucket_edge_i[2] = elem.bucket_high;
+    top_->elem_in_window_i = 3;
+  }
+
+  Elem read_out() const {
+    Elem elem;
+    elem.kind = top_->out_kind_o;
+    elem.count = top_->out_count_o;
+    elem.value0 = static_cast<int32_t>(top_->out_value0_o);
+    elem.value1 = static_cast<int32_t>(top_->out_value1_o);
+    elem.slope = static_cast<int32_t>(top_->out_slope_o);
+    elem.crossing = top_->out_crossing_o;
+    elem.time = top_->out_time_o;
+    elem.step = top_->out_step_o;
+    elem.quality = top_->out_quality_o;
+    elem.status = top_->out_status_o;
+    elem.offset = top_->out_offset_o;
+    elem.bucket_pos = top_->out_bucket_pos_o;
+    elem.bucket_low = static_cast<uint64_t>(top_->out_bucket_edge_o[0]) |
+                      (static_cast<uint64_t>(top_->out_bucket_edge_o[1]) << 32);
+    elem.bucket_high = static_cast<uint8_t>(top_->out_bucket_edge_o[2]);
+    elem.in_window = top_->out_in_window_o;
+    return elem;
+  }
+
+  static bool same(const Elem& a, const Elem& b) {
+    return a.kind == b.kind && a.count == b.count && a.value0 == b.value0 && a.value1 == b.value1 &&
+           a.slope == b.slope && a.crossing == b.crossing && a.time == b.time && a.step == b.step &&
+           a.quality == b.quality && a.status == b.status && a.offset == b.offset && a.bucket_pos == b.bucket_pos &&
+           a.bucket_low == b.bucket_low && a.bucket_high == b.bucket_high && a.in_window == b.in_window;
+  }
+
+  void report(const Elem& want, const Elem& got) {
+    if (failed_ > 30) return;
+    std::printf("  want kind %u count %u time %llu v %d/%d x %d in %u status %02x\n", want.kind, want.count,
+                static_cast<unsigned long long>(want.time), want.value0, want.value1, want.crossing,
+                want.in_window, want.status);
+    std::printf("  got  kind %u count %u time %llu v %d/%d x %d in %u status %02x\n", got.kind, got.count,
+                static_cast<unsigned long long>(got.time), got.value0, got.value1, got.crossing, got.in_window,
+                got.status);
+  }
+
+  // a part of an element of a flagged block: only its place in the element is known
+  void check_tiling(Outstanding& head, const Elem& got) {
+    const Elem& elem = head.elem;
+    check(got.kind == elem.kind, "part kind in a flagged block", got.kind);
+    if (elem.kind == kKindEnd) {
+      check(got.status == kStatusJoinWindows && got.offset == 0, "flagged block's end status", got.status);
+      head.sent = 1;
+      return;
+    }
+    check(got.count != 0, "empty part in a flagged block");
+    check(got.time == elem.time + static_cast<uint64_t>(head.sent) * elem.step, "part time in a flagged block",
+          static_cast<int64_t>(got.time - elem.time));
+    if (elem.kind == kKindLinear) {
+      check(got.value0 == wrap(static_cast<int64_t>(elem.value0) + static_cast<int64_t>(head.sent) * elem.slope),
+            "part first value in a flagged block", got.value0);
+    }
+    head.sent += got.count;
+    check(head.sent <= elem.count, "parts overrun the element in a flagged block", head.sent);
+  }
+
+  void take_output() {
+    check(!outstanding_.empty(), "output with nothing outstanding");
+    if (outstanding_.empty()) return;
+    Outstanding& head = outstanding_.front();
+    const Elem got = read_out();
+    ++parts_;
+    if (!join_) {
+      check(same(head.elem, got), "plain element changed", head.elem.kind);
+      check(got.in_window == 3, "plain element not in window", got.in_window);
+      outstanding_.pop_front();
+      return;
+    }
+    bool done;
+    if (head.exact) {
+      const Elem& want = head.parts[head.got];
+      const bool match = same(want, got);
+      check(match, "part differs from the reference", head.elem.kind);
+      if (!match) report(want, got);
+      if (!match && failed_ <= 30) {
+        std::printf("  of element time %llu last %llu step %llu in a block of %zu windows\n",
+                    static_cast<unsigned long long>(head.elem.time),
+                    static_cast<unsigned long long>(last_time(head.elem)),
+                    static_cast<unsigned long long>(head.elem.step), blocks_[head.block].windows.size());
+      }
+      ++head.got;
+      done = head.got == head.parts.size();
+    } else {
+      check_tiling(head, got);
+      done = head.elem.kind == kKindEnd || head.sent == head.elem.count;
+    }
+    if (!done) return;
+    if (head.elem.kind == kKindEnd) ++blocks_ended_;
+    outstanding_.pop_front();
+  }
+
+  // could the element pass in the cycle it arrives: no window to pop and no edge crossed
+  bool passes_at_once(const Elem& elem, const Block& block, int index) const {
+    if (elem.kind == kKindEnd || block.bad) return false;
+    uint64_t reached = 0;
+    const bool started = index > 0;
+    if (started) reached = last_time(block.elems[index - 1]);
+    const Window* current = nullptr;
+    for (const Window& window : block.windows) {
+      if (!started || window.end > reached) {
+        current = &window;
+        break;
+      }
+    }
+    if (current == nullptr) return true;
+    if (elem.time >= current->end) return false;
+    if (elem.count == 1) return true;
+    if (elem.kind == kKindSamples) return elem.time + elem.step < current->end;
+    const std::vector<uint64_t> edges = edge_list(block.windows);
+    return edges_upto(edges, last_time(elem)) == edges_upto(edges, elem.time);
+  }
+
+  // one cycle; returns whether anything moved
+  bool step(int gap_percent, int ready_percent) {
+    top_->flush_i = 0;
+    top_->out_ready_i = static_cast<int>(random(100)) < ready_percent;
+
+    // block ranges ahead of their elements, as the lane takes them
+    top_->block_valid_i = 0;
+    if (join_ && next_info_ < static_cast<int>(blocks_.size()) && next_info_ - blocks_ended_ < kBlocksAhead &&
+        random(3) != 0) {
+      Block& block = blocks_[next_info_];
+      top_->block_valid_i = 1;
+      top_->block_odd_i = block.odd;
+      top_->block_count_i = static_cast<uint32_t>(block.windows.size());
+      block.info_sent = true;
+      block.info_cycle = cycle_;
+      ++next_info_;
+    }
+
+    // window beats, within the line credit
+    top_->beat_valid_i = 0;
+    if (join_ && !beats_.empty() && credit_ > 0 && beats_.front().block < next_info_ + 1 &&
+        static_cast<int>(random(100)) >= gap_percent / 2) {
+      const Beat& beat = beats_.front();
+      top_->beat_valid_i = 1;
+      for (int w = 0; w < 8; ++w) top_->beat_data_i[w] = beat.data[w];
+      top_->beat_read_error_i = beat.read_error;
+      top_->beat_first_i = beat.first;
+      top_->beat_last_i = beat.last;
+      if (beat.last) {
+        blocks_[beat.block].beats_sent = true;
+        blocks_[beat.block].beats_done_cycle = cycle_;
+      }
+      --credit_;
+      beats_.pop_front();
+    }
+
+    // elements of blocks whose range is in
+    const bool have = next_elem_block_ < static_cast<int>(blocks_.size()) &&
+                      (!join_ || blocks_[next_elem_block_].info_sent);
+    const bool offer = have && static_cast<int>(random(100)) >= gap_percent;
+    top_->elem_valid_i = offer;
+    if (offer) {
+      drive(blocks_[next_elem_block_].elems[next_elem_]);
+    } else {
+      Elem noise = common(static_cast<uint8_t>(random(4)), rng_(), rng_());
+      noise.count = static_cast<uint32_t>(random(65536));
+      drive(noise);
+    }
+    top_->eval();
+
+    const bool accepted = offer && top_->elem_ready_o;
+    const bool taken = top_->out_valid_o && top_->out_ready_i;
+    if (top_->out_valid_o && !top_->out_ready_i) ++backpressured_;
+    if (accepted) {
+      const Block& block = blocks_[next_elem_block_];
+      const Elem& elem = block.elems[next_elem_];
+      Outstanding entry;
+      entry.elem = elem;
+      entry.block = next_elem_block_;
+      entry.exact = !join_ || !block.bad;
+      if (join_) {
+        if (!block.bad) entry.parts = reference_parts(elem, block.windows);
+        ++elements_;
+        if (!block.bad && elem.kind != kKindSamples && entry.parts.size() > 1) {
+          ++cut_elements_;
+          const std::vector<uint64_t> edges = edge_list(block.windows);
+          if (edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time) + 1 > entry.parts.size()) {
+            ++repeated_cuts_;
+          }
+        }
+        if (!block.bad && elem.kind == kKindSamples && entry.parts.size() == 2) ++pair_splits_;
+        if (elem.kind == kKindEnd && block.bad) ++bad_blocks_;
+        if (elem.kind == kKindEnd && !block.bad && next_elem_ > 0) {
+          const uint64_t reached = last_time(block.elems[next_elem_ - 1]);
+          for (const Window& window : block.windows) {
+            if (window.start > reached) {
+              ++drained_ends_;
+              break;
+            }
+          }
+        }
+        // with nothing in the splitter and the windows in view, an element that needs no pop
+        // and crosses no edge leaves in the cycle it arrives
+        const bool settled = block.info_sent && cycle_ >= block.info_cycle + kSettle &&
+                             (block.windows.empty() || (block.beats_sent && cycle_ >= block.beats_done_cycle + kSettle));
+        if (outstanding_.empty() && settled && passes_at_once(elem, block, next_elem_)) {
+          check(top_->out_valid_o && same(entry.parts[0], read_out()), "no pass-through with the splitter empty",
+                elem.kind);
+          ++fast_checked_;
+        }
+      } else {
+        entry.parts.push_back(elem);
+        check(top_->out_valid_o, "plain element not offered in the cycle it arrives");
+        ++plain_checked_;
+      }
+      outstanding_.push_back(entry);
+      if (++next_elem_ == static_cast<int>(block.elems.size())) {
+        next_elem_ = 0;
+        ++next_elem_block_;
+        if (!join_) ++blocks_ended_;
+      }
+    }
+    if (taken) take_output();
+    if (top_->line_free_o) ++credit_;
+    check(credit_ <= kLines, "more lines freed than sent", credit_);
+    tick();
+    return accepted || taken;
+  }
+
+  Vtb_window_split* top_;
+  std::mt19937_64 rng_;
+  std::vector<int64_t> value_edges_;
+  std::vector<Block> blocks_;
+  std::deque<Beat> beats_;
+  std::deque<Outstanding> outstanding_;
+  bool join_ = true;
+  int next_info_ = 0;
+  int next_elem_block_ = 0;
+  int next_elem_ = 0;
+  int blocks_ended_ = 0;
+  int credit_ = kLines;
+  uint64_t cycle_ = 0;
+  int checks_ = 0;
+  int failed_ = 0;
+};
+
+Elem make(uint8_t kind, uint32_t count, uint64_t time, uint64_t step) {
+  Elem elem;
+  elem.kind = kind;
+  elem.count = count;
+  elem.time = time;
+  elem.step = step;
+  return elem;
+}
+
+Block hand_block(std::vector<Elem> elems, std::vector<Window> windows) {
+  Elem end;
+  end.kind = kKindEnd;
+  end.status = 0x01;
+  elems.push_back(end);
+  Block block;
+  block.elems = elems;
+  block.windows = windows;
+  return block;
+}
+
+void directed(Bench& bench) {
+  bench.new_job(true);
+  // a run across one window: out, in, out
+  bench.add_block(hand_block({make(kKindRun, 10, 100, 10)}, {{125, 165}}));
+  // edges exactly on samples and a window between two samples
+  bench.add_block(hand_block({make(kKindRun, 10, 100, 10)}, {{130, 150}, {171, 175}, {190, 200}}));
+  // a pair split by a window end, a pair whose second sample enters a window
+  bench.add_block(hand_block({make(kKindSamples, 2, 100, 10), make(kKindSamples, 2, 120, 10)}, {{95, 105}, {125, 140}}));
+  // windows shorter than a step, dropped cuts, and windows drained after the last element
+  bench.add_block(hand_block({make(kKindRun, 5, 1000, 100)},
+                             {{1010, 1011}, {1050, 1060}, {1101, 1199}, {1250, 1300}, {2000, 2001}, {3000, 3001}}));
+  // a linear segment cut at a window start and end
+  Elem linear = make(kKindLinear, 20, 0, 3);
+  linear.value0 = 100;
+  linear.slope = -7;
+  linear.value1 = 100 - 7 * 19;
+  linear.crossing = bench.value_crossing(linear.value0, linear.value1);
+  bench.add_block(hand_block({linear}, {{10, 31}}));
+  // no windows at all
+  bench.add_block(hand_block({make(kKindRun, 3, 10, 1), make(kKindSamples, 2, 13, 1)}, {}));
+  bench.run(0, 100);
+  bench.run(30, 50);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int jobs = 120;
+  if (const char* arg = context.commandArgsPlusMatch("seed=")) {
+    if (arg[0]) seed = std::strtoull(arg + 6, nullptr, 0);
+  }
+  if (const char* arg = context.commandArgsPlusMatch("jobs=")) {
+    if (arg[0]) jobs = std::atoi(arg + 6);
+  }
+
+  Bench bench(&context, seed);
+  bench.reset();
+  directed(bench);
+
+  // random jobs: gaps, backpressure, flushes, plain jobs now and then
+  for (int job = 0; job < jobs; ++job) {
+    const bool join = bench.random(8) != 0;
+    bench.new_job(join);
+    uint64_t time = bench.random(4) == 0 ? ~0ull - (1ull << 44) : bench.random(1ull << 40);
+    const int blocks = 1 + static_cast<int>(bench.random(12));
+    for (int b = 0; b < blocks; ++b) bench.add_block(bench.random_block(time, static_cast<int>(bench.random(7))));
+    const int gap = static_cast<int>(bench.random(4)) * 20;
+    const int ready = 100 - static_cast<int>(bench.random(4)) * 25;
+    const int flush = bench.random(6) == 0 ? 3 : 0;
+    bench.run(gap, ready, flush);
+  }
+
+  // back to back with the output ready: the walker's count of windows, edges and elements
+  uint64_t worst_over = 0;
+  for (int stream = 0; stream < 30; ++stream) {
+    bench.new_job(true);
+    uint64_t time = bench.random(1ull << 30);
+    for (int b = 0; b < 4; ++b) {
+      Block block = bench.random_block(time, 1 + static_cast<int>(bench.random(6)));
+      block.error_lines.clear();
+      block.bad = Bench::block_bad(block);
+      if (block.bad) continue;
+      bench.add_block(block);
+    }
+    uint64_t budget = 0;
+    const uint64_t cycles = bench.run_stream(budget);
+    const uint64_t slack = 24;
+    bench.check(cycles <= budget + slack, "stream slower than one step of the walker per cycle",
+                static_cast<int64_t>(cycles) - static_cast<int64_t>(budget));
+    worst_over = std::max<uint64_t>(worst_over, cycles > budget ? cycles - budget : 0);
+  }
+
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
+  std::printf("window_split: %llu elements, %llu parts, %llu cut elements, %llu with a dropped cut, %llu pairs split\n",
+              static_cast<unsigned long long>(bench.elements_), static_cast<unsigned long long>(bench.parts_),
+              static_cast<unsigned long long>(bench.cut_elements_),
+              static_cast<unsigned long long>(bench.repeated_cuts_),
+              static_cast<unsigned long long>(bench.pair_splits_));
+  std::printf("window_split: %llu flagged blocks, %llu ends that drained windows, %llu passed at once as checked, "
+              "%llu plain elements\n",
+              static_cast<unsigned long long>(bench.bad_blocks_), static_cast<unsigned long long>(bench.drained_ends_),
+              static_cast<unsigned long long>(bench.fast_checked_),
+              static_cast<unsigned long long>(bench.plain_checked_));
+  std::printf("window_split: %llu job starts, %llu with cuts in flight, %llu cycles held by the output, streams at "
+              "most %llu cycles over the walker's count\n",
+              static_cast<unsigned long long>(bench.flushes_), static_cast<unsigned long long>(bench.flush_in_flight_),
+              static_cast<unsigned long long>(bench.backpressured_), static_cast<unsigned long long>(worst_over));
+  bench.check(bench.cut_elements_ > 0, "no element cut");
+  bench.check(bench.repeated_cuts_ > 0, "no dropped cut");
+  bench.check(bench.pair_splits_ > 0, "no pair split");
+  bench.check(bench.bad_blocks_ > 0, "no flagged block");
+  bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
+  bench.check(bench.fast_checked_ > 0, "no pass-through checked");
+  bench.check(bench.plain_checked_ > 0, "no plain job");
+  bench.check(bench.flush_in_flight_ > 0, "no job start with cuts in flight");
+  std::printf("window_split: %d checks, %d failed\n", bench.checks(), bench.failed());
+  const bool passed = bench.failed() == 0 && bench.checks() > 0 && bench.parts_ > 0;
+  return passed ? 0 : 1;
+}
