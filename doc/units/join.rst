@@ -167,3 +167,175 @@ The window range of a block that the walk passes through unchanged, in a
 plain job or in the B phase, is zero. The dispatcher turns a nonzero range
 into one window command, ``join_base + 16 * first_window`` and
 ``window_count``, for the read DMA.
+
+As-of widening
+--------------
+
+The interval builder of each lane slice (``mcs_result_build``) applies the
+as-of rule in the B phase. Only the interval that is still open at a block
+end, the record with ``at_last`` set, changes, and only its end. Its end
+before widening is ``last_end``, the end of the block's last sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``next_trusted``
+     - ``next_valid``
+     - End of the ``at_last`` interval
+   * - 0
+     - any
+     - ``last_end``
+   * - 1
+     - 1
+     - ``min(sat(last_end + asof_limit), next_base)``
+   * - 1
+     - 0
+     - ``sat(last_end + asof_limit)``
+
+``sat`` holds a sum above 2^64 - 1 at 2^64 - 1, so a limit of all ones needs
+no case of its own. The result may lie before ``last_end`` when the next
+base does, and it may even lie before the interval's start. The merge then
+does not join the interval to the next block, and the window writer drops it
+as empty.
+
+The builder learns the bounds of a block from the lane slice, which pulses
+``block_take_i`` with ``block_i`` when its lane takes a block. A queue of
+``Cfg.lane_blocks`` entries keeps ``next_trusted`` and the cap
+(``next_base``, or 2^64 - 1 without a next block) of every block the lane
+holds, oldest first. An entry leaves as the block's ``RecordBlockEnd`` record
+passes, so the ``at_last`` interval ahead of it always reads its own block's
+entry. The dispatcher gives a lane at most ``Cfg.lane_blocks`` blocks until
+they commit, so the queue never fills, and an assertion checks it.
+
+In the B phase every record passes two stages behind the output register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - W1
+     - 65-bit sum of the end and the limit, held at 2^64 - 1, the cap and the
+       trust flag of the queue head
+   * - W2
+     - the lower of the sum and the cap, for an ``at_last`` interval of a
+       trusted block
+   * - output
+     - record to the record skid buffer
+
+The stages keep a record per cycle, and only the B phase adds their two
+cycles. In a plain job, and whenever ``job_i.join_phase_b`` is clear, the
+output register drives the port as before and the queue stays empty, so a
+plain job runs in the same cycles as before the join. The new inputs
+``job_i``, ``block_take_i`` and ``block_i`` default to zero, which gives a
+plain job.
+
+The testbench ``unit-result_build`` drives span words of random pieces and
+block ends, with block takes up to four blocks ahead, random backpressure on
+both sides, aborts and saturating times and limits. It compares every record
+with intervals built from the pieces and widened by the rule above, in plain
+jobs and B phases.
+
+Window writer
+-------------
+
+``mcs_window_writer`` takes the merge's closed intervals in the B phase and
+writes each as a window through write client 5. It keeps a speculative and
+a committed place in the join area and follows the merge's commit and rewind
+pulses as the result ring does. It never waits for join area space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``, ``job_start_i``
+     - in
+     - ``join_phase_b``, ``join_base`` and ``join_size`` are read, all
+       state clears at ``job_start_i``
+   * - ``res_valid_i``, ``res_i``, ``res_ready_o``
+     - in, in, out
+     - closed intervals from the merge, of which ``start_time`` and
+       ``end_time`` are read
+   * - ``res_commit_i``, ``res_rewind_i``
+     - in
+     - commit or rewind of every window taken in earlier cycles
+   * - ``wr_valid_o``, ``wr_cmd_o``, ``wr_ready_i``
+     - out, out, in
+     - window writes to write client 5
+   * - ``ack_valid_i``
+     - in
+     - acknowledgement of a window write
+   * - ``windows_written_o``
+     - out
+     - committed windows, final once the B phase has ended
+   * - ``join_overflow_o``
+     - out
+     - final overflow, held until the next ``job_start_i``
+   * - ``idle_o``
+     - out
+     - no window write held or waiting for its acknowledgement
+
+Windows, pulses and ``res_ready_o`` act only while ``job_i.join_phase_b``
+is set. The writer takes a window whenever its command register is free or
+is being emptied, so the merge can hand over one window per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Speculative and committed copy
+   * - line
+     - 32-byte line of the next window, from ``join_base``
+   * - upper
+     - next window in the upper half of the line
+   * - count
+     - windows placed since ``job_start``
+   * - room
+     - windows still free, ``join_size / 16`` at ``job_start`` and at most
+       2^32 - 1
+   * - last end
+     - end of the last window placed, zero at ``job_start``
+   * - overflow
+     - a window passed the area's end
+
+A window taken in the B phase is treated in this order:
+
+#. Its start moves to the last end when it lies before it.
+#. It is dropped when its start is then at or after its end.
+#. With no room left, it is not written and the speculative overflow flag
+   is set.
+#. Otherwise it is written at the speculative place, and the place, count,
+   room and last end advance.
+
+The three compares (start against last end, start against end, last end
+against end) run side by side from the merge's output, so a window is
+placed in the cycle it is taken. A rewind copies the committed place back,
+which restores the last end and clears the speculative overflow flag. A
+commit copies the speculative place forward and, when its overflow flag is
+set, sets the final overflow. After a final overflow the room stays at zero,
+so no further window is written, and windows are still taken and dropped.
+A window of a flagged or aborted block therefore never counts toward an
+overflow, and the commit that the merge sends after its last window at the
+end of the phase makes an overflow of that window final.
+
+Each window is one write of the beat that holds it, with the window in both
+halves of the data and the strobes of its own half set (bytes 0 to 15 for
+an even index, 16 to 31 for an odd one). A rewound window is written anyway
+and overwritten later by the window placed there. The write DMA checks
+every window write against the join area and issues none outside it.
+
+The writer counts writes handed to the write DMA less acknowledgements.
+``idle_o`` is high when the count is zero and no command is held, which the
+front end waits for before the A phase.
+
+The testbench ``unit-window_writer`` keeps its own model of the rules above
+and checks every write's address, strobes and window, the committed count,
+the overflow flag and idle against it. At the end of each job it checks
+that memory holds the committed windows at their places. The streams step
+back in time, hold empty windows and near-full or saturated areas, and
+rewind and commit blocks under random backpressure and responses after 1 to
+40 cycles. Directed cases cover the clip, the drop, a rewound last end, a
+rewound overflow, a final overflow, an empty area, an area beyond 2^32
+windows and a plain job.

@@ -93,6 +93,13 @@ then the block end record in the next cycle. The block state is then cleared.
 Records of a flagged block are built as usual, and the reorder unit decides
 from the summary status whether they count.
 
+In the B phase of a join the builder also ends the interval that is open at
+a block end at the end of the last sample's as-of hold. It keeps the next
+block's base and trust flag of every block its lane holds, which the lane
+slice hands over on ``block_take_i`` and ``block_i``, and adds two output
+stages in that phase only. The join chapter describes the rule and the
+stages. A plain job sees neither.
+
 Aggregate lane
 --------------
 
@@ -278,8 +285,8 @@ Abort and job start
 -------------------
 
 ``abort_i`` and ``job_start_i`` clear every stage, the open interval, the
-block accumulators, the open partial, the arbiter's count and the output
-registers of all units, and the lane slice clears the spares of its skid
+block accumulators, the open partial, the arbiter's count, the builder's
+queue of block bounds and the output registers of all units, and the lane slice clears the spares of its skid
 buffers in the same cycle. Words offered to a unit while ``abort_i`` is high
 are taken and dropped.
 

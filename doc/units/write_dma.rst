@@ -3,7 +3,7 @@ Write DMA
 
 ``mcs_wr_dma`` issues every AXI4 write of the engine as one 32-byte beat with
 ``AWID`` 0, ``AWLEN`` 0, ``AWSIZE`` 5, INCR and byte strobes. It serves the
-result port and write clients 1 to 4, checks every write against the
+result port and write clients 1 to 5, checks every write against the
 structure it belongs to, keeps the result ring pointers and returns one
 acknowledgement per write to the client that sent it.
 
@@ -33,7 +33,7 @@ acknowledgement per write to the client that sent it.
      - commit or rewind of every record taken in earlier cycles
    * - ``wr_valid_i``, ``wr_cmd_i``, ``wr_ready_o``
      - in, in, out
-     - clients 1 status, 2 quarantine, 3 aggregate, 4 completion
+     - clients 1 status, 2 quarantine, 3 aggregate, 4 completion, 5 window
    * - ``ack_valid_o``, ``ack_error_o``
      - out
      - one pulse per write, index 0 for the result port
@@ -48,7 +48,7 @@ acknowledgement per write to the client that sent it.
      - committed and dropped records of the current job
    * - ``write_error_o``
      - out
-     - sticky from an error acknowledgement on clients 0 to 3 until
+     - sticky from an error acknowledgement on clients 0 to 3 and 5 until
        ``job_start_i``
    * - ``idle_o``
      - out
@@ -78,17 +78,22 @@ inside the ring when ``i`` is below ``RR_SIZE``.
      - ``aggregate_addr`` to ``aggregate_addr + 64 + 32 * bucket_count``
    * - 4 completion
      - ``cq_base`` to ``cq_base + 4096``
+   * - 5 window
+     - ``join_base`` to ``join_base + join_size``
 
 The bounds are recomputed into registers every cycle from ``cfg_i`` and
-``job_i``, which are stable while a job runs. Every size fits in 32 bits, so
-the lower half of an end is a 32-bit sum and the upper half is the base's
-upper half or that plus one, chosen by the lower carry. An assertion at
-elaboration checks that the sizes fit.
+``job_i``, which are stable while a job runs. Every size but the join area's
+fits in 32 bits, so the lower half of an end is a 32-bit sum and the upper
+half is the base's upper half or that plus one, chosen by the lower carry. An
+assertion at elaboration checks that the sizes fit. The join area may be
+larger, and its end is a full 65-bit sum formed over two cycles, the lower
+half with its carry first. It is therefore valid from the second cycle after
+``job_start``, long before the first window write.
 
 Issue and responses
 -------------------
 
-A round-robin arbiter over the five sources grants one write per cycle. A
+A round-robin arbiter over the six sources grants one write per cycle. A
 source is eligible when the tracking queue has room and, for a write that
 passed its check, when both the AW and the W queue have room. The two queues
 hold two entries each and are emptied independently, so AW and W may be
@@ -103,8 +108,8 @@ mark. When the mark reaches the head it is popped without a B response and
 acknowledged with an error, so every client sees its acknowledgements in the
 order of its commands. A B response pops a head without the mark, and
 ``b_ready_o`` is high only then. An acknowledgement carries an error for the
-mark or for SLVERR and DECERR, and such an error on clients 0 to 3 sets
-``write_error_o``.
+mark or for SLVERR and DECERR, and such an error on any client but the
+completion client sets ``write_error_o``.
 
 Result ring
 -----------
@@ -128,6 +133,11 @@ which lets the port take one record per cycle.
 When the ring is full, a record waits, except while ``abort_i`` is high,
 when it is taken, dropped and counted in ``records_dropped_o``.
 
+In the B phase of a join (``job_i.join_phase_b``) the merge's intervals go
+to the window writer, and the ring ignores ``res_valid_i``, ``res_commit_i``
+and ``res_rewind_i``. Its pointers and counters stay as they were, and
+``res_ready_o`` must not be used by the merge in that phase.
+
 Visible tail
 ------------
 
@@ -148,7 +158,8 @@ and SLVERR or DECERR on chosen writes. Its AXI slave, the port access helpers
 and the error hash come from the bus models that the read DMA's harness
 also uses (``axi_model.h``). A tag in each beat identifies its
 source. The harness keeps its own ring pointers and a software consumer that
-advances ``RR_HEAD`` up to ``RR_TAIL``.
+advances ``RR_HEAD`` up to ``RR_TAIL``. Client commands start in the second
+cycle after ``job_start``, when the join area's end is valid.
 
 .. list-table::
    :header-rows: 1
@@ -165,5 +176,10 @@ advances ``RR_HEAD`` up to ``RR_TAIL``.
      - 4,000 records in 4,000 cycles with free AW and W channels
    * - abort
      - a full ring under abort drops and counts records instead of waiting
+   * - phase B
+     - window client writes in join areas across the lower half of the
+       address and beyond 2^32 bytes, with records, commits and rewinds on
+       the result port that leave the ring, its counters and ``RR_TAIL``
+       untouched
    * - reset
      - reset in mid-traffic clears the ring pointers, then traffic resumes
