@@ -8,6 +8,9 @@ module fv_dispatch
   input logic [1:0]      lane_ready_i,
   input logic [1:0]      integ_ready_i,
   input logic [1:0]      pay_ready_i,
+  input logic [1:0]      win_ready_i,
+  input logic            join_i,
+  input logic            cand_windows_i,
   input logic [1:0][7:0] queue_level_i,
   input logic            order_ready_i,
   input logic            credit_valid_i,
@@ -55,10 +58,12 @@ module fv_dispatch
 
   always_comb begin
     job = '0;
+    job.join_job = join_i;
     cand = '0;
     cand.index = BlockIndexWidth'(taken_q);
     cand.status = cand_final_i ? StatusHeaderReadError : StatusNone;
     cand.payload_length = PayloadLengthWidth'(cand_length_i) + 1'b1;
+    cand.window_count = JoinWindowIndexWidth'(cand_windows_i);
   end
 
   logic cand_ready;
@@ -67,6 +72,8 @@ module fv_dispatch
   logic [Lanes-1:0] integ_valid;
   logic [Lanes-1:0] pay_valid;
   payload_cmd_t [Lanes-1:0] pay_cmd;
+  logic [Lanes-1:0] win_valid;
+  window_cmd_t [Lanes-1:0] win_cmd;
   logic order_valid;
   order_t order;
   logic idle;
@@ -90,6 +97,9 @@ module fv_dispatch
     .pay_valid_o   (pay_valid),
     .pay_o         (pay_cmd),
     .pay_ready_i   (pay_ready_i),
+    .win_valid_o   (win_valid),
+    .win_o         (win_cmd),
+    .win_ready_i   (win_ready_i),
     .order_valid_o (order_valid),
     .order_o       (order),
     .order_ready_i (order_ready_i),
@@ -111,6 +121,9 @@ module fv_dispatch
   logic [CountWidth-1:0] lane_taken_q;
   logic [CountWidth-1:0] integ_taken_q;
   logic [CountWidth-1:0] pay_taken_q;
+  logic [CountWidth-1:0] win_taken_q;
+  logic [CountWidth-1:0] win_owed_q;
+  logic join_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +133,9 @@ module fv_dispatch
       lane_taken_q <= '0;
       integ_taken_q <= '0;
       pay_taken_q <= '0;
+      win_taken_q <= '0;
+      win_owed_q <= '0;
+      join_q <= 1'b0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         held_q[lane] <= '0;
       end
@@ -131,9 +147,16 @@ module fv_dispatch
       if (order_fire) begin
         popped_q <= popped_q + 1'b1;
       end
-      lane_taken_q  <= lane_taken_q + CountWidth'(|(lane_valid & lane_ready_i));
+      lane_taken_q <= lane_taken_q + CountWidth'(|(lane_valid & lane_ready_i));
       integ_taken_q <= integ_taken_q + CountWidth'(|(integ_valid & integ_ready_i));
-      pay_taken_q   <= pay_taken_q + CountWidth'(|(pay_valid & pay_ready_i));
+      pay_taken_q <= pay_taken_q + CountWidth'(|(pay_valid & pay_ready_i));
+      win_taken_q <= win_taken_q + CountWidth'(|(win_valid & win_ready_i));
+      // a block launched in the A phase with windows owes one window command
+      win_owed_q <= win_owed_q + CountWidth'(u_dispatch.launch && join_q &&
+                                             u_dispatch.hold_q.window_count != '0);
+      if (job_start) begin
+        join_q <= join_i;
+      end
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         held_q[lane] <= held_q[lane] + CountWidth'(lane_valid[lane] && lane_ready_i[lane]) -
             CountWidth'(credit_valid_i && credit_lane_i == lane[0]);
@@ -162,14 +185,20 @@ module fv_dispatch
       assert ((lane_valid & (lane_valid - 1'b1)) == '0);
       assert ((integ_valid & (integ_valid - 1'b1)) == '0);
       assert ((pay_valid & (pay_valid - 1'b1)) == '0);
+      assert ((win_valid & (win_valid - 1'b1)) == '0);
       assert (!(|lane_valid && |integ_valid) || lane_valid == integ_valid);
       assert (!(|lane_valid && |pay_valid) || lane_valid == pay_valid);
+      assert (!(|lane_valid && |win_valid) || lane_valid == win_valid);
+      assert (!(|pay_valid && |win_valid) || pay_valid == win_valid);
       assert (!(|lane_valid) ||
               lane_block[0].seq[CountWidth-1:0] == lane_block[0].index[CountWidth-1:0]);
 
-      // the three ports take every block once
+      // the three ports take every block once, and the window port every block launched with
+      // windows in the A phase, and no block outside it
       assert (abort_seen_q || !idle ||
               (lane_taken_q == integ_taken_q && lane_taken_q == pay_taken_q));
+      assert (abort_seen_q || !idle || win_taken_q == win_owed_q);
+      assert (join_q || win_valid == '0);
 
       // Cfg.lane_blocks credits per lane
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -190,6 +219,11 @@ module fv_dispatch
         assert (LengthIndexWidth'(u_dispatch.length_write_q[lane] - u_dispatch.length_read_q[lane])
                 == LengthIndexWidth'(Cfg.lane_blocks - 32'(u_dispatch.credit_q[lane])));
       end
+
+      // helpers for the window port: the phase taken at the start, and one command owed while
+      // the window port is pending
+      assert (u_dispatch.join_q == join_q);
+      assert (abort_seen_q || win_owed_q - win_taken_q == CountWidth'(u_dispatch.pending_q.win));
     end
   end
 

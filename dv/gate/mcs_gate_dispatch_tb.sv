@@ -19,6 +19,7 @@ module mcs_gate_dispatch_tb;
   logic [Lanes-1:0] lane_valid;
   logic [Lanes-1:0] integ_valid;
   logic [Lanes-1:0] pay_valid;
+  logic [Lanes-1:0] win_valid;
   logic order_valid;
   logic idle;
 
@@ -26,6 +27,7 @@ module mcs_gate_dispatch_tb;
   /* verilator lint_off UNUSEDSIGNAL */
   block_t [Lanes-1:0] lane_block;
   payload_cmd_t [Lanes-1:0] pay;
+  window_cmd_t [Lanes-1:0] win;
   order_t order;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -50,6 +52,9 @@ module mcs_gate_dispatch_tb;
     .pay_valid_o   (pay_valid),
     .pay_o         (pay),
     .pay_ready_i   ('0),
+    .win_valid_o   (win_valid),
+    .win_o         (win),
+    .win_ready_i   ('0),
     .order_valid_o (order_valid),
     .order_o       (order),
     .order_ready_i (1'b0),
@@ -64,6 +69,7 @@ module mcs_gate_dispatch_tb;
     check_known("lane_valid_o", $isunknown(lane_valid), in_reset);
     check_known("integ_valid_o", $isunknown(integ_valid), in_reset);
     check_known("pay_valid_o", $isunknown(pay_valid), in_reset);
+    check_known("win_valid_o", $isunknown(win_valid), in_reset);
     check_known("order_valid_o", $isunknown(order_valid), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
   endtask

@@ -7,7 +7,7 @@ module mcs_dispatch
 ) (
   input  logic                                                clk_i,
   input  logic                                                rst_ni,
-  // only the bucket fields of the job are used
+  // only the bucket and join fields of the job are used
   // verilator lint_off UNUSEDSIGNAL
   input  job_t                                                job_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -24,6 +24,9 @@ module mcs_dispatch
   output logic         [      Lanes-1:0]                      pay_valid_o,
   output payload_cmd_t [      Lanes-1:0]                      pay_o,
   input  logic         [      Lanes-1:0]                      pay_ready_i,
+  output logic         [      Lanes-1:0]                      win_valid_o,
+  output window_cmd_t  [      Lanes-1:0]                      win_o,
+  input  logic         [      Lanes-1:0]                      win_ready_i,
   output logic                                                order_valid_o,
   output order_t                                              order_o,
   input  logic                                                order_ready_i,
@@ -86,15 +89,21 @@ module mcs_dispatch
     logic lane;
     logic integ;
     logic pay;
+    logic win;
   } offer_pending_t;
 
   offer_pending_t pending_q;
   lane_id_t offer_lane_q;
   block_t offer_q;
+  window_cmd_t offer_win_q;
   logic offer_busy;
   logic lane_take;
   logic integ_take;
   logic pay_take;
+  logic win_take;
+
+  // a phase of a join job, whose blocks also fetch their windows
+  logic join_q;
 
   logic [OrderLevelWidth-1:0] order_level;
 
@@ -119,14 +128,15 @@ module mcs_dispatch
 
   assign hold_final = (hold_q.status != StatusNone) || abort_i;
 
-  assign offer_busy = pending_q.lane || pending_q.integ || pending_q.pay;
+  assign offer_busy = pending_q.lane || pending_q.integ || pending_q.pay || pending_q.win;
 
   assign launch = hold_valid_q && !hold_final && settled_q && choice_valid_q && !offer_busy &&
                   order_push_ready;
   assign direct = hold_valid_q && hold_final && order_push_ready;
   assign order_push = launch || direct;
 
-  assign cand_ready_o = !abort_i && !job_start_i && (!hold_valid_q || order_push);
+  // under abort the join walk still hands over the candidates it holds, as aborted
+  assign cand_ready_o = (!abort_i || join_q) && !job_start_i && (!hold_valid_q || order_push);
   assign cand_take = cand_valid_i && cand_ready_o;
 
   always_comb begin
@@ -354,16 +364,30 @@ module mcs_dispatch
   assign lane_take  = pending_q.lane && lane_ready_i[offer_lane_q];
   assign integ_take = pending_q.integ && integ_ready_i[offer_lane_q];
   assign pay_take   = pending_q.pay && pay_ready_i[offer_lane_q];
+  assign win_take   = pending_q.win && win_ready_i[offer_lane_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_q <= 1'b0;
+    end else if (job_start_i) begin
+      join_q <= job_i.join_job && !job_i.join_phase_b && !job_i.abort_at_start;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       offer_lane_q <= '0;
     end else if (job_start_i || abort_i) begin
-      // units behind the three ports discard their input under abort
+      // units behind the ports discard their input under abort
       pending_q <= '0;
     end else if (launch) begin
-      pending_q <= '{lane: 1'b1, integ: 1'b1, pay: 1'b1};
+      pending_q <= '{
+        lane: 1'b1,
+        integ: 1'b1,
+        pay: 1'b1,
+        win: join_q && (hold_q.window_count != '0)
+      };
       offer_lane_q <= choice_q;
     end else begin
       if (lane_take) begin
@@ -375,11 +399,18 @@ module mcs_dispatch
       if (pay_take) begin
         pending_q.pay <= 1'b0;
       end
+      if (win_take) begin
+        pending_q.win <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
+      offer_win_q <= '{
+        addr: job_i.join_base + AddrWidth'({hold_q.first_window, 4'd0}),
+        count: hold_q.window_count
+      };
       offer_q <= hold_q;
       offer_q.seq <= seq_q;
       if (buckets_on_q) begin
@@ -397,6 +428,8 @@ module mcs_dispatch
       lane_valid_o[lane] = pending_q.lane && (offer_lane_q == lane_id_t'(lane));
       integ_valid_o[lane] = pending_q.integ && (offer_lane_q == lane_id_t'(lane));
       pay_valid_o[lane] = pending_q.pay && (offer_lane_q == lane_id_t'(lane));
+      win_valid_o[lane] = pending_q.win && (offer_lane_q == lane_id_t'(lane));
+      win_o[lane] = offer_win_q;
       lane_block_o[lane] = offer_q;
       pay_o[lane].addr = offer_q.payload_addr;
       pay_o[lane].length = offer_q.payload_length;
@@ -444,6 +477,12 @@ module mcs_dispatch
     pay_offer_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
       pay_valid_o[lane] && !pay_ready_i[lane] |=> pay_valid_o[lane]);
+
+    win_offer_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+      win_valid_o[lane] && !win_ready_i[lane] |=> win_valid_o[lane] && $stable(
+      win_o[lane]
+    ));
   end
 
   credit_return_owed :
@@ -464,7 +503,16 @@ module mcs_dispatch
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_level) <= Cfg.blocks_in_flight);
 
   no_candidate_under_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !cand_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i && !join_q |-> !cand_ready_o);
+
+  // window commands only in the a phase, for a block with windows, beside its payload command
+  window_command_in_a_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_q.win |-> join_q && offer_q.status == StatusNone && offer_q.window_count != '0);
+
+  window_command_with_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    launch |=> pending_q.win == (join_q && offer_q.window_count != '0));
 
   // bucket cursor
   position_bound :
