@@ -74,6 +74,8 @@ struct Block {
   uint64_t base = 0;
   uint64_t addr = 0;
   uint32_t length = 0;
+  uint32_t first_window = 0;
+  uint32_t window_count = 0;
   std::vector<Record> records;  // intervals and bucket partials, the block end is implied
   Summary summary;
 
@@ -83,6 +85,8 @@ struct Block {
   bool lane_taken = false;
   bool integ_taken = false;
   bool pay_taken = false;
+  bool win_taken = false;
+  int win_commands = 0;
   size_t records_pushed = 0;  // includes the block end
   size_t partials_end = 0;    // records up to and including the last partial
   bool summary_pushed = false;
@@ -112,6 +116,13 @@ struct Job {
   int push_rate = 80;
   // the stand-in lanes push nothing until every lane has held all its credits for a while
   bool fill = false;
+  // join phases: an A phase fetches the windows of its blocks, and the walk in front of the
+  // dispatcher hands over the candidates it holds under abort
+  bool a_phase = false;
+  bool phase_b = false;
+  uint64_t join_base = 0;
+  int win_rate = 100;
+  int handover = 0;
   std::vector<Block> blocks;
 };
 
@@ -132,7 +143,9 @@ uint32_t value_key(bool value_int, uint32_t bits) {
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, uint64_t seed) : top_(new Vtb_reorder(context)), rng_(seed) {}
+  // the join draws come from a generator of their own, so the other draws of a plain job stay
+  Bench(VerilatedContext* context, uint64_t seed)
+      : top_(new Vtb_reorder(context)), rng_(seed), join_rng_(seed * 7919 + 17) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -163,6 +176,10 @@ class Bench {
     uint64_t fine_width_jobs = 0;
     uint64_t fill_jobs = 0;
     uint64_t all_full_cycles = 0;  // every lane holding kLaneCredits blocks
+    uint64_t a_jobs = 0;
+    uint64_t b_jobs = 0;
+    uint64_t window_commands = 0;
+    uint64_t handovers = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -192,6 +209,10 @@ class Bench {
   int random(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   uint64_t random64() { return std::uniform_int_distribution<uint64_t>()(rng_); }
   bool chance(int percent) { return random(0, 99) < percent; }
+  int join_random(int low, int high) {
+    return std::uniform_int_distribution<int>(low, high)(join_rng_);
+  }
+  bool join_chance(int percent) { return join_random(0, 99) < percent; }
 
   Job make_job(int number);
   Job make_fill_job(int number);
@@ -212,6 +233,7 @@ class Bench {
 
   Vtb_reorder* top_;
   std::mt19937_64 rng_;
+  std::mt19937_64 join_rng_;
   uint64_t cycle_ = 0;
   uint64_t checks_ = 0;
   uint64_t failed_ = 0;
@@ -223,6 +245,7 @@ class Bench {
   uint64_t last_progress_ = 0;
   size_t next_cand_ = 0;
   bool cand_offered_ = false;
+  int handover_left_ = 0;
   bool abort_ = false;
   int abort_delay_ = -1;
   std::vector<Block*> taken_;
@@ -356,6 +379,18 @@ Job Bench::make_job(int number) {
     job.blocks.push_back(block);
   }
 
+  const int join_kind = join_random(0, 5);
+  job.a_phase = join_kind < 2;
+  job.phase_b = join_kind == 2;
+  job.join_base = join_rng_() & 0x0000ffffffffffe0ull;
+  job.win_rate = join_chance(50) ? 100 : join_random(20, 100);
+  job.handover = join_random(0, 3);
+  // plain jobs and B phases carry ranges too, which the dispatcher must ignore
+  for (Block& block : job.blocks) {
+    block.first_window = static_cast<uint32_t>(join_rng_());
+    block.window_count = join_chance(10) ? 0 : static_cast<uint32_t>(join_random(1, 5000));
+  }
+
   const int bucket_shape = random(0, 99);
   if (bucket_shape < 35) {
     job.bucket_count = 0;
@@ -390,6 +425,9 @@ Job Bench::make_job(int number) {
       job.bucket_origin = below > target.base ? 0 : static_cast<uint64_t>(target.base - below);
     }
   }
+
+  // the front end gives the B phase no buckets
+  if (job.bucket_count != 0) job.phase_b = false;
 
   // bucket partials, strictly increasing within a block, spread among the intervals
   if (job.bucket_count != 0) {
@@ -457,6 +495,8 @@ constexpr int kFillHold = 50;
 Job Bench::make_fill_job(int number) {
   Job job = make_job(number);
   job.fill = true;
+  job.a_phase = false;
+  job.phase_b = false;
   job.host_abort_cycle = -1;
   job.reset_cycle = -1;
   job.abort_on_error = false;
@@ -485,6 +525,7 @@ void Bench::idle_inputs() {
   top_->lane_ready_i = 0;
   top_->integ_ready_i = 0;
   top_->pay_ready_i = 0;
+  top_->win_ready_i = 0;
   top_->rec_push_valid_i = 0;
   top_->sum_push_valid_i = 0;
   top_->status_ready_i = 0;
@@ -559,15 +600,19 @@ void Bench::drive() {
   if (abort_delay_ > 0 && --abort_delay_ == 0) abort_ = true;
   top_->abort_i = abort_;
 
-  if (!cand_offered_ && next_cand_ < job.blocks.size() && !abort_ && chance(job.cand_rate)) {
+  const bool handing_over = abort_ && job.a_phase && handover_left_ > 0;
+  if (!cand_offered_ && next_cand_ < job.blocks.size() && (!abort_ || handing_over) &&
+      chance(job.cand_rate)) {
     cand_offered_ = true;
   }
-  if (abort_) cand_offered_ = false;
+  if (abort_ && !handing_over) cand_offered_ = false;
   top_->cand_valid_i = cand_offered_;
   if (cand_offered_) {
     const Block& block = job.blocks[next_cand_];
     top_->cand_index_i = block.index;
-    top_->cand_status_i = block.final_status;
+    top_->cand_status_i = abort_ ? kStatusAborted : block.final_status;
+    top_->cand_first_window_i = block.first_window;
+    top_->cand_window_count_i = block.window_count;
     top_->cand_base_time_i = block.base;
     top_->cand_payload_addr_i = block.addr;
     top_->cand_payload_length_i = block.length & 0x1ffff;
@@ -584,6 +629,11 @@ void Bench::drive() {
   top_->lane_ready_i = lane_ready;
   top_->integ_ready_i = integ_ready;
   top_->pay_ready_i = pay_ready;
+  uint8_t win_ready = 0;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (join_chance(job.win_rate)) win_ready |= 1u << lane;
+  }
+  top_->win_ready_i = win_ready;
 
   // stand-in lanes, each works through its own blocks in order and offers only into room
   rec_offer_ = nullptr;
@@ -659,9 +709,14 @@ void Bench::drive() {
 // handshakes of the current cycle, before the clock edge
 void Bench::observe() {
   Job& job = *job_;
-  check(!(abort_ && top_->cand_ready_o), "candidate accepted under abort");
+  check(!(abort_ && top_->cand_ready_o) || job.a_phase, "candidate accepted under abort");
   if (top_->cand_valid_i && top_->cand_ready_o) {
     Block& block = job.blocks[next_cand_];
+    if (abort_) {
+      block.final_status = kStatusAborted;
+      --handover_left_;
+      ++tally_.handovers;
+    }
     block.position = static_cast<int>(taken_.size());
     taken_.push_back(&block);
     ++next_cand_;
@@ -670,7 +725,8 @@ void Bench::observe() {
   }
 
   // a new offer shows on all three ports at once
-  const uint8_t offered = top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o;
+  const uint8_t offered =
+      top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o | top_->win_valid_o;
   if (!abort_ && offered != 0 && offer_ == nullptr) {
     int lane = -1;
     for (int candidate = 0; candidate < kLanes; ++candidate) {
@@ -706,6 +762,16 @@ void Bench::observe() {
       tally_bucket(position, edge);
       check(top_->pay_addr_o == block->addr, "payload address", top_->pay_addr_o);
       check(top_->pay_length_o == (block->length & 0x1ffff), "payload length", top_->pay_length_o);
+      if (job.a_phase && block->window_count != 0) {
+        check(top_->win_valid_o == top_->lane_valid_o, "window command beside the payload",
+              top_->win_valid_o);
+        check(top_->win_addr_o == job.join_base + 16ull * block->first_window, "window address",
+              top_->win_addr_o);
+        check(top_->win_count_o == block->window_count, "window count", top_->win_count_o);
+      } else {
+        check(top_->win_valid_o == 0, "window command without windows or outside the A phase",
+              top_->win_valid_o);
+      }
       check(lane_outstanding_[lane] < kLaneCredits, "lane chosen without credit", lane);
       // the choice was registered two cycles before the offer shows
       check(history_.size() >= 2 && lane_is_best(lane, history_.size() - 2), "lane choice", lane);
@@ -732,7 +798,7 @@ void Bench::observe() {
   if (all_full) {
     ++tally_.all_full_cycles;
     if (offer_ == nullptr) {
-      check((top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o) == 0,
+      check((top_->lane_valid_o | top_->integ_valid_o | top_->pay_valid_o | top_->win_valid_o) == 0,
             "offer while every lane holds all its credits");
     }
   }
@@ -749,12 +815,25 @@ void Bench::observe() {
   }
   returned_.clear();
 
+  if (!abort_) {
+    const bool due = offer_ != nullptr && job.a_phase && offer_->window_count != 0 && !offer_->win_taken;
+    const uint8_t allowed = due ? static_cast<uint8_t>(1u << offer_->lane) : 0;
+    check((top_->win_valid_o & ~allowed) == 0, "window command with no block owing one",
+          top_->win_valid_o);
+  }
   if (offer_ != nullptr && !abort_) {
     const uint8_t bit = static_cast<uint8_t>(1u << offer_->lane);
+    const bool win_due = job.a_phase && offer_->window_count != 0;
     if ((top_->lane_valid_o & bit) && (top_->lane_ready_i & bit)) offer_->lane_taken = true;
     if ((top_->integ_valid_o & bit) && (top_->integ_ready_i & bit)) offer_->integ_taken = true;
     if ((top_->pay_valid_o & bit) && (top_->pay_ready_i & bit)) offer_->pay_taken = true;
-    if (offer_->lane_taken && offer_->integ_taken && offer_->pay_taken) {
+    if ((top_->win_valid_o & bit) && (top_->win_ready_i & bit)) {
+      offer_->win_taken = true;
+      ++offer_->win_commands;
+      ++tally_.window_commands;
+    }
+    if (offer_->lane_taken && offer_->integ_taken && offer_->pay_taken &&
+        (offer_->win_taken || !win_due)) {
       offer_ = nullptr;
       last_progress_ = cycle_;
     }
@@ -921,6 +1000,9 @@ void Bench::run_job(Job& job) {
   top_->bucket_origin_i = job.bucket_origin;
   top_->bucket_width_i = job.bucket_width;
   top_->aggregate_addr_i = job.aggregate_addr;
+  top_->join_job_i = job.a_phase || job.phase_b;
+  top_->join_phase_b_i = job.phase_b;
+  top_->join_base_i = job.join_base;
   top_->job_start_i = 1;
   tick();
   top_->job_start_i = 0;
@@ -930,6 +1012,7 @@ void Bench::run_job(Job& job) {
   last_progress_ = cycle_;
   next_cand_ = 0;
   cand_offered_ = false;
+  handover_left_ = job.a_phase ? job.handover : 0;
   abort_ = false;
   abort_delay_ = -1;
   taken_.clear();
@@ -957,7 +1040,7 @@ void Bench::run_job(Job& job) {
   // query phase
   while (true) {
     drive();
-    const bool fed = (next_cand_ == job.blocks.size()) || abort_;
+    const bool fed = (next_cand_ == job.blocks.size()) || (abort_ && handover_left_ <= 0);
     if (fed && !cand_offered_ && top_->dispatch_idle_o && top_->reorder_idle_o &&
         status_cursor_ == taken_.size() && !top_->status_valid_o && abort_delay_ <= 0) {
       break;
@@ -1027,6 +1110,15 @@ void Bench::verify_job() {
 
   ++tally_.jobs;
   tally_.blocks += taken_.size();
+  if (job.a_phase) ++tally_.a_jobs;
+  if (job.phase_b) ++tally_.b_jobs;
+  for (Block* block : taken_) {
+    const bool owed = job.a_phase && block->window_count != 0 && block->lane >= 0 &&
+                      block->final_status == kStatusNone;
+    check(block->win_commands <= 1, "one window command per block", block->index);
+    check(block->win_commands == (owed ? 1 : 0) || (abort_ && block->win_commands == 0),
+          "window command for every A-phase block with windows", block->index);
+  }
   if (policy_pulses_ > 0)
     ++tally_.policy_aborts;
   else if (abort_)
@@ -1213,6 +1305,11 @@ void Bench::verify_job() {
     ++tally_.bucket_jobs[2];
   if (job.bucket_count != 0 && job.bucket_width == 1) ++tally_.fine_width_jobs;
 
+  // the aggregator answers the B phase's finish without writing
+  if (job.phase_b) {
+    check(beats_.empty(), "aggregate beats in the B phase", beats_.size());
+    return;
+  }
   check(beats_.size() == kAreaBeats + job.bucket_count, "aggregate beat count", beats_.size());
   for (size_t beat = 0; beat < beats_.size(); ++beat) {
     check(beats_[beat].first == job.aggregate_addr + kBeatBytes * beat, "aggregate address",
@@ -1289,6 +1386,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(tally.partials),
               static_cast<unsigned long long>(tally.bucket_beats),
               static_cast<unsigned long long>(tally.written_buckets));
+  std::printf("A phases %llu, B phases %llu, window commands %llu, candidates handed over under abort %llu\n",
+              static_cast<unsigned long long>(tally.a_jobs), static_cast<unsigned long long>(tally.b_jobs),
+              static_cast<unsigned long long>(tally.window_commands),
+              static_cast<unsigned long long>(tally.handovers));
   std::printf("fill jobs %llu, cycles with every lane holding %d blocks %llu\n",
               static_cast<unsigned long long>(tally.fill_jobs), kLaneCredits,
               static_cast<unsigned long long>(tally.all_full_cycles));

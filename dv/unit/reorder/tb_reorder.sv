@@ -16,6 +16,9 @@ module tb_reorder
   input  logic [         TimeWidth-1:0]      bucket_origin_i,
   input  logic [         TimeWidth-1:0]      bucket_width_i,
   input  logic [         AddrWidth-1:0]      aggregate_addr_i,
+  input  logic                               join_job_i,
+  input  logic                               join_phase_b_i,
+  input  logic [         AddrWidth-1:0]      join_base_i,
   // candidates
   input  logic                               cand_valid_i,
   input  logic [   BlockIndexWidth-1:0]      cand_index_i,
@@ -23,6 +26,8 @@ module tb_reorder
   input  logic [         TimeWidth-1:0]      cand_base_time_i,
   input  logic [         AddrWidth-1:0]      cand_payload_addr_i,
   input  logic [PayloadLengthWidth-1:0]      cand_payload_length_i,
+  input  logic [                  31:0]      cand_first_window_i,
+  input  logic [                  31:0]      cand_window_count_i,
   output logic                               cand_ready_o,
   // lane, integrity and payload ports
   output logic [             Lanes-1:0]      lane_valid_o,
@@ -38,6 +43,10 @@ module tb_reorder
   output logic [   BucketEdgeWidth-1:0]      offer_bucket_edge_o,
   output logic [         AddrWidth-1:0]      pay_addr_o,
   output logic [PayloadLengthWidth-1:0]      pay_length_o,
+  output logic [             Lanes-1:0]      win_valid_o,
+  input  logic [             Lanes-1:0]      win_ready_i,
+  output logic [         AddrWidth-1:0]      win_addr_o,
+  output logic [                  31:0]      win_count_o,
   // stand-in lane pushes into the result queues
   input  logic                               rec_push_valid_i,
   input  logic [       LaneIdWidth-1:0]      rec_push_lane_i,
@@ -115,6 +124,7 @@ module tb_reorder
   block_t cand;
   block_t [Lanes-1:0] lane_block;
   payload_cmd_t [Lanes-1:0] pay_cmd;
+  window_cmd_t [Lanes-1:0] win_cmd;
   logic order_valid;
   order_t order;
   logic order_ready;
@@ -148,6 +158,9 @@ module tb_reorder
     job.bucket_count = bucket_count_i;
     job.bucket_origin = bucket_origin_i;
     job.bucket_width = bucket_width_i;
+    job.join_job = join_job_i;
+    job.join_phase_b = join_phase_b_i;
+    job.join_base = join_base_i;
     job.aggregate_addr = aggregate_addr_i;
 
     cand = '0;
@@ -156,6 +169,8 @@ module tb_reorder
     cand.base_time = cand_base_time_i;
     cand.payload_addr = cand_payload_addr_i;
     cand.payload_length = cand_payload_length_i;
+    cand.first_window = cand_first_window_i;
+    cand.window_count = cand_window_count_i;
   end
 
   mcs_dispatch #(
@@ -177,6 +192,9 @@ module tb_reorder
     .pay_valid_o   (pay_valid_o),
     .pay_o         (pay_cmd),
     .pay_ready_i   (pay_ready_i),
+    .win_valid_o   (win_valid_o),
+    .win_o         (win_cmd),
+    .win_ready_i   (win_ready_i),
     .order_valid_o (order_valid),
     .order_o       (order),
     .order_ready_i (order_ready),
@@ -195,6 +213,8 @@ module tb_reorder
     offer_bucket_edge_o = '0;
     pay_addr_o = '0;
     pay_length_o = '0;
+    win_addr_o = '0;
+    win_count_o = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (lane_valid_o[lane]) begin
         offer_index_o = lane_block[lane].index;
@@ -206,6 +226,10 @@ module tb_reorder
       if (pay_valid_o[lane]) begin
         pay_addr_o   = pay_cmd[lane].addr;
         pay_length_o = pay_cmd[lane].length;
+      end
+      if (win_valid_o[lane]) begin
+        win_addr_o  = win_cmd[lane].addr;
+        win_count_o = win_cmd[lane].count;
       end
     end
   end
