@@ -468,7 +468,9 @@ module mcs_join_walk
   end
 
   assign window_error_o = error_q;
-  assign idle_o = (state_q == WalkIdle) && !out_valid_q && (beats_q == '0) && !cmd_valid_q;
+  // a stopped walk is idle, because its candidate leaves only once the abort comes
+  assign idle_o = ((state_q == WalkIdle) || ((state_q == WalkStopped) && !abort_i)) && !out_valid_q
+                  && (beats_q == '0) && !cmd_valid_q;
 
   // stream and bookkeeping rules
   cmd_held :

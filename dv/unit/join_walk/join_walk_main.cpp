@@ -299,8 +299,11 @@ class Bench {
         }
         error_seen = true;
       }
-      // the error manager aborts once the candidates before the stop have been passed
-      if (error_seen && abort_at < 0 && passed >= stop_at && !abort) {
+      // the error manager aborts once the walk is idle after the error, when the candidates
+      // before the stop have been passed
+      if (error_seen && abort_at < 0 && top_->idle_o && !abort) {
+        check(passed == stop_at, "walk idle after passing the candidates before the stop", (long long)passed,
+              (long long)stop_at);
         abort_at = (long long)now + 1 + (long long)(rng() % 20);
       }
 
