@@ -9,7 +9,9 @@ module mcs_gate_result_build_tb;
 
   `include "mcs_gate_reset.svh"
 
-span_word_t word;
+job_t job;
+  block_t block;
+  span_word_t word;
 
   logic in_ready;
   logic rec_valid;
@@ -19,19 +21,24 @@ span_word_t word;
   record_t rec;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign word = '0;
+  assign job   = '0;
+  assign block = '0;
+  assign word  = '0;
 
   mcs_result_build u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .job_start_i(1'b0),
-    .abort_i    (1'b0),
-    .in_valid_i (1'b0),
-    .in_i       (word),
-    .in_ready_o (in_ready),
-    .rec_valid_o(rec_valid),
-    .rec_o      (rec),
-    .rec_ready_i(1'b0)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .job_i       (job),
+    .job_start_i (1'b0),
+    .abort_i     (1'b0),
+    .block_take_i(1'b0),
+    .block_i     (block),
+    .in_valid_i  (1'b0),
+    .in_i        (word),
+    .in_ready_o  (in_ready),
+    .rec_valid_o (rec_valid),
+    .rec_o       (rec),
+    .rec_ready_i (1'b0)
   );
 
   task automatic check_outputs();
