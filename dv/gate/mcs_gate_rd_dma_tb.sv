@@ -16,6 +16,7 @@ module mcs_gate_rd_dma_tb;
   rd_cmd_t [ReadClients-1:0] commands;
   payload_cmd_t [Lanes-1:0] payloads;
   payload_skip_t [Lanes-1:0] skips;
+  window_cmd_t [Lanes-1:0] windows;
 
   logic ar_valid;
   logic r_ready;
@@ -26,6 +27,8 @@ module mcs_gate_rd_dma_tb;
   logic idle;
   logic mem_timeout;
   logic [Lanes-1:0] mem_wait;
+  logic [Lanes-1:0] window_ready;
+  logic [Lanes-1:0] window_mem_wait;
 
   // data outputs are not checked, so they may stay unknown
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,6 +45,7 @@ module mcs_gate_rd_dma_tb;
   assign commands = '0;
   assign payloads = '0;
   assign skips = '0;
+  assign windows = '0;
 
   mcs_rd_dma u_dut (
     .clk_i          (clk),
@@ -68,6 +72,11 @@ module mcs_gate_rd_dma_tb;
     .skip_valid_i   ('0),
     .skip_i         (skips),
     .mem_wait_o     (mem_wait),
+    .win_valid_i    ('0),
+    .win_i          (windows),
+    .win_ready_o    (window_ready),
+    .win_line_free_i('0),
+    .win_mem_wait_o (window_mem_wait),
     .drain_valid_o  (drain_valid),
     .drain_o        (drain),
     .idle_o         (idle),
@@ -86,6 +95,8 @@ module mcs_gate_rd_dma_tb;
     check_known("idle_o", $isunknown(idle), in_reset);
     check_known("mem_timeout_o", $isunknown(mem_timeout), in_reset);
     check_known("mem_wait_o", $isunknown(mem_wait), in_reset);
+    check_known("win_ready_o", $isunknown(window_ready), in_reset);
+    check_known("win_mem_wait_o", $isunknown(window_mem_wait), in_reset);
   endtask
 
 endmodule

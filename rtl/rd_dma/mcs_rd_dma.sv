@@ -27,6 +27,11 @@ module mcs_rd_dma
   input  logic          [  Cfg.lanes-1:0] skip_valid_i,
   input  payload_skip_t [  Cfg.lanes-1:0] skip_i,
   output logic          [  Cfg.lanes-1:0] mem_wait_o,
+  input  logic          [  Cfg.lanes-1:0] win_valid_i,
+  input  window_cmd_t   [  Cfg.lanes-1:0] win_i,
+  output logic          [  Cfg.lanes-1:0] win_ready_o,
+  input  logic          [  Cfg.lanes-1:0] win_line_free_i,
+  output logic          [  Cfg.lanes-1:0] win_mem_wait_o,
   output logic                            drain_valid_o,
   output drain_beat_t                     drain_o,
   output logic                            idle_o,
@@ -38,25 +43,33 @@ module mcs_rd_dma
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned Slots = Cfg.read_slots;
   localparam int unsigned SlotWidth = $clog2(Cfg.read_slots);
-  localparam int unsigned Sources = ReadClients + Cfg.lanes;
-  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes);
+  localparam int unsigned Sources = ReadClients + 2 * Cfg.lanes;
+  localparam int unsigned SourceWidth = $clog2(ReadClients + 2 * Cfg.lanes);
+  localparam int unsigned WindowSource = ReadClients + Cfg.lanes;
   localparam int unsigned CreditWidth = $clog2(Cfg.lane_fifo_lines + 1);
+  localparam int unsigned WindowCreditWidth = $clog2(Cfg.window_fifo_lines + 1);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BurstShift = $clog2(BurstBytes);
   localparam int unsigned BurstBeats = BurstBytes / BeatBytes;
   localparam int unsigned Positions = 2 ** PayloadPosWidth;
   localparam int unsigned ChunkWidth = 16;
   localparam int unsigned WindowChunks = AddrWidth / ChunkWidth;
+  localparam int unsigned Regions = 2;
+  localparam int unsigned RegionJob = 0;
+  localparam int unsigned RegionJoin = 1;
   localparam logic [AddrWidth:0] SqRingBytes = (AddrWidth + 1)'(RingEntries * DescriptorBytes);
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [WindowCreditWidth-1:0] window_credit_t;
   typedef logic [PayloadPosWidth-1:0] pos_t;
 
   // region bounds
-  logic [WindowChunks-1:0][ChunkWidth:0] window_sum_q;
-  logic [WindowChunks-1:0][ChunkWidth:0] window_carried_q;
+  logic [Regions-1:0][WindowChunks-1:0][ChunkWidth:0] region_sum_q;
+  logic [Regions-1:0][WindowChunks-1:0][ChunkWidth:0] region_carried_q;
+  logic [Regions-1:0][AddrWidth:0] region_end;
   logic [AddrWidth:0] window_end;
+  logic [AddrWidth:0] join_end;
   logic [AddrWidth:0] sq_end_q;
 
   // header commands
@@ -79,11 +92,29 @@ module mcs_rd_dma
   logic [Lanes-1:0] starving_q;
   logic [Lanes-1:0] lane_request;
   logic [Lanes-1:0] starving_request;
+  logic [Lanes-1:0] window_request;
+
+  // window bursts
+  logic [Lanes-1:0] win_burst_valid;
+  logic [Lanes-1:0][AddrWidth-1:0] win_burst_addr;
+  beats_t [Lanes-1:0] win_burst_beats;
+  logic [Lanes-1:0] win_burst_first;
+  logic [Lanes-1:0] win_burst_last;
+  logic [Lanes-1:0] win_burst_outside;
+  pos_t [Lanes-1:0] win_burst_pos;
+  logic [Lanes-1:0] win_burst_skipped;
+  logic [Lanes-1:0] win_burst_synthetic;
+  logic [Lanes-1:0] win_burst_grant;
+  logic [Lanes-1:0] win_split_idle;
+  window_credit_t [Lanes-1:0] win_credit_q;
 
   // payload skips
   logic [Lanes-1:0][Positions-1:0] skipped;
   logic [Lanes-1:0] payload_done;
   pos_t [Lanes-1:0] payload_done_pos;
+  logic [Lanes-1:0][Positions-1:0] win_skipped;
+  logic [Lanes-1:0] window_done;
+  pos_t [Lanes-1:0] window_done_pos;
 
   // issue
   logic [Slots-1:0] slot_busy;
@@ -99,6 +130,8 @@ module mcs_rd_dma
   logic [SourceWidth-1:0] grant_index;
   logic grant_synthetic;
   logic grant_header;
+  logic grant_window;
+  logic grant_violation;
   logic [AddrWidth-1:0] grant_addr;
   beats_t grant_beats;
   logic grant_first;
@@ -107,6 +140,7 @@ module mcs_rd_dma
   logic issue;
   axi_ax_t issue_ar;
   logic [1:0] ar_queue_level;
+  logic count_restart;
   logic count_payload_q;
   logic count_header_q;
   beats_t count_beats_q;
@@ -116,21 +150,25 @@ module mcs_rd_dma
   logic idle_q;
 
   // region bounds, stable for the whole job
-  // the window end is registered as chunk sums with and without a carry in, and the
-  // carries pick among them after the register, so no 64-bit sum follows the job start
+  // each end is registered as chunk sums with and without a carry in, and the carries pick
+  // among them after the register, so no 64-bit sum follows the job start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_sum_q <= '0;
-      window_carried_q <= '0;
+      region_sum_q <= '0;
+      region_carried_q <= '0;
       sq_end_q <= '0;
     end else begin
       sq_end_q <= {1'b0, cfg_i.sq_base} + SqRingBytes;
       if (job_start_i) begin
         for (int unsigned k = 0; k < WindowChunks; k++) begin
-          window_sum_q[k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
+          region_sum_q[RegionJob][k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
               + {1'b0, job_i.window_size[ChunkWidth*k+:ChunkWidth]};
-          window_carried_q[k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
+          region_carried_q[RegionJob][k] <= {1'b0, job_i.window_base[ChunkWidth*k+:ChunkWidth]}
               + {1'b0, job_i.window_size[ChunkWidth*k+:ChunkWidth]} + (ChunkWidth + 1)'(1);
+          region_sum_q[RegionJoin][k] <= {1'b0, job_i.join_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]};
+          region_carried_q[RegionJoin][k] <= {1'b0, job_i.join_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]} + (ChunkWidth + 1)'(1);
         end
       end
     end
@@ -139,14 +177,19 @@ module mcs_rd_dma
   always_comb begin
     logic carry;
 
-    carry = 1'b0;
-    for (int unsigned k = 0; k < WindowChunks; k++) begin
-      window_end[ChunkWidth*k+:ChunkWidth] = carry ? window_carried_q[k][ChunkWidth-1:0]
-                                                   : window_sum_q[k][ChunkWidth-1:0];
-      carry = carry ? window_carried_q[k][ChunkWidth] : window_sum_q[k][ChunkWidth];
+    for (int unsigned r = 0; r < Regions; r++) begin
+      carry = 1'b0;
+      for (int unsigned k = 0; k < WindowChunks; k++) begin
+        region_end[r][ChunkWidth*k+:ChunkWidth] = carry ? region_carried_q[r][k][ChunkWidth-1:0]
+                                                        : region_sum_q[r][k][ChunkWidth-1:0];
+        carry = carry ? region_carried_q[r][k][ChunkWidth] : region_sum_q[r][k][ChunkWidth];
+      end
+      region_end[r][AddrWidth] = carry;
     end
-    window_end[AddrWidth] = carry;
   end
+
+  assign window_end = region_end[RegionJob];
+  assign join_end   = region_end[RegionJoin];
 
   // header command registers, checked on entry
   for (genvar c = 0; c < ReadClients; c++) begin : g_header
@@ -157,6 +200,12 @@ module mcs_rd_dma
 
     if (c == ReadClientDescriptor) begin : g_ring
       assign in_region = (cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q);
+    end else if (c == ReadClientWindowList) begin : g_join
+      // The join area is a whole number of windows, so a list read's last beat may hold the
+      // area's last window and 16 bytes past it. The read is inside when that beat starts
+      // below the area's end.
+      assign in_region = (cmd_i[c].addr >= job_i.join_base)
+          && ((cmd_end - (AddrWidth + 1)'(BeatBytes)) < join_end);
     end else begin : g_window
       assign in_region = (cmd_i[c].addr >= job_i.window_base) && (cmd_end <= window_end);
     end
@@ -256,6 +305,57 @@ module mcs_rd_dma
       credit_q[l] <= credit_t'(Cfg.lane_fifo_lines));
   end
 
+  // window splitters and credits
+  for (genvar l = 0; l < Lanes; l++) begin : g_window
+    mcs_rd_window #(
+      .QueueDepth((Cfg.lane_blocks > 1) ? Cfg.lane_blocks - 1 : 1),
+      .BurstLines(Cfg.window_fifo_lines)
+    ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (abort_i || job_start_i),
+      .join_base_i    (job_i.join_base),
+      .join_end_i     (join_end),
+      .win_valid_i    (win_valid_i[l]),
+      .win_i          (win_i[l]),
+      .win_ready_o    (win_ready_o[l]),
+      .burst_valid_o  (win_burst_valid[l]),
+      .burst_addr_o   (win_burst_addr[l]),
+      .burst_beats_o  (win_burst_beats[l]),
+      .burst_first_o  (win_burst_first[l]),
+      .burst_last_o   (win_burst_last[l]),
+      .burst_outside_o(win_burst_outside[l]),
+      .burst_pos_o    (win_burst_pos[l]),
+      .burst_grant_i  (win_burst_grant[l]),
+      .idle_o         (win_split_idle[l])
+    );
+
+    assign win_burst_grant[l] = grant[WindowSource+l];
+
+    // bursts outside the join area and bursts of skipped blocks take credit but no read
+    assign win_burst_skipped[l] = win_skipped[l][win_burst_pos[l]];
+    assign win_burst_synthetic[l] = win_burst_skipped[l] || win_burst_outside[l];
+
+    assign request[WindowSource+l] = win_burst_valid[l] && !abort_i && push_ready[WindowSource+l]
+        && (win_credit_q[l] >= window_credit_t'(win_burst_beats[l]))
+        && (win_burst_synthetic[l] || (slot_free && ar_space));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        win_credit_q[l] <= window_credit_t'(Cfg.window_fifo_lines);
+      end else if (job_start_i) begin
+        win_credit_q[l] <= window_credit_t'(Cfg.window_fifo_lines);
+      end else begin
+        win_credit_q[l] <= win_credit_q[l] + window_credit_t'(win_line_free_i[l])
+            - (win_burst_grant[l] ? window_credit_t'(win_burst_beats[l]) : '0);
+      end
+    end
+
+    window_credit_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win_credit_q[l] <= window_credit_t'(Cfg.window_fifo_lines));
+  end
+
   // lowest free slot
   always_comb begin
     slot_free = 1'b0;
@@ -268,17 +368,18 @@ module mcs_rd_dma
     end
   end
 
-  // header clients first, then lanes about to run dry
+  // header clients first, then window reads and lanes about to run dry
   // a header read left behind payload bursts would leave lanes without blocks
   assign header_request = request[ReadClients-1:0] != '0;
-  assign lane_request = request[Sources-1:ReadClients];
+  assign lane_request = request[ReadClients+:Lanes];
+  assign window_request = request[WindowSource+:Lanes];
   assign starving_request = lane_request & starving_q;
 
   always_comb begin
     if (header_request) begin
       arb_request = Sources'(request[ReadClients-1:0]);
-    end else if (starving_request != '0) begin
-      arb_request = {starving_request, ReadClients'(0)};
+    end else if ((starving_request != '0) || (window_request != '0)) begin
+      arb_request = {window_request, starving_request, ReadClients'(0)};
     end else begin
       arb_request = request;
     end
@@ -300,6 +401,8 @@ module mcs_rd_dma
   always_comb begin
     grant_synthetic = 1'b0;
     grant_header = 1'b0;
+    grant_window = 1'b0;
+    grant_violation = 1'b0;
     grant_addr = '0;
     grant_beats = '0;
     grant_first = 1'b0;
@@ -323,6 +426,18 @@ module mcs_rd_dma
         grant_beats = burst_beats[l];
         grant_first = burst_first[l];
         grant_last = burst_last[l];
+      end
+    end
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (grant[WindowSource+l]) begin
+        grant_synthetic = win_burst_synthetic[l];
+        grant_window = 1'b1;
+        grant_violation = win_burst_outside[l] && !win_burst_skipped[l];
+        grant_pos = win_burst_pos[l];
+        grant_addr = win_burst_addr[l];
+        grant_beats = win_burst_beats[l];
+        grant_first = win_burst_first[l];
+        grant_last = win_burst_last[l];
       end
     end
   end
@@ -369,6 +484,20 @@ module mcs_rd_dma
     .skipped_o   (skipped)
   );
 
+  // a skip also completes the windows of its block, which the lane drains before the block ends
+  mcs_rd_skip #(
+    .Cfg(Cfg)
+  ) u_window_skip (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_start_i (job_start_i),
+    .skip_valid_i(skip_valid_i),
+    .skip_i      (skip_i),
+    .done_i      (window_done),
+    .done_pos_i  (window_done_pos),
+    .skipped_o   (win_skipped)
+  );
+
   mcs_rd_reasm #(
     .Cfg(Cfg)
   ) u_reasm (
@@ -388,13 +517,18 @@ module mcs_rd_dma
     .push_first_i    (grant_first),
     .push_last_i     (grant_last),
     .push_pos_i      (grant_pos),
+    .push_violation_i(grant_violation),
     .push_ready_o    (push_ready),
     .ar_done_i       (ar_valid_o && ar_ready_i),
     .ar_slot_i       (ar_o.id[SlotWidth-1:0]),
     .skipped_i       (skipped),
+    .win_skipped_i   (win_skipped),
     .done_o          (payload_done),
     .done_pos_o      (payload_done_pos),
+    .win_done_o      (window_done),
+    .win_done_pos_o  (window_done_pos),
     .mem_wait_o      (mem_wait_o),
+    .win_mem_wait_o  (win_mem_wait_o),
     .r_i             (r_i),
     .r_valid_i       (r_valid_i),
     .r_ready_o       (r_ready_o),
@@ -407,6 +541,9 @@ module mcs_rd_dma
   );
 
   // byte counters, one cycle behind the grant
+  // a join job counts across both phases, so the A phase's job start keeps the counts
+  assign count_restart = job_start_i && !(job_i.join_job && !job_i.join_phase_b);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_payload_q <= 1'b0;
@@ -414,9 +551,11 @@ module mcs_rd_dma
       payload_bytes_q <= '0;
       header_bytes_q  <= '0;
     end else begin
-      count_payload_q <= issue && !grant_header && !job_start_i;
-      count_header_q  <= issue && grant_header && !grant[ReadClientDescriptor] && !job_start_i;
-      if (job_start_i) begin
+      // descriptor, window list and window reads are not counted
+      count_payload_q <= issue && !grant_header && !grant_window && !job_start_i;
+      count_header_q  <= issue && grant_header && !grant[ReadClientDescriptor]
+          && !grant[ReadClientWindowList] && !job_start_i;
+      if (count_restart) begin
         payload_bytes_q <= '0;
         header_bytes_q  <= '0;
       end else begin
@@ -445,7 +584,8 @@ module mcs_rd_dma
       idle_q <= 1'b0;
     end else begin
       idle_q <= reasm_idle && (hdr_valid_q == '0) && (split_idle == '1) && (ar_queue_level == '0)
-          && (pay_valid_i == '0 || abort_i) && !grant_valid;
+          && (pay_valid_i == '0 || abort_i) && (win_split_idle == '1)
+          && (win_valid_i == '0 || abort_i) && !grant_valid;
     end
   end
 

@@ -4,8 +4,8 @@ module mcs_rd_reasm
   parameter mcs_cfg_t Cfg = DefaultCfg,
   localparam int unsigned Slots = Cfg.read_slots,
   localparam int unsigned SlotWidth = $clog2(Cfg.read_slots),
-  localparam int unsigned Sources = ReadClients + Cfg.lanes,
-  localparam int unsigned SourceWidth = $clog2(ReadClients + Cfg.lanes),
+  localparam int unsigned Sources = ReadClients + 2 * Cfg.lanes,
+  localparam int unsigned SourceWidth = $clog2(ReadClients + 2 * Cfg.lanes),
   localparam int unsigned Positions = 2 ** PayloadPosWidth
 ) (
   input  logic                                                   clk_i,
@@ -24,13 +24,18 @@ module mcs_rd_reasm
   input  logic                                                   push_first_i,
   input  logic                                                   push_last_i,
   input  logic        [PayloadPosWidth-1:0]                      push_pos_i,
+  input  logic                                                   push_violation_i,
   output logic        [        Sources-1:0]                      push_ready_o,
   input  logic                                                   ar_done_i,
   input  logic        [      SlotWidth-1:0]                      ar_slot_i,
   input  logic        [      Cfg.lanes-1:0][      Positions-1:0] skipped_i,
+  input  logic        [      Cfg.lanes-1:0][      Positions-1:0] win_skipped_i,
   output logic        [      Cfg.lanes-1:0]                      done_o,
   output logic        [      Cfg.lanes-1:0][PayloadPosWidth-1:0] done_pos_o,
+  output logic        [      Cfg.lanes-1:0]                      win_done_o,
+  output logic        [      Cfg.lanes-1:0][PayloadPosWidth-1:0] win_done_pos_o,
   output logic        [      Cfg.lanes-1:0]                      mem_wait_o,
+  output logic        [      Cfg.lanes-1:0]                      win_mem_wait_o,
   input  axi_r_t                                                 r_i,
   input  logic                                                   r_valid_i,
   output logic                                                   r_ready_o,
@@ -49,6 +54,8 @@ module mcs_rd_reasm
   localparam int unsigned ClientQueueDepth = 16;
   localparam int unsigned LaneQueueDepth = 8;
   localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned Drains = 2 * Cfg.lanes;
+  localparam int unsigned WindowSource = ReadClients + Cfg.lanes;
   localparam int unsigned AgeWidth = 34;
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
@@ -60,6 +67,7 @@ module mcs_rd_reasm
     logic first;
     logic last;
     logic [PayloadPosWidth-1:0] pos;
+    logic violation;
   } entry_t;
 
   // slot table
@@ -110,10 +118,16 @@ module mcs_rd_reasm
   logic [Sources-1:0] ready_load;
   logic [Sources-1:0] head_skipped;
   logic [Sources-1:0] head_filler;
+  logic [Sources-1:0] head_violation;
   logic [Sources-1:0] beat_request;
   logic [Sources-1:0] skip_request;
-  logic [Lanes-1:0] skip_ready_q;
-  logic [Lanes-1:0] mem_wait_q;
+
+  // payload and window destinations of the lanes, payload first
+  logic [Drains-1:0][Positions-1:0] drain_skipped;
+  logic [Drains-1:0] skip_ready_q;
+  logic [Drains-1:0] mem_wait_q;
+  logic [Drains-1:0] drain_done;
+  logic [Drains-1:0][PayloadPosWidth-1:0] drain_done_pos;
 
   // reader
   logic select_valid;
@@ -121,6 +135,7 @@ module mcs_rd_reasm
   logic [SourceWidth-1:0] select_index;
   logic select_synthetic;
   logic select_filler;
+  logic select_violation;
   logic [SlotWidth-1:0] select_slot;
   logic select_first;
   logic select_last;
@@ -143,6 +158,7 @@ module mcs_rd_reasm
   logic [SourceWidth-1:0] fetch_source_q;
   logic [Sources-1:0] fetch_grant_q;
   logic fetch_unread_q;
+  logic fetch_violation_q;
   logic fetch_start_q;
   logic fetch_first_q;
   logic fetch_final_q;
@@ -151,6 +167,7 @@ module mcs_rd_reasm
   logic [SourceWidth-1:0] stage_source_q;
   logic [Sources-1:0] stage_grant_q;
   logic stage_unread_q;
+  logic stage_violation_q;
   logic stage_start_q;
   logic stage_first_q;
   logic stage_final_q;
@@ -160,7 +177,8 @@ module mcs_rd_reasm
   logic beat_error;
   logic run_error;
   logic [Sources-1:0] sticky_q;
-  logic [Lanes-1:0] open_q;
+  logic [Drains-1:0] open_q;
+  logic [$clog2(Drains)-1:0] open_index;
   logic [ReadClients-1:0] out_valid_q;
   logic drain_valid_q;
   logic [DataWidth-1:0] out_data_q;
@@ -171,6 +189,7 @@ module mcs_rd_reasm
   logic out_filler_q;
   logic out_first_q;
   logic out_last_q;
+  logic out_window_q;
 
   // r capture, with the slot decoded on the way in to keep the id off a wide fan-out
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -307,15 +326,18 @@ module mcs_rd_reasm
   assign slot_busy_o = slot_busy_q;
   assign mem_timeout_o = mem_timeout_q;
 
-  // destination queues, one per header client and per lane
+  // destination queues, one per header client, per lane and per lane's window queue
   assign push_entry = '{
       synthetic: push_synthetic_i,
       slot: push_slot_i,
       beats: push_beats_i,
       first: push_first_i,
       last: push_last_i,
-      pos: push_pos_i
+      pos: push_pos_i,
+      violation: push_violation_i
     };
+
+  assign drain_skipped = {win_skipped_i, skipped_i};
 
   for (genvar i = 0; i < Sources; i++) begin : g_queue
     localparam int unsigned Depth = (i < ReadClients) ? ClientQueueDepth : LaneQueueDepth;
@@ -354,54 +376,61 @@ module mcs_rd_reasm
       slot_count_q[queue_head[i].slot], write_hit[queue_head[i].slot], '0
     );
 
-    // a skipped payload's beats leave as fillers without waiting for their slot
+    // a skipped payload's or window read's beats leave as fillers without waiting for their slot
     if (i >= ReadClients) begin : g_lane
-      localparam int unsigned Lane = i - ReadClients;
+      localparam int unsigned Drain = i - ReadClients;
 
-      assign head_skipped[i] = skipped_i[Lane][head_q[i].pos];
+      assign head_skipped[i] = drain_skipped[Drain][head_q[i].pos];
 
       // Registered so that the position lookup stays off the reader's arbiter. A skip therefore
       // starts the fillers of a head whose beat has not arrived one cycle later.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          skip_ready_q[Lane] <= 1'b0;
+          skip_ready_q[Drain] <= 1'b0;
         end else if (queue_pop[i]) begin
-          skip_ready_q[Lane] <= skipped_i[Lane][queue_head[i].pos];
+          skip_ready_q[Drain] <= drain_skipped[Drain][queue_head[i].pos];
         end else if (select_grant[i] && final_q[i]) begin
-          skip_ready_q[Lane] <= 1'b0;
+          skip_ready_q[Drain] <= 1'b0;
         end else begin
-          skip_ready_q[Lane] <= head_valid_q[i] && head_skipped[i];
+          skip_ready_q[Drain] <= head_valid_q[i] && head_skipped[i];
         end
       end
 
-      assign skip_request[i] = skip_ready_q[Lane];
+      assign skip_request[i] = skip_ready_q[Drain];
 
       // the lane's oldest undrained beat waits for an issued read
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          mem_wait_q[Lane] <= 1'b0;
+          mem_wait_q[Drain] <= 1'b0;
         end else if (head_valid_q[i]) begin
-          mem_wait_q[Lane] <= !head_filler[i] && slot_issued_q[head_q[i].slot]
+          mem_wait_q[Drain] <= !head_filler[i] && slot_issued_q[head_q[i].slot]
               && (slot_count_q[head_q[i].slot] <= cursor_q[i]);
         end else begin
-          mem_wait_q[Lane] <= queue_valid[i] && !queue_head[i].synthetic
-              && !skipped_i[Lane][queue_head[i].pos] && slot_issued_q[queue_head[i].slot]
+          mem_wait_q[Drain] <= queue_valid[i] && !queue_head[i].synthetic
+              && !drain_skipped[Drain][queue_head[i].pos] && slot_issued_q[queue_head[i].slot]
               && (slot_count_q[queue_head[i].slot] == '0);
         end
       end
 
-      assign done_o[Lane] = select_grant[i] && final_q[i] && head_q[i].last;
-      assign done_pos_o[Lane] = head_q[i].pos;
+      assign drain_done[Drain] = select_grant[i] && final_q[i] && head_q[i].last;
+      assign drain_done_pos[Drain] = head_q[i].pos;
     end else begin : g_client
       assign head_skipped[i] = 1'b0;
       assign skip_request[i] = 1'b0;
     end
 
-    assign head_filler[i]  = head_q[i].synthetic || head_skipped[i];
+    // a window read outside the join area leaves as error beats, unless its block is skipped
+    assign head_filler[i] = head_q[i].synthetic || head_skipped[i];
+    assign head_violation[i] = head_q[i].violation && !head_skipped[i];
     assign beat_request[i] = ready_q[i] || skip_request[i];
   end
 
-  assign mem_wait_o = mem_wait_q;
+  assign mem_wait_o = mem_wait_q[Lanes-1:0];
+  assign win_mem_wait_o = mem_wait_q[Drains-1:Lanes];
+  assign done_o = drain_done[Lanes-1:0];
+  assign done_pos_o = drain_done_pos[Lanes-1:0];
+  assign win_done_o = drain_done[Drains-1:Lanes];
+  assign win_done_pos_o = drain_done_pos[Drains-1:Lanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,6 +483,7 @@ module mcs_rd_reasm
   always_comb begin
     select_synthetic = 1'b0;
     select_filler = 1'b0;
+    select_violation = 1'b0;
     select_slot = '0;
     select_first = 1'b0;
     select_last = 1'b0;
@@ -464,6 +494,7 @@ module mcs_rd_reasm
       if (select_grant[i]) begin
         select_synthetic = head_q[i].synthetic;
         select_filler = head_filler[i];
+        select_violation = head_violation[i];
         select_slot = head_q[i].slot;
         select_first = head_q[i].first;
         select_last = head_q[i].last;
@@ -490,14 +521,15 @@ module mcs_rd_reasm
 
   always_ff @(posedge clk_i) begin
     if (select_valid) begin
-      fetch_addr_q   <= read_addr;
+      fetch_addr_q <= read_addr;
       fetch_source_q <= select_index;
-      fetch_grant_q  <= select_grant;
+      fetch_grant_q <= select_grant;
       fetch_unread_q <= select_filler;
-      fetch_start_q  <= (select_cursor == '0);
-      fetch_first_q  <= select_first && (select_cursor == '0);
-      fetch_final_q  <= select_final;
-      fetch_last_q   <= select_last && select_final;
+      fetch_violation_q <= select_violation;
+      fetch_start_q <= (select_cursor == '0);
+      fetch_first_q <= select_first && (select_cursor == '0);
+      fetch_final_q <= select_final;
+      fetch_last_q <= select_last && select_final;
     end
   end
 
@@ -538,12 +570,13 @@ module mcs_rd_reasm
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
       stage_source_q <= fetch_source_q;
-      stage_grant_q  <= fetch_grant_q;
+      stage_grant_q <= fetch_grant_q;
       stage_unread_q <= fetch_unread_q;
-      stage_start_q  <= fetch_start_q;
-      stage_first_q  <= fetch_first_q;
-      stage_final_q  <= fetch_final_q;
-      stage_last_q   <= fetch_last_q;
+      stage_violation_q <= fetch_violation_q;
+      stage_start_q <= fetch_start_q;
+      stage_first_q <= fetch_first_q;
+      stage_final_q <= fetch_final_q;
+      stage_last_q <= fetch_last_q;
     end
   end
 
@@ -574,11 +607,14 @@ module mcs_rd_reasm
       out_data_q <= stage_unread_q ? '0 : buffer_rdata;
       out_error_q <= beat_error || stage_unread_q;
       out_final_q <= stage_final_q;
-      out_lane_q <= LaneIdWidth'(stage_source_q - SourceWidth'(ReadClients));
-      out_read_error_q <= run_error && !stage_unread_q;
-      out_filler_q <= stage_unread_q;
+      out_lane_q <= (stage_source_q >= SourceWidth'(WindowSource))
+          ? LaneIdWidth'(stage_source_q - SourceWidth'(WindowSource))
+          : LaneIdWidth'(stage_source_q - SourceWidth'(ReadClients));
+      out_read_error_q <= (run_error && !stage_unread_q) || stage_violation_q;
+      out_filler_q <= stage_unread_q && !stage_violation_q;
       out_first_q <= stage_first_q;
       out_last_q <= stage_last_q;
+      out_window_q <= stage_source_q >= SourceWidth'(WindowSource);
     end
   end
 
@@ -595,17 +631,23 @@ module mcs_rd_reasm
       filler: out_filler_q,
       first: out_first_q,
       last: out_last_q,
-      window: 1'b0
+      window: out_window_q
     };
 
-  // payload framing on the drain, for the checks only
+  // payload and window framing on the drain, for the checks only
+  assign open_index = out_window_q ? $clog2(
+    Drains
+  )'(Lanes + 32'(out_lane_q)) : $clog2(
+    Drains
+  )'(out_lane_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
     end else if (abort_i) begin
       open_q <= '0;
     end else if (drain_valid_q) begin
-      open_q[out_lane_q] <= !out_last_q;
+      open_q[open_index] <= !out_last_q;
     end
   end
 
@@ -659,19 +701,24 @@ module mcs_rd_reasm
 
   one_first_per_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    drain_valid_o && drain_o.first |-> !open_q[drain_o.lane]);
+    drain_valid_o && drain_o.first |-> !open_q[open_index]);
 
   one_last_per_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    drain_valid_o && drain_o.last |-> open_q[drain_o.lane] || drain_o.first);
+    drain_valid_o && drain_o.last |-> open_q[open_index] || drain_o.first);
 
   beat_inside_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    drain_valid_o && !drain_o.first |-> open_q[drain_o.lane]);
+    drain_valid_o && !drain_o.first |-> open_q[open_index]);
 
   filler_carries_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     drain_valid_o && drain_o.filler |-> drain_o.data == '0 && !drain_o.read_error);
+
+  violation_carries_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_valid_q && stage_violation_q |-> stage_unread_q
+        && (stage_source_q >= SourceWidth'(WindowSource)));
 
   ready_with_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~head_valid_q) == '0);
@@ -698,17 +745,18 @@ module mcs_rd_reasm
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_i && !push_synthetic_i |-> slot_busy_q[push_slot_i] || alloc_valid_i);
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_check
-    localparam int unsigned Lane = ReadClients + l;
+  for (genvar l = 0; l < Drains; l++) begin : g_check
+    localparam int unsigned Source = ReadClients + l;
 
-    // fillers only for skipped payloads, and no real beat once the payload is skipped
+    // fillers only for skipped payloads and windows, and no real beat once skipped
     filler_only_when_skipped :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_grant[Lane] && head_filler[Lane] |-> skipped_i[l][head_q[Lane].pos]);
+      select_grant[Source] && head_filler[Source] && !head_q[Source].violation
+          |-> drain_skipped[l][head_q[Source].pos]);
 
     no_real_beat_when_skipped :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      select_grant[Lane] && skipped_i[l][head_q[Lane].pos] |-> !read_en);
+      select_grant[Source] && drain_skipped[l][head_q[Source].pos] |-> !read_en);
   end
 
   one_beat_out :

@@ -4,6 +4,7 @@ rtl/prim/mcs_ram_1r1w.sv
 rtl/models/fakeregfile_128x64.sv
 rtl/rd_dma/mcs_rd_arb.sv
 rtl/rd_dma/mcs_rd_split.sv
+rtl/rd_dma/mcs_rd_window.sv
 rtl/rd_dma/mcs_rd_reasm.sv
 rtl/rd_dma/mcs_rd_skip.sv
 rtl/rd_dma/mcs_rd_dma.sv

@@ -15,12 +15,19 @@
 
 namespace {
 
-constexpr int kClients = 3;
+// clients 0 to 2 in every job, and client 3, the window list, in the join tests
+constexpr int kClients = 4;
+constexpr int kJobClients = 3;
+constexpr int kListClient = 3;
 constexpr int kLanes = 8;
 constexpr int kSlots = 16;
 constexpr uint64_t kBeatBytes = 32;
 constexpr uint64_t kBurstBytes = 1024;
 constexpr int kLaneLines = 128;
+constexpr int kWindowLines = 16;
+constexpr uint64_t kWindowBytes = 16;
+// window bursts stay inside one aligned span of the window queue's size
+constexpr uint64_t kWindowSpanBytes = kBeatBytes * kWindowLines;
 constexpr uint64_t kSqRingBytes = 64 * 256;
 constexpr uint64_t kProgressLimit = 5000;
 constexpr double kTargetBeatsPerCycle = 27.8 / 32.0;
@@ -49,6 +56,8 @@ struct Settings {
   // chance per cycle and lane, in thousandths, of a skip of the oldest payload or of one
   // already drained
   int skip_permille = 0;
+  // chance per cycle that a lane frees a window queue line it holds
+  int window_consume_percent = 30;
 };
 
 struct HeaderCommand {
@@ -65,6 +74,14 @@ struct HeaderBeat {
 
 struct Stats {
   int headers_outside = 0;
+  int windows_outside = 0;
+  int window_beats = 0;
+  int window_error_beats = 0;
+  int window_mid_burst_errors = 0;
+  int window_fillers = 0;
+  int window_odd_starts = 0;
+  int window_kib_crossings = 0;
+  int lane_switches = 0;
   int skips_sent = 0;
   int skips_taken = 0;
   int filler_beats = 0;
@@ -84,6 +101,13 @@ struct DrainBeat {
   uint64_t payload;
   bool first;
   bool last;
+  // a window read outside the join area: error beats without a read
+  bool outside = false;
+};
+
+struct WindowCommand {
+  uint64_t addr;
+  uint32_t count;
 };
 
 struct PayloadBurst {
@@ -103,6 +127,9 @@ struct Skip {
   int pos;
   uint64_t cycle;
 };
+
+// a join job runs a B phase and then an A phase, and its byte counts run across both
+enum class Phase { kPlain, kJoinB, kJoinA };
 
 class Bench {
  public:
@@ -150,6 +177,28 @@ class Bench {
 
   void set_watchdog(uint32_t limit) { top_->watchdog_limit_i = limit; }
 
+  // taken by the unit at the next job start
+  void set_join(uint64_t base, uint64_t size) {
+    join_base_ = base;
+    join_size_ = size;
+    top_->join_base_i = base;
+    top_->join_size_i = size;
+  }
+
+  // whole windows inside the join area
+  bool in_join(uint64_t addr, uint64_t bytes) const {
+    const unsigned __int128 end = static_cast<unsigned __int128>(addr) + bytes;
+    const unsigned __int128 join_end = static_cast<unsigned __int128>(join_base_) + join_size_;
+    return addr >= join_base_ && end <= join_end;
+  }
+
+  // whole beats that hold a window of the join area
+  bool in_join_beats(uint64_t addr, uint64_t bytes) const {
+    const unsigned __int128 join_end = static_cast<unsigned __int128>(join_base_) + join_size_;
+    const unsigned __int128 last = static_cast<unsigned __int128>(addr) + bytes - kBeatBytes;
+    return addr >= join_base_ && last < join_end;
+  }
+
   bool in_window(uint64_t addr, uint64_t bytes) const {
     const unsigned __int128 end = static_cast<unsigned __int128>(addr) + bytes;
     const unsigned __int128 window_end =
@@ -184,23 +233,32 @@ class Bench {
     }
     for (int l = 0; l < kLanes; ++l) {
       payload_pending_[l].clear();
+      window_pending_[l].clear();
       lane_lines_[l] = 0;
+      window_lines_[l] = 0;
     }
     clear_lanes();
     aborted_ = false;
     last_progress_ = cycle_;
   }
 
-  void job_start() {
+  void job_start(Phase phase = Phase::kPlain) {
+    top_->join_job_i = phase != Phase::kPlain;
+    top_->join_phase_b_i = phase == Phase::kJoinB;
     top_->job_start_i = 1;
     step();
     top_->job_start_i = 0;
     for (int l = 0; l < kLanes; ++l) {
       lane_lines_[l] = 0;
+      window_lines_[l] = 0;
+    }
+    if (phase == Phase::kJoinA) {
+      expected_payload_bytes_ -= skipped_unread_bytes();
+    } else {
+      expected_payload_bytes_ = 0;
+      expected_header_bytes_ = 0;
     }
     clear_lanes();
-    expected_payload_bytes_ = 0;
-    expected_header_bytes_ = 0;
     aborted_ = false;
     top_->abort_i = 0;
   }
@@ -210,6 +268,7 @@ class Bench {
     top_->abort_i = 1;
     for (int l = 0; l < kLanes; ++l) {
       payload_pending_[l].clear();
+      window_pending_[l].clear();
     }
     for (int c = 1; c < kClients; ++c) {
       for (auto& beat : header_expected_[c]) {
@@ -226,6 +285,10 @@ class Bench {
     payload_pending_[lane].push_back({addr, length});
   }
 
+  void add_windows(int lane, uint64_t addr, uint32_t count) {
+    window_pending_[lane].push_back({addr, count});
+  }
+
   // a skip presented in the next cycle
   void skip(int lane, int pos) { skip_request_[lane].push_back(pos); }
 
@@ -237,6 +300,9 @@ class Bench {
     }
     for (int l = 0; l < kLanes; ++l) {
       if (!payload_pending_[l].empty() || (!aborted_ && !drain_expected_[l].empty())) {
+        return true;
+      }
+      if (!window_pending_[l].empty() || (!aborted_ && !window_expected_[l].empty())) {
         return true;
       }
     }
@@ -266,18 +332,23 @@ class Bench {
     }
   }
 
-  void check_byte_counts() {
-    uint64_t payload_bytes = expected_payload_bytes_;
-    // a skipped payload counts only the bursts that were read
+  // a skipped payload counts only the bursts that were read
+  uint64_t skipped_unread_bytes() const {
+    uint64_t bytes = 0;
     for (int l = 0; l < kLanes; ++l) {
       for (const auto& [index, from] : skip_from_[l]) {
         if (index < payloads_[l].size()) {
           for (const PayloadBurst& burst : payloads_[l][index].bursts) {
-            payload_bytes -= burst.issued ? 0 : kBeatBytes * burst.beats;
+            bytes += burst.issued ? 0 : kBeatBytes * burst.beats;
           }
         }
       }
     }
+    return bytes;
+  }
+
+  void check_byte_counts() {
+    const uint64_t payload_bytes = expected_payload_bytes_ - skipped_unread_bytes();
     check(top_->payload_bytes_o == payload_bytes, "payload byte count", top_->payload_bytes_o);
     check(top_->header_bytes_o == expected_header_bytes_, "header byte count",
           top_->header_bytes_o);
@@ -290,6 +361,16 @@ class Bench {
   uint64_t payload_count(int lane) const { return payloads_[lane].size(); }
   bool skipped(int lane, uint64_t index) const { return skip_from_[lane].count(index) != 0; }
   uint64_t fillers(int lane) const { return lane_fillers_[lane]; }
+  uint64_t window_drained(int lane, uint64_t index) const {
+    return index < window_drained_[lane].size() ? window_drained_[lane][index] : 0;
+  }
+  uint64_t window_reads(int lane) const { return windows_[lane].size(); }
+  bool window_skipped(int lane, uint64_t index) const {
+    return window_skip_from_[lane].count(index) != 0;
+  }
+  uint64_t window_fillers(int lane) const { return window_fillers_[lane]; }
+  int window_lines(int lane) const { return window_lines_[lane]; }
+  int peak_window_lines() const { return peak_window_lines_; }
 
   uint64_t cycle() const { return cycle_; }
   uint64_t drained_beats() const { return drained_beats_; }
@@ -327,7 +408,11 @@ class Bench {
     top_->pay_valid_i = 0;
     top_->line_free_i = 0;
     top_->skip_valid_i = 0;
+    top_->win_valid_i = 0;
+    top_->win_line_free_i = 0;
     top_->job_start_i = 0;
+    top_->join_job_i = 0;
+    top_->join_phase_b_i = 0;
     top_->abort_i = 0;
   }
 
@@ -341,6 +426,13 @@ class Bench {
       skip_from_[l].clear();
       skip_request_[l].clear();
       lane_fillers_[l] = 0;
+      window_expected_[l].clear();
+      windows_[l].clear();
+      window_drained_[l].clear();
+      window_last_cycles_[l].clear();
+      window_skip_from_[l].clear();
+      window_fillers_[l] = 0;
+      last_drain_window_[l] = false;
     }
     recent_ars_.clear();
   }
@@ -398,6 +490,20 @@ class Bench {
       if (consume) {
         --lane_lines_[l];
       }
+      const bool window_offer =
+          !window_pending_[l].empty() && (win_held_[l] || (room && percent() < 70));
+      win_held_[l] = window_offer;
+      put(top_->win_valid_i, l, 1, window_offer);
+      if (window_offer) {
+        put(top_->win_addr_i, 64 * l, 64, window_pending_[l].front().addr);
+        put(top_->win_count_i, 32 * l, 32, window_pending_[l].front().count);
+      }
+      const bool window_consume =
+          window_lines_[l] > 0 && percent() < settings_.window_consume_percent;
+      put(top_->win_line_free_i, l, 1, window_consume);
+      if (window_consume) {
+        --window_lines_[l];
+      }
       if (settings_.skip_permille > 0 && skip_request_[l].empty() && !aborted_ && lane_open(l) > 0 &&
           static_cast<int>(rng_() % 1000) < settings_.skip_permille) {
         const uint64_t done = last_cycles_[l].size();
@@ -421,25 +527,62 @@ class Bench {
     }
   }
 
-  // A skip of position p in cycle t refers to the payload numbered from the count of payloads
-  // whose last beat was granted by cycle t, if p is one of the kSkipWindow positions from there
-  // on.
-  // Beats of that payload granted after cycle t leave as fillers.
+  // A skip of position p in cycle t names the payload numbered from the count of the lane's
+  // payloads whose last beat was granted before cycle t, so left the drain by cycle t + 2, when
+  // p lies within five positions of that count. A payload whose last beat is granted in cycle t
+  // itself is not skipped. Beats of the named payload granted after cycle t leave as fillers.
+  static bool skip_target(const std::vector<uint64_t>& last_cycles, const Skip& skip,
+                          uint64_t* index) {
+    const uint64_t granted_at = skip.cycle + kGrantToDrain;
+    uint64_t before = 0;
+    while (before < last_cycles.size() && last_cycles[before] < granted_at) {
+      ++before;
+    }
+    const int offset =
+        (skip.pos - static_cast<int>(before % kPositions) + kPositions) % kPositions;
+    if (offset >= kSkipWindow) {
+      return false;
+    }
+    *index = before + offset;
+    return !(offset == 0 && before < last_cycles.size() && last_cycles[before] == granted_at);
+  }
+
+  // A skip acts on the lane's window reads by the same rule, counted from the window reads whose
+  // last beat left, since the lane drains a block's windows before the block ends.
+  void resolve_window_skip(int lane, const Skip& skip) {
+    uint64_t index = 0;
+    if (!skip_target(window_last_cycles_[lane], skip, &index)) {
+      return;
+    }
+    if (window_skip_from_[lane].count(index) == 0) {
+      window_skip_from_[lane][index] = skip.cycle + kGrantToDrain + 1;
+      for (const auto& [cycle, addr] : recent_ars_) {
+        if (cycle > skip.cycle + 1) {
+          check_not_skipped_window_read(lane, index, addr);
+        }
+      }
+    }
+  }
+
+  void check_not_skipped_window_read(int lane, uint64_t index, uint64_t addr) {
+    if (settings_.bus.ar_ready_percent != 100 || index >= windows_[lane].size()) {
+      return;
+    }
+    for (const PayloadBurst& burst : windows_[lane][index].bursts) {
+      check(burst.addr != addr, "window burst of a skipped block read after the skip", addr);
+    }
+  }
+
   void resolve_skips() {
     for (int l = 0; l < kLanes; ++l) {
       while (!skips_[l].empty() && skips_[l].front().cycle + kGrantToDrain + 1 <= cycle_) {
         const Skip skip = skips_[l].front();
         skips_[l].pop_front();
-        const uint64_t seen_by = skip.cycle + kGrantToDrain;
-        uint64_t done = 0;
-        while (done < last_cycles_[l].size() && last_cycles_[l][done] <= seen_by) {
-          ++done;
-        }
-        const int offset = (skip.pos - static_cast<int>(done % kPositions) + kPositions) % kPositions;
-        if (offset >= kSkipWindow) {
+        resolve_window_skip(l, skip);
+        uint64_t index = 0;
+        if (!skip_target(last_cycles_[l], skip, &index)) {
           continue;
         }
-        const uint64_t index = done + offset;
         if (skip_from_[l].count(index) == 0) {
           skip_from_[l][index] = skip.cycle + kGrantToDrain + 1;
           ++stats_.skips_taken;
@@ -493,6 +636,13 @@ class Bench {
         payload_pending_[l].pop_front();
         pay_held_[l] = false;
       }
+      if (get(top_->win_valid_i, l, 1) && get(top_->win_ready_o, l, 1)) {
+        if (!aborted_) {
+          accept_windows(l);
+        }
+        window_pending_[l].pop_front();
+        win_held_[l] = false;
+      }
     }
 
     // returned header beats
@@ -517,12 +667,22 @@ class Bench {
       }
     }
 
+    // drained window beats
+    if (top_->drain_valid_o && top_->drain_window_o) {
+      last_progress_ = cycle_;
+      ++drained_beats_;
+      last_drain_cycle_ = cycle_;
+      sample_window_beat();
+    }
+
     // drained payload beats
-    if (top_->drain_valid_o) {
+    if (top_->drain_valid_o && !top_->drain_window_o) {
       last_progress_ = cycle_;
       ++drained_beats_;
       last_drain_cycle_ = cycle_;
       const int lane = top_->drain_lane_o;
+      stats_.lane_switches += last_drain_window_[lane] ? 1 : 0;
+      last_drain_window_[lane] = false;
       check(!aborted_ || abort_grace_ > 0, "payload beat drained after abort", lane);
       ++lane_lines_[lane];
       check(lane_lines_[lane] <= kLaneLines, "lane input fifo overrun", lane);
@@ -555,6 +715,43 @@ class Bench {
     }
     if (aborted_ && abort_grace_ > 0) {
       --abort_grace_;
+    }
+  }
+
+  void sample_window_beat() {
+    const int lane = top_->drain_lane_o;
+    check(!aborted_ || abort_grace_ > 0, "window beat drained after abort", lane);
+    stats_.lane_switches += last_drain_window_[lane] ? 0 : 1;
+    last_drain_window_[lane] = true;
+    ++window_lines_[lane];
+    peak_window_lines_ = std::max(peak_window_lines_, window_lines_[lane]);
+    check(window_lines_[lane] <= kWindowLines, "window queue overrun", lane);
+    if (window_expected_[lane].empty()) {
+      check(aborted_, "window beat with nothing expected", lane);
+      return;
+    }
+    const DrainBeat want = window_expected_[lane].front();
+    window_expected_[lane].pop_front();
+    const auto skip = window_skip_from_[lane].find(want.payload);
+    const bool filler = skip != window_skip_from_[lane].end() && cycle_ >= skip->second;
+    check(top_->drain_first_o == want.first, "window first flag", want.addr);
+    check(top_->drain_last_o == want.last, "window last flag", want.addr);
+    check(top_->drain_filler_o == filler, "window filler flag", want.addr);
+    ++stats_.window_beats;
+    if (filler) {
+      check(!top_->drain_read_error_o, "window filler with read error", want.addr);
+      check(drain_data_zero(), "window filler data not zero", want.addr);
+      ++window_fillers_[lane];
+      ++stats_.window_fillers;
+    } else {
+      check(top_->drain_read_error_o == want.read_error, "window read error", want.addr);
+      if (!want.read_error) {
+        check(drain_data_matches(want.addr), "window data", want.addr);
+      }
+    }
+    ++window_drained_[lane][want.payload];
+    if (want.last) {
+      window_last_cycles_[lane].push_back(cycle_);
     }
   }
 
@@ -598,7 +795,8 @@ class Bench {
     check(top_->ar_cache_prot_o == 0, "arcache or arprot nonzero", addr);
     check(addr % kBeatBytes == 0, "unaligned burst", addr);
     check((addr % kBurstBytes) + kBeatBytes * beats <= kBurstBytes, "burst crosses 1 KiB", addr);
-    check(in_window(addr, kBeatBytes * beats) || in_ring(addr, kBeatBytes * beats),
+    const bool join_read = join_size_ != 0 && in_join_beats(addr, kBeatBytes * beats);
+    check(in_window(addr, kBeatBytes * beats) || in_ring(addr, kBeatBytes * beats) || join_read,
           "read outside every region", addr);
     check(!aborted_ || in_ring(addr, kBeatBytes * beats), "job read issued after abort", addr);
     slave_.accept(id, addr, beats, cycle_, rng_);
@@ -617,6 +815,21 @@ class Bench {
         }
       }
     }
+    // window bursts fit the window queue and never cross its span
+    for (int l = 0; l < kLanes; ++l) {
+      for (uint64_t index = window_last_cycles_[l].size(); index < windows_[l].size(); ++index) {
+        for (PayloadBurst& burst : windows_[l][index].bursts) {
+          if (burst.addr == addr && burst.beats == beats && !burst.issued) {
+            burst.issued = true;
+            check(join_read, "window burst outside the join area", addr);
+            check(beats <= kWindowLines, "window burst longer than the window queue", addr);
+            if (window_skip_from_[l].count(index) != 0) {
+              check_not_skipped_window_read(l, index, addr);
+            }
+          }
+        }
+      }
+    }
     recent_ars_.push_back({cycle_, addr});
     while (recent_ars_.size() > 8) {
       recent_ars_.pop_front();
@@ -627,10 +840,12 @@ class Bench {
     const HeaderCommand command = header_pending_[client].front();
     header_pending_[client].pop_front();
     const uint64_t bytes = kBeatBytes * command.beats;
-    const bool inside = client == 0 ? in_ring(command.addr, bytes) : in_window(command.addr, bytes);
+    const bool inside = client == 0             ? in_ring(command.addr, bytes)
+                        : client == kListClient ? in_join_beats(command.addr, bytes)
+                                                : in_window(command.addr, bytes);
     const bool synthetic = !inside || (aborted_ && client != 0);
     stats_.headers_outside += inside ? 0 : 1;
-    if (!synthetic && client != 0) {
+    if (!synthetic && client != 0 && client != kListClient) {
       expected_header_bytes_ += bytes;
     }
     for (int i = 0; i < command.beats; ++i) {
@@ -663,6 +878,44 @@ class Bench {
     }
     payloads_[lane].push_back(payload);
     payload_drained_[lane].push_back(0);
+  }
+
+  // The windows' aligned beats, in bursts that end at each span boundary. A read outside the
+  // join area leaves as error beats without a read.
+  void accept_windows(int lane) {
+    const WindowCommand command = window_pending_[lane].front();
+    const bool inside = in_join(command.addr, kWindowBytes * command.count);
+    const uint64_t start = command.addr & ~(kBeatBytes - 1);
+    const uint64_t beats =
+        (command.count + (command.addr % kBeatBytes != 0 ? 1 : 0) + 1) / 2;
+    stats_.windows_outside += inside ? 0 : 1;
+    stats_.window_odd_starts += command.addr % kBeatBytes != 0 ? 1 : 0;
+    stats_.window_kib_crossings +=
+        start / kBurstBytes != (start + kBeatBytes * beats - 1) / kBurstBytes ? 1 : 0;
+    const uint64_t index = windows_[lane].size();
+    Payload read{start, beats, {}};
+    bool sticky = false;
+    for (uint64_t i = 0; i < beats; ++i) {
+      const uint64_t addr = start + kBeatBytes * i;
+      if (i == 0 || addr % kWindowSpanBytes == 0) {
+        if (inside) {
+          read.bursts.push_back({addr, 0, false});
+        }
+        sticky = false;
+      }
+      if (inside) {
+        ++read.bursts.back().beats;
+      }
+      const bool error = !inside || beat_response(addr) != 0;
+      if (inside && error) {
+        ++stats_.window_error_beats;
+        stats_.window_mid_burst_errors += addr % kWindowSpanBytes != 0 ? 1 : 0;
+      }
+      sticky = sticky || error;
+      window_expected_[lane].push_back({addr, sticky, index, i == 0, i == beats - 1, !inside});
+    }
+    windows_[lane].push_back(read);
+    window_drained_[lane].push_back(0);
   }
 
  public:
@@ -698,6 +951,19 @@ class Bench {
   std::deque<std::pair<uint64_t, uint64_t>> recent_ars_;
   std::array<bool, kLanes> pay_held_{};
   std::array<int, kLanes> lane_lines_{};
+  uint64_t join_base_ = 0;
+  uint64_t join_size_ = 0;
+  std::array<std::deque<WindowCommand>, kLanes> window_pending_;
+  std::array<std::deque<DrainBeat>, kLanes> window_expected_;
+  std::array<std::vector<Payload>, kLanes> windows_;
+  std::array<std::vector<uint64_t>, kLanes> window_drained_;
+  std::array<std::vector<uint64_t>, kLanes> window_last_cycles_;
+  std::array<std::map<uint64_t, uint64_t>, kLanes> window_skip_from_;
+  std::array<uint64_t, kLanes> window_fillers_{};
+  std::array<bool, kLanes> win_held_{};
+  std::array<int, kLanes> window_lines_{};
+  std::array<bool, kLanes> last_drain_window_{};
+  int peak_window_lines_ = 0;
   bool aborted_ = false;
   uint64_t expected_payload_bytes_ = 0;
   uint64_t expected_header_bytes_ = 0;
@@ -713,6 +979,10 @@ class Bench {
 constexpr uint64_t kSqBase = 0x0000'0040'0000'0000ull;
 constexpr uint64_t kWindowBase = 0x0000'0012'3450'0000ull;
 constexpr uint64_t kWindowSize = 0x0000'0000'000f'ffa0ull;
+// an odd number of windows, so the area ends in the middle of a beat
+constexpr uint64_t kJoinBase = 0x0000'0023'4560'0000ull;
+constexpr uint64_t kJoinSize = 0x0000'0000'0001'fff0ull;
+constexpr uint64_t kJoinWindows = kJoinSize / kWindowBytes;
 
 // a header command of 1 to 32 beats that stays inside one 1 KiB block
 HeaderCommand random_header(std::mt19937_64& rng, uint64_t base, uint64_t size) {
@@ -726,7 +996,7 @@ void random_job(Bench& bench, int headers, int payloads, bool with_violations) {
   auto& rng = bench.rng();
   bench.job_start();
   for (int i = 0; i < headers; ++i) {
-    const int client = static_cast<int>(rng() % kClients);
+    const int client = static_cast<int>(rng() % kJobClients);
     HeaderCommand command = client == 0 ? random_header(rng, kSqBase, kSqRingBytes)
                                         : random_header(rng, kWindowBase, kWindowSize);
     if (with_violations && rng() % 8 == 0) {
@@ -1211,6 +1481,289 @@ void test_payloads_of_every_block(Bench& bench) {
               static_cast<unsigned long long>(bench.payload_count(lane)));
 }
 
+// Window reads take disjoint ranges from the lower three quarters of the join area, at least a
+// beat apart, so that every read names its bursts, and list reads take the upper quarter.
+constexpr uint64_t kListWindow = (kJoinWindows * 3 / 4) & ~uint64_t(63);
+
+// A window range from an even or odd first window at or above next, and now and then one that
+// starts below the area or runs past its end.
+WindowCommand random_windows(std::mt19937_64& rng, uint64_t* next, bool with_violations) {
+  uint32_t count;
+  switch (rng() % 10) {
+    case 0:
+    case 1:
+    case 2:
+    case 3:
+    case 4:
+      count = 1 + static_cast<uint32_t>(rng() % 4);
+      break;
+    case 5:
+    case 6:
+    case 7:
+      count = 1 + static_cast<uint32_t>(rng() % 40);
+      break;
+    default:
+      count = 1 + static_cast<uint32_t>(rng() % 200);
+      break;
+  }
+  if (with_violations && rng() % 12 == 0) {
+    if (rng() & 1) {
+      return {kJoinBase - kWindowBytes * (1 + rng() % 4), count};
+    }
+    return {kJoinBase + kWindowBytes * (kJoinWindows - count + 1 + rng() % 3), count};
+  }
+  const uint64_t first = *next + 2 + rng() % 8;
+  *next = first + count;
+  if (*next > kListWindow) {
+    *next = 0;
+    return {kJoinBase + kWindowBytes * (kJoinWindows - count + 1), count};
+  }
+  return {kJoinBase + kWindowBytes * first, count};
+}
+
+// A list read of the join area, whose last beat may hold only the area's last window, or one
+// that starts below the area or passes its end.
+HeaderCommand random_list_read(std::mt19937_64& rng, bool with_violations) {
+  const uint64_t area_beats = (kJoinSize + kBeatBytes - 1) / kBeatBytes;
+  const uint64_t list_base = kJoinBase + kWindowBytes * kListWindow;
+  HeaderCommand command =
+      random_header(rng, list_base, kJoinBase + area_beats * kBeatBytes - list_base);
+  if (with_violations && rng() % 8 == 0) {
+    command.addr = (rng() & 1) ? kJoinBase - kBurstBytes + kBeatBytes * (rng() % 32)
+                               : kJoinBase + area_beats * kBeatBytes;
+    command.beats = 1 + static_cast<int>(rng() % ((kBurstBytes - command.addr % kBurstBytes) /
+                                                  kBeatBytes));
+  }
+  return command;
+}
+
+// Join jobs: a short B phase, then an A phase in which every payload has its window read on the
+// same lane, beside list reads and header reads, with a window queue that frees its lines
+// quickly, slowly or hardly at all. Half of the jobs skip blocks at random.
+void test_windows_random(Bench& bench, int jobs) {
+  const int consume[] = {100, 30, 3};
+  bench.set_join(kJoinBase, kJoinSize);
+  for (int job = 0; job < jobs; ++job) {
+    Settings settings;
+    settings.error_permille = 8;
+    settings.lane_payloads = kLaneBlocks;
+    settings.window_consume_percent = consume[job % 3];
+    if (job % 2 == 1) {
+      settings.skip_permille = 3;
+      settings.bus.ar_ready_percent = 100;
+    }
+    bench.configure(settings);
+    bench.set_error_salt(200 + job);
+    auto& rng = bench.rng();
+
+    // a short B phase, whose byte counts the A phase continues
+    bench.job_start(Phase::kJoinB);
+    for (int i = 0; i < 16; ++i) {
+      const int lane = static_cast<int>(rng() % kLanes);
+      const uint64_t addr = kWindowBase + 0x80000 + 0x2000 * i + kBeatBytes * (rng() % 32);
+      bench.add_payload(lane, addr, 1 + static_cast<uint32_t>(rng() % 4096));
+      const HeaderCommand command =
+          random_header(rng, kWindowBase + 0xa0000, kWindowSize - 0xa0000);
+      bench.add_header(1 + static_cast<int>(rng() % 2), command.addr, command.beats);
+    }
+    if (bench.run_to_idle(1'000'000)) {
+      bench.check_byte_counts();
+    }
+
+    bench.job_start(Phase::kJoinA);
+    uint64_t next = kWindowBase;
+    uint64_t next_window = 0;
+    for (int i = 0; i < 80; ++i) {
+      const int lane = static_cast<int>(rng() % kLanes);
+      const uint32_t length = 1 + static_cast<uint32_t>(rng() % ((rng() & 1) ? 2048 : 8192));
+      const uint64_t addr = next + kBeatBytes * (rng() % 32);
+      bench.add_payload(lane, addr, length);
+      next = (addr + length + kBurstBytes) & ~(kBurstBytes - 1);
+      const WindowCommand windows = random_windows(rng, &next_window, true);
+      bench.add_windows(lane, windows.addr, windows.count);
+    }
+    for (int i = 0; i < 40; ++i) {
+      const HeaderCommand command = random_list_read(rng, true);
+      bench.add_header(kListClient, command.addr, command.beats);
+    }
+    for (int i = 0; i < 40; ++i) {
+      const int client = 1 + static_cast<int>(rng() % 2);
+      const HeaderCommand command =
+          random_header(rng, kWindowBase + 0x80000, kWindowSize - 0x80000);
+      bench.add_header(client, command.addr, command.beats);
+    }
+    if (bench.run_to_idle(4'000'000)) {
+      bench.check_byte_counts();
+    }
+  }
+  const Stats& stats = bench.stats_;
+  std::printf(
+      "windows: %d jobs done at cycle %llu, %d window beats (%d odd first windows, %d reads"
+      " across 1 KiB, %d reads outside the area), %d error beats (%d mid-burst), %d fillers,"
+      " %d switches between a lane's windows and payload, %d window lines held at peak\n",
+      jobs, static_cast<unsigned long long>(bench.cycle()), stats.window_beats,
+      stats.window_odd_starts, stats.window_kib_crossings, stats.windows_outside,
+      stats.window_error_beats, stats.window_mid_burst_errors, stats.window_fillers,
+      stats.lane_switches, bench.peak_window_lines());
+  bench.check(stats.window_odd_starts > 0 && stats.window_kib_crossings > 0 &&
+                  stats.windows_outside > 0 && stats.window_mid_burst_errors > 0 &&
+                  stats.window_fillers > 0 && stats.lane_switches > 0,
+              "window cases reached");
+  bench.check(bench.peak_window_lines() == kWindowLines, "window queue filled",
+              bench.peak_window_lines());
+}
+
+// Windows and payload of one lane hold separate reservations: windows stop at a full window
+// queue while the payload drains, and a payload stopped at a full input FIFO lets the windows
+// drain.
+void test_window_backpressure(Bench& bench) {
+  const int lane = 3;
+  Settings settings = skip_settings(100);
+  settings.window_consume_percent = 0;
+  bench.configure(settings);
+  bench.set_join(kJoinBase, kJoinSize);
+  bench.job_start();
+  const uint64_t ar_before = bench.ar_count();
+  // an odd first window at a span boundary: 31 beats in bursts of 16 and 15
+  bench.add_windows(lane, kJoinBase + 3 * kWindowSpanBytes + kWindowBytes, 60);
+  bench.add_payload(lane, kWindowBase + 0x30000, 4096);
+  bench.run(600);
+  bench.check(bench.window_drained(lane, 0) == kWindowLines, "windows up to a full queue",
+              bench.window_drained(lane, 0));
+  bench.check(bench.drained(lane, 0) == 128, "payload drained beside the full window queue",
+              bench.drained(lane, 0));
+  bench.check(bench.ar_count() - ar_before == 1 + 4, "one window burst within the window credit",
+              bench.ar_count() - ar_before);
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.run_to_idle(10'000);
+  bench.check(bench.window_drained(lane, 0) == 31, "windows drained once lines free",
+              bench.window_drained(lane, 0));
+
+  // the other order: the input FIFO is full and the windows go on
+  settings = skip_settings(0);
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.job_start();
+  bench.add_payload(lane, kWindowBase + 0x40000, 8192);
+  bench.add_windows(lane, kJoinBase + 0x1000, 100);
+  bench.run(800);
+  bench.check(bench.drained(lane, 0) == kLaneLines, "payload up to a full input fifo",
+              bench.drained(lane, 0));
+  bench.check(bench.window_drained(lane, 0) == 50, "windows drained beside the full input fifo",
+              bench.window_drained(lane, 0));
+  bench.configure(skip_settings(100));
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("window backpressure: %d window lines at peak, payload and windows each drained"
+              " while the other waited\n",
+              bench.peak_window_lines());
+}
+
+// A skip of a block whose window reads are held in memory, and of one whose second burst waits
+// for window credit: the lane's remaining window beats leave as fillers.
+void test_window_skip(Bench& bench) {
+  const int lane = 2;
+  const uint64_t held = kJoinBase + 0x2000;
+  Settings settings = skip_settings(100);
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.set_join(kJoinBase, kJoinSize);
+  bench.job_start();
+  bench.slave().hold(held, held + 0x400, 3);
+  // 20 beats in bursts of 16 and 4: the first is held after 3 beats, the second waits for credit
+  bench.add_windows(lane, held, 40);
+  bench.add_payload(lane, kWindowBase + 0x50000, 1000);
+  bench.run(300);
+  bench.check(bench.window_drained(lane, 0) == 3, "window beats drained before the hold",
+              bench.window_drained(lane, 0));
+  bench.check(bench.drained(lane, 0) == 32, "payload of the block drained",
+              bench.drained(lane, 0));
+  bench.check(bench.top()->win_mem_wait_o == (1u << lane), "window memory wait of the lane only",
+              bench.top()->win_mem_wait_o);
+  bench.check(bench.top()->mem_wait_o == 0, "no payload memory wait", bench.top()->mem_wait_o);
+  bench.skip(lane, 0);
+  bench.run(100);
+  bench.check(bench.window_drained(lane, 0) == 20 && bench.window_fillers(lane) == 17,
+              "held window read completed by fillers", bench.window_fillers(lane));
+  bench.check(bench.top()->win_mem_wait_o == 0, "no window memory wait after the skip",
+              bench.top()->win_mem_wait_o);
+  bench.check(!bench.skipped(lane, 0), "skip of a drained payload ignored");
+  bench.add_windows(lane, kJoinBase + 0x3000 + kWindowBytes, 5);
+  bench.add_payload(lane, kWindowBase + 0x51000, 100);
+  bench.run(200);
+  bench.check(bench.window_drained(lane, 1) == 3, "next window read drained",
+              bench.window_drained(lane, 1));
+  // the second burst waited for window credit, so it left as fillers without a read
+  bench.check(!bench.top()->idle_o && bench.slave().outstanding() == 1,
+              "held window slot stays busy", bench.slave().outstanding());
+  bench.slave().release();
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(bench.window_fillers(lane) == 17, "fillers for the skipped read only",
+              bench.window_fillers(lane));
+
+  // the second burst is not issued before the skip, and then leaves as fillers without a read
+  settings.window_consume_percent = 0;
+  bench.configure(settings);
+  bench.job_start();
+  const uint64_t ar_before = bench.ar_count();
+  bench.slave().hold(held, held + 0x400, 0);
+  bench.add_windows(lane, held, 64);
+  bench.run(200);
+  bench.check(bench.ar_count() - ar_before == 1, "one window burst within the window credit",
+              bench.ar_count() - ar_before);
+  bench.skip(lane, 0);
+  bench.run(50);
+  bench.check(bench.window_fillers(lane) == kWindowLines, "held burst completed by fillers",
+              bench.window_fillers(lane));
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.run(200);
+  bench.check(bench.window_fillers(lane) == 2 * kWindowLines, "unissued burst as fillers",
+              bench.window_fillers(lane));
+  bench.check(bench.ar_count() - ar_before == 1, "no window burst read after the skip",
+              bench.ar_count() - ar_before);
+  bench.slave().release();
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("window skip: %llu fillers for a burst held and a burst not issued\n",
+              static_cast<unsigned long long>(bench.window_fillers(lane)));
+}
+
+// Window reads and list reads outside the join area are never issued and return error beats,
+// while reads of the area's last window, in the middle of its last beat, are issued.
+void test_window_violations(Bench& bench) {
+  bench.configure(skip_settings(100));
+  bench.set_join(kJoinBase, kJoinSize);
+  bench.job_start();
+  const uint64_t area_end = kJoinBase + kJoinSize;
+  const uint64_t ar_before = bench.ar_count();
+  bench.add_windows(0, kJoinBase - kWindowBytes, 4);
+  bench.add_windows(1, area_end - 3 * kWindowBytes, 4);
+  bench.add_windows(2, area_end + kBeatBytes, 2);
+  bench.add_header(kListClient, kJoinBase - 2 * kBeatBytes, 2);
+  bench.add_header(kListClient, area_end + kWindowBytes, 1);
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(bench.ar_count() == ar_before, "no read outside the join area",
+              bench.ar_count() - ar_before);
+  bench.add_windows(3, area_end - kWindowBytes, 1);
+  bench.add_windows(4, area_end - 5 * kWindowBytes, 5);
+  bench.add_header(kListClient, area_end - kWindowBytes - kBeatBytes, 2);
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  bench.check(bench.ar_count() == ar_before + 3, "reads of the area's last beat issued",
+              bench.ar_count() - ar_before);
+  bench.check(bench.stats_.windows_outside >= 3, "window reads outside counted",
+              bench.stats_.windows_outside);
+}
+
 void test_reset_in_traffic(Bench& bench) {
   Settings settings;
   settings.error_permille = 8;
@@ -1247,6 +1800,7 @@ int main(int argc, char** argv) {
 
   Bench bench(&context, seed);
   bench.set_region(kSqBase, kWindowBase, kWindowSize);
+  bench.set_join(kJoinBase, kJoinSize);
   bench.set_watchdog(0x100000);
   bench.reset(4);
 
@@ -1263,6 +1817,10 @@ int main(int argc, char** argv) {
   test_skip_late_beats(bench);
   test_skip_four_held(bench);
   test_payloads_of_every_block(bench);
+  test_windows_random(bench, jobs);
+  test_window_backpressure(bench);
+  test_window_skip(bench);
+  test_window_violations(bench);
   test_watchdog(bench);
 
 #if VM_COVERAGE
