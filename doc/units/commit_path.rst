@@ -20,6 +20,9 @@ or, with a lane, into the offer stage. The offer stage presents the block on
 the lane, integrity and payload ports of that lane in the same cycle and
 clears each port's valid as its handshake completes. The next lane block
 cannot leave the hold stage until all three ports have taken the current one.
+In the A phase of a join job a block with windows is also offered on the
+lane's window port, and the next block waits for that port as well (see the
+join chapter, Window commands).
 
 .. list-table::
    :header-rows: 1
@@ -36,6 +39,9 @@ cannot leave the hold stage until all three ports have taken the current one.
    * - any, while ``abort_i`` is high
      - pushed from the hold stage with lane 0
      - none
+
+A candidate is taken under ``abort_i`` only in the A phase of a join job,
+where the join walk hands over the candidates it holds as ``ABORTED``.
 
 Sequence numbers count dispatch-order entries from zero at ``job_start_i``
 and wrap at 128. The dispatch-order queue is an ``mcs_fifo`` of
@@ -515,7 +521,14 @@ lanes have credits, most with payloads of 65,536 bytes, all ports ready, and
 lanes that push nothing until every lane has held four blocks for 50 cycles.
 The harness checks that no offer appears while every lane holds four blocks,
 and fails the run when the lanes never all fill. With seed 1 the four fill
-jobs give 77,553 cycles in which every lane holds four blocks. Every expected
+jobs give 33,044 cycles in which every lane holds four blocks. About a third
+of the other jobs are A phases of a join, with a random window range on every
+candidate and random readiness on the window ports, and some are B phases.
+Every A-phase block launched with windows must get one window command on its
+lane with the address and count of its range, and no other block may get
+one. Under abort the harness hands over up to three more candidates as
+``ABORTED``, as the join walk does. The join settings are drawn from a
+generator of their own, so a plain job sees the same draws as before. Every expected
 value comes from the harness's own model of the specification.
 
 .. list-table::
@@ -559,9 +572,10 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - Method
    * - ``fv_dispatch``
      - every candidate leaves as one dispatch-order entry in order with its
-       sequence number, the offer is on one lane of all three ports and
-       carries its sequence number, each port takes every offer once, at most
-       ``Cfg.lane_blocks`` (four) blocks per lane
+       sequence number, the offer is on one lane of all four ports and
+       carries its sequence number, each port takes every offer once, the
+       window port only in the A phase and once for every block launched
+       with windows, at most ``Cfg.lane_blocks`` (four) blocks per lane
      - unbounded (PDR)
    * - ``fv_reorder``
      - one status per entry in queue order, none lost when idle, commit

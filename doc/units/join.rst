@@ -277,9 +277,14 @@ pulses as the result ring does. It never waits for join area space.
      - out
      - no window write held or waiting for its acknowledgement
 
-Windows, pulses and ``res_ready_o`` act only while ``job_i.join_phase_b``
-is set. The writer takes a window whenever its command register is free or
-is being emptied, so the merge can hand over one window per cycle.
+Windows and pulses are taken only while ``job_i.join_phase_b`` is set, and
+``res_ready_o`` is low in every other job. A taken window and each pulse are
+registered, and the placing stage acts on them in the next cycle. Placed
+windows wait for client 5 in a queue of two writes. A window is taken only
+when that queue will still have room after the window now being placed, so
+the placing stage never waits and a pulse keeps its place behind the windows
+taken before it. With client 5 always free the merge can hand over one
+window per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -310,8 +315,8 @@ A window taken in the B phase is treated in this order:
    room and last end advance.
 
 The three compares (start against last end, start against end, last end
-against end) run side by side from the merge's output, so a window is
-placed in the cycle it is taken. A rewind copies the committed place back,
+against end) run side by side in the placing stage. A rewind copies the
+committed place back,
 which restores the last end and clears the speculative overflow flag. A
 commit copies the speculative place forward and, when its overflow flag is
 set, sets the final overflow. After a final overflow the room stays at zero,
@@ -327,8 +332,9 @@ and overwritten later by the window placed there. The write DMA checks
 every window write against the join area and issues none outside it.
 
 The writer counts writes handed to the write DMA less acknowledgements.
-``idle_o`` is high when the count is zero and no command is held, which the
-front end waits for before the A phase.
+``idle_o`` is high when the count is zero, the queue is empty and no window
+or pulse waits for the placing stage. The front end waits for it before it
+reads ``windows_written_o`` and starts the A phase.
 
 The testbench ``unit-window_writer`` keeps its own model of the rules above
 and checks every write's address, strobes and window, the committed count,
@@ -339,3 +345,218 @@ rewind and commit blocks under random backpressure and responses after 1 to
 40 cycles. Directed cases cover the clip, the drop, a rewound last end, a
 rewound overflow, a final overflow, an empty area, an area beyond 2^32
 windows and a plain job.
+
+Window walk
+-----------
+
+``mcs_join_walk`` stands between the scanner's candidate output and the
+dispatcher. In the A phase it reads the window list once, in order, on read
+client 3 and gives every candidate its window range. A candidate without a
+window leaves as ``PRUNED``, so its payload is never read. The walk is in
+this mode when ``job_start_i`` finds ``join_job`` set and ``join_phase_b``
+and ``abort_at_start`` clear. In every other job the candidate ports are
+wired straight through, in the same cycle, the walk reads nothing and
+``idle_o`` stays high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``job_i``, ``job_start_i``, ``abort_i``
+     - in
+     - ``join_job``, ``join_phase_b``, ``abort_at_start``, ``join_base`` and
+       ``window_total`` are read
+   * - ``cand_valid_i``, ``cand_i``, ``cand_ready_o``
+     - in, in, out
+     - candidates from ``mcs_dir_scan`` in block order
+   * - ``cand_valid_o``, ``cand_o``, ``cand_ready_i``
+     - out, out, in
+     - candidates to ``mcs_dispatch`` in block order, with ``first_window``
+       and ``window_count`` set in the A phase
+   * - ``list_cmd_valid_o``, ``list_cmd_o``, ``list_cmd_ready_i``
+     - out, out, in
+     - list reads on read client 3
+   * - ``list_data_valid_i``, ``list_data_i``
+     - in
+     - list data in command order, no ready
+   * - ``window_error_o``
+     - out
+     - the walk stopped at a bad window, held until ``job_start_i``
+   * - ``idle_o``
+     - out
+     - no candidate to pass on and no list read outstanding
+
+List reads
+~~~~~~~~~~
+
+The list is read from ``join_base`` in commands that end at the next 1 KiB
+boundary or at the list's last beat, so a command has at most 32 beats, and
+at most two commands are in flight. Beats enter a buffer of 64 beats (2 KiB,
+an ``mcs_fifo`` on register-file macros), and the error mark of each beat is
+kept beside it in a 64-entry flop FIFO. A command is issued only when the
+buffer's level plus the beats already reserved leaves room for all of its
+beats, so list data, which has no ready, always finds room. After a beat
+with an error mark arrives, no further command is issued, because the walk
+can never pass that beat. The high half of the next address takes the carry
+of the low half one cycle later, and no command is issued in that cycle.
+
+Walk
+~~~~
+
+The walk holds one candidate and examines one window or one candidate per
+cycle. The head window is the lower or upper half of the buffer's head beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+   * - position
+     - index of the head window
+   * - last end
+     - end of the last window popped, which may reach into the next block
+   * - floor
+     - the last candidate's next bound, or its base when it has none
+   * - first, count
+     - the range found so far for the held candidate
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action in one cycle
+   * - idle
+     - takes a candidate, to emit when it has a final status, otherwise to
+       check
+   * - check
+     - restarts the list when the base lies below the floor or the list was
+       drained. Otherwise, when the last end lies after the base, takes the
+       last window popped as the first window with a count of one and moves
+       on to count or drain, and else to first
+   * - first
+     - pops the head window when it ends at or before the base, otherwise
+       takes the head as the first window and moves on to count, or to drain
+       when the candidate has no next bound
+   * - count
+     - pops and counts the head window when it starts before the next bound,
+       otherwise moves on to emit
+   * - drain
+     - pops and counts every window to the list's end
+   * - emit
+     - loads the output register and takes the next candidate in the same
+       cycle
+   * - stopped
+     - holds the candidate until the abort
+
+First, count and drain move on to emit at the list's end and wait while the
+buffer is empty. A candidate therefore takes four cycles, or three when it
+starts on the last window popped, and one more for every window it pops. A
+final-status candidate takes one cycle and leaves the cursors alone. The output block carries ``first_window`` and
+``window_count`` and gets ``PRUNED`` when the count is zero. Every other
+field leaves as it came. Each step is one 64-bit compare of the head window
+against the held candidate's base or next bound, and the head window comes
+from the buffer's output registers through the half select.
+
+The check relies on the list being sorted and disjoint. Every window popped
+before the last one ends at or before the floor, so only the last can reach
+into the next candidate's span, and it is the window that straddles the edge
+between two blocks. A candidate whose base lies below the floor would need
+windows already popped. That happens only when time steps back across an
+``ORDER`` block or when a block's span reaches into the next one, and the
+walk then flushes the buffer, counts the beats still in flight as beats to
+drop, and reads the list again from window 0. A command still on offer stays
+there, and its beats are dropped as well.
+
+A candidate without a next bound gets every window from its first to the
+end of the list. The walk pops all of them, so that a bad beat anywhere in
+that range stops it whatever the read-ahead, and marks the list drained. A
+later candidate then rereads the list from window 0. In a healthy archive
+only the last block has no next bound, so this reread is paid only on
+damaged archives.
+
+Read errors and abort
+~~~~~~~~~~~~~~~~~~~~~
+
+A window whose beat carries an error mark is never popped. First, count or
+drain stop at it, the walk enters the stopped state with its candidate, and
+``window_error_o`` rises. This is the first candidate that the windows below
+the first bad window do not settle, and the candidates before it have
+already been passed. A stopped walk reports
+``idle_o``, because the error manager raises the abort only once the walk,
+the dispatcher and the reorder unit are idle.
+
+Under ``abort_i`` the walk takes no candidate and issues no read, and drops
+a command that was not taken. A held candidate moves to emit and leaves as
+``ABORTED``, and the output shows ``ABORTED`` for any block it holds, so
+every candidate the walk took reaches the dispatcher exactly once. The
+scanner sends ``ABORTED`` events for the candidates the walk did not take.
+List data still in flight is dropped, and ``idle_o`` waits for it.
+
+The walk's assertions check that a held command or candidate stays stable,
+that a command stays inside 1 KiB, that the reserved and stored beats never
+exceed the buffer, that no data arrives unasked, that the marks stay level
+with the beats, that no bad window is popped, that every range lies inside
+the list, that the join area is 32-byte aligned and that nothing is read
+outside the A phase.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``unit-join_walk`` runs 300 jobs per seed, about three
+quarters of them A phases and the others plain jobs, B phases and jobs with
+``abort_at_start``. Its C++ model takes every range from the list itself, as
+the first window that ends after the base and the windows from there that
+start before the next bound, and stops at the first candidate that the
+windows below the first bad window do not settle. The harness builds lists
+with long runs of windows per block, windows across block edges, empty
+blocks and lists of up to 4,000 windows, and candidate streams with steps
+back, overlapping spans, candidates without a next bound and final-status
+entries. It plays the read port with random command readiness, latencies of
+2 to 220 cycles and gaps between beats, and bad beats in a quarter of the A
+phases. It plays the error manager, which raises the abort once the walk is
+idle after a window error, and a host abort in a fifth of the other A
+phases. It checks every block's range and status, that the walk stops at
+the model's candidate and takes nothing after it, that every candidate taken
+leaves once and as ``ABORTED`` under abort, every list command's alignment
+and bounds, and, outside the A phase, the same-cycle pass-through, no read
+and ``idle_o``.
+
+With seed 1 the run holds 226 A phases, 50 of them stopped on a bad beat and
+31 aborted by the host, 9,823 pruned candidates, 1,381 ranges that share a
+window with the one before, 535 candidates whose base lies below the floor
+and 390 candidates without a next bound ahead of the last. Seeds 1 to 8
+pass.
+
+Window commands
+---------------
+
+In the A phase the dispatcher offers every block it launches with a nonzero
+``window_count`` on a fourth port of the block's lane, beside the lane,
+integrity and payload ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``win_valid_o``, ``win_o``, ``win_ready_i``
+     - out, out, in
+     - per lane, one ``window_cmd_t`` with ``addr`` equal to
+       ``join_base + 16 * first_window`` and ``count`` equal to
+       ``window_count``
+
+The address is formed when the block leaves the hold stage and is held in
+the offer stage with the block, so the commands of a lane follow its block
+order. The next block waits until all four ports have taken the current
+one. The lane also gets ``first_window`` and ``window_count`` in its
+``block_t``. In a plain job and in the B phase the port stays idle whatever
+the range fields hold, and the dispatcher runs in the same cycles as before
+the join.
+
+Under ``abort_i`` the dispatcher takes no candidate in a plain job or the B
+phase. In the A phase it still takes the candidates that the walk hands over
+as ``ABORTED`` and pushes each as a final entry, so each gets its one status
+from the reorder unit.
