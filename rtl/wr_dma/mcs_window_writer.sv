@@ -30,7 +30,9 @@ module mcs_window_writer
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned WindowShift = $clog2(JoinWindowBytes);
   localparam int unsigned CountWidth = JoinWindowIndexWidth;
-  // the writer's own command register and every write the dma can hold
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
+  // the dma's client register and every write it can hold
   localparam int unsigned PendingWidth = $clog2(Cfg.write_outstanding + 2);
   localparam logic [BeatBytes-1:0] LowerHalf = BeatBytes'({JoinWindowBytes{1'b1}});
 
@@ -47,16 +49,26 @@ module mcs_window_writer
     logic overflow;
   } place_t;
 
+  typedef struct packed {
+    line_t line;
+    logic upper;
+    window_t window;
+  } write_t;
+
   place_t first_place;
   place_t spec_q;
   place_t commit_q;
   logic overflow_q;
   count_t capacity;
 
+  // taken windows and pulses, one cycle later
   logic active;
   logic take;
-  logic take_commit;
-  logic take_rewind;
+  logic in_valid_q;
+  window_t in_q;
+  logic commit_q1;
+  logic rewind_q1;
+
   logic clip;
   logic empty;
   logic room;
@@ -64,33 +76,56 @@ module mcs_window_writer
   logic spill;
   window_t window;
 
-  logic out_valid_q;
-  wr_cmd_t out_cmd_q;
-  logic out_free;
+  logic queue_ready;
+  logic [QueueLevelWidth-1:0] queue_level;
+  logic [QueueLevelWidth:0] queue_next;
+  write_t queue_head;
   logic [PendingWidth-1:0] pending_q;
 
   // area in windows, at most what the count can hold
   assign capacity = (job_i.join_size[AddrWidth-1:WindowShift+CountWidth] != '0) ? '1
       : job_i.join_size[WindowShift+CountWidth-1:WindowShift];
 
+  // A window is taken only when the queue will have room for it a cycle later, so the placing
+  // stage never waits and a pulse, registered like a window, keeps its order behind them.
   assign active = job_i.join_phase_b;
-  assign out_free = !out_valid_q || wr_ready_i;
-  assign res_ready_o = out_free;
-  assign take = res_valid_i && res_ready_o && active;
-  assign take_commit = res_commit_i && active;
-  assign take_rewind = res_rewind_i && active;
+  assign queue_next = (QueueLevelWidth + 1)'(queue_level) + (QueueLevelWidth + 1)'(in_valid_q)
+      - (QueueLevelWidth + 1)'(wr_valid_o && wr_ready_i);
+  assign res_ready_o = active && (queue_next < (QueueLevelWidth + 1)'(QueueDepth));
+  assign take = res_valid_i && res_ready_o;
 
-  // The three compares run side by side, so a window is placed in the cycle it is taken and a
-  // commit or rewind in the next cycle already sees it.
-  assign clip = res_i.start_time < spec_q.last_end;
-  assign empty = (res_i.start_time >= res_i.end_time) || (spec_q.last_end >= res_i.end_time);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      commit_q1  <= 1'b0;
+      rewind_q1  <= 1'b0;
+    end else if (job_start_i) begin
+      in_valid_q <= 1'b0;
+      commit_q1  <= 1'b0;
+      rewind_q1  <= 1'b0;
+    end else begin
+      in_valid_q <= take;
+      commit_q1  <= res_commit_i && active;
+      rewind_q1  <= res_rewind_i && active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      in_q <= '{end_time: res_i.end_time, start_time: res_i.start_time};
+    end
+  end
+
+  // placing stage, the three compares side by side
+  assign clip = in_q.start_time < spec_q.last_end;
+  assign empty = (in_q.start_time >= in_q.end_time) || (spec_q.last_end >= in_q.end_time);
   assign room = (spec_q.left != '0);
-  assign write = take && !empty && room && !overflow_q;
-  assign spill = take && !empty && !room;
+  assign write = in_valid_q && !empty && room && !overflow_q;
+  assign spill = in_valid_q && !empty && !room;
 
   assign window = '{
-      end_time: res_i.end_time,
-      start_time: clip ? spec_q.last_end : res_i.start_time
+      end_time: in_q.end_time,
+      start_time: clip ? spec_q.last_end : in_q.start_time
     };
 
   // speculative and committed places
@@ -103,26 +138,33 @@ module mcs_window_writer
       overflow: 1'b0
     };
 
+  // pulses never meet a window in this stage, so they need not wait on its compares
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spec_q <= '0;
-      commit_q <= '0;
-      overflow_q <= 1'b0;
     end else if (job_start_i) begin
       spec_q <= first_place;
-      commit_q <= first_place;
-      overflow_q <= 1'b0;
+    end else if (rewind_q1) begin
+      spec_q <= commit_q;
     end else if (write) begin
       spec_q.line <= spec_q.upper ? spec_q.line + 1'b1 : spec_q.line;
       spec_q.upper <= !spec_q.upper;
       spec_q.count <= spec_q.count + 1'b1;
       spec_q.left <= spec_q.left - 1'b1;
-      spec_q.last_end <= res_i.end_time;
+      spec_q.last_end <= in_q.end_time;
     end else if (spill) begin
       spec_q.overflow <= 1'b1;
-    end else if (take_rewind) begin
-      spec_q <= commit_q;
-    end else if (take_commit) begin
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q   <= '0;
+      overflow_q <= 1'b0;
+    end else if (job_start_i) begin
+      commit_q   <= first_place;
+      overflow_q <= 1'b0;
+    end else if (commit_q1) begin
       commit_q <= spec_q;
       if (spec_q.overflow) begin
         overflow_q <= 1'b1;
@@ -130,25 +172,28 @@ module mcs_window_writer
     end
   end
 
-  // command register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= write;
-    end
-  end
+  // window writes, the window in both halves of the beat and the strobes on its own
+  mcs_fifo #(
+    .data_t(write_t),
+    .Depth (QueueDepth)
+  ) u_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(write),
+    .push_data_i ('{line: spec_q.line, upper: spec_q.upper, window: window}),
+    .push_ready_o(queue_ready),
+    .pop_valid_o (wr_valid_o),
+    .pop_data_o  (queue_head),
+    .pop_ready_i (wr_ready_i),
+    .level_o     (queue_level)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (write) begin
-      out_cmd_q.addr <= {spec_q.line, BeatShift'(0)};
-      out_cmd_q.data <= {JoinWindowsPerBeat{window}};
-      out_cmd_q.strb <= spec_q.upper ? ~LowerHalf : LowerHalf;
-    end
-  end
-
-  assign wr_valid_o = out_valid_q;
-  assign wr_cmd_o   = out_cmd_q;
+  assign wr_cmd_o = '{
+      addr: {queue_head.line, BeatShift'(0)},
+      data: {JoinWindowsPerBeat{queue_head.window}},
+      strb: queue_head.upper ? ~LowerHalf : LowerHalf
+    };
 
   // writes without their response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +206,8 @@ module mcs_window_writer
 
   assign windows_written_o = commit_q.count;
   assign join_overflow_o = overflow_q;
-  assign idle_o = !out_valid_q && (pending_q == '0);
+  assign idle_o = !in_valid_q && !commit_q1 && !rewind_q1 && (queue_level == '0) &&
+      (pending_q == '0);
 
   // assertions
   command_held :
@@ -170,8 +216,14 @@ module mcs_window_writer
     wr_cmd_o
   ));
 
+  place_never_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> queue_ready);
+
   pulses_apart_from_windows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !res_commit_i && !res_rewind_i);
+
+  pulse_apart_from_placing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q |-> !commit_q1 && !rewind_q1);
 
   pulses_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(res_commit_i && res_rewind_i));
@@ -186,7 +238,7 @@ module mcs_window_writer
 
   window_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_valid_o |-> out_cmd_q.data[TimeWidth-1:0] < out_cmd_q.data[2*TimeWidth-1:TimeWidth]);
+    wr_valid_o |-> queue_head.window.start_time < queue_head.window.end_time);
 
   windows_in_area :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

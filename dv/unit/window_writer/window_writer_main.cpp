@@ -169,6 +169,7 @@ class Bench {
     memory_.clear();
     expected_.clear();
     res_held_ = false;
+    pulse_ = Step::kWindow;
     top_->join_phase_b_i = job.phase_b;
     top_->join_base_i = job.base;
     top_->join_size_i = job.size;
@@ -280,6 +281,19 @@ class Bench {
     held_strb_ = top_->wr_strb_o;
     std::memcpy(held_data_, top_->wr_data_o.data(), sizeof(held_data_));
 
+    // the writer acts on a pulse a cycle after it, before any later window
+    if (pulse_ == Step::kCommit) {
+      const bool was_final = model_.overflow();
+      model_.commit();
+      if (model_.overflow() && !was_final) {
+        ++final_overflows_;
+      }
+    } else if (pulse_ == Step::kRewind) {
+      model_.rewind();
+      ++rewinds_;
+    }
+    pulse_ = Step::kWindow;
+
     if (top_->ack_valid_i) {
       acks_.pop_front();
       last_progress_ = cycle_;
@@ -289,7 +303,11 @@ class Bench {
       take_write();
     }
 
-    if (top_->res_valid_i && top_->res_ready_o) {
+    // outside the b phase the merge's windows go to the result ring
+    if (!job_.phase_b) {
+      check(!top_->res_ready_o, "window taken outside the b phase");
+    }
+    if (top_->res_valid_i && (top_->res_ready_o || !job_.phase_b)) {
       check(!top_->res_commit_i && !top_->res_rewind_i, "bench drove a pulse with a window");
       take_window(job_.steps.front().window);
       job_.steps.pop_front();
@@ -297,16 +315,7 @@ class Bench {
       last_progress_ = cycle_;
     } else if (top_->res_commit_i || top_->res_rewind_i) {
       if (job_.phase_b) {
-        if (top_->res_commit_i) {
-          const bool was_final = model_.overflow();
-          model_.commit();
-          if (model_.overflow() && !was_final) {
-            ++final_overflows_;
-          }
-        } else {
-          model_.rewind();
-          ++rewinds_;
-        }
+        pulse_ = top_->res_commit_i ? Step::kCommit : Step::kRewind;
       }
       job_.steps.pop_front();
       last_progress_ = cycle_;
@@ -418,6 +427,7 @@ class Bench {
   std::unordered_map<uint64_t, uint8_t> memory_;
   uint64_t last_ack_due_ = 0;
   bool res_held_ = false;
+  Step::Kind pulse_ = Step::kWindow;
   bool held_valid_ = false;
   uint64_t held_addr_ = 0;
   uint32_t held_strb_ = 0;
