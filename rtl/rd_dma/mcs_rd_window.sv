@@ -51,7 +51,6 @@ module mcs_rd_window
   entry_t head;
   logic head_pop;
   logic [$clog2(QueueDepth+1)-1:0] queue_level;
-  logic [WindowBeatsWidth:0] head_count;
   window_beats_t head_beats;
   burst_beats_t head_room;
 
@@ -90,9 +89,8 @@ module mcs_rd_window
   );
 
   // whole beats from the aligned beat of the first window, which may be the second of its beat
-  assign head_count = {1'b0, head.cmd.count} + (WindowBeatsWidth + 1)'(head.cmd.addr[WindowShift])
-      + (WindowBeatsWidth + 1)'(1);
-  assign head_beats = head_count[WindowBeatsWidth:1];
+  assign head_beats = window_beats_t'(head.cmd.count[WindowBeatsWidth-1:1])
+      + window_beats_t'(head.cmd.count[0] || head.cmd.addr[WindowShift]);
   assign head_room = burst_beats_t'(BurstLines)
       - burst_beats_t'(head.cmd.addr[SpanShift-1:BeatShift]);
 
