@@ -229,6 +229,8 @@ module mcs_join_walk
 
   // head window and the stream position
   window_t head;
+  window_t head_lower;
+  window_t head_upper;
   logic upper_q;
   logic [IndexWidth-1:0] position_q;
   logic [IndexWidth-1:0] left_q;
@@ -238,8 +240,9 @@ module mcs_join_walk
   logic at_end;
   logic window_pop;
 
-  assign head = upper_q ? window_t'(head_beat[DataWidth-1:DataWidth/2])
-                        : window_t'(head_beat[DataWidth/2-1:0]);
+  assign head_lower = window_t'(head_beat[DataWidth/2-1:0]);
+  assign head_upper = window_t'(head_beat[DataWidth-1:DataWidth/2]);
+  assign head = upper_q ? head_upper : head_lower;
   assign at_end = (left_q == '0);
   assign beat_pop = window_pop && upper_q;
 
@@ -300,8 +303,11 @@ module mcs_join_walk
   assign restart = (state_q == WalkCheck) && !abort_i && (rewind_q || (walk_q.base_time < floor_q));
 
   assign head_usable = head_valid && !head_bad && !at_end && !abort_i;
-  assign head_before_base = head.end_time <= walk_q.base_time;
-  assign head_before_next = head.start_time < walk_q.next_base;
+  // both halves are compared side by side, so the half bit only picks a result
+  assign head_before_base = upper_q ? (head_upper.end_time <= walk_q.base_time)
+                                    : (head_lower.end_time <= walk_q.base_time);
+  assign head_before_next = upper_q ? (head_upper.start_time < walk_q.next_base)
+                                    : (head_lower.start_time < walk_q.next_base);
 
   assign stop = head_valid && head_bad && !at_end && !abort_i
                 && ((state_q == WalkFirst) || (state_q == WalkCount) || (state_q == WalkDrain));
