@@ -78,6 +78,45 @@ struct Event {
   uint32_t offset;
 };
 
+constexpr uint8_t kFlagJoin = 0x08;
+constexpr uint8_t kJoinOverflow = 0x07, kWindowReadError = 0x08;
+constexpr uint64_t kNever = ~0ull;
+
+// job descriptor rules of the specification, with the join flag and the B descriptor address
+bool job_descriptor_passes(const uint8_t* d) {
+  uint8_t plain[256];
+  std::memcpy(plain, d, 256);
+  plain[0x02] &= static_cast<uint8_t>(~kFlagJoin);
+  store_le(plain + 0x48, 0, 8);
+  if (!mcs::descriptor_valid(mcs::read_descriptor(plain))) return false;
+  if (d[0x02] & kFlagJoin) {
+    uint64_t second = load_le(d + 0x48, 8);
+    if (second == 0 || second % 256 != 0) return false;
+  }
+  return true;
+}
+
+// B descriptor rules: the shared fields through the job descriptor's rules, then its own
+bool second_descriptor_passes(const uint8_t* b) {
+  uint8_t shared[256];
+  std::memcpy(shared, b, 256);
+  store_le(shared + 0x00, 0, 2);
+  shared[0x02] &= 3;
+  store_le(shared + 0x24, 0, 2);
+  store_le(shared + 0x28, 0, 8);
+  store_le(shared + 0x30, 0, 8);
+  store_le(shared + 0x40, 0, 8);
+  store_le(shared + 0x48, 0, 8);
+  if (!mcs::descriptor_valid(mcs::read_descriptor(shared))) return false;
+  if (load_le(b + 0x00, 2) != 0 || (b[0x02] & 0xFC) != 0 || load_le(b + 0x24, 2) != 0) return false;
+  if (load_le(b + 0x48, 8) != 0) return false;
+  uint64_t base = load_le(b + 0x28, 8);
+  uint64_t size = load_le(b + 0x30, 8);
+  if (base % 32 != 0 || size == 0 || size % 16 != 0) return false;
+  if (static_cast<unsigned __int128>(base) + size > (static_cast<unsigned __int128>(1) << 64)) return false;
+  return true;
+}
+
 // what the harness expects from one submitted descriptor
 struct JobPlan {
   uint8_t descriptor[256];
@@ -90,6 +129,13 @@ struct JobPlan {
   bool cq_error = false;
   uint32_t records_written = 0, records_dropped = 0;
   uint64_t payload_bytes = 0, header_bytes = 0;
+  // join job: the B descriptor in second->descriptor, with the B phase's events and figures
+  std::shared_ptr<JobPlan> second;
+  int overflow_after = -1;      // accepted B events before the window writer overflows
+  bool overflow_final = false;  // overflow found by the B phase's finish instead
+  uint32_t windows_written = 0;
+  int window_error_after = -1;  // accepted A events before the join walk stops on a bad window
+  unsigned walk_hold = 0;       // cycles the walk still holds candidates after it stops
 };
 
 struct Completion {
@@ -275,6 +321,40 @@ class Bench {
     store_le(d + 0x48, rng_(), 8);
   }
 
+  // a valid B descriptor: the shared fields as a job descriptor has them, then a join area
+  void valid_second(uint8_t* b, uint32_t blocks) {
+    valid_descriptor(b, blocks);
+    store_le(b + 0x00, 0, 2);
+    b[0x02] &= 3;
+    store_le(b + 0x24, 0, 2);
+    uint64_t base = rng_() & ~31ull;
+    uint64_t size = 16ull * (1 + random(1u << 20));
+    // areas that end exactly at 2^64
+    if (chance(15)) {
+      base = (0ull - size) & ~31ull;
+      size = 0ull - base;
+    }
+    if (static_cast<unsigned __int128>(base) + size > (static_cast<unsigned __int128>(1) << 64)) base = 0;
+    store_le(b + 0x28, base, 8);
+    store_le(b + 0x30, size, 8);
+    store_le(b + 0x40, chance(30) ? ~0ull : rng_(), 8);
+    store_le(b + 0x48, 0, 8);
+  }
+
+  // a join job: the job descriptor points at its B descriptor, and each phase has its events
+  JobPlan join_plan(uint32_t blocks, uint32_t second_blocks, unsigned flagged_percent) {
+    JobPlan plan;
+    valid_descriptor(plan.descriptor, blocks);
+    plan.descriptor[0x02] = static_cast<uint8_t>((plan.descriptor[0x02] & 3) | kFlagJoin);
+    store_le(plan.descriptor + 0x48, (rng_() | 1) << 8, 8);
+    plan_events(plan, blocks, flagged_percent);
+    plan.second = std::make_shared<JobPlan>();
+    valid_second(plan.second->descriptor, second_blocks);
+    plan_events(*plan.second, second_blocks, flagged_percent);
+    plan.windows_written = static_cast<uint32_t>(rng_());
+    return plan;
+  }
+
   // spreads one status per block over the two event streams
   void plan_events(JobPlan& plan, uint32_t blocks, unsigned flagged_percent) {
     static const uint8_t kFlags[] = {0x10, 0x11, 0x12, 0x13, 0x14, 0x15, 0x16, 0x17, 0x18, 0x20,
@@ -310,6 +390,9 @@ class Bench {
   bool hold_cq_ready = false;
   bool auto_consume = true;
   bool quick_writes = false;
+  bool join_noise = false;
+  bool cause_with_abort = false;
+  uint32_t finish_spread = 20;
   uint64_t read_busy_until = 0;
   bool lanes_active = false;
   bool lanes_directed = false;
@@ -335,6 +418,15 @@ class Bench {
   uint32_t qlog_logged_total() const { return qlog_logged_total_; }
   uint32_t qlog_acked() const { return qlog_acked_; }
   uint32_t jobs_started() const { return jobs_started_; }
+  std::string join_summary() const {
+    static const char* kNames[] = {"ok", "descriptor", "config", "aborted", "policy", "write", "read", "overflow",
+                                   "window"};
+    std::string text = "join completions:";
+    for (unsigned code = 0; code < 9; ++code) text += " " + std::string(kNames[code]) + " " + std::to_string(join_codes_[code]);
+    text += ", A phases aborted at start " + std::to_string(aborted_phases_) + ", aborts between phases " +
+            std::to_string(between_aborts_);
+    return text;
+  }
   uint64_t host_abort_pulses() const { return host_abort_pulses_; }
   uint64_t lane_timeouts() const { return lane_timeouts_; }
   uint64_t lane_timeouts(int lane) const { return lane_timeout_count_[lane]; }
@@ -343,6 +435,9 @@ class Bench {
   bool job_running() const { return job_running_; }
   uint64_t query_done_cycle() const { return query_done_cycle_; }
   uint64_t job_start_cycle() const { return job_start_cycle_; }
+  int join_stage() const { return join_stage_; }
+  bool query_done_seen() const { return query_done_seen_; }
+  bool window_error_raised() const { return window_error_level_; }
   unsigned current_slot() const { return current_slot_; }
   uint32_t events_sent() const { return events_sent_; }
   bool irq() const { return top_->irq_o; }
@@ -365,12 +460,12 @@ class Bench {
     bool write = false;
     uint32_t addr = 0, data = 0;
     unsigned aw_delay = 0, w_delay = 0;
-    bool aw_done = false, w_done = false, issued = false;
+    bool aw_done = false, w_done = false, issued = false, noted = false;
     uint64_t aw_cycle = 0, w_cycle = 0;
   };
 
   struct Beat {
-    uint64_t addr;
+    uint8_t data[32];
     bool error;
     bool last;
   };
@@ -420,9 +515,7 @@ class Bench {
       t->rd_data_valid_i = 1;
       t->rd_data_error_i = beat.error;
       t->rd_data_last_i = beat.last;
-      uint8_t data[32];
-      descriptor_beat(beat.addr, data);
-      for (int w = 0; w < 8; ++w) t->rd_data_i[w] = static_cast<uint32_t>(load_le(data + 4 * w, 4));
+      for (int w = 0; w < 8; ++w) t->rd_data_i[w] = static_cast<uint32_t>(load_le(beat.data + 4 * w, 4));
     }
 
     // status events
@@ -455,6 +548,17 @@ class Bench {
     t->payload_bytes_i = stats_plan_.payload_bytes;
     t->header_bytes_i = stats_plan_.header_bytes;
     t->result_tail_i = result_tail_;
+
+    // join units: the window count settles by the B phase's query_done, the walk holds candidates
+    // while events flow, and inputs that a phase must ignore carry noise when asked
+    bool b_phase = job_running_ && join_stage_ == 1;
+    bool a_phase = job_running_ && join_stage_ == 2;
+    t->windows_written_i = (b_phase && query_done_seen_) ? current_windows_ : static_cast<uint32_t>(rng_());
+    t->join_overflow_i = overflow_level_ || (!b_phase && join_noise && chance(30));
+    t->window_error_i = window_error_level_ || (!a_phase && join_noise && chance(30));
+    bool walk_busy = (window_error_level_ && cycle_ < walk_busy_until_)
+        || (a_phase && !streams_empty && chance(60)) || (join_noise && chance(20));
+    t->walk_idle_i = !walk_busy;
 
     // writes
     t->status_ready_i = chance(write_ready_percent);
@@ -548,6 +652,10 @@ class Bench {
     t->read_idle_i = 1;
     t->write_idle_i = 1;
     t->units_finish_done_i = 0;
+    t->walk_idle_i = 1;
+    t->window_error_i = 0;
+    t->join_overflow_i = 0;
+    t->windows_written_i = 0;
   }
 
   void check_quiet_in_reset() {
@@ -559,17 +667,20 @@ class Bench {
     check(!t->job_start_o && !t->job_active_o && !t->query_done_o && !t->abort_o, "job outputs low in reset");
   }
 
-  void descriptor_beat(uint64_t addr, uint8_t* data) {
-    uint64_t offset = addr - sq_base_;
-    unsigned slot = static_cast<unsigned>(offset / 256);
-    unsigned beat = static_cast<unsigned>((offset % 256) / 32);
-    auto found = plans_.find(slot);
-    if (offset >= 64 * 256 || found == plans_.end()) {
-      std::memset(data, 0xA5, 32);
-      return;
+  // the descriptor bytes a read returns, 0xA5 outside any submission and 0x5A on a failed beat
+  void fill_beats(const uint8_t* descriptor, const std::set<unsigned>& bad) {
+    for (unsigned beat = 0; beat < 8; ++beat) {
+      Beat entry;
+      if (descriptor) {
+        std::memcpy(entry.data, descriptor + 32 * beat, 32);
+      } else {
+        std::memset(entry.data, 0xA5, 32);
+      }
+      entry.error = bad.count(beat) > 0;
+      if (entry.error) std::memset(entry.data, 0x5A, 32);
+      entry.last = beat == 7;
+      beats_.push_back(entry);
     }
-    std::memcpy(data, found->second.descriptor + 32 * beat, 32);
-    if (found->second.bad_beats.count(beat)) std::memset(data, 0x5A, 32);
   }
 
   // sample transfers
@@ -584,19 +695,28 @@ class Bench {
     if (settle_ > 0) --settle_;
     policy_pulse_ = false;
 
-    // descriptor fetch
+    // descriptor fetch, the B descriptor right after a join job's own when that one passes
     if (t->rd_cmd_valid_o && t->rd_cmd_ready_i) {
       uint64_t addr = t->rd_cmd_addr_o;
       check(plan_order_.size() > 0, "descriptor fetch without a pending submission");
       unsigned slot = plan_order_.empty() ? 0 : plan_order_.front();
-      check_eq(addr, sq_base_ + 256ull * slot, "descriptor address");
       check_eq(t->rd_cmd_beats_o, 8, "descriptor beats");
       check(!fetch_open_, "one descriptor fetch at a time");
       fetch_open_ = true;
       fetch_slot_ = slot;
       const JobPlan& plan = plans_[slot];
-      for (unsigned beat = 0; beat < 8; ++beat) {
-        beats_.push_back({addr + 32 * beat, plan.bad_beats.count(beat) > 0, beat == 7});
+      if (second_fetch_due_) {
+        check_eq(addr, load_le(plan.descriptor + 0x48, 8), "B descriptor address");
+        check(plan.second != nullptr, "B descriptor read for a plan that has one");
+        fill_beats(plan.second ? plan.second->descriptor : nullptr,
+                   plan.second ? plan.second->bad_beats : std::set<unsigned>());
+        second_fetch_due_ = false;
+        fetch_second_ = true;
+      } else {
+        check_eq(addr, sq_base_ + 256ull * slot, "descriptor address");
+        bool inside = addr - sq_base_ < 64 * 256 && (addr - sq_base_) % 256 == 0;
+        fill_beats(inside ? plan.descriptor : nullptr, plan.bad_beats);
+        fetch_second_ = false;
       }
       beat_wait_ = 2 + random(6);
     }
@@ -605,8 +725,27 @@ class Bench {
       if (t->rd_data_last_i) {
         fetch_open_ = false;
         fetch_done_cycle_ = cycle_;
+        const JobPlan& plan = plans_[fetch_slot_];
+        second_fetch_due_ = !fetch_second_ && (plan.descriptor[0x02] & kFlagJoin) && plan.bad_beats.empty()
+            && job_descriptor_passes(plan.descriptor);
       }
     }
+
+    // an abort write that takes effect now, seen from the bus
+    if (abort_exec_cycle_ == cycle_) {
+      bool names_job = (abort_exec_data_ >> 31) && (abort_exec_data_ & 63) == current_slot_;
+      if (names_job && join_stage_ == 1 && (query_done_seen_ || t->query_done_o) && !t->job_start_o &&
+          !t->join_overflow_i) {
+        between_abort_ = true;
+      }
+    }
+
+    // causes the error manager sees in the query phase, by the cycle in which it sees them
+    bool in_query = job_running_ && !query_done_seen_ && !t->query_done_o && !t->job_start_o;
+    if (in_query && join_stage_ == 1 && t->join_overflow_i && overflow_cycle_ == kNever) overflow_cycle_ = cycle_;
+    if (in_query && join_stage_ == 2 && t->window_error_i && window_cycle_ == kNever) window_cycle_ = cycle_;
+    idle_history_ = (idle_history_ << 1) | (t->walk_idle_i && t->dispatch_idle_i && t->reorder_idle_i ? 1u : 0u);
+    walk_history_ = (walk_history_ << 1) | (t->walk_idle_i ? 1u : 0u);
 
     // job start
     if (t->job_start_o) on_job_start();
@@ -615,6 +754,17 @@ class Bench {
       ++host_abort_pulses_;
       check(t->job_active_o && !t->query_done_o, "host abort only in the query phase");
       host_abort_taken_ = true;
+      if (host_abort_cycle_ == kNever) host_abort_cycle_ = cycle_;
+    }
+    if (job_running_ && cycle_ == job_start_cycle_ + 1) {
+      check_eq(t->abort_o, abort_at_start_ || host_abort_cycle_ == job_start_cycle_,
+               "abort from the cycle after job_start only when the phase aborts at start");
+    }
+    if (t->abort_o && job_running_ && !abort_seen_ && window_cycle_ != kNever && host_abort_cycle_ >= cycle_ &&
+        first_cause_ == mcs::kJobOk && !write_error_level_) {
+      // the stop waits for two idle cycles of the walk, dispatcher and reorder unit, then registers
+      check((idle_history_ & 0xCu) == 0xCu && cycle_ >= window_cycle_ + 4,
+            "window read error aborts only once the candidates before the stop have committed");
     }
     if (abort_expect_cycle_ == cycle_) {
       check_eq(t->host_abort_o, abort_expect_accept_, "host abort decision at the write");
@@ -632,6 +782,7 @@ class Bench {
     // query done and finish
     if (t->query_done_o) {
       check(job_running_ && !query_done_seen_, "one query_done per job");
+      check((walk_history_ & 0x6u) == 0x6u, "query_done after two cycles of an idle walk");
       check(scan_queue_.empty() && commit_queue_.empty() && !scan_hold_ && !commit_hold_,
             "query_done after every status event");
       query_done_seen_ = true;
@@ -648,7 +799,8 @@ class Bench {
     if (late_error_due_ == cycle_ && late_error_due_ != 0) write_error_level_ = true;
     if (t->finish_o) {
       check(query_done_seen_, "finish after query_done");
-      finish_due_ = cycle_ + 1 + random(20);
+      finish_due_ = cycle_ + 1 + random(finish_spread);
+      if (join_stage_ == 1 && current_overflow_final_) overflow_level_ = true;
     }
     if (finish_due_ != 0 && cycle_ >= finish_due_) {
       finish_done_level_ = true;
@@ -678,6 +830,20 @@ class Bench {
         op.w_done = true;
         op.w_cycle = cycle_;
       }
+      if (op.addr == kRegAbort && op.aw_done && op.w_done && !op.noted) {
+        // a write takes effect in the cycle after both channels are held
+        op.noted = true;
+        abort_exec_cycle_ = std::max(op.aw_cycle, op.w_cycle) + 1;
+        abort_exec_data_ = op.data;
+        // a join cause raised now reaches the error manager in the cycle of the abort
+        if (cause_with_abort && job_running_ && !query_done_seen_ && abort_exec_cycle_ == cycle_ + 1) {
+          if (join_stage_ == 1) overflow_level_ = true;
+          if (join_stage_ == 2 && !abort_at_start_) {
+            window_error_level_ = true;
+            walk_busy_until_ = cycle_ + 1 + plans_[current_slot_].walk_hold;
+          }
+        }
+      }
       if (op.aw_delay > 0) --op.aw_delay;
       if (op.w_delay > 0) --op.w_delay;
       if (t->b_valid_o && t->b_ready_i) {
@@ -698,19 +864,35 @@ class Bench {
     }
   }
 
-  void on_job_start() {
-    Vtb_front* t = top_;
-    check(!job_running_, "job_start while a job runs");
-    check(fetch_slot_valid(), "job_start after a descriptor fetch");
-    unsigned slot = fetch_slot_;
-    current_slot_ = slot;
-    current_ = plans_[slot];
-    const uint8_t* d = current_.descriptor;
-    mcs::Job job = mcs::read_descriptor(d);
-    check(mcs::descriptor_valid(job) && current_.bad_beats.empty() && rr_size_ >= 32769,
-          "job started only for a valid descriptor");
+  // the job each phase presents, the B phase without buckets or aggregate area
+  mcs::Job phase_job(const JobPlan& plan, int stage) const {
+    mcs::Job job = mcs::read_descriptor(plan.descriptor);
+    if (stage != 1) return job;
+    mcs::Job own = job;
+    job = mcs::read_descriptor(plan.second->descriptor);
+    job.job_id = own.job_id;
+    job.abort_on_error = own.abort_on_error;
+    job.bucket_count = 0;
+    job.bucket_origin = 0;
+    job.bucket_width = 0;
+    job.aggregate_addr = 0;
+    return job;
+  }
 
-    // job fields as the units see them
+  // a phase's completion code before the join precedence is applied
+  uint8_t phase_code() const {
+    if (write_error_level_) return mcs::kJobWriteError;
+    if (first_cause_ == mcs::kJobPolicyAborted) return mcs::kJobPolicyAborted;
+    // a join cause in the cycle of a host abort is taken first
+    uint64_t join_cycle = std::min(overflow_cycle_, window_cycle_);
+    if (host_abort_cycle_ < join_cycle) return mcs::kJobAborted;
+    if (overflow_cycle_ != kNever) return kJoinOverflow;
+    if (window_cycle_ != kNever) return kWindowReadError;
+    return host_abort_taken_ ? mcs::kJobAborted : mcs::kJobOk;
+  }
+
+  void check_job_fields(const mcs::Job& job, unsigned slot) {
+    Vtb_front* t = top_;
     check_eq(t->job_id_o, job.job_id, "job id");
     check_eq(t->job_sq_index_o, slot, "job submission index");
     check_eq(t->job_flags_o, (job.abort_on_error ? 4 : 0) | (job.nan_ordered ? 2 : 0) | (job.value_int ? 1 : 0),
@@ -740,11 +922,46 @@ class Bench {
       check_eq(t->job_negate_mask_o >> (8 * product) & 0xFF, present ? job.products[product].negate_mask : 0,
                "negate mask");
     }
+  }
+
+  void on_job_start() {
+    Vtb_front* t = top_;
+    check(fetch_slot_valid(), "job_start after a descriptor fetch");
+    unsigned slot = fetch_slot_;
+    const JobPlan& plan = plans_[slot];
+    bool join = (plan.descriptor[0x02] & kFlagJoin) != 0 && plan.second != nullptr;
+    int stage = !join ? 0 : (join_stage_ == 1 ? 2 : 1);
+    if (stage == 2) {
+      check(job_running_ && query_done_seen_ && finish_done_level_, "A phase after the B phase has finished");
+      finish_b_phase();
+    } else {
+      check(!job_running_, "job_start while a job runs");
+    }
+    bool valid = plan.bad_beats.empty() && job_descriptor_passes(plan.descriptor) && rr_size_ >= 32769;
+    if (join) valid = valid && plan.second->bad_beats.empty() && second_descriptor_passes(plan.second->descriptor);
+    check(valid, "job started only for valid descriptors");
+
+    current_slot_ = slot;
+    join_stage_ = stage;
+    abort_at_start_ = stage == 2 && (b_code_ != mcs::kJobOk || b_overflow_ || between_abort_);
+    mcs::Job job = phase_job(plan, stage);
+    check_job_fields(job, slot);
+
+    // join fields
+    const uint8_t* b = join ? plan.second->descriptor : nullptr;
+    check_eq(t->job_join_o, join, "join job");
+    check_eq(t->job_phase_b_o, stage == 1, "join phase B");
+    check_eq(t->job_abort_at_start_o, abort_at_start_, "abort at start");
+    check_eq(t->job_join_base_o, b ? load_le(b + 0x28, 8) : 0, "join area base");
+    check_eq(t->job_join_size_o, b ? load_le(b + 0x30, 8) : 0, "join area size");
+    check_eq(t->job_asof_limit_o, b ? load_le(b + 0x40, 8) : 0, "as-of limit");
+    check_eq(t->job_window_total_o, stage == 2 ? plan.windows_written : 0, "window total");
 
     job_running_ = true;
     ++jobs_started_;
     job_start_cycle_ = cycle_;
     job_ = job;
+    current_ = stage == 1 ? *plan.second : plan;
     query_done_seen_ = false;
     abort_seen_ = false;
     host_abort_taken_ = false;
@@ -756,16 +973,54 @@ class Bench {
     job_logged_ = 0;
     policy_seen_ = false;
     first_cause_ = mcs::kJobOk;
+    host_abort_cycle_ = kNever;
+    overflow_cycle_ = kNever;
+    window_cycle_ = kNever;
+    overflow_level_ = false;
+    window_error_level_ = false;
+    walk_busy_until_ = 0;
+    current_windows_ = plan.windows_written;
+    current_overflow_final_ = stage == 1 && plan.overflow_final;
     status_written_.assign(job.block_count, 0);
     status_expected_.assign(job.block_count, 0);
     flagged_pending_.clear();
     std::fill(std::begin(counts_), std::end(counts_), 0u);
     stats_plan_ = current_;
-    scan_queue_.assign(current_.scan_events.begin(), current_.scan_events.end());
-    commit_queue_.assign(current_.commit_events.begin(), current_.commit_events.end());
+    if (abort_at_start_) {
+      // the scanner gives every block ABORTED and nothing else runs
+      scan_queue_.clear();
+      for (uint32_t k = 0; k < job.block_count; ++k) {
+        scan_queue_.push_back({static_cast<uint16_t>(k), mcs::kStatusAborted, 0});
+      }
+      commit_queue_.clear();
+    } else {
+      scan_queue_.assign(current_.scan_events.begin(), current_.scan_events.end());
+      commit_queue_.assign(current_.commit_events.begin(), current_.commit_events.end());
+    }
     scan_hold_ = false;
     commit_hold_ = false;
     settle_ = 3;
+  }
+
+  // the B phase is over: keep what the completion entry needs and check its writes
+  void finish_b_phase() {
+    for (size_t k = 0; k < status_written_.size(); ++k) {
+      if (!status_written_[k]) {
+        check(false, "B status byte missing for block " + std::to_string(k));
+        break;
+      }
+    }
+    check(flagged_pending_.size() == job_drops_, "every flagged B block logged or dropped");
+    b_code_ = phase_code();
+    b_overflow_ = overflow_level_;
+    b_flagged_ = counts_[2];
+    b_logged_ = job_logged_;
+    b_payload_ = stats_plan_.payload_bytes;
+    b_header_ = stats_plan_.header_bytes;
+    if (qlog_space_ >= 0) {
+      check_eq(job_logged_, std::min<int64_t>(counts_[2], qlog_space_), "B quarantine entries up to the space");
+      qlog_space_ -= job_logged_;
+    }
   }
 
   bool fetch_slot_valid() const { return !plan_order_.empty() && plan_order_.front() == fetch_slot_; }
@@ -810,6 +1065,15 @@ class Bench {
     }
     if (current_.write_error_after >= 0 && events_sent_ == static_cast<uint32_t>(current_.write_error_after)) {
       write_error_level_ = true;
+    }
+    const JobPlan& plan = plans_[current_slot_];
+    if (join_stage_ == 1 && plan.overflow_after >= 0 && events_sent_ == static_cast<uint32_t>(plan.overflow_after)) {
+      overflow_level_ = true;
+    }
+    if (join_stage_ == 2 && !abort_at_start_ && plan.window_error_after >= 0 &&
+        events_sent_ == static_cast<uint32_t>(plan.window_error_after)) {
+      window_error_level_ = true;
+      walk_busy_until_ = cycle_ + 1 + plan.walk_hold;
     }
   }
 
@@ -856,7 +1120,8 @@ class Bench {
       uint32_t index = static_cast<uint32_t>(load_le(bytes + 4, 4));
       uint32_t offset = static_cast<uint32_t>(load_le(bytes + 8, 4));
       check_eq(job_id, job_.job_id, "quarantine job id");
-      check(bytes[3] == 0 && load_le(bytes + 12, 4) == 0, "quarantine reserved bytes zero");
+      check_eq(bytes[3], join_stage_ == 1 ? 1 : 0, "quarantine tag B bit");
+      check(load_le(bytes + 12, 4) == 0, "quarantine reserved bytes zero");
       auto found = flagged_pending_.find(index);
       check(found != flagged_pending_.end(), "quarantine entry for a flagged block, once");
       if (found != flagged_pending_.end()) {
@@ -930,28 +1195,57 @@ class Bench {
     unsigned slot = completing_slot();
     const JobPlan& plan = plans_[slot];
     mcs::Job job = mcs::read_descriptor(plan.descriptor);
-    bool started = plan.bad_beats.empty() && mcs::descriptor_valid(job) && rr_size_ >= 32769;
+    bool join_flag = (plan.descriptor[0x02] & kFlagJoin) != 0;
+    bool own_read = plan.bad_beats.empty();
+    bool own_valid = own_read && job_descriptor_passes(plan.descriptor);
+    // the B descriptor is read only after the job's own passed
+    bool second_read = !own_valid || !join_flag || (plan.second && plan.second->bad_beats.empty());
+    bool second_valid = !own_valid || !join_flag || (second_read && second_descriptor_passes(plan.second->descriptor));
+    bool started = own_valid && second_read && second_valid && rr_size_ >= 32769;
+    bool join = started && join_flag;
     uint8_t code;
-    if (!plan.bad_beats.empty()) {
+    if (!own_read) {
       code = mcs::kJobReadError;
-    } else if (!mcs::descriptor_valid(job)) {
+    } else if (!own_valid) {
+      code = mcs::kJobDescriptorError;
+    } else if (!second_read) {
+      code = mcs::kJobReadError;
+    } else if (!second_valid) {
       code = mcs::kJobDescriptorError;
     } else if (rr_size_ < 32769) {
       code = mcs::kJobConfigError;
-    } else if (write_error_level_) {
-      code = mcs::kJobWriteError;
-    } else if (host_abort_taken_ && first_cause_ == mcs::kJobOk) {
-      code = mcs::kJobAborted;
+    } else if (!join) {
+      code = phase_code();
     } else {
-      code = first_cause_;
+      // write error, then policy abort in either tag, then whichever of host abort and overflow came first
+      uint8_t own_code = phase_code();
+      if (b_code_ == mcs::kJobWriteError || own_code == mcs::kJobWriteError) {
+        code = mcs::kJobWriteError;
+      } else if (b_code_ == mcs::kJobPolicyAborted || own_code == mcs::kJobPolicyAborted) {
+        code = mcs::kJobPolicyAborted;
+      } else if (b_code_ != mcs::kJobOk) {
+        code = b_code_;
+      } else if (between_abort_) {
+        code = mcs::kJobAborted;
+      } else if (b_overflow_) {
+        code = kJoinOverflow;
+      } else {
+        code = own_code;
+      }
     }
     if (started) check(job_running_ && query_done_seen_, "completion of a started job after query_done");
+    if (join) check(join_stage_ == 2, "a join job completes after its A phase");
+    if (join_flag) ++join_codes_[code & 15];
+    if (join && abort_at_start_) ++aborted_phases_;
+    if (join && between_abort_) ++between_aborts_;
+    check(!second_fetch_due_, "no completion while the B descriptor is still to be read");
 
     const uint8_t* e = cq_entry_;
     std::string where = " (slot " + std::to_string(slot) + ")";
     if (!plan.bad_beats.count(0)) check_eq(load_le(e + 0x00, 2), job.job_id, "completion job id" + where);
     check_eq(e[0x02], code, "completion code" + where);
-    check_eq(e[0x03], ((cq_written_ / 64) % 2) == 0 ? 1 : 0, "completion phase" + where);
+    check_eq(e[0x03] & 1, ((cq_written_ / 64) % 2) == 0 ? 1 : 0, "completion phase" + where);
+    check_eq(e[0x03] >> 1, join_flag && own_read ? 1 : 0, "completion join bit" + where);
     check_eq(load_le(e + 0x04, 2), slot, "completion submission index" + where);
     check_eq(load_le(e + 0x06, 2), 0, "completion reserved" + where);
     if (!plan.bad_beats.count(1)) check_eq(load_le(e + 0x08, 4), job.block_count, "completion block count" + where);
@@ -961,10 +1255,14 @@ class Bench {
     check_eq(load_le(e + 0x18, 4), started ? counts_[3] : 0, "completion blocks aborted" + where);
     check_eq(load_le(e + 0x1C, 4), started ? plan.records_written : 0, "completion records written" + where);
     check_eq(load_le(e + 0x20, 4), started ? plan.records_dropped : 0, "completion records dropped" + where);
-    check_eq(load_le(e + 0x24, 4), started ? job_logged_ : 0, "completion quarantine written" + where);
-    check_eq(load_le(e + 0x28, 8), started ? plan.payload_bytes : 0, "completion payload bytes" + where);
-    check_eq(load_le(e + 0x30, 8), started ? plan.header_bytes : 0, "completion header bytes" + where);
-    check_eq(load_le(e + 0x38, 8), 0, "completion reserved tail" + where);
+    uint32_t logged = job_logged_ + (join ? b_logged_ : 0);
+    uint64_t payload = plan.payload_bytes + (join ? b_payload_ : 0);
+    uint64_t header = plan.header_bytes + (join ? b_header_ : 0);
+    check_eq(load_le(e + 0x24, 4), started ? logged : 0, "completion quarantine written" + where);
+    check_eq(load_le(e + 0x28, 8), started ? payload : 0, "completion payload bytes" + where);
+    check_eq(load_le(e + 0x30, 8), started ? header : 0, "completion header bytes" + where);
+    check_eq(load_le(e + 0x38, 4), join ? plan.windows_written : 0, "completion windows written" + where);
+    check_eq(load_le(e + 0x3C, 4), join ? b_flagged_ : 0, "completion B blocks flagged" + where);
 
     if (started) {
       for (size_t k = 0; k < status_written_.size(); ++k) {
@@ -990,8 +1288,14 @@ class Bench {
     pending_entry_ = false;
     plan_order_.pop_front();
     job_running_ = false;
+    join_stage_ = 0;
     finish_done_level_ = false;
     stats_plan_ = JobPlan();
+    b_code_ = mcs::kJobOk;
+    b_overflow_ = false;
+    between_abort_ = false;
+    b_flagged_ = b_logged_ = 0;
+    b_payload_ = b_header_ = 0;
   }
 
   // The decode watchdog: a count of consecutive cycles in which the lane is busy, starved and
@@ -1048,6 +1352,22 @@ class Bench {
     scan_hold_ = commit_hold_ = false;
     fetch_open_ = false;
     job_running_ = false;
+    join_stage_ = 0;
+    second_fetch_due_ = false;
+    fetch_second_ = false;
+    abort_at_start_ = false;
+    host_abort_cycle_ = overflow_cycle_ = window_cycle_ = kNever;
+    overflow_level_ = window_error_level_ = false;
+    walk_busy_until_ = 0;
+    abort_exec_cycle_ = kNever;
+    between_abort_ = false;
+    b_code_ = 0;
+    b_overflow_ = false;
+    b_flagged_ = b_logged_ = 0;
+    b_payload_ = b_header_ = 0;
+    join_noise = false;
+    cause_with_abort = false;
+    finish_spread = 20;
     query_done_seen_ = false;
     finish_done_level_ = false;
     write_error_level_ = false;
@@ -1120,6 +1440,25 @@ class Bench {
   int64_t qlog_space_ = -1;
 
   bool job_running_ = false;
+  int join_stage_ = 0;  // 0 plain, 1 B phase, 2 A phase
+  bool second_fetch_due_ = false;
+  bool fetch_second_ = false;
+  bool abort_at_start_ = false;
+  uint64_t host_abort_cycle_ = kNever, overflow_cycle_ = kNever, window_cycle_ = kNever;
+  bool overflow_level_ = false, window_error_level_ = false;
+  uint64_t walk_busy_until_ = 0;
+  uint32_t current_windows_ = 0;
+  bool current_overflow_final_ = false;
+  uint64_t abort_exec_cycle_ = kNever;
+  uint32_t abort_exec_data_ = 0;
+  bool between_abort_ = false;
+  uint8_t b_code_ = 0;
+  bool b_overflow_ = false;
+  uint32_t b_flagged_ = 0, b_logged_ = 0;
+  uint64_t b_payload_ = 0, b_header_ = 0;
+  uint32_t idle_history_ = 0, walk_history_ = 0;
+  uint32_t join_codes_[16] = {};
+  uint32_t aborted_phases_ = 0, between_aborts_ = 0;
   mcs::Job job_;
   JobPlan current_;
   JobPlan stats_plan_;
@@ -1261,9 +1600,9 @@ void test_descriptor_validation(Bench& bench, int count) {
     bench.valid_descriptor(plan.descriptor, blocks);
     uint8_t* d = plan.descriptor;
     // one rule broken, or none
-    switch (bench.random(22)) {
+    switch (bench.random(23)) {
       case 0: d[0x03] = static_cast<uint8_t>(2 + bench.random(250)); break;
-      case 1: d[0x02] |= static_cast<uint8_t>(8 << bench.random(5)); break;
+      case 1: d[0x02] |= static_cast<uint8_t>(0x10 << bench.random(4)); break;
       case 2: store_le(d + 0x20, 0, 4); break;
       case 3: store_le(d + 0x20, 65537 + bench.random(1000), 4); break;
       case 4: store_le(d + 0x24, 1025 + bench.random(100), 2); break;
@@ -1327,15 +1666,218 @@ void test_descriptor_validation(Bench& bench, int count) {
         d[0x60 + 20 * 3] = 7;
         break;
       }
+      case 20: {
+        // the join flag without a usable B descriptor address
+        d[0x02] |= kFlagJoin;
+        store_le(d + 0x48, bench.chance(50) ? 0 : (load_le(d + 0x48, 8) & ~0xFFull) | (1 + bench.random(255)), 8);
+        break;
+      }
       default: break;
     }
     mcs::Job job = mcs::read_descriptor(d);
-    if (mcs::descriptor_valid(job) && job.block_count <= 64) {
+    if (job_descriptor_passes(d) && job.block_count <= 64) {
       bench.plan_events(plan, job.block_count, 10);
     }
     bench.submit(plan);
     bench.wait_jobs_done();
   }
+}
+
+// the job descriptor's join rules and every B descriptor rule, each broken alone, and B read errors
+void test_join_validation(Bench& bench, int rounds) {
+  constexpr int kRules = 36;
+  for (int round = 0; round < rounds; ++round) {
+    for (int rule = 0; rule < kRules; ++rule) {
+      JobPlan plan = bench.join_plan(1 + bench.random(12), 1 + bench.random(12), 10);
+      uint8_t* d = plan.descriptor;
+      uint8_t* b = plan.second->descriptor;
+      uint64_t base = load_le(b + 0x08, 8);
+      uint64_t size = load_le(b + 0x10, 8);
+      uint32_t count = static_cast<uint32_t>(load_le(b + 0x20, 4));
+      uint64_t join_size = load_le(b + 0x30, 8);
+      switch (rule) {
+        case 0: store_le(d + 0x48, 0, 8); break;
+        case 1: d[0x48] = static_cast<uint8_t>(1 + bench.random(255)); break;
+        case 2: d[0x03] = 0; break;
+        case 3: d[0x02] |= static_cast<uint8_t>(0x10 << bench.random(4)); break;
+        case 4: plan.bad_beats.insert(bench.random(8)); break;
+        case 5: store_le(b + 0x00, 1 + bench.random(0xFFFF), 2); break;
+        case 6: b[0x02] |= static_cast<uint8_t>(4 << bench.random(6)); break;
+        case 7: b[0x03] = static_cast<uint8_t>(bench.chance(50) ? 0 : 2 + bench.random(250)); break;
+        case 8: store_le(b + 0x20, 0, 4); break;
+        case 9: store_le(b + 0x20, 65537 + bench.random(1000), 4); break;
+        case 10: store_le(b + 0x24, 1 + bench.random(0xFFFF), 2); break;
+        case 11: b[0x26] = static_cast<uint8_t>(9 + bench.random(200)); break;
+        case 12: b[0x27] = 0; break;
+        case 13: b[0x27] = static_cast<uint8_t>(9 + bench.random(200)); break;
+        case 14: {
+          b[0x26] = 3;
+          b[0x27] = 2;
+          b[0x50] = 0x01;
+          b[0x52] = 0x06;
+          b[0x60 + 20 * bench.random(3)] = static_cast<uint8_t>(3 + bench.random(250));
+          break;
+        }
+        case 15: {
+          b[0x26] = 2;
+          b[0x27] = 1;
+          b[0x50] = 0x02;
+          b[0x60 + 20] = 2;
+          store_le(b + 0x60 + 20 + 4 + 8 * bench.random(2), 256 + bench.random(1000), 8);
+          break;
+        }
+        case 16: {
+          b[0x26] = static_cast<uint8_t>(bench.random(8));
+          b[0x27] = 8;
+          b[0x50 + 2 * bench.random(8) + bench.random(2)] |= 0x80;
+          break;
+        }
+        case 17: b[0x08] |= static_cast<uint8_t>(1 + bench.random(31)); break;
+        case 18: store_le(b + 0x10, 0, 8); break;
+        case 19: store_le(b + 0x10, (0ull - base) + 32, 8); break;
+        case 20: b[0x18] |= static_cast<uint8_t>(1 + bench.random(63)); break;
+        case 21: store_le(b + 0x18, base - 64 * (1 + bench.random(4)), 8); break;
+        case 22: store_le(b + 0x18, ((base + size - 64ull * count) & ~63ull) + 64 * (1 + bench.random(3)), 8); break;
+        case 23: b[0x28] |= static_cast<uint8_t>(1 + bench.random(31)); break;
+        case 24: store_le(b + 0x30, 0, 8); break;
+        case 25: store_le(b + 0x30, (join_size & ~15ull) + 1 + bench.random(15), 8); break;
+        case 26: store_le(b + 0x28, ((0ull - join_size) & ~31ull) + 32 * (1 + bench.random(4)), 8); break;
+        case 27: b[0x48 + bench.random(8)] = static_cast<uint8_t>(1 + bench.random(255)); break;
+        case 28: plan.second->bad_beats.insert(bench.random(8)); break;
+        case 29: {
+          // a read error decides over a field that breaks a rule
+          plan.second->bad_beats.insert(bench.random(8));
+          b[0x03] = 7;
+          break;
+        }
+        case 30: {
+          // a broken term that no product of B uses
+          b[0x26] = 4;
+          b[0x27] = 1;
+          b[0x50] = 0x01;
+          b[0x51] = 0x00;
+          b[0x60 + 20 * 3] = 7;
+          break;
+        }
+        case 31: store_le(b + 0x10, 0ull - base, 8); break;
+        case 32: {
+          uint64_t area = 32ull * (1 + bench.random(1000));
+          store_le(b + 0x28, 0ull - area, 8);
+          store_le(b + 0x30, area, 8);
+          break;
+        }
+        case 33: d[0x02] |= 4; break;
+        default: break;
+      }
+      bench.submit(plan);
+      bench.wait_jobs_done();
+    }
+  }
+}
+
+// join jobs with every outcome of either phase, each followed now and then by a plain job
+void test_join_jobs(Bench& bench, int count, bool backpressure) {
+  bench.write_ready_percent = backpressure ? 40 : 100;
+  bench.event_percent = backpressure ? 50 : 100;
+  bench.rd_ready_percent = backpressure ? 50 : 100;
+  bench.rd_beat_percent = backpressure ? 50 : 100;
+  for (int n = 0; n < count; ++n) {
+    uint32_t blocks = 1 + bench.random(bench.chance(10) ? 400 : 60);
+    uint32_t second_blocks = 1 + bench.random(bench.chance(10) ? 400 : 60);
+    JobPlan plan = bench.join_plan(blocks, second_blocks, bench.random(30));
+    if (bench.chance(20)) plan.descriptor[0x02] |= 4;
+    switch (bench.random(9)) {
+      case 0: plan.second->policy_abort_after = 1 + bench.random(second_blocks); break;
+      case 1: plan.second->write_error_after = 1 + bench.random(second_blocks); break;
+      case 2: plan.overflow_after = 1 + bench.random(second_blocks); break;
+      case 3: plan.overflow_final = true; break;
+      case 4: {
+        plan.window_error_after = 1 + bench.random(blocks);
+        plan.walk_hold = bench.random(40);
+        break;
+      }
+      case 5: plan.write_error_late = true; break;
+      case 6: plan.policy_abort_after = 1 + bench.random(blocks); break;
+      case 7: plan.second->write_error_late = true; break;
+      default: break;
+    }
+    bench.submit(plan);
+    if (bench.chance(40)) bench.submit(job_with_events(bench, 1 + bench.random(40), bench.random(20)));
+    if (bench.chance(50)) bench.wait_jobs_done();
+  }
+  bench.wait_jobs_done();
+  bench.write_ready_percent = 70;
+  bench.event_percent = 70;
+  bench.rd_ready_percent = 70;
+  bench.rd_beat_percent = 60;
+}
+
+// host aborts in the B phase, between the phases and in the A phase, also against a window read error
+void test_join_aborts(Bench& bench, int count) {
+  bench.finish_spread = 60;
+  for (int n = 0; n < count; ++n) {
+    int when = n % 7;
+    JobPlan plan = bench.join_plan(30 + bench.random(60), 30 + bench.random(60), 5);
+    if (when == 3 || when == 4) {
+      plan.window_error_after = 5 + bench.random(20);
+      plan.walk_hold = 10 + bench.random(30);
+    }
+    bench.event_percent = 40 + bench.random(60);
+    uint32_t k = 2 + bench.random(20);
+    bench.submit(plan);
+    switch (when) {
+      case 0: bench.run_until([&] { return bench.join_stage() == 1 && bench.events_sent() >= k; }); break;
+      case 1: {
+        bench.run_until([&] { return bench.join_stage() == 1 && bench.query_done_seen(); });
+        bench.idle(static_cast<int>(bench.random(30)));
+        break;
+      }
+      case 2: bench.run_until([&] { return bench.join_stage() == 2 && bench.events_sent() >= k; }); break;
+      case 3: bench.run_until([&] { return bench.join_stage() == 2 && bench.window_error_raised(); }); break;
+      case 4: bench.run_until([&] { return bench.join_stage() == 2 && bench.events_sent() >= 3; }); break;
+      default: {
+        // an overflow or a window read error in the very cycle of the abort
+        bench.cause_with_abort = true;
+        int stage = when == 5 ? 1 : 2;
+        bench.run_until([&] { return bench.join_stage() == stage && bench.events_sent() >= k; });
+        break;
+      }
+    }
+    bench.write(kRegAbort, 0x80000000u | bench.current_slot());
+    bench.cause_with_abort = false;
+    bench.wait_jobs_done();
+  }
+  bench.finish_spread = 20;
+  bench.event_percent = 70;
+}
+
+// plain jobs and join jobs with noise on the join inputs that a phase must ignore
+void test_join_noise(Bench& bench, int count) {
+  bench.join_noise = true;
+  for (int n = 0; n < count; ++n) {
+    if (bench.chance(50)) {
+      bench.submit(job_with_events(bench, 1 + bench.random(50), bench.random(30)));
+    } else {
+      bench.submit(bench.join_plan(1 + bench.random(40), 1 + bench.random(40), bench.random(30)));
+    }
+    if (bench.chance(50)) bench.wait_jobs_done();
+  }
+  bench.wait_jobs_done();
+  bench.join_noise = false;
+}
+
+// a small quarantine log shared by both tags of join jobs
+void test_join_quarantine(Bench& bench) {
+  bench.reset();
+  base_setup(bench, 10);
+  bench.expect_qlog_space(10);
+  for (int n = 0; n < 3; ++n) {
+    bench.submit(bench.join_plan(15, 15, 40));
+    bench.wait_jobs_done();
+  }
+  bench.idle(30);
+  bench.check_eq(bench.read(kRegQlTail), bench.ql_tail_model(), "QL_TAIL after join jobs");
+  bench.expect_qlog_space(-1);
 }
 
 void test_config_and_read_errors(Bench& bench) {
@@ -1348,6 +1890,14 @@ void test_config_and_read_errors(Bench& bench) {
   for (int n = 0; n < 3; ++n) {
     JobPlan plan;
     bench.valid_descriptor(plan.descriptor, 4);
+    bench.submit(plan);
+    bench.wait_jobs_done();
+  }
+  // a join job reads and checks its B descriptor before the ring size check
+  for (int n = 0; n < 6; ++n) {
+    JobPlan plan = bench.join_plan(4, 4, 0);
+    if (n % 3 == 1) plan.second->descriptor[0x03] = 0;
+    if (n % 3 == 2) plan.second->bad_beats.insert(bench.random(8));
     bench.submit(plan);
     bench.wait_jobs_done();
   }
@@ -1828,6 +2378,13 @@ int main(int argc, char** argv) {
   run("same-cycle races", [&] { test_races(bench); });
   run("writes while busy", [&] { test_busy_writes(bench); });
   run("completion ring", [&] { test_completion_ring(bench); });
+  base_setup(bench, 1 << 20);
+  run("join validation", [&] { test_join_validation(bench, std::max(1, jobs / 20)); });
+  run("join jobs", [&] { test_join_jobs(bench, jobs, false); });
+  run("join backpressure", [&] { test_join_jobs(bench, jobs, true); });
+  run("join aborts", [&] { test_join_aborts(bench, jobs / 2); });
+  run("join noise", [&] { test_join_noise(bench, jobs / 2); });
+  run("join quarantine", [&] { test_join_quarantine(bench); });
   run("watchdog", [&] { test_watchdog(bench); });
   run("watchdog restart", [&] { test_watchdog_restart(bench); });
   run("address carries", [&] { test_address_carries(bench); });
@@ -1849,6 +2406,7 @@ int main(int argc, char** argv) {
   const char* coverage_arg = context->commandArgsPlusMatch("coverage=");
   if (coverage_arg && *coverage_arg) context->coveragep()->write(coverage_arg + 10);
 #endif
+  std::printf("%s\n", bench.join_summary().c_str());
   std::printf("front: %d checks, %d failed\n", bench.checks(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }

@@ -60,6 +60,13 @@ module tb_front
   output logic [             MaxTerms-1:0][TimeWidth-1:0] job_term_high_o,
   output logic [          MaxProducts-1:0][ MaxTerms-1:0] job_use_mask_o,
   output logic [          MaxProducts-1:0][ MaxTerms-1:0] job_negate_mask_o,
+  output logic                                            job_join_o,
+  output logic                                            job_phase_b_o,
+  output logic                                            job_abort_at_start_o,
+  output logic [            AddrWidth-1:0]                job_join_base_o,
+  output logic [            AddrWidth-1:0]                job_join_size_o,
+  output logic [            TimeWidth-1:0]                job_asof_limit_o,
+  output logic [ JoinWindowIndexWidth-1:0]                job_window_total_o,
   output logic [            AddrWidth-1:0]                cfg_qlog_base_o,
   output logic [                     31:0]                cfg_watchdog_o,
   // other units
@@ -67,6 +74,10 @@ module tb_front
   input  logic                                            dispatch_idle_i,
   input  logic                                            reorder_idle_i,
   input  logic                                            read_idle_i,
+  input  logic                                            walk_idle_i,
+  input  logic                                            window_error_i,
+  input  logic                                            join_overflow_i,
+  input  logic [ JoinWindowIndexWidth-1:0]                windows_written_i,
   input  logic                                            write_idle_i,
   input  logic                                            units_finish_done_i,
   input  logic                                            policy_abort_i,
@@ -228,6 +239,8 @@ module tb_front
     .finish_done_i    (units_finish_done_i & err_finish_done),
     .write_idle_i     (write_idle_i),
     .stats_i          (stats),
+    .windows_written_i(windows_written_i),
+    .join_overflow_i  (join_overflow_i),
     .cq_valid_o       (cq_valid_o),
     .cq_cmd_o         (cq_cmd),
     .cq_ready_i       (cq_ready_i),
@@ -260,12 +273,15 @@ module tb_front
     .host_abort_i         (host_abort_o),
     .policy_abort_i       (policy_abort_i),
     .write_error_i        (write_error_i),
+    .join_overflow_i      (join_overflow_i),
+    .window_error_i       (window_error_i),
     .mem_timeout_i        (mem_timeout_i),
     .abort_o              (abort_o),
     .scan_done_i          (scan_done_i),
     .dispatch_idle_i      (dispatch_idle_i),
     .reorder_idle_i       (reorder_idle_i),
     .read_idle_i          (read_idle_i),
+    .walk_idle_i          (walk_idle_i),
     .lane_busy_i          (lane_busy_i),
     .lane_starved_i       (lane_starved_i),
     .lane_mem_wait_i      (lane_mem_wait_i),
@@ -309,6 +325,13 @@ module tb_front
   assign job_aggregate_addr_o = job.aggregate_addr;
   assign job_term_count_o = job.term_count;
   assign job_product_count_o = job.product_count;
+  assign job_join_o = job.join_job;
+  assign job_phase_b_o = job.join_phase_b;
+  assign job_abort_at_start_o = job.abort_at_start;
+  assign job_join_base_o = job.join_base;
+  assign job_join_size_o = job.join_size;
+  assign job_asof_limit_o = job.asof_limit;
+  assign job_window_total_o = job.window_total;
 
   for (genvar t = 0; t < MaxTerms; t++) begin : g_term
     assign job_term_kind_o[t] = job.terms[t].kind;
