@@ -228,7 +228,6 @@ module mcs_join_walk
   );
 
   // head window and the stream position
-  window_t head;
   window_t head_lower;
   window_t head_upper;
   logic upper_q;
@@ -242,7 +241,6 @@ module mcs_join_walk
 
   assign head_lower = window_t'(head_beat[DataWidth/2-1:0]);
   assign head_upper = window_t'(head_beat[DataWidth-1:DataWidth/2]);
-  assign head = upper_q ? head_upper : head_lower;
   assign at_end = (left_q == '0);
   assign beat_pop = window_pop && upper_q;
 
@@ -270,7 +268,7 @@ module mcs_join_walk
 
   always_ff @(posedge clk_i) begin
     if (window_pop) begin
-      last_end_q <= head.end_time;
+      last_end_q <= upper_q ? head_upper.end_time : head_lower.end_time;
     end
   end
 
