@@ -21,12 +21,13 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
        visible tail and the drop count
    * - ``blocks_*_o``, ``qlog_written_o``
      - per-job counts for the completion entry
-   * - ``host_abort_i``, ``policy_abort_i``, ``write_error_i``, ``abort_o``,
-       ``query_code_o``
+   * - ``host_abort_i``, ``policy_abort_i``, ``write_error_i``,
+       ``join_overflow_i``, ``window_error_i``, ``abort_o``, ``query_code_o``
      - abort decision and completion code
    * - ``scan_done_i``, ``*_idle_i``, ``query_done_o``, ``finish_i``,
        ``finish_done_o``
-     - end of the query phase and of the job
+     - end of the query phase and of the job, ``walk_idle_i`` from the join
+       walk
    * - ``lane_busy_i``, ``lane_starved_i``, ``lane_mem_wait_i``
      - per lane: a block is held, the decoding block needs a beat the lane
        does not hold, and the read DMA waits for that beat on an issued read
@@ -73,7 +74,9 @@ waits for room in the quarantine queue.
      - ``ABORTED``
 
 The counts and ``qlog_written_o`` are cleared by ``job_start_i`` and hold
-their values after the job until the next one.
+their values after the job until the next one, so each phase of a join job
+has counts of its own. ``JOIN_WINDOWS`` (0x29) is counted and logged like any
+other flag.
 
 Quarantine log
 --------------
@@ -91,7 +94,8 @@ and the issue pointer advances. The log never holds the status path back.
 An entry is written at ``QL_BASE + 16 * index`` as a 32-byte beat at the
 aligned address, with the 16 bytes and their strobes in the half selected by
 address bit 4. The payload offset is written as zero for codes below
-``PAYLOAD_READ_ERROR``. ``qlog_tail_o`` (``QL_TAIL``) advances by one for
+``PAYLOAD_READ_ERROR``. Bit 0 of byte 0x03 is ``job_i.join_phase_b``, taken
+when the entry is queued. ``qlog_tail_o`` (``QL_TAIL``) advances by one for
 each ``qlog_ack_valid_i`` pulse. Both pointers wrap from index
 ``QL_SIZE - 1`` to 0 and flip their phase. They and the drop count are kept
 across jobs and clear only in reset.
@@ -105,7 +109,11 @@ Abort decision and completion code
 - ``host_abort_i``, in the ``job_start_i`` cycle or while ``job_active_i``
   is high before ``query_done_o``;
 - ``policy_abort_i`` while the job is in its query phase;
-- ``write_error_i`` while the job is in its query phase.
+- ``write_error_i`` while the job is in its query phase;
+- ``job_i.abort_at_start`` in the ``job_start_i`` cycle, for an A phase that
+  must not run;
+- ``join_overflow_i`` while a B phase is in its query phase;
+- the stop after a window list read error, described below.
 
 A flagged status event in a job with the abort policy does not raise
 ``abort_o``, because the scanner and the reorder unit stop the job at the
@@ -119,16 +127,35 @@ right block themselves. It only decides the completion code.
    * - ``WRITE_ERROR``
      - ``write_error_i`` was seen after ``job_start_i``, at any point up to
        the completion entry
-   * - ``ABORTED``
-     - otherwise, when the first abort cause of the job was a host abort
    * - ``POLICY_ABORTED``
-     - otherwise, when the first cause was ``policy_abort_i`` or a flagged
-       event under the abort policy
+     - otherwise, when any cause was ``policy_abort_i`` or a flagged event
+       under the abort policy
+   * - ``JOIN_OVERFLOW``
+     - otherwise, when ``join_overflow_i`` came in a B phase before any host
+       abort
+   * - ``WINDOW_READ_ERROR``
+     - otherwise, when ``window_error_i`` came in an A phase before any host
+       abort
+   * - ``ABORTED``
+     - otherwise, when a host abort was taken
    * - ``OK``
      - in every other case
 
-A host abort and a policy cause in the same cycle give ``ABORTED``. A write
-error on the aggregate area, which is written after ``query_done_o``, still
+A policy cause decides over a host abort in any order. A join cause in the
+same cycle as a host abort is taken first. ``abort_at_start`` itself sets no
+cause, so such a phase ends ``OK`` or ``WRITE_ERROR`` and the front end
+chooses the job's code.
+
+``window_error_i`` is a level from the join walk, which has stopped at a
+candidate and passes the candidates it still holds on as ``ABORTED``. The
+abort then waits until ``walk_idle_i``, ``dispatch_idle_i`` and
+``reorder_idle_i`` have all been high for two cycles in a row, so every
+candidate before the stop has committed. ``abort_o`` rises one cycle later,
+and the scanner gives ``ABORTED`` to the candidates it never passed on.
+``window_error_i`` in a B phase or a plain job, and ``join_overflow_i``
+outside a B phase, are ignored.
+
+A write error on the aggregate area, which is written after ``query_done_o``, still
 gives ``WRITE_ERROR`` because the front end samples the code only once
 ``finish_done`` and ``write_idle`` are both high.
 
@@ -137,7 +164,7 @@ End of the query phase
 
 ``query_done_o`` pulses once per job, after two consecutive cycles in which
 ``job_active_i`` is high, ``scan_done_i``, ``dispatch_idle_i``,
-``reorder_idle_i`` and ``read_idle_i`` are all high, and both event queues,
+``reorder_idle_i``, ``read_idle_i`` and ``walk_idle_i`` are all high, and both event queues,
 the gather stage, the output register and the quarantine queue are empty.
 The ``job_start_i`` cycle is never counted, so a done or idle level left
 over from the previous job cannot end the new one.
@@ -191,6 +218,14 @@ not busy) in turn, followed by 180 cycles of waiting for a slot. The waits add u
 time out. A single wait of 60 cycles on that lane, and an unbroken wait from
 the block start on the other lane, must each time out once with their block
 numbers, and the next block must time out on its own wait.
+
+In join jobs the testbench checks that B quarantine entries carry the tag
+bit, that an A phase with ``abort_at_start`` raises ``abort_o`` in the cycle
+after ``job_start_i`` and writes ``ABORTED`` for every block exactly once,
+that the stop after ``window_error_i`` comes only after two idle cycles of
+the walk, dispatcher and reorder unit, and that ``query_done`` waits for an
+idle walk. Assertions in the unit check that such an A phase sees only
+``ABORTED`` events and ends with every block counted ``ABORTED``.
 
 Timing
 ------

@@ -4,7 +4,8 @@ Job front end
 ``mcs_front_end`` is the software-facing side of the engine. It holds the
 register file behind the AXI4-Lite slave, fetches and validates descriptors,
 starts one job at a time, writes the completion entry and drives the
-interrupt. It contains five submodules.
+interrupt. A join job is presented to the other units as two jobs in turn, the
+B phase and the A phase. It contains five submodules.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +17,7 @@ interrupt. It contains five submodules.
    * - ``mcs_job_ctrl``
      - job state machine, ``SQ_HEAD``, ``CQ_TAIL``, ``JOBS_DONE`` and the fatal bits
    * - ``mcs_sq_fetch``
-     - descriptor read on read client 0 and descriptor validation
+     - job and B descriptor reads on read client 0 and their validation
    * - ``mcs_cq_write``
      - completion entry on write client 4
    * - ``mcs_irq``
@@ -54,13 +55,21 @@ Job sequencing
      - ``CTRL.ENABLE`` is set, ``HALTED`` is clear and the pointers differ
    * - ``StFetch``
      - reads and validates the descriptor at ``SQ_HEAD``
+     - validation ends, to ``StFetchSecond`` for a join job that passed,
+       ``StRun`` for a valid plain job, or ``StComplete``
+   * - ``StFetchSecond``
+     - reads and validates the B descriptor
      - validation ends, to ``StRun`` for a valid job or ``StComplete``
    * - ``StRun``
      - ``job_active_o`` is high
      - ``query_done_i``
    * - ``StFinish``
      - ``finish_o`` has pulsed, ``query_code_i`` is sampled every cycle
-     - ``finish_done_i`` and ``write_idle_i`` are both high
+     - ``finish_done_i`` and ``write_idle_i`` are both high, to ``StSwitch``
+       after a B phase or ``StComplete``
+   * - ``StSwitch``
+     - loads the A phase into ``job_o``
+     - after one cycle, to ``StRun``
    * - ``StComplete``
      - waits while the completion ring holds 64 entries
      - ``CQ_TAIL - CQ_HEAD`` is below 64
@@ -76,8 +85,9 @@ ignored like any other write while ``BUSY`` is set.
 ``job_start_o`` pulses and ``job_active_o`` rises in the same cycle, the
 sixth cycle after the last descriptor beat. ``job_active_o`` falls in the
 cycle after ``query_done_i``, and ``finish_o`` pulses in that cycle. ``job_o``
-is loaded with the pulse and is not written again until the next valid
-descriptor.
+is loaded with the pulse and is not written again until the next pulse. A
+plain job takes the same cycles as before the join was added, and its
+``job_o`` has every join field zero.
 
 Descriptor fetch and validation
 -------------------------------
@@ -102,6 +112,88 @@ use mask. Only used terms are checked for kind and quality bounds. The
 except that terms at or above the term count and products at or above the
 product count are zero, and a term kind is cut to its low two bits.
 
+A job descriptor with the join flag also fails when its B descriptor address
+is zero or not 256-byte aligned. When it passes, the B descriptor is read
+from that address one cycle after validation ends, as another 8-beat command,
+and ``SQ_HEAD`` does not advance again. The B descriptor goes through the
+same four stages with these changes:
+
+- bytes 0x00, 0x01, 0x24, 0x25 and 0x48 to 0x4F must be zero, and flag bits
+  7:2 clear;
+- the bucket and aggregate area rules are replaced by the join area rules
+  (base 32-byte aligned, size nonzero and a multiple of 16, end at or below
+  2^64, summed in halves like the window);
+- the job descriptor's rule on its B descriptor address does not apply.
+
+The code of the B descriptor decides the job, so a B read error gives
+``READ_ERROR``, a failed B rule ``DESCRIPTOR_ERROR``, and ``CONFIG_ERROR``
+is given only after both descriptors passed. A job descriptor that itself
+gives ``CONFIG_ERROR`` still has its B descriptor read.
+
+Join jobs
+---------
+
+A join job runs as two phases, each with its own ``job_start_o``, query
+phase and finish. The fields of ``job_o`` in each phase are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - B phase
+     - A phase
+   * - ``job_id``, ``sq_index``, ``abort_on_error``
+     - job descriptor
+     - job descriptor
+   * - tag, value type, NaN policy, window, directory, block count,
+       status array, terms, products
+     - B descriptor
+     - job descriptor
+   * - ``bucket_count``, ``bucket_origin``, ``bucket_width``,
+       ``aggregate_addr``
+     - zero
+     - job descriptor
+   * - ``join_job``, ``join_phase_b``
+     - 1, 1
+     - 1, 0
+   * - ``join_base``, ``join_size``, ``asof_limit``
+     - B descriptor
+     - B descriptor
+   * - ``abort_at_start``, ``window_total``
+     - 0, 0
+     - see below
+
+``StFinish`` of the B phase ends once every write of the phase, the window
+list included, has its B response. In that cycle the unit keeps the B
+phase's ``query_code_i``, ``join_overflow_i`` and ``windows_written_i``, and
+the flagged block count, quarantine entry count and byte counts of
+``stats_i``. ``job_start_o`` of the A phase pulses two cycles later, with the
+kept window count as ``window_total``. ``abort_at_start`` is set when the B
+phase did not end ``OK``, when ``join_overflow_i`` was high, or when a host
+abort arrived between the phases. The error manager then ends the A phase
+without reading anything.
+
+The completion code of a join job is chosen when its A phase finishes, in
+this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Condition
+   * - ``WRITE_ERROR``
+     - either phase ended with it
+   * - ``POLICY_ABORTED``
+     - either phase ended with it
+   * - the B phase's code
+     - the B phase ended ``ABORTED`` or ``JOIN_OVERFLOW``
+   * - ``ABORTED``
+     - a host abort arrived between the phases
+   * - ``JOIN_OVERFLOW``
+     - ``join_overflow_i`` was high at the end of the B phase
+   * - the A phase's code
+     - in every other case
+
 Host abort
 ----------
 
@@ -112,7 +204,11 @@ which it takes effect when all of these hold:
 - bits 5:0 equal ``job_o.sq_index``;
 - ``query_done_i`` is low in that cycle.
 
-Any other abort write is ignored.
+For a join job the three conditions hold in either phase. An abort for the
+job that takes effect from the ``query_done_i`` cycle of the B phase until
+the A phase starts does not pulse ``host_abort_o``. It is kept instead and
+makes the A phase start aborted, unless ``join_overflow_i`` was already high,
+in which case the overflow was first. Any other abort write is ignored.
 
 Completion entry
 ----------------
@@ -125,6 +221,12 @@ otherwise. The phase bit is the inverse of ``CQ_TAIL[6]``.
 For a job that never started, every count and byte total is zero. The job ID
 and block count are taken from the descriptor as read, and read as zero
 where their beat failed.
+
+Bit 1 of byte 0x03 is the join flag of the job descriptor, zero when any beat
+of that descriptor failed. For a join job that started, the entry takes the
+block and record counts of the A phase, adds the quarantine entry, payload
+and header counts of both phases, and writes the kept ``window_total`` at
+0x38 and the B phase's flagged count at 0x3C. Both are zero otherwise.
 
 When both acknowledgements are free of error, ``CQ_TAIL`` and ``JOBS_DONE``
 advance and the interrupt coalescer counts one completion. An error on
@@ -189,17 +291,29 @@ Verification
 ``dv/unit/front`` connects ``mcs_front_end`` to ``mcs_err_mgr`` as
 ``mcs_top`` does and plays the other units from C++. Descriptor validity and
 field parsing are checked against the reference model (``read_descriptor``
-and ``descriptor_valid``). Completion entries, status bytes and quarantine
-entries are checked against what the testbench sent, and the register map
-against the table of the interface specification. Run it with
-``make unit-front``.
+and ``descriptor_valid``), which the testbench also applies to the shared
+fields of B descriptors before it adds the join rules of the specification
+itself. Completion entries, status bytes and quarantine entries are checked
+against what the testbench sent, and the register map against the table of
+the interface specification. Run it with ``make unit-front``.
 
-The testbench passes on seeds 1 to 9. With seed 1, line coverage of both
+Join jobs are checked phase by phase: the job of each phase, the B
+descriptor read, ``abort_at_start`` and its fill of ``ABORTED``, the tag bit
+of B quarantine entries, and the completion entry's join bit, counts and
+code. Every B descriptor rule is broken alone, B reads return errors, host
+aborts are written in the B phase, between the phases and in the A phase,
+and overflows and window list read errors are raised, also in the very cycle
+of an abort. Plain jobs follow join jobs, and noise is driven on the join
+inputs that a phase must ignore.
+
+The testbench passes on seeds 1 to 12. With seed 1, line coverage of both
 units is complete except for the default branch of the state machine, which
 cannot be reached. Of 22 single-line faults applied by hand to the two
-units, 20 were caught. The other two change no output: a ready term that
-another term already implies, and the count stage in the idle condition of
-``query_done``.
+units before the join was added, 20 were caught. The other two change no
+output: a ready term that another term already implies, and the count stage
+in the idle condition of ``query_done``. All 15 faults applied by hand to
+the join logic were caught, the two on the order of a join cause and a host
+abort in the same cycle only by the directed case for it.
 
 Timing
 ------
