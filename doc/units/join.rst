@@ -560,3 +560,182 @@ Under ``abort_i`` the dispatcher takes no candidate in a plain job or the B
 phase. In the A phase it still takes the candidates that the walk hands over
 as ``ABORTED`` and pushes each as a final entry, so each gets its one status
 from the reorder unit.
+
+Window fetch
+------------
+
+In the A phase the read DMA fetches the windows of every launched block into
+the block's lane. Each lane has an ``mcs_rd_window`` beside its payload
+splitter. It queues the dispatcher's window commands, three behind the one
+being split (``Cfg.lane_blocks - 1``), so the window port takes a command for
+every block the lane holds and never keeps the dispatcher's offer waiting.
+The read covers whole beats, from the beat that holds the first window to
+the beat that holds the last, which is ``(count + odd + 1) / 2`` beats, where
+``odd`` is bit 4 of ``addr``. The first and last beats may hold a window of
+another block, and the lane picks the block's windows by ``first_window``
+and ``window_count``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``mcs_rd_dma``
+     - Direction
+     - Description
+   * - ``cmd_valid_i[3]``, ``cmd_i[3]``, ``cmd_ready_o[3]``
+     - in, in, out
+     - list reads of the window walk on read client 3
+   * - ``data_valid_o[3]``, ``data_o[3]``
+     - out
+     - list data in command order, no ready
+   * - ``win_valid_i``, ``win_i``, ``win_ready_o``
+     - in, in, out
+     - per lane, one ``window_cmd_t`` per block in block order
+   * - ``win_line_free_i``
+     - in
+     - per lane, one pulse per window queue line consumed
+   * - ``win_mem_wait_o``
+     - out
+     - per lane, the oldest window beat not yet granted waits for an
+       issued read
+
+Bursts
+~~~~~~
+
+A window burst ends at the next 512-byte boundary or at the read's last
+beat. It therefore has at most 16 beats, never crosses a 1 KiB boundary and
+never exceeds the window queue. Every burst after the first starts on a
+512-byte boundary, so the address advances as in the payload splitter, with
+no carry chain across the whole address.
+
+Each lane keeps a credit of window queue lines apart from its payload
+credit. It starts at ``Cfg.window_fifo_lines`` at ``job_start``, loses a
+burst's beats when the burst is granted and gains one per
+``win_line_free_i`` pulse. A window burst is eligible only when the credit
+covers all of its beats, so a window beat always finds room in the queue.
+The two credits must stay apart. A block can hold more windows than the
+window queue and more payload than the input FIFO, and the window splitter
+consumes windows as the payload's elements pass, so a lane may need payload
+before it frees window lines or windows before it frees input lines. With
+one reservation for both, either order deadlocks the lane.
+
+The issue arbiter grants header clients first, then window bursts together
+with the payload bursts of lanes about to run dry, then every requester,
+round-robin within each class. Window bursts are short and the lane cannot
+cut its elements without them, so they never wait behind payload bursts. A
+lane's window reads are limited by its 16 lines of credit, so they never
+hold back its payload either. The window requesters follow the lanes in the
+arbiter, and in a plain job and in the B phase they never request, so those
+jobs are issued and drained in the same cycles as without the join.
+
+Join area
+~~~~~~~~~
+
+The join area's end is registered at ``job_start`` in the same way as the
+job window's. A window command is checked on entry by whole windows, and is
+inside when ``addr`` is at or above ``join_base`` and ``addr + 16 * count``
+is at or below the area's end. A list read is inside when it starts at or
+above ``join_base`` and its last beat starts below the area's end. The area
+holds a whole number of windows, so when that number is odd, the final beat
+of the list and of a block that ends on the last window reads 16 bytes past
+the area.
+
+A window command outside the area is never read. Its bursts take window
+credit and a place in the lane's order, and their beats leave with
+``read_error`` set, zero data and ``filler`` clear, so the lane finds
+``JOIN_WINDOWS``. A list read outside the area is answered with error beats,
+as are header reads of clients 1 and 2 outside the job window. Under
+``abort`` list reads are answered with error beats, and window commands are
+dropped as payload commands are.
+
+Drain
+~~~~~
+
+Every lane has a destination queue of eight entries for its window bursts
+beside the one for its payload bursts. Window beats leave on ``drain`` with
+``window`` set and ``lane`` the block's lane, with ``first`` on the first
+beat of the block's window read and ``last`` on its last beat.
+``read_error`` is set from the first beat that returned an error to the end
+of that burst, as for payload. A lane's window beats and payload beats may
+alternate from cycle to cycle, and each keeps its own order.
+
+Skips
+~~~~~
+
+The window commands of a lane are numbered modulo 16 from ``job_start``, as
+its payloads are. The dispatcher sends a window command with every payload
+command of the A phase, so a block's window read and payload have the same
+position. A second ``mcs_rd_skip`` keeps the skipped bits of the window
+reads. It advances when the reader grants the last beat of a window read,
+and takes a skip whose position lies within five of its oldest window read
+not yet granted. A taken skip turns the read's beats into fillers as for
+payload. Beats not yet granted leave as fillers without waiting for memory,
+bursts not yet issued are granted with their credit but without a read, and
+a slot whose read is still in flight is released and freed when its last
+beat arrives.
+
+A skip names the lane's decoding block. The lane drains every window of a
+block before the block's end element leaves, so the decoding block's window
+read is the oldest window read not yet drained, or it has drained already.
+The skip therefore completes the read with fillers, or it is ignored. The
+lane drops a timed-out block's remaining window beats up to ``last``, which
+frees their lines, so no window credit is lost.
+
+Memory waits and counts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``win_mem_wait_o`` follows the rule of ``mem_wait_o`` on the lane's window
+destination. It is high when the oldest window beat not yet granted belongs
+to a read that is not skipped, whose AR handshake is done and whose beat has
+not arrived. The decode watchdog counts a cycle in which the lane is starved
+for windows and ``win_mem_wait_o`` is high, as it counts one starved for
+payload with ``mem_wait_o`` high. Keeping the two apart means that a window
+read in flight for a later block never counts while the decoding block waits
+for payload that has no slot yet.
+
+Neither list reads nor window reads count toward ``payload_bytes_o`` or
+``header_bytes_o``. Both counts restart at ``job_start`` except at the A
+phase's, so a join job's counts cover both phases.
+
+Verification
+~~~~~~~~~~~~
+
+The read DMA testbench (``unit-rd_dma``) runs join jobs, each a short B phase
+and an A phase in which every payload has its window read on the same lane,
+beside list reads and header reads. Window ranges start at even and odd
+windows, cross 1 KiB boundaries, hold up to 200 windows and now and then lie
+partly below or above the join area, which holds an odd number of windows.
+List reads reach the area's last beat. Memory returns errors inside window
+bursts, the window queue frees its lines at 100, 30 or 3 percent per cycle,
+and half of the jobs skip blocks at random. The harness models the expected
+window beats, their flags and errors, the 512-byte bursts, the skips and the
+byte counts across both phases, and checks that no read leaves the regions,
+that a window burst fits the queue and that the window queue never
+overflows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - window backpressure
+     - a window queue that frees no line holds 16 window beats while the
+       lane's 4 KiB payload drains, and an input FIFO that frees no line
+       holds 128 payload beats while 50 window beats drain
+   * - window skip
+     - a window read held after 3 beats raises ``win_mem_wait_o`` of its
+       lane only, a skip completes it with 17 fillers, the next read drains
+       and the held slot stays busy until memory answers. A burst that waits
+       for credit leaves as fillers without a read
+   * - window violations
+     - window reads below, across and past the area's end and list reads
+       outside it issue no read and return error beats, while reads of the
+       area's last window are issued
+   * - join throughput
+     - 4 KiB payloads on all lanes, each with a read of eight windows, fixed
+       200-cycle latency, payload rate against 27.8 bytes per cycle
+
+With seed 1 the join jobs drain 7,194 window beats from 256 odd first
+windows, 152 reads across 1 KiB and 46 reads outside the area, with 49
+errors inside a burst and 2,218 fillers. The join throughput run drains 29.5
+to 30.0 payload bytes per cycle on seeds 1 to 8, against 31.7 without
+windows, and seeds 1 to 8 pass.

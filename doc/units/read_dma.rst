@@ -1,8 +1,8 @@
 Read DMA
 ========
 
-``mcs_rd_dma`` issues every AXI4 read of the engine. It serves three header
-clients and one payload port per lane, keeps 16 read slots of one burst each,
+``mcs_rd_dma`` issues every AXI4 read of the engine. It serves four header
+clients and a payload port per lane, keeps 16 read slots of one burst each,
 and reassembles read data that returns out of order and interleaved by ID in
 a 16 KiB buffer. Header data leaves on one ``rd_data`` port per client and
 payload data on the single ``drain`` stream, so neither output has a ready.
@@ -21,6 +21,9 @@ payload data on the single ``drain`` stream, so neither output has a ready.
    * - ``mcs_rd_reasm``
      - slot table, reassembly buffer, destination queues and heads, beat
        reader, output registers, memory waits, read timeout
+   * - ``mcs_rd_window``
+     - per lane, the window command queue and the split into window bursts
+       for a join job's A phase
    * - ``mcs_rd_skip``
      - per lane, the skipped payload positions and the position of the oldest
        payload whose last beat has not been granted
@@ -35,7 +38,8 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - Description
    * - ``cmd_valid_i``, ``cmd_i``, ``cmd_ready_o``
      - in, in, out
-     - header commands, index 0 descriptor, 1 directory, 2 candidate
+     - header commands, index 0 descriptor, 1 directory, 2 candidate, 3
+       window list
    * - ``data_valid_o``, ``data_o``
      - out
      - header data in command order per client, at most one beat per cycle
@@ -245,6 +249,18 @@ arrives. When a count exceeds ``4 * watchdog_limit`` (0 disables it),
 ``mem_timeout_o`` rises two cycles later and stays high until reset, because
 the read cannot be cancelled. A slot released by a skip keeps counting.
 
+Join window reads
+-----------------
+
+In the A phase of a join job the unit also serves the window list on client
+3 and fetches each block's windows through a window port per lane, with
+their own queues and credit. Both are checked against the join area, and
+window beats leave on ``drain`` with ``window`` set. The join chapter
+describes them in its section Window fetch. In a plain job and in the B
+phase neither requests, and every read is issued and drained in the same
+cycles as without them. The byte counts restart at every ``job_start``
+except the A phase's, and neither counts list or window reads.
+
 Verification
 ------------
 
@@ -260,8 +276,9 @@ lanes are modelled with their 128-line FIFO.
 
 The harness models skips from the rules alone. A skip of position ``p`` in
 cycle ``t`` refers to the payload numbered from the count of the lane's
-payloads whose last beat left the drain by cycle ``t + 3`` (granted by cycle
-``t``), when ``p`` lies within five positions of that count. That payload's
+payloads whose last beat left the drain by cycle ``t + 2`` (granted before
+cycle ``t``), when ``p`` lies within five positions of that count, unless
+that payload's last beat is granted in cycle ``t`` itself. That payload's
 beats leaving from cycle ``t + 4`` must be fillers, and every other beat must
 be real. With AR always ready, no burst of the payload may be read from cycle
 ``t + 2``.

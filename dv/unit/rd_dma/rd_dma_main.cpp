@@ -1090,6 +1090,44 @@ void test_throughput(Bench& bench, bool interleaved) {
   bench.check_byte_counts();
 }
 
+// The throughput run as an A phase: every 4 KiB payload has a window read of eight windows, one
+// per 512 bytes of payload, which share the slots and the drain with the payload.
+void test_join_throughput(Bench& bench) {
+  Settings settings;
+  settings.bus.fixed_latency = true;
+  settings.bus.max_latency = 200;
+  settings.bus.ar_ready_percent = 100;
+  settings.bus.r_valid_percent = 100;
+  settings.consume_percent = 100;
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.set_join(kJoinBase, kJoinSize);
+  bench.job_start(Phase::kJoinA);
+  const int per_lane = 24;
+  for (int i = 0; i < per_lane; ++i) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const uint64_t block = kLanes * i + lane;
+      bench.add_payload(lane, kWindowBase + 4096 * block + 32 * (lane % 4), 4096);
+      bench.add_windows(lane, kJoinBase + kWindowBytes * (12 * block + lane % 2), 8);
+    }
+  }
+  const uint64_t start_payload = bench.top()->payload_bytes_o;
+  const int start_windows = bench.stats_.window_beats;
+  const uint64_t start = bench.cycle();
+  bench.run_to_idle(1'000'000);
+  const uint64_t bytes = bench.top()->payload_bytes_o - start_payload;
+  const double rate =
+      static_cast<double>(bytes) / static_cast<double>(bench.last_drain_cycle() - start);
+  std::printf(
+      "join throughput: %llu payload bytes and %d window beats in %llu cycles from the first"
+      " command, %.1f payload bytes per cycle\n",
+      static_cast<unsigned long long>(bytes), bench.stats_.window_beats - start_windows,
+      static_cast<unsigned long long>(bench.last_drain_cycle() - start), rate);
+  bench.check(rate >= kTargetBeatsPerCycle * kBeatBytes, "payload below 27.8 bytes per cycle",
+              static_cast<uint64_t>(rate * 1000));
+  bench.check_byte_counts();
+}
+
 // abort while all 16 slots are outstanding
 void test_abort(Bench& bench) {
   Settings settings;
@@ -1818,6 +1856,7 @@ int main(int argc, char** argv) {
   test_skip_four_held(bench);
   test_payloads_of_every_block(bench);
   test_windows_random(bench, jobs);
+  test_join_throughput(bench);
   test_window_backpressure(bench);
   test_window_skip(bench);
   test_window_violations(bench);
