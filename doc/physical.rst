@@ -288,10 +288,33 @@ decode watchdog came to restart its count whenever the lane is not waiting on
 an issued read. ``mcs_lane`` and ``mcs_ramp_split`` were laid out again in the
 same way on ``4733e49``, after the decode lane's element head register and the
 splitter's faster pass-through, and ``mcs_pred_lane``, which holds the
-splitter, on ``b36f649``. The rows of these five units are from these runs.
-Their run times are listed beside those of the earlier runs but were taken
-with four threads, so they do not compare with the two-thread times of the
-other rows.
+splitter, on ``b36f649``. The rows of ``mcs_agg_lane``, ``mcs_err_mgr`` and
+``mcs_lane`` are from these runs. Their run times are listed beside those of
+the earlier runs but were taken with four threads, so they do not compare with
+the two-thread times of the other rows.
+
+``mcs_ramp_split`` and ``mcs_pred_lane`` were laid out again side by side with
+``make PNR_REVISION=5db6539 PNR_THREADS=2 pnr-UNIT``, after the splitter came
+to decide which cuts it keeps and to form their piece counts and sums before
+the cut FIFO (``5db6539``). That revision also holds the two in-window bits
+that ``d4e558e`` added to the element, so the splitter's element queue is two
+bits wider. The load average was about 40 on 8 cores. The rows of both units
+are from these runs. In both, the worst setup path at WC now starts at an
+element input port and runs through logic that the change did not touch.
+
+The change was made for the plain path report of the unit synthesis. On
+``3b4422a`` the plain report of ``make pnr-synth-mcs_pred_lane`` failed by
+220.3 ps from the splitter's cut FIFO read index
+(``u_split.u_cuts.g_flops.read_index_q[0]``) to its output word
+(``u_split.out_q[97]``), through the adds at the splitter's head. On
+``adb4c4b``, the revision before the change, where the predicate lane differs
+from ``3b4422a`` only in the package, the same path passed that report by
+38.7 ps and was the latest path of the layout estimate (12.3 ps). On
+``5db6539`` it is listed in neither report. The plain report there fails by
+224.7 ps from ``u_eval.a_word_q`` to ``u_eval.b_parts_q`` and by 199.2 ps from
+the divider's quotient to ``u_split.p1_parts_q``. The change left both paths
+as they were. Each passes through nets of 40 to 63 pins with no buffer near
+its start, which the layout estimate buffers as the layout does.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -361,11 +384,11 @@ other rows.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``b36f649``
-     - 101,317
-     - 160,580
+     - ``5db6539``
+     - 109,390
+     - 189,835
      - 0
-     - 19,601.6
+     - 22,619.3
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -465,11 +488,11 @@ other rows.
      - 0
      - 0
    * - ``mcs_ramp_split``
-     - ``4733e49``
-     - 46,038
-     - 74,155
+     - ``5db6539``
+     - 53,268
+     - 86,731
      - 0
-     - 9,319.1
+     - 10,923.6
      - 0
      - 0
    * - ``mcs_cross_div``
@@ -525,10 +548,10 @@ other rows.
      - 1,310.02 / 0
      - 11.99 / 0
    * - ``mcs_pred_lane``
-     - 264.27 / 0
-     - 48.95 / 0
-     - 901.28 / 0
-     - 14.00 / 0
+     - 185.93 / 0
+     - 81.15 / 0
+     - 994.32 / 0
+     - 16.04 / 0
    * - ``mcs_piece_span``
      - 763.14 / 0
      - 41.34 / 0
@@ -590,10 +613,10 @@ other rows.
      - 1,828.27 / 0
      - 23.00 / 0
    * - ``mcs_ramp_split``
-     - 193.70 / 0
-     - 35.10 / 0
-     - 639.95 / 0
-     - 17.13 / 0
+     - 147.60 / 0
+     - 30.69 / 0
+     - 619.64 / 0
+     - 17.63 / 0
    * - ``mcs_cross_div``
      - 226.53 / 0
      - 50.85 / 0
@@ -729,6 +752,9 @@ other rows.
    * - ``mcs_pred_lane``
      - ``b36f649``
      - 9 min 16 s with ``PNR_THREADS=4``
+   * - ``mcs_pred_lane``
+     - ``5db6539``
+     - 17 min 1 s, beside ``mcs_ramp_split``
    * - ``mcs_agg_lane``
      - ``75fb52d``
      - 8 min 41 s
@@ -747,6 +773,9 @@ other rows.
    * - ``mcs_ramp_split``
      - ``4733e49``
      - 5 min 33 s with ``PNR_THREADS=4``
+   * - ``mcs_ramp_split``
+     - ``5db6539``
+     - 5 min 50 s, beside ``mcs_pred_lane``
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4 min 23 s
@@ -795,9 +824,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``u_xor.position_q[2]``
      - ``u_xor.group_o[57]``
    * - ``mcs_pred_lane``
-     - 264.27
-     - ``u_setup.bump_q``
-     - ``u_setup.edge_o[639]``
+     - 185.93
+     - ``elem_i[306]``
+     - ``u_split.issue_left_q[4]``
    * - ``mcs_piece_span``
      - 763.14
      - ``e_span_q[32]``
@@ -847,9 +876,9 @@ on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
      - ``sync_q[1]``
      - ``rst_no``
    * - ``mcs_ramp_split``
-     - 193.70
-     - ``elem_i[272]``
-     - ``issue_index_q[2]``
+     - 147.60
+     - ``elem_i[283]``
+     - ``word_o[97]``
    * - ``mcs_cross_div``
      - 226.53
      - ``divisor_i[1]``
@@ -1114,12 +1143,12 @@ The following checks were not run, or not run in full.
 * The power grid over and around the macros was not analysed for voltage
   drop.
 * ``mcs_lane`` (about 67,000 cells), ``mcs_dir_scan`` (about 96,000),
-  ``mcs_pred_lane`` (about 101,000) and ``mcs_ramp_split`` (about 46,000) are
+  ``mcs_pred_lane`` (about 109,000) and ``mcs_ramp_split`` (about 53,000) are
   more than the 40,000 cells up to which a block is normally laid out whole.
   The first three were laid out whole because each is a single unit with no
   smaller top, and the splitter is also laid out inside ``mcs_pred_lane``.
 * ``mcs_cross_div`` is laid out with its default one-bit tag. Inside the
-  splitter its tag is 134 bits wide, which adds registers that only carry the
+  splitter its tag is 214 bits wide, which adds registers that only carry the
   tag along the stages and no logic.
 
 Whole-design synthesis

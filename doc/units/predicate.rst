@@ -495,19 +495,32 @@ remainder ``r`` by addition, with no multiply: the sample before the cut is
 ``B - 1 - r`` for a rising segment and ``B + r`` for a falling one, and the
 sample at the cut is that value plus ``s``. The timestamp at the cut is
 ``time_start + (q + 1) * step``, formed from four 16 x 16 partial products in
-one stage and a carry-save add with a carry-select adder in the next. The cut
-then waits in the cut FIFO until the queue head takes it.
+one stage and a carry-save add with a carry-select adder in the next.
 
-The head takes one cut per cycle. A cut is kept when its index is above the
-last kept one (1 at the segment's start) and at or below the count, so two
-edges between the same two samples give one cut and no piece is ever empty.
-A kept cut closes the piece before it, and the segment's last cut also sends
-the piece after it, so a word has two pieces only at the end of a segment. A
-dropped cut that is not the last sends no word. A segment that crosses ``c``
-edges therefore leaves in at most ``max(1, c)`` cycles once its cuts are
-back. The cut FIFO gives a credit back for every cut the head takes, and a
-division is issued only while a credit is free, so the FIFO never overflows
-although the divider cannot stall.
+A cut is kept when its index is above the last kept one (1 at the segment's
+start) and at or below the count, so two edges between the same two samples
+give one cut and no piece is ever empty. This is decided in the same stage as
+the timestamp, before the cut enters the cut FIFO. The head takes the cuts in
+the order in which they are pushed, so the push side keeps its own copy of the
+index and value at which the open piece starts. The division tag carries the
+segment's count and both end values for this purpose. Each entry of the cut
+FIFO holds the keep flag, the values on both sides of the cut, the timestamp
+after it, and the count and sum of both the piece that the cut closes and the
+rest of the segment. The sum of the value after the cut and the segment's last
+value is formed in one carry-save step from the value before the cut, the
+slope and the last value. Its top bit comes from the signs of the two
+addends, because the value after the cut wraps at the value width.
+
+The head takes one cut per cycle and does no arithmetic. It selects between
+the fields of the entry and its own start value and timestamp, which come from
+the element at the segment's start and then from each kept cut. A kept cut
+closes the piece before it, and the segment's last cut also sends the piece
+after it, so a word has two pieces only at the end of a segment. A dropped cut
+that is not the last sends no word. A segment that crosses ``c`` edges
+therefore leaves in at most ``max(1, c)`` cycles once its cuts are back. The
+cut FIFO gives a credit back for every cut the head takes, and a division is
+issued only while a credit is free, so the FIFO never overflows although the
+divider cannot stall.
 
 ``flush_i`` (abort or ``job_start``) empties the queue, the cut FIFO, the
 divider and the output register in one cycle. While it is high no word is
@@ -523,10 +536,12 @@ offered, and an element taken in that cycle is dropped.
    * - element accepted to first word of a crossing segment, output ready
      - 13 cycles
    * - queue
-     - 16 entries of 353 bits (the element and a split flag), held as two
-       flop FIFOs of 176 and 177 bits
+     - 16 entries of 355 bits (the element and a split flag), held as two
+       flop FIFOs of 177 and 178 bits
    * - cut FIFO
-     - 16 entries of 146 bits, in flops
+     - 16 entries of 228 bits, in flops
+   * - division tag
+     - 214 bits
    * - divisions in flight or waiting
      - at most 16
 
@@ -608,7 +623,9 @@ an element that arrives at an empty splitter without a crossing mark must be
 offered in the same cycle. The run fails unless the queue has been full, a
 two-piece word, a repeated cut and a flush with divisions in flight have all
 occurred. The testbench also holds the formal properties below as concurrent
-assertions over every word.
+assertions over every word. Assertions in the splitter compare each sum of a
+cut entry with a plain add, as the entry is pushed and again at the head, where
+the head's own start value and the element's last value are used.
 
 ``make unit-value_edges`` runs 20,000 random jobs through ``mcs_pred_setup``
 and compares the value edges with a sorted set built in C++. Bounds are drawn
