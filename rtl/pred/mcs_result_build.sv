@@ -84,7 +84,6 @@ module mcs_result_build
   logic next_valid;
   next_t next_head;
   logic next_pop;
-  logic widen_free;
   logic [TimeWidth:0] limit_sum;
 
   logic sum_valid_q;
@@ -100,7 +99,7 @@ module mcs_result_build
 
   // handshakes
   assign flush = abort_i || job_start_i;
-  assign rec_free = !rec_valid_q || (phase_b_q ? widen_free : rec_ready_i);
+  assign rec_free = !rec_valid_q || (phase_b_q ? sum_free : rec_ready_i);
   assign f_ready = !f_valid_q || f_done;
   assign in_ready_o = f_ready;
   assign take = in_valid_i && in_ready_o && !flush;
@@ -285,11 +284,10 @@ module mcs_result_build
   );
 
   // stage w1: end plus limit, saturated
-  assign out_free   = !out_valid_q || rec_ready_i;
-  assign sum_free   = !sum_valid_q || out_free;
-  assign widen_free = sum_free;
-  assign limit_sum  = {1'b0, rec_q.end_time} + {1'b0, limit_q};
-  assign next_pop   = phase_b_q && rec_valid_q && sum_free && (rec_q.kind == RecordBlockEnd);
+  assign out_free  = !out_valid_q || rec_ready_i;
+  assign sum_free  = !sum_valid_q || out_free;
+  assign limit_sum = {1'b0, rec_q.end_time} + {1'b0, limit_q};
+  assign next_pop  = phase_b_q && rec_valid_q && sum_free && (rec_q.kind == RecordBlockEnd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
