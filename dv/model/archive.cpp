@@ -460,6 +460,25 @@ ArchivePair make_archive_pair(const PairSpec& spec, uint64_t seed) {
     b.headers[k].base_time += moved;
   }
 
+  if (spec.b_fit_to_a) {
+    uint64_t a_span = archive_end(pair.a) - pair.a.headers.front().base_time;
+    uint64_t b_first = b.headers.front().base_time;
+    uint64_t b_span = archive_end(b) - b_first;
+    uint64_t scale = b_span >= a_span ? 1 : std::min<uint64_t>(a_span / b_span + 1, 1ull << 20);
+    if (scale > 1) {
+      for (size_t k = 0; k < b.headers.size(); ++k) {
+        std::vector<Segment> segments = {step_segment(scale)};
+        for (Segment segment : b.segments[k]) {
+          if (segment.kind == Segment::Step) segment.step *= scale;
+          segments.push_back(segment);
+        }
+        b.segments[k] = segments;
+        b.payloads[k] = encode_segments(segments);
+        b.headers[k].base_time = b_first + scale * (b.headers[k].base_time - b_first);
+      }
+    }
+  }
+
   if (spec.b_cut_to_a) {
     uint64_t limit = archive_end(pair.a) + spec.b_tail;
     size_t keep = 1;

@@ -432,6 +432,8 @@ struct Expected {
   // already be ABORTED or still commit, which the specification leaves to the engine
   uint32_t overflow_block = 0;
   uint64_t a_payload_bytes = 0, b_payload_bytes = 0;
+  // A candidates that passed the candidate pass and were PRUNED for holding no window
+  std::vector<uint32_t> window_pruned;
 };
 
 // samples of tag B and the rules that widen or cut the last sample of each block
@@ -527,6 +529,9 @@ struct PairSpec {
   // a gap of b_gap_min to b_gap_max ns before a B block, in the given share of blocks
   double b_gap_probability = 0.0;
   uint64_t b_gap_min = 1, b_gap_max = 1000;
+  // B's steps and the distances between its bases are stretched by a whole factor until B's span
+  // reaches A's, since a B block holds far fewer samples than an A block
+  bool b_fit_to_a = true;
   // B's blocks are cut once their base passes the end of A's last sample plus b_tail
   bool b_cut_to_a = true;
   uint64_t b_tail = 0;

@@ -325,6 +325,7 @@ struct Phase {
   uint32_t lowest_flag = kNoBlock;
   bool policy_abort = false, host_abort = false, window_read_error = false;
   std::vector<uint32_t> unspecified;
+  std::vector<uint32_t> window_pruned;
 };
 
 // abort_from is a host abort when abort_is_host, and otherwise the end of a B phase that overflowed
@@ -401,6 +402,7 @@ Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_
     if (passed && list) {
       list->range(done.header.base_time, done.has_next, done.next_bound, first_window, window_count);
       if (window_count == 0) {
+        phase.window_pruned.push_back(k);
         phase.status[k] = kStatusPruned;
         phase.done.push_back(done);
         continue;
@@ -693,6 +695,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     Phase a = run_phase(mem, job, faults, abort_from, true, join.ok ? &list : nullptr, &results, expected);
     expected.status = a.status;
     expected.offset = a.offset;
+    expected.window_pruned = a.window_pruned;
     expected.a_payload_bytes = a.payload_bytes;
     expected.payload_bytes_max += a.payload_bytes_max;
     expected.directory_bytes += 64ull * count;

@@ -2022,8 +2022,6 @@ void test_linear_review_cases() {
   check_equal<int64_t>(expected.aggregates.sum, 1150, "three edges sum");
 }
 
-}  // namespace
-
 // as-of join
 constexpr uint64_t kJoinDescriptor = 0x940000;
 constexpr uint64_t kJoinArea = 0x930000;
@@ -2599,6 +2597,8 @@ void test_join_definition() {
   std::printf("join definition: %u A samples compared, %u inside windows\n", compared, inside);
   check(inside > compared / 10 && inside < compared * 9 / 10, "the generated pairs both match and miss");
 }
+
+}  // namespace
 
 int main() {
   test_crc();
