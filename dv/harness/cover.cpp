@@ -36,6 +36,14 @@ const char* const kPoints[] = {
     "linear_fault_value_wrap", "linear_fault_quality",  "linear_fault_time_next",
     "linear_fault_time_end",  "linear_fault_truncated", "linear_fault_read_error",
     "linear_fault_crc",       "linear_fault_sample_count", "linear_fault_float_tag",
+    "join_job",               "join_b_flagged",         "join_b_quarantine",
+    "join_empty_list",        "join_window_pruned",     "join_interval_across_gap",
+    "join_edge_in_run",       "join_edge_between_samples", "join_linear_cut",
+    "join_hold_cut_by_base",  "join_hold_limit",        "join_window_clipped",
+    "join_overflow_final",    "join_overflow_rewound",  "join_window_reads_held",
+    "join_abort_b_phase",     "join_abort_between_phases", "join_abort_a_phase",
+    "join_reset_b_phase",     "join_reset_a_phase",     "join_then_plain",
+    "join_four_blocks",
 };
 
 std::map<std::string, uint64_t>& counts() {
@@ -56,7 +64,7 @@ void print_cover() {
       all[std::string("status_") + name] = 0;
     }
   }
-  for (unsigned code = 0; code <= 6; ++code) all["completion_code_" + std::to_string(code)] = 0;
+  for (unsigned code = 0; code <= 8; ++code) all["completion_code_" + std::to_string(code)] = 0;
   for (const auto& hit : counts()) all[hit.first] += hit.second;
   for (const auto& point : all) {
     std::printf("cover %s %llu\n", point.first.c_str(), (unsigned long long)point.second);

@@ -28,7 +28,8 @@ Completion parse_completion(const uint8_t* bytes) {
   Completion entry;
   entry.job_id = mcs::load_u16(bytes + 0x00);
   entry.code = bytes[0x02];
-  entry.phase = bytes[0x03];
+  entry.flags = bytes[0x03];
+  entry.phase = bytes[0x03] & 1;
   entry.sq_index = mcs::load_u16(bytes + 0x04);
   entry.zero0 = mcs::load_u16(bytes + 0x06);
   entry.block_count = mcs::load_u32(bytes + 0x08);
@@ -41,17 +42,20 @@ Completion parse_completion(const uint8_t* bytes) {
   entry.qlog_written = mcs::load_u32(bytes + 0x24);
   entry.payload_bytes = mcs::load_u64(bytes + 0x28);
   entry.header_bytes = mcs::load_u64(bytes + 0x30);
-  entry.zero1 = mcs::load_u64(bytes + 0x38);
+  entry.windows_written = mcs::load_u32(bytes + 0x38);
+  entry.b_blocks_flagged = mcs::load_u32(bytes + 0x3c);
   return entry;
 }
 
 std::string describe(const Completion& c) {
-  return format("job %u code %u phase %u sq %u blocks %u ok %u pruned %u flagged %u aborted %u "
-                "records %u dropped %u qlog %u payload %llu header %llu",
-                c.job_id, c.code, c.phase, c.sq_index, c.block_count, c.blocks_ok,
-                c.blocks_pruned, c.blocks_flagged, c.blocks_aborted, c.records_written,
-                c.records_dropped, c.qlog_written, (unsigned long long)c.payload_bytes,
-                (unsigned long long)c.header_bytes);
+  std::string text = format("job %u code %u phase %u sq %u blocks %u ok %u pruned %u flagged %u aborted %u "
+                            "records %u dropped %u qlog %u payload %llu header %llu",
+                            c.job_id, c.code, c.phase, c.sq_index, c.block_count, c.blocks_ok,
+                            c.blocks_pruned, c.blocks_flagged, c.blocks_aborted, c.records_written,
+                            c.records_dropped, c.qlog_written, (unsigned long long)c.payload_bytes,
+                            (unsigned long long)c.header_bytes);
+  if (c.flags & 2) text += format(" join windows %u B flagged %u", c.windows_written, c.b_blocks_flagged);
+  return text;
 }
 
 Host::Host(Bench& bench_in, const Layout& layout_in)
@@ -65,6 +69,27 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
     uint64_t directory_end = job.directory_addr + uint64_t(job.block_count) * mcs::kHeaderBytes;
     uint64_t ring_bytes = uint64_t(kRingEntries) * mcs::kDescriptorBytes;
     bool descriptor = addr >= layout.sq_base && addr - layout.sq_base < ring_bytes;
+    if (run.join) {
+      // the window list and the B descriptor count in neither byte count
+      const mcs::JoinDescriptor& b = run.b;
+      if (addr >= b.join_base && addr - b.join_base < b.join_size) {
+        run.bus_window_list_bytes += bytes;
+        return;
+      }
+      if (addr >= run.job.join_addr && addr - run.job.join_addr < mcs::kDescriptorBytes) {
+        run.bus_b_descriptor_bytes += bytes;
+        return;
+      }
+      uint64_t b_directory_end = b.directory_addr + uint64_t(b.block_count) * mcs::kHeaderBytes;
+      if (addr >= b.directory_addr && addr < b_directory_end) {
+        run.bus_header_bytes += bytes;
+        return;
+      }
+      if (!descriptor && addr >= b.window_base && addr - b.window_base < b.window_size) {
+        run.bus_payload_bytes += bytes;
+        return;
+      }
+    }
     if (addr >= job.directory_addr && addr < directory_end) {
       run.bus_header_bytes += bytes;
     } else if (!descriptor && addr >= job.window_base && addr - job.window_base < job.window_size) {
@@ -76,6 +101,12 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
     if (addr >= layout.cq_base && addr - layout.cq_base < ring_bytes &&
         (addr - layout.cq_base) % mcs::kCompletionBytes == 0) {
       ++entries_written_;
+      return;
+    }
+    if (entries_written_ >= runs.size()) return;
+    JobRun& run = runs[entries_written_];
+    if (run.join && addr + mcs::kBeatBytes > run.b.join_base && addr < run.b.join_base + run.b.join_size) {
+      run.bus_window_bytes_written += mcs::kBeatBytes;
     }
   };
 }
@@ -131,9 +162,40 @@ uint64_t Host::next_job_area(uint64_t bytes) {
   return addr;
 }
 
+JobRun& Host::submit_join(const mcs::Job& job_in, const mcs::JoinDescriptor& b_in, const mcs::Faults& faults,
+                          bool ring, bool keep_address) {
+  mcs::Job job = job_in;
+  mcs::JoinDescriptor b = b_in;
+  if (b.status_addr == 0) b.status_addr = next_job_area(b.block_count + 64);
+  if (b.join_base == 0) b.join_base = next_job_area(b.join_size);
+  if (!keep_address) {
+    job.join = true;
+    job.join_addr = next_job_area(mcs::kDescriptorBytes);
+  }
+  uint8_t bytes[mcs::kDescriptorBytes];
+  mcs::write_join_descriptor(bytes, b);
+  if (job.join_addr != 0) bench.memory.write(job.join_addr, mcs::kDescriptorBytes, bytes);
+  pending_b_ = b;
+  pending_join_ = true;
+  return submit(job, faults, ring);
+}
+
+std::vector<mcs::Window> Host::read_windows(const JobRun& run) const {
+  std::vector<mcs::Window> windows;
+  uint64_t capacity = run.b.join_size / mcs::kWindowBytes;
+  for (uint64_t i = 0; i < run.completion.windows_written && i < capacity; ++i) {
+    uint64_t addr = run.b.join_base + i * mcs::kWindowBytes;
+    windows.push_back({bench.memory.read_u64(addr), bench.memory.read_u64(addr + 8)});
+  }
+  return windows;
+}
+
 JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool ring) {
   JobRun run;
   run.job = job_in;
+  run.join = pending_join_;
+  if (pending_join_) run.b = pending_b_;
+  pending_join_ = false;
   if (run.job.status_addr == 0) run.job.status_addr = next_job_area(run.job.block_count + 64);
   if (run.job.aggregate_addr == 0) {
     run.job.aggregate_addr =
@@ -166,6 +228,10 @@ JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool rin
     bench.writes.allow(run.job.aggregate_addr,
                        mcs::kAggregateBytes + uint64_t(run.job.bucket_count) * mcs::kBucketBytes,
                        "aggregate area");
+  }
+  if (run.join && mcs::descriptor_valid(run.job) && mcs::join_descriptor_valid(run.b)) {
+    bench.writes.allow_status(run.b.status_addr, run.b.block_count);
+    bench.writes.allow(run.b.join_base, run.b.join_size, "join area");
   }
 
   sq_tail = (sq_tail + 1) % (2 * kRingEntries);
@@ -254,6 +320,7 @@ void Host::read_completions(unsigned tail) {
     entry.cycle = bench.cycle();
     bench.checks.equal(entry.phase, ((cq_head / kRingEntries) & 1) ? 0 : 1,
                        format("completion entry %u phase", index));
+    bench.checks.equal(entry.flags & 0xfc, 0, format("completion entry %u byte 3 bits 7:2", index));
 
     JobRun* run = nullptr;
     for (JobRun& candidate : runs) {
@@ -347,8 +414,13 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   checks.equal(c.code, expected.completion_code, name + " completion code");
   checks.equal(c.sq_index, run.sq_index, name + " completion submission index");
   checks.equal(c.zero0, 0, name + " completion bytes 6-7");
-  checks.equal(c.zero1, 0, name + " completion bytes 0x38-0x3f");
+  checks.equal((c.flags >> 1) & 1, expected.join ? 1 : 0, name + " completion join bit");
   bool validated = !expected.status.empty();
+  bool b_validated = !expected.b_status.empty();
+  if (!b_validated) {
+    checks.equal(c.windows_written, 0, name + " windows written without a B phase");
+    checks.equal(c.b_blocks_flagged, 0, name + " B blocks flagged without a B phase");
+  }
   if (validated) {
     checks.equal(c.block_count, job.block_count, name + " completion block count");
     checks.equal(c.blocks_ok, expected.blocks_ok, name + " blocks OK");
@@ -410,6 +482,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     }
     checks.equal(written, 0, name + " status bytes written for a job that failed validation");
   }
+  if (run.join) check_join(run, expected, host_aborted);
   if (open_differs) {
     std::printf("note: %s differs from the model on a block the specification leaves open; "
                 "results not compared\n", name.c_str());
@@ -446,10 +519,11 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     }
   }
 
-  // quarantine log, compared in block order
+  // quarantine log, compared in block order, tag B first
   if (consume_qlog) {
     std::vector<QlogRecord> entries = run.qlog;
     std::sort(entries.begin(), entries.end(), [](const QlogRecord& a, const QlogRecord& b) {
+      if ((a.flags & 1) != (b.flags & 1)) return (a.flags & 1) > (b.flags & 1);
       return a.block_index < b.block_index;
     });
     checks.equal(entries.size(), expected.qlog_written, name + " quarantine entries read");
@@ -458,12 +532,99 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
       const QlogRecord& got = entries[i];
       const mcs::QlogEntry& want = expected.qlog[i];
       checks.check(got.status == want.status && got.block_index == want.block_index &&
-                       got.offset == want.offset && got.zero0 == 0 && got.zero1 == 0,
-                   format("%s quarantine entry %zu: block %u %s offset %u, expected block %u %s "
-                          "offset %u",
-                          name.c_str(), i, got.block_index, mcs::status_name(got.status),
-                          got.offset, want.block_index, mcs::status_name(want.status),
-                          want.offset));
+                       got.offset == want.offset && got.flags == (want.tag_b ? 1 : 0) && got.zero1 == 0,
+                   format("%s quarantine entry %zu: %sblock %u %s offset %u byte 3 0x%02x, expected %sblock %u "
+                          "%s offset %u",
+                          name.c_str(), i, (got.flags & 1) ? "B " : "", got.block_index,
+                          mcs::status_name(got.status), got.offset, got.flags, want.tag_b ? "B " : "",
+                          want.block_index, mcs::status_name(want.status), want.offset));
+      if (got.flags & 1) cover("join_b_quarantine");
+    }
+  }
+}
+
+void Host::check_join(JobRun& run, const mcs::Expected& expected, bool host_aborted) {
+  Checks& checks = bench.checks;
+  const Completion& c = run.completion;
+  std::string name = format("job %u", run.job.job_id);
+  if (expected.b_status.empty()) {
+    // no B phase: neither B status nor window may be written
+    unsigned written = 0;
+    for (uint32_t block = 0; block < std::min<uint32_t>(run.b.block_count, mcs::kMaxBlocks); ++block) {
+      written += bench.writes.status_writes(run.b.status_addr + block);
+    }
+    checks.equal(written, 0, name + " B status bytes written without a B phase");
+    checks.equal(run.bus_window_bytes_written, 0, name + " window writes without a B phase");
+    return;
+  }
+  cover("join_job");
+
+  // B status array, every byte once
+  std::set<uint32_t> open(expected.b_unspecified_blocks.begin(), expected.b_unspecified_blocks.end());
+  uint32_t counts[4] = {0, 0, 0, 0};
+  unsigned mismatches = 0;
+  bool open_differs = false;
+  for (uint32_t block = 0; block < run.b.block_count; ++block) {
+    uint64_t addr = run.b.status_addr + block;
+    unsigned writes = bench.writes.status_writes(addr);
+    uint8_t status = bench.memory.read_u8(addr);
+    cover(std::string("status_") + mcs::status_name(status));
+    checks.check(writes == 1, format("%s B block %u status written %u times", name.c_str(), block, writes));
+    if (status == mcs::kStatusOk) ++counts[0];
+    if (status == mcs::kStatusPruned) ++counts[1];
+    if (mcs::status_flags(status)) ++counts[2];
+    if (status == mcs::kStatusAborted) ++counts[3];
+    if (open.count(block)) {
+      checks.check(status == expected.b_status[block] || status == mcs::kStatusAborted,
+                   format("%s B block %u status %s, expected %s or ABORTED", name.c_str(), block,
+                          mcs::status_name(status), mcs::status_name(expected.b_status[block])));
+      open_differs = open_differs || status != expected.b_status[block];
+      continue;
+    }
+    bool same = status == expected.b_status[block];
+    if (!same && ++mismatches > 20) continue;
+    checks.check(same, format("%s B block %u status %s (0x%02x), expected %s (0x%02x)", name.c_str(), block,
+                              mcs::status_name(status), status, mcs::status_name(expected.b_status[block]),
+                              expected.b_status[block]));
+  }
+  if (open_differs) {
+    checks.equal(c.b_blocks_flagged, counts[2], name + " B blocks flagged against the status bytes");
+  } else {
+    checks.equal(c.b_blocks_flagged, expected.b_blocks_flagged, name + " B blocks flagged");
+  }
+  if (expected.b_blocks_flagged) cover("join_b_flagged");
+
+  // window list
+  checks.equal(c.windows_written, expected.windows_written, name + " windows written");
+  std::vector<mcs::Window> windows = read_windows(run);
+  unsigned differing = 0;
+  for (size_t i = 0; i < windows.size() && i < expected.windows.size(); ++i) {
+    if (windows[i] == expected.windows[i]) continue;
+    if (++differing > 5) continue;
+    checks.fail(format("%s window %zu: [%llu, %llu), expected [%llu, %llu)", name.c_str(), i,
+                       (unsigned long long)windows[i].start, (unsigned long long)windows[i].end,
+                       (unsigned long long)expected.windows[i].start, (unsigned long long)expected.windows[i].end));
+  }
+  checks.equal(differing, 0, name + " windows that differ from the model");
+  for (size_t i = 0; i < windows.size(); ++i) {
+    bool ordered = windows[i].start < windows[i].end && (i == 0 || windows[i].start >= windows[i - 1].end);
+    if (!checks.check(ordered, format("%s window %zu out of order or empty", name.c_str(), i))) break;
+  }
+  if (expected.windows.empty()) cover("join_empty_list");
+  for (uint32_t block : expected.window_pruned) {
+    if (bench.memory.read_u8(run.job.status_addr + block) == mcs::kStatusPruned) cover("join_window_pruned");
+  }
+  if (expected.completion_code == mcs::kJobJoinOverflow && c.code == mcs::kJobJoinOverflow) {
+    cover("join_overflow_final");
+  }
+  if (expected.b_phase_ended && !host_aborted) {
+    checks.equal(run.bus_window_list_bytes, 0, name + " window list read although the A phase never ran");
+  }
+  for (const Record& record : run.records) {
+    auto window = std::upper_bound(windows.begin(), windows.end(), record.start_time,
+                                   [](uint64_t time, const mcs::Window& w) { return time < w.end; });
+    if (record.count > 1 && window != windows.end() && window->end < record.end_time) {
+      cover("join_interval_across_gap");
     }
   }
 }

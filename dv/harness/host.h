@@ -64,7 +64,8 @@ struct Layout {
 struct Completion {
   uint16_t job_id = 0;
   uint8_t code = 0;
-  uint8_t phase = 0;
+  uint8_t phase = 0;  // bit 0 of byte 3
+  uint8_t flags = 0;  // byte 3 as written: phase, join and zero bits
   uint16_t sq_index = 0;
   uint16_t zero0 = 0;
   uint32_t block_count = 0;
@@ -77,7 +78,8 @@ struct Completion {
   uint32_t qlog_written = 0;
   uint64_t payload_bytes = 0;
   uint64_t header_bytes = 0;
-  uint64_t zero1 = 0;
+  uint32_t windows_written = 0;
+  uint32_t b_blocks_flagged = 0;
   uint64_t cycle = 0;
 };
 
@@ -89,7 +91,7 @@ struct Record {
 
 struct QlogRecord {
   uint16_t job_id;
-  uint8_t status, zero0;
+  uint8_t status, flags;
   uint32_t block_index, offset, zero1;
 };
 
@@ -104,9 +106,15 @@ struct JobRun {
   std::vector<QlogRecord> qlog;
   uint64_t doorbell_cycle = 0;
   mcs::Expected expected;
-  // bytes read on the bus inside the directory and elsewhere in the window
+  // bytes read on the bus inside the directory and elsewhere in the window, of both tags
   uint64_t bus_header_bytes = 0;
   uint64_t bus_payload_bytes = 0;
+  // join job: the B descriptor as submitted, and the reads of its two join structures
+  bool join = false;
+  mcs::JoinDescriptor b;
+  uint64_t bus_window_list_bytes = 0;
+  uint64_t bus_b_descriptor_bytes = 0;
+  uint64_t bus_window_bytes_written = 0;
 };
 
 class Host {
@@ -123,6 +131,13 @@ class Host {
   uint64_t next_job_area(uint64_t bytes);
   // fills status and aggregate addresses when zero, stores the descriptor and rings the doorbell
   JobRun& submit(const mcs::Job& job, const mcs::Faults& faults = mcs::Faults(), bool ring = true);
+  // a join job: the B descriptor goes into a slot of the job area, and its status array and join area
+  // are placed there too when zero; the job's join flag and B descriptor address are set unless
+  // keep_address (for descriptor tests)
+  JobRun& submit_join(const mcs::Job& job, const mcs::JoinDescriptor& b,
+                      const mcs::Faults& faults = mcs::Faults(), bool ring = true, bool keep_address = false);
+  // reads the window list that the completion entry reports
+  std::vector<mcs::Window> read_windows(const JobRun& run) const;
   void ring_doorbell();
 
   // polls the rings once, consuming what is visible
@@ -156,6 +171,7 @@ class Host {
   std::vector<Record> stray_records;
 
  private:
+  void check_join(JobRun& run, const mcs::Expected& expected, bool host_aborted);
   void read_records(uint32_t tail);
   void read_qlog(uint32_t tail);
   void read_completions(unsigned tail);
@@ -163,6 +179,9 @@ class Host {
   uint32_t advance(uint32_t pointer, uint32_t count, uint32_t size) const;
 
   uint64_t job_area_next_;
+  // the B descriptor of the join job being submitted
+  bool pending_join_ = false;
+  mcs::JoinDescriptor pending_b_;
   // completion entries seen on the bus, which gives the running job since jobs run in order
   size_t entries_written_ = 0;
   uint64_t last_poll_ = 0;

@@ -140,6 +140,43 @@ JobRun& run_job(Bench& bench, Host& host, const mcs::Job& job, const mcs::Faults
   return run;
 }
 
+mcs::JoinDescriptor join_descriptor_for(const mcs::Archive& archive, uint64_t join_windows) {
+  mcs::JoinDescriptor b;
+  b.value_int = archive.value_int;
+  b.tag = archive.tag;
+  b.window_base = archive.window_base;
+  b.window_size = archive.window_size;
+  b.directory_addr = archive.directory_addr;
+  b.block_count = uint32_t(archive.headers.size());
+  b.term_count = 0;
+  b.product_count = 1;
+  b.join_size = join_windows * mcs::kWindowBytes;
+  b.asof_limit = ~uint64_t(0);
+  return b;
+}
+
+void add_b_term(mcs::JoinDescriptor& b, uint8_t kind, uint64_t low, uint64_t high, uint8_t product, bool negate) {
+  uint8_t index = b.term_count++;
+  b.terms[index].kind = kind;
+  b.terms[index].low = low;
+  b.terms[index].high = high;
+  b.products[product].use_mask |= uint8_t(1u << index);
+  if (negate) b.products[product].negate_mask |= uint8_t(1u << index);
+  if (b.product_count <= product) b.product_count = product + 1;
+}
+
+JobRun& run_join_job(Bench& bench, Host& host, const mcs::Job& job_in, const mcs::JoinDescriptor& b,
+                     const mcs::Faults& faults) {
+  mcs::Job job = job_in;
+  if (job.aggregate_addr == 0) prepare_area(host, job);
+  JobRun& run = host.submit_join(job, b, faults);
+  host.wait_done(run);
+  std::printf("%s\n", describe(run.completion).c_str());
+  check_run(host, run);
+  (void)bench;
+  return run;
+}
+
 void PayloadMeter::attach(Bench& bench, const mcs::Archive& archive) {
   uint64_t directory_low = archive.directory_addr;
   uint64_t directory_high = directory_low + uint64_t(archive.headers.size()) * mcs::kHeaderBytes;
@@ -165,6 +202,102 @@ uint32_t float_bits(float value) {
 }  // namespace tb
 
 namespace tb {
+
+namespace {
+
+// a block that reached the candidate pass in the full run, so an abort turns it into ABORTED
+bool join_candidate(const mcs::Expected& full, uint32_t block, bool tag_b) {
+  uint8_t status = tag_b ? full.b_status[block] : full.status[block];
+  if (status == mcs::kStatusOk || status == mcs::kStatusAborted || status >= mcs::kStatusHeaderReadError) return true;
+  if (tag_b) return false;
+  return std::find(full.window_pruned.begin(), full.window_pruned.end(), block) != full.window_pruned.end();
+}
+
+}  // namespace
+
+void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
+  const mcs::Expected& full = run.expected;
+  Checks& checks = bench.checks;
+  std::string name = format("job %u", run.job.job_id);
+  if (full.b_status.empty()) {
+    check_cut_short(bench, host, run, code);
+    return;
+  }
+
+  // where the abort landed, from the status bytes of both tags
+  uint32_t b_from = run.b.block_count;
+  bool b_directory = false;
+  for (uint32_t block = 0; block < run.b.block_count; ++block) {
+    uint8_t got = bench.memory.read_u8(run.b.status_addr + block);
+    if (got != mcs::kStatusAborted || full.b_status[block] == mcs::kStatusAborted) continue;
+    if (join_candidate(full, block, true)) {
+      b_from = std::min(b_from, block);
+    } else {
+      b_directory = true;
+    }
+  }
+  bool a_all_aborted = true;
+  bool a_directory = false;
+  uint32_t a_from = run.job.block_count;
+  for (uint32_t block = 0; block < run.job.block_count; ++block) {
+    uint8_t got = bench.memory.read_u8(run.job.status_addr + block);
+    if (got != mcs::kStatusAborted) a_all_aborted = false;
+    if (got != mcs::kStatusAborted || full.status[block] == mcs::kStatusAborted) continue;
+    if (join_candidate(full, block, false)) {
+      a_from = std::min(a_from, block);
+    } else {
+      a_directory = true;
+    }
+  }
+
+  if (b_directory || (a_directory && !a_all_aborted)) {
+    // the abort landed in a directory pass: check by rule
+    std::printf("%s aborted in the %s directory pass\n", name.c_str(), b_directory ? "B" : "A");
+    cover("abort_directory_pass");
+    checks.equal(run.completion.code, code, name + " completion code");
+    uint32_t flagged = 0;
+    for (uint32_t block = 0; block < run.b.block_count; ++block) {
+      uint64_t addr = run.b.status_addr + block;
+      uint8_t got = bench.memory.read_u8(addr);
+      checks.equal(bench.writes.status_writes(addr), 1, format("%s B block %u status writes", name.c_str(), block));
+      checks.check(got == full.b_status[block] || got == mcs::kStatusAborted,
+                   format("%s B block %u status %s, expected %s or ABORTED", name.c_str(), block,
+                          mcs::status_name(got), mcs::status_name(full.b_status[block])));
+      flagged += mcs::status_flags(got);
+    }
+    checks.equal(run.completion.b_blocks_flagged, flagged, name + " B blocks flagged against the status bytes");
+    for (uint32_t block = 0; block < run.job.block_count; ++block) {
+      uint64_t addr = run.job.status_addr + block;
+      uint8_t got = bench.memory.read_u8(addr);
+      checks.equal(bench.writes.status_writes(addr), 1, format("%s block %u status writes", name.c_str(), block));
+      if (b_directory) {
+        checks.equal(got, mcs::kStatusAborted, format("%s block %u ABORTED after a B phase abort", name.c_str(), block));
+      } else {
+        checks.check(got == full.status[block] || got == mcs::kStatusAborted,
+                     format("%s block %u status %s, expected %s or ABORTED", name.c_str(), block,
+                            mcs::status_name(got), mcs::status_name(full.status[block])));
+      }
+    }
+    if (b_directory) checks.equal(run.completion.windows_written, 0, name + " windows after a B directory abort");
+    checks.equal(run.completion.records_written, run.records.size(), name + " records written");
+    return;
+  }
+
+  mcs::Expected expected;
+  if (b_from < run.b.block_count || a_all_aborted) {
+    std::printf("%s cut short in the B phase from B block %u of %u\n", name.c_str(), b_from, run.b.block_count);
+    cover(b_from < run.b.block_count ? "join_abort_b_phase" : "join_abort_between_phases");
+    expected = mcs::run_reference_aborted_b(bench.memory, run.job, run.regs, run.faults, b_from);
+  } else {
+    std::printf("%s cut short in the A phase from block %u of %u\n", name.c_str(), a_from, run.job.block_count);
+    cover("join_abort_a_phase");
+    expected = mcs::run_reference_aborted(bench.memory, run.job, run.regs, run.faults, a_from);
+  }
+  // a model that finds its own stop for the job (a policy abort, a list read error) keeps its code
+  if (expected.completion_code == mcs::kJobAborted) expected.completion_code = code;
+  check_run(host, run, expected, true);
+  checks.equal(run.completion.records_written, run.records.size(), name + " records written against records visible");
+}
 
 uint32_t first_aborted(Bench& bench, const JobRun& run) {
   for (uint32_t block = 0; block < run.job.block_count; ++block) {

@@ -50,6 +50,15 @@ uint64_t block_end(const BlockPlan& plan);
 JobRun& run_job(Bench& bench, Host& host, const mcs::Job& job,
                 const mcs::Faults& faults = mcs::Faults());
 
+// B descriptor over a whole archive with one always-true product and no as-of limit; the status
+// array and join area are placed by the host
+mcs::JoinDescriptor join_descriptor_for(const mcs::Archive& archive, uint64_t join_windows = 4096);
+void add_b_term(mcs::JoinDescriptor& b, uint8_t kind, uint64_t low, uint64_t high, uint8_t product = 0,
+                bool negate = false);
+// the same for a join job, with the aggregate area prepared
+JobRun& run_join_job(Bench& bench, Host& host, const mcs::Job& job, const mcs::JoinDescriptor& b,
+                     const mcs::Faults& faults = mcs::Faults());
+
 // payload bytes read on the bus, reads outside the directory and inside the window
 struct PayloadMeter {
   void attach(Bench& bench, const mcs::Archive& archive);
@@ -76,5 +85,7 @@ void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
 // for an abort that may land in the directory pass: every byte is the full run's status or
 // ABORTED, committed candidates form a prefix, and the counts agree with the bytes
 void check_abort_anywhere(Bench& bench, Host& host, JobRun& run, uint8_t code);
+// a join job cut short in either phase or between them, told apart by its status bytes
+void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
 
 }  // namespace tb
