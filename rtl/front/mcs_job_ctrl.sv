@@ -206,6 +206,8 @@ module mcs_job_ctrl
       join_q <= 1'b0;
       second_fetch_q <= 1'b0;
       between_abort_q <= 1'b0;
+      second_code_q <= JobOk;
+      overflow_q <= 1'b0;
     end else begin
       state_q <= state_d;
       job_start_q <= any_start;
@@ -226,6 +228,10 @@ module mcs_job_ctrl
         between_abort_q <= 1'b0;
       end else if (between_abort) begin
         between_abort_q <= 1'b1;
+      end
+      if (phase_end && job_q.join_phase_b) begin
+        second_code_q <= query_code_i;
+        overflow_q <= join_overflow_i;
       end
     end
   end
@@ -292,8 +298,6 @@ module mcs_job_ctrl
   // B phase outcome, kept for the A phase and the completion entry
   always_ff @(posedge clk_i) begin
     if (phase_end && job_q.join_phase_b) begin
-      second_code_q <= query_code_i;
-      overflow_q <= join_overflow_i;
       windows_q <= windows_written_i;
       second_flagged_q <= stats_i.blocks_flagged;
       second_qlog_q <= stats_i.qlog_written;
