@@ -54,9 +54,11 @@ module mcs_rd_dma
   localparam int unsigned Positions = 2 ** PayloadPosWidth;
   localparam int unsigned ChunkWidth = 16;
   localparam int unsigned WindowChunks = AddrWidth / ChunkWidth;
-  localparam int unsigned Regions = 2;
+  localparam int unsigned Regions = 3;
   localparam int unsigned RegionJob = 0;
   localparam int unsigned RegionJoin = 1;
+  localparam int unsigned RegionJoinBeats = 2;
+  localparam int unsigned WindowShift = $clog2(JoinWindowBytes);
   localparam logic [AddrWidth:0] SqRingBytes = (AddrWidth + 1)'(RingEntries * DescriptorBytes);
 
   typedef logic [BurstBeatsWidth-1:0] beats_t;
@@ -70,6 +72,8 @@ module mcs_rd_dma
   logic [Regions-1:0][AddrWidth:0] region_end;
   logic [AddrWidth:0] window_end;
   logic [AddrWidth:0] join_end;
+  logic [AddrWidth:0] join_beat_end;
+  logic [ChunkWidth-1:0] join_round;
   logic [AddrWidth:0] sq_end_q;
 
   // header commands
@@ -149,6 +153,11 @@ module mcs_rd_dma
   logic reasm_idle;
   logic idle_q;
 
+  // The join area is a whole number of windows, so the list's last beat may hold the area's
+  // last window and 16 bytes past it. List reads are checked against the end rounded up to a
+  // whole beat, which adds the odd window in the lowest chunk.
+  assign join_round = ChunkWidth'(job_i.join_size[WindowShift]) << WindowShift;
+
   // region bounds, stable for the whole job
   // each end is registered as chunk sums with and without a carry in, and the carries pick
   // among them after the register, so no 64-bit sum follows the job start
@@ -169,6 +178,12 @@ module mcs_rd_dma
               + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]};
           region_carried_q[RegionJoin][k] <= {1'b0, job_i.join_base[ChunkWidth*k+:ChunkWidth]}
               + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]} + (ChunkWidth + 1)'(1);
+          region_sum_q[RegionJoinBeats][k] <= {1'b0, job_i.join_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]}
+              + ((k == 0) ? {1'b0, join_round} : '0);
+          region_carried_q[RegionJoinBeats][k] <= {1'b0, job_i.join_base[ChunkWidth*k+:ChunkWidth]}
+              + {1'b0, job_i.join_size[ChunkWidth*k+:ChunkWidth]}
+              + ((k == 0) ? {1'b0, join_round} : '0) + (ChunkWidth + 1)'(1);
         end
       end
     end
@@ -189,7 +204,8 @@ module mcs_rd_dma
   end
 
   assign window_end = region_end[RegionJob];
-  assign join_end   = region_end[RegionJoin];
+  assign join_end = region_end[RegionJoin];
+  assign join_beat_end = region_end[RegionJoinBeats];
 
   // header command registers, checked on entry
   for (genvar c = 0; c < ReadClients; c++) begin : g_header
@@ -201,11 +217,7 @@ module mcs_rd_dma
     if (c == ReadClientDescriptor) begin : g_ring
       assign in_region = (cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q);
     end else if (c == ReadClientWindowList) begin : g_join
-      // The join area is a whole number of windows, so a list read's last beat may hold the
-      // area's last window and 16 bytes past it. The read is inside when that beat starts
-      // below the area's end.
-      assign in_region = (cmd_i[c].addr >= job_i.join_base)
-          && ((cmd_end - (AddrWidth + 1)'(BeatBytes)) < join_end);
+      assign in_region = (cmd_i[c].addr >= job_i.join_base) && (cmd_end <= join_beat_end);
     end else begin : g_window
       assign in_region = (cmd_i[c].addr >= job_i.window_base) && (cmd_end <= window_end);
     end
