@@ -74,6 +74,9 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
       const mcs::JoinDescriptor& b = run.b;
       if (addr >= b.join_base && addr - b.join_base < b.join_size) {
         run.bus_window_list_bytes += bytes;
+        bench.checks.check(!bench.axi.write_pending(addr, unsigned(bytes)),
+                           format("job %u: window list read at 0x%llx while a window write there awaits its B "
+                                  "response", job.job_id, (unsigned long long)addr));
         return;
       }
       if (addr >= run.job.join_addr && addr - run.job.join_addr < mcs::kDescriptorBytes) {
@@ -420,6 +423,13 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   if (!b_validated) {
     checks.equal(c.windows_written, 0, name + " windows written without a B phase");
     checks.equal(c.b_blocks_flagged, 0, name + " B blocks flagged without a B phase");
+  }
+  if (!validated && expected.join) {
+    // a join job that never started reports its own block count and zero in every count
+    checks.equal(c.block_count, job.block_count, name + " completion block count");
+    uint64_t counts = uint64_t(c.blocks_ok) + c.blocks_pruned + c.blocks_flagged + c.blocks_aborted +
+                      c.records_written + c.records_dropped + c.qlog_written + c.payload_bytes + c.header_bytes;
+    checks.equal(counts, 0, name + " completion counts of a join job that never started");
   }
   if (validated) {
     checks.equal(c.block_count, job.block_count, name + " completion block count");

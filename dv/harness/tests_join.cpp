@@ -354,6 +354,13 @@ TB_TEST(join_b_flagged_neighbours) {
   construction(bench, m.expected.b_status[1] == mcs::kStatusBadMagic && m.expected.aggregates.count == 8,
                "a bad magic leaves block 0's base untrusted");
   finish(host, m);
+
+  // no B sample matches: the list is empty and prunes every A candidate
+  JobRun& none = submit_join_job(host, job_for(a, 0x7a73), b_equal(pruned, 7));
+  construction(bench, none.expected.windows.empty() && none.expected.blocks_pruned == 1 &&
+                          none.expected.a_payload_bytes == 0,
+               "an empty list prunes every A candidate");
+  finish(host, none);
 }
 
 TB_TEST(join_b_step_back) {
@@ -765,6 +772,27 @@ TB_TEST(join_host_abort_b) {
 
   JobRun& after = submit_join_job(host, job_for(pair.a, 0x7b21), b);
   finish(host, after);
+
+  // slow write responses hold the A phase back once every B block has its status, and the abort
+  // lands between the phases
+  bench.axi.options.write_latency_min = 1500;
+  bench.axi.options.write_latency_max = 1600;
+  JobRun& between = submit_join_job(host, job_for(pair.a, 0x7b22), b);
+  uint64_t status_addr = between.b.status_addr;
+  uint32_t b_blocks = between.b.block_count;
+  bench.wait(
+      [&] {
+        for (uint32_t block = 0; block < b_blocks; ++block) {
+          if (!bench.writes.status_writes(status_addr + block)) return false;
+        }
+        return true;
+      },
+      400000, "every B status byte written");
+  bench.write(reg::kAbort, kAbortRequest | between.sq_index);
+  host.wait_done(between);
+  std::printf("%s\n", describe(between.completion).c_str());
+  bench.checks.equal(between.completion.code, mcs::kJobAborted, "completion code after an abort between the phases");
+  check_join_cut_short(bench, host, between, mcs::kJobAborted);
 }
 
 TB_TEST(join_host_abort_a) {
