@@ -80,3 +80,8 @@ trace and an abort keeps the committed prefix), and the reference model and
 the bucket tests of the top-level testbench check it against exact bucket
 bounds instead. The policy abort is covered by the host
 abort, which can arrive at any point, including right after a flagged commit.
+
+The window list of a join job is left out too. The window writer rewinds and
+aborts by the rules of the result ring, and the join tests of the top-level
+testbench compare the list in the join area with the reference model after
+flagged blocks, overflows and aborts in either phase.

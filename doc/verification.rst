@@ -328,6 +328,60 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - random archives of short blocks with one or two blocks of 16 KiB or more, one of them followed by at least 32 blocks, in rounds of random jobs, a host abort and a reset in random order and a last round of jobs, under read latencies of 300 to 900 cycles, backpressure on every channel and slow write responses, with fuzzed blocks, read errors and both policies (seeds 1, 2 and 4). The abort and the reset come once every lane holds four blocks. The test fails unless every lane held four blocks at some time and some lane held four in a tenth of the cycles or more. For each long block it prints its longest read from the AR handshake to a beat, which must stay below ``WATCHDOG`` for a healthy block (seed 4 holds two blocks whose waits add up past ``WATCHDOG``)
    * - ``linear_throughput``, ``linear_dense``
      - the linear throughput target and the dense crossing rate (measurements)
+   * - ``join_basic``
+     - one join job over a generated pair of archives whose spans overlap, an integer A and a binary32 B with gaps, a value term on each tag and a finite as-of limit, with ``BUSY``, ``SQ_HEAD``, ``JOBS_DONE`` and the interrupt
+   * - ``join_edges_in_runs``
+     - runs of step 7 against windows of step 5 across three blocks of each tag, so window edges fall between two samples of a run, with and without a value term on A
+   * - ``join_edges_between_samples``
+     - window edges on A's samples, windows that fit between two samples, and a window that ends exactly at a sample
+   * - ``join_short_windows``
+     - 300 windows of 1 ns in an area of exactly 300, against samples of step 1 and of step 3 at another phase
+   * - ``join_literal_gap``
+     - J-1: a literal pair at 8 and 12 that joins across the gap between windows [0, 10) and [12, 20), and a run at 0, 10 and 20 against [3, 7) that matches nowhere
+   * - ``join_next_base``
+     - J-2: B block 7's last sample at 995 with step 10 against block 8's trusted base of 1000 under three limits, then block 8's base untrusted by a bad header CRC and by a read error on block 7's re-read of it
+   * - ``join_asof_limits``
+     - limits of 0, 100 ns and none on B's last block, and of 10 ns, 30 ns and none before a trusted base at 1050
+   * - ``join_b_flagged_neighbours``
+     - a pruned, a CRC-flagged and a bad-magic B block between two matching blocks, and a B predicate that matches nowhere, whose empty list prunes every A candidate
+   * - ``join_b_step_back``
+     - B steps back across an ``ORDER`` block, so one window is dropped and one clipped, and a hold untrusted by a bad magic reaches into a later block's span
+   * - ``join_a_bad_header``, ``join_a_step_back``
+     - J-3: A's directory with a header CRC fault and with an ``ORDER`` step-back, windows on both sides, under both policies
+   * - ``join_abort_walk``
+     - J-4: a host abort while every read of the join area is held for 3,000 cycles, so the walk holds its candidates, then a clean join job
+   * - ``join_list_read_error``
+     - J-5: a read error on the first, two middle and the last beat of the list, and on a beat past its end
+   * - ``join_lane_window_error``
+     - a beat that the walk reads correctly and a lane's second read does not, under both policies, and a host write into the join area that leaves a lane an empty window
+   * - ``join_linear_parts``
+     - J-6: samples 10 to 50 at 100 to 104 cut at 102 from both sides, and generated linear segments against short windows
+   * - ``join_xor_strings``
+     - repeat strings of 33 to 90 codes in binary32 A blocks cut by windows, with and without a value term
+   * - ``join_overflow``
+     - an area of eight windows for eleven, found at a commit, one of ten, found at the end of the B phase, and a job that fits
+   * - ``join_overflow_speculative``
+     - J-7: an area one window short only while a CRC-flagged B block streams, and one that is truly too small
+   * - ``join_host_abort_b``, ``join_host_abort_a``
+     - a host abort once the B phase, or the A phase, reads payload, each followed by a clean join job, and in ``join_host_abort_b`` an abort between the phases, while write responses take 1,500 cycles and every B status byte has been written
+   * - ``join_reset_b``, ``join_reset_a``
+     - reset in each phase with reads and writes in flight, a register read and a doorbell from the first cycle after release, and a clean join job
+   * - ``join_abort_policy_a``, ``join_abort_policy_b``
+     - the abort policy with a decoder and a directory-pass flag in tag A, and in tag B
+   * - ``join_buckets``
+     - 64 and 1,024 buckets over A's span, with matches only inside windows
+   * - ``join_then_plain``
+     - plain and join jobs queued alternately behind two doorbells
+   * - ``join_descriptor_errors``
+     - every rule of the B descriptor, near misses that must run, a zero and a misaligned B descriptor address, the address without the join flag, a read error on the B descriptor, and ``RR_SIZE`` of 1 with a valid and an invalid B descriptor
+   * - ``join_random``
+     - three random join jobs per seed on generated pairs, faults in both tags, random predicates, limits, policies, buckets and small join areas, under random latency and backpressure on every channel (seeds 1 to 4)
+   * - ``join_fuzz_b``
+     - a join over a B archive with 30% of its blocks fuzzed, where every window must start at a matching sample of a B block that ended ``OK``
+   * - ``join_four_blocks``
+     - 48 A blocks inside one window behind a read latency of 700 cycles, until every lane holds four blocks
+   * - ``join_throughput``, ``join_dense``
+     - the join throughput target and a join with window edges in most A runs (measurements)
 
 The XOR fault blocks hold a zero count, a count above the header's samples, a
 count of 65,536, a count varint that breaks its limit, a new-window code whose
@@ -366,6 +420,23 @@ model is run with the outcome the design chose for each held block, and every
 other block, record and aggregate is compared. A hang of the reorder stage
 fails the test on the harness watchdog.
 
+The join tests build most of their archives by hand, so that each window and
+each hold is known before the run. Before the design is compared, each test
+checks that the model gives the windows, statuses and counts that its
+stimulus was built for. A join job is compared like any job, and also by
+its B status array (every byte written once), its window list, read from the
+join area up to the completion's windows written, and the completion's join
+bit, windows written and B blocks flagged. Quarantine entries of tag B must
+carry bit 0 of byte 0x03. The payload and header byte counts must equal the
+bytes the memory model served inside both tags' windows and directories.
+Reads of the window list and of the B descriptor count in neither. The join
+area and the B status array are allowed regions of the write checker only
+when both descriptors are valid. A job cut short is told apart by its status
+bytes, in the B phase, between the phases or in the A phase, and compared
+with ``mcs::run_reference_aborted_b`` or ``mcs::run_reference_aborted``.
+The directed tests run on a read latency of 60 cycles to keep their cycle
+counts down.
+
 ``xor_watchdog_slow`` uses the smallest ``WATCHDOG`` that a healthy block passes
 under the memory model: the read latency of 200 cycles plus 512 cycles of beats
 of the other fifteen bursts that may be sent first. Decoding the two large
@@ -388,6 +459,18 @@ candidate-header and payload bytes read on the bus over the cycles from the
 doorbell handshake to the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
 density, the cycles with all 16 read slots busy and with none busy, and the
 peak slot occupancy. It fails below 10.0 GB/s.
+
+``join_throughput`` builds two archives of 1,000 blocks with the shape of the
+``throughput`` archive and overlapping spans. A has the value and time terms
+of ``throughput``, and B a quality term whose windows number at most one per
+512 bytes of A payload, under an as-of limit of 100,000 ns. The figure counts the
+directory and payload bytes of both tags over the cycles from the doorbell to
+``irq_o``, on the 200-cycle memory without write backpressure, and fails below
+9.0 GB/s. It also prints the window list bytes read and written, the cycles
+with all 16 read slots busy and with none, and the cycles of each phase, the
+A phase starting at the first read of A's directory. ``join_dense`` runs the
+same measurement on 200 blocks with a value term on B, which gives window
+edges inside most A runs, and has no target.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
 consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
@@ -584,6 +667,28 @@ reached listed in the log.
      - a held block ended ``WATCHDOG`` behind a block that ended in crossing segments
    * - ``linear_fault_*``
      - a linear fault whose status the model and the design both give, one point per fault kind
+   * - ``join_job``, ``join_b_flagged``, ``join_b_quarantine``
+     - a compared join job with a B phase, one with a flagged B block, a quarantine entry of tag B
+   * - ``join_empty_list``, ``join_window_pruned``
+     - a join job whose list is empty, an A candidate ``PRUNED`` for holding no window
+   * - ``join_interval_across_gap``
+     - a result record that runs past the end of a window
+   * - ``join_edge_in_run``, ``join_edge_between_samples``, ``join_linear_cut``
+     - a window edge between two samples of a run, on a sample, and inside a linear segment, in a job the design completed ``OK``
+   * - ``join_hold_cut_by_base``, ``join_hold_limit``
+     - a hold cut by a trusted next base, and one ended by the limit
+   * - ``join_window_clipped``
+     - a clipped window read back as the model gives it
+   * - ``join_overflow_final``, ``join_overflow_rewound``
+     - ``JOIN_OVERFLOW`` from the design, and an area too small only while a flagged B block streams
+   * - ``join_window_reads_held``
+     - a host abort while the memory holds the reads of the join area
+   * - ``join_abort_b_phase``, ``join_abort_between_phases``, ``join_abort_a_phase``
+     - where a host abort of a join job took effect
+   * - ``join_reset_b_phase``, ``join_reset_a_phase``
+     - reset in each phase of a join job
+   * - ``join_then_plain``, ``join_four_blocks``
+     - a plain job completed after a join job, every lane holding four blocks in a join job
 
 The watchdog tests reach ``status_WATCHDOG``.
 

@@ -52,6 +52,20 @@ abort whose first aborted candidate is ``abort_from``.
        abort lets it read ahead of the failing block
    * - ``unspecified_blocks``
      - blocks whose outcome depends on a point the specification leaves open
+   * - ``join``, ``b_status``, ``b_offset``, ``b_blocks_ok`` to ``b_blocks_aborted``
+     - a join job's flag and the status, offset and counts of every block of
+       tag B, empty when the B phase never started
+   * - ``windows``, ``windows_written``
+     - the window list in the join area when the job ends
+   * - ``b_phase_ended``, ``overflow_block``
+     - the B phase ended the job before the A phase, and the B block whose
+       commit made an overflow final
+   * - ``a_payload_bytes``, ``b_payload_bytes``
+     - the payload bytes of each tag, which ``payload_bytes`` adds up
+   * - ``window_pruned``
+     - A candidates ``PRUNED`` because their decoding span holds no window
+   * - ``b_unspecified_blocks``
+     - B blocks whose outcome the specification leaves open
 
 The quarantine entries may be written in any order, so the testbench compares
 them as a set. The quarantine counts assume that software consumes nothing
@@ -100,6 +114,76 @@ The top-level testbench compares the array byte for byte with
 ``prepare_area`` fill the whole 1,024-entry slot with 0xA5 first, so an entry
 the engine never writes differs from the model's zero entry, and a write past
 the last entry is found as well.
+
+As-of join
+----------
+
+A job with the join flag runs ``run_reference`` in two phases. The B
+descriptor is read from the image at the job's B descriptor address, after
+the job descriptor has passed, and is checked by ``join_descriptor_valid``. A
+read fault on any of its eight beats gives ``READ_ERROR``. ``join_b_job``
+turns it into a job of its own under the job's ID and error policy, and the
+B phase runs that job through the same directory pass, candidate pass and
+decode as any job, without result records, aggregates or buckets. The A
+phase then runs the job itself.
+
+The windows are worked out from B's samples, not from what the engine wrote.
+``asof_blocks`` takes every B block that ended ``OK`` with its decoded
+samples and the end of its last sample's hold. ``asof_hold_end`` gives that
+end as the specification states it: the sample's end plus the limit, held at
+2^64 - 1, cut at the next block's base when that base is trusted, and the
+sample's own end when the next block exists but its base is not trusted. The
+base of block ``k + 1`` is trusted when the block passed every directory-pass
+check (``PRUNED`` included) and its entry, re-read by block ``k``'s candidate
+pass, came back without a read error and with a matching header CRC. When
+the re-read entry changed but still passes its CRC, its new base is used, as
+for the next bound.
+
+``join_windows`` forms B's intervals over these samples as result records
+are formed, with the hold end in place of the last sample's end, and joins
+them across adjacent ``OK`` blocks by the same rule. ``clip_windows`` then
+applies the window writer's rule in block order: a window that starts before
+the end of the window before it starts at that end, and is dropped when
+nothing remains. A window clipped to start at the end of the one before it
+stays a window of its own. Each window also records the
+block during whose streaming the engine writes it. That is the block of the
+sample that closes it, or, for a window that runs to the end of its block's
+hold, the next B block that ends ``OK``, or the end of the B phase.
+
+The list is cut at ``size / 16`` windows. When it is longer, the overflow is
+found at the commit of the block that writes the first window past the end,
+or at the end of the B phase, and the B phase is run again with every B
+candidate after that block ``ABORTED``. A host abort in the B phase
+(``run_reference_aborted_b``) or a policy abort of tag B ends the phase the
+same way. The list then holds the windows of the committed blocks, the one
+still open included, and every A block gets ``ABORTED``. An abort between the
+phases is ``run_reference_aborted_b`` with the B block count.
+
+In the A phase, ``WindowList`` stands for the walk over the list. A candidate
+that passed its candidate pass and whose decoding span holds no window gets
+``PRUNED`` and fetches nothing. A sample matches only when A's predicate
+holds and ``in_windows`` finds a window that holds its timestamp, so
+intervals, aggregates and buckets are the usual ones over fewer samples. A
+decoded block's windows, from the first that ends after its base to the last
+that starts before its next bound, are checked for an error beat, an empty
+window and a window that starts before the end of the previous one. Any of
+these gives ``JOIN_WINDOWS`` at offset 0 in place of the payload's status,
+and the payload still counts as fetched. A bad beat in the walk's read makes
+the first window in it bad. Candidates are then settled as the
+specification states, the first unsettled one and every block after it are
+``ABORTED``, nothing is fetched past it, and the job ends with
+``WINDOW_READ_ERROR``.
+
+The completion code follows the specification's order: ``POLICY_ABORTED``
+first, then ``JOIN_OVERFLOW``, ``WINDOW_READ_ERROR`` and ``ABORTED``. The
+quarantine entries of tag B carry ``tag_b`` and come before those of tag A,
+and both tags share the free log space. ``directory_bytes`` counts B's
+directory, and A's when the A phase runs.
+
+``asof_sample`` is the definition itself: B's latest sample at or before a
+time whose hold covers it. The model does not use it for results. The
+self-test compares it with the window list on generated pairs that never
+step back in time, where both must agree for every A sample.
 
 Archives
 --------
@@ -171,6 +255,16 @@ generated signal by at most the deviation. The option is ignored in binary32
 archives and draws random numbers only when it is set, so archives without
 it are byte for byte those made before linear segments existed.
 ``Archive::linear_blocks`` flags the blocks that hold a linear segment.
+
+``make_archive_pair`` builds the two archives of a join job from a
+``PairSpec``. Archive A is ``make_archive`` of ``a``. Archive B is
+``make_archive`` of ``b`` with its own tag, value type, steps and memory
+window, and its first base is A's first base moved by ``b_shift``. Before a
+share ``b_gap_probability`` of B's blocks every later block is moved on by a
+gap of ``b_gap_min`` to ``b_gap_max`` ns, so the archive stays in time order.
+With ``b_cut_to_a`` set, B's blocks stop at the first one whose base passes
+the end of A's last sample plus ``b_tail``. The fuzzer works on either
+archive of a pair unchanged.
 
 ``fuzz_corpus_spec`` gives the archive of the structural fuzz corpus. Its
 integer half has blocks of about 256 payload bytes, half of which may hold
@@ -373,6 +467,22 @@ below and says so at that place in the source.
    * - tag 0x06 in a binary32 block
      - ``UNKNOWN_SEGMENT`` at the tag, no later byte examined, as for any
        other unknown tag
+   * - block that writes a window that runs to the end of its block's hold
+     - the next B block that ends ``OK``, or the end of the B phase; the B
+       candidates from the block of the window's last sample up to that block
+       are listed as unspecified under an overflow
+   * - window open at a B-phase abort
+     - written when it fits, as the result ring writes its open interval
+   * - payload of a block that gets ``JOIN_WINDOWS``
+     - fetched and counted, since the block is decoded
+   * - ``JOIN_WINDOWS`` and a ``WATCHDOG`` in one block
+     - ``JOIN_WINDOWS``, the block listed as unspecified
+   * - payload fetched past the candidate a list read error stops at
+     - none
+   * - reads of the window list when the A phase never runs
+     - none
+   * - trusted base from a re-read entry that changed but passes its CRC
+     - the re-read base
 
 Self-test
 ---------
@@ -430,5 +540,27 @@ decoder's predicted status and offset from the reference. A range fault must
 give ``VALUE_RANGE`` at its tag, a zero count ``ZERO_COUNT``, a count past
 the header's ``COUNT_OVERFLOW``, and an unknown or XOR tag
 ``UNKNOWN_SEGMENT``. The cases of the design review of linear segments close
-the list. The self-test ends with ``model-selftest: N checks, M failed`` and
+the list.
+
+The join cases are worked by hand from the definition. The B descriptor's
+fields round-trip and each of its rules gives ``DESCRIPTOR_ERROR``, as do a
+zero and a misaligned address, while a read error on it gives
+``READ_ERROR`` and the ring size check comes after both validations. The
+cases of the design review follow: the literal pair at 8 and 12 across the
+gap between windows [0, 10) and [12, 20), the run at 0, 10 and 20 against
+[3, 7), a last sample at 995 with step 10 against a trusted base of 1000
+under four limits, and the linear segment of 10 to 50 cut at 102 from both sides, with
+its count, sum, minimum and maximum. The limit cases cover 0, finite and
+none on a last block, before a trusted base and before an unreadable header,
+and a hold that saturates at 2^64 - 1. A pruned, a CRC-flagged and a
+bad-magic B block sit between two matching blocks, and B blocks that meet
+join their windows. A B archive that steps back across an ``ORDER`` block has
+one window dropped and one clipped. The phase cases cover list read errors
+on two beats of the list and one past it, a lane's read error, a moved and an empty window in the
+lanes' view, an overflow found at a commit, at the end of the B phase and
+cleared by a flagged block, the abort policy on tag B, and host aborts in
+both phases and between them. Forty generated pairs then check the window
+list against ``asof_sample`` for every A sample.
+
+The self-test ends with ``model-selftest: N checks, M failed`` and
 exits non-zero on any failure.
