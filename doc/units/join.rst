@@ -203,32 +203,35 @@ The builder learns the bounds of a block from the lane slice, which pulses
 ``Cfg.lane_blocks`` entries keeps ``next_trusted`` and the cap
 (``next_base``, or 2^64 - 1 without a next block) of every block the lane
 holds, oldest first. An entry leaves as the block's ``RecordBlockEnd`` record
-passes, so the ``at_last`` interval ahead of it always reads its own block's
-entry. The dispatcher gives a lane at most ``Cfg.lane_blocks`` blocks until
-they commit, so the queue never fills, and an assertion checks it.
+is loaded, so the ``at_last`` interval ahead of it always reads its own
+block's entry. The dispatcher gives a lane at most ``Cfg.lane_blocks`` blocks
+until they commit, so the queue never fills, and an assertion checks it.
 
-In the B phase every record passes two stages behind the output register.
+The hold end follows the open interval's end through two registers, which
+load in every cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Work
-   * - W1
-     - 65-bit sum of the end and the limit, held at 2^64 - 1, the cap and the
-       trust flag of the queue head
-   * - W2
-     - the lower of the sum and the cap, for an ``at_last`` interval of a
-       trusted block
-   * - output
-     - record to the record skid buffer
+   * - Register
+     - Contents
+   * - hold sum
+     - 65-bit sum of the open end and the limit, held at 2^64 - 1
+   * - hold end
+     - the lower of the hold sum and the cap at the head of the queue
+   * - age
+     - cycles since the open end last moved, up to two
 
-The stages keep a record per cycle, and only the B phase adds their two
-cycles. In a plain job, and whenever ``job_i.join_phase_b`` is clear, the
-output register drives the port as before and the queue stays empty, so a
-plain job runs in the same cycles as before the join. The new inputs
-``job_i``, ``block_take_i`` and ``block_i`` default to zero, which gives a
-plain job.
+A block end that closes an open interval in the B phase waits in the
+interval stage until the age is two, so both registers hold values of the
+current end. The wait is at most two cycles per block, and only where the
+block's last word reached the stage less than two cycles earlier. The head
+of the queue moves only at a block end, before the next block's interval
+opens, so the age needs no restart for it. In a plain job, and whenever
+``job_i.join_phase_b`` is clear, no block end waits, the queue stays empty
+and the record keeps ``last_end``, so a plain job runs in the same cycles as
+before the join. The new inputs ``job_i``, ``block_take_i`` and ``block_i``
+default to zero, which gives a plain job.
 
 The testbench ``unit-result_build`` drives span words of random pieces and
 block ends, with block takes up to four blocks ahead, random backpressure on

@@ -28,6 +28,7 @@ module mcs_result_build
   localparam int unsigned Pieces = 2;
   localparam int unsigned IntervalCountWidth = SampleCountWidth + 1;
   localparam int unsigned NextDepth = Cfg.lane_blocks;
+  localparam logic [1:0] HoldReady = 2'd2;
 
   typedef struct packed {
     logic valid;
@@ -75,7 +76,7 @@ module mcs_result_build
   record_t rec_q;
   record_t rec_next;
 
-  // as-of widening, b phase only
+  // as-of hold of the open interval, b phase only
   logic phase_b_q;
   logic [TimeWidth-1:0] limit_q;
   logic next_push;
@@ -84,22 +85,17 @@ module mcs_result_build
   logic next_valid;
   next_t next_head;
   logic next_pop;
+  logic open_moves;
   logic [TimeWidth:0] limit_sum;
-
-  logic sum_valid_q;
-  record_t sum_rec_q;
-  logic sum_widen_q;
-  logic [TimeWidth-1:0] sum_end_q;
-  logic [TimeWidth-1:0] sum_cap_q;
-  logic sum_free;
-
-  logic out_valid_q;
-  record_t out_q;
-  logic out_free;
+  logic [TimeWidth-1:0] hold_sum_q;
+  logic [TimeWidth-1:0] hold_end_q;
+  logic [1:0] hold_age_q;
+  logic hold_ready;
+  logic [TimeWidth-1:0] last_end;
 
   // handshakes
   assign flush = abort_i || job_start_i;
-  assign rec_free = !rec_valid_q || (phase_b_q ? sum_free : rec_ready_i);
+  assign rec_free = !rec_valid_q || rec_ready_i;
   assign f_ready = !f_valid_q || f_done;
   assign in_ready_o = f_ready;
   assign take = in_valid_i && in_ready_o && !flush;
@@ -178,10 +174,10 @@ module mcs_result_build
         rec_load = walk_closed && rec_free;
         rec_next = walk_record;
       end else if (open_q) begin
-        rec_load = rec_free;
+        rec_load = rec_free && hold_ready;
         rec_next.kind = RecordInterval;
         rec_next.start_time = open_start_q;
-        rec_next.end_time = open_stop_q;
+        rec_next.end_time = last_end;
         rec_next.count = open_count_q;
         rec_next.at_first = open_at_first_q;
         rec_next.at_last = 1'b1;
@@ -221,26 +217,12 @@ module mcs_result_build
     end
   end
 
+  assign open_moves = f_valid_q && !f_block_end_q && f_done;
+
   always_ff @(posedge clk_i) begin
-    if (f_valid_q && !f_block_end_q && f_done) begin
+    if (open_moves) begin
       open_start_q <= walk_start;
       open_stop_q  <= walk_stop;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_q <= 1'b0;
-    end else if (flush) begin
-      rec_valid_q <= 1'b0;
-    end else if (rec_free) begin
-      rec_valid_q <= rec_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rec_load) begin
-      rec_q <= rec_next;
     end
   end
 
@@ -257,12 +239,13 @@ module mcs_result_build
     limit_q <= job_i.asof_limit;
   end
 
-  // widening bounds of every block the lane holds, oldest first
+  // bounds of every block the lane holds, oldest first
   assign next_push = block_take_i && phase_b_q && !flush;
   assign next_entry = '{
       trusted: block_i.next_trusted,
       cap: block_i.next_valid ? block_i.next_base : '1
     };
+  assign next_pop = phase_b_q && rec_load && (rec_next.kind == RecordBlockEnd);
 
   mcs_fifo #(
     .data_t(next_t),
@@ -283,53 +266,48 @@ module mcs_result_build
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  // stage w1: end plus limit, saturated
-  assign out_free  = !out_valid_q || rec_ready_i;
-  assign sum_free  = !sum_valid_q || out_free;
-  assign limit_sum = {1'b0, rec_q.end_time} + {1'b0, limit_q};
-  assign next_pop  = phase_b_q && rec_valid_q && sum_free && (rec_q.kind == RecordBlockEnd);
+  // The hold end of the open interval follows its end over two registers, the saturated sum
+  // and then the lower of that and the next base. The age counts the cycles since the end
+  // moved, and a block end in the b phase waits until both registers are current. The head
+  // of the bounds moves only at a block end, before the next block's interval opens.
+  assign limit_sum = {1'b0, open_stop_q} + {1'b0, limit_q};
+
+  always_ff @(posedge clk_i) begin
+    hold_sum_q <= limit_sum[TimeWidth] ? '1 : limit_sum[TimeWidth-1:0];
+    hold_end_q <= (hold_sum_q < next_head.cap) ? hold_sum_q : next_head.cap;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
+      hold_age_q <= '0;
+    end else if (flush || open_moves) begin
+      hold_age_q <= '0;
+    end else if (hold_age_q != HoldReady) begin
+      hold_age_q <= hold_age_q + 1'b1;
+    end
+  end
+
+  assign hold_ready = !phase_b_q || (hold_age_q == HoldReady);
+  assign last_end   = (phase_b_q && next_head.trusted) ? hold_end_q : open_stop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
     end else if (flush) begin
-      sum_valid_q <= 1'b0;
-    end else if (sum_free) begin
-      sum_valid_q <= phase_b_q && rec_valid_q;
+      rec_valid_q <= 1'b0;
+    end else if (rec_free) begin
+      rec_valid_q <= rec_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sum_free && rec_valid_q && phase_b_q) begin
-      sum_rec_q   <= rec_q;
-      sum_widen_q <= (rec_q.kind == RecordInterval) && rec_q.at_last && next_head.trusted;
-      sum_end_q   <= limit_sum[TimeWidth] ? '1 : limit_sum[TimeWidth-1:0];
-      sum_cap_q   <= next_head.cap;
+    if (rec_load) begin
+      rec_q <= rec_next;
     end
   end
 
-  // stage w2: the earlier of that and the next block's base
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (flush) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= sum_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_free && sum_valid_q) begin
-      out_q <= sum_rec_q;
-      if (sum_widen_q) begin
-        out_q.end_time <= (sum_end_q < sum_cap_q) ? sum_end_q : sum_cap_q;
-      end
-    end
-  end
-
-  assign rec_valid_o = phase_b_q ? out_valid_q : rec_valid_q;
-  assign rec_o = phase_b_q ? out_q : rec_q;
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
 
   rec_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
@@ -353,19 +331,15 @@ module mcs_result_build
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_o && rec_o.kind == RecordInterval |-> rec_o.count != '0);
 
-  // widening
+  // as-of hold
   next_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_push |-> next_ready);
 
   block_end_has_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    phase_b_q && rec_valid_q && rec_q.kind == RecordInterval && rec_q.at_last |-> next_valid);
+    phase_b_q && f_valid_q && f_block_end_q |-> next_valid);
 
-  block_bounds_popped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) next_pop |-> next_valid);
-
-  widen_only_in_phase_b :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !phase_b_q |-> !sum_valid_q && !out_valid_q);
+  hold_only_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_b_q |-> !next_valid);
 
 endmodule
