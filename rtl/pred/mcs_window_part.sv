@@ -56,6 +56,9 @@ module mcs_window_part
   } cut_t;
 
   stamp_t rsp_edge;
+  stamp_t rsp_save;
+  stamp_t rsp_carry;
+  stamp_t rsp_time;
   logic [SlopeHalf-1:0] rsp_factor;
 
   logic p1_valid_q;
@@ -114,6 +117,18 @@ module mcs_window_part
   assign rsp_edge = rsp_tag_i.at_end ? rsp_tag_i.window.end_time[TimeBits-1:0] :
       rsp_tag_i.window.start_time[TimeBits-1:0];
   assign rsp_factor = SlopeHalf'(rsp_quotient_i);
+  assign rsp_save = rsp_edge ^ rsp_divisor_i ^ ~rsp_remainder_i;
+  assign rsp_carry = ((rsp_edge & rsp_divisor_i) | (rsp_edge & ~rsp_remainder_i) |
+                      (rsp_divisor_i & ~rsp_remainder_i)) << 1;
+
+  mcs_carry_select #(
+    .Width  (TimeBits),
+    .Segment(16)
+  ) u_time (
+    .a_i  (rsp_save),
+    .b_i  (rsp_carry),
+    .sum_o(rsp_time)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +147,7 @@ module mcs_window_part
     if (rsp_valid_i) begin
       p1_close_q <= rsp_tag_i.close;
       p1_index_q <= index_t'(rsp_quotient_i) + index_t'(2);
-      p1_time_q <= rsp_edge + rsp_divisor_i + ~rsp_remainder_i;
+      p1_time_q <= rsp_time;
       p1_start_q <= rsp_tag_i.window.start_time[TimeBits-1:0];
       p1_end_q <= rsp_tag_i.window.end_time[TimeBits-1:0];
       p1_first_q <= rsp_tag_i.first;

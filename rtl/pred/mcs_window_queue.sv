@@ -29,6 +29,7 @@ module mcs_window_queue
 
   typedef struct packed {
     logic read_error;
+    logic filler;
     logic first;
     logic last;
   } frame_t;
@@ -76,11 +77,11 @@ module mcs_window_queue
   logic token_valid_q;
   window_token_t token_q;
 
-  // the slice takes only its own lane's window beats, which are never fillers
+  // the slice takes only its own lane's window beats
   logic unused_beat;
 
   assign beat_push   = beat_valid_i && !flush_i;
-  assign unused_beat = ^{beat_i.lane, beat_i.filler};
+  assign unused_beat = ^beat_i.lane;
 
   mcs_fifo #(
     .data_t(line_t),
@@ -102,16 +103,23 @@ module mcs_window_queue
     .data_t(frame_t),
     .Depth (Lines)
   ) u_frames (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush_i),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .flush_i(flush_i),
     .push_valid_i(beat_push),
-    .push_data_i ('{read_error: beat_i.read_error, first: beat_i.first, last: beat_i.last}),
+    .push_data_i(
+    '{
+      read_error: beat_i.read_error,
+      filler: beat_i.filler,
+      first: beat_i.first,
+      last: beat_i.last
+    }
+    ),
     .push_ready_o(frame_push_ready),
-    .pop_valid_o (frame_valid),
-    .pop_data_o  (frame),
-    .pop_ready_i (line_pop),
-    .level_o     (frame_level)
+    .pop_valid_o(frame_valid),
+    .pop_data_o(frame),
+    .pop_ready_i(line_pop),
+    .level_o(frame_level)
   );
 
   mcs_fifo #(
@@ -136,13 +144,16 @@ module mcs_window_queue
   assign none_emit = !active_q && range_valid && (range_head.count == '0) && token_free;
   assign range_pop = activate || none_emit;
 
-  // window checks, with a bad window replaced by an empty one at the last end so that the
-  // windows handed on never go back in time
+  // Window checks, with a bad window replaced by an empty one at the last end so that the
+  // windows handed on never go back in time. A filler stands in for the windows of a block that
+  // timed out, which end with the watchdog's status, so it is emptied but not flagged.
   assign window = window_t'(line[half_q*WindowBits+:WindowBits]);
   assign order_bad = window.start_time < prev_end_q;
   assign length_bad = window.end_time <= window.start_time;
-  assign window_bad = frame.read_error || order_bad || length_bad;
-  assign kept = window_bad ? '{end_time: prev_end_q, start_time: prev_end_q} : window;
+  assign window_bad = !frame.filler && (frame.read_error || order_bad || length_bad);
+  assign kept = (window_bad || frame.filler) ?
+    '{end_time: prev_end_q, start_time: prev_end_q}
+    : window;
 
   assign window_emit = active_q && line_valid && token_free;
   assign window_last = (left_q == window_count_t'(1));
@@ -210,8 +221,7 @@ module mcs_window_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> line_push_ready);
 
   beat_is_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_push |-> beat_i.window && !beat_i.filler);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_i.window);
 
   fifos_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,6 +19,7 @@ module mcs_window_split
   input  logic                              win_valid_i,
   input  window_token_t                     win_i,
   output logic                              win_ready_o,
+  output logic                              win_wait_o,
   output logic                              elem_valid_o,
   output elem_t                             elem_o,
   input  logic                              elem_ready_i
@@ -28,6 +29,7 @@ module mcs_window_split
   localparam int unsigned WideBits = TimeBits + CountBits + 2;
   localparam int unsigned CreditWidth = $clog2(CutDepth + 1);
   localparam int unsigned PlanLevelWidth = $clog2(PlanDepth + 1);
+  localparam int unsigned TimeSegment = 16;
 
   typedef logic [TimeBits-1:0] stamp_t;
   typedef logic [CountBits-1:0] count_t;
@@ -69,8 +71,15 @@ module mcs_window_split
   elem_t skid_elem;
   logic m1_valid_q;
   elem_t m1_elem_q;
-  span_parts_t m1_parts_q;
   logic m1_free;
+  logic m2_valid_q;
+  elem_t m2_elem_q;
+  span_parts_t m2_parts_q;
+  logic m2_free;
+  stamp_t last_sum;
+  stamp_t last_carry;
+  stamp_t last_save;
+  stamp_t last_more;
 
   logic wk_valid_q;
   elem_t wk_elem_q;
@@ -84,7 +93,7 @@ module mcs_window_split
   edge_mask_t wk_under_last_q;
   logic wk_free;
   logic wk_load;
-  stamp_t m1_last;
+  stamp_t m2_last;
 
   stamp_t wk_time;
   logic wk_end;
@@ -174,7 +183,7 @@ module mcs_window_split
       (in_single || ((in_inside || in_pair) ? in_before_end : in_before_start))));
   assign in_bits = no_window ? 2'b00 : (in_pair ? {!in_before_start, in_inside} : {2{in_inside}});
 
-  assign idle = skid_ready && !m1_valid_q && !wk_valid_q && (plan_level == '0) && !out_valid_q &&
+  assign idle = skid_ready && !m1_valid_q && !m2_valid_q && !wk_valid_q && (plan_level == '0) && !out_valid_q &&
       (credit_q == '0);
   assign bypass_valid = join_i && elem_valid_i && idle && in_pass;
 
@@ -202,39 +211,72 @@ module mcs_window_split
     .out_ready_i(m1_free)
   );
 
-  // partial products of (count - 1) times step
-  assign m1_free = !m1_valid_q || wk_free;
+  // element register, then the partial products of count times step
+  assign m1_free = !m1_valid_q || m2_free;
+  assign m2_free = !m2_valid_q || wk_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
     end else if (flush_i) begin
       m1_valid_q <= 1'b0;
-    end else if (m1_free) begin
-      m1_valid_q <= skid_valid;
+      m2_valid_q <= 1'b0;
+    end else begin
+      if (m1_free) begin
+        m1_valid_q <= skid_valid;
+      end
+      if (m2_free) begin
+        m2_valid_q <= m1_valid_q;
+      end
     end
   end
 
-  // the data loads whenever the stage is free, to keep the arrival decision off its enable
+  // the data loads whenever a stage is free, to keep the arrival decision off its enable
   always_ff @(posedge clk_i) begin
     if (m1_free) begin
       m1_elem_q <= skid_elem;
-      m1_parts_q <= span_parts(
-        SampleCountWidth'(skid_elem.count[CountBits-1:0] - 1'b1),
-        TimeWidth'(skid_elem.step[TimeBits-1:0])
+    end
+    if (m2_free) begin
+      m2_elem_q <= m1_elem_q;
+      m2_parts_q <= span_parts(
+        SampleCountWidth'(m1_elem_q.count[CountBits-1:0]), TimeWidth'(m1_elem_q.step[TimeBits-1:0])
       );
     end
   end
 
-  assign m1_last = stamp_t'(TimeWidth'(m1_elem_q.time_start[TimeBits-1:0]) + span_even(
-    m1_parts_q
-  ) + span_odd(
-    m1_parts_q
-  ));
+  // last timestamp t0 + count * step - step, four operands to two and one carry-select add
+  assign last_save = stamp_t'(span_even(
+    m2_parts_q
+  ) ^ span_odd(
+    m2_parts_q
+  )) ^ m2_elem_q.time_start[TimeBits-1:0];
+  assign last_carry = stamp_t'(((span_even(
+    m2_parts_q
+  ) & span_odd(
+    m2_parts_q
+  )) | (span_even(
+    m2_parts_q
+  ) & TimeWidth'(m2_elem_q.time_start)) | (span_odd(
+    m2_parts_q
+  ) & TimeWidth'(m2_elem_q.time_start))) << 1);
+  assign last_sum = last_save ^ last_carry ^ ~m2_elem_q.step[TimeBits-1:0];
+  assign last_more = stamp_t'((((last_save & last_carry) |
+                                (last_save & ~m2_elem_q.step[TimeBits-1:0]) |
+                                (last_carry & ~m2_elem_q.step[TimeBits-1:0])) << 1) | stamp_t'(1));
+
+  mcs_carry_select #(
+    .Width  (TimeBits),
+    .Segment(TimeSegment)
+  ) u_last (
+    .a_i  (last_sum),
+    .b_i  (last_more),
+    .sum_o(m2_last)
+  );
 
   // walker
   assign wk_free = !wk_valid_q || wk_done;
-  assign wk_load = m1_valid_q && wk_free && !flush_i;
+  assign wk_load = m2_valid_q && wk_free && !flush_i;
 
   assign wk_time = wk_elem_q.time_start[TimeBits-1:0];
   assign wk_end = (wk_elem_q.kind == ElemEnd);
@@ -311,6 +353,9 @@ module mcs_window_split
 
   assign win_ready_o = win_pop;
 
+  // the walker holds an element and the block's next window has not arrived
+  assign win_wait_o  = wk_valid_q && !exhausted_q && !win_valid_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wk_valid_q <= 1'b0;
@@ -330,7 +375,7 @@ module mcs_window_split
       wk_first_q <= 1'b0;
     end else begin
       if (wk_free) begin
-        wk_valid_q <= m1_valid_q;
+        wk_valid_q <= m2_valid_q;
       end
       if (wk_end && wk_done) begin
         exhausted_q <= 1'b0;
@@ -357,12 +402,12 @@ module mcs_window_split
 
   always_ff @(posedge clk_i) begin
     if (wk_load) begin
-      wk_elem_q <= m1_elem_q;
-      wk_last_q <= m1_last;
-      wk_pos_q <= m1_elem_q.time_start[TimeBits-1:0];
-      wk_second_q <= m1_elem_q.value0 + m1_elem_q.slope;
-      wk_under_first_q <= edges_above(m1_elem_q.value0, value_edge_i, value_edge_valid_i);
-      wk_under_last_q <= edges_above(m1_elem_q.value1, value_edge_i, value_edge_valid_i);
+      wk_elem_q <= m2_elem_q;
+      wk_last_q <= m2_last;
+      wk_pos_q <= m2_elem_q.time_start[TimeBits-1:0];
+      wk_second_q <= m2_elem_q.value0 + m2_elem_q.slope;
+      wk_under_first_q <= edges_above(m2_elem_q.value0, value_edge_i, value_edge_valid_i);
+      wk_under_last_q <= edges_above(m2_elem_q.value1, value_edge_i, value_edge_valid_i);
     end else if (pair_split) begin
       wk_elem_q.count <= SampleCountWidth'(1);
       wk_elem_q.value0 <= wk_elem_q.value1;
@@ -374,8 +419,23 @@ module mcs_window_split
   end
 
   // division requests: edge - t0 - 1 over the step gives k - 2
-  assign start_dividend = win_start + ~wk_time;
-  assign end_dividend   = win_end + ~wk_time;
+  mcs_carry_select #(
+    .Width  (TimeBits),
+    .Segment(TimeSegment)
+  ) u_start_dividend (
+    .a_i  (win_start),
+    .b_i  (~wk_time),
+    .sum_o(start_dividend)
+  );
+
+  mcs_carry_select #(
+    .Width  (TimeBits),
+    .Segment(TimeSegment)
+  ) u_end_dividend (
+    .a_i  (win_end),
+    .b_i  (~wk_time),
+    .sum_o(end_dividend)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,7 +558,7 @@ module mcs_window_split
 
   plain_passes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !join_i |-> !out_valid_q && !wk_valid_q && !m1_valid_q && plan_level == '0 && credit_q == '0);
+    !join_i |-> !out_valid_q && !wk_valid_q && !m1_valid_q && !m2_valid_q && plan_level == '0 && credit_q == '0);
 
   credit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));

@@ -15,6 +15,7 @@ module tb_window_split
   input  logic                                                beat_valid_i,
   input  logic [           DataWidth-1:0]                     beat_data_i,
   input  logic                                                beat_read_error_i,
+  input  logic                                                beat_filler_i,
   input  logic                                                beat_first_i,
   input  logic                                                beat_last_i,
   output logic                                                line_free_o,
@@ -82,6 +83,7 @@ module tb_window_split
     beat = '0;
     beat.data = beat_data_i;
     beat.read_error = beat_read_error_i;
+    beat.filler = beat_filler_i;
     beat.first = beat_first_i;
     beat.last = beat_last_i;
     beat.window = 1'b1;
@@ -120,6 +122,7 @@ module tb_window_split
     .win_valid_i       (win_valid),
     .win_i             (win),
     .win_ready_o       (win_ready),
+    .win_wait_o        (),
     .elem_valid_o      (out_valid_o),
     .elem_o            (out),
     .elem_ready_i      (out_ready_i)

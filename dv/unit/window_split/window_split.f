@@ -4,6 +4,7 @@ rtl/prim/mcs_ram_1r1w.sv
 rtl/prim/mcs_fifo.sv
 rtl/prim/mcs_skid.sv
 rtl/models/fakeregfile_128x64.sv
+rtl/commit/mcs_carry_select.sv
 rtl/pred/mcs_cross_div.sv
 rtl/pred/mcs_window_queue.sv
 rtl/pred/mcs_window_part.sv

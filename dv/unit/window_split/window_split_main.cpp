@@ -52,6 +52,8 @@ struct Block {
   std::vector<Window> windows;
   bool odd = false;
   std::set<int> error_lines;
+  // lines from here on are fillers, as after the block timed out
+  int filler_from = -1;
   bool bad = false;
   std::vector<Elem> elems;
   uint64_t info_cycle = 0;
@@ -66,6 +68,7 @@ struct Block {
 struct Beat {
   uint32_t data[8];
   bool read_error;
+  bool filler;
   bool first;
   bool last;
   int block;
@@ -229,11 +232,15 @@ class Bench {
     return parts;
   }
 
-  // a block is flagged when a window of it is empty, goes back in time or sits in a bad beat
+  // a block is flagged when a window of it is empty, goes back in time or sits in a bad beat;
+  // the windows of filler lines are never read
   static bool block_bad(const Block& block) {
-    if (!block.error_lines.empty()) return true;
     uint64_t previous = 0;
-    for (const Window& window : block.windows) {
+    for (size_t i = 0; i < block.windows.size(); ++i) {
+      const int line = (static_cast<int>(i) + static_cast<int>(block.odd)) / 2;
+      if (block.filler_from >= 0 && line >= block.filler_from) break;
+      const Window& window = block.windows[i];
+      if (block.error_lines.count(line) != 0) return true;
       if (window.end <= window.start || window.start < previous) return true;
       previous = window.end;
     }
@@ -436,8 +443,13 @@ class Bench {
         default: block.error_lines.insert(static_cast<int>(random(block.lines())));
       }
     }
+    // a timed-out block, whose window read the read dma finishes with fillers
+    if (block.lines() > 0 && random(12) == 0) {
+      block.filler_from = static_cast<int>(random(block.lines()));
+    }
     block.bad = block_bad(block);
     block.elems = elems;
+    if (block.filler_from >= 0) block.elems.back().status = 0x48;
     return block;
   }
 
@@ -484,7 +496,11 @@ class Bench {
         beat.data[4 * half + 2] = static_cast<uint32_t>(w.end);
         beat.data[4 * half + 3] = static_cast<uint32_t>(w.end >> 32);
       }
-      beat.read_error = added.error_lines.count(line) != 0;
+      beat.filler = added.filler_from >= 0 && line >= added.filler_from;
+      if (beat.filler) {
+        for (uint32_t& word : beat.data) word = 0;
+      }
+      beat.read_error = !beat.filler && added.error_lines.count(line) != 0;
       beat.first = line == 0;
       beat.last = line == lines - 1;
       beat.block = index;
@@ -587,6 +603,7 @@ class Bench {
   uint64_t repeated_cuts_ = 0;
   uint64_t pair_splits_ = 0;
   uint64_t bad_blocks_ = 0;
+  uint64_t timed_out_blocks_ = 0;
   uint64_t drained_ends_ = 0;
   uint64_t fast_checked_ = 0;
   uint64_t plain_checked_ = 0;
@@ -672,12 +689,14 @@ class Bench {
                 got.status);
   }
 
-  // a part of an element of a flagged block: only its place in the element is known
+  // a part of an element of a flagged or timed-out block: only its place in the element is known
   void check_tiling(Outstanding& head, const Elem& got) {
     const Elem& elem = head.elem;
     check(got.kind == elem.kind, "part kind in a flagged block", got.kind);
     if (elem.kind == kKindEnd) {
-      check(got.status == kStatusJoinWindows && got.offset == 0, "flagged block's end status", got.status);
+      const bool bad = blocks_[head.block].bad;
+      check(got.status == (bad ? kStatusJoinWindows : elem.status) && got.offset == (bad ? 0 : elem.offset),
+            "end status of a flagged or timed-out block", got.status);
       head.sent = 1;
       return;
     }
@@ -729,7 +748,7 @@ class Bench {
 
   // could the element pass in the cycle it arrives: no window to pop and no edge crossed
   bool passes_at_once(const Elem& elem, const Block& block, int index) const {
-    if (elem.kind == kKindEnd || block.bad) return false;
+    if (elem.kind == kKindEnd || block.bad || block.filler_from >= 0) return false;
     uint64_t reached = 0;
     const bool started = index > 0;
     if (started) reached = last_time(block.elems[index - 1]);
@@ -774,6 +793,7 @@ class Bench {
       top_->beat_valid_i = 1;
       for (int w = 0; w < 8; ++w) top_->beat_data_i[w] = beat.data[w];
       top_->beat_read_error_i = beat.read_error;
+      top_->beat_filler_i = beat.filler;
       top_->beat_first_i = beat.first;
       top_->beat_last_i = beat.last;
       if (beat.last) {
@@ -807,20 +827,22 @@ class Bench {
       Outstanding entry;
       entry.elem = elem;
       entry.block = next_elem_block_;
-      entry.exact = !join_ || !block.bad;
+      const bool exact = !block.bad && block.filler_from < 0;
+      entry.exact = !join_ || exact;
       if (join_) {
-        if (!block.bad) entry.parts = reference_parts(elem, block.windows);
+        if (exact) entry.parts = reference_parts(elem, block.windows);
         ++elements_;
-        if (!block.bad && elem.kind != kKindSamples && entry.parts.size() > 1) {
+        if (exact && elem.kind != kKindSamples && entry.parts.size() > 1) {
           ++cut_elements_;
           const std::vector<uint64_t> edges = edge_list(block.windows);
           if (edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time) + 1 > entry.parts.size()) {
             ++repeated_cuts_;
           }
         }
-        if (!block.bad && elem.kind == kKindSamples && entry.parts.size() == 2) ++pair_splits_;
+        if (exact && elem.kind == kKindSamples && entry.parts.size() == 2) ++pair_splits_;
+        if (elem.kind == kKindEnd && block.filler_from >= 0) ++timed_out_blocks_;
         if (elem.kind == kKindEnd && block.bad) ++bad_blocks_;
-        if (elem.kind == kKindEnd && !block.bad && next_elem_ > 0) {
+        if (elem.kind == kKindEnd && exact && next_elem_ > 0) {
           const uint64_t reached = last_time(block.elems[next_elem_ - 1]);
           for (const Window& window : block.windows) {
             if (window.start > reached) {
@@ -945,7 +967,7 @@ int main(int argc, char** argv) {
     for (int b = 0; b < blocks; ++b) bench.add_block(bench.random_block(time, static_cast<int>(bench.random(7))));
     const int gap = static_cast<int>(bench.random(4)) * 20;
     const int ready = 100 - static_cast<int>(bench.random(4)) * 25;
-    const int flush = bench.random(6) == 0 ? 3 : 0;
+    const int flush = bench.random(4) == 0 ? 6 : 0;
     bench.run(gap, ready, flush);
   }
 
@@ -957,6 +979,7 @@ int main(int argc, char** argv) {
     for (int b = 0; b < 4; ++b) {
       Block block = bench.random_block(time, 1 + static_cast<int>(bench.random(6)));
       block.error_lines.clear();
+      block.filler_from = -1;
       block.bad = Bench::block_bad(block);
       if (block.bad) continue;
       bench.add_block(block);
@@ -977,9 +1000,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.cut_elements_),
               static_cast<unsigned long long>(bench.repeated_cuts_),
               static_cast<unsigned long long>(bench.pair_splits_));
-  std::printf("window_split: %llu flagged blocks, %llu ends that drained windows, %llu passed at once as checked, "
-              "%llu plain elements\n",
-              static_cast<unsigned long long>(bench.bad_blocks_), static_cast<unsigned long long>(bench.drained_ends_),
+  std::printf("window_split: %llu flagged blocks, %llu with filler windows, %llu ends that drained windows, %llu "
+              "passed at once as checked, %llu plain elements\n",
+              static_cast<unsigned long long>(bench.bad_blocks_),
+              static_cast<unsigned long long>(bench.timed_out_blocks_),
+              static_cast<unsigned long long>(bench.drained_ends_),
               static_cast<unsigned long long>(bench.fast_checked_),
               static_cast<unsigned long long>(bench.plain_checked_));
   std::printf("window_split: %llu job starts, %llu with cuts in flight, %llu cycles held by the output, streams at "
@@ -990,6 +1015,7 @@ int main(int argc, char** argv) {
   bench.check(bench.repeated_cuts_ > 0, "no dropped cut");
   bench.check(bench.pair_splits_ > 0, "no pair split");
   bench.check(bench.bad_blocks_ > 0, "no flagged block");
+  bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
   bench.check(bench.fast_checked_ > 0, "no pass-through checked");
   bench.check(bench.plain_checked_ > 0, "no plain job");
