@@ -104,6 +104,7 @@ module mcs_dispatch
 
   // a phase of a join job, whose blocks also fetch their windows
   logic join_q;
+  logic [AddrWidth-1:0] join_base_q;
 
   logic [OrderLevelWidth-1:0] order_level;
 
@@ -374,6 +375,13 @@ module mcs_dispatch
     end
   end
 
+  // the window address adds to a register rather than to the job port
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      join_base_q <= job_i.join_base;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -408,7 +416,7 @@ module mcs_dispatch
   always_ff @(posedge clk_i) begin
     if (launch) begin
       offer_win_q <= '{
-        addr: job_i.join_base + AddrWidth'({hold_q.first_window, 4'd0}),
+        addr: join_base_q + AddrWidth'({hold_q.first_window, 4'd0}),
         count: hold_q.window_count
       };
       offer_q <= hold_q;
