@@ -462,15 +462,16 @@ peak slot occupancy. It fails below 10.0 GB/s.
 
 ``join_throughput`` builds two archives of 1,000 blocks with the shape of the
 ``throughput`` archive and overlapping spans. A has the value and time terms
-of ``throughput``, and B a quality term whose windows number at most one per
-512 bytes of A payload, under an as-of limit of 100,000 ns. The figure counts the
+of ``throughput``, and B a quality term of 0 to 31 whose windows number at
+most one per 512 bytes of A payload, under an as-of limit of 100,000 ns. The figure counts the
 directory and payload bytes of both tags over the cycles from the doorbell to
 ``irq_o``, on the 200-cycle memory without write backpressure, and fails below
 9.0 GB/s. It also prints the window list bytes read and written, the cycles
 with all 16 read slots busy and with none, and the cycles of each phase, the
 A phase starting at the first read of A's directory. ``join_dense`` runs the
-same measurement on 200 blocks with a value term on B, which gives window
-edges inside most A runs, and has no target.
+same measurement on 40 A blocks with a step of 1 ns against B blocks of pulses
+8 ns long, so a window edge falls inside most A runs, and has no target. Both
+print how many A runs of two or more samples hold a window edge.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
 consecutive blocks, so the zone maps admit 5% of blocks. It fails when the

@@ -92,14 +92,18 @@ EdgeCount count_edges(const mcs::Archive& a, const std::vector<mcs::Window>& win
       }
     }
 
+    size_t last_cut = ~size_t(0);
     for (size_t i = 0; i < samples.size(); ++i) {
       count.on_samples += std::binary_search(edges.begin(), edges.end(), samples[i].time);
       if (i + 1 >= samples.size()) continue;
+      // an edge after a sample and at or before the next one puts the two on different sides
       auto inside = std::upper_bound(edges.begin(), edges.end(), samples[i].time);
-      if (inside == edges.end() || *inside >= samples[i + 1].time) continue;
+      if (inside == edges.end() || *inside > samples[i + 1].time) continue;
       bool same = i + 1 < segment_of.size() && segment_of[i] == segment_of[i + 1];
       if (same && kinds[i] == mcs::Segment::Run) {
         ++count.in_runs;
+        if (segment_of[i] != last_cut) ++count.runs_cut;
+        last_cut = segment_of[i];
       } else if (same && kinds[i] == mcs::Segment::Linear) {
         ++count.in_lines;
       } else if (same && kinds[i] == mcs::Segment::Xor && samples[i].value == samples[i + 1].value) {

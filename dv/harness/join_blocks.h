@@ -32,10 +32,12 @@ void break_block_crc(mcs::Archive& archive, uint32_t block);
 // a pair of generated archives whose time spans overlap, A integer and B of either type
 mcs::PairSpec pair_spec(Random& random, bool b_int, uint32_t a_blocks, uint32_t a_payload);
 
-// window edges against the samples of an A archive: strictly between two samples of one run, one
-// linear segment or one string of repeated values in an XOR group, between other samples, and on a sample
+// window edges against the samples of an A archive: edges that put two neighbouring samples of one
+// run, one linear segment or one string of repeated values in an XOR group on different sides, those
+// that part other neighbours, and edges on a sample
 struct EdgeCount {
   unsigned in_runs = 0, in_lines = 0, in_strings = 0, between_samples = 0, on_samples = 0;
+  unsigned runs_cut = 0;  // runs with at least one edge inside
 };
 EdgeCount count_edges(const mcs::Archive& a, const std::vector<mcs::Window>& windows);
 

@@ -1320,25 +1320,32 @@ struct JoinMeter {
   uint64_t a_start = 0, slots_full = 0, no_read = 0, irq_cycle = 0;
 
   void attach(Bench& bench, const mcs::Archive& a, const mcs::Archive& b, const mcs::JoinDescriptor& join) {
-    auto inside = [](uint64_t addr, uint64_t low, uint64_t bytes) { return addr >= low && addr - low < bytes; };
-    bench.axi.on_read = [=, &bench](uint64_t addr, unsigned beats, uint64_t cycle) {
+    struct Range {
+      uint64_t low, bytes;
+      bool holds(uint64_t addr) const { return addr >= low && addr - low < bytes; }
+    };
+    Range list{join.join_base, join.join_size};
+    Range a_directory{a.directory_addr, a.headers.size() * mcs::kHeaderBytes};
+    Range b_directory{b.directory_addr, b.headers.size() * mcs::kHeaderBytes};
+    Range a_window{a.window_base, a.window_size};
+    Range b_window{b.window_base, b.window_size};
+    bench.axi.on_read = [=](uint64_t addr, unsigned beats, uint64_t cycle) {
       uint64_t bytes = uint64_t(beats) * kBeatBytes;
-      if (inside(addr, join.join_base, join.join_size)) {
+      if (list.holds(addr)) {
         list_bytes += bytes;
-      } else if (inside(addr, a.directory_addr, a.headers.size() * mcs::kHeaderBytes)) {
+      } else if (a_directory.holds(addr)) {
         directory_bytes += bytes;
         if (!a_start) a_start = cycle;
-      } else if (inside(addr, b.directory_addr, b.headers.size() * mcs::kHeaderBytes)) {
+      } else if (b_directory.holds(addr)) {
         directory_bytes += bytes;
-      } else if (inside(addr, a.window_base, a.window_size) || inside(addr, b.window_base, b.window_size)) {
+      } else if (a_window.holds(addr) || b_window.holds(addr)) {
         payload_bytes += bytes;
       }
-      (void)bench;
     };
     auto previous = bench.axi.on_write;
     bench.axi.on_write = [=](const WriteBeat& beat, uint64_t cycle) {
       previous(beat, cycle);
-      if (inside(beat.addr, join.join_base, join.join_size)) window_writes += __builtin_popcount(beat.strobe);
+      if (list.holds(beat.addr)) window_writes += __builtin_popcount(beat.strobe);
     };
     bench.on_cycle = [&bench, this](uint64_t cycle) {
       if (bench.axi.reads_outstanding() == 16) ++slots_full;
@@ -1363,10 +1370,42 @@ mcs::ArchivePair rate_pair(Bench& bench, uint32_t blocks) {
     side->value_int = true;
   }
   spec.a.window_base = spec.a.directory_addr = 0x1000000;
-  spec.b.window_base = spec.b.directory_addr = 0x10000000;
+  spec.b.window_base = spec.b.directory_addr = 0x4000000;
   spec.b.tag = kTagB;
   spec.b_cut_to_a = false;
   return mcs::make_archive_pair(spec, bench.random.next());
+}
+
+// A of the throughput shape with step 1, and B in pulses of 8 ns, so a window edge falls every 8 ns
+// and inside most of A's runs
+mcs::ArchivePair dense_pair(Bench& bench, uint32_t blocks) {
+  mcs::ArchivePair pair;
+  mcs::ArchiveSpec spec;
+  spec.blocks = blocks;
+  spec.mean_payload_bytes = 4096;
+  spec.mean_run_bytes = 4.0;
+  spec.literal_probability = 0.02;
+  spec.max_literal_group = 16;
+  spec.step_change_probability = 0.0;
+  spec.quality_change_probability = 0.05;
+  spec.value_int = true;
+  spec.window_base = spec.directory_addr = 0x1000000;
+  pair.a = mcs::make_archive(spec, bench.random.next());
+  uint64_t end = mcs::archive_end(pair.a);
+  std::vector<BlockPlan> plans;
+  for (uint64_t base = pair.a.headers.front().base_time; base < end; base = block_end(plans.back())) {
+    plans.push_back(plan_at(base, pulses(8, 1000, 1, 1)));
+  }
+  pair.b = archive_b(plans, true, 0x4000000);
+  return pair;
+}
+
+unsigned runs_of_two(const mcs::Archive& archive) {
+  unsigned runs = 0;
+  for (const std::vector<Segment>& segments : archive.segments) {
+    for (const Segment& segment : segments) runs += segment.kind == Segment::Run && segment.count > 1;
+  }
+  return runs;
 }
 
 void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
@@ -1375,7 +1414,8 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
   bench.set_watchdog(40000);
   bench.axi.options.latency_jitter = 0;
 
-  mcs::ArchivePair pair = rate_pair(bench, uint32_t(bench.plusarg("blocks", blocks)));
+  uint32_t count = uint32_t(bench.plusarg("blocks", blocks));
+  mcs::ArchivePair pair = dense ? dense_pair(bench, count) : rate_pair(bench, count);
   store_pair(bench, pair.a, pair.b);
   uint64_t a_payload = archive_payload_bytes(pair.a);
 
@@ -1390,14 +1430,14 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
   add_term(job, mcs::kTermValue, low, high);
   add_term(job, mcs::kTermTime, pair.a.headers.front().base_time, ~uint64_t(0));
 
-  mcs::JoinDescriptor b = join_descriptor_for(pair.b, dense ? 1 << 20 : a_payload / 512 + 64);
+  mcs::JoinDescriptor b = join_descriptor_for(pair.b, 1 << 17);
   if (dense) {
-    // short windows wherever B's values sit in a narrow band, so edges fall inside most A runs
-    b_middle_term(b, pair.b);
+    add_b_term(b, mcs::kTermValue, 1, 1);
+    b.asof_limit = 0;
   } else {
-    add_b_term(b, mcs::kTermQuality, 0, 127);
+    add_b_term(b, mcs::kTermQuality, 0, 31);
+    b.asof_limit = 100000;
   }
-  b.asof_limit = dense ? 0 : 100000;
   b.join_base = host.next_job_area(b.join_size);
   prepare_area(host, job);
 
@@ -1407,10 +1447,12 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
   JobRun& run = host.submit_join(job, b, mcs::Faults(), false);
   uint64_t windows = run.expected.windows_written;
   EdgeCount edges = count_edges(pair.a, run.expected.windows);
-  std::printf("%s: %zu A and %zu B blocks, %llu windows, one per %.0f bytes of A payload, %u edges inside A runs\n",
+  std::printf("%s: %zu A and %zu B blocks, %llu windows, one per %.0f bytes of A payload, window edges inside %u "
+              "of %u runs of two or more samples\n",
               name, pair.a.headers.size(), pair.b.headers.size(), (unsigned long long)windows,
-              windows ? double(a_payload) / double(windows) : 0.0, edges.in_runs);
+              windows ? double(a_payload) / double(windows) : 0.0, edges.runs_cut, runs_of_two(pair.a));
   if (!dense) construction(bench, windows > 0 && windows * 512 <= a_payload, "at most one window per 512 bytes");
+  construction(bench, run.expected.completion_code == mcs::kJobOk, "the list fits the join area");
   auto doorbell = bench.post(reg::kSqTail, host.sq_tail);
   bench.wait([&] { return doorbell->done; }, 1000, "doorbell");
   LaneMeter lanes;
@@ -1418,6 +1460,7 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
   host.wait_done(run, 80000000);
   bench.on_cycle = nullptr;
   bench.axi.on_read = nullptr;
+  bench.axi.on_write = [&bench](const WriteBeat& beat, uint64_t cycle) { bench.writes.observe(beat, cycle); };
   check_run(host, run);
 
   uint64_t start = doorbell->accept_cycle;
@@ -1442,4 +1485,4 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
 
 TB_TEST(join_throughput) { run_rate(bench, "join_throughput", 1000, false); }
 
-TB_TEST(join_dense) { run_rate(bench, "join_dense", 200, true); }
+TB_TEST(join_dense) { run_rate(bench, "join_dense", 40, true); }
