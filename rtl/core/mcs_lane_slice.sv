@@ -18,6 +18,10 @@ module mcs_lane_slice
   input  logic                                beat_valid_i,
   input  lane_beat_t                          beat_i,
   output logic                                line_free_o,
+  input  logic                                win_beat_valid_i,
+  input  drain_beat_t                         win_beat_i,
+  output logic                                win_line_free_o,
+  output logic                                win_starved_o,
   input  logic                                verdict_valid_i,
   input  logic                                verdict_ok_i,
   output logic                                busy_o,
@@ -43,6 +47,13 @@ module mcs_lane_slice
 );
 
   logic flush;
+  logic join_windows;
+
+  // blocks to the decode lane and their window ranges to the window queue
+  logic lane_block_valid;
+  logic lane_block_ready;
+  logic range_ready;
+  logic range_open;
 
   // job value edges, from the predicate setup stage into the lane's range check
   value_edge_t [MaxValueEdges-1:0] value_edge;
@@ -52,6 +63,12 @@ module mcs_lane_slice
   logic elem_valid;
   elem_t elem;
   logic elem_ready;
+  logic skid_elem_valid;
+  elem_t skid_elem;
+  logic skid_elem_ready;
+  logic win_valid;
+  window_token_t win;
+  logic win_ready;
   logic pred_elem_valid;
   elem_t pred_elem;
   logic pred_elem_ready;
@@ -108,6 +125,12 @@ module mcs_lane_slice
 
   assign flush = abort_i || job_start_i;
 
+  // only the a phase of a join reads windows, and a block waits for room for its range
+  assign join_windows = job_i.join_job && !job_i.join_phase_b;
+  assign range_open = range_ready || !join_windows;
+  assign lane_block_valid = block_valid_i && range_open;
+  assign block_ready_o = lane_block_ready && range_open;
+
   // decode lane
   mcs_lane #(
     .Cfg(Cfg)
@@ -119,9 +142,9 @@ module mcs_lane_slice
     .abort_i           (abort_i),
     .timeout_i         (timeout_i),
     .timeout_number_i  (timeout_number_i),
-    .block_valid_i     (block_valid_i),
+    .block_valid_i     (lane_block_valid),
     .block_i           (block_i),
-    .block_ready_o     (block_ready_o),
+    .block_ready_o     (lane_block_ready),
     .beat_valid_i      (beat_valid_i),
     .beat_i            (beat_i),
     .line_free_o       (line_free_o),
@@ -149,9 +172,48 @@ module mcs_lane_slice
     .in_valid_i (elem_valid),
     .in_i       (elem),
     .in_ready_o (elem_ready),
-    .out_valid_o(pred_elem_valid),
-    .out_o      (pred_elem),
-    .out_ready_i(pred_elem_ready)
+    .out_valid_o(skid_elem_valid),
+    .out_o      (skid_elem),
+    .out_ready_i(skid_elem_ready)
+  );
+
+  // window queue and splitter
+  mcs_window_queue #(
+    .Lines     (Cfg.window_fifo_lines),
+    .BlockDepth(2 * Cfg.lane_blocks)
+  ) u_window_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .block_valid_i(block_valid_i && block_ready_o && join_windows),
+    .block_odd_i  (block_i.first_window[0]),
+    .block_count_i(block_i.window_count),
+    .block_ready_o(range_ready),
+    .beat_valid_i (win_beat_valid_i),
+    .beat_i       (win_beat_i),
+    .line_free_o  (win_line_free_o),
+    .win_valid_o  (win_valid),
+    .win_o        (win),
+    .win_ready_i  (win_ready)
+  );
+
+  mcs_window_split u_window_split (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .flush_i           (flush),
+    .join_i            (join_windows),
+    .value_edge_i      (value_edge),
+    .value_edge_valid_i(value_edge_valid),
+    .elem_valid_i      (skid_elem_valid),
+    .elem_i            (skid_elem),
+    .elem_ready_o      (skid_elem_ready),
+    .win_valid_i       (win_valid),
+    .win_i             (win),
+    .win_ready_o       (win_ready),
+    .win_wait_o        (win_starved_o),
+    .elem_valid_o      (pred_elem_valid),
+    .elem_o            (pred_elem),
+    .elem_ready_i      (pred_elem_ready)
   );
 
   // predicate lane

@@ -155,6 +155,7 @@ module mcs_piece_walk
   logic [Edges-1:0] piece_after;
   logic [Edges-1:0] piece_after_q;
   logic [Terms-1:0] piece_hit;
+  logic piece_window;
   logic quotient_fits;
 
   function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
@@ -237,6 +238,9 @@ module mcs_piece_walk
     piece_after_q, time_term_i, high_is_max_i
   );
   assign quotient_fits = quotient_q < TimeWidth'(piece_left_q - 1'b1);
+
+  // every piece of a walked element lies on the same side of the join's windows
+  assign piece_window = d_elem_q.in_window[piece_index_q] || !job_i.join_job || job_i.join_phase_b;
 
   // last sample of piece 0
   mcs_carry_select #(
@@ -506,7 +510,9 @@ module mcs_piece_walk
 
       // edge compare and product terms
       PieceCheck: begin
-        piece_match_q <= evaluate(piece_hit, product_used_i, product_use_i, product_negate_i);
+        piece_match_q <= evaluate(
+          piece_hit, product_used_i, product_use_i, product_negate_i
+        ) && piece_window;
         term_cut_q <= next_found_q && (next_edge_q <= piece_last_q);
       end
       PieceStep: begin

@@ -10,6 +10,7 @@ module mcs_pred_eval
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
   input  logic                                          flush_i,
+  input  logic                                          windows_i,
   input  logic                                          value_int_i,
   input  logic                                          nan_fails_i,
   input  logic        [    Terms-1:0]                   value_term_i,
@@ -88,6 +89,7 @@ module mcs_pred_eval
   logic [TimeWidth-1:0] c_span_q;
   logic [Edges-1:0] c_after_start_q;
   logic [Samples-1:0] c_match;
+  logic [Samples-1:0] c_window;
   logic [TimeWidth-1:0] c_last_time;
 
   function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
@@ -241,9 +243,14 @@ module mcs_pred_eval
     end
   end
 
-  // stage c
-  assign c_match[0] = evaluate(c_hit_q[0], product_used_i, product_use_i, product_negate_i);
-  assign c_match[1] = evaluate(c_hit_q[1], product_used_i, product_use_i, product_negate_i);
+  // stage c, a sample outside the join's windows never matches
+  assign c_window = c_elem_q.in_window | {Samples{!windows_i}};
+  assign c_match[0] = evaluate(
+    c_hit_q[0], product_used_i, product_use_i, product_negate_i
+  ) && c_window[0];
+  assign c_match[1] = evaluate(
+    c_hit_q[1], product_used_i, product_use_i, product_negate_i
+  ) && c_window[1];
 
   mcs_carry_select #(
     .Width  (TimeWidth),

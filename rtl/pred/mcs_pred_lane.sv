@@ -32,6 +32,7 @@ module mcs_pred_lane
   localparam int unsigned Samples = 2;
 
   logic flush;
+  logic windows;
 
   // job setup
   logic setup_ready;
@@ -103,6 +104,7 @@ module mcs_pred_lane
   );
 
   assign flush = abort_i || job_start_i;
+  assign windows = job_i.join_job && !job_i.join_phase_b;
 
   // elements offered during an abort are taken and dropped
   assign split_elem_valid = elem_valid_i && setup_ready && !flush;
@@ -129,6 +131,7 @@ module mcs_pred_lane
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .flush_i          (flush),
+    .windows_i        (windows),
     .value_int_i      (value_int),
     .nan_fails_i      (nan_fails),
     .value_term_i     (value_term),

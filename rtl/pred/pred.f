@@ -4,6 +4,9 @@ rtl/pred/mcs_div64.sv
 rtl/pred/mcs_div_port.sv
 rtl/pred/mcs_pred_setup.sv
 rtl/pred/mcs_cross_div.sv
+rtl/pred/mcs_window_queue.sv
+rtl/pred/mcs_window_part.sv
+rtl/pred/mcs_window_split.sv
 rtl/pred/mcs_ramp_split.sv
 rtl/pred/mcs_bucket_cursor.sv
 rtl/pred/mcs_pred_eval.sv
