@@ -571,7 +571,7 @@ void Host::check_join(JobRun& run, const mcs::Expected& expected, bool host_abor
 
   // B status array, every byte once
   std::set<uint32_t> open(expected.b_unspecified_blocks.begin(), expected.b_unspecified_blocks.end());
-  uint32_t counts[4] = {0, 0, 0, 0};
+  uint32_t flagged = 0;
   unsigned mismatches = 0;
   bool open_differs = false;
   for (uint32_t block = 0; block < run.b.block_count; ++block) {
@@ -580,10 +580,7 @@ void Host::check_join(JobRun& run, const mcs::Expected& expected, bool host_abor
     uint8_t status = bench.memory.read_u8(addr);
     cover(std::string("status_") + mcs::status_name(status));
     checks.check(writes == 1, format("%s B block %u status written %u times", name.c_str(), block, writes));
-    if (status == mcs::kStatusOk) ++counts[0];
-    if (status == mcs::kStatusPruned) ++counts[1];
-    if (mcs::status_flags(status)) ++counts[2];
-    if (status == mcs::kStatusAborted) ++counts[3];
+    flagged += mcs::status_flags(status);
     if (open.count(block)) {
       checks.check(status == expected.b_status[block] || status == mcs::kStatusAborted,
                    format("%s B block %u status %s, expected %s or ABORTED", name.c_str(), block,
@@ -598,7 +595,7 @@ void Host::check_join(JobRun& run, const mcs::Expected& expected, bool host_abor
                               expected.b_status[block]));
   }
   if (open_differs) {
-    checks.equal(c.b_blocks_flagged, counts[2], name + " B blocks flagged against the status bytes");
+    checks.equal(c.b_blocks_flagged, flagged, name + " B blocks flagged against the status bytes");
   } else {
     checks.equal(c.b_blocks_flagged, expected.b_blocks_flagged, name + " B blocks flagged");
   }

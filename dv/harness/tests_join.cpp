@@ -517,15 +517,15 @@ TB_TEST(join_list_read_error) {
   store_pair(bench, a, b);
 
   // beats of the list: the first, two in the middle, the last, and one past the list
+  unsigned list_beats = (preview(bench, job_for(a, 0), b_equal(b, 1, 0)).windows_written + 1) / 2;
   uint16_t job_id = 0x7ac0;
-  for (unsigned beat : {0u, 9u, 10u, 21u, 40u}) {
+  for (unsigned beat : {0u, list_beats / 2 - 1, list_beats / 2, list_beats - 1, list_beats + 17}) {
     mcs::JoinDescriptor descriptor = b_equal(b, 1, 0);
     descriptor.join_base = host.next_job_area(descriptor.join_size);
     mcs::Faults faults;
     faults.bad_beats.insert(descriptor.join_base + 32ull * beat);
     bench.axi.options.read_errors = faults.bad_beats;
     JobRun& run = submit_join_job(host, job_for(a, job_id++), descriptor, faults);
-    uint32_t list_beats = (run.expected.windows_written + 1) / 2;
     std::printf("error on beat %u of a list of %u beats\n", beat, list_beats);
     construction(bench, (run.expected.completion_code == mcs::kJobWindowReadError) == (beat < list_beats),
                  "a bad beat inside the list stops the A phase");
