@@ -634,13 +634,13 @@ Join area
 ~~~~~~~~~
 
 The join area's end is registered at ``job_start`` in the same way as the
-job window's. A window command is checked on entry by whole windows, and is
-inside when ``addr`` is at or above ``join_base`` and ``addr + 16 * count``
-is at or below the area's end. A list read is inside when it starts at or
-above ``join_base`` and its last beat starts below the area's end. The area
-holds a whole number of windows, so when that number is odd, the final beat
-of the list and of a block that ends on the last window reads 16 bytes past
-the area.
+job window's, once exact and once rounded up to a whole beat. A window
+command is checked on entry by whole windows, and is inside when ``addr`` is
+at or above ``join_base`` and ``addr + 16 * count`` is at or below the exact
+end. A list read is inside when it starts at or above ``join_base`` and ends
+at or below the rounded end. The area holds a whole number of windows, so
+when that number is odd, the final beat of the list and of a block that ends
+on the last window reads 16 bytes past the area.
 
 A window command outside the area is never read. Its bursts take window
 credit and a place in the lane's order, and their beats leave with
