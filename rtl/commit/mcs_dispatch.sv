@@ -105,6 +105,7 @@ module mcs_dispatch
   // a phase of a join job, whose blocks also fetch their windows
   logic join_q;
   logic [AddrWidth-1:0] join_base_q;
+  logic [AddrWidth-1:0] window_addr;
 
   logic [OrderLevelWidth-1:0] order_level;
 
@@ -375,12 +376,21 @@ module mcs_dispatch
     end
   end
 
-  // the window address adds to a register rather than to the job port
+  // window address from registers only, in the same kind of adder as the bucket bounds
   always_ff @(posedge clk_i) begin
     if (job_start_i) begin
       join_base_q <= job_i.join_base;
     end
   end
+
+  mcs_carry_select #(
+    .Width  (AddrWidth),
+    .Segment(WalkSegment)
+  ) u_window_addr (
+    .a_i  (join_base_q),
+    .b_i  (AddrWidth'({hold_q.first_window, 4'd0})),
+    .sum_o(window_addr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,10 +425,7 @@ module mcs_dispatch
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
-      offer_win_q <= '{
-        addr: join_base_q + AddrWidth'({hold_q.first_window, 4'd0}),
-        count: hold_q.window_count
-      };
+      offer_win_q <= '{addr: window_addr, count: hold_q.window_count};
       offer_q <= hold_q;
       offer_q.seq <= seq_q;
       if (buckets_on_q) begin
