@@ -59,6 +59,8 @@ module mcs_job_ctrl
 );
 
 
+  localparam int unsigned HalfWidth = 32;
+
   typedef enum logic [2:0] {
     StIdle,
     StFetch,
@@ -121,6 +123,8 @@ module mcs_job_ctrl
   logic [63:0] second_payload_q;
   logic [63:0] second_header_q;
   logic [31:0] qlog_total_q;
+  logic [HalfWidth:0] payload_low_q;
+  logic [HalfWidth:0] header_low_q;
   logic [63:0] payload_total_q;
   logic [63:0] header_total_q;
   job_code_e join_code;
@@ -304,9 +308,25 @@ module mcs_job_ctrl
       second_payload_q <= stats_i.payload_bytes;
       second_header_q <= stats_i.header_bytes;
     end
+  end
+
+  // counters are still after query_done, so totals two cycles behind are exact at completion
+  always_ff @(posedge clk_i) begin
     qlog_total_q <= stats_i.qlog_written + second_qlog_q;
-    payload_total_q <= stats_i.payload_bytes + second_payload_q;
-    header_total_q <= stats_i.header_bytes + second_header_q;
+    payload_low_q <= {1'b0, stats_i.payload_bytes[HalfWidth-1:0]}
+        + {1'b0, second_payload_q[HalfWidth-1:0]};
+    header_low_q <= {1'b0, stats_i.header_bytes[HalfWidth-1:0]}
+        + {1'b0, second_header_q[HalfWidth-1:0]};
+    payload_total_q <= {
+      stats_i.payload_bytes[63:HalfWidth] + second_payload_q[63:HalfWidth]
+          + HalfWidth'(payload_low_q[HalfWidth]),
+      payload_low_q[HalfWidth-1:0]
+    };
+    header_total_q <= {
+      stats_i.header_bytes[63:HalfWidth] + second_header_q[63:HalfWidth]
+          + HalfWidth'(header_low_q[HalfWidth]),
+      header_low_q[HalfWidth-1:0]
+    };
   end
 
   // an abort after the B phase keeps the A phase from running, unless an overflow came first
