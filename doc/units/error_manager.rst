@@ -232,6 +232,6 @@ Timing
 
 The unit was synthesized alone at the slow corner with
 ``syn/constraints.sdc`` (``make pnr-synth-mcs_err_mgr``) and is estimated to
-meet 2,778 ps with 602 ps to spare before layout, at 7,684 cells of which
-2,028 are registers. The latest path runs from the read index of the
+meet 2,778 ps with 185 ps to spare before layout, at 7,851 cells of which
+2,050 are registers. The latest path runs from the read index of the
 quarantine queue to ``qlog_cmd_o``.

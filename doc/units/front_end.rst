@@ -319,8 +319,9 @@ Timing
 ------
 
 The unit was synthesized alone at the slow corner with
-``syn/constraints.sdc``. One path misses 2,778 ps, by 98 ps, from
-``qlog_drops_i`` through the ``QL_DROPS`` subtraction to the read data
-register. It fails only because the constraints give every input 30 % of the
-period. In ``mcs_top`` that input comes straight from a register in the error
-manager, and with a 10 % input delay the unit meets the clock.
+``syn/constraints.sdc`` (``make pnr-synth-mcs_front_end``) and is estimated
+to meet 2,778 ps with 209 ps to spare before layout, at 27,446 cells of which
+8,237 are registers. The latest path runs from ``stats_i`` through the 32-bit
+sum of both phases' quarantine entry counts. The byte totals of a join job
+are summed in 32-bit halves over two cycles, which is exact because the
+counters no longer change after ``query_done_i``.
