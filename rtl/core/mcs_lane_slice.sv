@@ -307,16 +307,19 @@ module mcs_lane_slice
   mcs_result_build #(
     .Cfg(Cfg)
   ) u_result_build (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .job_start_i(job_start_i),
-    .abort_i    (abort_i),
-    .in_valid_i (build_in_valid),
-    .in_i       (build_in),
-    .in_ready_o (build_ready),
-    .rec_valid_o(build_valid),
-    .rec_o      (build_record),
-    .rec_ready_i(build_record_ready)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_i       (job_i),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_i),
+    .block_take_i(block_valid_i && block_ready_o),
+    .block_i     (block_i),
+    .in_valid_i  (build_in_valid),
+    .in_i        (build_in),
+    .in_ready_o  (build_ready),
+    .rec_valid_o (build_valid),
+    .rec_o       (build_record),
+    .rec_ready_i (build_record_ready)
   );
 
   mcs_skid #(

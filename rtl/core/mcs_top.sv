@@ -73,6 +73,19 @@ module mcs_top
   logic cand_valid;
   block_t cand;
   logic cand_ready;
+  logic walk_valid;
+  block_t walk_block;
+  logic walk_ready;
+  logic walk_window_error;
+  logic walk_idle;
+  logic [Lanes-1:0] win_valid;
+  window_cmd_t [Lanes-1:0] win_cmd;
+  logic [Lanes-1:0] win_ready;
+  logic [Lanes-1:0] win_line_free;
+  logic [Lanes-1:0] win_mem_wait;
+  logic [Lanes-1:0] win_starved;
+  logic [Lanes-1:0] wait_starved;
+  logic [Lanes-1:0] wait_memory;
   logic scan_done;
   logic scan_status_valid;
   status_event_t scan_status;
@@ -128,9 +141,16 @@ module mcs_top
   // writes
   logic result_valid;
   result_record_t result;
-  logic result_ready;
   logic result_commit;
   logic result_rewind;
+  logic ring_valid;
+  logic ring_ready;
+  logic window_valid;
+  logic window_ready;
+  logic [JoinWindowIndexWidth-1:0] windows_written;
+  logic join_overflow;
+  logic window_idle;
+  logic write_idle;
   logic [WriteClients-1:1] wr_valid;
   wr_cmd_t [WriteClients-1:1] wr_cmd;
   logic [WriteClients-1:1] wr_ready;
@@ -176,12 +196,6 @@ module mcs_top
       header_bytes: header_bytes
     };
 
-  // join clients, not yet connected
-  assign rd_cmd_valid[ReadClientWindowList] = 1'b0;
-  assign rd_cmd[ReadClientWindowList] = '0;
-  assign wr_valid[WriteClientWindow] = 1'b0;
-  assign wr_cmd[WriteClientWindow] = '0;
-
   // reset
   mcs_rst_sync u_rst_sync (
     .clk_i (clk_i),
@@ -214,8 +228,10 @@ module mcs_top
     .query_code_i     (query_code),
     .finish_o         (finish),
     .finish_done_i    (merge_finish_done & agg_finish_done & err_finish_done),
-    .write_idle_i     (wr_idle),
+    .write_idle_i     (write_idle),
     .stats_i          (stats),
+    .windows_written_i(windows_written),
+    .join_overflow_i  (join_overflow),
     .cq_valid_o       (wr_valid[WriteClientCompletion]),
     .cq_cmd_o         (wr_cmd[WriteClientCompletion]),
     .cq_ready_i       (wr_ready[WriteClientCompletion]),
@@ -252,6 +268,11 @@ module mcs_top
     .pay_valid_i    (pay_valid),
     .pay_i          (pay_cmd),
     .pay_ready_o    (pay_ready),
+    .win_valid_i    (win_valid),
+    .win_i          (win_cmd),
+    .win_ready_o    (win_ready),
+    .win_line_free_i(win_line_free),
+    .win_mem_wait_o (win_mem_wait),
     .line_free_i    (line_free),
     .skip_valid_i   (lane_skip_valid),
     .skip_i         (lane_skip),
@@ -292,6 +313,30 @@ module mcs_top
     .done_o           (scan_done)
   );
 
+  // window walk
+  mcs_join_walk #(
+    .Cfg(Cfg)
+  ) u_join_walk (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .job_i            (job),
+    .job_start_i      (job_start),
+    .abort_i          (abort),
+    .cand_valid_i     (cand_valid),
+    .cand_i           (cand),
+    .cand_ready_o     (cand_ready),
+    .cand_valid_o     (walk_valid),
+    .cand_o           (walk_block),
+    .cand_ready_i     (walk_ready),
+    .list_cmd_valid_o (rd_cmd_valid[ReadClientWindowList]),
+    .list_cmd_o       (rd_cmd[ReadClientWindowList]),
+    .list_cmd_ready_i (rd_cmd_ready[ReadClientWindowList]),
+    .list_data_valid_i(rd_data_valid[ReadClientWindowList]),
+    .list_data_i      (rd_data[ReadClientWindowList]),
+    .window_error_o   (walk_window_error),
+    .idle_o           (walk_idle)
+  );
+
   // dispatcher
   mcs_dispatch #(
     .Cfg(Cfg)
@@ -301,9 +346,9 @@ module mcs_top
     .job_i         (job),
     .job_start_i   (job_start),
     .abort_i       (abort),
-    .cand_valid_i  (cand_valid),
-    .cand_i        (cand),
-    .cand_ready_o  (cand_ready),
+    .cand_valid_i  (walk_valid),
+    .cand_i        (walk_block),
+    .cand_ready_o  (walk_ready),
     .lane_valid_o  (lane_block_valid),
     .lane_block_o  (lane_block),
     .lane_ready_i  (lane_block_ready),
@@ -312,6 +357,9 @@ module mcs_top
     .pay_valid_o   (pay_valid),
     .pay_o         (pay_cmd),
     .pay_ready_i   (pay_ready),
+    .win_valid_o   (win_valid),
+    .win_o         (win_cmd),
+    .win_ready_i   (win_ready),
     .order_valid_o (order_valid),
     .order_o       (order),
     .order_ready_i (order_ready),
@@ -358,6 +406,10 @@ module mcs_top
       .beat_valid_i    (lane_beat_valid[lane]),
       .beat_i          (lane_beat[lane]),
       .line_free_o     (line_free[lane]),
+      .win_beat_valid_i(drain_valid && drain_beat.window && (drain_beat.lane == LaneIdWidth'(lane))),
+      .win_beat_i      (drain_beat),
+      .win_line_free_o (win_line_free[lane]),
+      .win_starved_o   (win_starved[lane]),
       .verdict_valid_i (verdict_valid[lane]),
       .verdict_ok_i    (verdict_ok[lane]),
       .busy_o          (lane_busy[lane]),
@@ -473,7 +525,7 @@ module mcs_top
     .commit_ready_o(merge_ready),
     .res_valid_o   (result_valid),
     .res_o         (result),
-    .res_ready_i   (result_ready),
+    .res_ready_i   (job.join_phase_b ? window_ready : ring_ready),
     .res_commit_o  (result_commit),
     .res_rewind_o  (result_rewind)
   );
@@ -495,6 +547,10 @@ module mcs_top
     .wr_cmd_o      (wr_cmd[WriteClientAggregate]),
     .wr_ready_i    (wr_ready[WriteClientAggregate])
   );
+
+  // a lane waits on memory for either its payload or its windows
+  assign wait_starved = lane_starved | win_starved;
+  assign wait_memory  = (lane_starved & rd_mem_wait) | (win_starved & win_mem_wait);
 
   // error manager
   mcs_err_mgr #(
@@ -523,9 +579,12 @@ module mcs_top
     .dispatch_idle_i      (dispatch_idle),
     .reorder_idle_i       (reorder_idle),
     .read_idle_i          (rd_idle),
+    .join_overflow_i      (join_overflow),
+    .window_error_i       (walk_window_error),
+    .walk_idle_i          (walk_idle),
     .lane_busy_i          (lane_busy),
-    .lane_starved_i       (lane_starved),
-    .lane_mem_wait_i      (rd_mem_wait),
+    .lane_starved_i       (wait_starved),
+    .lane_mem_wait_i      (wait_memory),
     .lane_block_start_i   (lane_block_start),
     .lane_block_number_i  (lane_block_number),
     .lane_timeout_o       (lane_timeout),
@@ -549,6 +608,33 @@ module mcs_top
     .qlog_written_o       (err_qlog_written)
   );
 
+  // the merge writes windows instead of result records in the b phase of a join
+  assign ring_valid = result_valid && !job.join_phase_b;
+  assign window_valid = result_valid && job.join_phase_b;
+
+  mcs_window_writer #(
+    .Cfg(Cfg)
+  ) u_window_writer (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .job_i            (job),
+    .job_start_i      (job_start),
+    .res_valid_i      (window_valid),
+    .res_i            (result),
+    .res_ready_o      (window_ready),
+    .res_commit_i     (result_commit && job.join_phase_b),
+    .res_rewind_i     (result_rewind && job.join_phase_b),
+    .wr_valid_o       (wr_valid[WriteClientWindow]),
+    .wr_cmd_o         (wr_cmd[WriteClientWindow]),
+    .wr_ready_i       (wr_ready[WriteClientWindow]),
+    .ack_valid_i      (wr_ack_valid[WriteClientWindow]),
+    .windows_written_o(windows_written),
+    .join_overflow_o  (join_overflow),
+    .idle_o           (window_idle)
+  );
+
+  assign write_idle = wr_idle && window_idle;
+
   // result write dma
   mcs_wr_dma #(
     .Cfg(Cfg)
@@ -568,11 +654,11 @@ module mcs_top
     .b_i              (m_axi_rsp_i.b),
     .b_valid_i        (m_axi_rsp_i.b_valid),
     .b_ready_o        (axi_b_ready),
-    .res_valid_i      (result_valid),
+    .res_valid_i      (ring_valid),
     .res_i            (result),
-    .res_ready_o      (result_ready),
-    .res_commit_i     (result_commit),
-    .res_rewind_i     (result_rewind),
+    .res_ready_o      (ring_ready),
+    .res_commit_i     (result_commit && !job.join_phase_b),
+    .res_rewind_i     (result_rewind && !job.join_phase_b),
     .wr_valid_i       (wr_valid),
     .wr_cmd_i         (wr_cmd),
     .wr_ready_o       (wr_ready),

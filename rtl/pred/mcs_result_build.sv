@@ -6,16 +6,16 @@ module mcs_result_build
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
-  // only the join phase and the as-of limit are read, and left open the job is a plain one
+  // only the join phase and the as-of limit are read
   // verilator lint_off UNUSEDSIGNAL
-  input  job_t       job_i = '0,
+  input  job_t       job_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic       job_start_i,
   input  logic       abort_i,
-  input  logic       block_take_i = 1'b0,
+  input  logic       block_take_i,
   // only the next block's base and its flags are read
   // verilator lint_off UNUSEDSIGNAL
-  input  block_t     block_i = '0,
+  input  block_t     block_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic       in_valid_i,
   input  span_word_t in_i,

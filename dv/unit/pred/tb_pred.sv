@@ -231,16 +231,19 @@ module tb_pred
   );
 
   mcs_result_build u_result_build (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .job_start_i(job_start_i),
-    .abort_i    (abort_i),
-    .in_valid_i (span_valid & agg_ready),
-    .in_i       (span_word),
-    .in_ready_o (build_ready),
-    .rec_valid_o(build_valid),
-    .rec_o      (build_record),
-    .rec_ready_i(build_record_ready)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .job_i       (job),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_i),
+    .block_take_i(1'b0),
+    .block_i     ('0),
+    .in_valid_i  (span_valid & agg_ready),
+    .in_i        (span_word),
+    .in_ready_o  (build_ready),
+    .rec_valid_o (build_valid),
+    .rec_o       (build_record),
+    .rec_ready_i (build_record_ready)
   );
 
   mcs_agg_lane u_agg_lane (

@@ -45,11 +45,14 @@ module fv_flush
   record_t gate_rec;
 
   mcs_result_build u_gold (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .job_start_i(job_start_i),
-    .abort_i    (abort_q),
-    .in_valid_i (in_valid_i),
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .job_i       ('0),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_q),
+    .block_take_i(1'b0),
+    .block_i     ('0),
+    .in_valid_i  (in_valid_i),
     .in_i       (in_i),
     .in_ready_o (gold_ready),
     .rec_valid_o(gold_valid),
@@ -58,11 +61,14 @@ module fv_flush
   );
 
   mcs_result_build_mutant u_gate (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .job_start_i(job_start_i),
-    .abort_i    (abort_q),
-    .in_valid_i (in_valid_i),
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .job_i       ('0),
+    .job_start_i (job_start_i),
+    .abort_i     (abort_q),
+    .block_take_i(1'b0),
+    .block_i     ('0),
+    .in_valid_i  (in_valid_i),
     .in_i       (in_i),
     .in_ready_o (gate_ready),
     .rec_valid_o(gate_valid),
