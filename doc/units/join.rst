@@ -230,8 +230,7 @@ of the queue moves only at a block end, before the next block's interval
 opens, so the age needs no restart for it. In a plain job, and whenever
 ``job_i.join_phase_b`` is clear, no block end waits, the queue stays empty
 and the record keeps ``last_end``, so a plain job runs in the same cycles as
-before the join. The new inputs ``job_i``, ``block_take_i`` and ``block_i``
-default to zero, which gives a plain job.
+before the join.
 
 The testbench ``unit-result_build`` drives span words of random pieces and
 block ends, with block takes up to four blocks ahead, random backpressure on
