@@ -49,6 +49,7 @@ module mcs_top
   logic [ReadClients-1:0] rd_cmd_ready;
   logic [ReadClients-1:0] rd_data_valid;
   rd_data_t [ReadClients-1:0] rd_data;
+  logic rd_cmd_second;
   logic rd_idle;
   logic mem_timeout;
   logic [63:0] payload_bytes;
@@ -217,6 +218,7 @@ module mcs_top
     .cfg_o            (reg_cfg),
     .rd_cmd_valid_o   (rd_cmd_valid[ReadClientDescriptor]),
     .rd_cmd_o         (rd_cmd[ReadClientDescriptor]),
+    .rd_second_o      (rd_cmd_second),
     .rd_cmd_ready_i   (rd_cmd_ready[ReadClientDescriptor]),
     .rd_data_valid_i  (rd_data_valid[ReadClientDescriptor]),
     .rd_data_i        (rd_data[ReadClientDescriptor]),
@@ -262,6 +264,7 @@ module mcs_top
     .r_ready_o      (axi_r_ready),
     .cmd_valid_i    (rd_cmd_valid),
     .cmd_i          (rd_cmd),
+    .cmd_second_i   (rd_cmd_second),
     .cmd_ready_o    (rd_cmd_ready),
     .data_valid_o   (rd_data_valid),
     .data_o         (rd_data),

@@ -10,6 +10,7 @@ module mcs_sq_fetch
   input  logic      [BigRingIndexWidth-1:0] result_size_i,
   output logic                              rd_cmd_valid_o,
   output rd_cmd_t                           rd_cmd_o,
+  output logic                              rd_second_o,
   input  logic                              rd_cmd_ready_i,
   input  logic                              rd_data_valid_i,
   input  rd_data_t                          rd_data_i,
@@ -168,6 +169,7 @@ module mcs_sq_fetch
 
   assign rd_cmd_valid_o = cmd_valid_q;
   assign rd_cmd_o = '{addr: cmd_addr_q, beats: BurstBeatsWidth'(DescriptorBeats)};
+  assign rd_second_o = second_q;
 
   // beats that returned an error are stored as zero so the completion stays deterministic
   always_ff @(posedge clk_i) begin

@@ -17,6 +17,7 @@ module mcs_rd_dma
   output logic                            r_ready_o,
   input  logic          [ReadClients-1:0] cmd_valid_i,
   input  rd_cmd_t       [ReadClients-1:0] cmd_i,
+  input  logic                           cmd_second_i,
   output logic          [ReadClients-1:0] cmd_ready_o,
   output logic          [ReadClients-1:0] data_valid_o,
   output rd_data_t      [ReadClients-1:0] data_o,
@@ -215,7 +216,9 @@ module mcs_rd_dma
     assign cmd_end = {1'b0, cmd_i[c].addr} + ((AddrWidth + 1)'(cmd_i[c].beats) << BeatShift);
 
     if (c == ReadClientDescriptor) begin : g_ring
-      assign in_region = (cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q);
+      // the b descriptor of a join job lies wherever its validated job descriptor points
+      assign in_region = cmd_second_i
+          || ((cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q));
     end else if (c == ReadClientWindowList) begin : g_join
       assign in_region = (cmd_i[c].addr >= job_i.join_base) && (cmd_end <= join_beat_end);
     end else begin : g_window
@@ -553,8 +556,8 @@ module mcs_rd_dma
   );
 
   // byte counters, one cycle behind the grant
-  // a join job counts across both phases, so the A phase's job start keeps the counts
-  assign count_restart = job_start_i && !(job_i.join_job && !job_i.join_phase_b);
+  // every phase counts from zero, and the front end adds the B phase's counts to the A phase's
+  assign count_restart = job_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
