@@ -531,6 +531,30 @@ window with the one before, 535 candidates whose base lies below the floor
 and 390 candidates without a next bound ahead of the last. Seeds 1 to 8
 pass.
 
+The walk was synthesized and laid out on its own at both corners with the
+unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,361 pins need
+a die of 88 um, a little more than the default floorplan gives. The routed
+netlist is equal to the RTL (``pnr-eq``) and leaves reset with known control
+outputs (``pnr-gate``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells after synthesis
+     - 8,746, of which 2,198 are registers, and four 128 x 64 register-file
+       macros for the buffer
+   * - synthesis estimate of the setup slack
+     - 2 ps, on the path from the buffer's output register through a window
+       compare to the buffer's read control
+   * - worst setup slack after routing
+     - 388 ps at the slow corner, 884 ps at the fast corner
+   * - worst hold slack after routing
+     - 47 ps at the slow corner, 18 ps at the fast corner
+   * - route violations, unrouted nets
+     - 0, 0
+
 Window commands
 ---------------
 
@@ -550,9 +574,10 @@ integrity and payload ports.
        ``join_base + 16 * first_window`` and ``count`` equal to
        ``window_count``
 
-The address is formed when the block leaves the hold stage and is held in
-the offer stage with the block, so the commands of a lane follow its block
-order. The next block waits until all four ports have taken the current
+The address is formed when the block leaves the hold stage, from the join
+base registered at ``job_start_i`` in a carry-select adder of 16-bit
+segments like those of the bucket bounds, and is held in the offer stage
+with the block, so the commands of a lane follow its block order. The next block waits until all four ports have taken the current
 one. The lane also gets ``first_window`` and ``window_count`` in its
 ``block_t``. In a plain job and in the B phase the port stays idle whatever
 the range fields hold, and the dispatcher runs in the same cycles as before
@@ -741,3 +766,199 @@ windows, 152 reads across 1 KiB and 46 reads outside the area, with 49
 errors inside a burst and 2,218 fillers. The join throughput run drains 29.5
 to 30.0 payload bytes per cycle on seeds 1 to 8, against 31.7 without
 windows, and seeds 1 to 8 pass.
+
+Window splitter
+---------------
+
+Every lane slice has one ``mcs_window_split`` between the decode lane's
+element skid buffer and the predicate lane, fed by its own window queue
+(``mcs_window_queue``). In the A phase it cuts runs, repeat strings and
+linear segments at window edges and marks every part in or out, so a run is
+never expanded. The predicate lane ANDs each sample's mark into the sum of
+products. The splitter's cut assembly is in ``mcs_window_part``.
+
+In a plain job and in the B phase the splitter is a wire in both directions
+and sets ``in_window`` to ``2'b11``, the window queue takes no range and no
+beat arrives, so these jobs run in the same cycles as before the join.
+
+.. list-table:: Lane slice ports added for the join
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``win_beat_valid_i``, ``win_beat_i``
+     - in
+     - this lane's window beats (``drain_beat_t`` with ``window`` set), never
+       refused
+   * - ``win_line_free_o``
+     - out
+     - one pulse for every line taken from the window queue
+   * - ``win_starved_o``
+     - out
+     - the splitter holds an element and the block's next window has not
+       arrived
+
+.. list-table:: ``mcs_window_split`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``flush_i``
+     - in
+     - abort or ``job_start``, empties the splitter
+   * - ``join_i``
+     - in
+     - the job is the A phase of a join
+   * - ``value_edge_i``, ``value_edge_valid_i``
+     - in
+     - the job's value edges, for the crossing mark of a cut linear part
+   * - ``elem_valid_i``, ``elem_i``, ``elem_ready_o``
+     - in, in, out
+     - elements from the decode lane, ready from registers in the A phase
+   * - ``win_valid_i``, ``win_i``, ``win_ready_o``
+     - in, in, out
+     - checked windows from the window queue, one per cycle
+   * - ``win_wait_o``
+     - out
+     - drives ``win_starved_o``
+   * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
+     - out, out, in
+     - elements and parts to the ramp splitter, combinational from ``elem_i``
+       on the pass-through
+
+Window queue
+~~~~~~~~~~~~
+
+The queue holds ``Cfg.window_fifo_lines`` lines (16) of window data in flops,
+4,096 bits, with the read error, filler, first and last flags of each beat in
+a FIFO beside it. When the lane takes a block in the A phase, the block's
+``first_window`` parity and ``window_count`` enter a range FIFO of
+``2 * Cfg.lane_blocks`` entries, and the slice offers a block to the lane only
+while that FIFO has room. The read DMA reserves the lines at issue, so a beat
+always finds room, and an assertion checks it.
+
+One window per cycle moves from the head line into a token register. The
+low window of a block's first line is skipped when ``first_window`` is odd,
+and a line is freed after its high window or after the block's last window.
+A block with no windows gives a single token marked as having none.
+
+Each window is checked against its own block. It must end after it starts
+and start at or after the previous window's end. A failed window, or a window
+in a beat with ``read_error``, marks its token bad and is handed on as an
+empty window at the previous end, so the windows the splitter sees never go
+back in time. A filler beat stands in for the windows of a block that timed
+out, whose end element carries ``WATCHDOG``. Its windows are emptied in the
+same way but not marked.
+
+Pass-through
+~~~~~~~~~~~~
+
+When the splitter holds nothing, an element arriving in the A phase is
+compared with the window in view. It leaves in the same cycle when that
+window ends after its first sample and its last sample lies before the
+window's next edge (the start when the first sample is outside, otherwise
+the end). The last sample is not formed. Its product ``count * step`` is
+folded into the two compares. A literal pair leaves in the same cycle when
+its second sample lies before the window's end, with a mark for each sample.
+An element that needs no window and arrives after the block's windows are
+used up leaves at once, marked out. Every other element, and every end
+element, takes the slow path. If ``elem_ready_i`` is low, a passing element
+waits in the output register.
+
+Walker
+~~~~~~
+
+The slow path takes an element through a skid buffer, an element register
+and a stage that forms the partial products of ``count * step``. The walker
+register then gets the last sample ``t0 + count * step - step`` from a
+carry-select add, and handles one element at a time. A window whose start
+was cut, or that lies before the first sample, is kept behind. In each cycle
+the walker does one of the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - the window in view ends at or before the position
+     - pops it
+   * - a run or linear segment reaches the next edge
+     - issues a cut at that edge, and pops the window when the edge is its end
+   * - a literal pair whose second sample is at or past the window's end
+     - sends the first sample as an element of its own and keeps the second
+       as a new element
+   * - nothing more to cut
+     - sends the element, or issues the close of its cuts
+   * - an end element
+     - pops the block's remaining windows, then sends the end
+   * - the next window has not arrived
+     - waits, with ``win_wait_o`` high
+
+The position is the element's first sample, and after a cut the edge just
+cut. The next edge is the window's start while that lies above the position,
+or at it after a cut at an end, so a window that starts where the last one
+ended still gives its own cut. The first part's mark is taken once the
+windows ending at or before the first sample are popped. An element with
+cuts enters the plan queue with its first cut, and the close follows its
+last.
+
+Cut rule
+~~~~~~~~
+
+A cut at edge ``E`` of an element with first sample ``t0`` requests
+``(E - t0 - 1) / step`` from a ``mcs_cross_div`` of its own, with 64-bit
+dividend and divisor and a 16-bit quotient. The edge lies in
+``(t0, t_last]``, so the quotient ``q`` is below 2^16. The part after the
+cut starts at sample ``k = q + 2`` (the first sample is 1), at
+``E + step - 1 - r`` for remainder ``r``. For a linear segment the part
+before the cut ends at ``first + q * slope`` and the part after it starts one
+slope higher, from two 16 x 16 products summed a stage later. The window bit
+of the sample at the cut is its own compare with the window of the cut's
+edge.
+
+The assembly takes one cut per cycle in order. A cut whose ``k`` rises above
+that of the open part closes the part and opens the next. A cut at the same
+``k`` is dropped and only brings the window bit of the later edge, so no part
+is empty and no bit depends on how many cuts were dropped. The close sends
+the last part. Each part carries its own count, first timestamp, both end
+values of a linear part, a crossing mark from the value edges (set when an
+edge lies above the lower end and at or below the upper end) and both
+``in_window`` bits. The other fields, ``bucket_pos`` and ``bucket_edge``
+among them, are copied from the element.
+
+Every cut and close takes a credit from issue until the assembly takes it
+from the cut FIFO, so the FIFO never overflows while the divider cannot
+stall.
+
+Block end and flush
+~~~~~~~~~~~~~~~~~~~
+
+The end element leaves only after the walker has popped every window of its
+block, including those after the block's last sample, so each block's
+windows are consumed whatever happened in the payload. When any of them was
+bad, the end element leaves with ``JOIN_WINDOWS`` and offset 0 in place of the
+lane's status and offset. A block that timed out ends with ``WATCHDOG`` as
+sent by the lane, once its remaining windows, fillers included, have drained.
+
+``flush_i`` empties the queues, the walker, the divisions in flight and the
+output register in one cycle, and the window queue drops its lines and
+ranges. While it is high no element is offered.
+
+.. list-table:: Splitter figures
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - element through the slow path without a cut, output ready
+     - 5 cycles
+   * - cut issued to cut FIFO
+     - 12 cycles
+   * - plan queue
+     - 16 entries of 387 bits, as two flop FIFOs of 193 and 194 bits
+   * - cut FIFO and credits
+     - 16 entries of 179 bits, in flops
+   * - throughput
+     - one walker step per cycle: one element, window popped or cut issued,
+       and one part or dropped cut
