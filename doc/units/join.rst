@@ -455,11 +455,12 @@ cycle. The head window is the lower or upper half of the buffer's head beat.
 First, count and drain move on to emit at the list's end and wait while the
 buffer is empty. A candidate therefore takes four cycles, or three when it
 starts on the last window popped, and one more for every window it pops. A
-final-status candidate takes one cycle and leaves the cursors alone. The output block carries ``first_window`` and
-``window_count`` and gets ``PRUNED`` when the count is zero. Every other
-field leaves as it came. Each step is one 64-bit compare of the head window
-against the held candidate's base or next bound, and the head window comes
-from the buffer's output registers through the half select.
+final-status candidate takes one cycle and leaves the cursors alone. The
+output block carries ``first_window`` and ``window_count`` and gets
+``PRUNED`` when the count is zero. Every other field leaves as it came. Each
+step compares both halves of the buffer's head beat with the held
+candidate's base or next bound side by side, and the half bit only picks the
+result, so a step is one 64-bit compare and a select.
 
 The check relies on the list being sorted and disjoint. Every window popped
 before the last one ends at or before the floor, so only the last can reach
