@@ -721,22 +721,23 @@ read in flight for a later block never counts while the decoding block waits
 for payload that has no slot yet.
 
 Neither list reads nor window reads count toward ``payload_bytes_o`` or
-``header_bytes_o``. Both counts restart at ``job_start`` except at the A
-phase's, so a join job's counts cover both phases.
+``header_bytes_o``. Both counts restart at every ``job_start``, and the front
+end adds the B phase's counts to the A phase's.
 
 Verification
 ~~~~~~~~~~~~
 
-The read DMA testbench (``unit-rd_dma``) runs join jobs, each a short B phase
-and an A phase in which every payload has its window read on the same lane,
-beside list reads and header reads. Window ranges start at even and odd
+The read DMA testbench (``unit-rd_dma``) runs join jobs, each a read of the B
+descriptor outside the ring, a short B phase and an A phase in which every
+payload has its window read on the same lane, beside list reads and header
+reads. Window ranges start at even and odd
 windows, cross 1 KiB boundaries, hold up to 200 windows and now and then lie
 partly below or above the join area, which holds an odd number of windows.
 List reads reach the area's last beat. Memory returns errors inside window
 bursts, the window queue frees its lines at 100, 30 or 3 percent per cycle,
 and half of the jobs skip blocks at random. The harness models the expected
 window beats, their flags and errors, the 512-byte bursts, the skips and the
-byte counts across both phases, and checks that no read leaves the regions,
+byte counts of each phase, and checks that no read leaves the regions,
 that a window burst fits the queue and that the window queue never
 overflows.
 

@@ -40,6 +40,9 @@ payload data on the single ``drain`` stream, so neither output has a ready.
      - in, in, out
      - header commands, index 0 descriptor, 1 directory, 2 candidate, 3
        window list
+   * - ``cmd_second_i``
+     - in
+     - the descriptor command is the B descriptor of a validated join job
    * - ``data_valid_o``, ``data_o``
      - out
      - header data in command order per client, at most one beat per cycle
@@ -78,9 +81,11 @@ Issue
 
 A header command is taken into a one-entry register per client, where its
 region check is made. Client 0 must lie inside the submission ring (16 KiB
-from ``sq_base``) and clients 1 and 2 inside the job window. A command has 1
-to 32 beats, is 32-byte aligned and never crosses a 1 KiB boundary, which an
-assertion checks.
+from ``sq_base``), except for a B descriptor marked by ``cmd_second_i``,
+which lies wherever its validated job descriptor points. Clients 1 and 2
+must lie inside the job window and client 3 inside the join area. A command
+has 1 to 32 beats, is 32-byte aligned and never crosses a 1 KiB boundary,
+which an assertion checks.
 
 The window end is registered at ``job_start_i`` as four 16-bit chunk sums of
 ``window_base`` and ``window_size``, each with and without a carry in. The
@@ -258,8 +263,8 @@ their own queues and credit. Both are checked against the join area, and
 window beats leave on ``drain`` with ``window`` set. The join chapter
 describes them in its section Window fetch. In a plain job and in the B
 phase neither requests, and every read is issued and drained in the same
-cycles as without them. The byte counts restart at every ``job_start``
-except the A phase's, and neither counts list or window reads.
+cycles as without them. The byte counts restart at every ``job_start`` and
+count neither list nor window reads.
 
 Verification
 ------------

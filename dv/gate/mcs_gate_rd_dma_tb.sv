@@ -62,6 +62,7 @@ module mcs_gate_rd_dma_tb;
     .r_ready_o      (r_ready),
     .cmd_valid_i    ('0),
     .cmd_i          (commands),
+    .cmd_second_i   (1'b0),
     .cmd_ready_o    (command_ready),
     .data_valid_o   (data_valid),
     .data_o         (data),

@@ -63,6 +63,8 @@ struct Settings {
 struct HeaderCommand {
   uint64_t addr;
   int beats;
+  // a join job's B descriptor, read by the descriptor client wherever it lies
+  bool second = false;
 };
 
 struct HeaderBeat {
@@ -128,7 +130,7 @@ struct Skip {
   uint64_t cycle;
 };
 
-// a join job runs a B phase and then an A phase, and its byte counts run across both
+// a join job runs a B phase and then an A phase, each counting its bytes from zero
 enum class Phase { kPlain, kJoinB, kJoinA };
 
 class Bench {
@@ -210,6 +212,16 @@ class Bench {
     return addr >= sq_base_ && addr + bytes <= sq_base_ + kSqRingBytes;
   }
 
+  // inside a B descriptor read that the descriptor client was given
+  bool in_second(uint64_t addr, uint64_t bytes) const {
+    for (const auto& [base, size] : second_reads_) {
+      if (addr >= base && addr + bytes <= base + size) {
+        return true;
+      }
+    }
+    return false;
+  }
+
   // reset of the block together with the memory and the lanes
   void reset(int cycles) {
     top_->rst_ni = 0;
@@ -252,13 +264,9 @@ class Bench {
       lane_lines_[l] = 0;
       window_lines_[l] = 0;
     }
-    if (phase == Phase::kJoinA) {
-      expected_payload_bytes_ -= skipped_unread_bytes();
-    } else {
-      expected_payload_bytes_ = 0;
-      expected_header_bytes_ = 0;
-    }
     clear_lanes();
+    expected_payload_bytes_ = 0;
+    expected_header_bytes_ = 0;
     aborted_ = false;
     top_->abort_i = 0;
   }
@@ -277,8 +285,8 @@ class Bench {
     }
   }
 
-  void add_header(int client, uint64_t addr, int beats) {
-    header_pending_[client].push_back({addr, beats});
+  void add_header(int client, uint64_t addr, int beats, bool second = false) {
+    header_pending_[client].push_back({addr, beats, second});
   }
 
   void add_payload(int lane, uint64_t addr, uint32_t length) {
@@ -405,6 +413,7 @@ class Bench {
     top_->ar_ready_i = 0;
     top_->r_valid_i = 0;
     top_->cmd_valid_i = 0;
+    top_->cmd_second_i = 0;
     top_->pay_valid_i = 0;
     top_->line_free_i = 0;
     top_->skip_valid_i = 0;
@@ -470,6 +479,9 @@ class Bench {
       if (offer) {
         put(top_->cmd_addr_i, 64 * c, 64, header_pending_[c].front().addr);
         put(top_->cmd_beats_i, 6 * c, 6, header_pending_[c].front().beats);
+      }
+      if (c == 0) {
+        top_->cmd_second_i = offer && header_pending_[c].front().second;
       }
     }
 
@@ -796,9 +808,12 @@ class Bench {
     check(addr % kBeatBytes == 0, "unaligned burst", addr);
     check((addr % kBurstBytes) + kBeatBytes * beats <= kBurstBytes, "burst crosses 1 KiB", addr);
     const bool join_read = join_size_ != 0 && in_join_beats(addr, kBeatBytes * beats);
-    check(in_window(addr, kBeatBytes * beats) || in_ring(addr, kBeatBytes * beats) || join_read,
+    const bool second_read = in_second(addr, kBeatBytes * beats);
+    check(in_window(addr, kBeatBytes * beats) || in_ring(addr, kBeatBytes * beats) || join_read ||
+              second_read,
           "read outside every region", addr);
-    check(!aborted_ || in_ring(addr, kBeatBytes * beats), "job read issued after abort", addr);
+    check(!aborted_ || in_ring(addr, kBeatBytes * beats) || second_read,
+          "job read issued after abort", addr);
     slave_.accept(id, addr, beats, cycle_, rng_);
     stats_.peak_outstanding = std::max(stats_.peak_outstanding, slave_.outstanding());
 
@@ -840,9 +855,12 @@ class Bench {
     const HeaderCommand command = header_pending_[client].front();
     header_pending_[client].pop_front();
     const uint64_t bytes = kBeatBytes * command.beats;
-    const bool inside = client == 0             ? in_ring(command.addr, bytes)
+    const bool inside = client == 0             ? command.second || in_ring(command.addr, bytes)
                         : client == kListClient ? in_join_beats(command.addr, bytes)
                                                 : in_window(command.addr, bytes);
+    if (command.second) {
+      second_reads_.push_back({command.addr, bytes});
+    }
     const bool synthetic = !inside || (aborted_ && client != 0);
     stats_.headers_outside += inside ? 0 : 1;
     if (!synthetic && client != 0 && client != kListClient) {
@@ -939,6 +957,7 @@ class Bench {
   std::array<std::deque<HeaderCommand>, kClients> header_pending_;
   std::array<std::deque<HeaderBeat>, kClients> header_expected_;
   std::array<bool, kClients> cmd_held_{};
+  std::vector<std::pair<uint64_t, uint64_t>> second_reads_;
   std::array<std::deque<PayloadCommand>, kLanes> payload_pending_;
   std::array<std::deque<DrainBeat>, kLanes> drain_expected_;
   std::array<std::vector<Payload>, kLanes> payloads_;
@@ -983,6 +1002,7 @@ constexpr uint64_t kWindowSize = 0x0000'0000'000f'ffa0ull;
 constexpr uint64_t kJoinBase = 0x0000'0023'4560'0000ull;
 constexpr uint64_t kJoinSize = 0x0000'0000'0001'fff0ull;
 constexpr uint64_t kJoinWindows = kJoinSize / kWindowBytes;
+constexpr uint64_t kBDescriptor = 0x0000'0031'0000'0800ull;
 
 // a header command of 1 to 32 beats that stays inside one 1 KiB block
 HeaderCommand random_header(std::mt19937_64& rng, uint64_t base, uint64_t size) {
@@ -1575,9 +1595,9 @@ HeaderCommand random_list_read(std::mt19937_64& rng, bool with_violations) {
   return command;
 }
 
-// Join jobs: a short B phase, then an A phase in which every payload has its window read on the
-// same lane, beside list reads and header reads, with a window queue that frees its lines
-// quickly, slowly or hardly at all. Half of the jobs skip blocks at random.
+// Join jobs: the B descriptor read, a short B phase, then an A phase in which every payload has its
+// window read on the same lane, beside list reads and header reads, with a window queue that frees
+// its lines quickly, slowly or hardly at all. Half of the jobs skip blocks at random.
 void test_windows_random(Bench& bench, int jobs) {
   const int consume[] = {100, 30, 3};
   bench.set_join(kJoinBase, kJoinSize);
@@ -1594,7 +1614,10 @@ void test_windows_random(Bench& bench, int jobs) {
     bench.set_error_salt(200 + job);
     auto& rng = bench.rng();
 
-    // a short B phase, whose byte counts the A phase continues
+    // The B descriptor, outside the ring, is read for the join job and refused for a plain
+    // command. Then a short B phase.
+    bench.add_header(0, kBDescriptor + 0x100 * job, 8, true);
+    bench.add_header(0, kBDescriptor + 0x100 * job, 8);
     bench.job_start(Phase::kJoinB);
     for (int i = 0; i < 16; ++i) {
       const int lane = static_cast<int>(rng() % kLanes);
