@@ -17,7 +17,7 @@ module mcs_rd_dma
   output logic                            r_ready_o,
   input  logic          [ReadClients-1:0] cmd_valid_i,
   input  rd_cmd_t       [ReadClients-1:0] cmd_i,
-  input  logic                           cmd_second_i,
+  input  logic                            cmd_second_i,
   output logic          [ReadClients-1:0] cmd_ready_o,
   output logic          [ReadClients-1:0] data_valid_o,
   output rd_data_t      [ReadClients-1:0] data_o,
