@@ -635,9 +635,9 @@ The bucket path has these concurrent assertions, which run in simulation:
 Each unit was also synthesized on its own at the slow corner with the unit
 layout constraints (30 percent of the cycle for input and output delay). The
 slack is the synthesis estimate of the layout, which buffers high-fanout nets
-as layout will, before any repair. The dispatcher and the aggregator were
-synthesized again with the time buckets (``pnr-synth-UNIT`` on the working
-tree), the reorder unit and the merge before them.
+as layout will, before any repair. The aggregator was synthesized again with
+the time buckets (``pnr-synth-UNIT`` on the working tree), the dispatcher
+with the window port, and the reorder unit and the merge before them.
 
 .. list-table::
    :header-rows: 1
@@ -646,8 +646,8 @@ tree), the reorder unit and the merge before them.
      - Cells
      - Worst setup slack (ps)
    * - ``mcs_dispatch``
-     - 20,727
-     - 107
+     - 23,054
+     - 9
    * - ``mcs_reorder``
      - 3,897
      - 599
@@ -659,11 +659,18 @@ tree), the reorder unit and the merge before them.
      - 96
 
 Synthesis trades spare time for area, and reports that a build for speed
-would leave about 870 ps (dispatcher) and 915 ps (aggregator) to spare, so
+would leave about 866 ps (dispatcher) and 915 ps (aggregator) to spare, so
 these slacks are small by choice of the tool. The dispatcher's worst path
-runs from the high bound through the forward compare to the position, and
-the aggregator's through the write-out address incrementer. The fold stage,
-from the table RAM's row select to the written entry, has 569 ps to spare in
-the plain path report. That report, without the buffering of the estimate,
-shows a worst slack of 0 ps for the dispatcher and -30 ps for the aggregator,
-on the write-out address incrementer.
+runs from the high bound through the forward sum back into the high bound,
+and the aggregator's through the write-out address incrementer. The fold
+stage, from the table RAM's row select to the written entry, has 569 ps to
+spare in the plain path report. That report, without the buffering of the
+estimate, shows a worst slack of -123 ps for the dispatcher, on the window
+address adder, and -30 ps for the aggregator, on the write-out address
+incrementer.
+
+With the window port the dispatcher has 8,405 pins, which need a die of at
+least 202 um. Laid out on a die of 204 um (``pnr-signoff-mcs_dispatch``), it
+routes without violations with a worst setup slack of 170 ps at the slow
+corner and 933 ps at the fast corner, and a worst hold slack of 56 ps and
+14 ps. The routed netlist is equal to the RTL.
