@@ -6,7 +6,8 @@ GATE_TOP_THREADS ?= $(JOBS)
 # sources are taken from this commit, or from the working tree when it is empty
 GATE_TOP_REVISION ?= HEAD
 
-GATE_TOP_DIR := $(CURDIR)/$(BUILD)/gate-top
+# BUILD may be relative to the checkout or absolute
+GATE_TOP_DIR := $(abspath $(BUILD))/gate-top
 GATE_TOP_SOURCE := $(GATE_TOP_DIR)/source
 GATE_TOP_NETLIST := $(GATE_TOP_DIR)/synth/mcs_top.v
 GATE_TOP_SYNTH := gatesyn $(CURDIR)/tools/synth_gate_top.tcl

@@ -2,7 +2,7 @@
 PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane \
   mcs_rst_sync mcs_dir_scan mcs_dispatch mcs_reorder mcs_merge mcs_pred_lane mcs_piece_span \
   mcs_result_build mcs_agg_lane mcs_result_queue mcs_div64 mcs_div_port mcs_agg mcs_part_arbiter \
-  mcs_ramp_split mcs_cross_div
+  mcs_ramp_split mcs_cross_div mcs_join_walk mcs_window_writer mcs_window_split mcs_window_queue
 PNR_THREADS ?= 4
 # sources are taken from this commit, or from the working tree when it is empty
 PNR_REVISION ?= HEAD
@@ -11,7 +11,7 @@ PNR_CORNERS := WC BC
 PNR_SYNTH := gatesyn $(CURDIR)/tools/synth_unit.tcl
 PNR_ROUTER := /usr/local/bin/laypnr
 PNR_EQUIVALENCE := eqcheck
-PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1 -I $(CURDIR)/dv/gate
+PNR_GATE_SIM := poppy sim --timescale 1ns/1ps -nospecify --seed 1
 
 PNR_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_EQ_LIBS := $(addprefix $(PNR_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
@@ -37,9 +37,12 @@ pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_comma := ,
 PNR_EQ_LIB_LIST := $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))
 
+# BUILD may be relative to the checkout or absolute
+PNR_BUILD := $(abspath $(BUILD))
+
 # $(1) unit top
 define pnr_unit_rules
-PNR_DIR_$(1) := $(CURDIR)/$(BUILD)/pnr/$(1)
+PNR_DIR_$(1) := $(PNR_BUILD)/pnr/$(1)
 PNR_SOURCE_$(1) := $$(PNR_DIR_$(1))/source
 PNR_SYNTH_CMD_$(1) ?= $(PNR_SYNTH) $(1)
 PNR_GATE_TB_$(1) ?= dv/gate/$(subst mcs_,mcs_gate_,$(1))_tb.sv
@@ -58,11 +61,13 @@ pnr-synth-$(1):
 	rm -rf $$(PNR_SOURCE_$(1))
 	mkdir -p $$(PNR_SOURCE_$(1))
 	if [ -n "$(PNR_REVISION)" ]; then \
-	  git archive $(PNR_REVISION) rtl syn | tar -x -C $$(PNR_SOURCE_$(1)); \
+	  git archive $(PNR_REVISION) rtl syn dv/gate dv/gate_top | tar -x -C $$(PNR_SOURCE_$(1)); \
 	  git log -1 --format='%h %s' $(PNR_REVISION) > $$(PNR_DIR_$(1))/source.txt; \
 	else \
+	  mkdir -p $$(PNR_SOURCE_$(1))/dv; \
 	  cp -r rtl syn $$(PNR_SOURCE_$(1))/; \
-	  { git log -1 --format='%h %s'; git status --short rtl syn; } > $$(PNR_DIR_$(1))/source.txt; \
+	  cp -r dv/gate dv/gate_top $$(PNR_SOURCE_$(1))/dv/; \
+	  { git log -1 --format='%h %s'; git status --short rtl syn dv/gate dv/gate_top; } > $$(PNR_DIR_$(1))/source.txt; \
 	fi
 	cd $$(PNR_SOURCE_$(1)) && $$(PNR_SYNTH_CMD_$(1)) $$(PNR_DIR_$(1))/synth $(PNR_THREADS) $$(PNR_SYNTH_ARGS_$(1)) \
 	  > $$(PNR_DIR_$(1))/synth.log 2>&1 \
@@ -145,10 +150,11 @@ pnr-eq-$(1): pnr-layout-$(1)
 
 pnr-gate-$(1): pnr-synth-$(1)
 	mkdir -p $$(PNR_DIR_$(1))/gate
-	$(PNR_GATE_SIM) $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv $$(PNR_SOURCE_$(1))/rtl/pred/mcs_pred_pkg.sv \
-	  dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
+	$(PNR_GATE_SIM) -I $$(PNR_SOURCE_$(1))/dv/gate \
+	  $$(PNR_SOURCE_$(1))/rtl/core/mcs_pkg.sv $$(PNR_SOURCE_$(1))/rtl/pred/mcs_pred_pkg.sv \
+	  $$(PNR_SOURCE_$(1))/dv/gate/mcs_gate_pkg.sv $(PNR_CELL_MODELS) \
 	  $$(wildcard $$(PNR_SOURCE_$(1))/rtl/models/*.sv) \
-	  $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_GATE_TB_$(1)) \
+	  $$(PNR_DIR_$(1))/synth/$(1).v $$(PNR_SOURCE_$(1))/$$(PNR_GATE_TB_$(1)) \
 	  --top $(subst mcs_,mcs_gate_,$(1))_tb > $$(PNR_DIR_$(1))/gate/sim.log 2>&1; \
 	  status=$$$$?; grep -h "checks\|unknown\|ERROR" $$(PNR_DIR_$(1))/gate/sim.log | head -n 30; \
 	  grep -q "^$(1): [1-9][0-9]* checks, 0 failed" $$(PNR_DIR_$(1))/gate/sim.log && [ $$$$status -eq 0 ]
