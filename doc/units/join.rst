@@ -779,6 +779,12 @@ linear segments at window edges and marks every part in or out, so a run is
 never expanded. The predicate lane ANDs each sample's mark into the sum of
 products. The splitter's cut assembly is in ``mcs_window_part``.
 
+The ramp splitter keeps ``in_window`` in the element of every word. In the A
+phase, stage C of ``mcs_pred_eval`` ANDs each sample's bit into its match,
+and the piece walk ANDs the element's bit into the match of every piece it
+cuts, so intervals, aggregates and bucket partials see only the samples
+inside the windows. In every other job both ignore the bits.
+
 In a plain job and in the B phase the splitter is a wire in both directions
 and sets ``in_window`` to ``2'b11``, the window queue takes no range and no
 beat arrives, so these jobs run in the same cycles as before the join.
@@ -873,8 +879,9 @@ Walker
 ~~~~~~
 
 The slow path takes an element through a skid buffer, an element register
-and a stage that forms the partial products of ``count * step``. The walker
-register then gets the last sample ``t0 + count * step - step`` from a
+that holds a copy of ``count - 1`` for each of the four 16 x 16 products, and
+a stage that forms the products with the step. The walker register then gets
+the last sample ``t0 + (count - 1) * step`` from a carry-save step and a
 carry-select add, and handles one element at a time. A window whose start
 was cut, or that lies before the first sample, is kept behind. In each cycle
 the walker does one of the following.
@@ -964,3 +971,94 @@ ranges. While it is high no element is offered.
    * - throughput
      - one walker step per cycle: one element, window popped or cut issued,
        and one part or dropped cut
+
+Splitter verification
+~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-window_split`` drives the window queue and the splitter together
+from a C++ harness that plays the decode lane and the read DMA. Its
+reference is written from the cut rule alone. A run or segment ends a part
+before every sample for which a window edge lies after the sample before it
+and at or before the sample itself, and each part takes its bit from the
+window test of its first sample. A literal pair splits when its second
+sample lies at or past the end of the first window that ends after its
+first sample. Every part is compared field by field. In a block with a bad
+window, a read error or filler beats only the place of each part in its
+element and the end status are checked.
+
+Blocks draw their windows in seven styles: none, a few long windows, many
+windows shorter than one step, edges on samples and one past them, windows
+far apart and around the block, many windows after the last sample, and a
+mix. One block in eight gets an empty window, a window that goes back in
+time or a bad beat, and one in twelve ends its window read with fillers.
+The elements are runs of up to 65,535 samples, repeat strings, single and
+paired literals and linear segments, with steps that change now and then
+and times near 2^64 in a quarter of the jobs. One job in eight is a plain
+job. The harness idles the input and holds the output at random, starts new
+jobs in the middle and keeps the line credit.
+
+Two rate checks run beside the compare. With the splitter empty and the
+block's windows delivered 16 cycles before, every element that needs no
+pop and crosses no edge must leave in the cycle it arrives. Thirty streams
+with the output always ready must finish within 24 cycles of the walker's
+step count from the reference, one step for each window popped, edge
+crossed, element and window drained at an end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result, seeds 1 to 8
+     - Value
+   * - failed checks
+     - 0
+   * - elements and parts
+     - 10,693 to 14,558 elements, 24,271 to 30,339 parts
+   * - cut elements, of them with a dropped cut
+     - 1,308 to 1,704, of them 722 to 916
+   * - literal pairs split
+     - 50 to 80
+   * - flagged blocks, blocks with filler windows
+     - 51 to 67, 27 to 55
+   * - ends that drained windows after the last sample
+     - 123 to 159
+   * - elements checked to pass in the cycle they arrive
+     - 86 to 253
+   * - job starts, of them with cuts in flight
+     - 166 to 178, of them 8 to 18
+   * - streams, cycles over the walker's count
+     - at most 18
+
+Each seed was run as ``make unit-window_split SEED=N``.
+
+``formal/window_split.sby`` checks the splitter at 6-bit times and 3-bit
+counts, with plan and cut FIFOs of two entries, against two windows fixed
+after reset and elements in time order with random backpressure and
+flushes. The harness keeps the elements taken and not yet sent and asserts
+that no part is empty, that each part starts where the one before it
+stopped and that the parts of an element add up to its count, that each
+part's bit equals the window test of its first sample, that no window edge
+lies inside a part of a run or segment, that a literal pair carries the
+test of each sample, and that every division fits its quotient. The check
+is bounded at 12 cycles, in which the first part of a cut element reaches
+the output. A proof by ``abc pdr`` did not converge in runs of up to ten
+minutes, and each further cycle of the bounded check costs two to three
+times the one before. The divider at these widths is proven by k-induction.
+The tiling rules are also concurrent assertions of ``mcs_window_part``
+(``parts_tile_element``, ``parts_continue``, ``part_time_exact``,
+``no_empty_part``, ``cuts_never_fall``) and of ``mcs_window_split``
+(``edge_reached_ahead``, ``end_waits_for_windows``), which run in every
+simulation, and the testbench compares every part's window bits with its
+reference.
+
+A slow-corner synthesis of the splitter alone (``make
+pnr-synth-mcs_window_split PNR_UNITS=mcs_window_split PNR_REVISION=``) gives
+67,007 cells, of which 15,846 are registers. Every path between registers of
+the walker, the assembly and the output meets the clock, the closest with
+52 ps to spare. The radix-4 stages of ``mcs_cross_div`` fail at a 64-bit
+divisor, by up to 317 ps, because their three trial subtractions of 67 bits
+are built as ripple adders. The paths from ``elem_i`` and ``win_i`` fail only
+the unit's budget of 30 % of the clock at each port, the worst being the
+pass-through to ``elem_valid_o`` with 1.46 ns of logic. In the lane slice
+they start at the decode lane's element head register and at the window
+queue's token register. The gate-level reset test
+(``pnr-gate-mcs_window_split``) passes.
