@@ -76,10 +76,13 @@ module mcs_window_split
   elem_t m2_elem_q;
   span_parts_t m2_parts_q;
   logic m2_free;
-  stamp_t last_sum;
-  stamp_t last_carry;
+  logic [SpanParts-1:0][SampleCountWidth-1:0] m1_factor_q;
+  logic [TimeWidth-1:0] m1_step;
+  stamp_t m2_even;
+  stamp_t m2_odd;
+  stamp_t m2_start;
   stamp_t last_save;
-  stamp_t last_more;
+  stamp_t last_carry;
 
   logic wk_valid_q;
   elem_t wk_elem_q;
@@ -232,45 +235,36 @@ module mcs_window_split
     end
   end
 
-  // the data loads whenever a stage is free, to keep the arrival decision off its enable
+  // The data loads whenever a stage is free, to keep the arrival decision off its enable. Each
+  // product gets its own copy of count - 1, to keep the fan-out of the multipliers low.
   always_ff @(posedge clk_i) begin
     if (m1_free) begin
-      m1_elem_q <= skid_elem;
+      m1_elem_q   <= skid_elem;
+      m1_factor_q <= {SpanParts{SampleCountWidth'(skid_elem.count[CountBits-1:0] - 1'b1)}};
     end
     if (m2_free) begin
       m2_elem_q <= m1_elem_q;
-      m2_parts_q <= span_parts(
-        SampleCountWidth'(m1_elem_q.count[CountBits-1:0]), TimeWidth'(m1_elem_q.step[TimeBits-1:0])
-      );
+      for (int unsigned i = 0; i < SpanParts; i++) begin
+        m2_parts_q[i] <= (2 * SpanPartWidth)'(m1_factor_q[i]) *
+            (2 * SpanPartWidth)'(m1_step[i*SpanPartWidth+:SpanPartWidth]);
+      end
     end
   end
 
-  // last timestamp t0 + count * step - step, four operands to two and one carry-select add
-  assign last_save = stamp_t'(span_even(
-    m2_parts_q
-  ) ^ span_odd(
-    m2_parts_q
-  )) ^ m2_elem_q.time_start[TimeBits-1:0];
-  assign last_carry = stamp_t'(((span_even(
-    m2_parts_q
-  ) & span_odd(
-    m2_parts_q
-  )) | (span_even(
-    m2_parts_q
-  ) & TimeWidth'(m2_elem_q.time_start)) | (span_odd(
-    m2_parts_q
-  ) & TimeWidth'(m2_elem_q.time_start))) << 1);
-  assign last_sum = last_save ^ last_carry ^ ~m2_elem_q.step[TimeBits-1:0];
-  assign last_more = stamp_t'((((last_save & last_carry) |
-                                (last_save & ~m2_elem_q.step[TimeBits-1:0]) |
-                                (last_carry & ~m2_elem_q.step[TimeBits-1:0])) << 1) | stamp_t'(1));
+  // last timestamp t0 + (count - 1) * step, three operands to two and one carry-select add
+  assign m1_step = TimeWidth'(m1_elem_q.step[TimeBits-1:0]);
+  assign m2_even = stamp_t'(span_even(m2_parts_q));
+  assign m2_odd = stamp_t'(span_odd(m2_parts_q));
+  assign m2_start = m2_elem_q.time_start[TimeBits-1:0];
+  assign last_save = m2_even ^ m2_odd ^ m2_start;
+  assign last_carry = ((m2_even & m2_odd) | (m2_even & m2_start) | (m2_odd & m2_start)) << 1;
 
   mcs_carry_select #(
     .Width  (TimeBits),
     .Segment(TimeSegment)
   ) u_last (
-    .a_i  (last_sum),
-    .b_i  (last_more),
+    .a_i  (last_save),
+    .b_i  (last_carry),
     .sum_o(m2_last)
   );
 
@@ -536,11 +530,10 @@ module mcs_window_split
     end
   end
 
+  // the register loads whenever it is free, so the arrival decision only sets its valid bit
   always_ff @(posedge clk_i) begin
-    if (into_out) begin
-      out_q <= bypass_elem;
-    end else if (asm_load) begin
-      out_q <= part;
+    if (out_free) begin
+      out_q <= part_valid ? part : bypass_elem;
     end
   end
 
