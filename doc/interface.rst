@@ -833,7 +833,8 @@ disturbed.
      - decoded without fault
    * - 0x02
      - ``PRUNED``
-     - directory pass
+     - directory pass, or the A phase of a join job for a candidate without
+       a window, see `Phases`_
    * - 0x03
      - ``ABORTED``
      - abort
@@ -1341,11 +1342,12 @@ ring, the buckets and the aggregate area belong to tag A alone.
 As-of value
 ~~~~~~~~~~~
 
-B's as-of value at time ``t`` is the value of B's latest sample at or before
-``t``, taken only from a block that ends ``OK``. A sample holds from its
-timestamp for one step. The samples of a block follow each other without
-gaps, so only the last sample of a block needs a rule of its own. The last
-sample of block ``k`` holds from its timestamp ``t`` until the earlier of:
+B's predicate holds at time ``t`` when a sample of tag B that holds at ``t``
+satisfies it. Only samples of blocks that end ``OK`` hold. A sample holds
+from its timestamp for one step. The samples of a block follow each other
+without gaps, so only the last sample of a block needs a rule of its own. The
+last sample of block ``k`` holds from its timestamp ``t`` until the earlier
+of:
 
 - ``t + step + limit``, held at 2^64 - 1, where ``limit`` is the as-of limit;
 - the base timestamp of block ``k + 1``, when that base is trusted.
@@ -1358,17 +1360,35 @@ come before ``t + step``,
 and it still ends the hold there, because block ``k + 1``'s first sample is
 B's latest from that base on. When block ``k`` is the last block, there is no
 such base and the limit alone applies. When block ``k + 1`` exists but its
-base is not trusted, the last sample holds only until ``t + step``, with no
-limit added. A limit of all ones means no limit, which the saturation gives
-without a special case.
+base is not trusted, the last sample holds for its own step, with no limit
+added, even where that step reaches into the span of a later block. A limit
+of all ones means no limit, which the saturation gives without a special
+case.
 
 Where no sample holds, B is absent and B's predicate is false. This is the
-case before B's first sample, inside the span of a B block that did not end
-``OK`` (pruned blocks included), and past the hold of a block's last sample.
+case before B's first sample, past the hold of a block's last sample, and in
+the span of a B block that did not end ``OK`` (pruned blocks included)
+wherever no sample of another block holds.
+
+In a B archive whose blocks follow each other in time, at most one sample
+holds at any time, and that sample is B's latest at or before ``t``. Samples
+of two blocks that end ``OK`` can hold at the same time only where the blocks
+overlap. This happens next to a block whose base is not trusted, when an
+earlier block's samples hold into a later block's span, and when time steps
+back across a block flagged ``ORDER``. Each of B's intervals, widened as
+`Windows`_ states, then counts only from the end of the intervals of the
+blocks before it in block order, which is what the window list gives. Where
+a later block's intervals start inside or after those of the earlier block,
+as they do where a last sample holds into the next block's span, B's
+predicate holds wherever any of the samples that hold satisfies it. A later
+block's matches that lie before the end of an earlier block's intervals, as
+after an ``ORDER`` step-back, do not count.
 
 For example, when block 7's last sample lies at 995 with step 10 and matches,
 and block 8 has a trusted base of 1000 and a first sample that fails, the
-window ends at 1000 whatever the limit.
+window ends at 1000 whatever the limit. When block 8 is header-valid but
+flagged ``LAYOUT`` instead, its base is not trusted, so the window ends at
+1005 and A samples at 1000 to 1004 lie inside it.
 
 Windows
 ~~~~~~~
@@ -1387,8 +1407,10 @@ whose next base is not trusted can reach into a later block's span.
 Only in these two cases can a window start before the end of the window
 written before it. The engine then moves the window's start to that end, and
 drops the window when nothing remains. The list is therefore sorted by time,
-its windows never overlap and none is empty. Outside these two cases no two
-windows abut either, because abutting intervals join.
+its windows never overlap and none is empty. The windows hold exactly the
+times at which B's predicate holds (see `As-of value`_), including those at
+which samples of two blocks hold. Outside these two cases no two windows
+abut either, because abutting intervals join.
 
 A window is one 16-byte record.
 
@@ -1412,15 +1434,50 @@ phase the engine may write any part of the area, so the bytes after the final
 list are undefined when the job ends. The join area must not overlap any
 other structure that the job reads or writes.
 
-When the windows of the B blocks that ended ``OK`` need more than
-``size / 16`` records, the job completes with ``JOIN_OVERFLOW`` and the A
-phase never runs. A window that does not fit is not written, and the windows
-of a block that ends flagged or ``ABORTED`` never count toward an overflow.
-The engine finds the overflow when the B block whose windows first pass the
-area's end commits with ``OK``, or at the end of the B phase when the last
-window passes it. It then ends the B phase as an abort would, and the list
+In the A phase the engine reads the list and the windows of each block in
+whole 32-byte beats from the join area base. When ``size / 16`` is odd, the
+beat that holds the last window also holds the 16 bytes after the area. No
+read passes the base plus the size rounded up to a multiple of 32, and the
+host must keep those bytes readable.
+
+Overflow
+~~~~~~~~
+
+The engine writes a window only once its interval can no longer grow, which
+can be as late as the next B block. Let block ``k`` hold the window's last
+sample. The window is written while block ``k`` is decoded when a later
+sample of block ``k`` matches. Otherwise it is written while the first later
+B block that is decoded and meets one of these conditions is decoded:
+
+- it is not block ``k + 1``;
+- it does not end ``OK``;
+- one of its samples matches.
+
+A block that got its status in the directory pass or the candidate pass is
+not decoded and is passed over. When no such block follows, the window is
+written at the end of the B phase. The block during whose decoding a window
+is written is its writing block.
+
+The windows are counted in the order in which they are written, and a window
+that the clip drops does not count. A window of a block that ends flagged or
+``ABORTED`` never counts, but a window of earlier blocks whose writing block
+ends flagged or ``ABORTED`` does. When a window does not fit in the area, it
+is not written, and the overflow becomes final when its writing block gets
+its status, or at the end of the B phase when it has none. The engine then
+ends the B phase as an abort would. Every B candidate after the writing block
+gets ``ABORTED``, a candidate that failed the candidate pass included, the
+job completes with ``JOIN_OVERFLOW`` and the A phase never runs. The list
 holds ``size / 16`` windows. The engine never waits for join area space,
 because nothing frees it.
+
+For example, with room for one window, B block 0 may hold two intervals, the
+second ending at its last sample, and block 1 may follow at block 0's hold
+end with a first sample that fails and a later one that matches. The first
+window is written while block 0 is decoded. The second is written while block
+1 is decoded, when block 1's matching sample closes it, so the overflow
+becomes final when block 1 gets its status. Under the abort policy a block 1
+flagged ``CRC_MISMATCH`` is its writing block all the same, and the job
+completes with ``POLICY_ABORTED`` (see `Join completion`_).
 
 Phases
 ~~~~~~
@@ -1431,11 +1488,10 @@ block into B's status array and a quarantine entry for every flagged B block,
 with bit 0 of byte 0x03 set. It writes the window list in place of result
 records and contributes nothing to the aggregates or buckets.
 
-The A phase starts once every B block has its status and every window write
-has its B response, so the list in memory is complete. Status bytes and
-quarantine entries of tag B may still be in flight, and the order of the
-status and quarantine writes of the two tags is free. The A phase is an
-ordinary job on tag A under the job descriptor, except in these points:
+The A phase starts once every B block has its status and every write of the
+B phase, status bytes, quarantine entries and windows alike, has its B
+response, so the list in memory is complete. The A phase is an ordinary job
+on tag A under the job descriptor, except in these points:
 
 - A candidate that passed the candidate pass but whose decoding span holds no
   part of any window gets ``PRUNED``, and its payload is not read. Its decoding
@@ -1466,35 +1522,52 @@ Window checks
 
 The windows of an A block are those from the first that ends after its base
 timestamp up to the last that starts before its next bound for decoding, or
-to the end of the list when it has none. Each decoded A block reads its own
-windows again, and gets ``JOIN_WINDOWS`` at offset 0 when any of these holds:
+to the end of the list when it has none. A decoded block uses its windows in
+order up to and including the first that starts at or after the end of its
+last sample, or all of them when none does. Its last sample is the last that
+its payload gives before the first fault, and when it gives none the block's
+base timestamp takes the place of that end. The block reads the windows it
+uses again, and gets ``JOIN_WINDOWS`` at offset 0 when any of these holds:
 
-- a window ends at or before its start;
-- a window starts before the end of the block's window before it;
-- a beat that holds one of the block's windows returns a read error.
+- a window it uses ends at or before its start;
+- a window it uses starts before the end of the window before it among
+  those it uses;
+- a beat that holds a window it uses returns a read error.
 
-Every window of the block is checked, including those that follow its last
-sample or a fault. ``JOIN_WINDOWS`` takes the place of any status that the
-payload gives, ``CRC_MISMATCH`` included. A cycle in which the decoding block
-waits for an issued read of its windows is a wait cycle of the decode
-watchdog (see `Decode watchdog`_), and a timeout keeps ``JOIN_WINDOWS`` only
-when it was found first, as for any fault. A list that the engine wrote
-itself always passes, so the check finds memory faults and host writes into
-the join area.
+The windows of its range after those it uses are not checked, and the engine
+may leave them unread. Which windows are checked, and so the block's status,
+therefore depends on the data alone. A window fault counts as found at offset
+0, ahead of every fault of the payload, so ``JOIN_WINDOWS`` takes the place
+of any status that the payload gives, ``CRC_MISMATCH`` included. A cycle in
+which the decoding block waits for an issued read of its windows is a wait
+cycle of the decode watchdog (see `Decode watchdog`_). A timeout keeps
+``JOIN_WINDOWS`` only when the window fault was found first, as for any
+fault. The engine checks the windows in list order as the block decodes, so
+a timeout that comes before it has checked a bad window gives ``WATCHDOG``.
+A list that the engine wrote itself always passes, so the check finds memory
+faults and host writes into the join area.
 
 Window list read errors
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-In the A phase the engine reads the whole list once, in order, to find each
-candidate's windows. A window that lies in a beat that returned a read error
-is bad. A candidate is settled by the windows below the first bad window when
-it failed the candidate pass, or when it has a next bound for decoding and one
-of those windows starts at or after that bound. The candidates before the
-first unsettled candidate in block order are processed as usual. Once they
-all have their status, the A phase ends as an abort would, the unsettled
-candidate and every block without a status get ``ABORTED``, and the job
-completes with ``WINDOW_READ_ERROR``. Where the job stops therefore depends
-on the data alone.
+In the A phase the engine reads the list in order to find each candidate's
+windows. A window that lies in a beat that returned a read error is bad. A
+candidate is settled by the windows below the first bad window when any of
+these holds:
+
+- it failed the candidate pass;
+- it has a next bound for decoding, and one of those windows starts at or
+  after that bound;
+- it has no next bound for decoding, and one of those windows ends after its
+  base timestamp.
+
+The candidates before the first unsettled candidate in block order are
+processed as usual, and a settled candidate whose range reaches bad windows
+is checked as `Window checks`_ states. Once they all have their status, the
+A phase ends as an abort would, the unsettled candidate and every block
+without a status get ``ABORTED``, and the job completes with
+``WINDOW_READ_ERROR``. Where the job stops therefore depends on the data
+alone.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
@@ -1524,10 +1597,28 @@ of the list in the join area when the job ends, zero when the B phase did not
 start. Blocks of tag B flagged (0x3C) counts B blocks that ended with a
 status from 0x10 up.
 
-``WRITE_ERROR`` and ``POLICY_ABORTED`` are given first as for any job, and a
-block flagged under the abort policy counts in either tag. Otherwise the job
-completes with ``JOIN_OVERFLOW`` when an overflow was found, and with
-``WINDOW_READ_ERROR`` when the A phase stopped at a bad window, even when a
-host abort arrived later. A host abort that takes effect first completes the
-job with ``ABORTED``. It ends the head block with ``ABORTED``, so that block's
-windows never count toward an overflow.
+The completion code is the first of these that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Condition
+   * - ``WRITE_ERROR``
+     - a write of either phase returned a write error
+   * - ``POLICY_ABORTED``
+     - a block of either tag was flagged under the abort policy
+   * - ``JOIN_OVERFLOW``
+     - the overflow became final before any host abort took effect
+   * - ``WINDOW_READ_ERROR``
+     - the A phase stopped at a bad window before any host abort took effect
+   * - ``ABORTED``
+     - a host abort took effect
+   * - ``OK``
+     - none of the above
+
+An overflow found at the end of the B phase comes after a host abort that
+took effect in the B phase, and before one that took effect between the
+phases. A host abort that takes effect in the B phase ends the decoding head
+block with ``ABORTED``, so that block's windows never count toward an
+overflow.

@@ -512,11 +512,11 @@ unchanged without an added cycle.
 
 The front end sequences the phases. It validates both descriptors, pulses
 ``job_start`` with the B phase's fields (``join_phase_b`` set) and, after
-that phase's ``query_done`` and ``finish``, waits for the B response of the
-last window. It then pulses ``job_start`` again with tag A's fields and the
-list length in ``window_total``, or with ``abort_at_start`` set when the B
-phase ended in an abort, in which case the scanner sends ``ABORTED`` for
-every A block. The completion entry follows the A phase. Merge, aggregate
+that phase's ``query_done`` and ``finish``, waits until every write of the
+phase, the window list included, has its B response. It then pulses
+``job_start`` again with tag A's fields and the list length in
+``window_total``, or with ``abort_at_start`` set when the B phase ended in an
+abort, in which case the scanner sends ``ABORTED`` for every A block. The completion entry follows the A phase. Merge, aggregate
 and bucket state clear at each ``job_start``, and the aggregator takes no
 part in the B phase. The phase fields and the units' per-phase behaviour are
 described in the join chapter of the unit documents.
@@ -767,9 +767,22 @@ it takes to decode. Three signals per lane feed the error manager's
      - the lane's oldest beat not yet drained belongs to a slot whose AR
        handshake is done and whose beat has not returned
 
-In the A phase of a join job ``starved`` and ``mem_wait`` also cover the
-decoding block's window beats, so a window read that never returns times the
-block out as a payload read would.
+In the A phase of a join job the lane slice also reports
+``window_starved``, high while the window splitter holds an element and the
+block's next window has not arrived, and the read DMA reports
+``window_mem_wait``, high while the lane's oldest window beat not yet granted
+waits for an issued read. The top combines each lane's waits before the error
+manager, with ``payload_starved`` and ``payload_mem_wait`` the two signals of
+the table:
+
+.. code-block:: text
+
+   starved  = payload_starved | window_starved
+   mem_wait = (payload_starved & payload_mem_wait) | (window_starved & window_mem_wait)
+
+A window read that never returns therefore times the block out as a payload
+read would, and a read in flight for one stream never counts while the block
+waits for the other. Outside the A phase both window signals are low.
 
 The counter counts the consecutive cycles in which ``busy``, ``starved`` and
 ``mem_wait`` are all high and returns to zero in any cycle in which one of

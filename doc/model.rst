@@ -84,4 +84,7 @@ abort, which can arrive at any point, including right after a flagged commit.
 The window list of a join job is left out too. The window writer rewinds and
 aborts by the rules of the result ring, and the join tests of the top-level
 testbench compare the list in the join area with the reference model after
-flagged blocks, overflows and aborts in either phase.
+flagged blocks, overflows and aborts in either phase. The race between an
+overflow made final by one commit and the commit of the next block is left
+out as well, and ``join_overflow_next_final`` checks that every B block after
+the writing block gets ``ABORTED``.

@@ -30,7 +30,9 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
        walk
    * - ``lane_busy_i``, ``lane_starved_i``, ``lane_mem_wait_i``
      - per lane: a block is held, the decoding block needs a beat the lane
-       does not hold, and the read DMA waits for that beat on an issued read
+       does not hold, and the read DMA waits for that beat on an issued read,
+       payload and window waits combined at the top (microarchitecture,
+       section Decode watchdog)
    * - ``lane_block_start_i``, ``lane_block_number_i``
      - per lane: a block becomes the decoding block, and its number modulo 16
    * - ``lane_timeout_o``, ``lane_timeout_number_o``
@@ -196,6 +198,12 @@ compare.
 
 The lane ignores a pulse whose number is not that of its decoding block, so a
 pulse that comes after its block has ended never reaches the next one.
+
+A timeout keeps a fault already found in the block, and a bad window that
+the window splitter has already checked is such a fault, so the block ends
+``JOIN_WINDOWS``. A timeout that comes before the splitter has checked the
+bad window ends the block ``WATCHDOG``, as the interface specification states
+in its section Window checks.
 
 Verification
 ------------

@@ -185,14 +185,22 @@ this order:
      - either phase ended with it
    * - ``POLICY_ABORTED``
      - either phase ended with it
-   * - the B phase's code
-     - the B phase ended ``ABORTED`` or ``JOIN_OVERFLOW``
+   * - ``ABORTED``
+     - the B phase ended with it, after a host abort that took effect in
+       the B phase
+   * - ``JOIN_OVERFLOW``
+     - the B phase ended with it, or ``join_overflow_i`` was high at the end
+       of the B phase, so an overflow found at the B phase's finish counts
    * - ``ABORTED``
      - a host abort arrived between the phases
-   * - ``JOIN_OVERFLOW``
-     - ``join_overflow_i`` was high at the end of the B phase
    * - the A phase's code
      - in every other case
+
+An overflow found while the B phase streams or at its finish therefore ranks
+above a host abort that arrived after the B phase's ``query_done_i``, and a
+host abort that took effect before that ``query_done_i`` ranks above an
+overflow found at the finish, as the interface specification states in its
+section Join completion.
 
 Host abort
 ----------
@@ -207,8 +215,8 @@ which it takes effect when all of these hold:
 For a join job the three conditions hold in either phase. An abort for the
 job that takes effect from the ``query_done_i`` cycle of the B phase until
 the A phase starts does not pulse ``host_abort_o``. It is kept instead and
-makes the A phase start aborted, unless ``join_overflow_i`` was already high,
-in which case the overflow was first. Any other abort write is ignored.
+makes the A phase start aborted, and it decides the code only when the B
+phase found no overflow. Any other abort write is ignored.
 
 Completion entry
 ----------------

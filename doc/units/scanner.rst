@@ -191,6 +191,11 @@ error, passes its header CRC and has a larger base.
      - CRC register after the 64 masked header bytes, not inverted
    * - ``next_valid``, ``next_base``
      - next bound from the re-read follower
+   * - ``next_trusted``
+     - the follower passed every directory-pass check and its re-read
+       returned no read error and a matching header CRC, or the block is the
+       last one. In the B phase of a join job it decides how far the block's
+       last sample holds (join chapter, section As-of widening)
    * - ``seq``, ``start_bucket``, ``bucket_edge``
      - zero, filled in by the dispatcher
 
@@ -211,6 +216,12 @@ the reads of the scanner have returned, in block order, one per cycle.
      - candidates already classified, then every block from the first unclassified index to the block count
    * - ``abort_i`` in the candidate pass
      - every candidate from the one after the last candidate taken by the dispatcher
+
+In the A phase of a join job the window walk stands between the scanner and
+the dispatcher and takes the candidates in their place, so the last
+candidate taken is the last one the walk took. The walk passes every
+candidate it took on to the dispatcher, as ``ABORTED`` when the abort finds
+it holding one.
 
 When ``abort_i`` rises the scanner stops issuing, drops a command that was not
 yet accepted, ignores read data and empties the output queue. Before the walk
