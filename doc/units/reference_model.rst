@@ -58,8 +58,9 @@ abort whose first aborted candidate is ``abort_from``.
    * - ``windows``, ``windows_written``
      - the window list in the join area when the job ends
    * - ``b_phase_ended``, ``overflow_block``
-     - the B phase ended the job before the A phase, and the B block whose
-       commit made an overflow final
+     - the B phase ended the job before the A phase, and the writing block
+       of the first window past the join area's end, 0xFFFFFFFF when the end
+       of the B phase writes it
    * - ``a_payload_bytes``, ``b_payload_bytes``
      - the payload bytes of each tag, which ``payload_bytes`` adds up
    * - ``window_pruned``
@@ -145,45 +146,74 @@ them across adjacent ``OK`` blocks by the same rule. ``clip_windows`` then
 applies the window writer's rule in block order: a window that starts before
 the end of the window before it starts at that end, and is dropped when
 nothing remains. A window clipped to start at the end of the one before it
-stays a window of its own. Each window also records the
-block during whose streaming the engine writes it. That is the block of the
-sample that closes it, or, for a window that runs to the end of its block's
-hold, the next B block that ends ``OK``, or the end of the B phase.
+stays a window of its own. Where ``OK`` blocks overlap in time, the list is
+therefore the union of the intervals of all samples that hold, each interval
+counted only from the end of the intervals before it in block order, which
+is B's predicate as the specification defines it there. The model never
+picks a latest sample.
+
+Each window also records its writing block, found as the merge would find
+it. It is the block of the window's last sample when a later sample of that
+block matches. Otherwise it is the first later B block that went through the
+lanes and is not the next block, does not end ``OK`` or holds a matching
+sample, whatever its own status. Candidates that failed the candidate pass
+are passed over, and without such a block the window is written at the end
+of the B phase. Flagged and aborted B blocks are taken from the B phase's
+own run, so a flagged block after the window's block is its writing block
+even though its samples never reach the list.
 
 The list is cut at ``size / 16`` windows. When it is longer, the overflow is
-found at the commit of the block that writes the first window past the end,
-or at the end of the B phase, and the B phase is run again with every B
-candidate after that block ``ABORTED``. A host abort in the B phase
-(``run_reference_aborted_b``) or a policy abort of tag B ends the phase the
-same way. The list then holds the windows of the committed blocks, the one
-still open included, and every A block gets ``ABORTED``. An abort between the
-phases is ``run_reference_aborted_b`` with the B block count.
+final at the writing block of the first window past the end, or at the end
+of the B phase, and the B phase is run again with every B candidate after
+that block ``ABORTED``, candidates that fail the candidate pass included.
+A host abort in the B phase (``run_reference_aborted_b``) or a policy abort
+of tag B ends the phase the same way. The list then holds the windows of the
+committed blocks, the one still open included as long as it fits, and every
+A block gets ``ABORTED``. An abort between the phases is
+``run_reference_aborted_b`` with the B block count.
 
 In the A phase, ``WindowList`` stands for the walk over the list. A candidate
 that passed its candidate pass and whose decoding span holds no window gets
 ``PRUNED`` and fetches nothing. A sample matches only when A's predicate
 holds and ``in_windows`` finds a window that holds its timestamp, so
 intervals, aggregates and buckets are the usual ones over fewer samples. A
-decoded block's windows, from the first that ends after its base to the last
-that starts before its next bound, are checked for an error beat, an empty
-window and a window that starts before the end of the previous one. Any of
-these gives ``JOIN_WINDOWS`` at offset 0 in place of the payload's status,
-and the payload still counts as fetched. A bad beat in the walk's read makes
-the first window in it bad. Candidates are then settled as the
-specification states, the first unsettled one and every block after it are
-``ABORTED``, nothing is fetched past it, and the job ends with
-``WINDOW_READ_ERROR``.
+decoded block takes the windows of its range in order, up to and including
+the first that starts at or after the end of the last sample its payload
+gives before its first fault (its base when it gives none), and checks them
+for an error beat, an empty window and a window that starts before the end
+of the previous one. Any of these gives ``JOIN_WINDOWS`` at offset 0 in
+place of the payload's status, and the payload still counts as fetched.
+Windows after the last one used are never looked at. A bad beat in the
+walk's read makes the first window in it bad. A candidate with a next bound
+is settled by a good window that starts at or after that bound, and one
+without by a good window that ends after its base. The first unsettled
+candidate and every block after it are ``ABORTED``, nothing is fetched past
+it, and the job ends with ``WINDOW_READ_ERROR``. A block held past the decode
+watchdog (``watchdog_blocks``) ends ``WATCHDOG``, unless a window of its
+range is bad. Whether the engine checked that window before the timeout is a
+matter of timing, so the model then predicts ``JOIN_WINDOWS`` and lists the
+block as unspecified.
 
 The completion code follows the specification's order: ``POLICY_ABORTED``
-first, then ``JOIN_OVERFLOW``, ``WINDOW_READ_ERROR`` and ``ABORTED``. The
-quarantine entries of tag B carry ``tag_b`` and come before those of tag A,
-and both tags share the free log space. ``directory_bytes`` counts B's
-directory, and A's when the A phase runs.
+first, then ``JOIN_OVERFLOW``, ``WINDOW_READ_ERROR`` and ``ABORTED``. An
+overflow made final at a writing block's commit comes before a host abort
+whose first aborted candidate lies above that block, and a run with such an
+abort never decodes a writing block above it. An overflow at the
+end of the B phase loses to a host abort in the B phase
+(``run_reference_aborted_b`` with a block below B's block count) and wins
+over one between the phases. The quarantine entries of tag B carry
+``tag_b`` and come before those of tag A, and both tags share the free log
+space. ``directory_bytes`` counts B's directory, and A's when the A phase
+runs.
 
-``asof_sample`` is the definition itself: B's latest sample at or before a
-time whose hold covers it. The model does not use it for results. The
-self-test compares it with the window list on generated pairs that never
-step back in time, where both must agree for every A sample.
+``asof_match`` works B's predicate out from the samples alone: it holds at a
+time when a sample whose hold covers it satisfies it. That is the
+specification's definition wherever no later block's matches lie before the
+end of an earlier block's intervals, and the model does not use it for
+results. The self-test compares it
+with the window list on generated pairs that never step back in time, and
+on a pair whose ``OK`` blocks overlap next to a bad magic, where both must
+agree for every A sample.
 
 Archives
 --------
@@ -467,16 +497,8 @@ below and says so at that place in the source.
    * - tag 0x06 in a binary32 block
      - ``UNKNOWN_SEGMENT`` at the tag, no later byte examined, as for any
        other unknown tag
-   * - block that writes a window that runs to the end of its block's hold
-     - the next B block that ends ``OK``, or the end of the B phase; the B
-       candidates from the block of the window's last sample up to that block
-       are listed as unspecified under an overflow
-   * - window open at a B-phase abort
-     - written when it fits, as the result ring writes its open interval
    * - payload of a block that gets ``JOIN_WINDOWS``
      - fetched and counted, since the block is decoded
-   * - ``JOIN_WINDOWS`` and a ``WATCHDOG`` in one block
-     - ``JOIN_WINDOWS``, the block listed as unspecified
    * - payload fetched past the candidate a list read error stops at
      - none
    * - reads of the window list when the A phase never runs
@@ -559,8 +581,24 @@ one window dropped and one clipped. The phase cases cover list read errors
 on two beats of the list and one past it, a lane's read error, a moved and an empty window in the
 lanes' view, an overflow found at a commit, at the end of the B phase and
 cleared by a flagged block, the abort policy on tag B, and host aborts in
-both phases and between them. Forty generated pairs then check the window
-list against ``asof_sample`` for every A sample.
+both phases and between them.
+
+The cases of the review of the join follow. For the writing block they cover
+a window open at block 0's last sample that block 1's later match writes,
+under the skip policy and with block 1 flagged under the abort policy, a
+window inside each block written by the next block's record, a block
+without a record that passes the window on, and a candidate that fails the
+candidate pass, passed over below the writing block and ``ABORTED`` above
+it together with a block without a record. For the window use they cover
+read errors on the last window a block uses and on the one after it, a walk
+error past the windows used, a bad first window, and a payload fault that
+moves the last window used. For the abort order they cover an overflow at
+the end of the B phase against a host abort in the B phase and between the
+phases, and an overflow at a commit against a later abort. For the as-of
+value they cover a last sample held for its own step before a block flagged
+``LAYOUT``, and two ``OK`` blocks that overlap next to a bad magic, checked
+against ``asof_match`` at every nanosecond. Forty generated pairs then check
+the window list against ``asof_match`` for every A sample.
 
 The self-test ends with ``model-selftest: N checks, M failed`` and
 exits non-zero on any failure.

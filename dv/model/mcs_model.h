@@ -428,8 +428,9 @@ struct Expected {
   uint32_t windows_written = 0;
   // the B phase ended the job, so the A phase never ran
   bool b_phase_ended = false;
-  // under a join overflow the B block whose commit makes it final; later B candidates may
-  // already be ABORTED or still commit, which the specification leaves to the engine
+  // under a join overflow the writing block of the first window past the area's end, whose status
+  // makes the overflow final, or 0xFFFFFFFF when the end of the B phase does; every B candidate after
+  // it is ABORTED
   uint32_t overflow_block = 0;
   uint64_t a_payload_bytes = 0, b_payload_bytes = 0;
   // A candidates that passed the candidate pass and were PRUNED for holding no window
@@ -463,12 +464,12 @@ uint64_t asof_hold_end(uint64_t last_end, uint64_t limit, bool directory_last, b
 // across adjacent OK blocks as result records join, then clipped in block order
 std::vector<Window> join_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks);
 // the window writer's rule: a window that starts before the previous window's end starts there, and
-// one that is left empty is dropped; a window that then touches the previous one extends it
+// one that is left empty is dropped; a clipped window stays one of its own
 std::vector<Window> clip_windows(const std::vector<Window>& windows);
 bool in_windows(const std::vector<Window>& windows, uint64_t time);
-// B's as-of value at t straight from the definition: the latest sample at or before t whose hold
-// covers t; false when B is absent
-bool asof_sample(const std::vector<AsOfBlock>& blocks, uint64_t time, DecodedSample& sample);
+// B's predicate at t straight from the definition: some sample whose hold covers t satisfies it, so
+// where OK blocks overlap any of their holding samples will do; false when B is absent
+bool asof_match(const Job& b_job, const std::vector<AsOfBlock>& blocks, uint64_t time);
 
 // archives
 struct ArchiveSpec {

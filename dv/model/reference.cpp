@@ -94,6 +94,8 @@ struct Candidate {
   bool has_next = false;
   uint64_t next_bound = 0;
   bool next_clean = false;
+  // passed the candidate pass and went through the lanes, so the merge saw it as a head block
+  bool decoded = false;
   Header header;
   uint8_t entry[kHeaderBytes];
 };
@@ -138,6 +140,7 @@ void fetch_and_decode(const Memory& mem, const Job& job, const Faults& faults, C
   const Memory& later = faults.reread_memory ? *faults.reread_memory : mem;
   const Header& h = result.header;
   uint32_t index = result.index;
+  result.decoded = true;
 
   // the re-read entry passed WINDOW, so the payload lies inside the window
   uint64_t fetch = round_up32(h.payload_length);
@@ -302,12 +305,13 @@ struct WindowList {
     while (first + count < list.size() && (!has_next || list[first + count].start < next_bound)) ++count;
   }
 
-  // settled by the windows below the first bad one: some of them starts at or after the bound
-  bool settled(bool has_next, uint64_t next_bound) const {
+  // settled by the windows below the first bad one: with a next bound one of them starts at or after
+  // it, and without one, one of them ends after the base, since the range then runs to the list's end
+  bool settled(uint64_t base, bool has_next, uint64_t next_bound) const {
     if (first_bad == kNoBlock) return true;
-    if (!has_next) return false;
     for (uint32_t i = 0; i < first_bad; ++i) {
-      if ((*windows)[i].start >= next_bound) return true;
+      const Window& window = (*windows)[i];
+      if (has_next ? window.start >= next_bound : window.end > base) return true;
     }
     return false;
   }
@@ -390,7 +394,7 @@ Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_
     bool passed = candidate_pass(mem, job, faults, dir, k, done);
 
     // the walk stops at the first candidate that the windows below the first bad one leave open
-    if (list && !(passed ? list->settled(done.has_next, done.next_bound) : true)) {
+    if (list && passed && !list->settled(done.header.base_time, done.has_next, done.next_bound)) {
       phase.window_read_error = true;
       stop = k;
       phase.status[k] = kStatusAborted;
@@ -410,26 +414,35 @@ Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_
     }
     if (passed) fetch_and_decode(mem, job, faults, done, phase.unspecified);
 
-    // a decoded A block reads its windows again; any fault there takes the place of the payload's status
+    // a decoded A block reads the windows it uses again, up to the first that starts at or after the end
+    // of its last sample; any fault there takes the place of the payload's status
     if (passed && list) {
       const Memory* view = faults.reread_memory;
+      bool timed_out = done.status == kStatusWatchdog;
+      uint64_t end = done.header.base_time;
+      if (!done.samples.empty()) end = done.samples.back().time + done.samples.back().step;
       bool bad = false;
       uint64_t previous_end = 0;
       for (uint32_t i = first_window; i < first_window + window_count; ++i) {
         uint64_t beat = list->beat_of(i);
-        if (faults.bad_beats.count(beat) || faults.reread_bad_beats.count(beat)) bad = true;
         Window window = (*list->windows)[i];
         if (view) {
           uint64_t addr = list->join_base + uint64_t(kWindowBytes) * i;
           window = {view->read_u64(addr), view->read_u64(addr + 8)};
         }
-        if (window.end <= window.start) bad = true;
-        if (i > first_window && window.start < previous_end) bad = true;
+        bool fault = faults.bad_beats.count(beat) || faults.reread_bad_beats.count(beat) ||
+                     window.end <= window.start || (i > first_window && window.start < previous_end);
+        if (fault) {
+          bad = true;
+          break;
+        }
         previous_end = window.end;
+        // a timed-out block's last sample depends on timing, so all of its range may be checked
+        if (!timed_out && window.start >= end) break;
       }
       if (bad) {
-        // a timeout keeps JOIN_WINDOWS only when the window fault was found first
-        if (done.status == kStatusWatchdog) phase.unspecified.push_back(k);
+        // a timeout keeps JOIN_WINDOWS only when the window fault was found first, which timing decides
+        if (timed_out) phase.unspecified.push_back(k);
         done.status = kStatusJoinWindows;
         done.offset = 0;
         done.samples.clear();
@@ -502,16 +515,24 @@ void sort_unique(std::vector<uint32_t>& blocks) {
   blocks.erase(std::unique(blocks.begin(), blocks.end()), blocks.end());
 }
 
-// a window of the list with the blocks that made it: the block of its last sample, and the block
-// during whose streaming the engine writes it, which is the next block that ends OK when the window
-// runs to the end of its block's hold (kNoBlock: at the end of the B phase)
+// a window of the list with the blocks that made it: the blocks of its first and last sample, and its
+// writing block, during whose streaming the merge closes it (kNoBlock: at the end of the B phase)
 struct TracedWindow {
   Window window;
+  uint32_t first_block;
   uint32_t last_block;
   uint32_t written_in;
 };
 
-std::vector<TracedWindow> trace_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks) {
+// a B block that streamed through the merge, whatever its status
+struct HeadBlock {
+  uint32_t index;
+  bool ok;
+  bool matches;  // one of its samples satisfies B's predicate
+};
+
+std::vector<TracedWindow> trace_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks,
+                                        const std::vector<HeadBlock>& heads) {
   std::vector<TracedWindow> raw;
   bool open = false;
   bool open_at_last = false;
@@ -533,20 +554,32 @@ std::vector<TracedWindow> trace_windows(const Job& b_job, const std::vector<AsOf
           raw.back().window.end = end;
           raw.back().last_block = block.index;
         } else {
-          if (open && open_at_last) raw.back().written_in = block.index;
-          raw.push_back({{sample.time, end}, block.index, block.index});
+          raw.push_back({{sample.time, end}, block.index, block.index, kNoBlock});
           open = true;
         }
-      } else if (in_match || (i == 0 && open && open_at_last)) {
-        raw.back().written_in = block.index;
       }
       in_match = match;
       open_at_last = match && last;
     }
-    if (block.samples.empty()) open_at_last = false;
     previous = block.index;
   }
-  if (open && open_at_last) raw.back().written_in = kNoBlock;
+
+  // the merge holds a window open until a later record of its own block, or the first later head block
+  // that is not the next block, does not end OK or holds a record; failed candidates never stream
+  for (size_t w = 0; w < raw.size(); ++w) {
+    uint32_t last = raw[w].last_block;
+    if (w + 1 < raw.size() && raw[w + 1].first_block == last) {
+      raw[w].written_in = last;
+      continue;
+    }
+    for (const HeadBlock& head : heads) {
+      if (head.index <= last) continue;
+      if (head.index != last + 1 || !head.ok || head.matches) {
+        raw[w].written_in = head.index;
+        break;
+      }
+    }
+  }
   return raw;
 }
 
@@ -567,6 +600,20 @@ struct JoinSetup {
   JoinDescriptor b;
   Job b_job;
 };
+
+// the B blocks that streamed, in block order
+std::vector<HeadBlock> head_blocks(const Phase& phase, const Job& b_job) {
+  std::vector<HeadBlock> heads;
+  for (const Candidate& done : phase.done) {
+    if (!done.decoded) continue;
+    HeadBlock head{done.index, phase.status[done.index] == kStatusOk, false};
+    for (const DecodedSample& sample : done.samples) {
+      if (sample_matches(b_job, sample.value, sample.time, sample.quality)) head.matches = true;
+    }
+    heads.push_back(head);
+  }
+  return heads;
+}
 
 // the B phase's OK blocks with the hold of each last sample
 std::vector<AsOfBlock> asof_blocks(const Phase& phase, const Job& b_job, uint64_t limit) {
@@ -635,21 +682,19 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     b_faults.watchdog_blocks = faults.watchdog_blocks_b;
     Phase b = run_phase(mem, b_job, b_faults, abort_from_b, true, nullptr, nullptr, expected);
     std::vector<TracedWindow> traced =
-        clip_traced(trace_windows(b_job, asof_blocks(b, b_job, join.b.asof_limit)));
+        clip_traced(trace_windows(b_job, asof_blocks(b, b_job, join.b.asof_limit), head_blocks(b, b_job)));
     uint64_t capacity = join.b.join_size / kWindowBytes;
     bool overflow = false;
     if (traced.size() > capacity) {
       const TracedWindow& first_out = traced[capacity];
-      // found at the commit of the block that writes the first window past the end, or at the end of
-      // the phase, which a host abort that took effect first never reaches
-      overflow = first_out.written_in != kNoBlock || !b.host_abort;
+      // final when the writing block of the first window past the end gets its status, or at the end of
+      // the phase, which comes after a host abort in the B phase and before one between the phases
+      bool b_host_abort = abort_from_b < b_job.block_count;
+      overflow = first_out.written_in != kNoBlock || !b_host_abort;
       expected.overflow_block = first_out.written_in;
+      // every B candidate after the writing block gets ABORTED, failed candidates included
       if (overflow && first_out.written_in != kNoBlock && first_out.written_in + 1 < b_job.block_count) {
         b = run_phase(mem, b_job, b_faults, first_out.written_in + 1, false, nullptr, nullptr, expected);
-        // the engine may count the window with the block of its last sample instead
-        for (uint32_t k = first_out.last_block + 1; k <= first_out.written_in; ++k) {
-          if (b.candidate[k]) b.unspecified.push_back(k);
-        }
       }
       traced.resize(capacity);
     }
@@ -771,13 +816,13 @@ uint64_t asof_hold_end(uint64_t last_end, uint64_t limit, bool directory_last, b
 
 std::vector<Window> join_windows(const Job& b_job, const std::vector<AsOfBlock>& blocks) {
   std::vector<Window> windows;
-  for (const TracedWindow& traced : clip_traced(trace_windows(b_job, blocks))) windows.push_back(traced.window);
+  for (const TracedWindow& traced : clip_traced(trace_windows(b_job, blocks, {}))) windows.push_back(traced.window);
   return windows;
 }
 
 std::vector<Window> clip_windows(const std::vector<Window>& windows) {
   std::vector<TracedWindow> raw;
-  for (const Window& window : windows) raw.push_back({window, 0, 0});
+  for (const Window& window : windows) raw.push_back({window, 0, 0, 0});
   std::vector<Window> list;
   for (const TracedWindow& traced : clip_traced(raw)) list.push_back(traced.window);
   return list;
@@ -789,19 +834,16 @@ bool in_windows(const std::vector<Window>& windows, uint64_t time) {
   return after != windows.begin() && time < (after - 1)->end;
 }
 
-bool asof_sample(const std::vector<AsOfBlock>& blocks, uint64_t time, DecodedSample& sample) {
-  bool found = false;
+bool asof_match(const Job& b_job, const std::vector<AsOfBlock>& blocks, uint64_t time) {
   for (const AsOfBlock& block : blocks) {
     for (size_t i = 0; i < block.samples.size(); ++i) {
-      const DecodedSample& candidate = block.samples[i];
-      if (candidate.time > time) break;
-      uint64_t end = i + 1 == block.samples.size() ? block.hold_end : candidate.time + candidate.step;
-      if (time >= end) continue;
-      if (!found || candidate.time > sample.time) sample = candidate;
-      found = true;
+      const DecodedSample& sample = block.samples[i];
+      if (sample.time > time) break;
+      uint64_t end = i + 1 == block.samples.size() ? block.hold_end : sample.time + sample.step;
+      if (time < end && sample_matches(b_job, sample.value, sample.time, sample.quality)) return true;
     }
   }
-  return found;
+  return false;
 }
 
 }  // namespace mcs

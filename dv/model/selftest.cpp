@@ -2397,14 +2397,14 @@ void test_join_phases() {
   check_equal<uint64_t>(plain.payload_bytes, plain.a_payload_bytes + plain.b_payload_bytes, "phases payload bytes");
   check_equal<uint64_t>(plain.directory_bytes, 64 * 3, "phases directory bytes");
 
-  // a bad third beat: block 0 is settled by window 2, which starts at its bound, block 1 is not
+  // a bad third beat: block 0 is settled by window 2, which starts at its bound, and block 1, which
+  // has no next bound, by window 2 as its first; block 1 then uses windows 4 and 5 in the bad beat
   Faults walk;
   walk.bad_beats.insert(kJoinArea + 64);
-  Expected stopped = run_join(a, b, job, d, walk);
-  check_equal<unsigned>(stopped.completion_code, kJobWindowReadError, "list read error code");
-  check_statuses(stopped, {kStatusOk, kStatusAborted}, "list read error");
-  check_equal<uint64_t>(stopped.aggregates.count, 4, "list read error matches");
-  check_equal<uint64_t>(stopped.payload_bytes_max, stopped.payload_bytes, "list read error fetches nothing more");
+  Expected settled = run_join(a, b, job, d, walk);
+  check_equal<unsigned>(settled.completion_code, kJobOk, "list read error after the last first window code");
+  check_statuses(settled, {kStatusOk, kStatusJoinWindows}, "list read error after the last first window");
+  check_equal<uint64_t>(settled.aggregates.count, 4, "list read error after the last first window matches");
   // a bad second beat leaves block 0 unsettled, since window 2 is bad
   Faults early;
   early.bad_beats.insert(kJoinArea + 32);
@@ -2458,14 +2458,16 @@ void test_join_phases() {
   check_equal<unsigned>(run_join(a, b, job, tight).completion_code, kJobOk, "an area of exactly six windows");
 
   // a seventh window that stays open to the end of the B phase; in an area of five the overflow is
-  // found at block 0's commit, in an area of six only at the end
+  // final at block 1's commit, since block 1's record writes block 0's last window, and in an area
+  // of six only at the end
   Archive b_open = b_archive(true, {{1000, pulses}, {1300, {step_segment(10), run_segment(1, 5), end_segment()}}});
   JoinDescriptor five = b_descriptor(b_open, 0, 1, 1);
   five.join_size = 80;
   Expected at_commit = run_join(a, b_open, job, five);
   check_equal<unsigned>(at_commit.completion_code, kJobJoinOverflow, "overflow at a commit");
-  check_b_statuses(at_commit, {kStatusOk, kStatusAborted}, "overflow at a commit");
+  check_b_statuses(at_commit, {kStatusOk, kStatusOk}, "overflow at a commit");
   check_equal<uint32_t>(at_commit.windows_written, 5, "overflow at a commit windows");
+  check_equal<uint32_t>(at_commit.overflow_block, 1, "overflow at a commit block");
   JoinDescriptor six = five;
   six.join_size = 96;
   Expected at_end = run_join(a, b_open, job, six);
@@ -2517,6 +2519,281 @@ void test_join_phases() {
   Expected in_a = run_reference_aborted(mem, joined, default_regs(), Faults(), 1);
   check_statuses(in_a, {kStatusOk, kStatusAborted}, "abort in the A phase");
   check_equal<uint64_t>(in_a.aggregates.count, 4, "abort in the A phase matches");
+}
+
+// a B block's header sealed again after an edit, so only the edited check fails
+void reseal(Archive& archive, uint32_t block) {
+  uint8_t entry[kHeaderBytes];
+  write_header(entry, archive.headers[block]);
+  archive.headers[block].header_crc = header_crc(entry);
+}
+
+// JR-1 and JR-2 of the join review: a window is written while a later B block streams, and the
+// overflow is final when that block gets its status
+void test_join_overflow_point() {
+  Archive a = hand_archive(true, {{1000, {step_segment(10), run_segment(1, 12), end_segment()}}});
+  Job job = match_all_job(a);
+
+  // block 0 holds two intervals, the second open at its last sample; block 1 follows at its hold end
+  // with a first sample that fails and a later one that matches
+  std::vector<HandBlock> open = {
+      {1000, {step_segment(10), run_segment(1, 2), run_segment(-1, 2), run_segment(1, 2), end_segment()}},
+      {1060, {step_segment(10), run_segment(0, 2), run_segment(1, 2), end_segment()}}};
+  Archive b_open = b_archive(true, open);
+  JoinDescriptor one = b_descriptor(b_open, 0, 1, 1);
+  one.join_size = 16;
+  Expected skip = run_join(a, b_open, job, one);
+  check_equal<unsigned>(skip.completion_code, kJobJoinOverflow, "open window overflow code");
+  check_b_statuses(skip, {kStatusOk, kStatusOk}, "open window overflow");
+  check_windows(skip, {{1000, 1020}}, "open window overflow");
+  check_equal<uint32_t>(skip.overflow_block, 1, "open window overflow writing block");
+  check_statuses(skip, {kStatusAborted}, "open window overflow");
+
+  // the same with block 1 flagged under the abort policy: the rewind writes the window all the same
+  Archive b_flagged = b_open;
+  b_flagged.headers[1].block_crc ^= 1;
+  reseal(b_flagged, 1);
+  Job strict = job;
+  strict.abort_on_error = true;
+  JoinDescriptor one_flagged = b_descriptor(b_flagged, 0, 1, 1);
+  one_flagged.join_size = 16;
+  Expected policy = run_join(a, b_flagged, strict, one_flagged);
+  check_equal<unsigned>(policy.completion_code, kJobPolicyAborted, "open window before a flagged block code");
+  check_b_statuses(policy, {kStatusOk, kStatusCrcMismatch}, "open window before a flagged block");
+  check_equal<uint32_t>(policy.windows_written, 1, "open window before a flagged block windows");
+  check_equal<uint32_t>(policy.overflow_block, 1, "open window before a flagged block writing block");
+
+  // one interval inside each block: each window is written by the next block's record, so the
+  // second window's overflow is final at block 2, and only block 3 is ABORTED
+  std::vector<HandBlock> inner;
+  for (uint64_t k = 0; k < 4; ++k) {
+    inner.push_back({1000 + 30 * k, {step_segment(10), run_segment(0, 1), run_segment(1, 1), run_segment(-1, 1),
+                                     end_segment()}});
+  }
+  Archive b_inner = b_archive(true, inner);
+  JoinDescriptor inner_one = b_descriptor(b_inner, 0, 1, 1);
+  inner_one.join_size = 16;
+  Expected closed = run_join(a, b_inner, job, inner_one);
+  check_equal<unsigned>(closed.completion_code, kJobJoinOverflow, "inner windows overflow code");
+  check_b_statuses(closed, {kStatusOk, kStatusOk, kStatusOk, kStatusAborted}, "inner windows overflow");
+  check_windows(closed, {{1010, 1020}}, "inner windows overflow");
+  check_equal<uint32_t>(closed.overflow_block, 2, "inner windows overflow writing block");
+
+  // a block without a record passes the open window on to the next block
+  Archive b_quiet = b_archive(true, {{1000, {step_segment(10), run_segment(1, 1), run_segment(-1, 1), run_segment(1, 1),
+                                            end_segment()}},
+                                     {1030, {step_segment(10), run_segment(0, 2), run_segment(2, 1), end_segment()}},
+                                     {1060, {step_segment(10), run_segment(1, 1), end_segment()}},
+                                     {1070, {step_segment(10), run_segment(1, 1), end_segment()}}});
+  JoinDescriptor quiet_one = b_descriptor(b_quiet, 0, 1, 1);
+  quiet_one.join_size = 16;
+  Expected quiet = run_join(a, b_quiet, job, quiet_one);
+  check_b_statuses(quiet, {kStatusOk, kStatusOk, kStatusOk, kStatusAborted}, "block without a record");
+  check_equal<uint32_t>(quiet.overflow_block, 2, "block without a record writing block");
+  check_windows(quiet, {{1000, 1010}}, "block without a record");
+
+  // JR-2: the writing block is followed by a candidate that fails the candidate pass and by a block
+  // without a record, and both are ABORTED
+  std::vector<HandBlock> next_final = inner;
+  next_final.push_back({1120, {step_segment(10), run_segment(0, 2), run_segment(2, 1), end_segment()}});
+  Archive b_final = b_archive(true, next_final);
+  JoinDescriptor final_one = b_descriptor(b_final, 0, 1, 1);
+  final_one.join_size = 16;
+  Memory image;
+  Expected clean = run_join(a, b_final, job, final_one, Faults(), &image);
+  check_b_statuses(clean, {kStatusOk, kStatusOk, kStatusOk, kStatusAborted, kStatusAborted}, "next final clean");
+  Memory changed = image;
+  Archive b_changed = b_final;
+  b_changed.headers[3].min_value = b_changed.headers[3].max_value = 5;
+  reseal(b_changed, 3);
+  uint8_t entry[kHeaderBytes];
+  write_header(entry, b_changed.headers[3]);
+  changed.write(b_final.directory_addr + 3 * kHeaderBytes, kHeaderBytes, entry);
+  Faults edited;
+  edited.reread_memory = &changed;
+  JoinDescriptor wide = final_one;
+  wide.join_size = 16 * 8;
+  check_b_statuses(run_join(a, b_final, job, wide, edited, &image),
+                   {kStatusOk, kStatusOk, kStatusOk, kStatusHeaderChanged, kStatusOk}, "header changed without overflow");
+  Expected next = run_join(a, b_final, job, final_one, edited, &image);
+  check_equal<unsigned>(next.completion_code, kJobJoinOverflow, "next final code");
+  check_b_statuses(next, {kStatusOk, kStatusOk, kStatusOk, kStatusAborted, kStatusAborted}, "next final");
+  check(next.b_unspecified_blocks.empty(), "next final leaves nothing open");
+
+  // a failed candidate between the window's block and the next one is passed over
+  JoinDescriptor two = wide;
+  two.join_size = 32;
+  Expected skipped = run_join(a, b_final, job, two, edited, &image);
+  check_b_statuses(skipped, {kStatusOk, kStatusOk, kStatusOk, kStatusHeaderChanged, kStatusOk},
+                   "failed candidate passed over");
+  check_equal<unsigned>(skipped.completion_code, kJobJoinOverflow, "failed candidate passed over code");
+  check_equal<uint32_t>(skipped.overflow_block, 4, "failed candidate passed over writing block");
+}
+
+// JR-4 of the join review: a block uses its windows up to the first that starts at or after the end
+// of its last sample, and a candidate without a next bound is settled by its first window
+void test_join_window_use() {
+  std::vector<Segment> pulses = {step_segment(10)};
+  for (int i = 0; i < 10; ++i) {
+    pulses.push_back(run_segment(1, 2));
+    pulses.push_back(run_segment(-1, 2));
+  }
+  pulses.push_back(end_segment());
+  Archive b = b_archive(true, {{1000, pulses}});
+  // A block 1 ends at 1240; it has no next bound, so its range is windows 2 to 9, of which it uses
+  // 2 to 6, window 6 at [1240, 1260) being the first at or after its end
+  Archive a = hand_archive(true, {{1000, {step_segment(10), run_segment(1, 8), end_segment()}},
+                                  {1080, {step_segment(10), run_segment(1, 16), end_segment()}}});
+  Job job = match_all_job(a);
+  JoinDescriptor d = b_descriptor(b, 0, 1, 1);
+  Expected plain = run_join(a, b, job, d);
+  check_equal<uint32_t>(plain.windows_written, 10, "window use list");
+  check_statuses(plain, {kStatusOk, kStatusOk}, "window use");
+
+  Faults beyond;
+  beyond.reread_bad_beats.insert(kJoinArea + 32 * 4);
+  check_statuses(run_join(a, b, job, d, beyond), {kStatusOk, kStatusOk}, "bad beat past the windows used");
+  Faults used;
+  used.reread_bad_beats.insert(kJoinArea + 32 * 3);
+  check_statuses(run_join(a, b, job, d, used), {kStatusOk, kStatusJoinWindows}, "bad beat on the last window used");
+
+  // the walk's own read fails past the first window of block 1, which is settled all the same
+  Faults walk;
+  walk.bad_beats.insert(kJoinArea + 32 * 4);
+  Expected far = run_join(a, b, job, d, walk);
+  check_equal<unsigned>(far.completion_code, kJobOk, "walk error past the windows used code");
+  check_statuses(far, {kStatusOk, kStatusOk}, "walk error past the windows used");
+  check_equal<uint64_t>(far.aggregates.count, plain.aggregates.count, "walk error past the windows used matches");
+  // and a bad first window leaves it unsettled
+  Faults first;
+  first.bad_beats.insert(kJoinArea + 32);
+  Expected unsettled = run_join(a, b, job, d, first);
+  check_equal<unsigned>(unsettled.completion_code, kJobWindowReadError, "bad first window code");
+  check_statuses(unsettled, {kStatusAborted, kStatusAborted}, "bad first window");
+
+  // a payload fault: the block's last sample is the last before the fault, here at 1150 after the
+  // maximum is lowered below the second run, so it uses windows 2 to 4 only
+  Archive a_runs = hand_archive(true, {{1000, {step_segment(10), run_segment(1, 8), end_segment()}},
+                                       {1080, {step_segment(10), run_segment(1, 8), run_segment(1, 8), end_segment()}}});
+  a_runs.headers[1].max_value = 1;
+  reseal(a_runs, 1);
+  Job runs_job = match_all_job(a_runs);
+  Expected range = run_join(a_runs, b, runs_job, d);
+  check_statuses(range, {kStatusOk, kStatusValueRange}, "payload fault");
+  Faults late;
+  late.reread_bad_beats.insert(kJoinArea + 32 * 3);
+  check_statuses(run_join(a_runs, b, runs_job, d, late), {kStatusOk, kStatusValueRange},
+                 "window fault past the last sample before the payload fault");
+  Faults early;
+  early.reread_bad_beats.insert(kJoinArea + 32 * 2);
+  Expected hidden = run_join(a_runs, b, runs_job, d, early);
+  check_statuses(hidden, {kStatusOk, kStatusJoinWindows}, "window fault before the payload fault");
+  check_equal<uint32_t>(hidden.offset[1], 0, "window fault offset");
+}
+
+// JR-5 of the join review: an overflow found at the end of the B phase comes after a host abort in
+// the B phase and before one between the phases
+void test_join_abort_precedence() {
+  std::vector<Segment> pulses = {step_segment(10)};
+  for (int i = 0; i < 6; ++i) {
+    pulses.push_back(run_segment(1, 2));
+    pulses.push_back(run_segment(-1, 2));
+  }
+  pulses.push_back(run_segment(1, 2));
+  pulses.push_back(end_segment());
+  // block 0's seventh window is open at its last sample, and block 1 holds no record
+  Archive b = b_archive(true, {{1000, pulses}, {1260, {step_segment(10), run_segment(0, 4), run_segment(2, 1), end_segment()}}});
+  Archive a = hand_archive(true, {{1000, {step_segment(10), run_segment(1, 30), end_segment()}}});
+  Job job = match_all_job(a);
+  JoinDescriptor six = b_descriptor(b, 0, 1, 1);
+  six.join_size = 16 * 6;
+  Memory mem;
+  Expected at_end = run_join(a, b, job, six, Faults(), &mem);
+  check_equal<unsigned>(at_end.completion_code, kJobJoinOverflow, "overflow at the end code");
+  check_b_statuses(at_end, {kStatusOk, kStatusOk}, "overflow at the end");
+  check_equal<uint32_t>(at_end.overflow_block, 0xFFFFFFFFu, "overflow at the end block");
+
+  Job joined = job;
+  joined.join = true;
+  joined.join_addr = kJoinDescriptor;
+  Expected between = run_reference_aborted_b(mem, joined, default_regs(), Faults(), 2);
+  check_equal<unsigned>(between.completion_code, kJobJoinOverflow, "abort between the phases after an overflow");
+  check_b_statuses(between, {kStatusOk, kStatusOk}, "abort between the phases after an overflow");
+  check_statuses(between, {kStatusAborted}, "abort between the phases after an overflow");
+  check_equal<uint32_t>(between.windows_written, 6, "abort between the phases after an overflow windows");
+
+  Expected in_b = run_reference_aborted_b(mem, joined, default_regs(), Faults(), 1);
+  check_equal<unsigned>(in_b.completion_code, kJobAborted, "abort in the B phase before an overflow at the end");
+  check_b_statuses(in_b, {kStatusOk, kStatusAborted}, "abort in the B phase before an overflow at the end");
+  check_equal<uint32_t>(in_b.windows_written, 6, "abort in the B phase before an overflow at the end windows");
+
+  // an overflow at block 0's commit comes before an abort anywhere after it
+  JoinDescriptor five = six;
+  five.join_size = 16 * 5;
+  run_join(a, b, job, five, Faults(), &mem);
+  Expected first = run_reference_aborted_b(mem, joined, default_regs(), Faults(), 1);
+  check_equal<unsigned>(first.completion_code, kJobJoinOverflow, "overflow at a commit before an abort");
+  check_b_statuses(first, {kStatusOk, kStatusAborted}, "overflow at a commit before an abort");
+}
+
+// JR-6 of the join review: a last sample holds its own step before an untrusted base, and where OK
+// blocks overlap any holding sample that matches will do
+void test_join_overlap() {
+  // block 7's last sample at 995 with step 10 matches, and block 8 at 1000 is flagged LAYOUT
+  std::vector<HandBlock> blocks;
+  for (uint64_t k = 0; k < 7; ++k) blocks.push_back({100 + 100 * k, {step_segment(10), run_segment(0, 5), end_segment()}});
+  blocks.push_back({975, {step_segment(10), run_segment(1, 3), end_segment()}});
+  blocks.push_back({1000, {run_segment(0, 5), end_segment()}});
+  Archive b = b_archive(true, blocks);
+  b.window_size += 64;
+  b.headers[8].payload_offset += 32;
+  reseal(b, 8);
+  Archive a = hand_archive(true, {{990, {step_segment(5), run_segment(7, 4), end_segment()}}});
+  Job job = match_all_job(a);
+  Expected layout = run_join(a, b, job, b_descriptor(b, kNoLimit, 1, 1));
+  check_equal<unsigned>(layout.b_status[8], kStatusLayout, "untrusted base status");
+  check_windows(layout, {{975, 1005}}, "untrusted base");
+  check_equal<uint64_t>(layout.aggregates.count, 3, "untrusted base matches");
+
+  // block 1 has a bad magic, so block 0's matching last sample at 1090 holds to 1100 while block 2's
+  // first samples from 1095 fail; B's predicate holds to 1100 all the same
+  Memory mem;
+  Archive overlap = b_archive(true, {{1000, {step_segment(10), run_segment(1, 10), end_segment()}},
+                                     {1200, {run_segment(1, 1), end_segment()}},
+                                     {1095, {step_segment(1), run_segment(0, 3), run_segment(1, 10), end_segment()}}});
+  Archive a_fine = hand_archive(true, {{1085, {step_segment(1), run_segment(3, 30), end_segment()}}});
+  Job fine_job = match_all_job(a_fine);
+  JoinDescriptor od = b_descriptor(overlap, 0, 1, 1);
+  a_fine.store(mem);
+  overlap.store(mem);
+  mem.write_u32(overlap.directory_addr + 64, 0);
+  uint8_t bytes[kDescriptorBytes];
+  write_join_descriptor(bytes, od);
+  mem.write(kJoinDescriptor, kDescriptorBytes, bytes);
+  Job joined = fine_job;
+  joined.join = true;
+  joined.join_addr = kJoinDescriptor;
+  Expected both = run_reference(mem, joined, default_regs(), Faults());
+  check_b_statuses(both, {kStatusOk, kStatusBadMagic, kStatusOk}, "overlapping B blocks");
+  check_windows(both, {{1000, 1100}, {1100, 1108}}, "overlapping B blocks");
+  check_equal<uint64_t>(both.aggregates.count, 23, "overlapping B blocks matches");
+
+  // the definition gives the same at every A sample
+  Job b_job = join_b_job(joined, od);
+  std::vector<AsOfBlock> held;
+  for (uint32_t k : {0u, 2u}) {
+    const Header& h = overlap.headers[k];
+    AsOfBlock block;
+    block.index = k;
+    block.samples = expand_segments(overlap.segments[k], h.base_time, h.quality_low);
+    const DecodedSample& last = block.samples.back();
+    block.hold_end = asof_hold_end(last.time + last.step, 0, k == 2, false, 0);
+    held.push_back(std::move(block));
+  }
+  unsigned differ = 0;
+  for (uint64_t t = 1085; t < 1115; ++t) differ += asof_match(b_job, held, t) != in_windows(both.windows, t);
+  check_equal<unsigned>(differ, 0, "overlapping B blocks against the definition");
+  check(asof_match(b_job, held, 1097) && in_windows(both.windows, 1097), "1097 held by block 0's last sample");
 }
 
 // the window list against B's as-of value worked out per timestamp, on generated pairs that never
@@ -2582,9 +2859,7 @@ void test_join_definition() {
     for (size_t k = 0; k < pair.a.headers.size(); ++k) {
       const Header& h = pair.a.headers[k];
       for (const DecodedSample& sample : expand_segments(pair.a.segments[k], h.base_time, h.quality_low)) {
-        DecodedSample held{};
-        bool present = asof_sample(blocks, sample.time, held);
-        bool want = present && sample_matches(b_job, held.value, held.time, held.quality);
+        bool want = asof_match(b_job, blocks, sample.time);
         matches += want;
         differ += want != in_windows(result.windows, sample.time);
         ++compared;
@@ -2629,6 +2904,10 @@ int main() {
   test_join_neighbours();
   test_join_step_back();
   test_join_phases();
+  test_join_overflow_point();
+  test_join_window_use();
+  test_join_abort_precedence();
+  test_join_overlap();
   test_join_definition();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
