@@ -6,7 +6,7 @@ module mcs_reorder
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  // only the error policy of the job is used
+  // only the error policy and the join phase of the job are used
   // verilator lint_off UNUSEDSIGNAL
   input  job_t                            job_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -30,6 +30,8 @@ module mcs_reorder
   output logic                            credit_valid_o,
   output logic          [LaneIdWidth-1:0] credit_lane_o,
   output logic                            policy_abort_o,
+  input  logic                            window_commit_done_i,
+  input  logic                            window_overflow_i,
   output logic                            idle_o
 );
 
@@ -45,6 +47,7 @@ module mcs_reorder
   order_t head_q;
   logic [SeqWidth-1:0] expected_seq_q;
   logic hold_q;
+  logic window_wait_q;
 
   logic commit_valid_q;
   commit_t commit_q;
@@ -71,6 +74,11 @@ module mcs_reorder
   logic sum_pop;
   logic credit_return;
   logic flag_seen;
+  logic join_b;
+  logic window_clear;
+  logic window_hold;
+  logic window_final;
+  logic end_sent;
   reorder_state_e state_next;
 
   assign commit_free = !commit_valid_q || commit_ready_i;
@@ -80,6 +88,13 @@ module mcs_reorder
   assign head_rec = rec_i[head_q.lane];
   assign head_sum_valid = sum_valid_i[head_q.lane];
   assign head_sum = sum_i[head_q.lane];
+
+  // In the B phase of a join the next block waits until the window writer has applied the
+  // commit of the last one, so that a final overflow stops the stream before it moves on.
+  assign join_b = job_i.join_job && job_i.join_phase_b;
+  assign window_clear = window_commit_done_i && !window_overflow_i;
+  assign window_hold = window_wait_q && !window_clear;
+  assign window_final = window_wait_q && window_commit_done_i && window_overflow_i;
 
   always_comb begin
     commit_load = 1'b0;
@@ -106,8 +121,8 @@ module mcs_reorder
               status_next.status = StatusAborted;
               order_pop = 1'b1;
             end
-          end else if (hold_q) begin
-            // a flagged block under the abort policy stops the stream until abort arrives
+          end else if (hold_q || window_hold) begin
+            // a flag under the abort policy or a final overflow stops the stream until abort
           end else if (order_i.status != StatusNone) begin
             if (status_free) begin
               status_load = 1'b1;
@@ -166,6 +181,7 @@ module mcs_reorder
   end
 
   assign order_ready_o = order_pop;
+  assign end_sent = commit_load && (commit_next.kind == CommitEnd) && join_b && !abort_i;
 
   always_comb begin
     rec_pop_o = '0;
@@ -180,6 +196,7 @@ module mcs_reorder
       head_q <= '0;
       expected_seq_q <= '0;
       hold_q <= 1'b0;
+      window_wait_q <= 1'b0;
       commit_valid_q <= 1'b0;
       status_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
@@ -190,6 +207,7 @@ module mcs_reorder
       head_q <= '0;
       expected_seq_q <= '0;
       hold_q <= 1'b0;
+      window_wait_q <= 1'b0;
       commit_valid_q <= 1'b0;
       status_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
@@ -221,8 +239,15 @@ module mcs_reorder
       end
 
       policy_abort_q <= flag_seen && job_i.abort_on_error && !abort_i;
-      if (flag_seen && job_i.abort_on_error) begin
+      // a final overflow holds the stream as the abort policy does
+      if ((flag_seen && job_i.abort_on_error) || window_final) begin
         hold_q <= 1'b1;
+      end
+
+      if (end_sent) begin
+        window_wait_q <= 1'b1;
+      end else if (window_commit_done_i) begin
+        window_wait_q <= 1'b0;
       end
     end
   end
@@ -245,7 +270,7 @@ module mcs_reorder
   assign policy_abort_o = policy_abort_q;
 
   assign idle_o = (state_q == ReorderFetch) && !order_valid_i && !commit_valid_q &&
-                  !status_valid_q && !(hold_q && !abort_i);
+                  !status_valid_q && !((hold_q || window_wait_q) && !abort_i);
 
   // assertions
   commits_in_sequence :
@@ -286,6 +311,16 @@ module mcs_reorder
   status_valid_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     status_valid_o && !status_ready_i |=> status_valid_o);
+
+  window_wait_only_in_b_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i) window_wait_q |-> join_b);
+
+  one_window_commit_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_sent |-> !window_wait_q);
+
+  no_block_before_window_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_hold && !abort_i |-> !order_pop && !commit_load);
 
   no_commit_after_policy_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q && !abort_i |-> !commit_load);

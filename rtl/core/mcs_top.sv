@@ -78,6 +78,7 @@ module mcs_top
   block_t walk_block;
   logic walk_ready;
   logic walk_window_error;
+  logic walk_stopped;
   logic walk_idle;
   logic [Lanes-1:0] win_valid;
   window_cmd_t [Lanes-1:0] win_cmd;
@@ -150,6 +151,8 @@ module mcs_top
   logic window_ready;
   logic [JoinWindowIndexWidth-1:0] windows_written;
   logic join_overflow;
+  logic window_commit_done;
+  logic window_commit_overflow;
   logic window_idle;
   logic write_idle;
   logic [WriteClients-1:1] wr_valid;
@@ -337,6 +340,7 @@ module mcs_top
     .list_data_valid_i(rd_data_valid[ReadClientWindowList]),
     .list_data_i      (rd_data[ReadClientWindowList]),
     .window_error_o   (walk_window_error),
+    .stopped_o        (walk_stopped),
     .idle_o           (walk_idle)
   );
 
@@ -486,30 +490,32 @@ module mcs_top
   mcs_reorder #(
     .Cfg(Cfg)
   ) u_reorder (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .job_i         (job),
-    .job_start_i   (job_start),
-    .abort_i       (abort),
-    .order_valid_i (order_valid),
-    .order_i       (order),
-    .order_ready_o (order_ready),
-    .rec_valid_i   (queue_record_valid),
-    .rec_i         (queue_record),
-    .rec_pop_o     (queue_record_pop),
-    .sum_valid_i   (queue_summary_valid),
-    .sum_i         (queue_summary),
-    .sum_pop_o     (queue_summary_pop),
-    .commit_valid_o(commit_valid),
-    .commit_o      (commit),
-    .commit_ready_i(commit_ready),
-    .status_valid_o(reorder_status_valid),
-    .status_o      (reorder_status),
-    .status_ready_i(reorder_status_ready),
-    .credit_valid_o(credit_valid),
-    .credit_lane_o (credit_lane),
-    .policy_abort_o(policy_abort),
-    .idle_o        (reorder_idle)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .job_i               (job),
+    .job_start_i         (job_start),
+    .abort_i             (abort),
+    .order_valid_i       (order_valid),
+    .order_i             (order),
+    .order_ready_o       (order_ready),
+    .rec_valid_i         (queue_record_valid),
+    .rec_i               (queue_record),
+    .rec_pop_o           (queue_record_pop),
+    .sum_valid_i         (queue_summary_valid),
+    .sum_i               (queue_summary),
+    .sum_pop_o           (queue_summary_pop),
+    .commit_valid_o      (commit_valid),
+    .commit_o            (commit),
+    .commit_ready_i      (commit_ready),
+    .status_valid_o      (reorder_status_valid),
+    .status_o            (reorder_status),
+    .status_ready_i      (reorder_status_ready),
+    .credit_valid_o      (credit_valid),
+    .credit_lane_o       (credit_lane),
+    .policy_abort_o      (policy_abort),
+    .window_commit_done_i(window_commit_done),
+    .window_overflow_i   (window_commit_overflow),
+    .idle_o              (reorder_idle)
   );
 
   assign commit_ready = merge_ready & agg_ready;
@@ -585,6 +591,7 @@ module mcs_top
     .join_overflow_i      (join_overflow),
     .window_error_i       (walk_window_error),
     .walk_idle_i          (walk_idle),
+    .walk_stopped_i       (walk_stopped),
     .lane_busy_i          (lane_busy),
     .lane_starved_i       (wait_starved),
     .lane_mem_wait_i      (wait_memory),
@@ -633,6 +640,8 @@ module mcs_top
     .ack_valid_i      (wr_ack_valid[WriteClientWindow]),
     .windows_written_o(windows_written),
     .join_overflow_o  (join_overflow),
+    .commit_done_o    (window_commit_done),
+    .commit_overflow_o(window_commit_overflow),
     .idle_o           (window_idle)
   );
 

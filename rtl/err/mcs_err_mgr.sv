@@ -30,6 +30,7 @@ module mcs_err_mgr
   input  logic                                                     reorder_idle_i,
   input  logic                                                     read_idle_i,
   input  logic                                                     walk_idle_i,
+  input  logic                                                     walk_stopped_i,
   input  logic          [          Lanes-1:0]                      lane_busy_i,
   input  logic          [          Lanes-1:0]                      lane_starved_i,
   input  logic          [          Lanes-1:0]                      lane_mem_wait_i,
@@ -372,7 +373,7 @@ module mcs_err_mgr
   assign window_cause = in_query && job_i.join_job && !job_i.join_phase_b && window_error_i;
 
   // a window read error stops the job only once every candidate passed on before it has committed
-  assign stop_idle = window_seen_q && walk_idle_i && dispatch_idle_i && reorder_idle_i;
+  assign stop_idle = window_seen_q && walk_stopped_i && dispatch_idle_i && reorder_idle_i;
   assign window_stop = in_query && stop_run_q == $bits(stop_run_q)'(StopIdleCycles);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -537,6 +538,11 @@ module mcs_err_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     query_done_o && job_i.abort_at_start |-> aborted_q == job_i.block_count
       && ok_q == '0 && pruned_q == '0 && flagged_q == '0);
+
+  // the walk holds its stopped candidate until the abort, so the query cannot end first
+  no_done_before_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    window_seen_q && !abort_q |-> !query_done_o);
 
   window_stop_only_in_a_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)

@@ -23,6 +23,7 @@ module mcs_join_walk
   input  logic     list_data_valid_i,
   input  rd_data_t list_data_i,
   output logic     window_error_o,
+  output logic     stopped_o,
   output logic     idle_o
 );
 
@@ -472,9 +473,9 @@ module mcs_join_walk
   end
 
   assign window_error_o = error_q;
-  // a stopped walk is idle, because its candidate leaves only once the abort comes
-  assign idle_o = ((state_q == WalkIdle) || ((state_q == WalkStopped) && !abort_i)) && !out_valid_q
-                  && (beats_q == '0) && !cmd_valid_q;
+  // the error manager aborts on the stop, and the held candidate then leaves as aborted
+  assign stopped_o = (state_q == WalkStopped) && !out_valid_q;
+  assign idle_o = (state_q == WalkIdle) && !out_valid_q && (beats_q == '0) && !cmd_valid_q;
 
   // stream and bookkeeping rules
   cmd_held :
@@ -518,6 +519,16 @@ module mcs_join_walk
 
   address_carry_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> !next_carry_q);
+
+  stopped_after_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_o |-> error_q && join_q);
+
+  not_idle_while_holding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != WalkIdle |-> !idle_o);
+
+  restart_reads_again :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    restart |=> !bad_seen_q && remaining_q == list_beats);
 
   no_pop_of_bad_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_pop |-> head_valid && !head_bad);

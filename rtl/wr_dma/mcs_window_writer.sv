@@ -24,6 +24,8 @@ module mcs_window_writer
   input  logic                                      ack_valid_i,
   output logic           [JoinWindowIndexWidth-1:0] windows_written_o,
   output logic                                      join_overflow_o,
+  output logic                                      commit_done_o,
+  output logic                                      commit_overflow_o,
   output logic                                      idle_o
 );
 
@@ -209,6 +211,10 @@ module mcs_window_writer
   assign idle_o = !in_valid_q && !commit_q1 && !rewind_q1 && (queue_level == '0) &&
       (pending_q == '0);
 
+  // the commit being applied and the overflow it leaves, for the reorder unit's hold
+  assign commit_done_o = commit_q1;
+  assign commit_overflow_o = overflow_q || spec_q.overflow;
+
   // assertions
   command_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -243,6 +249,17 @@ module mcs_window_writer
   windows_in_area :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     spec_q.count + spec_q.left == commit_q.count + commit_q.left);
+
+  commit_after_placing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_done_o |-> !in_valid_q && !rewind_q1);
+
+  commit_overflow_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) join_overflow_o |-> commit_overflow_o);
+
+  commit_makes_overflow_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    commit_done_o && commit_overflow_o |=> join_overflow_o);
 
   no_write_after_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q |-> !write);
