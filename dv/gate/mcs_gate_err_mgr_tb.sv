@@ -76,6 +76,7 @@ module mcs_gate_err_mgr_tb;
     .reorder_idle_i       (1'b1),
     .read_idle_i          (1'b1),
     .walk_idle_i          (1'b1),
+    .walk_stopped_i       (1'b0),
     .lane_busy_i          (lane_inputs),
     .lane_starved_i       (lane_inputs),
     .lane_mem_wait_i      (lane_inputs),

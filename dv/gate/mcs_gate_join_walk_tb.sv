@@ -16,6 +16,7 @@ job_t job;
   logic cand_valid;
   logic cmd_valid;
   logic window_error;
+  logic stopped;
   logic idle;
 
   // data outputs are not checked, so they may stay unknown
@@ -46,6 +47,7 @@ job_t job;
     .list_data_valid_i(1'b0),
     .list_data_i      (data),
     .window_error_o   (window_error),
+    .stopped_o        (stopped),
     .idle_o           (idle)
   );
 
@@ -54,6 +56,7 @@ job_t job;
     check_known("cand_valid_o", $isunknown(cand_valid), in_reset);
     check_known("list_cmd_valid_o", $isunknown(cmd_valid), in_reset);
     check_known("window_error_o", $isunknown(window_error), in_reset);
+    check_known("stopped_o", $isunknown(stopped), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
   endtask
 

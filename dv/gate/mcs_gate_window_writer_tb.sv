@@ -15,6 +15,8 @@ job_t job;
   logic wr_valid;
   logic [JoinWindowIndexWidth-1:0] windows_written;
   logic join_overflow;
+  logic commit_done;
+  logic commit_overflow;
   logic idle;
 
   // data outputs are not checked, so they may stay unknown
@@ -41,6 +43,8 @@ job_t job;
     .ack_valid_i      (1'b0),
     .windows_written_o(windows_written),
     .join_overflow_o  (join_overflow),
+    .commit_done_o    (commit_done),
+    .commit_overflow_o(commit_overflow),
     .idle_o           (idle)
   );
 
@@ -49,6 +53,8 @@ job_t job;
     check_known("wr_valid_o", $isunknown(wr_valid), in_reset);
     check_known("windows_written_o", $isunknown(windows_written), in_reset);
     check_known("join_overflow_o", $isunknown(join_overflow), in_reset);
+    check_known("commit_done_o", $isunknown(commit_done), in_reset);
+    check_known("commit_overflow_o", $isunknown(commit_overflow), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
   endtask
 

@@ -123,6 +123,8 @@ struct JobSpec {
   int data_rate;
   int latency_low;
   int latency_high;
+  // the offer of this candidate waits until a bad beat has arrived, -1 for none
+  long long offer_after_bad = -1;
 };
 
 class Bench {
@@ -210,6 +212,10 @@ class Bench {
     uint64_t last_progress = g_cycle;
     bool stopped_ok = false;
     int reads = 0;
+    bool bad_arrived = false;
+    uint64_t floor = 0;
+    bool floor_valid = false;
+    bool drained = false;
 
     while (true) {
       uint64_t now = g_cycle - start;
@@ -218,7 +224,9 @@ class Bench {
       top_->abort_i = abort;
 
       // candidate offers, held until taken, none under abort as in the scanner
-      if (!offering && offered < spec.cands.size() && !abort && int(rng() % 100) < spec.offer_rate) {
+      const bool offer_held = (long long)offered == spec.offer_after_bad && !bad_arrived;
+      if (!offering && offered < spec.cands.size() && !abort && !offer_held &&
+          int(rng() % 100) < spec.offer_rate) {
         offering = true;
       }
       if (abort) offering = false;
@@ -275,7 +283,17 @@ class Bench {
         }
       }
 
+      // a walk that holds a candidate is never idle, stopped or not
+      if (a_phase && taken > passed) check(!top_->idle_o, "idle while holding a candidate", (long long)taken);
+
       if (top_->in_valid_i && top_->in_ready_o) {
+        if (a_phase && spec.cands[offered].status == kStatusNone) {
+          const Cand& cand = spec.cands[offered];
+          if (bad_arrived && (drained || (floor_valid && cand.base < floor))) ++tally_.restarts_after_bad;
+          drained = !cand.next_valid;
+          floor = cand.next_valid ? cand.next_base : cand.base;
+          floor_valid = true;
+        }
         ++taken;
         ++offered;
         offering = false;
@@ -299,15 +317,19 @@ class Bench {
         }
         error_seen = true;
       }
-      // the error manager aborts once the walk is idle after the error, when the candidates
-      // before the stop have been passed
-      if (error_seen && abort_at < 0 && top_->idle_o && !abort) {
-        check(passed == stop_at, "walk idle after passing the candidates before the stop", (long long)passed,
-              (long long)stop_at);
-        abort_at = (long long)now + 1 + (long long)(rng() % 20);
+      // the error manager aborts once the walk reports the stop, when the candidates before it
+      // have been passed, and the stopped candidate then leaves as aborted
+      if (top_->stopped_o) {
+        check(top_->window_error_o, "stopped without a window error");
+        check(!abort || abort_at >= 0, "stopped under a host abort");
+        check(passed == stop_at && taken == stop_at + 1, "stopped after passing the candidates before the stop",
+              (long long)passed, (long long)stop_at);
+        if (abort_at < 0 && !abort) abort_at = (long long)now + 1 + (long long)(rng() % 20);
       }
+      if (error_seen && !abort) check(!top_->idle_o, "idle after the stop before the abort", (long long)passed);
 
       if (beat_now) {
+        if (top_->data_error_i) bad_arrived = true;
         ++beat_in_command;
         if (beat_in_command == commands.front().beats) {
           commands.pop_front();
@@ -383,6 +405,7 @@ class Bench {
     for (int i = 0; i < 3; ++i) tick();
   }
 
+  void count_directed() { ++tally_.directed; }
   int reads() const { return stats_reads_; }
   int jobs() const { return stats_jobs_; }
 
@@ -396,6 +419,8 @@ class Bench {
         "end-of-time inside, %d final-status\n",
         tally_.pruned, tally_.several, (unsigned long long)tally_.most, tally_.straddles, tally_.steps_back,
         tally_.end_inside, tally_.finals);
+    std::printf("join_walk: %d restarts after a bad beat arrived, %d directed jobs\n", tally_.restarts_after_bad,
+                tally_.directed);
   }
 
  private:
@@ -460,6 +485,8 @@ class Bench {
     int steps_back = 0;
     int end_inside = 0;
     int finals = 0;
+    int restarts_after_bad = 0;
+    int directed = 0;
   };
 
   Vtb_join_walk* top_;
@@ -595,6 +622,47 @@ JobSpec make_job(std::mt19937_64& rng, int number) {
   return spec;
 }
 
+// A bad beat arrives by read-ahead while the walk is still short of it, and the next candidate
+// starts below the floor, so the walk restarts and reads the list again. The candidate that
+// steps back is settled below the bad beat and a later one stops the walk, or it needs the bad
+// beat itself, or it overlaps the span of the one before.
+JobSpec make_step_back_job(int variant) {
+  JobSpec spec;
+  spec.mode = Mode::PhaseA;
+  spec.join_base = 0x200000ull;
+  for (uint64_t i = 0; i < 200; ++i) spec.windows.push_back(Window{1000 + 20 * i, 1010 + 20 * i});
+  spec.bad_beats.insert(spec.join_base + kBeatBytes * 40);
+  auto cand = [&spec](uint64_t base, bool next_valid, uint64_t next_base) {
+    Cand c{};
+    c.index = uint16_t(spec.cands.size());
+    c.status = kStatusNone;
+    c.base = base;
+    c.next_valid = next_valid;
+    c.next_trusted = true;
+    c.next_base = next_valid ? next_base : 0;
+    c.addr = 0x40000000ull + 64ull * c.index;
+    c.length = 64;
+    spec.cands.push_back(c);
+  };
+  cand(1000, true, 1300);
+  cand(1500, true, 1700);
+  spec.offer_after_bad = 2;
+  if (variant == 0) cand(1100, true, 1250);
+  if (variant == 1) cand(1100, true, 3000);
+  if (variant == 2) cand(1650, true, 1800);
+  cand(2000, true, 2200);
+  cand(2500, true, 2700);
+  cand(3000, true, 3200);
+  spec.host_abort_at = -1;
+  spec.offer_rate = 100;
+  spec.out_ready_rate = 100;
+  spec.cmd_ready_rate = 100;
+  spec.data_rate = 100;
+  spec.latency_low = 2;
+  spec.latency_high = 4;
+  return spec;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -611,6 +679,10 @@ int main(int argc, char** argv) {
   std::mt19937_64 rng(seed);
   Bench bench(&context);
   bench.reset();
+  for (int variant = 0; variant < 3; ++variant) {
+    bench.run(make_step_back_job(variant), rng);
+    bench.count_directed();
+  }
   for (int j = 0; j < jobs; ++j) {
     JobSpec spec = make_job(rng, j);
     bench.run(spec, rng);

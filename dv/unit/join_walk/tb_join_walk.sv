@@ -41,6 +41,7 @@ module tb_join_walk
   input  logic         data_error_i,
   input  logic         data_last_i,
   output logic         window_error_o,
+  output logic         stopped_o,
   output logic         idle_o
 );
 
@@ -92,6 +93,7 @@ module tb_join_walk
     .list_data_valid_i(data_valid_i),
     .list_data_i      ('{data: data_i, error: data_error_i, last: data_last_i}),
     .window_error_o   (window_error_o),
+    .stopped_o        (stopped_o),
     .idle_o           (idle_o)
   );
 

@@ -123,6 +123,10 @@ struct Job {
   uint64_t join_base = 0;
   int win_rate = 100;
   int handover = 0;
+  // the window writer's answer to each commit of the B phase: the commit, counted from zero,
+  // whose answer first reports a final overflow (-1 for none), and the longest answer delay
+  int overflow_commit = -1;
+  int answer_delay = 1;
   std::vector<Block> blocks;
 };
 
@@ -180,6 +184,12 @@ class Bench {
     uint64_t b_jobs = 0;
     uint64_t window_commands = 0;
     uint64_t handovers = 0;
+    uint64_t window_waits = 0;
+    uint64_t window_wait_cycles = 0;
+    uint64_t overflow_stops = 0;
+    uint64_t overflow_aborted = 0;
+    uint64_t overflow_final_next = 0;
+    uint64_t stray_answers = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -216,6 +226,7 @@ class Bench {
 
   Job make_job(int number);
   Job make_fill_job(int number);
+  Job make_b_job(int number);
   uint32_t pick_value();
   void run_job(Job& job);
 
@@ -275,6 +286,15 @@ class Bench {
   Block* sum_offer_ = nullptr;
   bool fill_held_ = false;
   int full_run_ = 0;
+  // window writer stand-in
+  struct Answer {
+    uint64_t due;
+    bool overflow;
+  };
+  std::deque<Answer> answers_;
+  int commits_answered_ = 0;
+  Block* window_pending_ = nullptr;
+  Block* overflow_block_ = nullptr;
 };
 
 // values that tie or sit at the edges of both orders
@@ -385,6 +405,8 @@ Job Bench::make_job(int number) {
   job.join_base = join_rng_() & 0x0000ffffffffffe0ull;
   job.win_rate = join_chance(50) ? 100 : join_random(20, 100);
   job.handover = join_random(0, 3);
+  if (job.phase_b && join_chance(40)) job.overflow_commit = join_random(0, count);
+  job.answer_delay = join_random(1, 6);
   // plain jobs and B phases carry ranges too, which the dispatcher must ignore
   for (Block& block : job.blocks) {
     block.first_window = static_cast<uint32_t>(join_rng_());
@@ -517,6 +539,39 @@ Job Bench::make_fill_job(int number) {
   return job;
 }
 
+// A B phase of a join, whose window writer makes the overflow final at the commit of a block
+// chosen at random in most of them, often with a final-status block right after it. The phase
+// has no buckets, so bucket partials are dropped.
+Job Bench::make_b_job(int number) {
+  Job job = make_job(number);
+  job.a_phase = false;
+  job.phase_b = true;
+  job.bucket_count = 0;
+  for (Block& block : job.blocks) {
+    std::vector<Record> intervals;
+    for (const Record& record : block.records) {
+      if (record.kind == kRecordInterval) intervals.push_back(record);
+    }
+    block.records.swap(intervals);
+    block.partials_end = 0;
+  }
+  std::vector<size_t> lane_blocks;
+  for (size_t at = 0; at < job.blocks.size(); ++at) {
+    if (job.blocks[at].final_status == kStatusNone) lane_blocks.push_back(at);
+  }
+  job.overflow_commit = -1;
+  if (!lane_blocks.empty() && join_chance(70)) {
+    job.overflow_commit = join_random(0, static_cast<int>(lane_blocks.size()) - 1);
+    const size_t next = lane_blocks[static_cast<size_t>(job.overflow_commit)] + 1;
+    if (next < job.blocks.size() && join_chance(50)) job.blocks[next].final_status = 0x21;
+  }
+  if (join_chance(60)) {
+    job.host_abort_cycle = -1;
+    job.reset_cycle = -1;
+  }
+  return job;
+}
+
 void Bench::idle_inputs() {
   top_->job_start_i = 0;
   top_->abort_i = 0;
@@ -531,6 +586,8 @@ void Bench::idle_inputs() {
   top_->status_ready_i = 0;
   top_->res_ready_i = 0;
   top_->wr_ready_i = 0;
+  top_->window_commit_done_i = 0;
+  top_->window_overflow_i = 0;
 }
 
 // position 0 lies before the origin, b + 1 is bucket b, count + 1 lies past the last bucket
@@ -704,6 +761,20 @@ void Bench::drive() {
   top_->status_ready_i = chance(job.status_rate);
   top_->res_ready_i = chance(job.res_rate);
   top_->wr_ready_i = chance(70);
+
+  // The window writer answers every commit of the B phase in order. Other jobs get stray
+  // answers, which the reorder unit must ignore because the writer takes no part in them.
+  top_->window_commit_done_i = 0;
+  top_->window_overflow_i = 0;
+  if (!answers_.empty() && answers_.front().due <= cycle_) {
+    top_->window_commit_done_i = 1;
+    top_->window_overflow_i = answers_.front().overflow;
+    answers_.pop_front();
+  } else if (!job.phase_b && join_chance(3)) {
+    top_->window_commit_done_i = 1;
+    top_->window_overflow_i = join_chance(50);
+    ++tally_.stray_answers;
+  }
 }
 
 // handshakes of the current cycle, before the clock edge
@@ -957,6 +1028,47 @@ void Bench::observe() {
   if (top_->res_commit_o) {
     committed_.insert(committed_.end(), speculative_.begin(), speculative_.end());
     speculative_.clear();
+    if (job.phase_b) {
+      uint64_t due = cycle_ + static_cast<uint64_t>(join_random(1, job.answer_delay));
+      if (!answers_.empty()) due = std::max(due, answers_.back().due + 1);
+      const bool overflow = job.overflow_commit >= 0 && commits_answered_ >= job.overflow_commit;
+      answers_.push_back(Answer{due, overflow});
+      ++commits_answered_;
+    }
+  }
+
+  // In the B phase no block may start and no later block may get its status between a
+  // CommitEnd and the writer's answer to its commit, and a final overflow holds the stream
+  // until the abort.
+  if (job.phase_b && !abort_) {
+    if (window_pending_ == nullptr && top_->commit_valid_o && top_->commit_kind_o == kCommitEnd) {
+      for (size_t at = 0; at < taken_.size(); ++at) {
+        if (taken_[at]->index == top_->commit_index_o && taken_[at]->final_status == kStatusNone) {
+          window_pending_ = taken_[at];
+          ++tally_.window_waits;
+          break;
+        }
+      }
+    }
+    if (window_pending_ != nullptr || overflow_block_ != nullptr) {
+      const Block* holder = overflow_block_ != nullptr ? overflow_block_ : window_pending_;
+      ++tally_.window_wait_cycles;
+      check(!(top_->commit_fire_o && top_->commit_kind_o == kCommitStart),
+            "block started before the window commit", top_->commit_index_o);
+      // block indices rise with the candidate order
+      check(!top_->status_valid_o || top_->status_index_o <= holder->index,
+            "status of a later block before the window commit", top_->status_index_o);
+      check(!top_->reorder_idle_o, "reorder idle while it waits for the window writer",
+            holder->index);
+    }
+  }
+  if (top_->window_commit_done_i && window_pending_ != nullptr) {
+    if (top_->window_overflow_i && overflow_block_ == nullptr) {
+      overflow_block_ = window_pending_;
+      ++tally_.overflow_stops;
+      if (abort_delay_ < 0 && !abort_) abort_delay_ = join_random(1, 3);
+    }
+    window_pending_ = nullptr;
   }
   if (top_->res_rewind_o) {
     speculative_.clear();
@@ -1036,6 +1148,10 @@ void Bench::run_job(Job& job) {
   sum_offer_ = nullptr;
   fill_held_ = job.fill;
   full_run_ = 0;
+  answers_.clear();
+  commits_answered_ = 0;
+  window_pending_ = nullptr;
+  overflow_block_ = nullptr;
 
   // query phase
   while (true) {
@@ -1165,6 +1281,21 @@ void Bench::verify_job() {
       if (block->status_code >= kFlagThreshold) flagged_before_abort = true;
     }
     check(policy_pulses_ == (flagged_before_abort ? 1 : 0), "policy abort pulses", policy_pulses_);
+  }
+  // every block after the one whose commit made the overflow final is aborted
+  if (overflow_block_ != nullptr) {
+    check(overflow_block_->end == EndSeen::kReal, "overflow on a block that did not commit",
+          overflow_block_->index);
+    const size_t at = static_cast<size_t>(overflow_block_->position);
+    if (at + 1 < taken_.size() && taken_[at + 1]->final_status != kStatusNone &&
+        taken_[at + 1]->final_status != kStatusAborted) {
+      ++tally_.overflow_final_next;
+    }
+    for (size_t later = at + 1; later < taken_.size(); ++later) {
+      check(taken_[later]->status_code == kStatusAborted, "block after a final overflow not aborted",
+            taken_[later]->index);
+      ++tally_.overflow_aborted;
+    }
   }
   if (!abort_) check(taken_.size() == job.blocks.size(), "every candidate taken", taken_.size());
   for (int lane = 0; lane < kLanes; ++lane) {
@@ -1346,7 +1477,9 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   bench.reset();
   for (int number = 0; number < jobs; ++number) {
-    Job job = (number % 15 == 1) ? bench.make_fill_job(number) : bench.make_job(number);
+    Job job = (number % 15 == 1)   ? bench.make_fill_job(number)
+              : (number % 15 == 8 || number % 15 == 14) ? bench.make_b_job(number)
+                                   : bench.make_job(number);
     bench.run_job(job);
   }
 
@@ -1390,6 +1523,15 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(tally.a_jobs), static_cast<unsigned long long>(tally.b_jobs),
               static_cast<unsigned long long>(tally.window_commands),
               static_cast<unsigned long long>(tally.handovers));
+  std::printf(
+      "B-phase window commit waits %llu (%llu cycles), overflow stops %llu, blocks aborted after "
+      "them %llu, final-status blocks next to them %llu, stray answers ignored %llu\n",
+      static_cast<unsigned long long>(tally.window_waits),
+      static_cast<unsigned long long>(tally.window_wait_cycles),
+      static_cast<unsigned long long>(tally.overflow_stops),
+      static_cast<unsigned long long>(tally.overflow_aborted),
+      static_cast<unsigned long long>(tally.overflow_final_next),
+      static_cast<unsigned long long>(tally.stray_answers));
   std::printf("fill jobs %llu, cycles with every lane holding %d blocks %llu\n",
               static_cast<unsigned long long>(tally.fill_jobs), kLaneCredits,
               static_cast<unsigned long long>(tally.all_full_cycles));

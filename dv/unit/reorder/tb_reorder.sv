@@ -76,6 +76,7 @@ module tb_reorder
   output logic [             Lanes-1:0][7:0] queue_level_o,
   output logic [             Lanes-1:0]      queue_stall_o,
   // commit stream as seen between reorder and merge
+  output logic                               commit_valid_o,
   output logic                               commit_fire_o,
   output logic [                   1:0]      commit_kind_o,
   output logic [   BlockIndexWidth-1:0]      commit_index_o,
@@ -97,6 +98,8 @@ module tb_reorder
   output logic                               credit_valid_o,
   output logic [       LaneIdWidth-1:0]      credit_lane_o,
   output logic                               policy_abort_o,
+  input  logic                               window_commit_done_i,
+  input  logic                               window_overflow_i,
   output logic                               dispatch_idle_o,
   output logic                               reorder_idle_o,
   // merge and aggregator outputs
@@ -290,30 +293,32 @@ module tb_reorder
   mcs_reorder #(
     .Cfg(Cfg)
   ) u_reorder (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .job_i         (job),
-    .job_start_i   (job_start_i),
-    .abort_i       (abort_i),
-    .order_valid_i (order_valid),
-    .order_i       (order),
-    .order_ready_o (order_ready),
-    .rec_valid_i   (queue_record_valid),
-    .rec_i         (queue_record),
-    .rec_pop_o     (queue_record_pop),
-    .sum_valid_i   (queue_summary_valid),
-    .sum_i         (queue_summary),
-    .sum_pop_o     (queue_summary_pop),
-    .commit_valid_o(commit_valid),
-    .commit_o      (commit),
-    .commit_ready_i(commit_ready),
-    .status_valid_o(status_valid_o),
-    .status_o      (status),
-    .status_ready_i(status_ready_i),
-    .credit_valid_o(credit_valid),
-    .credit_lane_o (credit_lane),
-    .policy_abort_o(policy_abort_o),
-    .idle_o        (reorder_idle_o)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .job_i               (job),
+    .job_start_i         (job_start_i),
+    .abort_i             (abort_i),
+    .order_valid_i       (order_valid),
+    .order_i             (order),
+    .order_ready_o       (order_ready),
+    .rec_valid_i         (queue_record_valid),
+    .rec_i               (queue_record),
+    .rec_pop_o           (queue_record_pop),
+    .sum_valid_i         (queue_summary_valid),
+    .sum_i               (queue_summary),
+    .sum_pop_o           (queue_summary_pop),
+    .commit_valid_o      (commit_valid),
+    .commit_o            (commit),
+    .commit_ready_i      (commit_ready),
+    .status_valid_o      (status_valid_o),
+    .status_o            (status),
+    .status_ready_i      (status_ready_i),
+    .credit_valid_o      (credit_valid),
+    .credit_lane_o       (credit_lane),
+    .policy_abort_o      (policy_abort_o),
+    .window_commit_done_i(window_commit_done_i),
+    .window_overflow_i   (window_overflow_i),
+    .idle_o              (reorder_idle_o)
   );
 
   assign commit_ready = merge_ready & agg_ready;
@@ -355,6 +360,7 @@ module tb_reorder
   );
 
   // observation
+  assign commit_valid_o = commit_valid;
   assign commit_fire_o = commit_valid && commit_ready;
   assign commit_kind_o = commit.kind;
   assign commit_index_o = commit.index;

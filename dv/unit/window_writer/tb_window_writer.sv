@@ -22,6 +22,8 @@ module tb_window_writer
   input  logic                            ack_valid_i,
   output logic [JoinWindowIndexWidth-1:0] windows_written_o,
   output logic                            join_overflow_o,
+  output logic                            commit_done_o,
+  output logic                            commit_overflow_o,
   output logic                            idle_o
 );
 
@@ -61,6 +63,8 @@ module tb_window_writer
     .ack_valid_i      (ack_valid_i),
     .windows_written_o(windows_written_o),
     .join_overflow_o  (join_overflow_o),
+    .commit_done_o    (commit_done_o),
+    .commit_overflow_o(commit_overflow_o),
     .idle_o           (idle_o)
   );
 

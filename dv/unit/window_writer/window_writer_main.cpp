@@ -132,6 +132,8 @@ class Bench {
   uint64_t drops() const { return drops_; }
   uint64_t final_overflows() const { return final_overflows_; }
   uint64_t rewinds() const { return rewinds_; }
+  uint64_t commits_reported() const { return commits_reported_; }
+  uint64_t commits_with_overflow() const { return commits_with_overflow_; }
   Vtb_window_writer* top() { return top_.get(); }
   void set_traffic(const Traffic& traffic) { traffic_ = traffic; }
 
@@ -281,13 +283,20 @@ class Bench {
     held_strb_ = top_->wr_strb_o;
     std::memcpy(held_data_, top_->wr_data_o.data(), sizeof(held_data_));
 
-    // the writer acts on a pulse a cycle after it, before any later window
+    // The writer acts on a pulse a cycle after it, before any later window, and reports the
+    // commit to the reorder unit in that cycle with the overflow it leaves.
+    check(top_->commit_done_o == (pulse_ == Step::kCommit), "commit reported as it is applied",
+          top_->commit_done_o);
     if (pulse_ == Step::kCommit) {
       const bool was_final = model_.overflow();
       model_.commit();
       if (model_.overflow() && !was_final) {
         ++final_overflows_;
       }
+      check(top_->commit_overflow_o == model_.overflow(), "overflow reported with the commit",
+            top_->commit_overflow_o);
+      ++commits_reported_;
+      commits_with_overflow_ += model_.overflow() ? 1 : 0;
     } else if (pulse_ == Step::kRewind) {
       model_.rewind();
       ++rewinds_;
@@ -444,6 +453,8 @@ class Bench {
   uint64_t drops_ = 0;
   uint64_t final_overflows_ = 0;
   uint64_t rewinds_ = 0;
+  uint64_t commits_reported_ = 0;
+  uint64_t commits_with_overflow_ = 0;
 };
 
 Step window(uint64_t start, uint64_t end) { return {Step::kWindow, {start, end}}; }
@@ -656,6 +667,9 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.spills()),
               static_cast<unsigned long long>(bench.final_overflows()),
               static_cast<unsigned long long>(bench.rewinds()));
+  std::printf("window writer: %llu commits reported, %llu of them with a final overflow\n",
+              static_cast<unsigned long long>(bench.commits_reported()),
+              static_cast<unsigned long long>(bench.commits_with_overflow()));
 #if VM_COVERAGE
   context->coveragep()->write("coverage.dat");
 #endif
