@@ -38,7 +38,7 @@ export PLACE_DENSITY ?= 0.60
 
 # a unit whose port list needs more edge than its cell area gives takes a
 # fixed square die, sized for pins on every second track of M4 and M5
-die_edge_mcs_err_mgr = 84
+die_edge_mcs_err_mgr = 88
 die_edge_mcs_integrity = 168
 die_edge_mcs_front_end = 92
 die_edge_mcs_wr_dma = 120
