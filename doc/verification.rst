@@ -351,7 +351,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_abort_walk``
      - J-4: a host abort while every read of the join area is held for 3,000 cycles, so the walk holds its candidates, then a clean join job
    * - ``join_list_read_error``
-     - J-5: a read error on the first, two middle and the last beat of the list, and on a beat past its end
+     - J-5: a read error on the first, two middle and the last beat of the list, and on a beat past its end. The last A block has no next bound and is settled by its first window, and the last beat lies past the windows it uses, so only the first three stop the A phase
    * - ``join_lane_window_error``
      - a beat that the walk reads correctly and a lane's second read does not, under both policies, and a host write into the join area that leaves a lane an empty window
    * - ``join_linear_parts``
@@ -380,6 +380,18 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - a join over a B archive with 30% of its blocks fuzzed, where every window must start at a matching sample of a B block that ended ``OK``
    * - ``join_four_blocks``
      - 48 A blocks inside one window behind a read latency of 700 cycles, until every lane holds four blocks
+   * - ``join_overflow_open_window``
+     - JR-1: an area of one window, B block 0 with two intervals, the second open at its last sample, and block 1 next to it, whose first sample fails and a later one matches, under the skip policy and with block 1 flagged ``CRC_MISMATCH`` under the abort policy, where block 1 is the writing block in both
+   * - ``join_overflow_next_final``
+     - JR-2: the overflow final at B block 2, followed by a block that gets ``HEADER_CHANGED`` (its range changes between the passes) and a block without a record, both of which must get ``ABORTED``
+   * - ``join_list_error_last_beat``
+     - JR-3: 36 A blocks whose last has its only window alone in the list's last beat, which fails, once at once and once 3,000 cycles after every earlier candidate committed; every block gets one status and exactly one is ``ABORTED``
+   * - ``join_wide_range``
+     - JR-4: an A block without a next bound before a header CRC fault and a list of 5,200 windows that runs past A's end, clean and with a read error near the list's end that no block uses, with the cycles of each job
+   * - ``join_abort_between_overflow``
+     - JR-5: an overflow found at the end of the B phase and a host abort 40, 120 and 600 cycles after the last B status write, while write responses take 1,500 cycles, which must give ``JOIN_OVERFLOW``
+   * - ``join_b_untrusted_overlap``
+     - JR-6: a last sample at 995 with step 10 before a block flagged ``LAYOUT``, whose hold reaches 1005, two ``OK`` blocks that overlap next to a bad magic, and a last sample before an ``ORDER`` block under a limit of 50, which must hold for its own step only
    * - ``join_throughput``, ``join_dense``
      - the join throughput target and a join with window edges in most A runs (measurements)
 

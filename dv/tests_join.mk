@@ -32,7 +32,13 @@ TOP_TESTS_JOIN := \
   join_random:3 \
   join_random:4 \
   join_fuzz_b \
-  join_four_blocks
+  join_four_blocks \
+  join_overflow_open_window \
+  join_overflow_next_final \
+  join_list_error_last_beat \
+  join_wide_range \
+  join_abort_between_overflow \
+  join_b_untrusted_overlap
 
 # release measurements, outside CI
 TOP_TESTS_JOIN_RELEASE := join_throughput join_dense

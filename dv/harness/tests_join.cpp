@@ -516,7 +516,8 @@ TB_TEST(join_list_read_error) {
   mcs::Archive b = pulse_archive(9900, 11700, 10);
   store_pair(bench, a, b);
 
-  // beats of the list: the first, two in the middle, the last, and one past the list
+  // beats of the list: the first, two in the middle, the last, and one past the list; the last A block
+  // has no next bound and is settled by its first window, and the last beat lies past the windows it uses
   unsigned list_beats = (preview(bench, job_for(a, 0), b_equal(b, 1, 0)).windows_written + 1) / 2;
   uint16_t job_id = 0x7ac0;
   for (unsigned beat : {0u, list_beats / 2 - 1, list_beats / 2, list_beats - 1, list_beats + 17}) {
@@ -527,8 +528,8 @@ TB_TEST(join_list_read_error) {
     bench.axi.options.read_errors = faults.bad_beats;
     JobRun& run = submit_join_job(host, job_for(a, job_id++), descriptor, faults);
     std::printf("error on beat %u of a list of %u beats\n", beat, list_beats);
-    construction(bench, (run.expected.completion_code == mcs::kJobWindowReadError) == (beat < list_beats),
-                 "a bad beat inside the list stops the A phase");
+    construction(bench, (run.expected.completion_code == mcs::kJobWindowReadError) == (beat + 1 < list_beats),
+                 "a bad beat inside the list stops the A phase unless every candidate is settled below it");
     finish(host, run);
     bench.axi.options.read_errors.clear();
   }
@@ -1308,6 +1309,317 @@ TB_TEST(join_four_blocks) {
   finish(host, run);
   bench.on_cycle = nullptr;
   lanes.print("join four blocks");
+}
+
+namespace {
+
+// one matching sample inside each block, chained from base in steps of 10
+std::vector<BlockPlan> inner_matches(uint64_t base, unsigned blocks) {
+  std::vector<BlockPlan> plans;
+  for (unsigned k = 0; k < blocks; ++k) {
+    plans.push_back(plan_at(base, {mcs::step_segment(10), mcs::run_segment(0, 1), mcs::run_segment(1, 1),
+                                   mcs::run_segment(-1, 1), mcs::end_segment()}));
+    base = block_end(plans.back());
+  }
+  return plans;
+}
+
+// a block that the zone map keeps but whose samples, 0 and 2, never equal 1
+BlockPlan no_match(uint64_t base) {
+  return plan_at(base, {mcs::step_segment(10), mcs::run_segment(0, 2), mcs::run_segment(2, 1), mcs::end_segment()});
+}
+
+uint64_t timed(Bench& bench, Host& host, JobRun& run, uint64_t start) {
+  finish(host, run);
+  uint64_t cycles = bench.cycle() - start;
+  std::printf("job %u took %llu cycles from doorbell to completion\n", run.job.job_id, (unsigned long long)cycles);
+  return cycles;
+}
+
+}  // namespace
+
+// JR-1 of the join review
+TB_TEST(join_overflow_open_window) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  // room for one window; B block 0 holds two intervals, the second open at its last sample, and
+  // block 1 follows at its hold end with a first sample that fails and a later one that matches
+  auto b_plans = [] {
+    return std::vector<BlockPlan>{
+        plan_at(1000, {mcs::step_segment(10), mcs::run_segment(1, 2), mcs::run_segment(-1, 2), mcs::run_segment(1, 2),
+                       mcs::end_segment()}),
+        plan_at(1060, {mcs::step_segment(10), mcs::run_segment(0, 2), mcs::run_segment(1, 2), mcs::end_segment()})};
+  };
+  mcs::Archive a = archive_a(a_chain(1000, 2, 20));
+  mcs::Archive b = archive_b(b_plans());
+  store_pair(bench, a, b);
+  mcs::JoinDescriptor one = b_equal(b, 1, 0);
+  one.join_size = mcs::kWindowBytes;
+  JobRun& skip = submit_join_job(host, job_for(a, 0x7e30), one);
+  construction(bench, skip.expected.completion_code == mcs::kJobJoinOverflow && skip.expected.overflow_block == 1 &&
+                          skip.expected.b_status[1] == mcs::kStatusOk,
+               "the overflow is final when block 1 gets its status");
+  finish(host, skip);
+
+  // block 1 flagged under the abort policy is the writing block all the same
+  mcs::Archive flagged = archive_b(b_plans(), true, 0x900000);
+  break_block_crc(flagged, 1);
+  flagged.store(bench.memory);
+  mcs::JoinDescriptor one_flagged = b_equal(flagged, 1, 0);
+  one_flagged.join_size = mcs::kWindowBytes;
+  mcs::Job strict = job_for(a, 0x7e31);
+  strict.abort_on_error = true;
+  JobRun& policy = submit_join_job(host, strict, one_flagged);
+  construction(bench, policy.expected.completion_code == mcs::kJobPolicyAborted &&
+                          policy.expected.b_status[1] == mcs::kStatusCrcMismatch && policy.expected.overflow_block == 1,
+               "block 1 flagged and its rewind writes the window");
+  finish(host, policy);
+}
+
+// JR-2 of the join review
+TB_TEST(join_overflow_next_final) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  // the second window is written while block 2 streams; block 3 fails the candidate pass, because its
+  // range changes between the passes, and block 4 holds no record
+  std::vector<BlockPlan> plans = inner_matches(1000, 4);
+  plans.push_back(no_match(block_end(plans.back())));
+  mcs::Archive a = archive_a(a_chain(1000, 2, 20));
+  mcs::Archive b = archive_b(plans);
+  store_pair(bench, a, b);
+  mcs::Memory changed = bench.memory;
+  mcs::Archive edited = b;
+  edited.headers[3].min_value = edited.headers[3].max_value = 5;
+  reseal(edited, 3);
+  uint8_t entry[mcs::kHeaderBytes];
+  mcs::write_header(entry, edited.headers[3]);
+  changed.write(b.directory_addr + 3 * mcs::kHeaderBytes, mcs::kHeaderBytes, entry);
+  mcs::Faults faults;
+  faults.reread_memory = &changed;
+  bench.axi.options.reread_memory = &changed;
+
+  mcs::JoinDescriptor one = b_equal(b, 1, 0);
+  one.join_size = mcs::kWindowBytes;
+  JobRun& run = submit_join_job(host, job_for(a, 0x7e40), one, faults);
+  const std::vector<uint8_t> want = {mcs::kStatusOk, mcs::kStatusOk, mcs::kStatusOk, mcs::kStatusAborted,
+                                     mcs::kStatusAborted};
+  construction(bench, run.expected.completion_code == mcs::kJobJoinOverflow && run.expected.overflow_block == 2 &&
+                          run.expected.b_status == want && run.expected.b_unspecified_blocks.empty(),
+               "blocks 3 and 4 ABORTED after the overflow at block 2");
+  finish(host, run);
+  bench.axi.options.reread_memory = nullptr;
+}
+
+// JR-3 of the join review
+TB_TEST(join_list_error_last_beat) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  // 36 A blocks of value 5 but block 34, whose value 50 prunes it, so block 33 is settled by a window
+  // inside block 34's span; the last block's only window is the list's last and lies alone in its beat
+  std::vector<BlockPlan> a_plans;
+  uint64_t base = 10000;
+  for (unsigned k = 0; k < 36; ++k) {
+    a_plans.push_back(plan_at(base, {mcs::step_segment(10), mcs::run_segment(k == 34 ? 50 : 5, 20), mcs::end_segment()}));
+    base = block_end(a_plans.back());
+  }
+  uint64_t pruned_base = a_plans[34].base_time;
+  uint64_t last_base = a_plans[35].base_time;
+  mcs::Archive a = archive_a(a_plans);
+  mcs::Job job = job_for(a, 0);
+  add_term(job, mcs::kTermValue, 0, 10);
+
+  mcs::Archive b;
+  mcs::Expected trial;
+  for (unsigned pairs : {170u, 171u}) {
+    b = archive_b({plan_at(9900, pulses(10, pairs, 2, 2)),
+                   plan_at(pruned_base + 50, {mcs::step_segment(10), mcs::run_segment(1, 3), mcs::run_segment(-1, 1),
+                                              mcs::end_segment()}),
+                   plan_at(last_base + 50, {mcs::step_segment(10), mcs::run_segment(1, 3), mcs::end_segment()})});
+    store_pair(bench, a, b);
+    trial = preview(bench, job, b_equal(b, 1, 0));
+    if (trial.windows_written % 2 == 1) break;
+  }
+  construction(bench, trial.windows_written % 2 == 1, "a list of an odd number of windows");
+
+  // the failing beat returns at once, and then only after every earlier candidate has committed
+  unsigned last_beat = (trial.windows_written - 1) / 2;
+  MemoryOptions& options = bench.axi.options;
+  uint16_t job_id = 0x7e50;
+  for (uint64_t hold : {uint64_t(0), uint64_t(3000)}) {
+    mcs::JoinDescriptor descriptor = b_equal(b, 1, 0);
+    descriptor.join_base = host.next_job_area(descriptor.join_size);
+    uint64_t beat = descriptor.join_base + 32ull * last_beat;
+    mcs::Faults faults;
+    faults.bad_beats.insert(beat);
+    options.read_errors = faults.bad_beats;
+    options.hold_low = beat;
+    options.hold_high = beat + 32;
+    options.hold_cycles = hold;
+    job.job_id = job_id++;
+    JobRun& run = submit_join_job(host, job, descriptor, faults);
+    unsigned aborted = unsigned(std::count(run.expected.status.begin(), run.expected.status.end(), mcs::kStatusAborted));
+    construction(bench, run.expected.completion_code == mcs::kJobWindowReadError && aborted == 1 &&
+                            run.expected.status[34] == mcs::kStatusPruned &&
+                            run.expected.status[35] == mcs::kStatusAborted,
+                 "only the last A block is left unsettled");
+    std::printf("%u windows, beat %u fails after %llu cycles, %u A block ABORTED\n", trial.windows_written, last_beat,
+                (unsigned long long)hold, aborted);
+    finish(host, run);
+  }
+  options.read_errors.clear();
+  options.hold_cycles = 0;
+}
+
+// JR-4 of the join review
+TB_TEST(join_wide_range) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+  bench.set_watchdog(200000);
+
+  // A blocks of step 1,000 with a bad header CRC on block 5, so block 4 has no next bound and its
+  // range runs to the end of a list of a few thousand windows, which also runs past A's last sample
+  std::vector<BlockPlan> a_plans;
+  uint64_t base = 100000;
+  for (unsigned k = 0; k < 10; ++k) {
+    a_plans.push_back(plan_at(base, {mcs::step_segment(1000), mcs::run_segment(3, 10), mcs::run_segment(1, 10),
+                                     mcs::end_segment()}));
+    base = block_end(a_plans.back());
+  }
+  mcs::Archive a = archive_a(a_plans);
+  mcs::Archive b = archive_b({plan_at(99000, pulses(10, 2600, 2, 2)), plan_at(203000, pulses(10, 2600, 2, 2))});
+  store_pair(bench, a, b);
+  bench.memory.write_u8(a.directory_addr + 5 * mcs::kHeaderBytes + 0x1d,
+                        bench.memory.read_u8(a.directory_addr + 5 * mcs::kHeaderBytes + 0x1d) ^ 0x04);
+
+  mcs::JoinDescriptor descriptor = b_equal(b, 1, 0);
+  descriptor.join_size = 8192 * mcs::kWindowBytes;
+  uint64_t start_cycle = bench.cycle();
+  JobRun& clean = submit_join_job(host, job_for(a, 0x7e60), descriptor);
+  construction(bench, clean.expected.status[5] == mcs::kStatusHeaderCrc && clean.expected.windows_written > 4000,
+               "block 4 without a next bound before a list of thousands of windows");
+  std::printf("%u windows, A block 4 uses windows to %llu of a range to the end\n", clean.expected.windows_written,
+              (unsigned long long)a_plans[4].base_time + 20000);
+  timed(bench, host, clean, start_cycle);
+
+  // a read error near the list's end lies past every window that A uses
+  mcs::JoinDescriptor tail = descriptor;
+  tail.join_base = host.next_job_area(tail.join_size);
+  mcs::Faults faults;
+  faults.bad_beats.insert(tail.join_base + 32ull * ((clean.expected.windows_written - 1) / 2 - 8));
+  bench.axi.options.read_errors = faults.bad_beats;
+  start_cycle = bench.cycle();
+  JobRun& far = submit_join_job(host, job_for(a, 0x7e61), tail, faults);
+  construction(bench, far.expected.completion_code == mcs::kJobOk && far.expected.blocks_ok == clean.expected.blocks_ok,
+               "a bad beat past the windows used changes nothing");
+  timed(bench, host, far, start_cycle);
+  bench.axi.options.read_errors.clear();
+}
+
+// JR-5 of the join review
+TB_TEST(join_abort_between_overflow) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  // six windows fit; the seventh is open at block 0's last sample and block 1 holds no record, so the
+  // overflow is found at the end of the B phase, and slow write responses keep the A phase back
+  std::vector<mcs::Segment> segments = pulses(10, 6, 2, 2);
+  segments.insert(segments.end() - 1, mcs::run_segment(1, 2));
+  mcs::Archive a = archive_a(a_chain(1000, 2, 20));
+  mcs::Archive b = archive_b({plan_at(1000, segments), no_match(1260)});
+  store_pair(bench, a, b);
+  bench.axi.options.write_latency_min = 1500;
+  bench.axi.options.write_latency_max = 1600;
+
+  uint16_t job_id = 0x7e70;
+  for (unsigned delay : {40u, 120u, 600u}) {
+    mcs::JoinDescriptor six = b_equal(b, 1, 0);
+    six.join_size = 6 * mcs::kWindowBytes;
+    JobRun& run = submit_join_job(host, job_for(a, job_id++), six);
+    construction(bench, run.expected.completion_code == mcs::kJobJoinOverflow && run.expected.overflow_block == ~0u,
+                 "the overflow is found at the end of the B phase");
+    uint64_t status_addr = run.b.status_addr;
+    uint32_t b_blocks = run.b.block_count;
+    bench.wait(
+        [&] {
+          for (uint32_t block = 0; block < b_blocks; ++block) {
+            if (!bench.writes.status_writes(status_addr + block)) return false;
+          }
+          return true;
+        },
+        400000, "every B status byte written");
+    bench.tick(delay);
+    bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+    host.wait_done(run);
+    std::printf("abort %u cycles after the last B status write: %s\n", delay, describe(run.completion).c_str());
+    bench.checks.equal(run.completion.code, mcs::kJobJoinOverflow, "an abort between the phases after an overflow");
+    check_join_cut_short(bench, host, run, mcs::kJobJoinOverflow);
+  }
+}
+
+// JR-6 of the join review
+TB_TEST(join_b_untrusted_overlap) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  // block 0's last sample at 995 with step 10 matches, and block 1 at 1000 is flagged LAYOUT, so its
+  // base is not trusted and the window ends at 1005
+  mcs::Archive layout = archive_b({plan_at(975, {mcs::step_segment(10), mcs::run_segment(1, 3), mcs::end_segment()}),
+                                   plan_at(1000, {mcs::run_segment(0, 5), mcs::end_segment()})});
+  layout.headers[1].payload_offset += 32;
+  fit_window(layout);
+  reseal(layout, 1);
+  mcs::Archive a = archive_a({plan_at(990, {mcs::step_segment(5), mcs::run_segment(7, 4), mcs::end_segment()})});
+  store_pair(bench, a, layout);
+  JobRun& own = submit_join_job(host, job_for(a, 0x7e80), b_equal(layout, 1));
+  construction(bench, own.expected.b_status[1] == mcs::kStatusLayout &&
+                          own.expected.windows == std::vector<mcs::Window>({{975, 1005}}) &&
+                          own.expected.aggregates.count == 3,
+               "A at 1000 inside the last sample's own step");
+  finish(host, own);
+
+  // block 1 has a bad magic, so block 0's matching last sample at 1090 holds to 1100 inside block 2,
+  // whose first samples from 1095 fail; B's predicate holds there all the same
+  mcs::Archive overlap = archive_b(
+      {plan_at(1000, {mcs::step_segment(10), mcs::run_segment(1, 10), mcs::end_segment()}),
+       plan_at(1200, {mcs::run_segment(1, 1), mcs::end_segment()}),
+       plan_at(1095, {mcs::step_segment(1), mcs::run_segment(0, 3), mcs::run_segment(1, 10), mcs::end_segment()})},
+      true, 0x900000);
+  overlap.store(bench.memory);
+  bench.memory.write_u32(overlap.directory_addr + mcs::kHeaderBytes, 0);
+  mcs::Archive a_fine =
+      archive_a({plan_at(1085, {mcs::step_segment(1), mcs::run_segment(3, 30), mcs::end_segment()})}, true, 0x300000);
+  a_fine.store(bench.memory);
+  JobRun& both = submit_join_job(host, job_for(a_fine, 0x7e81), b_equal(overlap, 1, 0));
+  construction(bench, both.expected.b_status[1] == mcs::kStatusBadMagic &&
+                          both.expected.windows == std::vector<mcs::Window>({{1000, 1100}, {1100, 1108}}) &&
+                          both.expected.aggregates.count == 23,
+               "A from 1095 to 1099 inside block 0's last sample");
+  finish(host, both);
+
+  // block 1 steps back and is flagged ORDER, so block 0's base for the hold is not trusted either and
+  // its last sample holds for its own step, the limit of 50 not added
+  mcs::Archive order = archive_b({plan_at(1000, {mcs::step_segment(10), mcs::run_segment(1, 3), mcs::end_segment()}),
+                                  plan_at(900, {mcs::run_segment(0, 5), mcs::end_segment()})},
+                                 true, 0xa00000);
+  order.store(bench.memory);
+  mcs::Archive a_order =
+      archive_a({plan_at(1000, {mcs::step_segment(5), mcs::run_segment(7, 20), mcs::end_segment()})}, true, 0x400000);
+  a_order.store(bench.memory);
+  JobRun& back = submit_join_job(host, job_for(a_order, 0x7e82), b_equal(order, 1, 50));
+  construction(bench, back.expected.b_status[1] == mcs::kStatusOrder &&
+                          back.expected.windows == std::vector<mcs::Window>({{1000, 1030}}) &&
+                          back.expected.aggregates.count == 6,
+               "no limit added before an ORDER block");
+  finish(host, back);
 }
 
 namespace {
