@@ -15,7 +15,8 @@ bit-stream mode by a reviewer who worked from the requirements and the
 documents alone (rows XR-1 to XR-5). Linear segments were reviewed the same
 two ways: the plan of the feature (rows L-1 to L-4) and then the
 specification and microarchitecture by a reviewer who worked from the
-requirements and the documents alone (rows LR-1 to LR-7).
+requirements and the documents alone (rows LR-1 to LR-7). The as-of join was
+reviewed the same two ways (rows J-1 to J-7 and JR-1 to JR-7).
 
 First review
 ------------
@@ -566,3 +567,178 @@ Review of linear segments
      - The chapters were brought to four credits and linear segments, and
        tag 0x06 in a binary32 block is a one-byte unknown segment.
      - ``linear_faults``, ``unit-lane``
+
+Review of the as-of join
+------------------------
+
+The as-of join was reviewed from the requirements, the plan and the
+project's interface and microarchitecture documents, each time by a reviewer
+who had no part in its design. The plan of the feature was reviewed first
+(rows J-1 to J-7), and its budgets were recomputed without a fault, at about
+9.6 GB/s against the target of 9.0 GB/s and 10 to 11 of the 16 read slots.
+The specification, the model and the units as built were reviewed next (rows
+JR-1 to JR-7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J-1
+     - Windows [0, 10) and [12, 20) against a literal pair at 8 and 12. Only
+       windows that end at or before 8 were popped, so 12 was compared with
+       [0, 10) and marked out. A run at 0, 10 and 20 against [3, 7) lost its
+       second cut, and a bit that toggled at each kept cut marked the part
+       from 10 as inside.
+     - major
+     - A pair whose second sample lies at or past the current window's end
+       leaves as two elements, and each part takes its bit from its own
+       first timestamp once the windows before it are popped.
+     - ``join_literal_gap``, ``unit-window_split``
+   * - J-2
+     - B block 7's last sample at 995 with step 10 matches, block 8 has a
+       trusted base of 1000 and its sample at 1000 fails. The window of the
+       last sample ran to 1005 and block 8's window was clipped behind it,
+       so A at 1000 lay inside although B's latest sample there fails.
+     - major
+     - With a trusted next base the hold ends at the earlier of the sample's
+       end plus the limit and that base, even before the sample's own end.
+       The clip is left for ``ORDER`` step-backs and untrusted neighbours.
+     - ``join_next_base``
+   * - J-3
+     - The walk's forward-only cursors lost windows or hung on a damaged A
+       directory. After an ``ORDER`` step-back a candidate's base lies below
+       an earlier one's, whose windows had left the read-once buffer, and a
+       candidate without a next bound after a bad header ran the count
+       cursor to the list's end, 8,000 windows past those of the candidates
+       after it.
+     - critical
+     - A candidate without a next bound gets every window to the list's end
+       without moving the count cursor, and a candidate whose base steps
+       back restarts the list read from window 0.
+     - ``join_a_bad_header``, ``join_a_step_back``, ``unit-join_walk``
+   * - J-4
+     - A candidate held in the walk at an abort ended with no status, and a
+       block that the walk pruned could get a second status from the
+       abort's bitmap walk.
+     - major
+     - The walk sends ``PRUNED`` as final-status dispatch entries, passes
+       the candidates it holds on as ``ABORTED`` under an abort, and takes
+       part in the job's idle condition.
+     - ``join_abort_walk``, ``unit-join_walk``
+   * - J-5
+     - A read error on the window list gave two statuses or an outcome that
+       could not be predicted. Taken as a B-phase abort, it gave blocks
+       already committed ``OK`` a second status, and taken as an abort at
+       once, where it landed depended on how far the walk had read ahead.
+     - major
+     - The walk stops at the first candidate that the windows below the bad
+       window do not settle, the candidates before it commit, and the job
+       ends as an abort with ``WINDOW_READ_ERROR``.
+     - ``join_list_read_error``, ``unit-join_walk``
+   * - J-6
+     - Samples 10 to 50 at 100 to 104 with a window edge at 102. The second
+       linear part started at ``first + k * slope``, 40, instead of 30.
+     - minor
+     - The part from sample ``k`` starts at ``first + (k - 1) * slope``, and
+       the part before it ends at ``first + (k - 2) * slope``.
+     - ``join_linear_parts``, ``unit-window_split``
+   * - J-7
+     - With room for four windows, a flagged head block's windows made a
+       fifth and the job ended with an overflow, while the model, which
+       drops that block, ran the A phase.
+     - minor
+     - A window past the area's end sets a speculative overflow flag, which
+       a rewind clears and a commit makes final.
+     - ``join_overflow_speculative``, ``join_overflow``
+   * - JR-1
+     - The overflow is found one block later than the interface said. The
+       merge holds an interval open until a later record or block start
+       closes it, so a window that ends at its block's last sample is
+       written while the next block streams, or at the end of the B phase.
+       With room for one window, B block 0 holding two intervals, the second
+       open at its last sample, and block 1 next to it matching only after
+       its first sample, the overflow is found at block 1's commit.
+     - major
+     - The specification names the writing block, the one whose record or
+       start closes the window, flagged or not, because a flagged head
+       block's rewind closes the restored interval. The overflow becomes
+       final when that block gets its status, or at the end of the B phase,
+       and the model follows.
+     - ``join_overflow_open_window``, ``model-selftest``
+   * - JR-2
+     - A final overflow raced the next commit. The reorder unit could commit
+       block ``k + 1``, for example a final-status ``HEADER_CHANGED`` entry,
+       before the abort landed.
+     - major
+     - In the B phase the reorder unit starts no block after a commit until
+       the window writer has processed that commit and reported its overflow
+       bit, and a final overflow holds the reorder unit as the abort policy
+       does. The specification states that every B candidate after the
+       writing block gets ``ABORTED``.
+     - ``join_overflow_next_final``
+   * - JR-3
+     - The stop after a window list read error raced ``query_done`` when the
+       last candidate's windows lay in a bad last beat. The stopped walk
+       reported idle, so the query phase could end before the abort and
+       the last candidate got no status.
+     - major
+     - The walk reports its stop on a signal of its own, and its idle stays
+       low while it is stopped and not yet aborted.
+     - ``join_list_error_last_beat``
+   * - JR-4
+     - A candidate without a next bound, after a bad header, fetched and
+       checked every window to the list's end, which costs tens of
+       thousands of cycles on a large list, and a fault far past its last
+       sample decided its status.
+     - major
+     - A block's window use ends at its end element. The splitter checks and
+       consumes its windows only up to and including the first that starts
+       at or after the end of its last sample, or all of them when none
+       does, the rest of its range is not fetched, and the walk no longer
+       drains for it. The window checks cover exactly those windows, and a
+       candidate without a next bound is settled by its first window, so
+       the outcome depends on the data alone.
+     - ``join_wide_range``, ``join_list_read_error``, ``model-selftest``
+   * - JR-5
+     - The completion code of a host abort between the phases that meets an
+       overflow found at the B phase's finish was not specified, and the
+       front end chapter and the interface disagreed.
+     - minor
+     - An overflow of the B phase, found while it streams or at its finish,
+       ranks above a host abort written after the B phase's
+       ``query_done``, and a host abort that takes effect before that
+       ``query_done`` gives ``ABORTED``, as the RTL does. The interface
+       states the order once, in its join completion section.
+     - ``join_abort_between_overflow``, ``model-selftest``
+   * - JR-6
+     - The as-of definition made B absent inside the span of a block that
+       did not end ``OK``, yet a last sample whose next base is not trusted
+       holds for its own step into that span. With block 7's last sample at
+       995 with step 10 matching and block 8 header-valid at 1000 but
+       flagged ``LAYOUT``, the window ends at 1005 and A at 1000 to 1004
+       lies inside it. Where ``OK`` B blocks overlap, the definition did not
+       say which sample decides.
+     - minor
+     - B is absent where no sample of an ``OK`` block holds, and a sample's
+       own step always holds. Where ``OK`` blocks overlap, each interval
+       counts from the end of the intervals before it in block order, which
+       is what the clip of the window list gives and equals any holding
+       sample next to an untrusted base.
+     - ``join_b_untrusted_overlap``, ``model-selftest``
+   * - JR-7
+     - The decode watchdog can blame the next block for a window wait of the
+       previous one.
+     - minor
+     - Open, for the designers to decide.
+     - none yet
+
+The reviewer of the plan also noted that a lane's window reads and payload
+reads must be issued from separate queues, each with its own reservation,
+because one queue deadlocks in either order. The read DMA keeps the two
+apart, which ``unit-rd_dma`` (window backpressure) and ``join_four_blocks``
+cover.
