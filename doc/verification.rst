@@ -385,7 +385,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_overflow_next_final``
      - JR-2: the overflow final at B block 2, followed by a block that gets ``HEADER_CHANGED`` (its range changes between the passes) and a block without a record, both of which must get ``ABORTED``
    * - ``join_list_error_last_beat``
-     - JR-3: 36 A blocks whose last has its only window alone in the list's last beat, which fails, once at once and once 3,000 cycles after every earlier candidate committed; every block gets one status and exactly one is ``ABORTED``
+     - JR-3: 36 A blocks whose last has its only window alone in the list's last beat, which fails, answered at once and then held until 3,000 cycles after every earlier candidate committed; every block gets one status and exactly one is ``ABORTED``
    * - ``join_wide_range``
      - JR-4: an A block without a next bound before a header CRC fault and a list of 5,200 windows that runs past A's end, clean and with a read error near the list's end that no block uses, with the cycles of each job
    * - ``join_abort_between_overflow``
