@@ -12,7 +12,10 @@ module fv_reorder
   input logic [1:0] sum_flagged_i,
   input logic       commit_ready_i,
   input logic       status_ready_i,
-  input logic       abort_on_error_i
+  input logic       abort_on_error_i,
+  input logic       phase_b_i,
+  input logic       window_done_i,
+  input logic       window_overflow_i
 );
 
   localparam int unsigned Lanes = 2;
@@ -50,10 +53,12 @@ module fv_reorder
   assign job_start = rst_n && !started_q;
 
   logic abort_on_error_q;
+  logic phase_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       abort_on_error_q <= abort_on_error_i;
+      phase_b_q <= phase_b_i;
     end
   end
 
@@ -62,6 +67,8 @@ module fv_reorder
   always_comb begin
     job = '0;
     job.abort_on_error = abort_on_error_q;
+    job.join_job = phase_b_q;
+    job.join_phase_b = phase_b_q;
   end
 
   // dispatch-order queue fed by the environment, indices count up from zero
@@ -155,30 +162,32 @@ module fv_reorder
   mcs_reorder #(
     .Cfg(Cfg)
   ) u_reorder (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .job_i         (job),
-    .job_start_i   (job_start),
-    .abort_i       (abort_i),
-    .order_valid_i (order_valid),
-    .order_i       (order),
-    .order_ready_o (order_ready),
-    .rec_valid_i   (head_rec_valid),
-    .rec_i         (head_rec),
-    .rec_pop_o     (head_rec_pop),
-    .sum_valid_i   (head_sum_valid),
-    .sum_i         (head_sum),
-    .sum_pop_o     (head_sum_pop),
-    .commit_valid_o(commit_valid),
-    .commit_o      (commit),
-    .commit_ready_i(commit_ready_i),
-    .status_valid_o(status_valid),
-    .status_o      (status),
-    .status_ready_i(status_ready_i),
-    .credit_valid_o(credit_valid),
-    .credit_lane_o (credit_lane),
-    .policy_abort_o(policy_abort),
-    .idle_o        (idle)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .job_i               (job),
+    .job_start_i         (job_start),
+    .abort_i             (abort_i),
+    .order_valid_i       (order_valid),
+    .order_i             (order),
+    .order_ready_o       (order_ready),
+    .rec_valid_i         (head_rec_valid),
+    .rec_i               (head_rec),
+    .rec_pop_o           (head_rec_pop),
+    .sum_valid_i         (head_sum_valid),
+    .sum_i               (head_sum),
+    .sum_pop_o           (head_sum_pop),
+    .commit_valid_o      (commit_valid),
+    .commit_o            (commit),
+    .commit_ready_i      (commit_ready_i),
+    .status_valid_o      (status_valid),
+    .status_o            (status),
+    .status_ready_i      (status_ready_i),
+    .credit_valid_o      (credit_valid),
+    .credit_lane_o       (credit_lane),
+    .policy_abort_o      (policy_abort),
+    .window_commit_done_i(window_done_i),
+    .window_overflow_i   (window_overflow_i),
+    .idle_o              (idle)
   );
 
   logic order_fire;
@@ -201,6 +210,9 @@ module fv_reorder
   logic [CountWidth-1:0] ends_queued_q[Lanes];
   logic [CountWidth-1:0] held_q[Lanes];
   logic [CountWidth-1:0] wait_q;
+  logic owed_q;
+  logic [CountWidth-1:0] ended_index_q;
+  logic overflow_seen_q;
   logic head_ready;
   logic head_lane;
 
@@ -217,6 +229,9 @@ module fv_reorder
       in_block_q <= 1'b0;
       block_q <= '0;
       wait_q <= '0;
+      owed_q <= 1'b0;
+      ended_index_q <= '0;
+      overflow_seen_q <= 1'b0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assigned_q[lane] <= '0;
         ended_q[lane] <= '0;
@@ -240,8 +255,16 @@ module fv_reorder
       if (commit_fire && commit.kind == CommitEnd) begin
         in_block_q <= 1'b0;
       end
-      wait_q <= (order_ready || !head_ready || abort_i || !commit_ready_i || !status_ready_i) ?
-          '0 : wait_q + 1'b1;
+      // the window writer answers each commit of the B phase once
+      if (commit_fire && commit.kind == CommitEnd && phase_b_q && !abort_i && !abort_seen_q) begin
+        owed_q <= 1'b1;
+        ended_index_q <= commit.index[CountWidth-1:0];
+      end else if (window_done_i) begin
+        owed_q <= 1'b0;
+      end
+      overflow_seen_q <= window_done_i && window_overflow_i && owed_q;
+      wait_q <= (order_ready || !head_ready || abort_i || !commit_ready_i || !status_ready_i
+                 || owed_q) ? '0 : wait_q + 1'b1;
 
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (order_fire && !order_final_i && order_lane_i == lane[0]) begin
@@ -267,6 +290,13 @@ module fv_reorder
     if (rst_n) begin
       assume (!abort_seen_q || abort_i);
       assume (!policy_seen_q || abort_i);
+      // a final overflow is answered with abort like a policy stop
+      assume (!overflow_seen_q || abort_i);
+      assume (!window_done_i || (owed_q && phase_b_q));
+`ifdef FV_BOUNDED
+      // the bounded checks need no B phase, whose hold the unbounded run proves
+      assume (!phase_b_q);
+`endif
       assume (!job_start || (!abort_i && !order_push_i));
 
       // a lane holds Cfg.lane_blocks blocks, and pushes only for blocks it holds
@@ -296,6 +326,13 @@ module fv_reorder
       assert (!(head_rec_pop != '0) || !abort_i);
 
       assert (!credit_valid || credit_lane < LaneIdWidth'(Lanes));
+
+      // in the B phase nothing after a block moves until the writer has answered its commit
+      assert (!(commit_fire && commit.kind == CommitStart) || !owed_q || abort_i || abort_seen_q);
+      assert (!(commit_fire && commit.kind == CommitEnd) || !owed_q || abort_i || abort_seen_q);
+      assert (!status_fire || !owed_q || abort_i || abort_seen_q ||
+              status.index[CountWidth-1:0] == ended_index_q);
+      assert (!(owed_q && !abort_i) || !idle);
     end
   end
 
