@@ -197,6 +197,39 @@ block after the flagged one can commit in the cycles before the error manager
 answers. ``idle_o`` stays low while it waits, and the error manager must
 answer every ``policy_abort_o`` with ``abort_i``.
 
+Window commits
+~~~~~~~~~~~~~~
+
+In the B phase of a join (``job_i.join_job`` and ``job_i.join_phase_b``
+set) the commit of a block can make the window list's overflow final, and
+the window writer applies that commit only two cycles after the merge has
+taken the ``CommitEnd``. Once it has loaded a ``CommitEnd`` in the B phase,
+the unit therefore starts no further entry, final-status entries included,
+until the window writer reports the commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``window_commit_done_i``
+     - in
+     - the window writer applies a commit in this cycle
+   * - ``window_overflow_i``
+     - in
+     - with ``window_commit_done_i``, the overflow is final after it
+
+With ``window_overflow_i`` low the unit goes on in the cycle of the report.
+With it high the unit holds as for a policy abort until ``abort_i``, which
+the error manager raises on the writer's ``join_overflow_o``. Every block
+after the one whose commit made the overflow final therefore gets
+``ABORTED``, whatever its status. A block of the B phase takes ``n + 5``
+cycles instead of ``n + 3`` when the merge's output queue is empty. Under
+``abort_i`` the wait is ignored, and in a plain job and in the A phase the
+two inputs are ignored, so those jobs run in the same cycles as before the
+join.
+
 Abort
 ~~~~~
 
@@ -209,7 +242,8 @@ The dispatcher may still push entries for candidates it had taken, and
 see both units idle in the same cycle before it ends the query phase.
 
 ``idle_o`` is high in ``Fetch`` with no dispatch-order entry, no loaded
-commit or status, and no pending policy abort.
+commit or status, no pending policy abort or overflow hold, and no window
+commit report outstanding.
 
 Merge
 -----
@@ -521,15 +555,23 @@ lanes have credits, most with payloads of 65,536 bytes, all ports ready, and
 lanes that push nothing until every lane has held four blocks for 50 cycles.
 The harness checks that no offer appears while every lane holds four blocks,
 and fails the run when the lanes never all fill. With seed 1 the four fill
-jobs give 33,044 cycles in which every lane holds four blocks. About a third
+jobs give 49,687 cycles in which every lane holds four blocks. About a third
 of the other jobs are A phases of a join, with a random window range on every
 candidate and random readiness on the window ports, and some are B phases.
 Every A-phase block launched with windows must get one window command on its
 lane with the address and count of its range, and no other block may get
 one. Under abort the harness hands over up to three more candidates as
-``ABORTED``, as the join walk does. The join settings are drawn from a
-generator of their own, so a plain job sees the same draws as before. Every expected
-value comes from the harness's own model of the specification.
+``ABORTED``, as the join walk does. In B phases the harness plays the window
+writer, which reports each commit of the merge 1 to 6 cycles after it. Two
+jobs in every 15 are B phases without buckets, and in most of them the writer
+reports a final overflow from the commit of a chosen block, which a
+final-status block often follows. In every other job the harness sends stray
+reports, which the reorder unit must ignore. With seed 1 the B phases wait
+351 times for a report, and four overflow stops abort 43 blocks, three times
+with a final-status block right after the block that made the overflow
+final. The join settings are drawn from a generator of their own, so a plain
+job sees the same draws as before. Every expected value comes from the
+harness's own model of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -549,6 +591,10 @@ value comes from the harness's own model of the specification.
      - final status, summary status, or ``ABORTED`` once the abort is seen
    * - no block after a flagged one under the abort policy, one policy pulse
      - status stream
+   * - in the B phase, no block started and no later status between a
+       ``CommitEnd`` and the window writer's report, ``idle_o`` low meanwhile,
+       and every block after a final overflow ``ABORTED``
+     - the stand-in writer's reports
    * - credits per lane in order, never above four blocks, no offer while
        every lane holds four
      - blocks accepted by each lane
@@ -579,12 +625,15 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - unbounded (PDR)
    * - ``fv_reorder``
      - one status per entry in queue order, none lost when idle, commit
-       stream framed by start and end, lane queues not read under abort
+       stream framed by start and end, lane queues not read under abort, and
+       in a B phase no start, end or later status while a window commit
+       report is owed
      - unbounded (PDR)
    * - ``fv_reorder``
      - credits only for blocks a lane holds, and a head block whose records
        and summary are queued leaves the dispatch-order queue within seven
-       cycles in which the commit stream and the status port are ready
+       cycles in which the commit stream and the status port are ready,
+       outside the B phase
      - bounded, 20 cycles from reset (BMC)
    * - ``fv_bucket``
      - a partial of a block that is not committed never enters the bucket

@@ -28,6 +28,9 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
        ``finish_done_o``
      - end of the query phase and of the job, ``walk_idle_i`` from the join
        walk
+   * - ``walk_stopped_i``
+     - the join walk holds the candidate it stopped at after a window list
+       read error, and every candidate before it has left the walk
    * - ``lane_busy_i``, ``lane_starved_i``, ``lane_mem_wait_i``
      - per lane: a block is held, the decoding block needs a beat the lane
        does not hold, and the read DMA waits for that beat on an issued read,
@@ -119,7 +122,10 @@ Abort decision and completion code
 
 A flagged status event in a job with the abort policy does not raise
 ``abort_o``, because the scanner and the reorder unit stop the job at the
-right block themselves. It only decides the completion code.
+right block themselves. It only decides the completion code. In the same way
+the reorder unit holds the B phase after the block whose commit made the
+overflow final, so ``join_overflow_i`` may reach the error manager a few
+cycles after that commit.
 
 .. list-table::
    :header-rows: 1
@@ -149,11 +155,14 @@ cause, so such a phase ends ``OK`` or ``WRITE_ERROR`` and the front end
 chooses the job's code.
 
 ``window_error_i`` is a level from the join walk, which has stopped at a
-candidate and passes the candidates it still holds on as ``ABORTED``. The
-abort then waits until ``walk_idle_i``, ``dispatch_idle_i`` and
+candidate and passes the candidate it holds on as ``ABORTED`` once the abort
+comes. The abort waits until ``walk_stopped_i``, ``dispatch_idle_i`` and
 ``reorder_idle_i`` have all been high for two cycles in a row, so every
 candidate before the stop has committed. ``abort_o`` rises one cycle later,
 and the scanner gives ``ABORTED`` to the candidates it never passed on.
+``walk_idle_i`` stays low while the walk holds the stopped candidate, so
+``query_done_o`` can only follow once that candidate's ``ABORTED`` status
+has been written.
 ``window_error_i`` in a B phase or a plain job, and ``join_overflow_i``
 outside a B phase, are ignored.
 

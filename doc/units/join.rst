@@ -275,6 +275,12 @@ pulses as the result ring does. It never waits for join area space.
    * - ``join_overflow_o``
      - out
      - final overflow, held until the next ``job_start_i``
+   * - ``commit_done_o``
+     - out
+     - a commit is applied in this cycle, to the reorder unit
+   * - ``commit_overflow_o``
+     - out
+     - with ``commit_done_o``, the overflow is final after that commit
    * - ``idle_o``
      - out
      - no window write held or waiting for its acknowledgement
@@ -327,6 +333,15 @@ A window of a flagged or aborted block therefore never counts toward an
 overflow, and the commit that the merge sends after its last window at the
 end of the phase makes an overflow of that window final.
 
+``commit_done_o`` is high in the cycle in which the placing stage applies a
+commit, one cycle after the merge's ``res_commit_o``. Every window taken
+before the pulse has then been placed or dropped. ``commit_overflow_o`` is
+the final overflow as it stands after that commit, the OR of the committed
+and the speculative flag. Both come from registers. The reorder unit waits
+for this report after every block of the B phase (commit path chapter,
+section Reorder), so a final overflow stops the B phase before the next
+block gets a status.
+
 Each window is one write of the beat that holds it, with the window in both
 halves of the data and the strobes of its own half set (bytes 0 to 15 for
 an even index, 16 to 31 for an odd one). A rewound window is written anyway
@@ -340,13 +355,15 @@ reads ``windows_written_o`` and starts the A phase.
 
 The testbench ``unit-window_writer`` keeps its own model of the rules above
 and checks every write's address, strobes and window, the committed count,
-the overflow flag and idle against it. At the end of each job it checks
-that memory holds the committed windows at their places. The streams step
-back in time, hold empty windows and near-full or saturated areas, and
-rewind and commit blocks under random backpressure and responses after 1 to
-40 cycles. Directed cases cover the clip, the drop, a rewound last end, a
-rewound overflow, a final overflow, an empty area, an area beyond 2^32
-windows and a plain job.
+the overflow flag and idle against it. It also checks that ``commit_done_o``
+is high exactly in the cycle in which its model applies a commit, with
+``commit_overflow_o`` equal to the model's final overflow after it. At the
+end of each job it checks that memory holds the committed windows at their
+places. The streams step back in time, hold empty windows and near-full or
+saturated areas, and rewind and commit blocks under random backpressure and
+responses after 1 to 40 cycles. Directed cases cover the clip, the drop, a
+rewound last end, a rewound overflow, a final overflow, an empty area, an
+area beyond 2^32 windows and a plain job.
 
 Window walk
 -----------
@@ -386,9 +403,14 @@ wired straight through, in the same cycle, the walk reads nothing and
    * - ``window_error_o``
      - out
      - the walk stopped at a bad window, held until ``job_start_i``
+   * - ``stopped_o``
+     - out
+     - the walk holds the candidate it stopped at, and every candidate
+       before it has left
    * - ``idle_o``
      - out
-     - no candidate to pass on and no list read outstanding
+     - no candidate held, none in the output register and no list read
+       outstanding
 
 List reads
 ~~~~~~~~~~
@@ -399,10 +421,11 @@ at most two commands are in flight. Beats enter a buffer of 64 beats (2 KiB,
 an ``mcs_fifo`` on register-file macros), and the error mark of each beat is
 kept beside it in a 64-entry flop FIFO. A command is issued only when the
 buffer's level plus the beats already reserved leaves room for all of its
-beats, so list data, which has no ready, always finds room. After a beat
-with an error mark arrives, no further command is issued, because the walk
-can never pass that beat. The high half of the next address takes the carry
-of the low half one cycle later, and no command is issued in that cycle.
+beats, so list data, which has no ready, always finds room. After a beat with
+an error mark arrives, no further command is issued until the next restart,
+because the walk can never pass that beat. The high half of the next address
+takes the carry of the low half one cycle later, and no command is issued in
+that cycle.
 
 Walk
 ~~~~
@@ -472,6 +495,17 @@ walk then flushes the buffer, counts the beats still in flight as beats to
 drop, and reads the list again from window 0. A command still on offer stays
 there, and its beats are dropped as well.
 
+A restart also clears the record of a bad beat together with the marks in
+the buffer, and the list is read again under the rules above, so commands
+are issued again up to the first beat that returns an error in the new
+pass. The walk therefore stops only at a bad window that it reaches in the
+current pass, and a restart never waits for a read that is not issued,
+whether or not a bad beat had arrived by read-ahead. A beat at a faulty
+address fails every read, so the walk stops at the first candidate that the
+windows below the first bad window do not settle, for any read-ahead and any
+number of restarts. A beat that fails only when it is read a second time is
+bad only in a pass that reads it again.
+
 A candidate without a next bound gets every window from its first to the
 end of the list. The walk pops all of them, so that a bad beat anywhere in
 that range stops it whatever the read-ahead, and marks the list drained. A
@@ -486,9 +520,11 @@ A window whose beat carries an error mark is never popped. First, count or
 drain stop at it, the walk enters the stopped state with its candidate, and
 ``window_error_o`` rises. This is the first candidate that the windows below
 the first bad window do not settle, and the candidates before it have
-already been passed. A stopped walk reports
-``idle_o``, because the error manager raises the abort only once the walk,
-the dispatcher and the reorder unit are idle.
+already been passed. ``stopped_o`` rises once the output register is empty.
+The error manager raises the abort from ``stopped_o`` and an idle dispatcher
+and reorder unit. ``idle_o`` stays low while the walk holds a candidate,
+stopped or not, so the query phase cannot end before the stopped candidate
+has left as ``ABORTED`` and has its status.
 
 Under ``abort_i`` the walk takes no candidate and issues no read, and drops
 a command that was not taken. A held candidate moves to emit and leaves as
@@ -518,19 +554,29 @@ blocks and lists of up to 4,000 windows, and candidate streams with steps
 back, overlapping spans, candidates without a next bound and final-status
 entries. It plays the read port with random command readiness, latencies of
 2 to 220 cycles and gaps between beats, and bad beats in a quarter of the A
-phases. It plays the error manager, which raises the abort once the walk is
-idle after a window error, and a host abort in a fifth of the other A
-phases. It checks every block's range and status, that the walk stops at
-the model's candidate and takes nothing after it, that every candidate taken
+phases. It plays the error manager, which raises the abort 1 to 20 cycles
+after ``stopped_o``, and a host abort in a fifth of the other A phases. It
+checks every block's range and status, that the walk stops at the model's
+candidate and takes nothing after it, that ``stopped_o`` comes only with
+``window_error_o`` once every candidate before the stop has left, that
+``idle_o`` is low whenever a candidate is held, that every candidate taken
 leaves once and as ``ABORTED`` under abort, every list command's alignment
 and bounds, and, outside the A phase, the same-cycle pass-through, no read
 and ``idle_o``.
 
-With seed 1 the run holds 226 A phases, 50 of them stopped on a bad beat and
-31 aborted by the host, 9,823 pruned candidates, 1,381 ranges that share a
-window with the one before, 535 candidates whose base lies below the floor
-and 390 candidates without a next bound ahead of the last. Seeds 1 to 8
-pass.
+Three directed A phases run first, on a list of 200 windows with a bad beat
+at beat 40. In each, the read-ahead delivers the bad beat before the third
+candidate is offered, and that candidate starts below the floor. It is
+settled below the bad beat in the first case, needs the bad window itself
+in the second, and overlaps the span of the candidate before it in the
+third. The walk must restart, read the list again and stop where the model
+says.
+
+With seed 1 the run holds 224 A phases, 63 of them stopped on a bad beat and
+18 aborted by the host, 9,933 pruned candidates, 1,888 ranges that share a
+window with the one before, 634 candidates whose base lies below the floor,
+441 candidates without a next bound ahead of the last, and 23 restarts after
+a bad beat had arrived. Seeds 1 to 8 pass.
 
 The walk was synthesized and laid out on its own at both corners with the
 unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,361 pins need
