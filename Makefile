@@ -14,7 +14,7 @@ UNIT_TESTS :=
 -include dv/credit_compare.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test unit top clean model synth cross-unit coverage cov-top mutants format
+.PHONY: all lint elab test measure unit top clean model synth cross-unit coverage cov-top mutants format
 
 all: lint elab test
 
@@ -45,6 +45,10 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rules,$(t))))
 
 test:
 	bash dv/run_tests.sh $(BUILD)/test
+
+# further seeds and rates of the measurements, run before a release and outside CI
+measure:
+	bash dv/run_tests.sh --measure $(BUILD)/measure
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,14 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh BUILD_DIR
+# usage: dv/run_tests.sh [--measure] BUILD_DIR
 set -u
 
-out=${1:-build/test}
+# --measure runs only the release measurements, on the eight-lane build
+mode=test
+if [ "${1:-}" = --measure ]; then
+  mode=measure
+  shift
+fi
+out=${1:-build/$mode}
 cd "$(dirname "$0")/.."
 mkdir -p "$out/logs"
 logs="$out/logs"
@@ -19,6 +25,11 @@ measure_limit=${MEASURE_TIME_LIMIT:-900}
 wall_limit=$((4 * measure_limit))
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS
+# the builds share their model and harness objects through a compiler cache where one is
+# installed
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$(realpath -m "$out/ccache")"
+fi
 
 known_reason() {
   [ -f dv/known_issues.txt ] || return 1
@@ -116,26 +127,43 @@ report_run() {
   report "$1" "$status" "$2"
 }
 
-units=$(make_var UNIT_TESTS)
-measures=$(make_var TOP_TESTS_MEASURE)
-tests=$(make_var TOP_TESTS)
-tests_one_lane=$(make_var TOP_TESTS_ONE_LANE)
-tests_small_queue=$(make_var TOP_TESTS_SMALL_QUEUE)
+if [ "$mode" = measure ]; then
+  units=
+  measures=$(make_var TOP_TESTS_RELEASE)
+  tests=
+  slow=
+  tests_one_lane=
+  tests_small_queue=
+else
+  units=$(make_var UNIT_TESTS)
+  measures=$(make_var TOP_TESTS_MEASURE)
+  tests=$(make_var TOP_TESTS)
+  slow=$(make_var TOP_TESTS_SLOW)
+  tests_one_lane=$(make_var TOP_TESTS_ONE_LANE)
+  tests_small_queue=$(make_var TOP_TESTS_SMALL_QUEUE)
+fi
 run_opts=$(make_var SIM_RUN_OPTS)
 unit_seed=$(make_var SEED)
-rm -f "$logs"/*.status
+# the figures, cover points and processor times are read from every log in the folder, so
+# the logs of an earlier run go
+rm -f "$logs"/*.log "$logs"/*.status
 
 build_unit() {
   build "$logs/unit-$1-build.status" "$logs/unit-$1.log" BUILD="$out" JOBS=2 "build-unit-$1"
 }
 
 # The builds other than the eight-lane one wait long for a core at low priority, and a
-# waiting compile holds its memory, so they run about eight compiles at a time.
+# waiting compile holds its memory, so they run about eight compiles at a time. The
+# small-queue harness differs from the eight-lane one only in its RTL, so it is built after
+# it and takes every harness object from the cache.
 build_rest() {
   build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" BUILD="$out/lanes1" \
     JOBS=2 TB_LANES=1 top &
-  build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" BUILD="$out/queue8" \
-    JOBS=2 TB_LANES=8 TB_QUEUE_DEPTH=8 top &
+  {
+    built "$logs/top-build.status"
+    build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" BUILD="$out/queue8" \
+      JOBS=2 TB_LANES=8 TB_QUEUE_DEPTH=8 top
+  } &
   printf '%s\n' $units | xargs -P 2 -n 1 bash -c 'build_unit "$0"' &
   make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
   echo $? > "$logs/model-selftest.log.status"
@@ -147,34 +175,46 @@ export out logs per_test_limit measure_limit wall_limit run_opts unit_seed units
 
 # builds, the eight-lane one ahead of the rest
 build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top &
-nice -n 10 bash -c build_rest &
+if [ "$mode" = test ]; then
+  nice -n 10 bash -c build_rest &
+fi
 
-# The measurements, and the eight-lane tests that they repeat, are the longest runs, so
-# they start together as soon as their build is done, all with the measurement limit. Everything else runs at a lower
-# priority on the cores they leave.
-long=
+# The measurements, the eight-lane tests that they repeat and the slow tests are the
+# longest runs. They run one per core at normal priority, longest first: the measurements
+# in list order, each repeated test after the last measurement of its name, then the slow
+# tests. Everything else runs at a lower priority on the cores they leave, so the tail is
+# short on any number of cores.
+repeated=
 short=
 for entry in $tests; do
   case " $measures " in
-    *" ${entry%%:*}:"* | *" ${entry%%:*} "*) long+=" $entry" ;;
-    *) short+=" $entry" ;;
+    *" ${entry%%:*}:"* | *" ${entry%%:*} "*)
+      repeated+=" $entry"
+      continue
+      ;;
   esac
+  case " $slow " in *" $entry "*) continue ;; esac
+  short+=" $entry"
 done
+queue=
+set -- $measures
+while [ $# -gt 0 ]; do
+  entry=$1
+  shift
+  queue+=" $measure_limit $entry"
+  case " $* " in *" ${entry%%:*} "* | *" ${entry%%:*}:"*) continue ;; esac
+  for test in $repeated; do
+    [ "${test%%:*}" = "${entry%%:*}" ] && queue+=" $measure_limit $test"
+  done
+done
+for entry in $slow; do
+  case " $tests " in *" $entry "*) queue+=" $per_test_limit $entry" ;; esac
+done
+printf '%s %s\n' $queue | xargs -r -P "$jobs" -L 1 bash -c 'run_top - "$out" "$0" "$1"' &
 {
-  if built "$logs/top-build.status"; then
-    for entry in $measures; do
-      run_top - "$out" "$measure_limit" "$entry" &
-    done
-    for entry in $long; do
-      run_top - "$out" "$measure_limit" "$entry" &
-    done
-  fi
-  wait
-} &
-{
-  for entry in $tests_small_queue; do echo "top queue8/ $out/queue8 $entry"; done
-  for entry in $tests_one_lane; do echo "top lanes1/ $out/lanes1 $entry"; done
   for entry in $short; do echo "top - $out $entry"; done
+  for entry in $tests_one_lane; do echo "top lanes1/ $out/lanes1 $entry"; done
+  for entry in $tests_small_queue; do echo "top queue8/ $out/queue8 $entry"; done
   for unit in $units; do
     args=$(make_var "${unit}_ARGS")
     echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
@@ -183,14 +223,16 @@ done
 wait
 
 # results in the order of the lists
-report model-selftest "$(cat "$logs/model-selftest.log.status" 2>/dev/null || echo 1)" \
-  "$logs/model-selftest.log"
+if [ "$mode" = test ]; then
+  report model-selftest "$(cat "$logs/model-selftest.log.status" 2>/dev/null || echo 1)" \
+    "$logs/model-selftest.log"
+fi
 for unit in $units; do
   report_run "unit-$unit" "$logs/unit-$unit.log" "$per_test_limit"
 done
 for entry in $measures $tests; do
   limit=$per_test_limit
-  case " $measures $long " in *" $entry "*) limit=$measure_limit ;; esac
+  case " $measures $repeated " in *" $entry "*) limit=$measure_limit ;; esac
   report_run "$entry" "$logs/top-${entry//:/_}.log" "$limit"
 done
 for entry in $tests_one_lane; do
@@ -255,10 +297,20 @@ done
       "inside ${share:-not measured}"
     grep -m1 ' lanes: busy fraction' "$log" | sed 's/^/  /'
   done
+  log="$logs/top-bucket_throughput.log"
+  if [ -f "$log" ]; then
+    rate=$(grep -m1 -o '[0-9.]* GB/s at 360 MHz' "$log" | cut -d' ' -f1)
+    echo "bucket_throughput: ${rate:-no} GB/s"
+  fi
+  log="$logs/top-xor_rate.log"
+  if [ -f "$log" ]; then
+    rate=$(grep -m1 -o '[0-9.]* samples per cycle' "$log" | cut -d' ' -f1)
+    echo "xor_rate: ${rate:-no} samples per cycle"
+  fi
 } | tee "$out/figures.txt"
 
 # functional cover points summed over the top-level runs
-if ls "$logs"/top-*.log > /dev/null 2>&1; then
+if [ "$mode" = test ] && ls "$logs"/top-*.log > /dev/null 2>&1; then
   awk '$1 == "cover" { sum[$2] += $3 } END { for (p in sum) print p, sum[p] }' \
     "$logs"/top-*.log | sort > "$out/cover.txt"
   total=$(wc -l < "$out/cover.txt")
@@ -283,7 +335,7 @@ failed=$(grep -c -E '^(FAIL|KNOWN) ' "$results")
 blocking=$(grep -c '^FAIL ' "$results")
 echo "$passed passed, $failed failed"
 times > "$out/times.txt"
-echo "make test took $((SECONDS / 60)) min $((SECONDS % 60)) s, with $(tail -n 1 "$out/times.txt" \
+echo "make $mode took $((SECONDS / 60)) min $((SECONDS % 60)) s, with $(tail -n 1 "$out/times.txt" \
   | awk '{ split($1, user, "m"); split($2, kernel, "m")
            printf "%.0f", (user[1] + kernel[1]) + (user[2] + kernel[2]) / 60 }') min of processor time"
 [ "$blocking" -eq 0 ]

@@ -148,24 +148,43 @@ TOP_TESTS := \
   random_four_blocks:4 \
   credit_four_blocks
 
-# further seeds and sizes of the measurements, run by make test only; the corpus of 20,000
-# blocks runs as four corpora of 5,000 on seeds of their own, so that they run side by side
-# (an entry name:seed:+name=value passes the plusarg to the test)
+# functional tests of a minute or more of processor time, which start after the
+# measurements and ahead of the other tests, longest first
+TOP_TESTS_SLOW := \
+  random_four_blocks:4 \
+  random_four_blocks:1 \
+  linear_sum_extreme \
+  bucket_ring_exact \
+  random_four_blocks:2 \
+  linear_watchdog \
+  xor_beat_end \
+  xor_watchdog_slow \
+  abort_at_completion \
+  result_ring_exact \
+  linear_cut_coincide
+
+# measurements that make test runs beside the tests, each with the measurement limit and
+# ahead of the other runs, longest first; the corpus of 20,000 blocks runs as four corpora
+# of 5,000 blocks on seeds of their own, so that they run side by side (an entry
+# name:seed:+name=value passes the plusarg to the test)
 TOP_TESTS_MEASURE := \
-  bucket_throughput \
-  throughput:2 \
-  throughput:3 \
-  throughput:4 \
   throughput:5 \
-  throughput:6 \
-  throughput:7 \
-  throughput:8 \
   fuzz_corpus:2:+blocks=5000 \
   fuzz_corpus:3:+blocks=5000 \
   fuzz_corpus:4:+blocks=5000 \
-  fuzz_corpus:5:+blocks=5000 \
-  xor_rate \
+  fuzz_corpus:5:+blocks=5000
+
+# further seeds and rates, run by make measure before a release, longest first
+TOP_TESTS_RELEASE := \
+  throughput:2 \
+  throughput:3 \
+  throughput:4 \
+  throughput:6 \
+  throughput:7 \
+  throughput:8 \
   linear_throughput \
+  bucket_throughput \
+  xor_rate \
   linear_dense
 
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
