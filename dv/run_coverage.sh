@@ -4,6 +4,8 @@ set -u
 
 out=${1:-build/cov}
 cd "$(dirname "$0")/.."
+# the sum is taken over every data file in the folder, so those of an earlier run go
+rm -rf "$out/data" "$out/logs"
 mkdir -p "$out/data" "$out/logs"
 jobs=$(nproc)
 # limits as in dv/run_tests.sh: processor seconds per run, and an hour of wall time
@@ -11,13 +13,17 @@ limit=${TEST_TIME_LIMIT:-600}
 wall_limit=3600
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS
+# Every build compiles the simulator's run-time library and most compile the model, so
+# they share those objects through a compiler cache where one is installed.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$(realpath -m "$out/ccache")"
+fi
 
 make_var() {
   make -s --no-print-directory BUILD="${out%/cov}" "print-$1" 2>/dev/null
 }
 
 build_root=${out%/cov}
-rm -f "$out"/logs/*.status
 
 # builds beside each other, the unit testbenches two at a time to bound the memory that
 # waiting compiles hold
@@ -32,12 +38,13 @@ printf '%s\n' $units | nice -n 10 xargs -P 2 -I{} bash -c '
 run_unit() {
   # name, testbench top, arguments; each runs in a folder of its own because each writes
   # coverage.dat there
-  local unit=$1 top=$2 args=${*:3}
+  local unit=$1 top=$2 args=${*:3} binary
   while [ ! -s "$out/logs/unit-$unit-build.status" ]; do sleep 1; done
   [ "$(cat "$out/logs/unit-$unit-build.status")" -eq 0 ] || return
+  binary=$(realpath "$out/unit/$unit/V$top")
   mkdir -p "$out/data/unit-$unit"
   (cd "$out/data/unit-$unit" && ulimit -t "$limit" \
-    && exec timeout "$wall_limit" "$OLDPWD/$out/unit/$unit/V$top" $run_opts +seed=1 $args) \
+    && exec timeout "$wall_limit" "$binary" $run_opts +seed=1 $args) \
     > "$out/logs/unit-$unit.log" 2>&1
   echo $? > "$out/logs/unit-$unit.status"
 }
@@ -63,19 +70,21 @@ run_opts=$(make_var SIM_RUN_OPTS)
 export -f run_unit run_top run_item
 export out limit wall_limit run_opts
 
-# top-level tests, those that the measurements repeat first since they run longest, then
-# one seed of each unit test
+# the top-level tests but the runs left out, the slow ones first, then one seed of each
+# unit test
 top_status=0
 wait "$top_build" || top_status=1
-measures=$(make_var TOP_TESTS_MEASURE)
+skipped=$(make_var TOP_TESTS_NO_COVERAGE)
+slow=$(make_var TOP_TESTS_SLOW)
 {
   if [ $top_status -eq 0 ]; then
     tests=$(make_var TOP_TESTS)
-    for entry in $tests; do
-      case " $measures " in *" ${entry%%:*}:"* | *" ${entry%%:*} "*) echo "top $entry" ;; esac
+    for entry in $slow; do
+      case " $tests " in *" $entry "*) ;; *) continue ;; esac
+      case " $skipped " in *" $entry "*) ;; *) echo "top $entry" ;; esac
     done
     for entry in $tests; do
-      case " $measures " in *" ${entry%%:*}:"* | *" ${entry%%:*} "*) ;; *) echo "top $entry" ;; esac
+      case " $skipped $slow " in *" $entry "*) ;; *) echo "top $entry" ;; esac
     done
   fi
   for unit in $units; do
