@@ -18,10 +18,20 @@ def load(table):
     return [dict(zip(header, row)) for row in rows[1:]]
 
 
-def copy_tree(root, destination):
+def copy_tree(root, destination, work):
     if os.path.exists(destination):
         shutil.rmtree(destination)
-    ignore = shutil.ignore_patterns("build", "build-*", ".git")
+    # a build folder of another name that holds the work folder is left out as well
+    skipped = set()
+    relative = os.path.relpath(work, root)
+    if not relative.startswith(os.pardir):
+        skipped.add(os.path.join(root, relative.split(os.sep)[0]))
+    patterns = shutil.ignore_patterns("build", "build-*", ".git")
+
+    def ignore(folder, names):
+        return set(patterns(folder, names)) | {name for name in names
+                                               if os.path.join(folder, name) in skipped}
+
     shutil.copytree(root, destination, ignore=ignore)
 
 
@@ -83,7 +93,7 @@ def run_one(root, work, row, timeout, build_slots):
 
 def run_steps(root, work, row, timeout, build_slots):
     destination = os.path.join(work, row["id"])
-    copy_tree(root, destination)
+    copy_tree(root, destination, work)
     if not apply(destination, row):
         return row["id"], "line gone", ""
     build = os.path.join(destination, "build")
@@ -150,7 +160,7 @@ def main():
     MAKE_ENV["CCACHE_DIR"] = os.path.join(work, "ccache")
     MAKE_ENV["CCACHE_BASEDIR"] = work
     base = os.path.join(work, "base")
-    copy_tree(root, base)
+    copy_tree(root, base, work)
     build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
                             for row in rows for target in row["test"].split("+")})
 
