@@ -228,6 +228,11 @@ TOP_TESTS_RELEASE := \
   xor_rate \
   linear_dense
 
+# the as-of join's tests, in make test, and its rates, in make measure
+include dv/tests_join.mk
+TOP_TESTS += $(TOP_TESTS_JOIN)
+TOP_TESTS_RELEASE += $(TOP_TESTS_JOIN_RELEASE)
+
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)
 	$(SIM_VERILATE) $(SIM_OPTS) $(TB_DEFINES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \

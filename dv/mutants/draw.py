@@ -50,6 +50,8 @@ TESTS = {
     "lane": {"": "unit-lane"},
     "pred": {"mcs_div64.sv": "unit-div64", "mcs_ramp_split.sv": "unit-ramp_split",
              "mcs_cross_div.sv": "unit-ramp_split", "mcs_agg_lane.sv": "unit-agg_lane",
+             "mcs_window_split.sv": "unit-window_split", "mcs_window_part.sv": "unit-window_split",
+             "mcs_window_queue.sv": "unit-window_split", "mcs_result_build.sv": "unit-result_build",
              "": "unit-pred"},
     "commit": {"mcs_dispatch.sv": "unit-reorder", "mcs_reorder.sv": "unit-reorder",
                "mcs_agg.sv": "unit-agg", "mcs_bucket_ring.sv": "unit-agg",
@@ -58,14 +60,15 @@ TESTS = {
                "mcs_merge.sv": "top-interval_multi_block+top-recording_gap+top-crc_mismatch",
                "": "top-basic_job+top-float_specials+top-random_jobs"},
     "rd_dma": {"": "unit-rd_dma"},
-    "scan": {"mcs_crc32c.sv": "unit-crc32c",
+    "scan": {"mcs_crc32c.sv": "unit-crc32c", "mcs_join_walk.sv": "unit-join_walk",
              "mcs_integrity.sv": "top-crc_mismatch+top-flipped_bytes+top-payload_read_error",
              "mcs_zone_eval.sv": "top-pruning_terms+top-float_specials",
              "": "top-directory_codes+top-directory_read_error+top-pruning_terms+top-abort_policy"},
     "front": {"": "top-registers_reset+top-registers_busy+top-registers_w1c_race"
                   "+top-descriptor_errors+top-irq_coalesce+top-basic_job"},
     "err": {"": "top-structural_codes+top-qlog_full+top-host_abort+top-abort_policy"},
-    "wr_dma": {"": "top-basic_job+top-result_ring_exact+top-write_error_job+top-host_abort"},
+    "wr_dma": {"mcs_window_writer.sv": "unit-window_writer",
+               "": "top-basic_job+top-result_ring_exact+top-write_error_job+top-host_abort"},
 }
 
 
