@@ -32,6 +32,7 @@ module mcs_reorder
   output logic                            policy_abort_o,
   input  logic                            window_commit_done_i,
   input  logic                            window_overflow_i,
+  input  logic                            window_room_i,
   output logic                            idle_o
 );
 
@@ -48,6 +49,7 @@ module mcs_reorder
   logic [SeqWidth-1:0] expected_seq_q;
   logic hold_q;
   logic window_wait_q;
+  logic window_passed_q;
 
   logic commit_valid_q;
   commit_t commit_q;
@@ -79,6 +81,7 @@ module mcs_reorder
   logic window_hold;
   logic window_final;
   logic end_sent;
+  logic entry_start;
   reorder_state_e state_next;
 
   assign commit_free = !commit_valid_q || commit_ready_i;
@@ -90,10 +93,11 @@ module mcs_reorder
   assign head_sum = sum_i[head_q.lane];
 
   // In the B phase of a join the next block waits until the window writer has applied the
-  // commit of the last one, so that a final overflow stops the stream before it moves on.
+  // commit of the last one, so that a final overflow stops the stream before it moves on. It
+  // need not wait while the writer has room for more windows than can still reach that commit.
   assign join_b = job_i.join_job && job_i.join_phase_b;
   assign window_clear = window_commit_done_i && !window_overflow_i;
-  assign window_hold = window_wait_q && !window_clear;
+  assign window_hold = window_wait_q && !window_clear && (!window_room_i || window_commit_done_i);
   assign window_final = window_wait_q && window_commit_done_i && window_overflow_i;
 
   always_comb begin
@@ -182,6 +186,7 @@ module mcs_reorder
 
   assign order_ready_o = order_pop;
   assign end_sent = commit_load && (commit_next.kind == CommitEnd) && join_b && !abort_i;
+  assign entry_start = (state_q == ReorderFetch) && (order_pop || commit_load) && !abort_i;
 
   always_comb begin
     rec_pop_o = '0;
@@ -197,6 +202,7 @@ module mcs_reorder
       expected_seq_q <= '0;
       hold_q <= 1'b0;
       window_wait_q <= 1'b0;
+      window_passed_q <= 1'b0;
       commit_valid_q <= 1'b0;
       status_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
@@ -208,6 +214,7 @@ module mcs_reorder
       expected_seq_q <= '0;
       hold_q <= 1'b0;
       window_wait_q <= 1'b0;
+      window_passed_q <= 1'b0;
       commit_valid_q <= 1'b0;
       status_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
@@ -248,6 +255,13 @@ module mcs_reorder
         window_wait_q <= 1'b1;
       end else if (window_commit_done_i) begin
         window_wait_q <= 1'b0;
+      end
+
+      // an entry started on the writer's room before the report came
+      if (end_sent || window_commit_done_i) begin
+        window_passed_q <= 1'b0;
+      end else if (window_wait_q && entry_start) begin
+        window_passed_q <= 1'b1;
       end
     end
   end
@@ -321,6 +335,10 @@ module mcs_reorder
   no_block_before_window_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     window_hold && !abort_i |-> !order_pop && !commit_load);
+
+  no_entry_past_final_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_final && !hold_q && !abort_i |-> !window_passed_q);
 
   no_commit_after_policy_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q && !abort_i |-> !commit_load);

@@ -153,6 +153,7 @@ module mcs_top
   logic join_overflow;
   logic window_commit_done;
   logic window_commit_overflow;
+  logic window_room;
   logic window_idle;
   logic write_idle;
   logic [WriteClients-1:1] wr_valid;
@@ -515,6 +516,7 @@ module mcs_top
     .policy_abort_o      (policy_abort),
     .window_commit_done_i(window_commit_done),
     .window_overflow_i   (window_commit_overflow),
+    .window_room_i       (window_room),
     .idle_o              (reorder_idle)
   );
 
@@ -642,6 +644,7 @@ module mcs_top
     .join_overflow_o  (join_overflow),
     .commit_done_o    (window_commit_done),
     .commit_overflow_o(window_commit_overflow),
+    .room_o           (window_room),
     .idle_o           (window_idle)
   );
 

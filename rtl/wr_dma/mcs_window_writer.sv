@@ -26,6 +26,7 @@ module mcs_window_writer
   output logic                                      join_overflow_o,
   output logic                                      commit_done_o,
   output logic                                      commit_overflow_o,
+  output logic                                      room_o,
   output logic                                      idle_o
 );
 
@@ -36,6 +37,8 @@ module mcs_window_writer
   localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
   // the dma's client register and every write it can hold
   localparam int unsigned PendingWidth = $clog2(Cfg.write_outstanding + 2);
+  // more than the windows that can still be placed before the commit the reorder unit waits for
+  localparam int unsigned RoomWindows = 8;
   localparam logic [BeatBytes-1:0] LowerHalf = BeatBytes'({JoinWindowBytes{1'b1}});
 
   typedef logic [AddrWidth-1:BeatShift] line_t;
@@ -83,6 +86,7 @@ module mcs_window_writer
   logic [QueueLevelWidth:0] queue_next;
   write_t queue_head;
   logic [PendingWidth-1:0] pending_q;
+  logic room_q;
 
   // area in windows, at most what the count can hold
   assign capacity = (job_i.join_size[AddrWidth-1:WindowShift+CountWidth] != '0) ? '1
@@ -215,6 +219,19 @@ module mcs_window_writer
   assign commit_done_o = commit_q1;
   assign commit_overflow_o = overflow_q || spec_q.overflow;
 
+  // With this much room no commit still owed can spill, so the reorder unit need not wait.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else if (job_start_i) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= spec_q.left >= count_t'(RoomWindows);
+    end
+  end
+
+  assign room_o = room_q;
+
   // assertions
   command_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -253,6 +270,9 @@ module mcs_window_writer
   commit_after_placing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit_done_o |-> !in_valid_q && !rewind_q1);
+
+  no_room_after_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q.overflow |-> spec_q.left == '0);
 
   commit_overflow_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) join_overflow_o |-> commit_overflow_o);
