@@ -62,6 +62,7 @@ module mcs_gate_reorder_tb;
     .policy_abort_o      (policy_abort),
     .window_commit_done_i(1'b0),
     .window_overflow_i   (1'b0),
+    .window_room_i       (1'b0),
     .idle_o              (idle)
   );
 

@@ -17,6 +17,7 @@ job_t job;
   logic join_overflow;
   logic commit_done;
   logic commit_overflow;
+  logic room;
   logic idle;
 
   // data outputs are not checked, so they may stay unknown
@@ -45,6 +46,7 @@ job_t job;
     .join_overflow_o  (join_overflow),
     .commit_done_o    (commit_done),
     .commit_overflow_o(commit_overflow),
+    .room_o           (room),
     .idle_o           (idle)
   );
 
@@ -55,6 +57,7 @@ job_t job;
     check_known("join_overflow_o", $isunknown(join_overflow), in_reset);
     check_known("commit_done_o", $isunknown(commit_done), in_reset);
     check_known("commit_overflow_o", $isunknown(commit_overflow), in_reset);
+    check_known("room_o", $isunknown(room), in_reset);
     check_known("idle_o", $isunknown(idle), in_reset);
   endtask
 

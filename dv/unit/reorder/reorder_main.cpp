@@ -124,9 +124,11 @@ struct Job {
   int win_rate = 100;
   int handover = 0;
   // the window writer's answer to each commit of the B phase: the commit, counted from zero,
-  // whose answer first reports a final overflow (-1 for none), and the longest answer delay
+  // whose answer first reports a final overflow (-1 for none), the longest answer delay, and
+  // the commit from which the writer reports too little room to go on without its answer
   int overflow_commit = -1;
   int answer_delay = 1;
+  int room_until = 0;
   std::vector<Block> blocks;
 };
 
@@ -190,6 +192,7 @@ class Bench {
     uint64_t overflow_aborted = 0;
     uint64_t overflow_final_next = 0;
     uint64_t stray_answers = 0;
+    uint64_t room_passes = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -293,6 +296,7 @@ class Bench {
   };
   std::deque<Answer> answers_;
   int commits_answered_ = 0;
+  int pending_commit_ = 0;
   Block* window_pending_ = nullptr;
   Block* overflow_block_ = nullptr;
 };
@@ -407,6 +411,9 @@ Job Bench::make_job(int number) {
   job.handover = join_random(0, 3);
   if (job.phase_b && join_chance(40)) job.overflow_commit = join_random(0, count);
   job.answer_delay = join_random(1, 6);
+  job.room_until = job.overflow_commit >= 0 ? std::max(0, job.overflow_commit - join_random(0, 3))
+                   : join_chance(50)        ? count + 1
+                                            : join_random(0, count);
   // plain jobs and B phases carry ranges too, which the dispatcher must ignore
   for (Block& block : job.blocks) {
     block.first_window = static_cast<uint32_t>(join_rng_());
@@ -565,6 +572,9 @@ Job Bench::make_b_job(int number) {
     const size_t next = lane_blocks[static_cast<size_t>(job.overflow_commit)] + 1;
     if (next < job.blocks.size() && join_chance(50)) job.blocks[next].final_status = 0x21;
   }
+  // the room runs out a few commits before the one that makes the overflow final
+  job.room_until = job.overflow_commit >= 0 ? std::max(0, job.overflow_commit - join_random(0, 3))
+                                            : join_random(0, static_cast<int>(lane_blocks.size()) + 1);
   if (join_chance(60)) {
     job.host_abort_cycle = -1;
     job.reset_cycle = -1;
@@ -588,6 +598,7 @@ void Bench::idle_inputs() {
   top_->wr_ready_i = 0;
   top_->window_commit_done_i = 0;
   top_->window_overflow_i = 0;
+  top_->window_room_i = 0;
 }
 
 // position 0 lies before the origin, b + 1 is bucket b, count + 1 lies past the last bucket
@@ -762,10 +773,12 @@ void Bench::drive() {
   top_->res_ready_i = chance(job.res_rate);
   top_->wr_ready_i = chance(70);
 
-  // The window writer answers every commit of the B phase in order. Other jobs get stray
-  // answers, which the reorder unit must ignore because the writer takes no part in them.
+  // The window writer answers every commit of the B phase in order and reports room up to a
+  // chosen commit. Other jobs get stray answers and room, which the reorder unit must ignore
+  // because the writer takes no part in them.
   top_->window_commit_done_i = 0;
   top_->window_overflow_i = 0;
+  top_->window_room_i = job.phase_b ? commits_answered_ < job.room_until : join_chance(50);
   if (!answers_.empty() && answers_.front().due <= cycle_) {
     top_->window_commit_done_i = 1;
     top_->window_overflow_i = answers_.front().overflow;
@@ -1029,7 +1042,10 @@ void Bench::observe() {
     committed_.insert(committed_.end(), speculative_.begin(), speculative_.end());
     speculative_.clear();
     if (job.phase_b) {
-      uint64_t due = cycle_ + static_cast<uint64_t>(join_random(1, job.answer_delay));
+      // A commit that the reorder unit may have passed on room is answered in the next cycle,
+      // as the writer does, because the merge takes the next block's start in that cycle.
+      const int delay = commits_answered_ < job.room_until ? 1 : join_random(1, job.answer_delay);
+      uint64_t due = cycle_ + static_cast<uint64_t>(delay);
       if (!answers_.empty()) due = std::max(due, answers_.back().due + 1);
       const bool overflow = job.overflow_commit >= 0 && commits_answered_ >= job.overflow_commit;
       answers_.push_back(Answer{due, overflow});
@@ -1045,12 +1061,20 @@ void Bench::observe() {
       for (size_t at = 0; at < taken_.size(); ++at) {
         if (taken_[at]->index == top_->commit_index_o && taken_[at]->final_status == kStatusNone) {
           window_pending_ = taken_[at];
+          pending_commit_ = commits_answered_;
           ++tally_.window_waits;
           break;
         }
       }
     }
-    if (window_pending_ != nullptr || overflow_block_ != nullptr) {
+    // with room the reorder unit may go on before the answer
+    const bool room_seen = window_pending_ != nullptr && pending_commit_ < job.room_until;
+    if (room_seen && overflow_block_ == nullptr &&
+        ((top_->commit_fire_o && top_->commit_kind_o == kCommitStart) ||
+         (top_->status_valid_o && top_->status_index_o > window_pending_->index))) {
+      ++tally_.room_passes;
+    }
+    if ((window_pending_ != nullptr && !room_seen) || overflow_block_ != nullptr) {
       const Block* holder = overflow_block_ != nullptr ? overflow_block_ : window_pending_;
       ++tally_.window_wait_cycles;
       check(!(top_->commit_fire_o && top_->commit_kind_o == kCommitStart),
@@ -1525,13 +1549,15 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(tally.handovers));
   std::printf(
       "B-phase window commit waits %llu (%llu cycles), overflow stops %llu, blocks aborted after "
-      "them %llu, final-status blocks next to them %llu, stray answers ignored %llu\n",
+      "them %llu, final-status blocks next to them %llu, stray answers ignored %llu, entries passed on "
+      "room %llu\n",
       static_cast<unsigned long long>(tally.window_waits),
       static_cast<unsigned long long>(tally.window_wait_cycles),
       static_cast<unsigned long long>(tally.overflow_stops),
       static_cast<unsigned long long>(tally.overflow_aborted),
       static_cast<unsigned long long>(tally.overflow_final_next),
-      static_cast<unsigned long long>(tally.stray_answers));
+      static_cast<unsigned long long>(tally.stray_answers),
+      static_cast<unsigned long long>(tally.room_passes));
   std::printf("fill jobs %llu, cycles with every lane holding %d blocks %llu\n",
               static_cast<unsigned long long>(tally.fill_jobs), kLaneCredits,
               static_cast<unsigned long long>(tally.all_full_cycles));

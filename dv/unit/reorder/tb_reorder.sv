@@ -100,6 +100,7 @@ module tb_reorder
   output logic                               policy_abort_o,
   input  logic                               window_commit_done_i,
   input  logic                               window_overflow_i,
+  input  logic                               window_room_i,
   output logic                               dispatch_idle_o,
   output logic                               reorder_idle_o,
   // merge and aggregator outputs
@@ -318,6 +319,7 @@ module tb_reorder
     .policy_abort_o      (policy_abort_o),
     .window_commit_done_i(window_commit_done_i),
     .window_overflow_i   (window_overflow_i),
+    .window_room_i       (window_room_i),
     .idle_o              (reorder_idle_o)
   );
 

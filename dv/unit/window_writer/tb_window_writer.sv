@@ -24,6 +24,7 @@ module tb_window_writer
   output logic                            join_overflow_o,
   output logic                            commit_done_o,
   output logic                            commit_overflow_o,
+  output logic                            room_o,
   output logic                            idle_o
 );
 
@@ -65,6 +66,7 @@ module tb_window_writer
     .join_overflow_o  (join_overflow_o),
     .commit_done_o    (commit_done_o),
     .commit_overflow_o(commit_overflow_o),
+    .room_o           (room_o),
     .idle_o           (idle_o)
   );
 

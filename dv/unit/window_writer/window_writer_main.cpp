@@ -22,6 +22,7 @@ constexpr uint32_t kUpperStrobes = 0xffff0000u;
 constexpr int kMaxAckDelay = 40;
 constexpr uint64_t kNoProgressCycles = 5000;
 constexpr uint64_t kFailurePrintLimit = 20;
+constexpr uint64_t kRoomWindows = 8;
 
 struct Window {
   uint64_t start = 0;
@@ -73,6 +74,7 @@ class WriterModel {
   void rewind() { spec_ = commit_; }
 
   uint64_t committed() const { return commit_.count; }
+  uint64_t room() const { return capacity_ - spec_.count; }
   uint64_t last_end() const { return spec_.last_end; }
   bool overflow() const { return final_overflow_; }
   const Window& slot(uint64_t index) const { return slots_[index]; }
@@ -134,6 +136,7 @@ class Bench {
   uint64_t rewinds() const { return rewinds_; }
   uint64_t commits_reported() const { return commits_reported_; }
   uint64_t commits_with_overflow() const { return commits_with_overflow_; }
+  uint64_t room_reported() const { return room_reported_; }
   Vtb_window_writer* top() { return top_.get(); }
   void set_traffic(const Traffic& traffic) { traffic_ = traffic; }
 
@@ -176,6 +179,7 @@ class Bench {
     top_->join_base_i = job.base;
     top_->join_size_i = job.size;
     top_->job_start_i = 1;
+    room_cleared_ = true;
     step();
     top_->job_start_i = 0;
     check(top_->windows_written_o == 0, "count cleared at job start", top_->windows_written_o);
@@ -302,6 +306,7 @@ class Bench {
       ++rewinds_;
     }
     pulse_ = Step::kWindow;
+    wrote_ = false;
 
     if (top_->ack_valid_i) {
       acks_.pop_front();
@@ -329,6 +334,10 @@ class Bench {
       job_.steps.pop_front();
       last_progress_ = cycle_;
     }
+
+    // the room as the placing stage holds it, before the window taken now
+    room_before_ = room_now_;
+    room_now_ = model_.room() + (wrote_ ? 1 : 0);
   }
 
   void take_window(const Window& window) {
@@ -346,6 +355,7 @@ class Bench {
         const uint64_t addr = job_.base + index * kWindowBytes;
         expected_.push_back({addr & ~(kBeatBytes - 1),
                              (addr & kWindowBytes) ? kUpperStrobes : kLowerStrobes, written});
+        wrote_ = true;
         break;
       }
       case WriterModel::Outcome::kDrop:
@@ -393,6 +403,14 @@ class Bench {
     check(top_->windows_written_o == static_cast<uint32_t>(model_.committed()), "windows written",
           top_->windows_written_o);
     check(top_->join_overflow_o == model_.overflow(), "join overflow", top_->join_overflow_o);
+    // room is registered from the placing stage, which acts a cycle after a window is taken
+    if (room_cleared_) {
+      check(!top_->room_o, "room cleared at job start");
+      room_cleared_ = false;
+    } else {
+      check(top_->room_o == (room_before_ >= kRoomWindows), "room", room_before_);
+      room_reported_ += top_->room_o ? 1 : 0;
+    }
     if (top_->idle_o) {
       check(acks_.empty() && !top_->wr_valid_o, "idle with a write outstanding", acks_.size());
     }
@@ -455,6 +473,11 @@ class Bench {
   uint64_t rewinds_ = 0;
   uint64_t commits_reported_ = 0;
   uint64_t commits_with_overflow_ = 0;
+  bool wrote_ = false;
+  bool room_cleared_ = false;
+  uint64_t room_now_ = 0;
+  uint64_t room_before_ = 0;
+  uint64_t room_reported_ = 0;
 };
 
 Step window(uint64_t start, uint64_t end) { return {Step::kWindow, {start, end}}; }
@@ -667,9 +690,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.spills()),
               static_cast<unsigned long long>(bench.final_overflows()),
               static_cast<unsigned long long>(bench.rewinds()));
-  std::printf("window writer: %llu commits reported, %llu of them with a final overflow\n",
+  std::printf("window writer: %llu commits reported, %llu of them with a final overflow, room in %llu "
+              "cycles\n",
               static_cast<unsigned long long>(bench.commits_reported()),
-              static_cast<unsigned long long>(bench.commits_with_overflow()));
+              static_cast<unsigned long long>(bench.commits_with_overflow()),
+              static_cast<unsigned long long>(bench.room_reported()));
 #if VM_COVERAGE
   context->coveragep()->write("coverage.dat");
 #endif
