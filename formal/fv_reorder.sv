@@ -187,6 +187,7 @@ module fv_reorder
     .policy_abort_o      (policy_abort),
     .window_commit_done_i(window_done_i),
     .window_overflow_i   (window_overflow_i),
+    .window_room_i       (1'b0),
     .idle_o              (idle)
   );
 
