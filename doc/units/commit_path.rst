@@ -205,7 +205,7 @@ set) the commit of a block can make the window list's overflow final, and
 the window writer applies that commit only two cycles after the merge has
 taken the ``CommitEnd``. Once it has loaded a ``CommitEnd`` in the B phase,
 the unit therefore starts no further entry, final-status entries included,
-until the window writer reports the commit.
+until the window writer reports the commit, unless the writer reports room.
 
 .. list-table::
    :header-rows: 1
@@ -219,16 +219,25 @@ until the window writer reports the commit.
    * - ``window_overflow_i``
      - in
      - with ``window_commit_done_i``, the overflow is final after it
+   * - ``window_room_i``
+     - in
+     - the writer has room for every window that can still reach the commit
+       owed, so that commit cannot make the overflow final
 
 With ``window_overflow_i`` low the unit goes on in the cycle of the report.
 With it high the unit holds as for a policy abort until ``abort_i``, which
 the error manager raises on the writer's ``join_overflow_o``. Every block
 after the one whose commit made the overflow final therefore gets
-``ABORTED``, whatever its status. A block of the B phase takes ``n + 5``
-cycles instead of ``n + 3`` when the merge's output queue is empty. Under
-``abort_i`` the wait is ignored, and in a plain job and in the A phase the
-two inputs are ignored, so those jobs run in the same cycles as before the
-join.
+``ABORTED``, whatever its status. While ``window_room_i`` is high the unit
+goes on without the report, so a block costs no cycle until the join area is
+nearly full (join chapter, section Window writer). With it low a block of the
+B phase takes ``n + 5`` cycles instead of ``n + 3`` when the merge's output
+queue is empty. At most one report is owed at a time, because the merge takes
+no start of the next block before it pulses the commit. Under ``abort_i`` the
+wait is ignored, and in a plain job and in the A phase the three inputs are
+ignored, so those jobs run in the same cycles as before the join. An
+assertion checks that no entry has started on room before a report that
+makes the overflow final.
 
 Abort
 ~~~~~
@@ -555,23 +564,24 @@ lanes have credits, most with payloads of 65,536 bytes, all ports ready, and
 lanes that push nothing until every lane has held four blocks for 50 cycles.
 The harness checks that no offer appears while every lane holds four blocks,
 and fails the run when the lanes never all fill. With seed 1 the four fill
-jobs give 49,687 cycles in which every lane holds four blocks. About a third
+jobs give 68,031 cycles in which every lane holds four blocks. About a third
 of the other jobs are A phases of a join, with a random window range on every
 candidate and random readiness on the window ports, and some are B phases.
 Every A-phase block launched with windows must get one window command on its
 lane with the address and count of its range, and no other block may get
 one. Under abort the harness hands over up to three more candidates as
 ``ABORTED``, as the join walk does. In B phases the harness plays the window
-writer, which reports each commit of the merge 1 to 6 cycles after it. Two
-jobs in every 15 are B phases without buckets, and in most of them the writer
-reports a final overflow from the commit of a chosen block, which a
-final-status block often follows. In every other job the harness sends stray
-reports, which the reorder unit must ignore. With seed 1 the B phases wait
-351 times for a report, and four overflow stops abort 43 blocks, three times
-with a final-status block right after the block that made the overflow
-final. The join settings are drawn from a generator of their own, so a plain
-job sees the same draws as before. Every expected value comes from the
-harness's own model of the specification.
+writer, which reports room up to a chosen commit and then none, and reports
+each commit of the merge one cycle after the pulse while it reported room, as
+the writer does, and 1 to 6 cycles after it otherwise. Two jobs in every 15
+are B phases without buckets, and in most of them the writer reports a final
+overflow from the commit of a chosen block, up to three commits after its
+room ran out, which a final-status block often follows. In every other job
+the harness sends stray reports and room, which the reorder unit must ignore.
+With seed 1 the B phases owe 343 reports, 293 entries start on room, and four
+overflow stops abort 60 blocks. The join settings are drawn from a generator
+of their own, so a plain job sees the same draws as before. Every expected
+value comes from the harness's own model of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -591,9 +601,9 @@ harness's own model of the specification.
      - final status, summary status, or ``ABORTED`` once the abort is seen
    * - no block after a flagged one under the abort policy, one policy pulse
      - status stream
-   * - in the B phase, no block started and no later status between a
-       ``CommitEnd`` and the window writer's report, ``idle_o`` low meanwhile,
-       and every block after a final overflow ``ABORTED``
+   * - in the B phase without room, no block started and no later status
+       between a ``CommitEnd`` and the window writer's report, ``idle_o`` low
+       meanwhile, and every block after a final overflow ``ABORTED``
      - the stand-in writer's reports
    * - credits per lane in order, never above four blocks, no offer while
        every lane holds four
@@ -627,7 +637,7 @@ with immediate assertions. Data-only flops start at zero in the proofs.
      - one status per entry in queue order, none lost when idle, commit
        stream framed by start and end, lane queues not read under abort, and
        in a B phase no start, end or later status while a window commit
-       report is owed
+       report is owed, with the writer's room report held low
      - unbounded (PDR)
    * - ``fv_reorder``
      - credits only for blocks a lane holds, and a head block whose records

@@ -281,6 +281,9 @@ pulses as the result ring does. It never waits for join area space.
    * - ``commit_overflow_o``
      - out
      - with ``commit_done_o``, the overflow is final after that commit
+   * - ``room_o``
+     - out
+     - at least eight windows are free at the speculative place
    * - ``idle_o``
      - out
      - no window write held or waiting for its acknowledgement
@@ -338,9 +341,19 @@ commit, one cycle after the merge's ``res_commit_o``. Every window taken
 before the pulse has then been placed or dropped. ``commit_overflow_o`` is
 the final overflow as it stands after that commit, the OR of the committed
 and the speculative flag. Both come from registers. The reorder unit waits
-for this report after every block of the B phase (commit path chapter,
-section Reorder), so a final overflow stops the B phase before the next
-block gets a status.
+for this report after a block of the B phase (commit path chapter, section
+Reorder), so a final overflow stops the B phase before the next block gets a
+status.
+
+``room_o`` is registered from the speculative room, so it lags the placing
+stage by one cycle. Between the cycle in which the reorder unit samples it
+and the commit that the unit would wait for, at most four windows are
+placed: two from the merge's output queue, one from the writer's input
+register and one that the ending block's last record closes. A rewind first
+returns the room to the committed place, which holds at least as much, and
+then places one restored interval. With eight windows free none of these
+can spill, so the reorder unit need not wait while ``room_o`` is high, and
+the B phase loses no cycle until the join area is nearly full.
 
 Each window is one write of the beat that holds it, with the window in both
 halves of the data and the strobes of its own half set (bytes 0 to 15 for
@@ -357,12 +370,13 @@ The testbench ``unit-window_writer`` keeps its own model of the rules above
 and checks every write's address, strobes and window, the committed count,
 the overflow flag and idle against it. It also checks that ``commit_done_o``
 is high exactly in the cycle in which its model applies a commit, with
-``commit_overflow_o`` equal to the model's final overflow after it. At the
-end of each job it checks that memory holds the committed windows at their
-places. The streams step back in time, hold empty windows and near-full or
-saturated areas, and rewind and commit blocks under random backpressure and
-responses after 1 to 40 cycles. Directed cases cover the clip, the drop, a
-rewound last end, a rewound overflow, a final overflow, an empty area, an
+``commit_overflow_o`` equal to the model's final overflow after it, and that
+``room_o`` follows the model's room one cycle behind the placing stage. At
+the end of each job it checks that memory holds the committed windows at
+their places. The streams step back in time, hold empty windows and near-full
+or saturated areas, and rewind and commit blocks under random backpressure
+and responses after 1 to 40 cycles. Directed cases cover the clip, the drop,
+a rewound last end, a rewound overflow, a final overflow, an empty area, an
 area beyond 2^32 windows and a plain job.
 
 Window walk
