@@ -158,6 +158,11 @@ Runs hold at most seven entries because a candidate whose follower lies in the
 next run keeps its room while it waits. With seven, the next run always fits
 once the others have drained.
 
+The pass has drained when no command or beat is outstanding, no room is
+reserved and the output queue's level is zero. The level is used rather than
+the queue's valid, because at the width of ``block_t`` the queue takes its RAM
+form, whose valid trails a push by up to two cycles.
+
 Data returns in command order. Each entry passes the header checker. A
 candidate waits for the next entry when its follow bit is set and is released
 with it, or one cycle later when the bit is clear. It then gets:

@@ -193,8 +193,13 @@ module mcs_cand_walk
   logic out_valid;
   logic out_take;
   logic pipeline_idle;
+  logic pass_drained;
 
   assign pipeline_idle = (reserved_q == '0) && !out_valid && (beats_q == '0) && !cmd_valid_q;
+
+  // The output queue of block_t entries takes its ram form, whose valid trails a push by up to
+  // two cycles after the reserve is given back, so the drain also waits for its level to clear.
+  assign pass_drained = pipeline_idle && (out_level == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,7 +277,7 @@ module mcs_cand_walk
           if (abort_i && !host_abort_q) begin
             host_abort_q <= 1'b1;
           end
-          if ((abort_i || host_abort_q) ? (beats_q == '0) : pipeline_idle) begin
+          if ((abort_i || host_abort_q) ? (beats_q == '0) : pass_drained) begin
             abort_low_q <= (abort_i || host_abort_q) ? first_unpassed_q : limit_q;
             word_q <= WordIndexWidth'(((abort_i || host_abort_q) ? first_unpassed_q : limit_q)
                                       >> MapBitWidth);
@@ -557,6 +562,10 @@ module mcs_cand_walk
   out_never_overflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(out_level) + 32'(reserved_q) <= OutDepth);
+
+  no_candidate_left_at_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    (state_q == WalkDone) && !abort_i |-> (out_level == '0));
 
   data_has_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> run_valid);
