@@ -128,13 +128,17 @@ Two bitmaps are written, one 256-bit word at a time through ``mcs_ram_1rw``
    * - candidate
      - block k is a candidate
    * - follow
-     - block k + 1 exists and is header-valid
+     - block k is a candidate and block k + 1 exists and is header-valid, or
+       block k is ``PRUNED``
 
 The follow bitmap stands in for a header-valid bitmap. The candidate pass only
 needs to know whether the entry after a candidate is read, and storing that
-bit at the candidate's own position keeps it in the same word. Bits are
-gathered in registers and a word is written when its last bit or the last
-block is classified. Nothing is cleared between jobs, because the walk masks
+bit at the candidate's own position keeps it in the same word. The bit of a
+block that is not a candidate is read only when that block follows a
+candidate, and it then tells the candidate pass whether the block passed every
+directory-pass check, which ``next_trusted`` needs. Bits are gathered in
+registers and a word is written when its last bit or the last block is
+classified. Nothing is cleared between jobs, because the walk masks
 every bit at or above the index it was given.
 
 Candidate pass
@@ -197,9 +201,9 @@ error, passes its header CRC and has a larger base.
    * - ``next_valid``, ``next_base``
      - next bound from the re-read follower
    * - ``next_trusted``
-     - the follower passed every directory-pass check and its re-read
-       returned no read error and a matching header CRC, or the block is the
-       last one. In the B phase of a join job it decides how far the block's
+     - the follower gives a next bound and passed every directory-pass check
+       (its candidate bit or its follow bit is set), or the block is the last
+       one. In the B phase of a join job it decides how far the block's
        last sample holds (join chapter, section As-of widening)
    * - ``seq``, ``start_bucket``, ``bucket_edge``
      - zero, filled in by the dispatcher

@@ -136,6 +136,7 @@ module mcs_cand_check
   logic [TimeWidth-1:0] release_neighbour_base_q;
   logic [AddrWidth-1:0] release_neighbour_end_q;
   logic release_next_usable_q;
+  logic release_next_clean_q;
   logic [TimeWidth-1:0] release_next_base_q;
   logic [TimeWidth-1:0] release_next_end_q;
 
@@ -158,6 +159,7 @@ module mcs_cand_check
       release_neighbour_base_q <= pending_neighbour_base_q;
       release_neighbour_end_q <= pending_neighbour_end_q;
       release_next_usable_q <= pending_follow_q && !entry_read_error && entry_crc_ok;
+      release_next_clean_q <= entry_tag.is_cand || entry_tag.follow;
       release_next_base_q <= entry_header.base_time;
       release_next_end_q <= entry_base_end;
     end
@@ -176,6 +178,7 @@ module mcs_cand_check
   logic compare_carry_q;
   logic [TimeWidth-1:0] compare_next_end_q;
   logic compare_changed;
+  logic next_above;
   logic [HalfWidth:0] address_low;
 
   assign compare_changed = (release_status_q != StatusNone)
@@ -189,6 +192,9 @@ module mcs_cand_check
       compare_valid_q <= release_valid_q && !abort_i && !job_start_i;
     end
   end
+
+  // a follower that is a candidate, or whose own follow bit is set, passed every directory check
+  assign next_above = release_next_usable_q && (release_next_base_q > release_header_q.base_time);
 
   assign address_low = (HalfWidth + 1)'(job_i.window_base[HalfWidth-1:0])
                      + (HalfWidth + 1)'(release_header_q.payload_offset[HalfWidth-1:0]);
@@ -220,9 +226,9 @@ module mcs_cand_check
         payload_length: release_header_q.payload_length[PayloadLengthWidth-1:0],
         block_crc: release_header_q.block_crc,
         header_state: release_state_q,
-        next_valid: release_next_usable_q && (release_next_base_q > release_header_q.base_time),
+        next_valid: next_above,
         next_trusted:
-        release_next_usable_q
+        (next_above && release_next_clean_q)
         || (BlockCountWidth'(release_index_q) + 1'b1 == job_i.block_count),
         next_base: release_next_base_q,
         bucket_pos: '0,

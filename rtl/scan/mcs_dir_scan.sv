@@ -392,12 +392,14 @@ module mcs_dir_scan
   assign gather_bit = zone_tag.index[MapBitWidth-1:0];
   assign dir_push = classify && !candidate;
 
+  // A block that is not a candidate sets its follow bit when it passed every check. The walk
+  // reads that bit only for the follower of a candidate, to tell whether its base is trusted.
   always_comb begin
     cand_word   = cand_gather_q;
     follow_word = follow_gather_q;
     if (classify) begin
       cand_word[gather_bit]   = candidate;
-      follow_word[gather_bit] = zone_tag.follow;
+      follow_word[gather_bit] = candidate ? zone_tag.follow : (zone_tag.status == StatusNone);
     end
   end
 

@@ -463,6 +463,14 @@ class Bench {
     }
     check(top_->cand_next_valid_o == next_valid, "next valid", k, top_->cand_next_valid_o);
     if (next_valid) check(top_->cand_next_base_o == next_base, "next base", k);
+
+    // the next base is trusted when its block passed every directory-pass check, or there is none
+    bool trusted = k + 1 == job.block_count;
+    if (next_valid) {
+      uint8_t s = expected.status[k + 1];
+      trusted = !(s >= kStatusDirReadError && s <= kStatusLayout);
+    }
+    check(top_->cand_next_trusted_o == trusted, "next trusted", k, top_->cand_next_trusted_o);
   }
 
   void random_predicate(std::mt19937_64& rng, Job& job, const Archive& archive) {

@@ -50,6 +50,7 @@ module tb_dir_scan
   output logic [ 31:0] cand_state_o,
   output logic         cand_next_valid_o,
   output logic [ 63:0] cand_next_base_o,
+  output logic         cand_next_trusted_o,
   input  logic         cand_ready_i,
   output logic         status_valid_o,
   output logic [ 15:0] status_index_o,
@@ -130,6 +131,7 @@ module tb_dir_scan
   assign cand_state_o = cand.header_state;
   assign cand_next_valid_o = cand.next_valid;
   assign cand_next_base_o = cand.next_base;
+  assign cand_next_trusted_o = cand.next_trusted;
   assign status_index_o = status.index;
   assign status_code_o = status.status;
 
