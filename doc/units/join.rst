@@ -593,7 +593,7 @@ window with the one before, 634 candidates whose base lies below the floor,
 a bad beat had arrived. Seeds 1 to 8 pass.
 
 The walk was synthesized and laid out on its own at both corners with the
-unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,361 pins need
+unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,362 pins need
 a die of 88 um, a little more than the default floorplan gives. The routed
 netlist is equal to the RTL (``pnr-eq``) and leaves reset with known control
 outputs (``pnr-gate``).
@@ -604,15 +604,15 @@ outputs (``pnr-gate``).
    * - Figure
      - Value
    * - cells after synthesis
-     - 8,746, of which 2,198 are registers, and four 128 x 64 register-file
+     - 8,761, of which 2,198 are registers, and four 128 x 64 register-file
        macros for the buffer
    * - synthesis estimate of the setup slack
-     - 2 ps, on the path from the buffer's output register through a window
-       compare to the buffer's read control
+     - 9 ps, on the path from the half-select register through a window
+       compare to a storage register of the buffer
    * - worst setup slack after routing
-     - 388 ps at the slow corner, 884 ps at the fast corner
+     - 398 ps at the slow corner, 919 ps at the fast corner
    * - worst hold slack after routing
-     - 47 ps at the slow corner, 18 ps at the fast corner
+     - 36 ps at the slow corner, 18 ps at the fast corner
    * - route violations, unrouted nets
      - 0, 0
 
@@ -641,13 +641,22 @@ segments like those of the bucket bounds, and is held in the offer stage
 with the block, so the commands of a lane follow its block order. The next block waits until all four ports have taken the current
 one. The lane also gets ``first_window`` and ``window_count`` in its
 ``block_t``. In a plain job and in the B phase the port stays idle whatever
-the range fields hold, and the dispatcher runs in the same cycles as before
-the join.
+the range fields hold.
+
+In both phases of a join, candidates enter a queue of eight entries ahead
+of the hold stage. While every lane is full, the scanner's output then
+keeps draining and its header reads run ahead, so that when credits return,
+the blocks that the walk pruned leave at once and the next lane block is
+already at hand. The queue leaves out the fields that launch sets
+(``seq``, ``bucket_pos`` and ``bucket_edge``), which keeps it in flops, and
+``idle_o`` stays low while it holds a candidate. In a plain job the queue is
+bypassed and the dispatcher runs in the same cycles as before the join.
 
 Under ``abort_i`` the dispatcher takes no candidate in a plain job or the B
 phase. In the A phase it still takes the candidates that the walk hands over
 as ``ABORTED`` and pushes each as a final entry, so each gets its one status
-from the reorder unit.
+from the reorder unit. A candidate already in the queue also gets its final
+entry under abort, in either phase.
 
 Window fetch
 ------------

@@ -51,14 +51,40 @@ module mcs_dispatch
   // short segments, because a step also selects among three bounds in the same cycle
   localparam int unsigned WalkSegment = 16;
   localparam int unsigned OrderLevelWidth = $clog2(Cfg.blocks_in_flight + 1);
+  // Candidates of a join wait here, so that the scanner's header reads run ahead while every
+  // lane is full. Blocks that the window walk prunes then leave at once when credits return.
+  localparam int unsigned JoinQueueDepth = 8;
 
   typedef logic [LaneIdWidth-1:0] lane_id_t;
+
+  // a queued candidate without the fields that launch sets, which keeps the queue in flops
+  typedef struct packed {
+    logic [BlockIndexWidth-1:0] index;
+    status_e status;
+    logic [TimeWidth-1:0] base_time;
+    logic [SampleCountWidth-1:0] sample_count;
+    logic [ValueWidth-1:0] min_value;
+    logic [ValueWidth-1:0] max_value;
+    logic [QualityWidth-1:0] quality_low;
+    logic [QualityWidth-1:0] quality_high;
+    logic [AddrWidth-1:0] payload_addr;
+    logic [PayloadLengthWidth-1:0] payload_length;
+    logic [CrcWidth-1:0] block_crc;
+    logic [CrcWidth-1:0] header_state;
+    logic next_valid;
+    logic next_trusted;
+    logic [TimeWidth-1:0] next_base;
+    logic [JoinWindowIndexWidth-1:0] first_window;
+    logic [JoinWindowIndexWidth-1:0] window_count;
+  } queued_t;
 
   // candidate stage
   logic hold_valid_q;
   block_t hold_q;
   logic hold_final;
   logic cand_take;
+  logic hold_load;
+  block_t hold_next;
   logic launch;
   logic direct;
   logic order_push;
@@ -104,6 +130,14 @@ module mcs_dispatch
 
   // a phase of a join job, whose blocks also fetch their windows
   logic join_q;
+  logic queue_on_q;
+  logic queue_valid;
+  queued_t queue_entry;
+  queued_t queue_head;
+  block_t queue_block;
+  logic [$clog2(JoinQueueDepth + 1)-1:0] queue_level;
+  logic queue_ready;
+  logic hold_free;
   logic [AddrWidth-1:0] join_base_q;
   logic [AddrWidth-1:0] window_addr;
 
@@ -138,8 +172,72 @@ module mcs_dispatch
   assign order_push = launch || direct;
 
   // under abort the join walk still hands over the candidates it holds, as aborted
-  assign cand_ready_o = (!abort_i || join_q) && !job_start_i && (!hold_valid_q || order_push);
+  assign hold_free = !hold_valid_q || order_push;
+  assign cand_ready_o = (!abort_i || join_q) && !job_start_i
+                        && (queue_on_q ? queue_ready : hold_free);
   assign cand_take = cand_valid_i && cand_ready_o;
+
+  // A candidate taken into the queue always gets its entry in the order queue, aborted or not,
+  // so the queue keeps draining under abort.
+  always_comb begin
+    queue_entry = '{
+        index: cand_i.index,
+        status: cand_i.status,
+        base_time: cand_i.base_time,
+        sample_count: cand_i.sample_count,
+        min_value: cand_i.min_value,
+        max_value: cand_i.max_value,
+        quality_low: cand_i.quality_low,
+        quality_high: cand_i.quality_high,
+        payload_addr: cand_i.payload_addr,
+        payload_length: cand_i.payload_length,
+        block_crc: cand_i.block_crc,
+        header_state: cand_i.header_state,
+        next_valid: cand_i.next_valid,
+        next_trusted: cand_i.next_trusted,
+        next_base: cand_i.next_base,
+        first_window: cand_i.first_window,
+        window_count: cand_i.window_count
+    };
+
+    queue_block = '0;
+    queue_block.index = queue_head.index;
+    queue_block.status = queue_head.status;
+    queue_block.base_time = queue_head.base_time;
+    queue_block.sample_count = queue_head.sample_count;
+    queue_block.min_value = queue_head.min_value;
+    queue_block.max_value = queue_head.max_value;
+    queue_block.quality_low = queue_head.quality_low;
+    queue_block.quality_high = queue_head.quality_high;
+    queue_block.payload_addr = queue_head.payload_addr;
+    queue_block.payload_length = queue_head.payload_length;
+    queue_block.block_crc = queue_head.block_crc;
+    queue_block.header_state = queue_head.header_state;
+    queue_block.next_valid = queue_head.next_valid;
+    queue_block.next_trusted = queue_head.next_trusted;
+    queue_block.next_base = queue_head.next_base;
+    queue_block.first_window = queue_head.first_window;
+    queue_block.window_count = queue_head.window_count;
+  end
+
+  mcs_fifo #(
+    .data_t(queued_t),
+    .Depth (JoinQueueDepth)
+  ) u_join_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (job_start_i),
+    .push_valid_i(cand_take && queue_on_q),
+    .push_data_i (queue_entry),
+    .push_ready_o(queue_ready),
+    .pop_valid_o (queue_valid),
+    .pop_data_o  (queue_head),
+    .pop_ready_i (hold_load && queue_on_q),
+    .level_o     (queue_level)
+  );
+
+  assign hold_load = !job_start_i && hold_free && (queue_on_q ? queue_valid : cand_take);
+  assign hold_next = queue_on_q ? queue_block : cand_i;
 
   always_comb begin
     order_entry = '0;
@@ -157,7 +255,7 @@ module mcs_dispatch
       hold_valid_q <= 1'b0;
       seq_q <= '0;
     end else begin
-      if (cand_take) begin
+      if (hold_load) begin
         hold_valid_q <= 1'b1;
       end else if (order_push) begin
         hold_valid_q <= 1'b0;
@@ -170,8 +268,8 @@ module mcs_dispatch
   end
 
   always_ff @(posedge clk_i) begin
-    if (cand_take) begin
-      hold_q <= cand_i;
+    if (hold_load) begin
+      hold_q <= hold_next;
     end
   end
 
@@ -246,7 +344,7 @@ module mcs_dispatch
       end
 
       // launch waits a cycle for the compare, which keeps it off the launch path
-      settled_q <= hold_valid_q && !cand_take && !order_push && !step_forward && !step_back;
+      settled_q <= hold_valid_q && !hold_load && !order_push && !step_forward && !step_back;
     end
   end
 
@@ -371,8 +469,10 @@ module mcs_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       join_q <= 1'b0;
+      queue_on_q <= 1'b0;
     end else if (job_start_i) begin
       join_q <= job_i.join_job && !job_i.join_phase_b && !job_i.abort_at_start;
+      queue_on_q <= job_i.join_job;
     end
   end
 
@@ -468,7 +568,7 @@ module mcs_dispatch
     .level_o     (order_level)
   );
 
-  assign idle_o = !hold_valid_q && !offer_busy;
+  assign idle_o = !hold_valid_q && !offer_busy && (queue_level == '0);
 
   // assertions
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
@@ -519,6 +619,9 @@ module mcs_dispatch
 
   no_candidate_under_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i && !join_q |-> !cand_ready_o);
+
+  queue_only_in_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_on_q |-> queue_level == '0);
 
   // window commands only in the a phase, for a block with windows, beside its payload command
   window_command_in_a_phase :

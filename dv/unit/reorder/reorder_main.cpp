@@ -1101,9 +1101,10 @@ void Bench::observe() {
   if (top_->rec_push_ready_o != 0xff) ++tally_.full_queue_cycles;
   check(top_->queue_stall_o == static_cast<uint8_t>(~top_->rec_push_ready_o),
         "stall is a full record queue", top_->queue_stall_o);
-  // taken but without a status: the order queue plus the held candidate and the status register
+  // taken but without a status: the order queue plus the held candidate and the status register,
+  // and in a join the dispatcher's candidate queue of 8
   const uint64_t in_flight = taken_.size() - status_cursor_;
-  check(in_flight <= 66, "blocks in flight", in_flight);
+  check(in_flight <= ((job.a_phase || job.phase_b) ? 74u : 66u), "blocks in flight", in_flight);
   if (in_flight >= 64) ++tally_.full_order_cycles;
 
   if (top_->wr_valid_o && top_->wr_ready_i) {
