@@ -696,7 +696,8 @@ layout constraints (30 percent of the cycle for input and output delay). The
 slack is the synthesis estimate of the layout, which buffers high-fanout nets
 as layout will, before any repair. The aggregator was synthesized again with
 the time buckets (``pnr-synth-UNIT`` on the working tree), the dispatcher
-with the window port, and the reorder unit and the merge before them.
+with the window port, the reorder unit with the window commit report, and
+the merge before them.
 
 .. list-table::
    :header-rows: 1
@@ -708,8 +709,8 @@ with the window port, and the reorder unit and the merge before them.
      - 23,054
      - 9
    * - ``mcs_reorder``
-     - 3,897
-     - 599
+     - 3,975
+     - 282
    * - ``mcs_merge``
      - 3,656
      - 292
@@ -733,3 +734,10 @@ least 202 um. Laid out on a die of 204 um (``pnr-signoff-mcs_dispatch``), it
 routes without violations with a worst setup slack of 170 ps at the slow
 corner and 933 ps at the fast corner, and a worst hold slack of 56 ps and
 14 ps. The routed netlist is equal to the RTL.
+
+The reorder unit's worst path runs from a lane's summary valid through the
+head lane's select to the summary pops. Laid out on its die of 192 um
+(``pnr-mcs_reorder``), it routes without violations with a worst setup slack
+of 714 ps at the slow corner and 892 ps at the fast corner, and a worst hold
+slack of 70 ps and 21 ps. The routed netlist is equal to the RTL and leaves
+reset with known control outputs.
