@@ -593,7 +593,7 @@ window with the one before, 634 candidates whose base lies below the floor,
 a bad beat had arrived. Seeds 1 to 8 pass.
 
 The walk was synthesized and laid out on its own at both corners with the
-unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,361 pins need
+unit layout constraints (``pnr-signoff-mcs_join_walk``). Its 3,362 pins need
 a die of 88 um, a little more than the default floorplan gives. The routed
 netlist is equal to the RTL (``pnr-eq``) and leaves reset with known control
 outputs (``pnr-gate``).
@@ -604,15 +604,15 @@ outputs (``pnr-gate``).
    * - Figure
      - Value
    * - cells after synthesis
-     - 8,746, of which 2,198 are registers, and four 128 x 64 register-file
+     - 8,761, of which 2,198 are registers, and four 128 x 64 register-file
        macros for the buffer
    * - synthesis estimate of the setup slack
-     - 2 ps, on the path from the buffer's output register through a window
-       compare to the buffer's read control
+     - 9 ps, on the path from the half-select register through a window
+       compare to a storage register of the buffer
    * - worst setup slack after routing
-     - 388 ps at the slow corner, 884 ps at the fast corner
+     - 398 ps at the slow corner, 919 ps at the fast corner
    * - worst hold slack after routing
-     - 47 ps at the slow corner, 18 ps at the fast corner
+     - 36 ps at the slow corner, 18 ps at the fast corner
    * - route violations, unrouted nets
      - 0, 0
 

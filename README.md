@@ -71,7 +71,10 @@ side by side, as described in the verification plan (Continuous integration).
 
 `make test` runs the model self-test, the unit testbenches and the top-level
 tests on the product configuration of eight lanes, plus a subset on one lane
-and two jobs on small result queues, and the measurements of the targets.
+and two jobs on small result queues. It also runs `throughput` on seeds 1 and
+5, `pruning_measure`, and the structural detection corpora of 1,000 and
+20,000 blocks. `make measure` runs `throughput` on the other six seeds and the
+linear, bucket and XOR rate measurements, and is run before every release.
 `make model` runs the protocol model, `make synth` synthesizes the whole
 design and `make cross-unit` lists its paths between units, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
@@ -79,20 +82,20 @@ pnr-top` places and routes the whole top with one lane and every other size
 at its product value, `make gate-top` runs a top-level test on the
 synthesized netlist of the one-lane configuration, and `make credit-compare`
 measures the throughput test with three and with four blocks per lane.
-These run outside CI. The tools behind each target are listed in
-`tools/`.
+These and `make measure` run outside CI. The tools behind each target are
+listed in `tools/`.
 
 ## Measured results
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5 (`6e097d9`) | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5, all eight seeds measured by `make test` at `6e097d9` | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 to 8) | 1.02% to 1.64% (`6e097d9`) | none |
-| Linear segment throughput, eight lanes | `make test` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`6e097d9`) | 10.0 GB/s |
-| Linear segments crossing both edges | `make test` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`6e097d9`) | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make test` (`bucket_throughput`) | 9.80 GB/s (`6e097d9`), 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make test` (`xor_rate`) | 8.57 samples per cycle (`6e097d9`), 8.50 at release 1.1 | 7.0 |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 1.02% to 1.64%, all eight seeds measured by `make test` at `6e097d9` | none |
+| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge, measured by `make test` at `6e097d9` | 10.0 GB/s |
+| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle, measured by `make test` at `6e097d9` | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s, measured by `make test` at `6e097d9`, and 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle, measured by `make test` at `6e097d9`, and 8.50 at release 1.1 | 7.0 |
 | Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`6e097d9`) | under 8% |
 | Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`6e097d9`) | 99% |
 | Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`6e097d9`) | 99% |
