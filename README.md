@@ -10,15 +10,17 @@ parallel lanes, queues 64 jobs, and contains corrupt blocks: a bad block is
 reported and skipped and never stalls the engine.
 
 ```
-  AXI4-Lite ──► front end ─────────────────────────────────────► completion ring, irq
-                   │ job                                 ▲
-                   ▼                                     │
-  AXI4 AR/R ◄─► read DMA ◄── directory scanner ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 AW/W/B
-                  │   ▲          (zone maps)           │   ▲         │     └► aggregator ──┘  ▲
-                  │   └────────── payload fetch ◄──────┘   │         └► error manager ────────┘
-                  ▼                                        │
-              integrity ──► decode lane ──► predicate ──► interval builder ──► result queue
-              (CRC-32C)      (x lanes)      (+ divider)    + aggregate lane
+  AXI4-Lite ──► front end ─────────────────────────────────────────────────────► completion ring, irq
+                   │ job, phase                                          ▲                    ┌► window writer ┐
+                   ▼                                                     │                    │                ▼
+  AXI4 AR/R ◄─► read DMA ◄── directory scanner ──► window walk ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 AW/W/B
+                  │ ▲ ▲         (zone maps)             │            │  ▲            │      └► aggregator ┘  ▲
+                  │ │ └─────── window list ─────────────┘            │  │            └► error manager ───────┘
+                  │ └─────── payload and window fetch ◄──────────────┘  │
+                  ├────────────────────────► window queue               │
+                  ▼                                ▼                    │
+              integrity ──► decode lane ──► window splitter ──► predicate ──► interval builder ──► result queue
+              (CRC-32C)      (x lanes)                          (+ divider)   + aggregate lane
 ```
 
 ## Features
@@ -54,6 +56,14 @@ reported and skipped and never stalls the engine.
 - Per-block containment: a status byte and quarantine entry for every flagged
   block, a decode watchdog that ends a block held by memory and lets its lane
   go on, and a fatal read timeout for a read that never returns.
+- As-of join: a join job points at a second descriptor, for tag B. A B phase
+  evaluates tag B, as last recorded up to an as-of limit, and writes the times
+  at which its predicate held as a list of windows into a join area. The A
+  phase then evaluates tag A only inside those windows. Each lane cuts runs
+  and linear segments at window edges, so intervals, aggregates and buckets on
+  tag A stay exact. Both tags get their block statuses, and a join area that
+  overflows or a window list that cannot be read ends the job with a
+  completion status of its own.
 
 The documents are in `doc/`: the interface specification, the
 microarchitecture with a chapter per unit, the verification plan, the design
@@ -73,8 +83,9 @@ side by side, as described in the verification plan (Continuous integration).
 tests on the product configuration of eight lanes, plus a subset on one lane
 and two jobs on small result queues. It also runs `throughput` on seeds 1 and
 5, `pruning_measure`, and the structural detection corpora of 1,000 and
-20,000 blocks. `make measure` runs `throughput` on the other six seeds and the
-linear, bucket and XOR rate measurements, and is run before every release.
+20,000 blocks. `make measure` runs `throughput` on the other six seeds, the
+linear, bucket and XOR rate measurements and the join's `join_throughput` and
+`join_dense`, and is run before every release.
 `make model` runs the protocol model, `make synth` synthesizes the whole
 design and `make cross-unit` lists its paths between units, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
