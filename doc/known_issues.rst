@@ -4,9 +4,11 @@ Known issues
 This list holds every missed target, every check that fails or could not be
 run, and every weakness found by a test, a probe or by reasoning. Each entry
 gives its reason. Tests that fail and are allowed to land are listed by name
-in ``dv/known_issues.txt``, which ``make test`` reads. None is listed today.
-Every feature of the interface specification is built, and no entry below is
-a known data corruption or hang.
+in ``dv/known_issues.txt``, which ``make test`` reads. Only tests of the
+as-of join are listed there today (see `As-of join`_). Every feature of the
+interface specification is built except the limit on the windows that a join
+block uses (design review, row JR-4), and no entry below is a known data
+corruption or hang.
 
 Targets and sign-off
 --------------------
@@ -84,10 +86,11 @@ Targets and sign-off
        inverters only. The thinnest hold margin at the fast corner is
        6.37 ps, against the 20 ps that the repair aims at, and the reset
        removal margin fell from 73.73 ps to 26.72 ps. The decode lane
-       (66,577 cells), the predicate lane (about 101,000) and the ramp
-       splitter (46,038) are laid out whole although
+       (66,577 cells), the directory scanner (95,611), the predicate lane
+       (109,390) and the ramp splitter (53,268) are laid out whole although
        they are above 40,000 cells. The crossing divider is laid out as a
-       unit top with a one-bit tag, while the splitter gives it a wide one.
+       unit top with a one-bit tag, while the ramp splitter gives it one of
+       214 bits.
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
@@ -193,8 +196,8 @@ Verification
    * - Seeds
      - Most top-level tests run on seed 1 only. Random jobs and the
        throughput measurement run on eight seeds, random jobs with XOR groups
-       or linear segments and dense bucket jobs on four, and random
-       four-block jobs and reset under traffic on three.
+       or linear segments, dense bucket jobs and random join jobs on four,
+       and random four-block jobs and reset under traffic on three.
    * - Four blocks per lane in random traffic
      - ``random_four_blocks`` holds four blocks on every lane in random jobs
        with faults, read errors, a host abort and a reset, on three seeds.
@@ -226,11 +229,11 @@ Verification
        Every such segment gives a record of its own, so the result path and
        not the read port bounds the run. The specification sets no target
        for this case.
-   * - Splitter area
+   * - Ramp splitter area
      - The ramp splitter keeps its element queue and cut queue in flops,
        because a RAM macro there would add a read cycle to the zero-latency
-       path. It synthesizes to 46,038 cells per lane, about 370,000 of the
-       whole design's 1,787,228.
+       path. It synthesizes to 53,268 cells on its own (``5db6539``), about
+       426,000 for the eight lanes.
    * - Read DMA skip window
      - The read DMA's skip lookup takes the five payloads from a lane's
        oldest undrained one as not yet drained, which holds because a lane
@@ -258,3 +261,121 @@ Verification
      - ``make pnr`` lays out ``mcs_div64`` as a unit top with its default of
        eight requesters, while ``mcs_top`` now gives it the single requester
        of the divider port.
+
+As-of join
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason and effect
+   * - Window use past a block's last sample (JR-4)
+     - ``join_wide_range`` and ``join_list_read_error`` fail and are listed as
+       known. The interface specification ends a block's window use at the
+       first window that starts at or after the end of its last sample, and
+       settles a candidate without a next bound by its first window, as the
+       design review decided in row JR-4. The RTL does not do so yet. The
+       window walk pops every window to the end of the list for a candidate
+       without a next bound, and the window splitter pops and checks every
+       window of its block's range before the end element leaves. A read error
+       in the list past the windows that a block uses therefore stops the A
+       phase with ``WINDOW_READ_ERROR``, and a bad window after a block's last
+       sample gives it ``JOIN_WINDOWS``. Each such candidate also makes the
+       walk read the whole list, and a later candidate reads it again from
+       window 0.
+   * - ``join_four_blocks``
+     - The test fails and is listed as known, because no lane holds four blocks
+       at once in the A phase of its job. The candidate pass keeps at most
+       eight candidates read ahead, and with blocks of 1.5 KiB behind a read
+       latency of 700 cycles the lanes finish their blocks before more
+       candidates arrive. A plain job over the same archive behaves the same.
+       Window reads beside payload reads at four blocks per lane are therefore
+       reached only in ``unit-rd_dma`` (window backpressure), and this test
+       does not reach the cover point of the same name.
+   * - Decode watchdog and window waits (JR-7)
+     - The design review leaves open, for the designers to decide, that the
+       decode watchdog can blame the next block for a window wait of the
+       previous one. The watchdog times the block that the decode lane is
+       decoding, while the window splitter behind the lane can still wait for
+       windows of the block before it. No test covers the case.
+   * - Window splitter proof depth
+     - The ``window_split`` job of ``make formal`` checks the window splitter
+       by a bounded model check to 12 cycles from reset, the depth at which the
+       first part of a cut element reaches the output, at 6-bit times and 3-bit
+       counts with plan and cut FIFOs of two entries. Its stimulus holds two
+       good windows fixed after reset and elements in time order, with no end
+       element and no value edges. A PDR run did not converge in up to ten
+       minutes, and each further cycle of the bounded check costs two to three
+       times the one before. Block ends and the drain of a block's windows, bad
+       windows, the values and crossing marks of cut linear parts and the
+       window queue are checked only in simulation. The job's divider task is
+       an unbounded induction proof. No run of the job is recorded on a named
+       commit, and the window walk and the window writer have no formal proof.
+   * - Window splitter port budget
+     - The placed and routed window splitter (``make pnr-mcs_window_split``)
+       meets the clock on every path between registers. At WC its paths from
+       ``elem_i`` to ``elem_valid_o`` and ``elem_o[1]``, the pass-through with
+       its exact compares and about 1.46 ns of logic, have down to -396 ps of
+       slack against the unit's budget of 30% of the clock at each port, so the
+       unit fails its setup criterion. In the lane slice these paths start at
+       the decode lane's element head register and end at stage A of the
+       predicate lane, and no layout of the top with the join times them. The
+       join chapter does not give the revision of this layout.
+   * - Window splitter size
+     - Synthesized alone, the window splitter gives 67,007 cells (15,846
+       registers) and its layout 105,128, above the 40,000 cells up to which a
+       block is normally laid out whole, and eight lanes add about 536,000
+       cells. Its plan queue (16 entries of 387 bits) and cut FIFO (16 entries
+       of 179 bits) are kept in flops. Its synthesis estimate misses the clock
+       in the radix-4 stages of its crossing divider at a 64-bit divisor, whose
+       trial subtractions are ripple adders, while the layout meets it.
+   * - Window splitter testbench
+     - In a block with a bad window, a read error or filler beats,
+       ``unit-window_split`` checks only the place of each part in its element
+       and the end status, not the fields and window bits of the parts.
+   * - Reorder proof in the B phase
+     - The unbounded reorder proof holds the window writer's room report low,
+       so a B-phase block that goes on with room instead of the writer's commit
+       report is checked only in simulation. The bounded reorder properties
+       (credits only for held blocks, commit within seven ready cycles) run
+       outside the B phase only.
+   * - Timed-out join blocks with bad windows
+     - A join block that times out while a window of its range is bad may end
+       ``WATCHDOG`` or ``JOIN_WINDOWS``, depending on whether the window was
+       checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
+       the block as unspecified, so its status is not compared.
+   * - Join throughput margin
+     - ``make measure`` (``join_throughput``) measured 9.02 GB/s on ``12e9894``
+       against the target of 9.0 GB/s, a margin of 0.2%. The candidate queue
+       ahead of the dispatcher's hold stage added in that commit raised it from
+       8.95 GB/s. The plan's budget, recomputed in the design review, gave
+       about 9.6 GB/s. The figure comes from one seed, ``join_dense`` has no
+       target and no recorded figure, and no measured share of window traffic
+       or of read slots held by window reads is recorded against the budgets of
+       the microarchitecture.
+   * - Whole-design runs with the join
+     - ``make synth``, ``make cross-unit``, ``make pnr-top`` and ``make
+       gate-top`` have not been run on RTL that holds the join, and their
+       figures above are from ``4733e49`` and ``9833f22``. The paths between
+       the join's units and their neighbours (the window walk between the
+       candidate walk and the dispatcher, window fetch in the read DMA, the
+       window writer into the write DMA, the window queue and window splitter
+       in each lane slice, and the reorder unit's wait on the window writer)
+       are timed only against the port budgets of the unit layouts. The whole
+       design's cells and timing with eight window splitters are not known.
+   * - Unit layouts with the join
+     - The results of the physical design document predate the join, whose
+       wider job and dispatch entries reach many unit tops. The join chapter
+       gives the layouts of the window walk, which passes, and of the window
+       splitter. Neither document records a layout of the window writer, the
+       window queue or the units that the join changed.
+   * - Figures from before the join
+     - The coverage figures, the mutant results and the CI rehearsal of the
+       verification plan are from ``6e097d9``, before the join. Mutant rows M58
+       to M63, drawn on the window walk, window writer and window splitter,
+       have no recorded result, and neither has the line, branch and cover
+       point coverage with the join's tests. The CI time with the 39 join runs
+       that ``make test`` now holds is not known. The plain-job rates in the
+       rows above come from the same revision, and the join's units are built
+       to leave a plain job's cycles as they were.
