@@ -467,9 +467,12 @@ std::vector<Window> join_windows(const Job& b_job, const std::vector<AsOfBlock>&
 // one that is left empty is dropped; a clipped window stays one of its own
 std::vector<Window> clip_windows(const std::vector<Window>& windows);
 bool in_windows(const std::vector<Window>& windows, uint64_t time);
-// B's predicate at t straight from the definition: some sample whose hold covers t satisfies it, so
-// where OK blocks overlap any of their holding samples will do; false when B is absent
+// B's predicate at t straight from the definition: a matching sample of an OK block holds t, and t is
+// at or past every end that a matching sample of an earlier block reached, so after a step-back a later
+// block counts only from there; false when B is absent
 bool asof_match(const Job& b_job, const std::vector<AsOfBlock>& blocks, uint64_t time);
+// the same as sorted, merged spans of time, which the A phase searches for each sample
+std::vector<Window> asof_spans(const Job& b_job, const std::vector<AsOfBlock>& blocks);
 
 // archives
 struct ArchiveSpec {

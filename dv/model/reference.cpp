@@ -227,6 +227,9 @@ class Results {
  public:
   Results(const Job& job, const std::vector<Window>* windows) : job_(job), windows_(windows) {}
 
+  // B's predicate over time, worked out from B's samples rather than from the window list
+  void set_holds(std::vector<Window> holds) { holds_ = std::move(holds); }
+
   void add_block(uint32_t index, const std::vector<DecodedSample>& samples, Expected& expected) {
     if (previous_ok_ != kNoBlock && !samples.empty() && samples.front().time <= previous_last_time_) {
       // two OK blocks overlap in time when the block between them was not header-valid
@@ -237,8 +240,7 @@ class Results {
     bool in_match = false;
     for (size_t i = 0; i < samples.size(); ++i) {
       const DecodedSample& sample = samples[i];
-      bool match = sample_matches(job_, sample.value, sample.time, sample.quality) &&
-                   (!windows_ || in_windows(*windows_, sample.time));
+      bool match = sample_matches(job_, sample.value, sample.time, sample.quality) && b_holds(sample.time);
       if (match) {
         add_sample(expected.aggregates, job_, sample, sum_);
         uint32_t bucket = bucket_index(job_, sample.time);
@@ -279,7 +281,16 @@ class Results {
 
  private:
   const Job& job_;
+  // the window list must agree with the definition at every A sample the predicate passes
+  bool b_holds(uint64_t time) const {
+    if (!windows_) return true;
+    bool held = in_windows(holds_, time);
+    if (held != in_windows(*windows_, time)) model_fatal("window list and as-of definition disagree at an A sample");
+    return held;
+  }
+
   const std::vector<Window>* windows_;
+  std::vector<Window> holds_;
   __int128 sum_ = 0;
   Interval open_{};
   bool have_open_ = false;
@@ -681,8 +692,9 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     Faults b_faults = faults;
     b_faults.watchdog_blocks = faults.watchdog_blocks_b;
     Phase b = run_phase(mem, b_job, b_faults, abort_from_b, true, nullptr, nullptr, expected);
-    std::vector<TracedWindow> traced =
-        clip_traced(trace_windows(b_job, asof_blocks(b, b_job, join.b.asof_limit), head_blocks(b, b_job)));
+    std::vector<AsOfBlock> held = asof_blocks(b, b_job, join.b.asof_limit);
+    std::vector<TracedWindow> traced = clip_traced(trace_windows(b_job, held, head_blocks(b, b_job)));
+    results.set_holds(asof_spans(b_job, held));
     uint64_t capacity = join.b.join_size / kWindowBytes;
     bool overflow = false;
     if (traced.size() > capacity) {
@@ -835,15 +847,48 @@ bool in_windows(const std::vector<Window>& windows, uint64_t time) {
 }
 
 bool asof_match(const Job& b_job, const std::vector<AsOfBlock>& blocks, uint64_t time) {
+  uint64_t reached = 0;
   for (const AsOfBlock& block : blocks) {
+    uint64_t block_reach = reached;
     for (size_t i = 0; i < block.samples.size(); ++i) {
       const DecodedSample& sample = block.samples[i];
-      if (sample.time > time) break;
+      if (!sample_matches(b_job, sample.value, sample.time, sample.quality)) continue;
       uint64_t end = i + 1 == block.samples.size() ? block.hold_end : sample.time + sample.step;
-      if (time < end && sample_matches(b_job, sample.value, sample.time, sample.quality)) return true;
+      if (sample.time <= time && time < end && time >= reached) return true;
+      block_reach = std::max(block_reach, end);
     }
+    reached = block_reach;
   }
   return false;
+}
+
+std::vector<Window> asof_spans(const Job& b_job, const std::vector<AsOfBlock>& blocks) {
+  std::vector<Window> spans;
+  uint64_t reached = 0;
+  for (const AsOfBlock& block : blocks) {
+    uint64_t block_reach = reached;
+    for (size_t i = 0; i < block.samples.size(); ++i) {
+      const DecodedSample& sample = block.samples[i];
+      if (!sample_matches(b_job, sample.value, sample.time, sample.quality)) continue;
+      uint64_t end = i + 1 == block.samples.size() ? block.hold_end : sample.time + sample.step;
+      uint64_t start = std::max(sample.time, reached);
+      if (start < end) spans.push_back({start, end});
+      block_reach = std::max(block_reach, end);
+    }
+    reached = block_reach;
+  }
+
+  // sorted and merged, so that in_windows can search them
+  std::sort(spans.begin(), spans.end(), [](const Window& x, const Window& y) { return x.start < y.start; });
+  std::vector<Window> merged;
+  for (const Window& span : spans) {
+    if (!merged.empty() && span.start <= merged.back().end) {
+      merged.back().end = std::max(merged.back().end, span.end);
+    } else {
+      merged.push_back(span);
+    }
+  }
+  return merged;
 }
 
 }  // namespace mcs

@@ -2873,6 +2873,98 @@ void test_join_definition() {
   check(inside > compared / 10 && inside < compared * 9 / 10, "the generated pairs both match and miss");
 }
 
+// on fuzzed B archives, A's matches against B's as-of value worked out from the blocks the model ended
+// OK, decoded from their stored bytes; the same count over every B block must differ somewhere, so that
+// the check can tell a flagged block's samples apart
+void test_join_definition_fuzzed() {
+  unsigned sensitive = 0;
+  unsigned flagged = 0;
+  for (uint64_t seed = 1; seed <= 24; ++seed) {
+    std::mt19937_64 rng(seed + 1000);
+    PairSpec spec;
+    spec.a.blocks = 6;
+    spec.a.mean_payload_bytes = 160;
+    spec.a.value_int = true;
+    spec.a.mean_step = 700;
+    spec.b.blocks = 40;
+    spec.b.mean_payload_bytes = 96;
+    spec.b.value_int = seed % 2 == 1;
+    spec.b.mean_step = 300 + rng() % 3000;
+    spec.b.window_base = spec.b.directory_addr = 0x400000;
+    spec.b.tag = 0x4242;
+    spec.b_shift = static_cast<int64_t>(rng() % 40000) - 20000;
+    spec.b_gap_probability = 0.3;
+    spec.b_gap_max = 20000;
+    ArchivePair pair = make_archive_pair(spec, seed);
+    fuzz_archive(pair.b, 0.3, seed % 3 != 0, rng());
+
+    std::vector<uint32_t> keys;
+    for (const Header& h : pair.b.headers) {
+      keys.push_back(value_key(pair.b.value_int, h.min_value));
+      keys.push_back(value_key(pair.b.value_int, h.max_value));
+    }
+    std::sort(keys.begin(), keys.end());
+    auto pattern = [&](uint32_t key) -> uint32_t {
+      if (pair.b.value_int) return key ^ 0x80000000u;
+      return (key & 0x80000000u) ? (key & 0x7fffffffu) : ~key;
+    };
+    const uint64_t limits[] = {0, 1 + rng() % 5000, kNoLimit};
+    uint64_t limit = limits[seed % 3];
+    JoinDescriptor d = b_descriptor(pair.b, limit, pattern(keys[keys.size() / 4]), pattern(keys[3 * keys.size() / 4]));
+    d.nan_ordered = true;
+    Job job = match_all_job(pair.a);
+    Expected result = run_join(pair.a, pair.b, job, d);
+    std::string name = "fuzzed definition seed " + std::to_string(seed);
+    check_equal<unsigned>(result.completion_code, kJobOk, name + " code");
+    flagged += result.b_blocks_flagged;
+
+    // a next base is trusted when that block passed every directory-pass check and lies above
+    Job b_job = join_b_job(job, d);
+    size_t count = pair.b.headers.size();
+    std::vector<AsOfBlock> ok_blocks;
+    std::vector<AsOfBlock> all_blocks;
+    for (size_t k = 0; k < count; ++k) {
+      const Header& h = pair.b.headers[k];
+      BlockInfo info;
+      info.base_time = h.base_time;
+      info.sample_count = h.sample_count;
+      info.min_value = h.min_value;
+      info.max_value = h.max_value;
+      info.quality_low = h.quality_low;
+      info.quality_high = h.quality_high;
+      info.value_int = pair.b.value_int;
+      AsOfBlock block;
+      block.index = static_cast<uint32_t>(k);
+      block.samples = decode_block(pair.b.payloads[k].data(), h.payload_length, info, kNoBadOffset, true).samples;
+      if (block.samples.empty()) continue;
+      bool directory_last = k + 1 == count;
+      uint8_t next = directory_last ? 0 : result.b_status[k + 1];
+      bool trusted = !directory_last && (next < kStatusDirReadError || next >= kStatusHeaderReadError) &&
+                     pair.b.headers[k + 1].base_time > h.base_time;
+      uint64_t next_base = directory_last ? 0 : pair.b.headers[k + 1].base_time;
+      const DecodedSample& last = block.samples.back();
+      block.hold_end = asof_hold_end(last.time + last.step, limit, directory_last, trusted, next_base);
+      all_blocks.push_back(block);
+      if (result.b_status[k] == kStatusOk) ok_blocks.push_back(std::move(block));
+    }
+
+    uint64_t want = 0;
+    uint64_t with_flagged = 0;
+    for (size_t k = 0; k < pair.a.headers.size(); ++k) {
+      const Header& h = pair.a.headers[k];
+      for (const DecodedSample& sample : expand_segments(pair.a.segments[k], h.base_time, h.quality_low)) {
+        want += asof_match(b_job, ok_blocks, sample.time);
+        with_flagged += asof_match(b_job, all_blocks, sample.time);
+      }
+    }
+    check_equal<uint64_t>(result.aggregates.count, want, name + " matches from OK blocks alone");
+    sensitive += with_flagged != want;
+  }
+  std::printf("fuzzed join definition: %u flagged B blocks, %u of 24 seeds where they would have matched\n", flagged,
+              sensitive);
+  check(sensitive >= 3, "flagged B blocks that would add matches");
+}
+
 }  // namespace
 
 int main() {
@@ -2909,6 +3001,7 @@ int main() {
   test_join_abort_precedence();
   test_join_overlap();
   test_join_definition();
+  test_join_definition_fuzzed();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
