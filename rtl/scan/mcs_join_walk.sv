@@ -44,7 +44,6 @@ module mcs_join_walk
     WalkCheck,
     WalkFirst,
     WalkCount,
-    WalkDrain,
     WalkEmit,
     WalkStopped
   } walk_state_e;
@@ -278,7 +277,6 @@ module mcs_join_walk
   logic [IndexWidth-1:0] first_q;
   logic [IndexWidth-1:0] count_q;
   logic [TimeWidth-1:0] floor_q;
-  logic rewind_q;
   logic error_q;
   logic straddle;
   logic head_usable;
@@ -299,7 +297,7 @@ module mcs_join_walk
   assign take = join_q && cand_valid_i && cand_ready_o;
 
   assign straddle = last_valid_q && (last_end_q > walk_q.base_time);
-  assign restart = (state_q == WalkCheck) && !abort_i && (rewind_q || (walk_q.base_time < floor_q));
+  assign restart = (state_q == WalkCheck) && !abort_i && (walk_q.base_time < floor_q);
 
   assign head_usable = head_valid && !head_bad && !at_end && !abort_i;
   // both halves are compared side by side, so the half bit only picks a result
@@ -309,7 +307,7 @@ module mcs_join_walk
                                     : (head_lower.start_time < walk_q.next_base);
 
   assign stop = head_valid && head_bad && !at_end && !abort_i
-                && ((state_q == WalkFirst) || (state_q == WalkCount) || (state_q == WalkDrain));
+                && ((state_q == WalkFirst) || (state_q == WalkCount));
 
   always_comb begin
     window_pop = 1'b0;
@@ -317,7 +315,6 @@ module mcs_join_walk
       unique case (state_q)
         WalkFirst: window_pop = head_before_base;
         WalkCount: window_pop = head_before_next;
-        WalkDrain: window_pop = 1'b1;
         default:   window_pop = 1'b0;
       endcase
     end
@@ -325,15 +322,13 @@ module mcs_join_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= WalkIdle;
-      floor_q  <= '0;
-      rewind_q <= 1'b0;
-      error_q  <= 1'b0;
+      state_q <= WalkIdle;
+      floor_q <= '0;
+      error_q <= 1'b0;
     end else if (job_start_i) begin
-      state_q  <= WalkIdle;
-      floor_q  <= '0;
-      rewind_q <= 1'b0;
-      error_q  <= 1'b0;
+      state_q <= WalkIdle;
+      floor_q <= '0;
+      error_q <= 1'b0;
     end else if (abort_i && (state_q != WalkIdle) && (state_q != WalkEmit)) begin
       // every candidate held leaves as aborted
       state_q <= WalkEmit;
@@ -352,10 +347,9 @@ module mcs_join_walk
         WalkCheck: begin
           floor_q <= walk_q.next_valid ? walk_q.next_base : walk_q.base_time;
           if (restart) begin
-            rewind_q <= 1'b0;
-            state_q  <= WalkFirst;
+            state_q <= WalkFirst;
           end else if (straddle) begin
-            state_q <= walk_q.next_valid ? WalkCount : WalkDrain;
+            state_q <= walk_q.next_valid ? WalkCount : WalkEmit;
           end else begin
             state_q <= WalkFirst;
           end
@@ -367,7 +361,7 @@ module mcs_join_walk
           end else if (head_valid && head_bad) begin
             state_q <= WalkStopped;
           end else if (head_valid && !head_before_base) begin
-            state_q <= walk_q.next_valid ? WalkCount : WalkDrain;
+            state_q <= walk_q.next_valid ? WalkCount : WalkEmit;
           end
         end
 
@@ -378,18 +372,6 @@ module mcs_join_walk
             state_q <= WalkStopped;
           end else if (head_valid && !head_before_next) begin
             state_q <= WalkEmit;
-          end
-        end
-
-        // an end-of-time candidate reads the list to its end, so that a bad beat after its
-        // first window stops it whatever the read-ahead, and the next candidate rereads it
-        WalkDrain: begin
-          if (at_end) begin
-            state_q <= WalkEmit;
-          end else if (head_valid && head_bad) begin
-            state_q <= WalkStopped;
-          end else if (head_valid) begin
-            rewind_q <= 1'b1;
           end
         end
 
@@ -415,11 +397,18 @@ module mcs_join_walk
     if (take) begin
       walk_q <= cand_i;
     end
+    // A candidate without a next bound takes every window from its first to the list's end,
+    // which the walk does not pop, so that no window past its first can stop it.
     if (state_q == WalkCheck) begin
       first_q <= last_index_q;
-      count_q <= (straddle && !restart) ? IndexWidth'(1) : '0;
+      if (straddle && !restart) begin
+        count_q <= walk_q.next_valid ? IndexWidth'(1) : left_q + 1'b1;
+      end else begin
+        count_q <= '0;
+      end
     end else if (state_q == WalkFirst) begin
       first_q <= position_q;
+      count_q <= walk_q.next_valid ? '0 : left_q;
     end else if (window_pop && (state_q != WalkFirst)) begin
       count_q <= count_q + 1'b1;
     end
@@ -532,6 +521,12 @@ module mcs_join_walk
 
   no_pop_of_bad_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_pop |-> head_valid && !head_bad);
+
+  // a candidate without a next bound leaves with every window from its first to the list's end
+  range_to_list_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    out_load && walk_q.status == StatusNone && !walk_q.next_valid && count_q != '0 |->
+      33'(first_q) + 33'(count_q) == 33'(job_i.window_total));
 
   range_inside_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)

@@ -65,7 +65,7 @@ enum class Mode { PhaseA, Plain, PhaseB, AbortAtStart };
 // the base, and the windows from there that start before the next bound (all of them to the end
 // of the list when there is none). A candidate stops the walk when deciding its range needs a
 // window of a beat that returned an error: every window up to the one after its last counted
-// window, or up to the end of the list.
+// window, or without a next bound up to its first window, or the whole list when it has none.
 struct Model {
   std::vector<Window> windows;
   std::vector<bool> bad;
@@ -93,7 +93,7 @@ struct Model {
       stop_after = (close < total) ? close : total - 1;
     } else {
       count = total - first;
-      stop_after = total - 1;
+      stop_after = (first < total) ? first : total - 1;
     }
     long long bad_index = first_bad();
     if (total != 0 && bad_index >= 0 && (long long)stop_after >= bad_index) return false;
@@ -125,6 +125,8 @@ struct JobSpec {
   int latency_high;
   // the offer of this candidate waits until a bad beat has arrived, -1 for none
   long long offer_after_bad = -1;
+  // no candidate steps back, so the list is read at most once
+  bool single_pass = false;
 };
 
 class Bench {
@@ -215,7 +217,7 @@ class Bench {
     bool bad_arrived = false;
     uint64_t floor = 0;
     bool floor_valid = false;
-    bool drained = false;
+    uint64_t beats_asked = 0;
 
     while (true) {
       uint64_t now = g_cycle - start;
@@ -280,6 +282,7 @@ class Bench {
           uint64_t latency = spec.latency_low + rng() % uint64_t(spec.latency_high - spec.latency_low + 1);
           commands.push_back({addr, beats, g_cycle + latency});
           ++reads;
+          beats_asked += uint64_t(beats);
         }
       }
 
@@ -289,8 +292,7 @@ class Bench {
       if (top_->in_valid_i && top_->in_ready_o) {
         if (a_phase && spec.cands[offered].status == kStatusNone) {
           const Cand& cand = spec.cands[offered];
-          if (bad_arrived && (drained || (floor_valid && cand.base < floor))) ++tally_.restarts_after_bad;
-          drained = !cand.next_valid;
+          if (bad_arrived && floor_valid && cand.base < floor) ++tally_.restarts_after_bad;
           floor = cand.next_valid ? cand.next_base : cand.base;
           floor_valid = true;
         }
@@ -366,6 +368,9 @@ class Bench {
       }
     }
     if (!a_phase) check(reads == 0, "no list read", reads);
+    if (spec.single_pass) {
+      check(beats_asked <= (spec.windows.size() + 1) / 2, "list read more than once", (long long)beats_asked);
+    }
     stats_reads_ += reads;
     stats_jobs_ += 1;
     if (a_phase) {
@@ -663,6 +668,32 @@ JobSpec make_step_back_job(int variant) {
   return spec;
 }
 
+// Candidates without a next bound take every window from their first to the list's end, and a
+// bad beat past their first window neither stops the walk nor makes it read the list again.
+JobSpec make_end_of_time_job() {
+  JobSpec spec = make_step_back_job(0);
+  spec.cands.clear();
+  spec.offer_after_bad = -1;
+  spec.single_pass = true;
+  auto cand = [&spec](uint64_t base, bool next_valid, uint64_t next_base) {
+    Cand c{};
+    c.index = uint16_t(spec.cands.size());
+    c.status = kStatusNone;
+    c.base = base;
+    c.next_valid = next_valid;
+    c.next_trusted = next_valid;
+    c.next_base = next_valid ? next_base : 0;
+    c.addr = 0x40000000ull + 64ull * c.index;
+    c.length = 64;
+    spec.cands.push_back(c);
+  };
+  cand(1000, false, 0);
+  cand(1300, true, 1500);
+  cand(1600, false, 0);
+  cand(1605, true, 2000);
+  return spec;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -683,6 +714,8 @@ int main(int argc, char** argv) {
     bench.run(make_step_back_job(variant), rng);
     bench.count_directed();
   }
+  bench.run(make_end_of_time_job(), rng);
+  bench.count_directed();
   for (int j = 0; j < jobs; ++j) {
     JobSpec spec = make_job(rng, j);
     bench.run(spec, rng);
