@@ -32,6 +32,8 @@ module mcs_rd_dma
   input  window_cmd_t   [  Cfg.lanes-1:0] win_i,
   output logic          [  Cfg.lanes-1:0] win_ready_o,
   input  logic          [  Cfg.lanes-1:0] win_line_free_i,
+  input  logic          [  Cfg.lanes-1:0] win_skip_valid_i,
+  input  payload_skip_t [  Cfg.lanes-1:0] win_skip_i,
   output logic          [  Cfg.lanes-1:0] win_mem_wait_o,
   output logic                            drain_valid_o,
   output drain_beat_t                     drain_o,
@@ -489,28 +491,33 @@ module mcs_rd_dma
   mcs_rd_skip #(
     .Cfg(Cfg)
   ) u_skip (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .job_start_i (job_start_i),
-    .skip_valid_i(skip_valid_i),
-    .skip_i      (skip_i),
-    .done_i      (payload_done),
-    .done_pos_i  (payload_done_pos),
-    .skipped_o   (skipped)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .job_start_i  (job_start_i),
+    .skip_valid_i (skip_valid_i),
+    .skip_i       (skip_i),
+    .extra_valid_i('0),
+    .extra_i      ('0),
+    .done_i       (payload_done),
+    .done_pos_i   (payload_done_pos),
+    .skipped_o    (skipped)
   );
 
-  // a skip also completes the windows of its block, which the lane drains before the block ends
+  // A payload skip also completes the windows of its block, and a window skip completes only the
+  // windows after the last one its block uses.
   mcs_rd_skip #(
     .Cfg(Cfg)
   ) u_window_skip (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .job_start_i (job_start_i),
-    .skip_valid_i(skip_valid_i),
-    .skip_i      (skip_i),
-    .done_i      (window_done),
-    .done_pos_i  (window_done_pos),
-    .skipped_o   (win_skipped)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .job_start_i  (job_start_i),
+    .skip_valid_i (skip_valid_i),
+    .skip_i       (skip_i),
+    .extra_valid_i(win_skip_valid_i),
+    .extra_i      (win_skip_i),
+    .done_i       (window_done),
+    .done_pos_i   (window_done_pos),
+    .skipped_o    (win_skipped)
   );
 
   mcs_rd_reasm #(

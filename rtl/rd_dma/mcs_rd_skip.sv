@@ -10,6 +10,8 @@ module mcs_rd_skip
   input  logic                                           job_start_i,
   input  logic          [Lanes-1:0]                      skip_valid_i,
   input  payload_skip_t [Lanes-1:0]                      skip_i,
+  input  logic          [Lanes-1:0]                      extra_valid_i,
+  input  payload_skip_t [Lanes-1:0]                      extra_i,
   input  logic          [Lanes-1:0]                      done_i,
   input  logic          [Lanes-1:0][PayloadPosWidth-1:0] done_pos_i,
   output logic          [Lanes-1:0][      Positions-1:0] skipped_o
@@ -23,13 +25,17 @@ module mcs_rd_skip
   pos_t [Lanes-1:0] next_q;
   logic [Lanes-1:0][Positions-1:0] skipped_q;
   logic [Lanes-1:0] skip_taken;
+  logic [Lanes-1:0] extra_taken;
 
   // a drained payload lies at most lane_blocks positions behind next_q, outside the window
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     pos_t offset;
+    pos_t extra_offset;
 
     assign offset = skip_i[l].pos - next_q[l];
     assign skip_taken[l] = skip_valid_i[l] && (offset < pos_t'(Window));
+    assign extra_offset = extra_i[l].pos - next_q[l];
+    assign extra_taken[l] = extra_valid_i[l] && (extra_offset < pos_t'(Window));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -45,7 +51,8 @@ module mcs_rd_skip
           // a last beat granted in the skip's own cycle wins, so that skip is ignored
           if (done_i[l] && (done_pos_i[l] == pos_t'(p))) begin
             skipped_q[l][p] <= 1'b0;
-          end else if (skip_taken[l] && (skip_i[l].pos == pos_t'(p))) begin
+          end else if ((skip_taken[l] && (skip_i[l].pos == pos_t'(p)))
+              || (extra_taken[l] && (extra_i[l].pos == pos_t'(p)))) begin
             skipped_q[l][p] <= 1'b1;
           end
         end

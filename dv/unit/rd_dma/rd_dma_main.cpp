@@ -58,6 +58,8 @@ struct Settings {
   int skip_permille = 0;
   // chance per cycle that a lane frees a window queue line it holds
   int window_consume_percent = 30;
+  // chance per cycle and lane, in thousandths, of a window-only skip of the oldest window read
+  int window_skip_permille = 0;
 };
 
 struct HeaderCommand {
@@ -86,6 +88,8 @@ struct Stats {
   int lane_switches = 0;
   int skips_sent = 0;
   int skips_taken = 0;
+  int window_skips_sent = 0;
+  int window_skips_taken = 0;
   int filler_beats = 0;
   int error_beats = 0;
   int mid_burst_errors = 0;
@@ -299,6 +303,8 @@ class Bench {
 
   // a skip presented in the next cycle
   void skip(int lane, int pos) { skip_request_[lane].push_back(pos); }
+  // a window-only skip, as the window queue sends after a block's last window used
+  void window_skip(int lane, int pos) { window_skip_request_[lane].push_back(pos); }
 
   bool work_left() const {
     for (int c = 0; c < kClients; ++c) {
@@ -419,6 +425,7 @@ class Bench {
     top_->skip_valid_i = 0;
     top_->win_valid_i = 0;
     top_->win_line_free_i = 0;
+    top_->win_skip_valid_i = 0;
     top_->job_start_i = 0;
     top_->join_job_i = 0;
     top_->join_phase_b_i = 0;
@@ -434,6 +441,8 @@ class Bench {
       skips_[l].clear();
       skip_from_[l].clear();
       skip_request_[l].clear();
+      window_skips_[l].clear();
+      window_skip_request_[l].clear();
       lane_fillers_[l] = 0;
       window_expected_[l].clear();
       windows_[l].clear();
@@ -536,6 +545,21 @@ class Bench {
         skip_request_[l].pop_front();
         ++stats_.skips_sent;
       }
+      if (settings_.window_skip_permille > 0 && window_skip_request_[l].empty() && !aborted_ &&
+          windows_[l].size() > window_last_cycles_[l].size() &&
+          static_cast<int>(rng_() % 1000) < settings_.window_skip_permille) {
+        const uint64_t done = window_last_cycles_[l].size();
+        const uint64_t target = (done > 0 && percent() < 20) ? done - 1 : done + rng_() % 2;
+        window_skip_request_[l].push_back(static_cast<int>(target % kPositions));
+      }
+      const bool window_skip = !window_skip_request_[l].empty();
+      put(top_->win_skip_valid_i, l, 1, window_skip);
+      if (window_skip) {
+        put(top_->win_skip_pos_i, 4 * l, 4, window_skip_request_[l].front());
+        window_skips_[l].push_back({window_skip_request_[l].front(), cycle_});
+        window_skip_request_[l].pop_front();
+        ++stats_.window_skips_sent;
+      }
     }
   }
 
@@ -560,13 +584,15 @@ class Bench {
   }
 
   // A skip acts on the lane's window reads by the same rule, counted from the window reads whose
-  // last beat left, since the lane drains a block's windows before the block ends.
-  void resolve_window_skip(int lane, const Skip& skip) {
+  // last beat left, since the lane drains a block's windows before the block ends. A window-only
+  // skip acts on them alone.
+  bool resolve_window_skip(int lane, const Skip& skip) {
     uint64_t index = 0;
     if (!skip_target(window_last_cycles_[lane], skip, &index)) {
-      return;
+      return false;
     }
-    if (window_skip_from_[lane].count(index) == 0) {
+    const bool fresh = window_skip_from_[lane].count(index) == 0;
+    if (fresh) {
       window_skip_from_[lane][index] = skip.cycle + kGrantToDrain + 1;
       for (const auto& [cycle, addr] : recent_ars_) {
         if (cycle > skip.cycle + 1) {
@@ -574,6 +600,7 @@ class Bench {
         }
       }
     }
+    return fresh;
   }
 
   void check_not_skipped_window_read(int lane, uint64_t index, uint64_t addr) {
@@ -587,6 +614,10 @@ class Bench {
 
   void resolve_skips() {
     for (int l = 0; l < kLanes; ++l) {
+      while (!window_skips_[l].empty() && window_skips_[l].front().cycle + kGrantToDrain + 1 <= cycle_) {
+        if (resolve_window_skip(l, window_skips_[l].front())) ++stats_.window_skips_taken;
+        window_skips_[l].pop_front();
+      }
       while (!skips_[l].empty() && skips_[l].front().cycle + kGrantToDrain + 1 <= cycle_) {
         const Skip skip = skips_[l].front();
         skips_[l].pop_front();
@@ -966,6 +997,8 @@ class Bench {
   std::array<std::deque<Skip>, kLanes> skips_;
   std::array<std::map<uint64_t, uint64_t>, kLanes> skip_from_;
   std::array<std::deque<int>, kLanes> skip_request_;
+  std::array<std::deque<int>, kLanes> window_skip_request_;
+  std::array<std::deque<Skip>, kLanes> window_skips_;
   std::array<uint64_t, kLanes> lane_fillers_{};
   std::deque<std::pair<uint64_t, uint64_t>> recent_ars_;
   std::array<bool, kLanes> pay_held_{};
@@ -1608,6 +1641,7 @@ void test_windows_random(Bench& bench, int jobs) {
     settings.window_consume_percent = consume[job % 3];
     if (job % 2 == 1) {
       settings.skip_permille = 3;
+      settings.window_skip_permille = 3;
       settings.bus.ar_ready_percent = 100;
     }
     bench.configure(settings);
@@ -1672,6 +1706,9 @@ void test_windows_random(Bench& bench, int jobs) {
               "window cases reached");
   bench.check(bench.peak_window_lines() == kWindowLines, "window queue filled",
               bench.peak_window_lines());
+  std::printf("windows: %d window-only skips sent, %d taken\n", stats.window_skips_sent,
+              stats.window_skips_taken);
+  bench.check(stats.window_skips_taken > 0, "window-only skip taken");
 }
 
 // Windows and payload of one lane hold separate reservations: windows stop at a full window
@@ -1795,6 +1832,41 @@ void test_window_skip(Bench& bench) {
               static_cast<unsigned long long>(bench.window_fillers(lane)));
 }
 
+// A window-only skip, as the window queue sends once its block has used its last window, ends a
+// held window read with fillers and leaves the block's payload to drain in full.
+void test_window_only_skip(Bench& bench) {
+  const int lane = 5;
+  const uint64_t held = kJoinBase + 0x6000;
+  Settings settings = skip_settings(100);
+  settings.window_consume_percent = 100;
+  bench.configure(settings);
+  bench.set_join(kJoinBase, kJoinSize);
+  bench.job_start();
+  const uint64_t ar_before = bench.ar_count();
+  bench.slave().hold(held, held + 0x400, 3);
+  // 40 beats in bursts of 16, 16 and 8: the first is held after 3 beats
+  bench.add_windows(lane, held, 80);
+  bench.add_payload(lane, kWindowBase + 0x60000, 3000);
+  bench.run(300);
+  bench.check(bench.window_drained(lane, 0) == 3, "window beats drained before the hold",
+              bench.window_drained(lane, 0));
+  bench.window_skip(lane, 0);
+  bench.run(300);
+  bench.check(bench.window_drained(lane, 0) == 40 && bench.window_fillers(lane) == 37,
+              "window read completed by fillers after a window-only skip", bench.window_fillers(lane));
+  bench.check(!bench.skipped(lane, 0) && bench.drained(lane, 0) == 94, "payload of the block drained in full",
+              bench.drained(lane, 0));
+  bench.check(bench.ar_count() - ar_before <= 2 + 3, "no window burst read after the skip",
+              bench.ar_count() - ar_before);
+  bench.slave().release();
+  if (bench.run_to_idle(10'000)) {
+    bench.check_byte_counts();
+  }
+  std::printf("window-only skip: %llu fillers, payload of %llu beats drained\n",
+              static_cast<unsigned long long>(bench.window_fillers(lane)),
+              static_cast<unsigned long long>(bench.drained(lane, 0)));
+}
+
 // Window reads and list reads outside the join area are never issued and return error beats,
 // while reads of the area's last window, in the middle of its last beat, are issued.
 void test_window_violations(Bench& bench) {
@@ -1882,6 +1954,7 @@ int main(int argc, char** argv) {
   test_join_throughput(bench);
   test_window_backpressure(bench);
   test_window_skip(bench);
+  test_window_only_skip(bench);
   test_window_violations(bench);
   test_watchdog(bench);
 

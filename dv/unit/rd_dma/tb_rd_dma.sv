@@ -51,6 +51,8 @@ module tb_rd_dma
   input  logic [      Lanes-1:0][               31:0] win_count_i,
   output logic [      Lanes-1:0]                      win_ready_o,
   input  logic [      Lanes-1:0]                      win_line_free_i,
+  input  logic [      Lanes-1:0]                      win_skip_valid_i,
+  input  logic [      Lanes-1:0][PayloadPosWidth-1:0] win_skip_pos_i,
   output logic [      Lanes-1:0]                      win_mem_wait_o,
   output logic                                        drain_valid_o,
   output logic [LaneIdWidth-1:0]                      drain_lane_o,
@@ -74,6 +76,7 @@ module tb_rd_dma
   rd_data_t [ReadClients-1:0] data;
   payload_cmd_t [Lanes-1:0] pay;
   payload_skip_t [Lanes-1:0] skip;
+  payload_skip_t [Lanes-1:0] win_skip;
   window_cmd_t [Lanes-1:0] win;
   drain_beat_t drain;
 
@@ -100,50 +103,53 @@ module tb_rd_dma
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign pay[l]  = '{addr: pay_addr_i[l], length: PayloadLengthWidth'(pay_length_i[l])};
+    assign pay[l] = '{addr: pay_addr_i[l], length: PayloadLengthWidth'(pay_length_i[l])};
     assign skip[l] = '{pos: skip_pos_i[l]};
-    assign win[l]  = '{addr: win_addr_i[l], count: JoinWindowIndexWidth'(win_count_i[l])};
+    assign win_skip[l] = '{pos: win_skip_pos_i[l]};
+    assign win[l] = '{addr: win_addr_i[l], count: JoinWindowIndexWidth'(win_count_i[l])};
   end
 
   mcs_rd_dma #(
     .Cfg(DefaultCfg)
   ) u_dut (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfg_i          (cfg),
-    .job_i          (job),
-    .job_start_i    (job_start_i),
-    .abort_i        (abort_i),
-    .ar_o           (ar),
-    .ar_valid_o     (ar_valid_o),
-    .ar_ready_i     (ar_ready_i),
-    .r_i            (r),
-    .r_valid_i      (r_valid_i),
-    .r_ready_o      (r_ready_o),
-    .cmd_valid_i    (cmd_valid_i),
-    .cmd_i          (cmd),
-    .cmd_second_i   (cmd_second_i),
-    .cmd_ready_o    (cmd_ready_o),
-    .data_valid_o   (data_valid_o),
-    .data_o         (data),
-    .pay_valid_i    (pay_valid_i),
-    .pay_i          (pay),
-    .pay_ready_o    (pay_ready_o),
-    .line_free_i    (line_free_i),
-    .skip_valid_i   (skip_valid_i),
-    .skip_i         (skip),
-    .mem_wait_o     (mem_wait_o),
-    .win_valid_i    (win_valid_i),
-    .win_i          (win),
-    .win_ready_o    (win_ready_o),
-    .win_line_free_i(win_line_free_i),
-    .win_mem_wait_o (win_mem_wait_o),
-    .drain_valid_o  (drain_valid_o),
-    .drain_o        (drain),
-    .idle_o         (idle_o),
-    .mem_timeout_o  (mem_timeout_o),
-    .payload_bytes_o(payload_bytes_o),
-    .header_bytes_o (header_bytes_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .job_i           (job),
+    .job_start_i     (job_start_i),
+    .abort_i         (abort_i),
+    .ar_o            (ar),
+    .ar_valid_o      (ar_valid_o),
+    .ar_ready_i      (ar_ready_i),
+    .r_i             (r),
+    .r_valid_i       (r_valid_i),
+    .r_ready_o       (r_ready_o),
+    .cmd_valid_i     (cmd_valid_i),
+    .cmd_i           (cmd),
+    .cmd_second_i    (cmd_second_i),
+    .cmd_ready_o     (cmd_ready_o),
+    .data_valid_o    (data_valid_o),
+    .data_o          (data),
+    .pay_valid_i     (pay_valid_i),
+    .pay_i           (pay),
+    .pay_ready_o     (pay_ready_o),
+    .line_free_i     (line_free_i),
+    .skip_valid_i    (skip_valid_i),
+    .skip_i          (skip),
+    .mem_wait_o      (mem_wait_o),
+    .win_valid_i     (win_valid_i),
+    .win_i           (win),
+    .win_ready_o     (win_ready_o),
+    .win_line_free_i (win_line_free_i),
+    .win_skip_valid_i(win_skip_valid_i),
+    .win_skip_i      (win_skip),
+    .win_mem_wait_o  (win_mem_wait_o),
+    .drain_valid_o   (drain_valid_o),
+    .drain_o         (drain),
+    .idle_o          (idle_o),
+    .mem_timeout_o   (mem_timeout_o),
+    .payload_bytes_o (payload_bytes_o),
+    .header_bytes_o  (header_bytes_o)
   );
 
   assign ar_id_o = ar.id;
