@@ -47,6 +47,7 @@ module fv_window_split
   logic [1:0] token_q;
   logic win_valid;
   logic win_ready;
+  logic win_drop;
   window_token_t win;
 
   assign win_valid = (token_q < 2'd2);
@@ -106,6 +107,7 @@ module fv_window_split
     .win_valid_i       (win_valid),
     .win_i             (win),
     .win_ready_o       (win_ready),
+    .win_drop_o        (win_drop),
     .win_wait_o        (),
     .elem_valid_o      (out_valid),
     .elem_o            (out),
@@ -233,6 +235,9 @@ module fv_window_split
     if (rst_n) begin
       // every division fits the quotient
       assert (!u_dut.rsp_valid || divide_fits);
+
+      // only an end element drops windows
+      assert (!win_drop);
 
       // no empty part, and the parts of each element follow one another and add up to it
       assert (!out_valid || out_count != '0);

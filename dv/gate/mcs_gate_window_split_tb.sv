@@ -15,6 +15,7 @@ value_edge_t [MaxValueEdges-1:0] value_edges;
 
   logic elem_ready;
   logic win_ready;
+  logic win_drop;
   logic elem_valid;
   logic win_wait;
 
@@ -41,6 +42,7 @@ value_edge_t [MaxValueEdges-1:0] value_edges;
     .win_valid_i       (1'b0),
     .win_i             (win),
     .win_ready_o       (win_ready),
+    .win_drop_o        (win_drop),
     .win_wait_o        (win_wait),
     .elem_valid_o      (elem_valid),
     .elem_o            (out),
@@ -50,6 +52,7 @@ value_edge_t [MaxValueEdges-1:0] value_edges;
   task automatic check_outputs();
     check_known("elem_ready_o", $isunknown(elem_ready), in_reset);
     check_known("win_ready_o", $isunknown(win_ready), in_reset);
+    check_known("win_drop_o", $isunknown(win_drop), in_reset);
     check_known("elem_valid_o", $isunknown(elem_valid), in_reset);
     check_known("win_wait_o", $isunknown(win_wait), in_reset);
   endtask

@@ -22,6 +22,8 @@ module mcs_lane_slice
   input  drain_beat_t                         win_beat_i,
   output logic                                win_line_free_o,
   output logic                                win_starved_o,
+  output logic                                win_skip_valid_o,
+  output payload_skip_t                       win_skip_o,
   input  logic                                verdict_valid_i,
   input  logic                                verdict_ok_i,
   output logic                                busy_o,
@@ -69,6 +71,10 @@ module mcs_lane_slice
   logic win_valid;
   window_token_t win;
   logic win_ready;
+  logic win_drop;
+  logic win_wait;
+  logic [PayloadPosWidth-1:0] win_wait_pos;
+  logic [PayloadPosWidth-1:0] decoding_pos_q;
   logic pred_elem_valid;
   elem_t pred_elem;
   logic pred_elem_ready;
@@ -188,13 +194,18 @@ module mcs_lane_slice
     .block_valid_i(block_valid_i && block_ready_o && join_windows),
     .block_odd_i  (block_i.first_window[0]),
     .block_count_i(block_i.window_count),
+    .block_base_i (block_i.base_time),
     .block_ready_o(range_ready),
     .beat_valid_i (win_beat_valid_i),
     .beat_i       (win_beat_i),
     .line_free_o  (win_line_free_o),
     .win_valid_o  (win_valid),
     .win_o        (win),
-    .win_ready_i  (win_ready)
+    .win_ready_i  (win_ready),
+    .win_drop_i   (win_drop),
+    .skip_valid_o (win_skip_valid_o),
+    .skip_o       (win_skip_o),
+    .wait_pos_o   (win_wait_pos)
   );
 
   mcs_window_split u_window_split (
@@ -210,11 +221,24 @@ module mcs_lane_slice
     .win_valid_i       (win_valid),
     .win_i             (win),
     .win_ready_o       (win_ready),
-    .win_wait_o        (win_starved_o),
+    .win_drop_o        (win_drop),
+    .win_wait_o        (win_wait),
     .elem_valid_o      (pred_elem_valid),
     .elem_o            (pred_elem),
     .elem_ready_i      (pred_elem_ready)
   );
+
+  // Only a wait for the decoding block's own windows counts toward its watchdog. The splitter can
+  // still wait for an earlier block's windows once the lane has taken the next block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoding_pos_q <= '0;
+    end else if (block_start_o) begin
+      decoding_pos_q <= block_number_o;
+    end
+  end
+
+  assign win_starved_o = win_wait && (win_wait_pos == decoding_pos_q);
 
   // predicate lane
   mcs_pred_lane #(
@@ -460,6 +484,11 @@ module mcs_lane_slice
     summary_push_valid && !summary_push_ready |=> summary_push_valid && $stable(
     summary_push
   ));
+
+  // window reads are numbered as the lane's blocks, so every block of the a phase has windows
+  a_phase_blocks_have_windows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && block_ready_o && join_windows |-> block_i.window_count != '0);
 
   spare_partial_marked_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(part_older_q && part_younger_q));

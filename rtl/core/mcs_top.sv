@@ -111,6 +111,8 @@ module mcs_top
   logic [Lanes-1:0][PayloadPosWidth-1:0] lane_timeout_number;
   logic [Lanes-1:0] lane_skip_valid;
   payload_skip_t [Lanes-1:0] lane_skip;
+  logic [Lanes-1:0] win_skip_valid;
+  payload_skip_t [Lanes-1:0] win_skip;
   logic [Lanes-1:0] queue_record_valid;
   record_t [Lanes-1:0] queue_record;
   logic [Lanes-1:0] queue_record_pop;
@@ -279,8 +281,8 @@ module mcs_top
     .win_i           (win_cmd),
     .win_ready_o     (win_ready),
     .win_line_free_i (win_line_free),
-    .win_skip_valid_i('0),
-    .win_skip_i      ('0),
+    .win_skip_valid_i(win_skip_valid),
+    .win_skip_i      (win_skip),
     .win_mem_wait_o  (win_mem_wait),
     .line_free_i     (line_free),
     .skip_valid_i    (lane_skip_valid),
@@ -420,6 +422,8 @@ module mcs_top
       .win_beat_i      (drain_beat),
       .win_line_free_o (win_line_free[lane]),
       .win_starved_o   (win_starved[lane]),
+      .win_skip_valid_o(win_skip_valid[lane]),
+      .win_skip_o      (win_skip[lane]),
       .verdict_valid_i (verdict_valid[lane]),
       .verdict_ok_i    (verdict_ok[lane]),
       .busy_o          (lane_busy[lane]),

@@ -92,12 +92,14 @@ package mcs_pred_pkg;
   } span_word_t;
 
   // one window of a join block as the window queue hands it on, checked and made monotonic; a
-  // block without windows gives one token with none set
+  // block without windows gives one token with none set, and after_base marks a window that
+  // starts at or after the block's base
   typedef struct packed {
     window_t window;
     logic bad;
     logic last;
     logic none;
+    logic after_base;
   } window_token_t;
 
   // a cut of the window splitter at a window edge, or the close of an element's cuts, with what

@@ -11,13 +11,18 @@ module mcs_window_queue
   input  logic                                     block_valid_i,
   input  logic                                     block_odd_i,
   input  logic          [JoinWindowIndexWidth-1:0] block_count_i,
+  input  logic          [           TimeWidth-1:0] block_base_i,
   output logic                                     block_ready_o,
   input  logic                                     beat_valid_i,
   input  drain_beat_t                              beat_i,
   output logic                                     line_free_o,
   output logic                                     win_valid_o,
   output window_token_t                            win_o,
-  input  logic                                     win_ready_i
+  input  logic                                     win_ready_i,
+  input  logic                                     win_drop_i,
+  output logic                                     skip_valid_o,
+  output payload_skip_t                            skip_o,
+  output logic          [     PayloadPosWidth-1:0] wait_pos_o
 );
 
   localparam int unsigned LineLevelWidth = $clog2(Lines + 1);
@@ -37,6 +42,7 @@ module mcs_window_queue
   typedef struct packed {
     logic odd;
     window_count_t count;
+    logic [TimeWidth-1:0] base;
   } range_t;
 
   // lines and their framing, apart so that the lines stay at 4,096 bits in flops
@@ -63,6 +69,7 @@ module mcs_window_queue
   logic line_first_q;
   window_count_t left_q;
   logic [TimeWidth-1:0] prev_end_q;
+  logic [TimeWidth-1:0] base_q;
   logic activate;
   logic none_emit;
   logic window_emit;
@@ -73,6 +80,15 @@ module mcs_window_queue
   logic window_bad;
   window_t kept;
   logic token_free;
+
+  // rest of a block dropped after its last window used, and the read's position
+  logic drop_start;
+  logic drop_q;
+  logic drop_pop;
+  logic drop_done;
+  logic [PayloadPosWidth-1:0] pos_q;
+  logic [PayloadPosWidth-1:0] next_pos_q;
+  logic skip_valid_q;
 
   logic token_valid_q;
   window_token_t token_q;
@@ -130,7 +146,7 @@ module mcs_window_queue
     .rst_ni      (rst_ni),
     .flush_i     (flush_i),
     .push_valid_i(block_valid_i),
-    .push_data_i ('{odd: block_odd_i, count: block_count_i}),
+    .push_data_i ('{odd: block_odd_i, count: block_count_i, base: block_base_i}),
     .push_ready_o(block_ready_o),
     .pop_valid_o (range_valid),
     .pop_data_o  (range_head),
@@ -155,10 +171,17 @@ module mcs_window_queue
     '{end_time: prev_end_q, start_time: prev_end_q}
     : window;
 
-  assign window_emit = active_q && line_valid && token_free;
+  assign window_emit = active_q && !drop_q && line_valid && token_free;
   assign window_last = (left_q == window_count_t'(1));
-  assign line_pop = window_emit && (half_q || window_last);
+  assign line_pop = (window_emit && (half_q || window_last)) || drop_pop;
   assign line_free_o = line_pop;
+
+  // The splitter pops a block's last window used with a drop, and the block's remaining lines
+  // then leave one per cycle up to the last line of its read. A window taken into the token
+  // register in the same cycle is dropped with them.
+  assign drop_start = win_ready_i && win_drop_i && token_valid_q && !token_q.last && !flush_i;
+  assign drop_pop = drop_q && line_valid && !flush_i;
+  assign drop_done = drop_pop && frame.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +199,8 @@ module mcs_window_queue
       half_q <= range_head.odd;
       left_q <= range_head.count;
       line_first_q <= 1'b1;
+    end else if (drop_done) begin
+      active_q <= 1'b0;
     end else if (window_emit) begin
       active_q <= !window_last;
       half_q <= !half_q;
@@ -184,9 +209,42 @@ module mcs_window_queue
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+      pos_q <= '0;
+      next_pos_q <= '0;
+      skip_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      drop_q <= 1'b0;
+      pos_q <= '0;
+      next_pos_q <= '0;
+      skip_valid_q <= 1'b0;
+    end else begin
+      if (drop_done) begin
+        drop_q <= 1'b0;
+      end else if (drop_start && !(window_emit && window_last)) begin
+        drop_q <= 1'b1;
+      end
+      if (activate) begin
+        pos_q <= next_pos_q;
+        next_pos_q <= next_pos_q + 1'b1;
+      end
+      skip_valid_q <= drop_start;
+    end
+  end
+
+  // the read of the dropped windows stops, as a payload skip does
+  assign skip_valid_o = skip_valid_q;
+  assign skip_o = '{pos: pos_q};
+
+  // block of the window the splitter waits for
+  assign wait_pos_o = (active_q && !drop_q) ? pos_q : next_pos_q;
+
   always_ff @(posedge clk_i) begin
     if (activate) begin
       prev_end_q <= '0;
+      base_q <= range_head.base;
     end else if (window_emit) begin
       prev_end_q <= kept.end_time;
     end
@@ -199,16 +257,22 @@ module mcs_window_queue
     end else if (flush_i) begin
       token_valid_q <= 1'b0;
     end else if (token_free) begin
-      token_valid_q <= window_emit || none_emit;
+      token_valid_q <= (window_emit && !drop_start) || none_emit;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (token_free) begin
       if (window_emit) begin
-        token_q <= '{window: kept, bad: window_bad, last: window_last, none: 1'b0};
+        token_q <= '{
+          window: kept,
+          bad: window_bad,
+          last: window_last,
+          none: 1'b0,
+          after_base: window.start_time >= base_q
+        };
       end else begin
-        token_q <= '{window: '0, bad: 1'b0, last: 1'b1, none: 1'b1};
+        token_q <= '{window: '0, bad: 1'b0, last: 1'b1, none: 1'b1, after_base: 1'b1};
       end
     end
   end
@@ -242,7 +306,21 @@ module mcs_window_queue
     window_emit |-> frame.first == line_first_q);
 
   last_line_framed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_pop |-> frame.last == window_last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_pop && !drop_q |-> frame.last == window_last);
+
+  // a drop comes only with a window of the block in extraction, and holds back its tokens
+  drop_inside_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_start |-> active_q && !drop_q);
+
+  no_token_while_dropping :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q |-> !window_emit && !activate);
+
+  drop_skips_own_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    drop_start |=> skip_valid_o && skip_o.pos == $past(
+    pos_q
+  ));
 
   kept_windows_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,6 +19,7 @@ module mcs_window_split
   input  logic                              win_valid_i,
   input  window_token_t                     win_i,
   output logic                              win_ready_o,
+  output logic                              win_drop_o,
   output logic                              win_wait_o,
   output logic                              elem_valid_o,
   output elem_t                             elem_o,
@@ -112,6 +113,25 @@ module mcs_window_split
   logic bad_q;
   logic start_done_q;
   logic credit_ok;
+
+  // last sample element taken, whose end is where the block's window use ends
+  logic track_valid_q;
+  stamp_t track_time_q;
+  count_t track_count_q;
+  stamp_t track_step_q;
+  logic end_enter;
+  stamp_t m1_time_q;
+  stamp_t m1_step_q;
+  logic m1_seen_q;
+  stamp_t m2_time_q;
+  stamp_t m2_step_q;
+  logic m2_seen_q;
+  logic [TimeBits:0] end_save;
+  logic [TimeBits:0] end_carry;
+  logic [TimeBits:0] m2_end;
+  logic wk_seen_q;
+  logic [TimeBits:0] wk_use_end_q;
+  logic use_stop;
 
   logic wk_done;
   logic win_pop;
@@ -235,15 +255,52 @@ module mcs_window_split
     end
   end
 
+  // Every sample element taken, on either path, is kept until the next one. An end element
+  // takes its times through the product stages in place of its own, so that the walker gets the
+  // end of its block's last sample. No element is taken while the end moves into the element
+  // register, so the copy it takes is of its own block.
+  assign end_enter = m1_free && skid_valid && (skid_elem.kind == ElemEnd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= 1'b0;
+    end else if (flush_i || end_enter) begin
+      track_valid_q <= 1'b0;
+    end else if (take && join_i && (elem_i.kind != ElemEnd)) begin
+      track_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && (elem_i.kind != ElemEnd)) begin
+      track_time_q  <= in_time;
+      track_count_q <= in_count;
+      track_step_q  <= in_step;
+    end
+  end
+
   // The data loads whenever a stage is free, to keep the arrival decision off its enable. Each
   // product gets its own copy of count - 1, to keep the fan-out of the multipliers low.
   always_ff @(posedge clk_i) begin
     if (m1_free) begin
-      m1_elem_q   <= skid_elem;
-      m1_factor_q <= {SpanParts{SampleCountWidth'(skid_elem.count[CountBits-1:0] - 1'b1)}};
+      m1_elem_q <= skid_elem;
+      if (skid_elem.kind == ElemEnd) begin
+        m1_time_q   <= track_time_q;
+        m1_step_q   <= track_step_q;
+        m1_seen_q   <= track_valid_q;
+        m1_factor_q <= {SpanParts{SampleCountWidth'(track_count_q - 1'b1)}};
+      end else begin
+        m1_time_q   <= skid_elem.time_start[TimeBits-1:0];
+        m1_step_q   <= skid_elem.step[TimeBits-1:0];
+        m1_seen_q   <= 1'b1;
+        m1_factor_q <= {SpanParts{SampleCountWidth'(skid_elem.count[CountBits-1:0] - 1'b1)}};
+      end
     end
     if (m2_free) begin
       m2_elem_q <= m1_elem_q;
+      m2_time_q <= m1_time_q;
+      m2_step_q <= m1_step_q;
+      m2_seen_q <= m1_seen_q;
       for (int unsigned i = 0; i < SpanParts; i++) begin
         m2_parts_q[i] <= (2 * SpanPartWidth)'(m1_factor_q[i]) *
             (2 * SpanPartWidth)'(m1_step[i*SpanPartWidth+:SpanPartWidth]);
@@ -252,10 +309,10 @@ module mcs_window_split
   end
 
   // last timestamp t0 + (count - 1) * step, three operands to two and one carry-select add
-  assign m1_step = TimeWidth'(m1_elem_q.step[TimeBits-1:0]);
+  assign m1_step = TimeWidth'(m1_step_q);
   assign m2_even = stamp_t'(span_even(m2_parts_q));
   assign m2_odd = stamp_t'(span_odd(m2_parts_q));
-  assign m2_start = m2_elem_q.time_start[TimeBits-1:0];
+  assign m2_start = m2_time_q;
   assign last_save = m2_even ^ m2_odd ^ m2_start;
   assign last_carry = ((m2_even & m2_odd) | (m2_even & m2_start) | (m2_odd & m2_start)) << 1;
 
@@ -266,6 +323,20 @@ module mcs_window_split
     .a_i  (last_save),
     .b_i  (last_carry),
     .sum_o(m2_last)
+  );
+
+  // end of the last sample, one more carry-save step, one bit wider
+  assign end_save = {1'b0, last_save} ^ {1'b0, last_carry} ^ {1'b0, m2_step_q};
+  assign end_carry = (({1'b0, last_save} & {1'b0, last_carry}) | ({1'b0, last_save} & {1'b0, m2_step_q})
+      | ({1'b0, last_carry} & {1'b0, m2_step_q})) << 1;
+
+  mcs_carry_select #(
+    .Width  (TimeBits + 1),
+    .Segment(TimeSegment)
+  ) u_end (
+    .a_i  (end_save),
+    .b_i  (end_carry),
+    .sum_o(m2_end)
   );
 
   // walker
@@ -287,6 +358,10 @@ module mcs_window_split
   assign first_bit = wk_fresh_q ? (window_real && (win_start <= wk_time)) : wk_first_q;
 
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
+
+  // The end element uses windows up to the first that starts at or after the end of the last
+  // sample, or at or after the base when the block gave no sample, and drops the rest.
+  assign use_stop = win_i.last || (wk_seen_q ? ({1'b0, win_start} >= wk_use_end_q) : win_i.after_base);
 
   always_comb begin
     wk_done = 1'b0;
@@ -313,8 +388,8 @@ module mcs_window_split
         if (exhausted_q) begin
           plan_push = plan_room;
         end else if (win_valid_i) begin
-          win_pop   = !win_i.last || plan_room;
-          plan_push = win_i.last && plan_room;
+          win_pop   = !use_stop || plan_room;
+          plan_push = use_stop && plan_room;
         end
         wk_done = plan_push;
       end else if (no_window || (window_real && !end_passed &&
@@ -346,6 +421,7 @@ module mcs_window_split
   end
 
   assign win_ready_o = win_pop;
+  assign win_drop_o  = win_pop && wk_end && use_stop && !win_i.last;
 
   // the walker holds an element and the block's next window has not arrived
   assign win_wait_o  = wk_valid_q && !exhausted_q && !win_valid_i;
@@ -397,6 +473,8 @@ module mcs_window_split
   always_ff @(posedge clk_i) begin
     if (wk_load) begin
       wk_elem_q <= m2_elem_q;
+      wk_seen_q <= m2_seen_q;
+      wk_use_end_q <= m2_end;
       wk_last_q <= m2_last;
       wk_pos_q <= m2_elem_q.time_start[TimeBits-1:0];
       wk_second_q <= m2_elem_q.value0 + m2_elem_q.slope;
@@ -573,7 +651,15 @@ module mcs_window_split
 
   end_waits_for_windows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    plan_push && wk_end |-> exhausted_q || (win_pop && win_i.last));
+    plan_push && wk_end |-> exhausted_q || (win_pop && use_stop));
+
+  // windows are dropped only by an end, past every window that a sample of its block reaches
+  drop_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_drop_o |-> wk_end && plan_push);
+
+  use_ends_after_samples :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    win_drop_o && wk_seen_q |-> {1'b0, win_start} >= wk_use_end_q);
 
   fast_path_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) join_i && direct);

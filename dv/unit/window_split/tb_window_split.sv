@@ -11,6 +11,7 @@ module tb_window_split
   input  logic                                                block_valid_i,
   input  logic                                                block_odd_i,
   input  logic [JoinWindowIndexWidth-1:0]                     block_count_i,
+  input  logic [           TimeWidth-1:0]                     block_base_i,
   output logic                                                block_ready_o,
   input  logic                                                beat_valid_i,
   input  logic [           DataWidth-1:0]                     beat_data_i,
@@ -51,7 +52,14 @@ module tb_window_split
   output logic [    BucketCountWidth-1:0]                     out_bucket_pos_o,
   output logic [     BucketEdgeWidth-1:0]                     out_bucket_edge_o,
   output logic [                     1:0]                     out_in_window_o,
-  output logic                                                in_flight_o
+  output logic                                                in_flight_o,
+  output logic                                                tok_pop_o,
+  output logic                                                tok_last_o,
+  output logic                                                tok_drop_o,
+  output logic                                                wait_o,
+  output logic [     PayloadPosWidth-1:0]                     wait_pos_o,
+  output logic                                                skip_valid_o,
+  output logic [     PayloadPosWidth-1:0]                     skip_pos_o
 );
 
   elem_t elem;
@@ -61,6 +69,8 @@ module tb_window_split
   logic win_valid;
   window_token_t win;
   logic win_ready;
+  logic win_drop;
+  payload_skip_t skip;
 
   always_comb begin
     elem.kind = elem_kind_e'(elem_kind_i);
@@ -100,13 +110,18 @@ module tb_window_split
     .block_valid_i(block_valid_i),
     .block_odd_i  (block_odd_i),
     .block_count_i(block_count_i),
+    .block_base_i (block_base_i),
     .block_ready_o(block_ready_o),
     .beat_valid_i (beat_valid_i),
     .beat_i       (beat),
     .line_free_o  (line_free_o),
     .win_valid_o  (win_valid),
     .win_o        (win),
-    .win_ready_i  (win_ready)
+    .win_ready_i  (win_ready),
+    .win_drop_i   (win_drop),
+    .skip_valid_o (skip_valid_o),
+    .skip_o       (skip),
+    .wait_pos_o   (wait_pos_o)
   );
 
   mcs_window_split u_dut (
@@ -122,7 +137,8 @@ module tb_window_split
     .win_valid_i       (win_valid),
     .win_i             (win),
     .win_ready_o       (win_ready),
-    .win_wait_o        (),
+    .win_drop_o        (win_drop),
+    .win_wait_o        (wait_o),
     .elem_valid_o      (out_valid_o),
     .elem_o            (out),
     .elem_ready_i      (out_ready_i)
@@ -143,6 +159,10 @@ module tb_window_split
   assign out_bucket_edge_o = out.bucket_edge;
   assign out_in_window_o = out.in_window;
   assign in_flight_o = (u_dut.credit_q != '0);
+  assign tok_pop_o = win_valid && win_ready;
+  assign tok_last_o = win.last;
+  assign tok_drop_o = win_drop;
+  assign skip_pos_o = skip.pos;
 
   // the plain path is a wire in both directions
   plain_is_wire :

@@ -50,11 +50,15 @@ struct Window {
 
 struct Block {
   std::vector<Window> windows;
+  uint64_t base = 0;
   bool odd = false;
   std::set<int> error_lines;
   // lines from here on are fillers, as after the block timed out
   int filler_from = -1;
   bool bad = false;
+  // windows the end element uses, and the block's position among the blocks with windows
+  size_t used = 0;
+  int position = 0;
   std::vector<Elem> elems;
   uint64_t info_cycle = 0;
   uint64_t beats_done_cycle = 0;
@@ -63,6 +67,7 @@ struct Block {
   int lines() const {
     return windows.empty() ? 0 : (static_cast<int>(odd) + static_cast<int>(windows.size()) + 1) / 2;
   }
+  int line_of(size_t window) const { return (static_cast<int>(window) + static_cast<int>(odd)) / 2; }
 };
 
 struct Beat {
@@ -232,19 +237,34 @@ class Bench {
     return parts;
   }
 
-  // a block is flagged when a window of it is empty, goes back in time or sits in a bad beat;
-  // the windows of filler lines are never read
-  static bool block_bad(const Block& block) {
+  // The end element uses the windows up to the first that starts at or after the end of the
+  // block's last sample, or at or after its base when it has none. A used window that is empty,
+  // goes back in time or sits in a bad beat flags the block, and is seen as an empty window at
+  // the last end. The windows of filler lines are emptied in the same way but never flag it.
+  static void window_use(Block& block) {
+    unsigned __int128 end = block.base;
+    bool seen = false;
+    for (const Elem& elem : block.elems) {
+      if (elem.kind == kKindEnd) continue;
+      end = static_cast<unsigned __int128>(last_time(elem)) + elem.step;
+      seen = true;
+    }
+    block.bad = false;
+    block.used = block.windows.size();
     uint64_t previous = 0;
     for (size_t i = 0; i < block.windows.size(); ++i) {
-      const int line = (static_cast<int>(i) + static_cast<int>(block.odd)) / 2;
-      if (block.filler_from >= 0 && line >= block.filler_from) break;
-      const Window& window = block.windows[i];
-      if (block.error_lines.count(line) != 0) return true;
-      if (window.end <= window.start || window.start < previous) return true;
-      previous = window.end;
+      const int line = block.line_of(i);
+      const bool filler = block.filler_from >= 0 && line >= block.filler_from;
+      const Window raw = filler ? Window{0, 0} : block.windows[i];
+      const bool fault = !filler && (block.error_lines.count(line) != 0 || raw.end <= raw.start || raw.start < previous);
+      const Window kept = (filler || fault) ? Window{previous, previous} : raw;
+      block.bad = block.bad || fault;
+      previous = kept.end;
+      if (seen ? kept.start >= end : raw.start >= block.base) {
+        block.used = i + 1;
+        break;
+      }
     }
-    return false;
   }
 
   // ---------------------------------------------------------------- stimulus
@@ -408,6 +428,7 @@ class Bench {
 
   Block random_block(uint64_t& time, int style) {
     Block block;
+    block.base = time;
     int count = 1 + static_cast<int>(random(40));
     if (random(10) == 0) count = 0;
     std::vector<Elem> elems = random_elements(time, count, style);
@@ -424,7 +445,7 @@ class Bench {
       time = last_time(last) + last.step + random(1000);
     } else {
       std::vector<uint64_t> points;
-      for (int i = 0; i < 2 * static_cast<int>(random(4)); ++i) points.push_back(time + random(1000));
+      for (int i = 0; i < 2 * static_cast<int>(random(5)); ++i) points.push_back(time - 500 + random(1500));
       block.windows = windows_from(points);
     }
     block.odd = random(2);
@@ -447,9 +468,9 @@ class Bench {
     if (block.lines() > 0 && random(12) == 0) {
       block.filler_from = static_cast<int>(random(block.lines()));
     }
-    block.bad = block_bad(block);
     block.elems = elems;
     if (block.filler_from >= 0) block.elems.back().status = 0x48;
+    window_use(block);
     return block;
   }
 
@@ -476,6 +497,9 @@ class Bench {
     next_elem_ = 0;
     blocks_ended_ = 0;
     credit_ = kLines;
+    token_block_ = 0;
+    tokens_ = 0;
+    positions_ = 0;
     ++flushes_;
   }
 
@@ -483,6 +507,8 @@ class Bench {
     const int index = static_cast<int>(blocks_.size());
     blocks_.push_back(block);
     Block& added = blocks_.back();
+    added.position = positions_;
+    if (!added.windows.empty()) ++positions_;
     const int lines = added.lines();
     for (int line = 0; line < lines; ++line) {
       Beat beat;
@@ -539,6 +565,14 @@ class Bench {
         return;
       }
     }
+    settle_lines();
+  }
+
+  // the beats of the last blocks, fillers after a skip included, all arrive and free their lines
+  void settle_lines() {
+    if (!join_) return;
+    for (int cycle = 0; cycle < 200 && !(beats_.empty() && credit_ == kLines); ++cycle) step(100, 100);
+    check(beats_.empty() && credit_ == kLines, "window lines not all freed at the end of a job", credit_);
   }
 
   // back to back with the output ready: cycles from the first element taken to the last out
@@ -556,7 +590,9 @@ class Bench {
         break;
       }
     }
-    return cycle_ - start;
+    const uint64_t cycles = cycle_ - start;
+    settle_lines();
+    return cycles;
   }
 
   // walker cycles of a good block by the reference: one per window popped, per edge crossed,
@@ -574,8 +610,9 @@ class Bench {
       };
       for (const Elem& elem : block.elems) {
         if (elem.kind == kKindEnd) {
-          const uint64_t left = block.windows.size() - (started ? ends_upto(reached) : 0);
-          budget += std::max<uint64_t>(1, left);
+          const uint64_t popped = started ? std::min<uint64_t>(ends_upto(reached), block.used) : 0;
+          budget += std::max<uint64_t>(1, block.used - popped);
+          if (block.used < block.windows.size()) budget += block.lines() - block.line_of(block.used - 1);
           continue;
         }
         const uint64_t popped = started ? ends_upto(reached) : 0;
@@ -605,6 +642,10 @@ class Bench {
   uint64_t bad_blocks_ = 0;
   uint64_t timed_out_blocks_ = 0;
   uint64_t drained_ends_ = 0;
+  uint64_t dropped_ends_ = 0;
+  uint64_t skips_ = 0;
+  uint64_t waits_checked_ = 0;
+  uint64_t bare_bases_ = 0;
   uint64_t fast_checked_ = 0;
   uint64_t plain_checked_ = 0;
   uint64_t flushes_ = 0;
@@ -780,6 +821,7 @@ class Bench {
       top_->block_valid_i = 1;
       top_->block_odd_i = block.odd;
       top_->block_count_i = static_cast<uint32_t>(block.windows.size());
+      top_->block_base_i = block.base;
       block.info_sent = true;
       block.info_cycle = cycle_;
       ++next_info_;
@@ -818,6 +860,8 @@ class Bench {
     }
     top_->eval();
 
+    if (join_) check_windows();
+
     const bool accepted = offer && top_->elem_ready_o;
     const bool taken = top_->out_valid_o && top_->out_ready_i;
     if (top_->out_valid_o && !top_->out_ready_i) ++backpressured_;
@@ -842,6 +886,7 @@ class Bench {
         if (exact && elem.kind == kKindSamples && entry.parts.size() == 2) ++pair_splits_;
         if (elem.kind == kKindEnd && block.filler_from >= 0) ++timed_out_blocks_;
         if (elem.kind == kKindEnd && block.bad) ++bad_blocks_;
+        if (elem.kind == kKindEnd && next_elem_ == 0 && !block.windows.empty()) ++bare_bases_;
         if (elem.kind == kKindEnd && exact && next_elem_ > 0) {
           const uint64_t reached = last_time(block.elems[next_elem_ - 1]);
           for (const Window& window : block.windows) {
@@ -879,6 +924,54 @@ class Bench {
     return accepted || taken;
   }
 
+  // Windows popped per block against the model of window use, the drop after the last window
+  // used, its skip of the block's window read, and the block named for a wait on windows.
+  void check_windows() {
+    if (top_->wait_o && token_block_ < static_cast<int>(blocks_.size()) && !blocks_[token_block_].windows.empty()) {
+      check(top_->wait_pos_o == static_cast<uint32_t>(blocks_[token_block_].position & 15),
+            "wait names another block than the one whose windows are awaited", top_->wait_pos_o);
+      ++waits_checked_;
+    }
+    if (top_->skip_valid_o) {
+      ++skips_;
+      check(skip_block_ >= 0, "skip without a drop", top_->skip_pos_o);
+      if (skip_block_ >= 0) {
+        check(top_->skip_pos_o == static_cast<uint32_t>(blocks_[skip_block_].position & 15),
+              "skip names another block's window read", top_->skip_pos_o);
+        // the read dma stops reading, so the beats not yet sent come back as fillers, except
+        // for a few already in flight
+        int in_flight = static_cast<int>(random(3));
+        for (Beat& beat : beats_) {
+          if (beat.block != skip_block_ || in_flight-- > 0) continue;
+          beat.filler = true;
+          beat.read_error = false;
+          for (uint32_t& word : beat.data) word = 0;
+        }
+      }
+      skip_block_ = -1;
+    }
+    if (!top_->tok_pop_o) return;
+    check(token_block_ < static_cast<int>(blocks_.size()), "window popped past the last block");
+    if (token_block_ >= static_cast<int>(blocks_.size())) return;
+    const Block& block = blocks_[token_block_];
+    ++tokens_;
+    const bool done = top_->tok_last_o || top_->tok_drop_o;
+    if (!done) return;
+    if (block.windows.empty()) {
+      check(tokens_ == 1 && !top_->tok_drop_o, "a block without windows takes more than one token", tokens_);
+    } else {
+      check(tokens_ == block.used, "windows used differ from the model", static_cast<int64_t>(tokens_));
+      check(top_->tok_drop_o == (block.used < block.windows.size()), "drop differs from the model",
+            static_cast<int64_t>(block.used));
+      if (top_->tok_drop_o) {
+        ++dropped_ends_;
+        skip_block_ = token_block_;
+      }
+    }
+    tokens_ = 0;
+    ++token_block_;
+  }
+
   Vtb_window_split* top_;
   std::mt19937_64 rng_;
   std::vector<int64_t> value_edges_;
@@ -891,6 +984,10 @@ class Bench {
   int next_elem_ = 0;
   int blocks_ended_ = 0;
   int credit_ = kLines;
+  int token_block_ = 0;
+  size_t tokens_ = 0;
+  int positions_ = 0;
+  int skip_block_ = -1;
   uint64_t cycle_ = 0;
   int checks_ = 0;
   int failed_ = 0;
@@ -911,8 +1008,17 @@ Block hand_block(std::vector<Elem> elems, std::vector<Window> windows) {
   end.status = 0x01;
   elems.push_back(end);
   Block block;
+  block.base = elems.size() > 1 ? elems.front().time : 0;
   block.elems = elems;
   block.windows = windows;
+  Bench::window_use(block);
+  return block;
+}
+
+Block bare_block(uint64_t base, std::vector<Window> windows) {
+  Block block = hand_block({}, windows);
+  block.base = base;
+  Bench::window_use(block);
   return block;
 }
 
@@ -938,6 +1044,34 @@ void directed(Bench& bench) {
   bench.add_block(hand_block({make(kKindRun, 3, 10, 1), make(kKindSamples, 2, 13, 1)}, {}));
   bench.run(0, 100);
   bench.run(30, 50);
+
+  // window use ends at the end element: a run ending at 150 uses windows up to [150, 160), so a
+  // bad beat past it changes nothing, and one on the last window used flags the block
+  bench.new_job(true);
+  const std::vector<Window> after = {{95, 105}, {120, 130}, {150, 160}, {170, 180}, {190, 200}, {210, 220}};
+  Block clean = hand_block({make(kKindRun, 5, 100, 10)}, after);
+  clean.error_lines = {2, 3};
+  Bench::window_use(clean);
+  bench.check(clean.used == 3 && !clean.bad, "directed: use ends at the window after the last sample");
+  bench.add_block(clean);
+  Block flagged = hand_block({make(kKindRun, 5, 100, 10)}, after);
+  flagged.error_lines = {1};
+  Bench::window_use(flagged);
+  // both bad windows are seen empty at the last end, so the use goes on to the next window
+  bench.check(flagged.used == 5 && flagged.bad, "directed: bad beat on the last window used");
+  bench.add_block(flagged);
+  // no sample: the base takes the place of the end, so a window that straddles the base is
+  // followed by one more, and a window past the base is the only one used
+  Block straddle = bare_block(500, {{490, 510}, {520, 530}, {540, 530}, {560, 570}});
+  bench.check(straddle.used == 2 && !straddle.bad, "directed: bare block past a straddling window");
+  bench.add_block(straddle);
+  Block broken = bare_block(500, {{490, 510}, {505, 530}, {540, 550}});
+  bench.check(broken.used == 2 && broken.bad, "directed: bare block with a bad second window");
+  bench.add_block(broken);
+  Block past = bare_block(500, {{500, 510}, {505, 530}, {540, 550}});
+  bench.check(past.used == 1 && !past.bad, "directed: bare block with its first window at the base");
+  bench.add_block(past);
+  bench.run(0, 100);
 }
 
 }  // namespace
@@ -980,7 +1114,7 @@ int main(int argc, char** argv) {
       Block block = bench.random_block(time, 1 + static_cast<int>(bench.random(6)));
       block.error_lines.clear();
       block.filler_from = -1;
-      block.bad = Bench::block_bad(block);
+      Bench::window_use(block);
       if (block.bad) continue;
       bench.add_block(block);
     }
@@ -1000,13 +1134,18 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.cut_elements_),
               static_cast<unsigned long long>(bench.repeated_cuts_),
               static_cast<unsigned long long>(bench.pair_splits_));
-  std::printf("window_split: %llu flagged blocks, %llu with filler windows, %llu ends that drained windows, %llu "
+  std::printf("window_split: %llu flagged blocks, %llu with filler windows, %llu ends with windows after the last sample, %llu "
               "passed at once as checked, %llu plain elements\n",
               static_cast<unsigned long long>(bench.bad_blocks_),
               static_cast<unsigned long long>(bench.timed_out_blocks_),
               static_cast<unsigned long long>(bench.drained_ends_),
               static_cast<unsigned long long>(bench.fast_checked_),
               static_cast<unsigned long long>(bench.plain_checked_));
+  std::printf("window_split: %llu ends that dropped windows, %llu skips, %llu waits checked, %llu blocks without "
+              "samples\n",
+              static_cast<unsigned long long>(bench.dropped_ends_), static_cast<unsigned long long>(bench.skips_),
+              static_cast<unsigned long long>(bench.waits_checked_),
+              static_cast<unsigned long long>(bench.bare_bases_));
   std::printf("window_split: %llu job starts, %llu with cuts in flight, %llu cycles held by the output, streams at "
               "most %llu cycles over the walker's count\n",
               static_cast<unsigned long long>(bench.flushes_), static_cast<unsigned long long>(bench.flush_in_flight_),
@@ -1017,6 +1156,10 @@ int main(int argc, char** argv) {
   bench.check(bench.bad_blocks_ > 0, "no flagged block");
   bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
+  bench.check(bench.dropped_ends_ > 0, "no windows dropped after the last one used");
+  bench.check(bench.skips_ == bench.dropped_ends_, "a drop without its skip");
+  bench.check(bench.waits_checked_ > 0, "no wait on windows checked");
+  bench.check(bench.bare_bases_ > 0, "no block without samples");
   bench.check(bench.fast_checked_ > 0, "no pass-through checked");
   bench.check(bench.plain_checked_ > 0, "no plain job");
   bench.check(bench.flush_in_flight_ > 0, "no job start with cuts in flight");
