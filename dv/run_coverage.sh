@@ -29,7 +29,8 @@ build_root=${out%/cov}
 # waiting compiles hold
 make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log" 2>&1 &
 top_build=$!
-units=$(make_var UNIT_TESTS)
+unit_lines=$(make_var units)
+units=$(printf '%s\n' "$unit_lines" | cut -d ' ' -f 1)
 export build_root out
 printf '%s\n' $units | nice -n 10 xargs -P 2 -I{} bash -c '
   make --no-print-directory BUILD="$build_root" JOBS=2 cov-unit-{} > "$out/logs/unit-{}-build.log" 2>&1
@@ -87,10 +88,7 @@ slow=$(make_var TOP_TESTS_SLOW)
       case " $skipped $slow " in *" $entry "*) ;; *) echo "top $entry" ;; esac
     done
   fi
-  for unit in $units; do
-    args=$(make_var "${unit}_ARGS")
-    echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
-  done
+  [ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /'
 } | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 

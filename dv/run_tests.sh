@@ -128,20 +128,21 @@ report_run() {
 }
 
 if [ "$mode" = measure ]; then
-  units=
+  unit_lines=
   measures=$(make_var TOP_TESTS_RELEASE)
   tests=
   slow=
   tests_one_lane=
   tests_small_queue=
 else
-  units=$(make_var UNIT_TESTS)
+  unit_lines=$(make_var units)
   measures=$(make_var TOP_TESTS_MEASURE)
   tests=$(make_var TOP_TESTS)
   slow=$(make_var TOP_TESTS_SLOW)
   tests_one_lane=$(make_var TOP_TESTS_ONE_LANE)
   tests_small_queue=$(make_var TOP_TESTS_SMALL_QUEUE)
 fi
+units=$(printf '%s\n' "$unit_lines" | cut -d ' ' -f 1)
 run_opts=$(make_var SIM_RUN_OPTS)
 unit_seed=$(make_var SEED)
 # the figures, cover points and processor times are read from every log in the folder, so
@@ -215,10 +216,7 @@ printf '%s %s\n' $queue | xargs -r -P "$jobs" -L 1 bash -c 'run_top - "$out" "$0
   for entry in $short; do echo "top - $out $entry"; done
   for entry in $tests_one_lane; do echo "top lanes1/ $out/lanes1 $entry"; done
   for entry in $tests_small_queue; do echo "top queue8/ $out/queue8 $entry"; done
-  for unit in $units; do
-    args=$(make_var "${unit}_ARGS")
-    echo "unit $unit $(make_var "${unit}_TOP")${args:+ $args}"
-  done
+  [ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /'
 } | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 

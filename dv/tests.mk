@@ -247,3 +247,7 @@ top-%: $(TOP_BIN)
 
 print-%:
 	@echo '$($*)'
+
+# every unit testbench as its name, top and arguments, one a line, for the run scripts
+print-units:
+	@$(foreach unit,$(UNIT_TESTS),echo '$(strip $(unit) $($(unit)_TOP) $($(unit)_ARGS))';)
