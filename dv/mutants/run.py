@@ -3,12 +3,15 @@
 import argparse
 import concurrent.futures
 import os
-import resource
+import pty
+import select
 import shutil
+import signal
 import subprocess
 import sys
 import threading
 import time
+import tty
 
 
 def load(table):
@@ -65,59 +68,151 @@ MAKE_ENV = {name: value for name, value in os.environ.items()
             if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
-def run_capped(command, cwd, log, timeout=None):
-    # a mutant can make a test print without end, so only the start of its output is kept
-    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               env=MAKE_ENV)
-    written = 0
+def group_seconds(group):
+    # processor time of the live processes of a group, with that of the children they reaped
+    ticks = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
+def run_capped(command, cwd, log, timeout=None, stop=None):
+    # The command gets a process group of its own, so that a time-out also ends the test that
+    # make started. With stop, the output goes through a terminal, to which the harness prints
+    # line by line, and the first line that stop accepts ends the run with status None.
+    if stop is None:
+        reader, writer = os.pipe()
+    else:
+        reader, writer = pty.openpty()
+        tty.setraw(writer)
+    process = subprocess.Popen(command, cwd=cwd, stdin=subprocess.DEVNULL, stdout=writer,
+                               stderr=writer, env=MAKE_ENV, start_new_session=True)
+    os.close(writer)
     deadline = None if timeout is None else time.monotonic() + timeout
-    while True:
-        if deadline is not None and time.monotonic() > deadline:
-            process.kill()
-            process.wait()
-            raise subprocess.TimeoutExpired(command, timeout)
-        chunk = process.stdout.read1(1 << 16)
-        if not chunk:
-            break
-        if written < LOG_LIMIT:
-            log.write(chunk[:LOG_LIMIT - written])
-            written += len(chunk)
-    return process.wait()
+    written = 0
+    pending = b""
+    stopped = False
+    seconds = None
+    try:
+        while True:
+            wait = None if deadline is None else max(0.0, deadline - time.monotonic())
+            if not select.select([reader], [], [], wait)[0]:
+                seconds = group_seconds(process.pid)
+                os.killpg(process.pid, signal.SIGKILL)
+                expired = subprocess.TimeoutExpired(command, timeout)
+                expired.seconds = seconds
+                raise expired
+            try:
+                chunk = os.read(reader, 1 << 16)
+            except OSError:
+                # a terminal whose last writer has gone
+                chunk = b""
+            if not chunk:
+                break
+            # a mutant can make a test print without end, so only the start of its output is kept
+            if written < LOG_LIMIT:
+                log.write(chunk[:LOG_LIMIT - written])
+                written += len(chunk)
+            if stop is not None:
+                lines = (pending + chunk).split(b"\n")
+                pending = lines.pop()
+                if any(stop(line) for line in lines):
+                    seconds = group_seconds(process.pid)
+                    os.killpg(process.pid, signal.SIGKILL)
+                    stopped = True
+                    break
+    finally:
+        os.close(reader)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if seconds is None:
+            seconds = usage.ru_utime + usage.ru_stime
+    return (None if stopped else process.returncode), seconds
 
 
-def run_one(root, work, row, timeout, build_slots):
+def top_failure(line):
+    # the top-level harness prints a failed check so, and then always ends with a failure
+    return line.startswith(b"error: ")
+
+
+class Builds:
+    # The first build of each target runs alone. The harness and model objects are the same in
+    # every copy, so once one build of a target has passed, the others take them from the cache.
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.lock = threading.Lock()
+        self.first = {}
+        self.passed = set()
+
+    def build(self, destination, target, log):
+        with self.lock:
+            gate = None if target in self.passed else self.first.setdefault(target, threading.Lock())
+        if gate is None:
+            return self.make(destination, target, log)
+        with gate:
+            status, seconds = self.make(destination, target, log)
+            if status == 0:
+                with self.lock:
+                    self.passed.add(target)
+        return status, seconds
+
+    def make(self, destination, target, log):
+        with self.slots:
+            return run_capped(["make", "-s", target, "BUILD=" + os.path.join(destination, "build"),
+                               "JOBS=2", "SIM_CCACHE=1"], destination, log)
+
+
+def build_target(target):
+    return "build-" + target if target.startswith("unit-") else "top"
+
+
+def run_one(root, work, row, timeout, builds):
     started = time.monotonic()
-    name, outcome, log_path = run_steps(root, work, row, timeout, build_slots)
-    return name, outcome, log_path, time.monotonic() - started
+    outcome, log_path, seconds = run_steps(root, work, row, timeout, builds)
+    return row["id"], outcome, log_path, time.monotonic() - started, seconds
 
 
-def run_steps(root, work, row, timeout, build_slots):
+def run_steps(root, work, row, timeout, builds):
     destination = os.path.join(work, row["id"])
     copy_tree(root, destination, work)
     if not apply(destination, row):
-        return row["id"], "line gone", ""
+        return "line gone", "", 0.0
     build = os.path.join(destination, "build")
-    targets = row["test"].split("+")
     log_path = os.path.join(work, row["id"] + ".log")
+    seconds = 0.0
+    built = set()
     with open(log_path, "wb") as log:
-        build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
-                                for target in targets})
-        for build_target in build_targets:
-            with build_slots:
-                built = run_capped(["make", "-s", build_target, "BUILD=" + build, "JOBS=2",
-                                    "SIM_CCACHE=1"], destination, log)
-            if built != 0:
-                return row["id"], "does not build", log_path
-        for target in targets:
+        # each testbench is built when its first test is due, so one that a test before it
+        # kills is never built
+        for target in row["test"].split("+"):
+            needed = build_target(target)
+            if needed not in built:
+                status, spent = builds.build(destination, needed, log)
+                seconds += spent
+                if status != 0:
+                    return "does not build", log_path, seconds
+                built.add(needed)
+            stop = top_failure if target.startswith("top-") else None
             try:
-                result = run_capped(["make", "-s", target, "BUILD=" + build], destination, log,
-                                    timeout)
-            except subprocess.TimeoutExpired:
-                return row["id"], "timed out", log_path
-            # a test that fails, on a check, an assertion or its cycle watchdog, kills
+                result, spent = run_capped(["make", "-s", target, "BUILD=" + build], destination,
+                                           log, timeout, stop)
+            except subprocess.TimeoutExpired as expired:
+                return "timed out", log_path, seconds + expired.seconds
+            seconds += spent
+            # a test that fails, on a check, an assertion or its cycle watchdog, kills; a
+            # top-level test is stopped at its first failed check
             if result != 0:
-                return row["id"], "killed by " + target, log_path
-    return row["id"], "survived", log_path
+                return "killed by " + target, log_path, seconds
+    return "survived", log_path, seconds
 
 
 def main():
@@ -155,33 +250,15 @@ def main():
     os.makedirs(args.work, exist_ok=True)
     work = os.path.abspath(args.work)
 
-    # The harness objects are the same in every copy, so the compiler cache holds them once
-    # the unmutated tree has been built. Paths below the tree are hashed relative to it.
     MAKE_ENV["CCACHE_DIR"] = os.path.join(work, "ccache")
+    # paths below the tree are hashed relative to it, so that every copy finds the objects
     MAKE_ENV["CCACHE_BASEDIR"] = work
-    base = os.path.join(work, "base")
-    copy_tree(root, base, work)
-    build_targets = sorted({"build-" + target if target.startswith("unit-") else "top"
-                            for row in rows for target in row["test"].split("+")})
-
-    def build_base(build_target):
-        log_path = os.path.join(work, "base-" + build_target + ".log")
-        with open(log_path, "wb") as log:
-            status = run_capped(["make", "-s", build_target, "BUILD=" + os.path.join(base, "build"),
-                                 "JOBS=2", "SIM_CCACHE=1"], base, log)
-        return build_target, status, log_path
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for build_target, status, log_path in pool.map(build_base, build_targets):
-            if status != 0:
-                print(f"the unmutated tree does not build {build_target}, see {log_path}")
-                return 1
-    shutil.rmtree(base, ignore_errors=True)
     results = {}
     durations = {}
+    processor = {}
     # Builds run half as many at a time as mutants, because at low priority a build can
     # wait long for a core and holds its memory meanwhile.
-    build_slots = threading.BoundedSemaphore(max(1, args.jobs // 2))
+    builds = Builds(threading.BoundedSemaphore(max(1, args.jobs // 2)))
 
     # longest first: mutants that need the top-level build, then by their number of tests
     def cost(row):
@@ -189,13 +266,13 @@ def main():
         return (any(target.startswith("top-") for target in targets), len(targets))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, root, work, row, args.timeout,
-                               build_slots)
+        futures = [pool.submit(run_one, root, work, row, args.timeout, builds)
                    for row in sorted(rows, key=cost, reverse=True)]
         for future in concurrent.futures.as_completed(futures):
-            name, outcome, log_path, seconds = future.result()
+            name, outcome, log_path, seconds, spent = future.result()
             results[name] = outcome
             durations[name] = seconds
+            processor[name] = spent
             shutil.rmtree(os.path.join(args.work, name), ignore_errors=True)
 
     failed = 0
@@ -207,13 +284,13 @@ def main():
                 note = " (waived: " + waived[row["id"]] + ")"
             else:
                 failed += 1
-        print(f"{row['id']} {row['unit']:7} {outcome}{note}, {durations[row['id']]:.0f} s")
+        print(f"{row['id']} {row['unit']:7} {outcome}{note}, {durations[row['id']]:.0f} s, "
+              f"{processor[row['id']]:.0f} s of processor time")
     killed = sum(1 for outcome in results.values() if outcome.startswith("killed"))
     print(f"mutants: {killed} killed of {len(rows)}, {failed} unresolved")
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"make mutants took {int(time.monotonic() - started) // 60} min "
           f"{int(time.monotonic() - started) % 60} s, with "
-          f"{(usage.ru_utime + usage.ru_stime) / 60:.0f} min of processor time")
+          f"{sum(processor.values()) / 60:.0f} min of processor time")
     return 1 if failed else 0
 
 
