@@ -235,7 +235,7 @@ module mcs_window_queue
   end
 
   // the read of the dropped windows stops, as a payload skip does
-  assign skip_valid_o = skip_valid_q;
+  assign skip_valid_o = skip_valid_q && !flush_i;
   assign skip_o = '{pos: pos_q};
 
   // block of the window the splitter waits for

@@ -131,6 +131,9 @@ module mcs_window_split
   logic [TimeBits:0] m2_end;
   logic wk_seen_q;
   logic [TimeBits:0] wk_use_end_q;
+  logic stop_q;
+  logic stop_fresh_q;
+  logic use_known;
   logic use_stop;
 
   logic wk_done;
@@ -360,8 +363,23 @@ module mcs_window_split
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
 
   // The end element uses windows up to the first that starts at or after the end of the last
-  // sample, or at or after the base when the block gave no sample, and drops the rest.
-  assign use_stop = win_i.last || (wk_seen_q ? ({1'b0, win_start} >= wk_use_end_q) : win_i.after_base);
+  // sample, or at or after the base when the block gave no sample, and drops the rest. The
+  // compare with the end is registered to keep it off the window ready, so the end decides on a
+  // window one cycle after it is in view, unless it is the block's last.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_fresh_q <= 1'b0;
+    end else begin
+      stop_fresh_q <= wk_valid_q && wk_end && !wk_done && win_valid_i && !win_pop && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stop_q <= {1'b0, win_start} >= wk_use_end_q;
+  end
+
+  assign use_known = win_i.last || !wk_seen_q || stop_fresh_q;
+  assign use_stop  = win_i.last || (wk_seen_q ? stop_q : win_i.after_base);
 
   always_comb begin
     wk_done = 1'b0;
@@ -379,7 +397,7 @@ module mcs_window_split
     plan_in.elem.in_window = {2{first_bit}};
     if (wk_valid_q && !flush_i) begin
       if (wk_end) begin
-        // the block's remaining windows are drained before its end leaves
+        // the windows used are popped before the end leaves
         plan_in.elem.in_window = 2'b11;
         if (bad_q || (win_valid_i && !exhausted_q && win_i.bad)) begin
           plan_in.elem.status = StatusJoinWindows;
@@ -387,7 +405,7 @@ module mcs_window_split
         end
         if (exhausted_q) begin
           plan_push = plan_room;
-        end else if (win_valid_i) begin
+        end else if (win_valid_i && use_known) begin
           win_pop   = !use_stop || plan_room;
           plan_push = use_stop && plan_room;
         end
@@ -651,7 +669,7 @@ module mcs_window_split
 
   end_waits_for_windows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    plan_push && wk_end |-> exhausted_q || (win_pop && use_stop));
+    plan_push && wk_end |-> exhausted_q || (win_pop && use_stop && use_known));
 
   // windows are dropped only by an end, past every window that a sample of its block reaches
   drop_at_end :

@@ -500,6 +500,9 @@ class Bench {
     token_block_ = 0;
     tokens_ = 0;
     positions_ = 0;
+    // a drop just before the job start loses its skip, which the read dma's own start clears
+    if (skip_block_ >= 0) ++flushed_drops_;
+    skip_block_ = -1;
     ++flushes_;
   }
 
@@ -596,7 +599,7 @@ class Bench {
   }
 
   // walker cycles of a good block by the reference: one per window popped, per edge crossed,
-  // per element and per window drained at the end
+  // per element, two per window used at the end and one per line dropped
   uint64_t stream_budget() const {
     uint64_t budget = 0;
     for (const Block& block : blocks_) {
@@ -610,8 +613,9 @@ class Bench {
       };
       for (const Elem& elem : block.elems) {
         if (elem.kind == kKindEnd) {
+          // the end decides on each window a cycle after it comes into view
           const uint64_t popped = started ? std::min<uint64_t>(ends_upto(reached), block.used) : 0;
-          budget += std::max<uint64_t>(1, block.used - popped);
+          budget += std::max<uint64_t>(1, (started ? 2 : 1) * (block.used - popped));
           if (block.used < block.windows.size()) budget += block.lines() - block.line_of(block.used - 1);
           continue;
         }
@@ -644,6 +648,7 @@ class Bench {
   uint64_t drained_ends_ = 0;
   uint64_t dropped_ends_ = 0;
   uint64_t skips_ = 0;
+  uint64_t flushed_drops_ = 0;
   uint64_t waits_checked_ = 0;
   uint64_t bare_bases_ = 0;
   uint64_t fast_checked_ = 0;
@@ -1157,7 +1162,7 @@ int main(int argc, char** argv) {
   bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
   bench.check(bench.dropped_ends_ > 0, "no windows dropped after the last one used");
-  bench.check(bench.skips_ == bench.dropped_ends_, "a drop without its skip");
+  bench.check(bench.skips_ + bench.flushed_drops_ == bench.dropped_ends_, "a drop without its skip");
   bench.check(bench.waits_checked_ > 0, "no wait on windows checked");
   bench.check(bench.bare_bases_ > 0, "no block without samples");
   bench.check(bench.fast_checked_ > 0, "no pass-through checked");
