@@ -363,7 +363,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_overflow_speculative``
      - J-7: an area one window short only while a CRC-flagged B block streams, and one that is truly too small
    * - ``join_host_abort_b``, ``join_host_abort_a``
-     - a host abort once the B phase, or the A phase, reads payload, each followed by a clean join job, and in ``join_host_abort_b`` an abort between the phases, while write responses take 1,500 cycles and every B status byte has been written
+     - a host abort once the B phase, or the A phase, reads payload, each followed by a clean join job, in ``join_host_abort_b`` an abort between the phases, while write responses take 1,500 cycles and every B status byte has been written, and in ``join_host_abort_a`` an abort once three A blocks that end ``OK`` have their status, which must land in the A phase
    * - ``join_reset_b``, ``join_reset_a``
      - reset in each phase with reads and writes in flight, a register read and a doorbell from the first cycle after release, and a clean join job
    * - ``join_abort_policy_a``, ``join_abort_policy_b``
@@ -380,6 +380,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - a join over a B archive with 30% of its blocks fuzzed, where every window must start at a matching sample of a B block that ended ``OK``
    * - ``join_four_blocks``
      - 48 A blocks inside one window behind a read latency of 700 cycles, until every lane holds four blocks
+   * - ``join_random_four_blocks``
+     - a random pair of 48 to 64 A blocks of about 300 bytes, one of them of 16 KiB or more with at least 32 blocks behind it, and twice as many B blocks, with 8% of A's and 15% of B's blocks fuzzed, every value of A, a wide quality band on B, a random limit and buckets, under a read latency of 200 cycles and backpressure on every channel (seeds 1 and 2). The pair is drawn again until the model gives flagged blocks in both tags, an ``OK`` long block and 32 decoded blocks behind it. The test fails unless every lane held four blocks at once in the A phase
    * - ``join_overflow_open_window``
      - JR-1: an area of one window, B block 0 with two intervals, the second open at its last sample, and block 1 next to it, whose first sample fails and a later one matches, under the skip policy and with block 1 flagged ``CRC_MISMATCH`` under the abort policy, where block 1 is the writing block in both
    * - ``join_overflow_next_final``
@@ -432,8 +434,14 @@ model is run with the outcome the design chose for each held block, and every
 other block, record and aggregate is compared. A hang of the reorder stage
 fails the test on the harness watchdog.
 
-The join tests build most of their archives by hand, so that each window and
-each hold is known before the run. Before the design is compared, each test
+The model decides each A sample of a join from B's decoded samples: a
+matching sample of a B block that ended ``OK`` holds from its timestamp for
+its step, a block's last sample until its hold end, and a block's samples
+count only from the latest end that a matching sample of an earlier block
+reached. The model stops with an error when its window list disagrees with
+this at any A sample that meets A's predicate. The join tests build most of
+their archives by hand, so that each window and each hold is known before the
+run. Before the design is compared, each test
 checks that the model gives the windows, statuses and counts that its
 stimulus was built for. A join job is compared like any job, and also by
 its B status array (every byte written once), its window list, read from the
@@ -441,7 +449,12 @@ join area up to the completion's windows written, and the completion's join
 bit, windows written and B blocks flagged. Quarantine entries of tag B must
 carry bit 0 of byte 0x03. The payload and header byte counts must equal the
 bytes the memory model served inside both tags' windows and directories.
-Reads of the window list and of the B descriptor count in neither. The join
+Reads of the window list and of the B descriptor count in neither. Every
+join job that a join test compares in full is also checked against the engine's own
+B status bytes, without the model: each window it wrote must lie where a
+matching sample of a B block that it ended ``OK`` holds, a last sample for at
+most its step plus the limit, and every result record must start inside a
+window. The join
 area and the B status array are allowed regions of the write checker only
 when both descriptors are valid. A job cut short is told apart by its status
 bytes, in the B phase, between the phases or in the A phase, and compared
@@ -701,7 +714,7 @@ reached listed in the log.
    * - ``join_reset_b_phase``, ``join_reset_a_phase``
      - reset in each phase of a join job
    * - ``join_then_plain``, ``join_four_blocks``
-     - a plain job completed after a join job, every lane holding four blocks in a join job
+     - a plain job completed after a join job, every lane holding four blocks in the A phase of a join job
 
 The watchdog tests reach ``status_WATCHDOG``.
 

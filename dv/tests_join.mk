@@ -33,6 +33,8 @@ TOP_TESTS_JOIN := \
   join_random:4 \
   join_fuzz_b \
   join_four_blocks \
+  join_random_four_blocks:1 \
+  join_random_four_blocks:2 \
   join_overflow_open_window \
   join_overflow_next_final \
   join_list_error_last_beat \

@@ -39,10 +39,67 @@ JobRun& submit_join_job(Host& host, mcs::Job job, const mcs::JoinDescriptor& b,
   return host.submit_join(job, b, faults, ring);
 }
 
+// the windows the engine wrote, against the B blocks it ended OK: every window lies where a matching
+// sample of such a block holds, a last sample for at most its step plus the limit, and every result
+// record starts inside a window
+void check_windows_held(Bench& bench, Host& host, const JobRun& run) {
+  if (!run.join || run.completion.windows_written == 0) return;
+  const mcs::JoinDescriptor& b = run.b;
+  mcs::Job b_job = mcs::join_b_job(run.job, b);
+  std::vector<mcs::Window> held;
+  for (uint32_t k = 0; k < b.block_count; ++k) {
+    if (bench.memory.read_u8(b.status_addr + k) != mcs::kStatusOk) continue;
+    uint8_t entry[mcs::kHeaderBytes];
+    bench.memory.read(b.directory_addr + uint64_t(mcs::kHeaderBytes) * k, mcs::kHeaderBytes, entry);
+    mcs::Header header = mcs::read_header(entry);
+    std::vector<uint8_t> payload(header.payload_length);
+    bench.memory.read(b.window_base + header.payload_offset, payload.size(), payload.data());
+    mcs::BlockInfo info;
+    info.base_time = header.base_time;
+    info.sample_count = header.sample_count;
+    info.min_value = header.min_value;
+    info.max_value = header.max_value;
+    info.quality_low = header.quality_low;
+    info.quality_high = header.quality_high;
+    info.value_int = b.value_int;
+    std::vector<mcs::DecodedSample> samples =
+        mcs::decode_block(payload.data(), header.payload_length, info, mcs::kNoBadOffset, true).samples;
+    for (size_t i = 0; i < samples.size(); ++i) {
+      const mcs::DecodedSample& sample = samples[i];
+      if (!mcs::sample_matches(b_job, sample.value, sample.time, sample.quality)) continue;
+      uint64_t end = sample.time + sample.step;
+      if (i + 1 == samples.size()) end = end + b.asof_limit < end ? mcs::kTimeMax : end + b.asof_limit;
+      held.push_back({sample.time, end});
+    }
+  }
+  std::sort(held.begin(), held.end(), [](const mcs::Window& x, const mcs::Window& y) { return x.start < y.start; });
+  std::vector<mcs::Window> merged;
+  for (const mcs::Window& span : held) {
+    if (!merged.empty() && span.start <= merged.back().end) {
+      merged.back().end = std::max(merged.back().end, span.end);
+    } else {
+      merged.push_back(span);
+    }
+  }
+
+  std::vector<mcs::Window> windows = host.read_windows(run);
+  unsigned outside = 0;
+  for (const mcs::Window& window : windows) {
+    auto after = std::upper_bound(merged.begin(), merged.end(), window.start,
+                                  [](uint64_t t, const mcs::Window& span) { return t < span.start; });
+    if (after == merged.begin() || window.end > (after - 1)->end) ++outside;
+  }
+  bench.checks.equal(outside, 0, format("job %u windows outside every hold of an OK B block", run.job.job_id));
+  unsigned stray = 0;
+  for (const Record& record : run.records) stray += !mcs::in_windows(windows, record.start_time);
+  bench.checks.equal(stray, 0, format("job %u records that start outside every window", run.job.job_id));
+}
+
 void finish(Host& host, JobRun& run) {
   host.wait_done(run);
   std::printf("%s\n", describe(run.completion).c_str());
   check_run(host, run);
+  check_windows_held(host.bench, host, run);
 }
 
 // the model's reading of the test's own construction
@@ -813,6 +870,31 @@ TB_TEST(join_host_abort_a) {
 
   JobRun& after = submit_join_job(host, job_for(pair.a, 0x7b31), b);
   finish(host, after);
+
+  // an abort once three A blocks that end OK have their status, so that it lands after commits of
+  // the A phase
+  JobRun& late = submit_join_job(host, job_for(pair.a, 0x7b32), b);
+  uint64_t status_addr = late.job.status_addr;
+  std::vector<uint32_t> committing;
+  for (uint32_t block = 0; block < late.job.block_count; ++block) {
+    if (late.expected.status[block] == mcs::kStatusOk) committing.push_back(block);
+  }
+  construction(bench, committing.size() >= 6, "A blocks left to commit after the third");
+  bench.wait(
+      [&] {
+        unsigned written = 0;
+        for (uint32_t block : committing) written += bench.writes.status_writes(status_addr + block) > 0;
+        return written >= 3;
+      },
+      400000, "three A blocks committed");
+  bench.write(reg::kAbort, kAbortRequest | late.sq_index);
+  host.wait_done(late);
+  std::printf("%s\n", describe(late.completion).c_str());
+  bench.checks.equal(late.completion.code, mcs::kJobAborted, "completion code after an abort among A's commits");
+  unsigned committed = 0;
+  for (uint32_t block : committing) committed += bench.memory.read_u8(status_addr + block) == mcs::kStatusOk;
+  bench.checks.check(committed >= 3, "the abort landed in the A phase, after three A blocks ended OK");
+  check_join_cut_short(bench, host, late, mcs::kJobAborted);
 }
 
 namespace {
@@ -1309,6 +1391,93 @@ TB_TEST(join_four_blocks) {
   finish(host, run);
   bench.on_cycle = nullptr;
   lanes.print("join four blocks");
+}
+
+// a random pair with faults in both tags under backpressure, where a long A block at the head of the
+// commit order holds every lane's credits while the short blocks behind it arrive
+TB_TEST(join_random_four_blocks) {
+  Host host(bench);
+  start(bench, host);
+  Random& random = bench.random;
+  random_traffic(bench, 0.05 + random.below(10) / 100.0);
+  bench.axi.options.read_latency = 200;
+  bench.axi.options.latency_jitter = 32;
+  bench.set_watchdog(60000);
+  LaneMeter lanes;
+  lanes.attach(bench);
+
+  // redrawn until a block of 16 KiB or more has 32 blocks behind it and ends OK
+  const uint32_t behind = 4 * MCS_TB_LANES;
+  mcs::ArchivePair pair;
+  mcs::Job job;
+  mcs::JoinDescriptor b;
+  size_t a_faults = 0, b_faults = 0;
+  uint32_t head = 0;
+  for (int attempt = 0;; ++attempt) {
+    if (attempt == 40) {
+      construction(bench, false, "a pair with a long A block ahead of short ones");
+      return;
+    }
+    mcs::PairSpec spec = pair_spec(random, true, uint32_t(random.range(48, 64)), uint32_t(random.range(192, 384)));
+    spec.a.large_block_probability = 0.03;
+    spec.a.window_base = spec.a.directory_addr = 0x1000000;
+    spec.b.window_base = spec.b.directory_addr = 0x4000000;
+    spec.b.blocks = 2 * spec.a.blocks;
+    spec.b.mean_payload_bytes = 256;
+    spec.b_gap_probability = 0.05;
+    pair = mcs::make_archive_pair(spec, random.next());
+    head = ~0u;
+    for (uint32_t k = 0; k + behind < pair.a.headers.size() && head == ~0u; ++k) {
+      if (pair.a.headers[k].payload_length >= 16384) head = k;
+    }
+    if (head == ~0u) continue;
+    a_faults = mcs::fuzz_archive(pair.a, 0.08, random.chance(0.5), random.next()).size();
+    b_faults = mcs::fuzz_archive(pair.b, 0.15, random.chance(0.5), random.next()).size();
+    store_pair(bench, pair.a, pair.b);
+
+    // every value of A, so that windows alone decide which blocks are decoded
+    job = job_for(pair.a, 0x7e20);
+    add_term(job, mcs::kTermValue, 0x80000000u, 0x7fffffffu);
+    if (random.chance(0.5)) {
+      job.bucket_count = uint16_t(random.range(16, 256));
+      job.bucket_origin = pair.a.headers.front().base_time;
+      job.bucket_width = std::max<uint64_t>(1, (mcs::archive_end(pair.a) - job.bucket_origin) / job.bucket_count);
+    }
+    b = join_descriptor_for(pair.b, 1 << 14);
+    add_b_term(b, mcs::kTermQuality, 0, uint32_t(random.range(200, 240)));
+    b.asof_limit = random.chance(0.5) ? random.range(5000, 100000) : kNoLimit;
+    mcs::Expected trial = preview(bench, job, b);
+    uint32_t decoded = 0;
+    for (uint32_t k = head + 1; k < trial.status.size(); ++k) decoded += trial.status[k] != mcs::kStatusPruned;
+    if (trial.completion_code == mcs::kJobOk && trial.status[head] == mcs::kStatusOk && decoded >= behind &&
+        trial.blocks_flagged > 0 && trial.b_blocks_flagged > 0) {
+      break;
+    }
+  }
+  JobRun& run = submit_join_job(host, job, b);
+
+  // the A phase starts once every B block has its status
+  uint64_t a_phase_full = 0;
+  uint32_t b_statuses = 0;
+  auto metered = bench.on_cycle;
+  bench.on_cycle = [&](uint64_t cycle) {
+    metered(cycle);
+    while (b_statuses < run.b.block_count && bench.writes.status_writes(run.b.status_addr + b_statuses)) ++b_statuses;
+    uint32_t every = MCS_TB_LANES >= 32 ? ~0u : (1u << MCS_TB_LANES) - 1;
+    if (b_statuses == run.b.block_count && (bench.lanes_full() & every) == every) ++a_phase_full;
+  };
+  std::printf("A %zu blocks with %zu faults and block %u of %u bytes, B %zu blocks with %zu faults, %u windows, "
+              "%u A and %u B blocks flagged, %u A blocks pruned\n",
+              pair.a.headers.size(), a_faults, head, pair.a.headers[head].payload_length, pair.b.headers.size(),
+              b_faults, run.expected.windows_written, run.expected.blocks_flagged, run.expected.b_blocks_flagged,
+              run.expected.blocks_pruned);
+  finish(host, run);
+  bench.on_cycle = nullptr;
+  lanes.print("join random four blocks");
+  std::printf("every lane full for %llu cycles, %llu of them in the A phase\n", (unsigned long long)lanes.all_full,
+              (unsigned long long)a_phase_full);
+  bench.checks.check(a_phase_full > 0, "every lane held four blocks at once in the A phase");
+  if (a_phase_full > 0) cover("join_four_blocks");
 }
 
 namespace {
