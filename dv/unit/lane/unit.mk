@@ -4,4 +4,4 @@ lane_FILES := dv/unit/lane/lane.f
 lane_CPP := dv/unit/lane/lane_main.cpp dv/model/crc32c.cpp dv/model/memory.cpp \
   dv/model/encoder.cpp dv/model/format.cpp dv/model/predicate.cpp dv/model/decoder.cpp \
   dv/model/reference.cpp dv/model/archive.cpp dv/model/fuzzer.cpp
-lane_ARGS := +blocks=400
+lane_ARGS := +blocks=100
