@@ -13,7 +13,7 @@ timeout 2400
 smtbmc yices
 
 [script]
-read_slang --top fv_flush mcs_pkg.sv mcs_pred_pkg.sv mcs_result_build.sv mcs_result_build_mutant.sv fv_flush.sv
+read_slang --top fv_flush mcs_pkg.sv mcs_pred_pkg.sv mcs_fifo.sv mcs_result_build.sv mcs_result_build_mutant.sv fv_flush.sv
 prep -top fv_flush
 flatten
 memory_map
@@ -23,6 +23,7 @@ opt_clean
 [files]
 @SRC@/mcs_pkg.sv
 @SRC@/mcs_pred_pkg.sv
+@SRC@/mcs_fifo.sv
 @SRC@/mcs_result_build.sv
 @SRC@/mcs_result_build_mutant.sv
 fv_flush.sv

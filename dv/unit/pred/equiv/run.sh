@@ -11,7 +11,7 @@ rm -rf "$src" "$work/$job"*
 mkdir -p "$src"
 
 # formal copies without concurrent assertions
-for file in rtl/core/mcs_pkg.sv rtl/pred/mcs_pred_pkg.sv rtl/pred/mcs_result_build.sv; do
+for file in rtl/core/mcs_pkg.sv rtl/pred/mcs_pred_pkg.sv rtl/prim/mcs_fifo.sv rtl/pred/mcs_result_build.sv; do
   awk -f "$root/formal/strip_sva.awk" "$root/$file" > "$src/$(basename "$file")"
 done
 
