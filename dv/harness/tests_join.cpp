@@ -543,17 +543,36 @@ TB_TEST(join_abort_walk) {
   options.hold_low = descriptor.join_base;
   options.hold_high = descriptor.join_base + descriptor.join_size;
   options.hold_cycles = 3000;
-  bool list_read = false;
-  bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
-    if (addr >= options.hold_low && addr < options.hold_high) list_read = true;
+
+  // the hold as the read port shows it
+  uint64_t list_taken = 0;
+  bool list_returned = false;
+  unsigned other_beats = 0;
+  auto in_list = [&](uint64_t addr) { return addr >= options.hold_low && addr < options.hold_high; };
+  bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t cycle) {
+    if (in_list(addr) && !list_taken) list_taken = cycle;
+  };
+  bench.axi.on_read_beat = [&](uint64_t addr, uint64_t) {
+    if (in_list(addr)) {
+      list_returned = true;
+    } else if (list_taken && !list_returned) {
+      ++other_beats;
+    }
   };
   JobRun& run = submit_join_job(host, job_for(a, 0x7ab0), descriptor);
-  bench.wait([&] { return list_read; }, 200000, "a read of the window list");
+  bench.wait([&] { return list_taken != 0; }, 200000, "a read of the window list");
   bench.tick(400);
-  cover("join_window_reads_held");
+
+  uint64_t waited = bench.cycle() - list_taken;
+  std::printf("abort %llu cycles after the first list read, %u beats of other reads since, list beat %s\n",
+              (unsigned long long)waited, other_beats, list_returned ? "returned" : "not returned");
+  if (!list_returned && waited > options.read_latency + options.latency_jitter && other_beats > 0) {
+    cover("join_window_reads_held");
+  }
   bench.write(reg::kAbort, kAbortRequest | run.sq_index);
   host.wait_done(run);
   bench.axi.on_read = nullptr;
+  bench.axi.on_read_beat = nullptr;
   std::printf("%s\n", describe(run.completion).c_str());
   bench.checks.equal(run.completion.code, mcs::kJobAborted, "completion code after the abort");
   check_join_cut_short(bench, host, run, mcs::kJobAborted);
@@ -794,6 +813,12 @@ void abort_after_reads(Bench& bench, Host& host, JobRun& run, uint64_t low, uint
   };
   bench.wait([&] { return reads >= count; }, 400000, "reads before the abort");
   bench.tick(uint32_t(bench.random.range(5, 60)));
+  unsigned a_written = 0;
+  for (uint32_t block = 0; block < run.job.block_count; ++block) {
+    a_written += bench.writes.status_writes(run.job.status_addr + block) > 0;
+  }
+  std::printf("abort at cycle %llu with %u status bytes of tag A written\n", (unsigned long long)bench.cycle(),
+              a_written);
   bench.write(reg::kAbort, kAbortRequest | run.sq_index);
   bench.axi.on_read = nullptr;
   host.wait_done(run);
@@ -805,6 +830,11 @@ uint64_t payload_low(const mcs::Archive& archive) {
 }
 
 uint64_t window_end(const mcs::Archive& archive) { return archive.window_base + archive.window_size; }
+
+bool in_archive(const mcs::Archive& archive, uint64_t addr) {
+  bool directory = addr >= archive.directory_addr && addr < payload_low(archive);
+  return directory || (addr >= archive.window_base && addr < window_end(archive));
+}
 
 mcs::ArchivePair long_pair(Bench& bench) {
   mcs::PairSpec spec = pair_spec(bench.random, true, 12, 768);
@@ -913,18 +943,41 @@ void reset_in_phase(Bench& bench, bool b_phase) {
     Host busy(bench);
     start(bench, busy);
     random_traffic(bench, 0.2);
-    unsigned reads = 0;
-    bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
-      if (addr >= payload_low(watched) && addr < window_end(watched)) ++reads;
-    };
     mcs::Job job = job_for(pair.a, 0x7b40);
     prepare_area(busy, job);
-    busy.submit_join(job, b);
+    const JobRun& run = busy.submit_join(job, b, mcs::Faults(), false);
+
+    // the phase as the read port shows it: the B descriptor, then B's archive, then A's archive or the list
+    unsigned reads = 0;
+    bool b_descriptor = false;
+    unsigned b_reads = 0;
+    bool a_started = false;
+    bench.axi.on_read = [&](uint64_t addr, unsigned, uint64_t) {
+      if (addr >= payload_low(watched) && addr < window_end(watched)) ++reads;
+      if (addr >= run.job.join_addr && addr < run.job.join_addr + mcs::kDescriptorBytes) b_descriptor = true;
+      if (b_descriptor && in_archive(pair.b, addr)) ++b_reads;
+      if (in_archive(pair.a, addr) || (addr >= run.b.join_base && addr < run.b.join_base + run.b.join_size)) {
+        a_started = true;
+      }
+    };
+    uint64_t completions = bench.writes.completion_writes();
+    busy.ring_doorbell();
     bench.wait([&] { return reads >= 3 && bench.axi.writes_outstanding() > 0; }, 400000,
                "reads and writes of the phase in flight");
     bench.axi.on_read = nullptr;
-    std::printf("reset in the %s phase at cycle %llu with %u reads and %u writes outstanding\n", b_phase ? "B" : "A",
-                (unsigned long long)bench.cycle(), bench.axi.reads_outstanding(), bench.axi.writes_outstanding());
+
+    unsigned a_unsettled = 0;
+    for (uint32_t block = 0; block < run.job.block_count; ++block) {
+      a_unsettled += bench.writes.status_writes(run.job.status_addr + block) == 0;
+    }
+    bool running = bench.writes.completion_writes() == completions;
+    std::printf("reset in the %s phase at cycle %llu with %u reads and %u writes outstanding, B descriptor %s, "
+                "%u B reads, A phase %s, %u A blocks without status\n",
+                b_phase ? "B" : "A", (unsigned long long)bench.cycle(), bench.axi.reads_outstanding(),
+                bench.axi.writes_outstanding(), b_descriptor ? "read" : "not read", b_reads,
+                a_started ? "started" : "not started", a_unsettled);
+    if (running && b_descriptor && b_reads > 0 && !a_started) cover("join_reset_b_phase");
+    if (running && a_started && a_unsettled > 0) cover("join_reset_a_phase");
     bench.post(reg::kIrqEnable, 7);
     bench.assert_reset();
     bench.tick(5);
@@ -943,7 +996,6 @@ void reset_in_phase(Bench& bench, bool b_phase) {
   bench.checks.equal(bench.read(reg::kSqHead), 0, "SQ_HEAD cleared by reset");
   bench.checks.equal(bench.read(reg::kCqTail), 0, "CQ_TAIL cleared by reset");
   bench.checks.equal(bench.read(reg::kStatus), 0, "STATUS cleared by reset");
-  cover(b_phase ? "join_reset_b_phase" : "join_reset_a_phase");
 
   // the doorbell from the first cycle starts a join job once the engine is enabled
   random_traffic(bench, 0.0);
