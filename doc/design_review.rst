@@ -696,14 +696,17 @@ JR-1 to JR-7).
        thousands of cycles on a large list, and a fault far past its last
        sample decided its status.
      - major
-     - A block's window use ends at its end element. The splitter checks and
-       consumes its windows only up to and including the first that starts
-       at or after the end of its last sample, or all of them when none
-       does, the rest of its range is not fetched, and the walk no longer
-       drains for it. The window checks cover exactly those windows, and a
-       candidate without a next bound is settled by its first window, so
-       the outcome depends on the data alone.
-     - ``join_wide_range``, ``join_list_read_error``, ``model-selftest``
+     - A block's window use ends at its end element. The splitter pops and
+       checks windows only up to and including the first that starts at or
+       after the end of the block's last sample (its base when it gave no
+       sample), or all of them when none does, and pops that one with a
+       drop. The window queue then discards the block's remaining lines and
+       sends a window-only skip, so the read DMA issues no further window
+       read for the block. The walk gives a candidate without a next bound
+       a count of ``window_total - first_window`` without popping past its
+       first window, so that window settles it and no reread follows.
+     - ``join_wide_range``, ``join_list_read_error``, ``model-selftest``,
+       ``unit-window_split``, ``unit-join_walk``, ``unit-rd_dma``
    * - JR-5
      - The completion code of a host abort between the phases that meets an
        overflow found at the B phase's finish was not specified, and the
@@ -734,8 +737,15 @@ JR-1 to JR-7).
      - The decode watchdog can blame the next block for a window wait of the
        previous one.
      - minor
-     - Open, for the designers to decide.
-     - none yet
+     - The window skip does not end that wait by itself, because an earlier
+       block's elements can still wait in the splitter for the windows they
+       need after the lane has taken the next block. The window queue shows
+       the position of the block whose window the splitter waits for, and
+       the lane slice counts the wait toward the watchdog only when that
+       position is the lane's decoding block. A window read of the earlier
+       block that never returns is left to the fatal read timeout.
+     - ``unit-window_split``, which checks the block named by every wait.
+       No top-level test times a block out on a window wait.
 
 The reviewer of the plan also noted that a lane's window reads and payload
 reads must be issued from separate queues, each with its own reservation,

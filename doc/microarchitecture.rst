@@ -534,8 +534,9 @@ one per line consumed, in the same way as for payload. The two reservations
 must stay apart, because a payload read that waits for window space behind a
 window read that waits for payload space, or the other way round, deadlocks
 the lane. Window reads are checked against the join area. A lane never waits
-on a central feeder, and the decode watchdog counts a cycle starved for an
-issued window read as it counts one starved for payload.
+on a central feeder, and the decode watchdog counts a cycle in which the
+decoding block is starved for an issued read of its own windows as it counts
+one starved for payload.
 
 The window splitter keeps the current window and pops every window that ends
 at or before an element's first timestamp. A run, a repeat string or a
@@ -546,7 +547,10 @@ so an element that crosses no edge leaves in the cycle it arrives while the
 queue is empty. A literal pair whose second sample lies at or past the
 current window's end leaves as two elements. Each part takes its in-window
 bit from its own first timestamp, and the predicate lane's evaluation stage
-ANDs ``in_window`` into the sum of products.
+ANDs ``in_window`` into the sum of products. A block's end element uses its
+windows up to the first that starts at or after the end of its last sample
+and drops the rest. The window queue discards their lines and sends a
+window-only skip, so the read DMA issues no further read for them.
 
 Join budgets
 ~~~~~~~~~~~~
@@ -769,7 +773,8 @@ it takes to decode. Three signals per lane feed the error manager's
 
 In the A phase of a join job the lane slice also reports
 ``window_starved``, high while the window splitter holds an element and the
-block's next window has not arrived, and the read DMA reports
+next window of the block that the lane decodes has not arrived, and the read
+DMA reports
 ``window_mem_wait``, high while the lane's oldest window beat not yet granted
 waits for an issued read. The top combines each lane's waits before the error
 manager, with ``payload_starved`` and ``payload_mem_wait`` the two signals of
@@ -782,7 +787,10 @@ the table:
 
 A window read that never returns therefore times the block out as a payload
 read would, and a read in flight for one stream never counts while the block
-waits for the other. Outside the A phase both window signals are low.
+waits for the other. Once the lane has taken the next block, the splitter can
+still wait for the windows of the block before it, and that wait does not
+count, so a timeout never names a block for another block's wait. Outside
+the A phase both window signals are low.
 
 The counter counts the consecutive cycles in which ``busy``, ``starved`` and
 ``mem_wait`` are all high and returns to zero in any cycle in which one of

@@ -470,27 +470,27 @@ cycle. The head window is the lower or upper half of the buffer's head beat.
      - takes a candidate, to emit when it has a final status, otherwise to
        check
    * - check
-     - restarts the list when the base lies below the floor or the list was
-       drained. Otherwise, when the last end lies after the base, takes the
-       last window popped as the first window with a count of one and moves
-       on to count or drain, and else to first
+     - restarts the list when the base lies below the floor. Otherwise, when
+       the last end lies after the base, takes the last window popped as the
+       first window and moves on to count with a count of one, or to emit
+       with every window to the list's end when the candidate has no next
+       bound, and else to first
    * - first
      - pops the head window when it ends at or before the base, otherwise
-       takes the head as the first window and moves on to count, or to drain
-       when the candidate has no next bound
+       takes the head as the first window and moves on to count, or to emit
+       with every window to the list's end when the candidate has no next
+       bound
    * - count
      - pops and counts the head window when it starts before the next bound,
        otherwise moves on to emit
-   * - drain
-     - pops and counts every window to the list's end
    * - emit
      - loads the output register and takes the next candidate in the same
        cycle
    * - stopped
      - holds the candidate until the abort
 
-First, count and drain move on to emit at the list's end and wait while the
-buffer is empty. A candidate therefore takes four cycles, or three when it
+First and count move on to emit at the list's end and wait while the buffer
+is empty. A candidate therefore takes four cycles, or three when it
 starts on the last window popped, and one more for every window it pops. A
 final-status candidate takes one cycle and leaves the cursors alone. The
 output block carries ``first_window`` and ``window_count`` and gets
@@ -521,17 +521,18 @@ number of restarts. A beat that fails only when it is read a second time is
 bad only in a pass that reads it again.
 
 A candidate without a next bound gets every window from its first to the
-end of the list. The walk pops all of them, so that a bad beat anywhere in
-that range stops it whatever the read-ahead, and marks the list drained. A
-later candidate then rereads the list from window 0. In a healthy archive
-only the last block has no next bound, so this reread is paid only on
-damaged archives.
+end of the list, a count of ``window_total - first_window`` taken from the
+windows left in the list. The walk pops none of them, because the
+candidate's first window settles it and its lane uses only the windows up
+to the end of its last sample (see `Block end and flush`_). The head stays
+at the candidate's first window, and the candidate's base becomes the floor,
+so a later candidate continues from there without a reread.
 
 Read errors and abort
 ~~~~~~~~~~~~~~~~~~~~~
 
-A window whose beat carries an error mark is never popped. First, count or
-drain stop at it, the walk enters the stopped state with its candidate, and
+A window whose beat carries an error mark is never popped. First or count
+stop at it, the walk enters the stopped state with its candidate, and
 ``window_error_o`` rises. This is the first candidate that the windows below
 the first bad window do not settle, and the candidates before it have
 already been passed. ``stopped_o`` rises once the output register is empty.
@@ -578,18 +579,21 @@ leaves once and as ``ABORTED`` under abort, every list command's alignment
 and bounds, and, outside the A phase, the same-cycle pass-through, no read
 and ``idle_o``.
 
-Three directed A phases run first, on a list of 200 windows with a bad beat
-at beat 40. In each, the read-ahead delivers the bad beat before the third
-candidate is offered, and that candidate starts below the floor. It is
-settled below the bad beat in the first case, needs the bad window itself
-in the second, and overlaps the span of the candidate before it in the
-third. The walk must restart, read the list again and stop where the model
-says.
+Four directed A phases run first, on a list of 200 windows with a bad beat
+at beat 40. In the first three, the read-ahead delivers the bad beat before
+the third candidate is offered, and that candidate starts below the floor.
+It is settled below the bad beat in the first case, needs the bad window
+itself in the second, and overlaps the span of the candidate before it in
+the third. The walk must restart, read the list again and stop where the
+model says. In the fourth, two candidates without a next bound alternate
+with two that have one. None of them needs a window past beat 25, so the
+walk must not stop, must give the two their ranges to the list's end and
+must ask for no more beats than the list holds.
 
-With seed 1 the run holds 224 A phases, 63 of them stopped on a bad beat and
-18 aborted by the host, 9,933 pruned candidates, 1,888 ranges that share a
-window with the one before, 634 candidates whose base lies below the floor,
-441 candidates without a next bound ahead of the last, and 23 restarts after
+With seed 1 the run holds 219 A phases, 56 of them stopped on a bad beat and
+20 aborted by the host, 10,191 pruned candidates, 1,586 ranges that share a
+window with the one before, 608 candidates whose base lies below the floor,
+470 candidates without a next bound ahead of the last, and 29 restarts after
 a bad beat had arrived. Seeds 1 to 8 pass.
 
 The walk was synthesized and laid out on its own at both corners with the
@@ -690,6 +694,10 @@ and ``window_count``.
    * - ``win_line_free_i``
      - in
      - per lane, one pulse per window queue line consumed
+   * - ``win_skip_valid_i``, ``win_skip_i``
+     - in
+     - per lane, a window-only skip from the window queue, a
+       ``payload_skip_t`` that names a window read by its position
    * - ``win_mem_wait_o``
      - out
      - per lane, the oldest window beat not yet granted waits for an
@@ -770,12 +778,18 @@ bursts not yet issued are granted with their credit but without a read, and
 a slot whose read is still in flight is released and freed when its last
 beat arrives.
 
-A skip names the lane's decoding block. The lane drains every window of a
-block before the block's end element leaves, so the decoding block's window
+The window skip unit takes two skips per lane in one cycle, the lane's
+payload skip and a window-only skip from its window queue
+(``win_skip_valid_i``), and sets the bit of each. A window-only skip leaves the payload skips alone.
+
+A payload skip names the lane's decoding block. A block's end element leaves
+only once the block has used its windows, so the decoding block's window
 read is the oldest window read not yet drained, or it has drained already.
-The skip therefore completes the read with fillers, or it is ignored. The
-lane drops a timed-out block's remaining window beats up to ``last``, which
-frees their lines, so no window credit is lost.
+The skip therefore completes the read with fillers, or it is ignored. A
+window-only skip names the block whose end element has just used its last
+window, whose read is the oldest not yet granted, or is fully granted and
+the skip is ignored. Either way the window queue drops the block's remaining
+beats up to ``last``, which frees their lines, so no window credit is lost.
 
 Memory waits and counts
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -787,7 +801,11 @@ not arrived. The decode watchdog counts a cycle in which the lane is starved
 for windows and ``win_mem_wait_o`` is high, as it counts one starved for
 payload with ``mem_wait_o`` high. Keeping the two apart means that a window
 read in flight for a later block never counts while the decoding block waits
-for payload that has no slot yet.
+for payload that has no slot yet. The lane is starved for windows only when
+the splitter waits for a window of the block that the lane decodes (see
+`Window queue`_). Once the lane has taken the next block, the splitter can
+still wait for the windows of the block before it, and that wait never
+counts, so a timeout always names the block that waits.
 
 Neither list reads nor window reads count toward ``payload_bytes_o`` or
 ``header_bytes_o``. Both counts restart at every ``job_start``, and the front
@@ -804,10 +822,11 @@ windows, cross 1 KiB boundaries, hold up to 200 windows and now and then lie
 partly below or above the join area, which holds an odd number of windows.
 List reads reach the area's last beat. Memory returns errors inside window
 bursts, the window queue frees its lines at 100, 30 or 3 percent per cycle,
-and half of the jobs skip blocks at random. The harness models the expected
-window beats, their flags and errors, the 512-byte bursts, the skips and the
-byte counts of each phase, and checks that no read leaves the regions,
-that a window burst fits the queue and that the window queue never
+and half of the jobs skip blocks at random, with payload skips and with
+window-only skips of a lane's oldest window reads. The harness models the
+expected window beats, their flags and errors, the 512-byte bursts, the
+skips and the byte counts of each phase, and checks that no read leaves the
+regions, that a window burst fits the queue and that the window queue never
 overflows.
 
 .. list-table::
@@ -824,6 +843,10 @@ overflows.
        lane only, a skip completes it with 17 fillers, the next read drains
        and the held slot stays busy until memory answers. A burst that waits
        for credit leaves as fillers without a read
+   * - window-only skip
+     - a window read of 40 beats held after 3 beats is completed with 37
+       fillers by a window-only skip, with no later window burst read, while
+       the block's 94-beat payload drains in full
    * - window violations
      - window reads below, across and past the area's end and list reads
        outside it issue no read and return error beats, while reads of the
@@ -832,11 +855,12 @@ overflows.
      - 4 KiB payloads on all lanes, each with a read of eight windows, fixed
        200-cycle latency, payload rate against 27.8 bytes per cycle
 
-With seed 1 the join jobs drain 7,194 window beats from 256 odd first
-windows, 152 reads across 1 KiB and 46 reads outside the area, with 49
-errors inside a burst and 2,218 fillers. The join throughput run drains 29.5
-to 30.0 payload bytes per cycle on seeds 1 to 8, against 31.7 without
-windows, and seeds 1 to 8 pass.
+With seed 1 the join jobs drain 7,248 window beats from 251 odd first
+windows, 151 reads across 1 KiB and 38 reads outside the area, with 49
+errors inside a burst and 2,961 fillers, and send 285 window-only skips, of
+which 131 are taken. The join throughput run drains 29.2 to 29.8 payload
+bytes per cycle on seeds 1 to 8, against 31.7 without windows, and seeds 1
+to 8 pass.
 
 Window splitter
 ---------------
@@ -873,8 +897,12 @@ beat arrives, so these jobs run in the same cycles as before the join.
      - one pulse for every line taken from the window queue
    * - ``win_starved_o``
      - out
-     - the splitter holds an element and the block's next window has not
-       arrived
+     - the splitter holds an element and the next window of the block that
+       the lane decodes has not arrived
+   * - ``win_skip_valid_o``, ``win_skip_o``
+     - out
+     - window-only skip of a block's window read once the block has used its
+       last window
 
 .. list-table:: ``mcs_window_split`` ports
    :header-rows: 1
@@ -897,9 +925,14 @@ beat arrives, so these jobs run in the same cycles as before the join.
    * - ``win_valid_i``, ``win_i``, ``win_ready_o``
      - in, in, out
      - checked windows from the window queue, one per cycle
+   * - ``win_drop_o``
+     - out
+     - with ``win_ready_o``, the window taken is the block's last one used,
+       and the queue drops the rest of the block's windows
    * - ``win_wait_o``
      - out
-     - drives ``win_starved_o``
+     - the walker holds an element and the block's next window has not
+       arrived
    * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
      - out, out, in
      - elements and parts to the ramp splitter, combinational from ``elem_i``
@@ -919,7 +952,24 @@ always finds room, and an assertion checks it.
 One window per cycle moves from the head line into a token register. The
 low window of a block's first line is skipped when ``first_window`` is odd,
 and a line is freed after its high window or after the block's last window.
-A block with no windows gives a single token marked as having none.
+A block with no windows gives a single token marked as having none. The
+range FIFO also holds the block's base timestamp, and each token is marked
+``after_base`` when its window starts at or after the base.
+
+When the splitter takes a window with ``win_drop_o``, the rest of the
+block's windows are dropped. A window already in the token register goes
+with them, and the block's lines then leave one per cycle as they arrive,
+each freed, up to the line marked ``last``. In the next cycle the queue sends
+a window-only skip (``skip_valid_o``, ``skip_o``) to the read DMA with the
+position of the block's window read, so the beats not yet read come back as
+fillers without waiting for memory. The queue numbers window reads as the
+read DMA does, by counting blocks with windows from the flush, and it shows
+the position of the block whose next window the splitter would wait for on
+``wait_pos_o``. The lane slice raises ``win_starved_o`` only when that
+position is the lane's decoding block, registered at the lane's
+``block_start_o``. Every block of the A phase has a window range, so the
+lane's block numbers and the window positions agree, and an assertion of the
+lane slice checks it.
 
 Each window is checked against its own block. It must end after it starts
 and start at or after the previous window's end. A failed window, or a window
@@ -970,7 +1020,8 @@ the walker does one of the following.
    * - nothing more to cut
      - sends the element, or issues the close of its cuts
    * - an end element
-     - pops the block's remaining windows, then sends the end
+     - pops the block's windows up to the first that starts at or after the
+       end of the block's last sample, drops the rest, then sends the end
    * - the next window has not arrived
      - waits, with ``win_wait_o`` high
 
@@ -1013,12 +1064,33 @@ stall.
 Block end and flush
 ~~~~~~~~~~~~~~~~~~~
 
-The end element leaves only after the walker has popped every window of its
-block, including those after the block's last sample, so each block's
-windows are consumed whatever happened in the payload. When any of them was
-bad, the end element leaves with ``JOIN_WINDOWS`` and offset 0 in place of the
-lane's status and offset. A block that timed out ends with ``WATCHDOG`` as
-sent by the lane, once its remaining windows, fillers included, have drained.
+A block's window use ends at its end element. Every sample element that the
+splitter takes, on either path, is copied into a small register, and the end
+element carries that copy's start, count and step through the product
+stages in place of its own, so the walker gets the end of the block's last
+sample, ``t_last + step``, one bit wider than a timestamp. The end element
+then pops windows up to and including the first that starts at or after
+that end, or up to the block's last window when none does. A block that gave
+no sample uses the base in place of the end, through the token's
+``after_base`` mark. The end takes the last window it uses with
+``win_drop_o`` when the block has windows after it, and the queue drops
+those. The compare of a window's start with the end is registered, so the
+end decides on a window one cycle after it comes into view, except on the
+block's last window and in a block without samples. This keeps the compare
+off ``win_ready_o``. Only the windows used are checked, so the block's status
+depends on its data alone. When any window used was bad, the end element
+leaves with ``JOIN_WINDOWS`` and offset 0 in place of the lane's status and
+offset. A bad window is handed on as an empty window at
+the last end, so the use can go on past it, which changes nothing because
+the block is flagged already. A block that timed out ends with ``WATCHDOG``
+as sent by the lane, after the windows it uses, fillers included.
+
+No element is taken while an end element moves from the skid buffer into the
+element register, so the copy that the end takes is always of its own
+block. The assertions ``drop_at_end`` and ``use_ends_after_samples`` check
+that only an end drops windows, and never one that starts before the end of
+the block's last sample. The queue's ``drop_skips_own_read`` checks that each
+drop sends its skip with the block's position.
 
 ``flush_i`` empties the queues, the walker, the divisions in flight and the
 output register in one cycle, and the window queue drops its lines and
@@ -1055,11 +1127,25 @@ first sample. Every part is compared field by field. In a block with a bad
 window, a read error or filler beats only the place of each part in its
 element and the end status are checked.
 
+The harness's model of window use follows the queue's checks and the use
+rule. It walks a block's windows in order, sees a bad or filler window as an
+empty window at the last end, flags the block for a bad window among those
+used, and ends the use at the first window that starts at or after the end
+of the block's last sample, or at or after the block's base when it has no
+sample. It checks the number of windows popped for every block, that the
+last one used carries the drop exactly when windows follow it, that each
+drop is followed by a skip that names the block's window read, and that the
+queue names the block whose windows the splitter waits for in every cycle
+of a wait. On a skip the harness turns the block's beats not yet sent into
+fillers, except for up to two that are taken as in flight, and at the end
+of every join job it checks that every window line came back.
+
 Blocks draw their windows in seven styles: none, a few long windows, many
 windows shorter than one step, edges on samples and one past them, windows
 far apart and around the block, many windows after the last sample, and a
 mix. One block in eight gets an empty window, a window that goes back in
 time or a bad beat, and one in twelve ends its window read with fillers.
+One block in ten has no samples, and its windows lie around its base.
 The elements are runs of up to 65,535 samples, repeat strings, single and
 paired literals and linear segments, with steps that change now and then
 and times near 2^64 in a quarter of the jobs. One job in eight is a plain
@@ -1071,7 +1157,15 @@ block's windows delivered 16 cycles before, every element that needs no
 pop and crosses no edge must leave in the cycle it arrives. Thirty streams
 with the output always ready must finish within 24 cycles of the walker's
 step count from the reference, one step for each window popped, edge
-crossed, element and window drained at an end.
+crossed and element, two for each window used at an end, and one for each
+line dropped after the last window used.
+
+Five directed blocks check the use rule on its edges. A run that ends at 150
+uses windows up to [150, 160), so a bad beat on the windows after it
+changes nothing, while a bad beat on the last window used flags the block.
+Blocks without samples and a base of 500 use their first two windows when
+the first straddles the base, and only the first when it starts at the
+base.
 
 .. list-table::
    :header-rows: 1
@@ -1081,21 +1175,27 @@ crossed, element and window drained at an end.
    * - failed checks
      - 0
    * - elements and parts
-     - 10,693 to 14,558 elements, 24,271 to 30,339 parts
+     - 11,609 to 13,865 elements, 23,857 to 28,451 parts
    * - cut elements, of them with a dropped cut
-     - 1,308 to 1,704, of them 722 to 916
+     - 1,352 to 1,657, of them 696 to 863
    * - literal pairs split
-     - 50 to 80
+     - 46 to 68
    * - flagged blocks, blocks with filler windows
-     - 51 to 67, 27 to 55
-   * - ends that drained windows after the last sample
-     - 123 to 159
+     - 36 to 60, 30 to 44
+   * - ends with windows after the last sample
+     - 139 to 182
+   * - ends that dropped windows, each with its skip
+     - 121 to 138
+   * - blocks without samples
+     - 32 to 56
+   * - cycles of a wait, checked for the block named
+     - 1,156 to 1,540
    * - elements checked to pass in the cycle they arrive
-     - 86 to 253
+     - 114 to 252
    * - job starts, of them with cuts in flight
-     - 166 to 178, of them 8 to 18
+     - 172 to 185, of them 8 to 24
    * - streams, cycles over the walker's count
-     - at most 18
+     - at most 17
 
 Each seed was run as ``make unit-window_split SEED=N``.
 
@@ -1112,6 +1212,10 @@ is bounded at 12 cycles, in which the first part of a cut element reaches
 the output. A proof by ``abc pdr`` did not converge in runs of up to ten
 minutes, and each further cycle of the bounded check costs two to three
 times the one before. The divider at these widths is proven by k-induction.
+The harness also asserts that no window is dropped, since it offers no end
+element. On the sources of commit 935cba7 the bounded check, the cover task
+and the divider proof of ``formal/window_split.sby`` pass, the bounded
+check in 2 min 16 s of processor time.
 The tiling rules are also concurrent assertions of ``mcs_window_part``
 (``parts_tile_element``, ``parts_continue``, ``part_time_exact``,
 ``no_empty_part``, ``cuts_never_fall``) and of ``mcs_window_split``
@@ -1151,3 +1255,13 @@ pass-through with its exact compares, about 1.46 ns of logic, and fail only
 the unit's budget of 30 % of the clock at each port. In the lane slice they
 start at the decode lane's element head register and end at stage A of the
 predicate lane.
+
+The change that ends a block's window use at its end element was
+synthesized in the same way on the sources of commit 935cba7, but not laid
+out. It adds the copy of the last sample element, the end's sum and the
+registered stop compare, for 69,042 cells, of which 16,317 are registers.
+The estimate of the path from ``elem_i`` to ``elem_valid_o`` is -515 ps,
+against -432 ps for the splitter before the change in the same flow, and the
+path from ``win_i`` to ``win_ready_o`` through the walker's window compares
+is -300 ps, against -149 ps. The pass-through still fails the port budget,
+as described in the known issues.
