@@ -307,6 +307,9 @@ class Bench {
     }
     pulse_ = Step::kWindow;
     wrote_ = false;
+    const bool window_offered = top_->res_valid_i && top_->res_ready_o;
+    const bool pulse_offered = top_->res_commit_i || top_->res_rewind_i;
+    quiet_cycles_ = (window_offered || pulse_offered) ? 0 : quiet_cycles_ + 1;
 
     if (top_->ack_valid_i) {
       acks_.pop_front();
@@ -414,6 +417,10 @@ class Bench {
     if (top_->idle_o) {
       check(acks_.empty() && !top_->wr_valid_o, "idle with a write outstanding", acks_.size());
     }
+    // with no window or pulse in the last two cycles nothing waits for the placing stage
+    if (quiet_cycles_ >= 2 && acks_.empty() && !top_->wr_valid_o) {
+      check(top_->idle_o, "not idle with nothing pending", quiet_cycles_);
+    }
   }
 
   uint64_t read64(uint64_t addr) const {
@@ -475,6 +482,7 @@ class Bench {
   uint64_t commits_with_overflow_ = 0;
   bool wrote_ = false;
   bool room_cleared_ = false;
+  uint64_t quiet_cycles_ = 0;
   uint64_t room_now_ = 0;
   uint64_t room_before_ = 0;
   uint64_t room_reported_ = 0;
