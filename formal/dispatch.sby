@@ -6,7 +6,7 @@ timeout 1200
 abc pdr
 
 [script]
-read_slang --top fv_dispatch mcs_pkg.sv mcs_fifo.sv mcs_carry_select.sv mcs_dispatch.sv fv_dispatch.sv
+read_slang --top fv_dispatch -G JoinJobs=0 mcs_pkg.sv mcs_fifo.sv mcs_carry_select.sv mcs_dispatch.sv fv_dispatch.sv
 prep -top fv_dispatch
 flatten
 memory_map

@@ -1,6 +1,10 @@
 module fv_dispatch
   import mcs_pkg::*;
-(
+#(
+  // join jobs are left out of the unbounded proof, which does not finish with the
+  // join's candidate queue, and are checked by a bounded run of their own
+  parameter bit JoinJobs = 1'b1
+) (
   input logic            clk_i,
   input logic            cand_valid_i,
   input logic            cand_final_i,
@@ -34,8 +38,10 @@ module fv_dispatch
     lane_blocks: 4,
     window_fifo_lines: 16
   };
-  // candidates are numbered modulo 8, more than can be between the ports and the queue output
-  localparam int unsigned CountWidth = 3;
+  // candidates are numbered modulo 8, more than can be between the ports and the queue output,
+  // and modulo 16 with the join's candidate queue
+  localparam int unsigned CountWidth = JoinJobs ? 4 : 3;
+  localparam int unsigned JoinQueueDepth = 8;
   // the dispatcher's ring of payload lengths, one per credit
   localparam int unsigned LengthIndexWidth = $clog2(Cfg.lane_blocks);
   // wide enough for a lane's credits and blocks added without a wrap
@@ -168,6 +174,7 @@ module fv_dispatch
     if (rst_n) begin
       assume (!abort_seen_q || abort_i);
       assume (!job_start || (!abort_i && !cand_valid_i));
+      assume (JoinJobs || !join_i);
       // the reorder unit returns a credit only for a block its lane has taken
       assume (!credit_valid_i || (held_q[credit_lane_i] != '0 && !abort_i));
     end
@@ -178,7 +185,11 @@ module fv_dispatch
       // every candidate leaves as one dispatch-order entry, in order and numbered
       assert (!order_fire || order.index == BlockIndexWidth'(popped_q));
       assert (!order_fire || order.seq[CountWidth-1:0] == popped_q);
-      assert (CountWidth'(taken_q - popped_q) <= CountWidth'(InFlight + 1));
+      assert (CountWidth'(taken_q - popped_q) <=
+              CountWidth'(InFlight + 1 + (join_q ? JoinQueueDepth : 0)));
+      assert (CountWidth'(taken_q - popped_q) ==
+              CountWidth'(u_dispatch.queue_level) + CountWidth'(u_dispatch.hold_valid_q) +
+              CountWidth'(u_dispatch.order_level));
       assert (!(idle && !order_valid) || taken_q == popped_q);
 
       // one offer at a time on one lane, carrying its own sequence number

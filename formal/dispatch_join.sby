@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 14
+timeout 1200
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top fv_dispatch mcs_pkg.sv mcs_fifo.sv mcs_carry_select.sv mcs_dispatch.sv fv_dispatch.sv
+prep -top fv_dispatch
+flatten
+memory_map
+zinit
+opt -full
+opt_dff -sat
+opt_clean
+
+[files]
+@SRC@/mcs_pkg.sv
+@SRC@/mcs_fifo.sv
+@SRC@/mcs_carry_select.sv
+@SRC@/mcs_dispatch.sv
+@SRC@/fv_dispatch.sv
