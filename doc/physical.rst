@@ -55,13 +55,23 @@ lies inside one of the unit tops below, which are all instantiated by
      - error manager, query log, watchdog
    * - ``mcs_rst_sync``
      - reset synchronizer
+   * - ``mcs_join_walk``
+     - window walk of the join (window list reads, walk of each B candidate)
+   * - ``mcs_window_writer``
+     - window writer of the join (widening, clip and list write)
+   * - ``mcs_window_split``
+     - window splitter of a lane slice, with its cut assembly
+       (``mcs_window_part``)
+   * - ``mcs_window_queue``
+     - window queue of a lane slice
 
 The FIFOs, RAM wrappers and carry-select adders of ``rtl/prim`` and
 ``rtl/commit`` lie inside the units that use them. The ramp splitter
 (``mcs_ramp_split``) and its crossing divider (``mcs_cross_div``) lie inside
 ``mcs_pred_lane`` and are also laid out as unit tops of their own, because
 they are new and the splitter holds almost half of the predicate lane's
-cells.
+cells. The window queue lies in the lane slice beside the window splitter and
+not inside it, so it is a unit top of its own.
 
 Every unit uses the same layout configuration (``syn/pnr/config.mk``) and the
 project constraints (``syn/constraints.sdc``), which are not relaxed for
@@ -73,7 +83,8 @@ Flow
 ----
 
 ``make pnr-UNIT`` runs the steps below for one unit, and ``make pnr`` runs them
-for every unit in ``PNR_UNITS``. Results are written to ``$(BUILD)/pnr/UNIT``.
+for every unit in ``PNR_UNITS``. Results are written to ``$(BUILD)/pnr/UNIT``,
+and ``BUILD`` may be relative to the checkout or absolute.
 
 .. list-table::
    :header-rows: 1
@@ -81,9 +92,10 @@ for every unit in ``PNR_UNITS``. Results are written to ``$(BUILD)/pnr/UNIT``.
    * - Target
      - Step
    * - ``pnr-synth-UNIT``
-     - exports ``rtl`` and ``syn`` from ``PNR_REVISION`` (``HEAD`` unless set,
-       the working tree if empty), synthesizes the unit top at the slow corner
-       and writes the reference for the equivalence check
+     - exports ``rtl``, ``syn`` and the gate-level testbenches from
+       ``PNR_REVISION`` (``HEAD`` unless set, the working tree if empty),
+       synthesizes the unit top at the slow corner and writes the reference
+       for the equivalence check
    * - ``pnr-layout-UNIT``
      - floorplan, placement, clock tree, global and detailed routing and fill
        in the stock OpenROAD flow scripts, starting from the synthesized
@@ -96,7 +108,8 @@ for every unit in ``PNR_UNITS``. Results are written to ``$(BUILD)/pnr/UNIT``.
      - proves the routed netlist equal to the RTL
    * - ``pnr-gate-UNIT``
      - runs the synthesized netlist from an unknown state with the PDK's
-       cell models through reset (``dv/gate``)
+       cell models through reset, with the testbench of the same revision
+       (``dv/gate``)
    * - ``pnr-UNIT``
      - all of the above, and fails unless every criterion below holds
 
@@ -151,29 +164,38 @@ and placed by the flow with a halo of 2 um.
      - Ports (bits)
      - Die
    * - ``mcs_err_mgr``
-     - 3,137
-     - 84 x 84 um
+     - 3,440
+     - 88 x 88 um
    * - ``mcs_integrity``
-     - 6,236
+     - 6,773
      - 168 x 168 um
    * - ``mcs_front_end``
-     - 3,321
+     - 3,582
      - 92 x 92 um
    * - ``mcs_wr_dma``
-     - 4,298
-     - 116 x 116 um
+     - 4,881
+     - 120 x 120 um
    * - ``mcs_dispatch``
-     - 6,809
-     - 184 x 184 um
+     - 8,405
+     - 204 x 204 um
    * - ``mcs_reorder``
-     - 7,124
+     - 7,354
      - 192 x 192 um
    * - ``mcs_merge``
-     - 2,580
+     - 2,807
      - 72 x 72 um
+   * - ``mcs_result_build``
+     - 3,566
+     - 88 x 88 um
    * - ``mcs_agg_lane``
-     - 3,225
-     - 84 x 84 um
+     - 3,452
+     - 88 x 88 um
+   * - ``mcs_join_walk``
+     - 3,362
+     - 88 x 88 um
+   * - ``mcs_window_writer``
+     - 2,591
+     - 66 x 66 um
    * - ``mcs_div64``
      - 1,178
      - 32 x 32 um
@@ -190,10 +212,15 @@ and placed by the flow with a halo of 2 um.
      -
      - 40% utilization
 
-Port counts are those of the revision on which the die was sized and move a
-little as the interfaces change. The die of ``mcs_agg_lane`` grew from 76 um
-to 84 um when the fields of linear pieces and the second piece's span raised
-its port count from 2,740 to 3,225, which no longer fit the 76 um die.
+Port counts are those of the revisions in `Results`_. The pin placer puts
+pins on every second track of M4 and M5, which gives about 10.2 positions per
+micrometre of die perimeter (3,436 on an 84 um die). The job and dispatch
+entries grew for the join, so the dies of ``mcs_wr_dma`` (116 um before) and
+``mcs_dispatch`` (184 um) were raised, and ``mcs_result_build`` got a fixed
+die. The error manager and the aggregate lane then had more port bits than
+the 3,436 positions of their 84 um dies and were given 88 um. The aggregate
+lane had grown from 76 um to 84 um earlier, when the fields of linear pieces
+raised its port count from 2,740 to 3,225.
 
 Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because the
 parasitics after detailed routing add a few picoseconds of skew that the
@@ -242,79 +269,48 @@ the result queue, the scanner and the aggregator route with no violation (see
 Results
 -------
 
-Every unit top was run with ``make pnr-UNIT PNR_REVISION=REV`` on the revision
-given in its row, which was the latest commit when its run started, with the
-default ``PNR_THREADS`` of 4. The rows of ``mcs_div64`` and ``mcs_div_port``
-were run with ``make PNR_THREADS=2 PNR_REVISION= pnr-UNIT`` from the working
-tree on the revision in the row. The row of ``mcs_lane`` is the decode lane
-with the XOR bit-stream mode (``mcs_lane_xor``) and linear segments. The row
-of ``mcs_agg`` was run again with ``make PNR_THREADS=2 pnr-mcs_agg`` on
-``990cd43``, after its ring and table took their depth from the configured
-bucket count, and every figure equals that of ``b9fe9ea``. The synthesized
-cell count comes from ``pnr-synth-UNIT``. Routed cells and cell area come from
-``pnr-signoff-UNIT`` and include buffers and hold cells but no tap, fill or
-decap cells. The cell area also includes the macros. Slack is the worst slack
-in picoseconds, so a worst negative slack (WNS) of zero is reported as the
-positive worst slack. The router DRC count is the last count of detailed
-routing. Equivalence comes from ``pnr-eq-UNIT`` and the reset test from
-``pnr-gate-UNIT``, and the last column is the exit status of ``pnr-UNIT``,
-which checks all of them.
+For the as-of join every unit top was laid out again with ``make
+PNR_THREADS=2 PNR_REVISION=REV pnr-UNIT`` on the revision given in its row,
+which was ``HEAD`` when the run started. The job entry (``job_t``) and the
+dispatch entry (``block_t``) grew, so every unit that takes one of them
+changed, and four unit tops are new. The units that were still being changed
+were run again on the commit that completed their RTL: ``mcs_reorder``,
+``mcs_err_mgr``, ``mcs_join_walk`` and ``mcs_window_writer`` on ``08812aa``,
+after the reorder unit came to hold after every B-phase block until the
+window writer's commit (``d17de2e``). Up to four layouts ran at once beside
+other builds and simulations, at a load average of 50 to 75 on 8 cores.
 
-The units changed for the fourth lane credit (``mcs_dispatch``,
-``mcs_integrity`` and ``mcs_rd_dma``, and ``mcs_err_mgr``, whose payload
-positions grew to 4 bits) and for linear segments, and the new unit tops
-``mcs_ramp_split`` and ``mcs_cross_div``, were run with ``make PNR_THREADS=2
-pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
-row. The linear units are ``mcs_lane``, ``mcs_pred_lane``, ``mcs_piece_span``,
-``mcs_agg_lane`` and ``mcs_result_build``, and every one of them was run on
-its final RTL (``f30ff58`` for the decode lane, ``52b7508`` for the others).
-``mcs_rd_dma`` was laid out again on ``7d00e23``, after its splitter queued a
-payload command for every block a lane holds (``37ed1e4``). The reset tests of
-``mcs_lane``, ``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were
-brought up to their ports in the same round. They now drive the value edges,
-the divider remainder and the skip inputs, which earlier versions left
-unconnected, and also check the value edge valids, the bucket partial valid
-and the memory waits, so the check counts of the last three grew. The run
-times of these runs are listed after the checks. The machine was kept fully loaded by other
-builds and simulations during these runs, so the times are longer than on an
-idle machine. The first layout of ``mcs_pred_lane`` was stopped by the kernel
-in detailed routing when the machine ran out of memory, and the row is from
-the second.
+Later commits of the join changed eight unit tops again, and each was laid
+out with the same command on a commit that holds its change. The
+dispatcher's candidate queue (``12e9894``), the scanner's candidate walk and
+check (``5a03762`` and ``a96cd57``) and the window writer's room report,
+which the reorder unit reads (``2f7779d``), are in ``ea7d039``, on which
+``mcs_dispatch``, ``mcs_dir_scan`` and ``mcs_reorder`` were run.
+``mcs_window_writer`` was run on ``85afdfc``, and ``mcs_join_walk`` on
+``7d54bdc``, which holds the walk's change for a candidate without a next
+bound (``56b0537``). The read DMA's window-only skip (``c7d4eef``) was run on
+``ad9ccc9``. The window splitter was run on ``259d7e3`` and the window queue
+on ``a805e9b``, and both revisions hold the end of window use (``750df51``)
+and the splitter's registered end compare (``935cba7``). Two layouts ran at
+a time, and for a few minutes three, beside other builds and simulations, at
+a load average of about 50 on 8 cores (between 24 and 73 when it was read).
+Their run times are five to six times those of the same units in the first
+round.
 
-``mcs_agg_lane`` was laid out again on ``54aeba5`` with ``make
-PNR_THREADS=4 pnr-mcs_agg_lane``, after its job copies lost their reset
-(``eb40851``), and ``mcs_err_mgr`` on ``3caa434`` in the same way, after the
-decode watchdog came to restart its count whenever the lane is not waiting on
-an issued read. ``mcs_lane`` and ``mcs_ramp_split`` were laid out again in the
-same way on ``4733e49``, after the decode lane's element head register and the
-splitter's faster pass-through, and ``mcs_pred_lane``, which holds the
-splitter, on ``b36f649``. The rows of ``mcs_agg_lane``, ``mcs_err_mgr`` and
-``mcs_lane`` are from these runs. Their run times are listed beside those of
-the earlier runs but were taken with four threads, so they do not compare with
-the two-thread times of the other rows.
+The synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and
+cell area come from ``pnr-signoff-UNIT`` and include buffers and hold cells
+but no tap, fill or decap cells. The cell area also includes the macros.
+Slack is the worst slack in picoseconds, so a worst negative slack (WNS) of
+zero is reported as the positive worst slack. The router DRC count is the
+last count of detailed routing. Equivalence comes from ``pnr-eq-UNIT`` and the
+reset test from ``pnr-gate-UNIT``, and the last column is the exit status of
+``pnr-UNIT``, which checks all of them. The peak memory is that of the
+largest single process of the run.
 
-``mcs_ramp_split`` and ``mcs_pred_lane`` were laid out again side by side with
-``make PNR_REVISION=5db6539 PNR_THREADS=2 pnr-UNIT``, after the splitter came
-to decide which cuts it keeps and to form their piece counts and sums before
-the cut FIFO (``5db6539``). That revision also holds the two in-window bits
-that ``d4e558e`` added to the element, so the splitter's element queue is two
-bits wider. The load average was about 40 on 8 cores. The rows of both units
-are from these runs. In both, the worst setup path at WC now starts at an
-element input port and runs through logic that the change did not touch.
-
-The change was made for the plain path report of the unit synthesis. On
-``3b4422a`` the plain report of ``make pnr-synth-mcs_pred_lane`` failed by
-220.3 ps from the splitter's cut FIFO read index
-(``u_split.u_cuts.g_flops.read_index_q[0]``) to its output word
-(``u_split.out_q[97]``), through the adds at the splitter's head. On
-``adb4c4b``, the revision before the change, where the predicate lane differs
-from ``3b4422a`` only in the package, the same path passed that report by
-38.7 ps and was the latest path of the layout estimate (12.3 ps). On
-``5db6539`` it is listed in neither report. The plain report there fails by
-224.7 ps from ``u_eval.a_word_q`` to ``u_eval.b_parts_q`` and by 199.2 ps from
-the divider's quotient to ``u_split.p1_parts_q``. The change left both paths
-as they were. Each passes through nets of 40 to 63 pins with no buffer near
-its start, which the layout estimate buffers as the layout does.
+Eight units that the join left unchanged (``mcs_piece_span``, ``mcs_div64``,
+``mcs_div_port``, ``mcs_part_arbiter``, ``mcs_result_queue``,
+``mcs_rst_sync``, ``mcs_ramp_split`` and ``mcs_cross_div``) gave exactly the
+cell counts, area and slack of their previous layouts.
 
 .. list-table:: Size and routing
    :header-rows: 1
@@ -328,71 +324,71 @@ its start, which the layout estimate buffers as the layout does.
      - Unrouted nets
      - Router DRC
    * - ``mcs_front_end``
-     - ``8153f07``
-     - 18,511
-     - 32,193
+     - ``aeed101``
+     - 27,406
+     - 46,789
      - 0
-     - 3,857.2
+     - 5,734.7
      - 0
      - 0
    * - ``mcs_rd_dma``
-     - ``7d00e23``
-     - 41,220
-     - 69,086
+     - ``ad9ccc9``
+     - 74,688
+     - 126,343
      - 16
-     - 12,740.0
+     - 19,457.5
      - 0
      - 0
    * - ``mcs_wr_dma``
-     - ``908d827``
-     - 17,219
-     - 32,852
+     - ``aeed101``
+     - 18,998
+     - 41,812
      - 0
-     - 4,010.8
+     - 4,810.5
      - 0
      - 0
    * - ``mcs_dir_scan``
-     - ``8239ee0``
-     - 95,611
-     - 156,766
-     - 4
-     - 25,721.6
+     - ``ea7d039``
+     - 91,607
+     - 151,665
+     - 13
+     - 26,837.3
      - 0
      - 0
    * - ``mcs_integrity``
-     - ``5589db6``
-     - 17,276
-     - 30,018
+     - ``aeed101``
+     - 17,236
+     - 31,345
      - 0
-     - 3,535.9
+     - 3,657.5
      - 0
      - 0
    * - ``mcs_dispatch``
-     - ``5589db6``
-     - 20,876
-     - 33,291
+     - ``ea7d039``
+     - 36,240
+     - 61,611
      - 0
-     - 3,867.2
+     - 7,191.7
      - 0
      - 0
    * - ``mcs_lane``
-     - ``4733e49``
-     - 66,577
-     - 105,785
+     - ``aeed101``
+     - 68,356
+     - 105,738
      - 5
-     - 15,079.3
+     - 14,967.4
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``5db6539``
-     - 109,390
-     - 189,835
+     - ``aeed101``
+     - 108,634
+     - 179,248
      - 0
-     - 22,619.3
+     - 21,342.8
      - 0
      - 0
    * - ``mcs_piece_span``
-     - ``491899d``
+     - ``aeed101``
      - 18,222
      - 28,934
      - 0
@@ -400,23 +396,23 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_result_build``
-     - ``aa022f6``
-     - 2,061
-     - 3,769
+     - ``aeed101``
+     - 3,784
+     - 6,670
      - 0
-     - 447.1
+     - 804.1
      - 0
      - 0
    * - ``mcs_agg_lane``
-     - ``54aeba5``
-     - 13,590
-     - 20,266
+     - ``66c803e``
+     - 13,619
+     - 20,421
      - 0
-     - 2,540.1
+     - 2,548.1
      - 0
      - 0
    * - ``mcs_div64``
-     - ``c506fcf``
+     - ``aeed101``
      - 1,954
      - 3,490
      - 0
@@ -424,7 +420,7 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_div_port``
-     - ``c506fcf``
+     - ``aeed101``
      - 1,327
      - 3,216
      - 0
@@ -432,7 +428,7 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_part_arbiter``
-     - ``5c02a12``
+     - ``aeed101``
      - 189
      - 687
      - 0
@@ -440,7 +436,7 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_result_queue``
-     - ``5d53eda``
+     - ``aeed101``
      - 7,325
      - 15,410
      - 3
@@ -448,39 +444,39 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_reorder``
-     - ``0ce80d5``
-     - 3,961
-     - 13,366
+     - ``ea7d039``
+     - 3,975
+     - 12,800
      - 0
-     - 1,298.7
+     - 1,313.4
      - 0
      - 0
    * - ``mcs_merge``
-     - ``4872d9f``
-     - 3,658
-     - 6,008
+     - ``aeed101``
+     - 3,659
+     - 5,984
      - 0
-     - 734.5
+     - 736.6
      - 0
      - 0
    * - ``mcs_agg``
-     - ``990cd43``
-     - 15,232
-     - 34,350
+     - ``aeed101``
+     - 15,470
+     - 35,837
      - 48
-     - 17,541.4
+     - 17,637.3
      - 0
      - 0
    * - ``mcs_err_mgr``
-     - ``3caa434``
-     - 7,813
-     - 13,161
+     - ``08812aa``
+     - 7,853
+     - 13,584
      - 0
-     - 1,634.9
+     - 1,652.1
      - 0
      - 0
    * - ``mcs_rst_sync``
-     - ``4e2bb60``
+     - ``aeed101``
      - 5
      - 11
      - 0
@@ -488,7 +484,7 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_ramp_split``
-     - ``5db6539``
+     - ``aeed101``
      - 53,268
      - 86,731
      - 0
@@ -496,11 +492,43 @@ its start, which the layout estimate buffers as the layout does.
      - 0
      - 0
    * - ``mcs_cross_div``
-     - ``5c2d2ba``
+     - ``aeed101``
      - 4,725
      - 5,711
      - 0
      - 753.5
+     - 0
+     - 0
+   * - ``mcs_join_walk``
+     - ``7d54bdc``
+     - 8,826
+     - 16,897
+     - 4
+     - 3,069.0
+     - 0
+     - 0
+   * - ``mcs_window_writer``
+     - ``85afdfc``
+     - 3,839
+     - 6,118
+     - 0
+     - 761.2
+     - 0
+     - 0
+   * - ``mcs_window_split``
+     - ``259d7e3``
+     - 69,042
+     - 107,493
+     - 0
+     - 13,344.1
+     - 0
+     - 0
+   * - ``mcs_window_queue``
+     - ``a805e9b``
+     - 18,814
+     - 30,781
+     - 0
+     - 3,843.0
      - 0
      - 0
 
@@ -513,60 +541,60 @@ its start, which the layout estimate buffers as the layout does.
      - BC setup slack / TNS
      - BC hold slack / TNS
    * - ``mcs_front_end``
-     - 298.81 / 0
-     - 42.24 / 0
-     - 1,025.20 / 0
-     - 13.55 / 0
+     - 170.56 / 0
+     - 34.57 / 0
+     - 935.71 / 0
+     - 15.63 / 0
    * - ``mcs_rd_dma``
-     - 427.78 / 0
-     - 65.93 / 0
-     - 1,177.62 / 0
-     - 14.56 / 0
+     - 343.64 / 0
+     - 69.86 / 0
+     - 1,169.07 / 0
+     - 11.39 / 0
    * - ``mcs_wr_dma``
-     - 164.37 / 0
-     - 48.66 / 0
-     - 1,011.76 / 0
-     - 17.97 / 0
+     - 178.35 / 0
+     - 50.74 / 0
+     - 1,000.18 / 0
+     - 19.06 / 0
    * - ``mcs_dir_scan``
-     - 9.94 / 0
-     - 73.74 / 0
-     - 814.26 / 0
-     - 13.56 / 0
+     - 92.36 / 0
+     - 49.51 / 0
+     - 789.52 / 0
+     - 9.88 / 0
    * - ``mcs_integrity``
-     - 794.65 / 0
-     - 57.29 / 0
-     - 928.12 / 0
-     - 16.04 / 0
+     - 793.92 / 0
+     - 42.47 / 0
+     - 931.28 / 0
+     - 8.54 / 0
    * - ``mcs_dispatch``
-     - 217.06 / 0
-     - 51.43 / 0
-     - 871.10 / 0
-     - 16.09 / 0
+     - 319.98 / 0
+     - 38.23 / 0
+     - 855.20 / 0
+     - 13.15 / 0
    * - ``mcs_lane``
-     - 483.21 / 0
-     - 27.54 / 0
-     - 1,310.02 / 0
-     - 11.99 / 0
+     - 438.34 / 0
+     - 48.53 / 0
+     - 1,333.01 / 0
+     - 14.27 / 0
    * - ``mcs_pred_lane``
-     - 185.93 / 0
-     - 81.15 / 0
-     - 994.32 / 0
-     - 16.04 / 0
+     - 187.18 / 0
+     - 55.78 / 0
+     - 810.92 / 0
+     - 14.69 / 0
    * - ``mcs_piece_span``
      - 763.14 / 0
      - 41.34 / 0
      - 929.45 / 0
      - 18.09 / 0
    * - ``mcs_result_build``
-     - 909.46 / 0
-     - 53.40 / 0
-     - 989.27 / 0
-     - 18.47 / 0
+     - 184.54 / 0
+     - 50.85 / 0
+     - 896.20 / 0
+     - 18.68 / 0
    * - ``mcs_agg_lane``
-     - 454.22 / 0
-     - 35.18 / 0
-     - 861.77 / 0
-     - 17.54 / 0
+     - 560.02 / 0
+     - 42.71 / 0
+     - 845.07 / 0
+     - 17.14 / 0
    * - ``mcs_div64``
      - 340.92 / 0
      - 94.98 / 0
@@ -588,25 +616,25 @@ its start, which the layout estimate buffers as the layout does.
      - 1,520.61 / 0
      - 19.80 / 0
    * - ``mcs_reorder``
-     - 632.35 / 0
-     - 67.88 / 0
-     - 846.58 / 0
-     - 21.86 / 0
+     - 713.98 / 0
+     - 70.47 / 0
+     - 891.91 / 0
+     - 20.91 / 0
    * - ``mcs_merge``
-     - 414.70 / 0
-     - 32.63 / 0
-     - 1,191.85 / 0
-     - 18.69 / 0
+     - 411.41 / 0
+     - 36.69 / 0
+     - 1,195.39 / 0
+     - 18.97 / 0
    * - ``mcs_agg``
-     - 212.66 / 0
-     - 26.08 / 0
-     - 904.35 / 0
-     - 8.22 / 0
+     - 25.15 / 0
+     - 44.21 / 0
+     - 973.82 / 0
+     - 12.84 / 0
    * - ``mcs_err_mgr``
-     - 908.89 / 0
-     - 46.17 / 0
-     - 1,451.87 / 0
-     - 17.80 / 0
+     - 915.17 / 0
+     - 48.43 / 0
+     - 1,430.30 / 0
+     - 18.60 / 0
    * - ``mcs_rst_sync``
      - 1,750.04 / 0
      - 109.24 / 0
@@ -622,6 +650,26 @@ its start, which the layout estimate buffers as the layout does.
      - 50.85 / 0
      - 1,081.51 / 0
      - 17.33 / 0
+   * - ``mcs_join_walk``
+     - 353.77 / 0
+     - 40.05 / 0
+     - 922.35 / 0
+     - 16.29 / 0
+   * - ``mcs_window_writer``
+     - 316.01 / 0
+     - 37.56 / 0
+     - 894.92 / 0
+     - 17.06 / 0
+   * - ``mcs_window_split``
+     - -378.67 / -1,221.14
+     - 52.51 / 0
+     - 353.03 / 0
+     - 10.80 / 0
+   * - ``mcs_window_queue``
+     - 483.60 / 0
+     - 45.77 / 0
+     - 888.99 / 0
+     - 16.41 / 0
 
 .. list-table:: Checks
    :header-rows: 1
@@ -636,7 +684,7 @@ its start, which the layout estimate buffers as the layout does.
      - pass
    * - ``mcs_rd_dma``
      - equivalent
-     - 216 checks, 0 failed
+     - 264 checks, 0 failed
      - pass
    * - ``mcs_wr_dma``
      - equivalent
@@ -652,7 +700,7 @@ its start, which the layout estimate buffers as the layout does.
      - pass
    * - ``mcs_dispatch``
      - equivalent
-     - 144 checks, 0 failed
+     - 168 checks, 0 failed
      - pass
    * - ``mcs_lane``
      - equivalent
@@ -718,8 +766,339 @@ its start, which the layout estimate buffers as the layout does.
      - equivalent
      - 24 checks, 0 failed
      - pass
+   * - ``mcs_join_walk``
+     - equivalent
+     - 144 checks, 0 failed
+     - pass
+   * - ``mcs_window_writer``
+     - equivalent
+     - 192 checks, 0 failed
+     - pass
+   * - ``mcs_window_split``
+     - equivalent
+     - 120 checks, 0 failed
+     - fails (exit status 2, WC setup)
+   * - ``mcs_window_queue``
+     - equivalent
+     - 120 checks, 0 failed
+     - pass
 
-.. list-table:: Run time of ``make PNR_THREADS=2 pnr-UNIT``
+.. list-table:: Run time of ``make PNR_THREADS=2 pnr-UNIT`` for the join
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - Run time
+     - Peak memory
+   * - ``mcs_front_end``
+     - ``aeed101``
+     - 4 min 18 s
+     - 0.8 GB
+   * - ``mcs_rd_dma``
+     - ``ad9ccc9``
+     - 50 min 17 s
+     - 1.7 GB
+   * - ``mcs_wr_dma``
+     - ``aeed101``
+     - 4 min 4 s
+     - 0.7 GB
+   * - ``mcs_dir_scan``
+     - ``ea7d039``
+     - 72 min 34 s
+     - 2.5 GB
+   * - ``mcs_integrity``
+     - ``aeed101``
+     - 3 min 51 s
+     - 0.6 GB
+   * - ``mcs_dispatch``
+     - ``ea7d039``
+     - 22 min 41 s
+     - 1.0 GB
+   * - ``mcs_lane``
+     - ``aeed101``
+     - 10 min 8 s
+     - 2.3 GB
+   * - ``mcs_pred_lane``
+     - ``aeed101``
+     - 15 min 32 s
+     - 2.9 GB
+   * - ``mcs_piece_span``
+     - ``aeed101``
+     - 5 min 11 s
+     - 0.9 GB
+   * - ``mcs_result_build``
+     - ``aeed101``
+     - 2 min 31 s
+     - 0.4 GB
+   * - ``mcs_agg_lane``
+     - ``66c803e``
+     - 2 min 51 s
+     - 0.5 GB
+   * - ``mcs_div64``
+     - ``aeed101``
+     - 2 min 11 s
+     - 0.4 GB
+   * - ``mcs_div_port``
+     - ``aeed101``
+     - 2 min 3 s
+     - 0.4 GB
+   * - ``mcs_part_arbiter``
+     - ``aeed101``
+     - 1 min 51 s
+     - 0.4 GB
+   * - ``mcs_result_queue``
+     - ``aeed101``
+     - 2 min 4 s
+     - 0.4 GB
+   * - ``mcs_reorder``
+     - ``ea7d039``
+     - 16 min 0 s
+     - 0.5 GB
+   * - ``mcs_merge``
+     - ``aeed101``
+     - 2 min 17 s
+     - 0.4 GB
+   * - ``mcs_agg``
+     - ``aeed101``
+     - 7 min 26 s
+     - 1.0 GB
+   * - ``mcs_err_mgr``
+     - ``08812aa``
+     - 2 min 8 s
+     - 0.4 GB
+   * - ``mcs_rst_sync``
+     - ``aeed101``
+     - 1 min 51 s
+     - 0.4 GB
+   * - ``mcs_ramp_split``
+     - ``aeed101``
+     - 6 min 14 s
+     - 1.3 GB
+   * - ``mcs_cross_div``
+     - ``aeed101``
+     - 1 min 42 s
+     - 0.4 GB
+   * - ``mcs_join_walk``
+     - ``7d54bdc``
+     - 13 min 36 s
+     - 0.5 GB
+   * - ``mcs_window_writer``
+     - ``85afdfc``
+     - 12 min 34 s
+     - 0.4 GB
+   * - ``mcs_window_split``
+     - ``259d7e3``
+     - 42 min 16 s
+     - 1.7 GB
+   * - ``mcs_window_queue``
+     - ``a805e9b``
+     - 11 min 32 s
+     - 0.5 GB
+
+The worst setup path of each unit at the slow corner is listed below. Paths
+from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
+output delay. The window splitter fails setup at WC on ``259d7e3``, so its
+``pnr-UNIT`` fails. Its worst path runs from ``elem_i[344]`` to
+``elem_valid_o`` with a slack of -378.67 ps, and the failing paths add up to
+a TNS of -1,221.14 ps. The ten worst paths of the signoff report also show
+the element pass-through late at ``elem_o[1]`` (-342.58 ps) and
+``elem_o[0]`` (-152.31 ps), the path from ``win_i[4]`` to the window ready
+(``win_ready_o``, -195.41 ps), and paths from ``win_i`` into the divider's
+dividend (``div_dividend_q[62]``, -20.37 ps) and into the plan FIFO of the
+cut assembly (``u_part.u_plan_low``, -10.79 ps). The
+synthesis estimate on the same revision puts the path from ``elem_i[342]``
+to ``elem_valid_o`` 515 ps late. The pass-through failed by 396 ps in the
+splitter's earlier layout (join chapter, section Splitter verification). At
+BC the splitter meets setup by 353.03 ps and hold by 10.80 ps, and it routes
+with no violation. The smallest setup margin of the other units is that of
+``mcs_agg``, 25.15 ps from the bucket address (``addr_q``) to its look-ahead
+(``addr_ahead_q``), where it had 212.66 ps before the join. The next is
+``mcs_dir_scan`` with 92.36 ps from the job fields into the zone evaluation
+(``term_empty_q``). The smallest hold margin, 8.54 ps at BC, is that of
+``mcs_integrity``.
+
+.. list-table:: Worst setup path at WC
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - ``mcs_front_end``
+     - 170.56
+     - ``stats_i[0]``
+     - ``u_job_ctrl.header_low_q[31]``
+   * - ``mcs_rd_dma``
+     - 343.64
+     - ``win_i[516]``
+     - ``g_window[5].u_window.u_queue.g_flops.mem_q[3][0]``
+   * - ``mcs_wr_dma``
+     - 178.35
+     - ``job_i[96]``
+     - ``join_low_q[31]``
+   * - ``mcs_dir_scan``
+     - 92.36
+     - ``job_i[1133]``
+     - ``u_walk.u_check.u_zone.term_empty_q[5]``
+   * - ``mcs_integrity``
+     - 793.92
+     - ``abort_i``
+     - ``beat_valid_o[5]``
+   * - ``mcs_dispatch``
+     - 319.98
+     - ``high_q[1]``
+     - ``position_q[9]``
+   * - ``mcs_lane``
+     - 438.34
+     - ``u_decode.state_q[48]``
+     - ``u_decode.partial_q[367]``
+   * - ``mcs_pred_lane``
+     - 187.18
+     - ``u_setup.bump_q``
+     - ``u_setup.sort_edge_q[639]``
+   * - ``mcs_piece_span``
+     - 763.14
+     - ``e_span_q[32]``
+     - ``f_span_q[63]``
+   * - ``mcs_result_build``
+     - 184.54
+     - ``limit_q[0]``
+     - ``hold_sum_q[0]``
+   * - ``mcs_agg_lane``
+     - 560.02
+     - ``f_block_end_q``
+     - ``summary_q[0]``
+   * - ``mcs_div64``
+     - 340.92
+     - ``req_valid_i[5]``
+     - ``step_q[5]``
+   * - ``mcs_div_port``
+     - 1,514.06
+     - ``req_valid_i[3]``
+     - ``held_dividend_q[49]``
+   * - ``mcs_part_arbiter``
+     - 749.75
+     - ``sum_valid_i``
+     - ``push_o[79]``
+   * - ``mcs_result_queue``
+     - 1,147.39
+     - ``u_summary_fifo.g_flops.read_index_q[1]``
+     - ``head_sum_o[382]``
+   * - ``mcs_reorder``
+     - 713.98
+     - ``sum_valid_i[4]``
+     - ``order_ready_o``
+   * - ``mcs_merge``
+     - 411.41
+     - ``commit_i[521]``
+     - ``u_out_fifo.g_flops.mem_q[0][233]``
+   * - ``mcs_agg``
+     - 25.15
+     - ``addr_q[5]``
+     - ``addr_ahead_q[62]``
+   * - ``mcs_err_mgr``
+     - 915.17
+     - ``cfg_i[89]``
+     - ``u_qlog.visible_q[0]``
+   * - ``mcs_rst_sync``
+     - 1,750.04
+     - ``sync_q[1]``
+     - ``rst_no``
+   * - ``mcs_ramp_split``
+     - 147.60
+     - ``elem_i[283]``
+     - ``word_o[97]``
+   * - ``mcs_cross_div``
+     - 226.53
+     - ``divisor_i[1]``
+     - ``stage_q[0][34]``
+   * - ``mcs_join_walk``
+     - 353.77
+     - ``u_beats.g_ram.out_head_q``
+     - ``u_beats.g_ram.stored_q[5]``
+   * - ``mcs_window_writer``
+     - 316.01
+     - ``spec_q[130]``
+     - ``spec_q[188]``
+   * - ``mcs_window_split``
+     - -378.67
+     - ``elem_i[344]``
+     - ``elem_valid_o``
+   * - ``mcs_window_queue``
+     - 483.60
+     - ``u_lines.g_flops.read_index_q[2]``
+     - ``token_q[0]``
+
+Earlier rounds
+~~~~~~~~~~~~~~
+
+The rows of the tables above replaced those of the rounds below, whose
+figures are kept in the history of this file. Before the join every unit top
+was run with ``make pnr-UNIT PNR_REVISION=REV`` on the latest commit when its
+run started, with the default ``PNR_THREADS`` of 4. The rows of
+``mcs_div64`` and ``mcs_div_port`` were run with ``make PNR_THREADS=2
+PNR_REVISION= pnr-UNIT`` from the working tree. The row of ``mcs_agg`` was
+run again with ``make PNR_THREADS=2 pnr-mcs_agg`` on ``990cd43``, after its
+ring and table took their depth from the configured bucket count, and every
+figure equalled that of ``b9fe9ea``.
+
+The units changed for the fourth lane credit (``mcs_dispatch``,
+``mcs_integrity`` and ``mcs_rd_dma``, and ``mcs_err_mgr``, whose payload
+positions grew to 4 bits) and for linear segments, and the new unit tops
+``mcs_ramp_split`` and ``mcs_cross_div``, were run with ``make PNR_THREADS=2
+pnr-UNIT`` on the commit that was ``HEAD`` when the run started, given in the
+row. The linear units are ``mcs_lane``, ``mcs_pred_lane``, ``mcs_piece_span``,
+``mcs_agg_lane`` and ``mcs_result_build``, and every one of them was run on
+its final RTL (``f30ff58`` for the decode lane, ``52b7508`` for the others).
+``mcs_rd_dma`` was laid out again on ``7d00e23``, after its splitter queued a
+payload command for every block a lane holds (``37ed1e4``). The reset tests of
+``mcs_lane``, ``mcs_pred_lane``, ``mcs_agg_lane`` and ``mcs_rd_dma`` were
+brought up to their ports in the same round. They now drive the value edges,
+the divider remainder and the skip inputs, which earlier versions left
+unconnected, and also check the value edge valids, the bucket partial valid
+and the memory waits, so the check counts of the last three grew. The run
+times of these runs are listed after the checks. The machine was kept fully loaded by other
+builds and simulations during these runs, so the times are longer than on an
+idle machine. The first layout of ``mcs_pred_lane`` was stopped by the kernel
+in detailed routing when the machine ran out of memory, and the row is from
+the second.
+
+``mcs_agg_lane`` was laid out again on ``54aeba5`` with ``make
+PNR_THREADS=4 pnr-mcs_agg_lane``, after its job copies lost their reset
+(``eb40851``), and ``mcs_err_mgr`` on ``3caa434`` in the same way, after the
+decode watchdog came to restart its count whenever the lane is not waiting on
+an issued read. ``mcs_lane`` and ``mcs_ramp_split`` were laid out again in the
+same way on ``4733e49``, after the decode lane's element head register and the
+splitter's faster pass-through, and ``mcs_pred_lane``, which holds the
+splitter, on ``b36f649``. The rows of ``mcs_agg_lane``, ``mcs_err_mgr`` and
+``mcs_lane`` are from these runs. Their run times are listed beside those of
+the earlier runs but were taken with four threads, so they do not compare with
+the two-thread times of the other rows.
+
+``mcs_ramp_split`` and ``mcs_pred_lane`` were laid out again side by side with
+``make PNR_REVISION=5db6539 PNR_THREADS=2 pnr-UNIT``, after the splitter came
+to decide which cuts it keeps and to form their piece counts and sums before
+the cut FIFO (``5db6539``). That revision also holds the two in-window bits
+that ``d4e558e`` added to the element, so the splitter's element queue is two
+bits wider. The load average was about 40 on 8 cores. The rows of both units
+are from these runs. In both, the worst setup path at WC now starts at an
+element input port and runs through logic that the change did not touch.
+
+The change was made for the plain path report of the unit synthesis. On
+``3b4422a`` the plain report of ``make pnr-synth-mcs_pred_lane`` failed by
+220.3 ps from the splitter's cut FIFO read index
+(``u_split.u_cuts.g_flops.read_index_q[0]``) to its output word
+(``u_split.out_q[97]``), through the adds at the splitter's head. On
+``adb4c4b``, the revision before the change, where the predicate lane differs
+from ``3b4422a`` only in the package, the same path passed that report by
+38.7 ps and was the latest path of the layout estimate (12.3 ps). On
+``5db6539`` it is listed in neither report. The plain report there fails by
+224.7 ps from ``u_eval.a_word_q`` to ``u_eval.b_parts_q`` and by 199.2 ps from
+the divider's quotient to ``u_split.p1_parts_q``. The change left both paths
+as they were. Each passes through nets of 40 to 63 pins with no buffer near
+its start, which the layout estimate buffers as the layout does.
+
+.. list-table:: Run time of ``make PNR_THREADS=2 pnr-UNIT`` before the join
    :header-rows: 1
 
    * - Unit
@@ -779,110 +1158,6 @@ its start, which the layout estimate buffers as the layout does.
    * - ``mcs_cross_div``
      - ``5c2d2ba``
      - 4 min 23 s
-
-The worst setup path of each unit at the slow corner is listed below. Paths
-from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
-output delay. No path of any unit fails setup or hold at either corner. The
-smallest margin is that of ``mcs_dir_scan`` on ``8239ee0``, 9.94 ps from the
-job fields into the zone evaluation (``term_empty_q``), where it had 131.48 ps
-on ``0f733db``. The smallest hold margin, 8.22 ps at BC, is that of
-``mcs_agg`` into its bucket table macros.
-
-.. list-table:: Worst setup path at WC
-   :header-rows: 1
-
-   * - Unit
-     - Slack (ps)
-     - Startpoint
-     - Endpoint
-   * - ``mcs_front_end``
-     - 298.81
-     - ``qlog_drops_i[0]``
-     - ``u_regs.r_data_q[31]``
-   * - ``mcs_rd_dma``
-     - 427.78
-     - ``cfg_i[368]``
-     - ``sq_end_q[63]``
-   * - ``mcs_wr_dma``
-     - 164.37
-     - ``cfg_i[231]``
-     - ``u_ring.u_queue.g_flops.mem_q[0][304]``
-   * - ``mcs_dir_scan``
-     - 9.94
-     - ``job_i[844]``
-     - ``u_walk.u_check.u_zone.term_empty_q[5]``
-   * - ``mcs_integrity``
-     - 794.65
-     - ``abort_i``
-     - ``beat_valid_o[7]``
-   * - ``mcs_dispatch``
-     - 217.06
-     - ``high_q[0]``
-     - ``high_q[56]``
-   * - ``mcs_lane``
-     - 483.21
-     - ``u_xor.position_q[2]``
-     - ``u_xor.group_o[57]``
-   * - ``mcs_pred_lane``
-     - 185.93
-     - ``elem_i[306]``
-     - ``u_split.issue_left_q[4]``
-   * - ``mcs_piece_span``
-     - 763.14
-     - ``e_span_q[32]``
-     - ``f_span_q[63]``
-   * - ``mcs_result_build``
-     - 909.46
-     - ``rec_ready_i``
-     - ``in_ready_o``
-   * - ``mcs_agg_lane``
-     - 454.22
-     - ``b_product_low_q[32]``
-     - ``f_pair_total_q[50]``
-   * - ``mcs_div64``
-     - 340.92
-     - ``req_valid_i[5]``
-     - ``step_q[5]``
-   * - ``mcs_div_port``
-     - 1,514.06
-     - ``req_valid_i[3]``
-     - ``held_dividend_q[49]``
-   * - ``mcs_part_arbiter``
-     - 749.75
-     - ``sum_valid_i``
-     - ``push_o[79]``
-   * - ``mcs_result_queue``
-     - 1,147.39
-     - ``u_summary_fifo.g_flops.read_index_q[1]``
-     - ``head_sum_o[382]``
-   * - ``mcs_reorder``
-     - 632.35
-     - ``sum_valid_i[4]``
-     - ``order_ready_o``
-   * - ``mcs_merge``
-     - 414.70
-     - ``commit_i[439]``
-     - ``open_q[32]``
-   * - ``mcs_agg``
-     - 212.66
-     - ``time_in_range_q[0]``
-     - ``time_in_range_q[62]``
-   * - ``mcs_err_mgr``
-     - 908.89
-     - ``select_q[25]``
-     - ``byte_addr_q[46]``
-   * - ``mcs_rst_sync``
-     - 1,750.04
-     - ``sync_q[1]``
-     - ``rst_no``
-   * - ``mcs_ramp_split``
-     - 147.60
-     - ``elem_i[283]``
-     - ``word_o[97]``
-   * - ``mcs_cross_div``
-     - 226.53
-     - ``divisor_i[1]``
-     - ``stage_q[0][34]``
 
 Whole top
 ---------
