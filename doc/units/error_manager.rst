@@ -239,9 +239,13 @@ numbers, and the next block must time out on its own wait.
 In join jobs the testbench checks that B quarantine entries carry the tag
 bit, that an A phase with ``abort_at_start`` raises ``abort_o`` in the cycle
 after ``job_start_i`` and writes ``ABORTED`` for every block exactly once,
-that the stop after ``window_error_i`` comes only after two idle cycles of
-the walk, dispatcher and reorder unit, and that ``query_done`` waits for an
-idle walk. Assertions in the unit check that such an A phase sees only
+that the stop after ``window_error_i`` comes only after two cycles of a
+stopped walk with an idle dispatcher and reorder unit, and that
+``query_done`` waits for an idle walk and, after a stop, for the abort. The
+testbench's walk follows the rule of the join walk. It keeps ``walk_idle_i``
+low from the stop until a few cycles after the abort, while it passes on the
+stopped candidate, and raises ``walk_stopped_i`` only while it holds that
+candidate. Assertions in the unit check that such an A phase sees only
 ``ABORTED`` events and ends with every block counted ``ABORTED``.
 
 Timing

@@ -556,9 +556,17 @@ class Bench {
     t->windows_written_i = (b_phase && query_done_seen_) ? current_windows_ : static_cast<uint32_t>(rng_());
     t->join_overflow_i = overflow_level_ || (!b_phase && join_noise && chance(30));
     t->window_error_i = window_error_level_ || (!a_phase && join_noise && chance(30));
-    bool walk_busy = (window_error_level_ && cycle_ < walk_busy_until_)
-        || (a_phase && !streams_empty && chance(60)) || (join_noise && chance(20));
+    // the walk passes on the candidates before its stop, then holds the stopped one until the
+    // abort and passes it on a few cycles later, so it is never idle while stopped
+    if (window_error_level_ && t->abort_o && walk_abort_cycle_ == kNever) {
+      walk_abort_cycle_ = cycle_;
+      walk_release_until_ = cycle_ + 1 + rng_() % 4;
+    }
+    bool walk_holding = window_error_level_ && (walk_abort_cycle_ == kNever || cycle_ < walk_release_until_);
+    bool walk_stopped = window_error_level_ && cycle_ >= walk_busy_until_ && walk_abort_cycle_ == kNever;
+    bool walk_busy = walk_holding || (a_phase && !streams_empty && chance(60)) || (join_noise && chance(20));
     t->walk_idle_i = !walk_busy;
+    t->walk_stopped_i = walk_stopped || (!a_phase && join_noise && t->window_error_i && walk_busy && chance(50));
 
     // writes
     t->status_ready_i = chance(write_ready_percent);
@@ -653,6 +661,7 @@ class Bench {
     t->write_idle_i = 1;
     t->units_finish_done_i = 0;
     t->walk_idle_i = 1;
+    t->walk_stopped_i = 0;
     t->window_error_i = 0;
     t->join_overflow_i = 0;
     t->windows_written_i = 0;
@@ -744,7 +753,7 @@ class Bench {
     bool in_query = job_running_ && !query_done_seen_ && !t->query_done_o && !t->job_start_o;
     if (in_query && join_stage_ == 1 && t->join_overflow_i && overflow_cycle_ == kNever) overflow_cycle_ = cycle_;
     if (in_query && join_stage_ == 2 && t->window_error_i && window_cycle_ == kNever) window_cycle_ = cycle_;
-    idle_history_ = (idle_history_ << 1) | (t->walk_idle_i && t->dispatch_idle_i && t->reorder_idle_i ? 1u : 0u);
+    idle_history_ = (idle_history_ << 1) | (t->walk_stopped_i && t->dispatch_idle_i && t->reorder_idle_i ? 1u : 0u);
     walk_history_ = (walk_history_ << 1) | (t->walk_idle_i ? 1u : 0u);
 
     // job start
@@ -762,7 +771,7 @@ class Bench {
     }
     if (t->abort_o && job_running_ && !abort_seen_ && window_cycle_ != kNever && host_abort_cycle_ >= cycle_ &&
         first_cause_ == mcs::kJobOk && !write_error_level_) {
-      // the stop waits for two idle cycles of the walk, dispatcher and reorder unit, then registers
+      // the stop waits for two cycles of a stopped walk, idle dispatcher and idle reorder unit, then registers
       check((idle_history_ & 0xCu) == 0xCu && cycle_ >= window_cycle_ + 4,
             "window read error aborts only once the candidates before the stop have committed");
     }
@@ -783,6 +792,7 @@ class Bench {
     if (t->query_done_o) {
       check(job_running_ && !query_done_seen_, "one query_done per job");
       check((walk_history_ & 0x6u) == 0x6u, "query_done after two cycles of an idle walk");
+      check(window_cycle_ == kNever || abort_seen_, "query_done of a stopped walk's phase only after the abort");
       check(scan_queue_.empty() && commit_queue_.empty() && !scan_hold_ && !commit_hold_,
             "query_done after every status event");
       query_done_seen_ = true;
@@ -979,6 +989,8 @@ class Bench {
     overflow_level_ = false;
     window_error_level_ = false;
     walk_busy_until_ = 0;
+    walk_abort_cycle_ = kNever;
+    walk_release_until_ = 0;
     current_windows_ = plan.windows_written;
     current_overflow_final_ = stage == 1 && plan.overflow_final;
     status_written_.assign(job.block_count, 0);
@@ -1359,6 +1371,8 @@ class Bench {
     host_abort_cycle_ = overflow_cycle_ = window_cycle_ = kNever;
     overflow_level_ = window_error_level_ = false;
     walk_busy_until_ = 0;
+    walk_abort_cycle_ = kNever;
+    walk_release_until_ = 0;
     abort_exec_cycle_ = kNever;
     between_abort_ = false;
     b_code_ = 0;
@@ -1447,6 +1461,7 @@ class Bench {
   uint64_t host_abort_cycle_ = kNever, overflow_cycle_ = kNever, window_cycle_ = kNever;
   bool overflow_level_ = false, window_error_level_ = false;
   uint64_t walk_busy_until_ = 0;
+  uint64_t walk_abort_cycle_ = kNever, walk_release_until_ = 0;
   uint32_t current_windows_ = 0;
   bool current_overflow_final_ = false;
   uint64_t abort_exec_cycle_ = kNever;
