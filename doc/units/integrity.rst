@@ -93,13 +93,16 @@ blocks of random data and length, with up to four blocks of information
 queued per lane, and drains their beats in random lane order with idle
 cycles. A third of the blocks carry a wrong ``block_crc``. One block in five
 is skipped from a random beat on and drains zero filler beats from there. Read
-errors are set on random beats. The testbench checks every beat at its lane
+errors are set on random beats. Half of the idle cycles carry a window beat
+with random lane, data and flags, which the checker must pass over. The
+testbench checks every beat at its lane
 (data, byte count, ``first``, ``last``, read error and filler) and every
 verdict against a CRC-32C of the bytes as drained, computed with the
 reference model's function. It also checks that a lane holding fewer than
-four blocks of information always has room for the next. With seed 1 it sees
-103 skipped blocks and 15,733 filler beats, and a lane holds four blocks of
-information in 1,072,591 lane cycles.
+four blocks of information always has room for the next. With seed 1
+(``make unit-integrity``) it sees 103 skipped blocks, 15,733 filler beats
+and 19,332 window beats, and a lane holds four blocks of information in
+1,066,598 lane cycles.
 
 The unit testbench in ``dv/unit/crc32c`` compares every result with a
 bit-serial CRC-32C written in the testbench itself. It checks the standard

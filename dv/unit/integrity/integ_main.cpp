@@ -64,6 +64,7 @@ int main(int argc, char** argv) {
   top.abort_i = 0;
   top.drain_valid_i = 0;
   top.drain_filler_i = 0;
+  top.drain_window_i = 0;
   top.block_valid_i = 0;
   for (int i = 0; i < 4; ++i) tick();
   top.rst_ni = 1;
@@ -107,6 +108,7 @@ int main(int argc, char** argv) {
   uint64_t last_progress = 0;
   int verdicts_seen = 0;
   uint64_t full_lane_cycles = 0;
+  int window_beats = 0;
   while (verdicts_seen < 8 * kBlocksPerLane && g_cycle - last_progress < 2000) {
     // block info, kLaneBlocks per lane at most in flight, one per lane credit
     uint8_t valid = 0;
@@ -131,6 +133,7 @@ int main(int argc, char** argv) {
     std::vector<int> ready_lanes;
     for (int l = 0; l < 8; ++l) if (!in_flight[l].empty()) ready_lanes.push_back(l);
     top.drain_valid_i = 0;
+    top.drain_window_i = 0;
     int popped_lane = -1;
     if (!ready_lanes.empty() && rng() % 4 != 0) {
       int l = ready_lanes[rng() % ready_lanes.size()];
@@ -161,6 +164,17 @@ int main(int argc, char** argv) {
         in_flight[l].pop_front();
         popped_lane = l;
       }
+    } else if (rng() % 2 == 0) {
+      // window beats go to the window queues, so the checker must pass over them
+      for (int w = 0; w < 8; ++w) top.drain_data_i[w] = uint32_t(rng());
+      top.drain_valid_i = 1;
+      top.drain_window_i = 1;
+      top.drain_lane_i = rng() % 8;
+      top.drain_first_i = rng() % 2;
+      top.drain_last_i = rng() % 2;
+      top.drain_read_error_i = rng() % 8 == 0;
+      top.drain_filler_i = rng() % 8 == 0;
+      ++window_beats;
     }
 
     top.clk_i = 0;
@@ -213,8 +227,10 @@ int main(int argc, char** argv) {
   check(fillers_planned > 0 && filler_beats_seen > 0, "skipped blocks drained fillers", fillers_planned,
         filler_beats_seen);
   check(full_lane_cycles > 0, "a lane held the block info of all its credits", (long long)full_lane_cycles);
-  std::printf("integrity: %d blocks with fillers, %d filler beats, %llu lane cycles with %zu blocks held\n",
-              fillers_planned, filler_beats_seen, (unsigned long long)full_lane_cycles, kLaneBlocks);
+  check(window_beats > 0, "window beats passed over", window_beats);
+  std::printf("integrity: %d blocks with fillers, %d filler beats, %llu lane cycles with %zu blocks held, "
+              "%d window beats passed over\n",
+              fillers_planned, filler_beats_seen, (unsigned long long)full_lane_cycles, kLaneBlocks, window_beats);
   std::printf("integrity: %d checks, %d failed\n", g_checks, g_failed);
   top.final();
   return g_failed == 0 ? 0 : 1;

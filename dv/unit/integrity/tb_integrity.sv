@@ -12,6 +12,7 @@ module tb_integrity
   input  logic            drain_filler_i,
   input  logic            drain_first_i,
   input  logic            drain_last_i,
+  input  logic            drain_window_i,
   input  logic [     7:0] block_valid_i,
   input  logic [8*17-1:0] block_length_i,
   input  logic [8*32-1:0] block_state_i,
@@ -58,7 +59,8 @@ module tb_integrity
       read_error: drain_read_error_i,
       filler: drain_filler_i,
       first: drain_first_i,
-      last: drain_last_i
+      last: drain_last_i,
+      window: drain_window_i
     }
     ),
     .block_valid_i(block_valid_i),
