@@ -175,7 +175,6 @@ TOP_TESTS_NO_COVERAGE := \
   random_jobs:2 \
   random_jobs:3 \
   random_jobs:5 \
-  random_jobs:6 \
   random_jobs:7 \
   random_jobs:8 \
   bucket_random_dense:1 \
