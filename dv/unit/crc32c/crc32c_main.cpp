@@ -282,6 +282,9 @@ int main(int argc, char** argv) {
   }
   bench.run(random_messages, kContexts, 20);
 
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   std::printf("crc32c: %d checks, %d failed\n", bench.checks(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }

@@ -2419,7 +2419,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.lane_timeouts()));
 #if VM_COVERAGE
   const char* coverage_arg = context->commandArgsPlusMatch("coverage=");
-  if (coverage_arg && *coverage_arg) context->coveragep()->write(coverage_arg + 10);
+  context->coveragep()->write(coverage_arg && *coverage_arg ? coverage_arg + 10 : "coverage.dat");
 #endif
   std::printf("%s\n", bench.join_summary().c_str());
   std::printf("front: %d checks, %d failed\n", bench.checks(), bench.failed());

@@ -233,5 +233,8 @@ int main(int argc, char** argv) {
               fillers_planned, filler_beats_seen, (unsigned long long)full_lane_cycles, kLaneBlocks, window_beats);
   std::printf("integrity: %d checks, %d failed\n", g_checks, g_failed);
   top.final();
+#if VM_COVERAGE
+  context.coveragep()->write("coverage.dat");
+#endif
   return g_failed == 0 ? 0 : 1;
 }
