@@ -429,7 +429,9 @@ class Bench {
   }
 
  private:
+  // inputs settle before the edge, so that assertions sample the values the registers take
   void tick() {
+    top_->eval();
     top_->clk_i = 1;
     top_->eval();
     top_->clk_i = 0;
