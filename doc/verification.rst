@@ -821,9 +821,18 @@ tasks were ``values`` (881 s), ``reorder_bmc`` (724 s) and ``bucket_prove``
        up to four until an abort, no lane has more than four credits, and the
        ring of payload lengths holds one entry per credit taken
      - two lanes of four credits, queue of four, numbering modulo 8, bucket
-       count 0
+       count 0, plain jobs only
      - unbounded proof (PDR)
      - 119 (1)
+   * - ``dispatch_join``
+     - the properties of ``dispatch`` in join jobs, with at most 13
+       candidates between the ports and the order output (the join's
+       candidate queue of eight, the hold stage and four in flight), and the
+       count of those candidates equal to the levels of the candidate queue,
+       the hold stage and the order queue
+     - as ``dispatch``, join and plain jobs, numbering modulo 16
+     - bounded, 14 cycles from reset (BMC)
+     - 75 (3)
    * - ``reorder_prove``
      - one status per dispatch-order entry in queue order, none lost when
        idle, every streamed block framed by start and end, and no queue read
@@ -875,6 +884,19 @@ tasks were ``values`` (881 s), ``reorder_bmc`` (724 s) and ``bucket_prove``
      - full size
      - unbounded proof by induction, with a cover run
      - 14
+   * - ``window_split``
+     - a watched element leaves as parts with none empty, each starting
+       where the one before stopped and together of the element's count,
+       each part's window bit equal to the window test of its first
+       sample, no window edge inside a part of a run or segment, a literal
+       pair carrying the test of each sample, and every division fitting
+       its quotient; the divider's quotient and remainder give the dividend
+     - 6-bit times, 3-bit counts, plan and cut FIFOs of two, two windows
+       fixed after reset, no end element
+     - ``bounded`` 12 cycles from reset (BMC), in which the first part of a
+       cut element leaves; ``divider`` unbounded proof by induction;
+       ``cover`` all four covers reached within 16 cycles
+     - ``bounded`` 136 of processor time (4)
 
 A PDR run of the two ``reorder_bmc`` properties did not finish within
 900 s, so they stay bounded.
@@ -897,6 +919,20 @@ finished after 1,300 s, so it is not part of ``make formal``. In every task
 but ``divider`` the quotient and remainder of the divider are cut free and
 constrained by the relation that ``divider`` proves, and ``tiling`` ran
 about 1.7 times as fast that way.
+
+(3) Measured on ``a805e9b`` at a load of about 35 on eight cores. The
+join's candidate queue of eight entries came with ``12e9894``, after which
+the earlier bound of five candidates between the ports failed at step 9 of
+a join job. With the queue a PDR run did not finish within 1,200 s, with or
+without the levels' invariant, and BMC steps grow about threefold per cycle
+beyond 14 (15 cycles took 466 s), so join jobs are checked to 14 cycles,
+in which up to 12 candidates are taken. The ``dispatch`` proof assumes plain
+jobs and passes unbounded with the levels' invariant in 3 min.
+
+(4) The window splitter's proof is described with its unit (The as-of join,
+Window splitter). A PDR run did not converge in runs of up to ten minutes.
+Its tiling rules also run in every simulation as concurrent assertions of
+``mcs_window_part`` and ``mcs_window_split``.
 
 In simulation the bucket properties are kept as counts and content sums of
 the committed partials and of the partials that leave the ring, because a
