@@ -832,7 +832,7 @@ tasks were ``values`` (881 s), ``reorder_bmc`` (724 s) and ``bucket_prove``
        the hold stage and the order queue
      - as ``dispatch``, join and plain jobs, numbering modulo 16
      - bounded, 14 cycles from reset (BMC)
-     - 75 (3)
+     - 48 (3)
    * - ``reorder_prove``
      - one status per dispatch-order entry in queue order, none lost when
        idle, every streamed block framed by start and end, and no queue read
@@ -927,7 +927,7 @@ a join job. With the queue a PDR run did not finish within 1,200 s, with or
 without the levels' invariant, and BMC steps grow about threefold per cycle
 beyond 14 (15 cycles took 466 s), so join jobs are checked to 14 cycles,
 in which up to 12 candidates are taken. The ``dispatch`` proof assumes plain
-jobs and passes unbounded with the levels' invariant in 3 min.
+jobs and passes unbounded with the levels' invariant in 113 s.
 
 (4) The window splitter's proof is described with its unit (The as-of join,
 Window splitter). A PDR run did not converge in runs of up to ten minutes.
