@@ -1221,6 +1221,18 @@ this layout. They are meant to leave the netlist unchanged, and the one-lane
 synthesis of ``make gate-top`` gives the same count of every cell type, the
 same area and the same slack on ``fda62ec`` as on ``9833f22``. The netlists
 were not compared by the equivalence checker.
+
+``make pnr-top`` has not completed on RTL with the as-of join. A run with
+``PNR_THREADS=3`` in an export of ``a1ff312``, whose RTL is that of
+``750df51``, synthesized 549,616 cells (134,884 registers, 112,760.9 um2)
+with the estimate met by 12 ps, on a die of 527.3 um. After the clock tree
+(latency 443.3 to 568.5 ps, skew 125.2 ps) 120,953 endpoints failed hold.
+The first repair stopped at its limit of 119,730 buffers, and the hook after
+the clock tree added 98,753 more, 218,483 in all against 129,218 on the
+merged RTL, which raised the utilization to 48.5%. The run was stopped in
+global routing at iteration 10 of the overflow repair, with 7,179 tracks of
+overflow on 5,920 gcell edges. The columns below are from before the join.
+
 Utilization is the cell area, macros included, over the core area.
 
 .. list-table:: Whole top, one lane
@@ -1568,6 +1580,12 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - +49
      - -361.4 / -141,802.8
      - 3,354
+   * - ``e72ef2a``
+     - ``e72ef2a``
+     - 2,625,746
+     - -28.4
+     - -370.7 / -488,336.8
+     - 5,945
 
 The row of ``622733d`` is the release, and ``196715c`` repeats it. The
 release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
@@ -1608,6 +1626,21 @@ decode lanes (worst -198.1 ps, ``u_xor.position_q`` to ``u_xor.group_o``),
 sum product), 6 in the piece spans (-67.5 ps) and 1 in ``mcs_agg`` (-0.0
 ps). The run took 48 min 43 s with a peak memory of 10.2 GB, while three
 layouts and other simulations filled the machine's memory.
+
+The row of ``e72ef2a`` is the design with the as-of join, run with ``make
+BUILD=... synth`` in an export of that commit. It grew by 828,969 cells to
+2,625,746, of which 615,159 are registers, with an area of 441,261.4 um2,
+mostly in the window splitter and window queue of every lane. The layout
+estimate misses the clock by 28.4 ps inside the window splitter of lane 7,
+from the divisor stage (``div_dividend_q``) into the first stage of its
+crossing divider (``u_div.stage_q``). The plain report fails on 5,945
+endpoints, all in the lane slices: 2,699 in the window splitters (worst
+-253.9 ps), 2,153 in the predicate lanes (-370.7 ps), 958 in the decode lanes
+(-162.2 ps), 126 in the interval builders (-25.8 ps), 7 in the aggregate
+lanes and 2 in the piece spans. The run took 15 min 32 s with a peak memory
+of 16.6 GB. An earlier run on ``ea7d039`` was killed for lack of memory while
+other layouts and simulations shared the machine. The failing paths between
+units are listed under `Paths between units`_.
 
 The first row used the older synthesis settings described below. On
 ``7946b84`` the miss of 58 ps comes from the timing of the whole design with
@@ -2070,6 +2103,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 101,048
      - 0
      - +128.3
+   * - ``make synth``, ``e72ef2a``
+     - 648,449
+     - 281,214
+     - 1,130
+     - -234.1
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -2118,6 +2156,15 @@ also reached the state of the other lanes through the divider's grant (+750.7
 ps). With the divider port, which registers the requests, the grant and the
 operands, neither path remains. The lanes reach the port with +1,180.3 ps and
 the port's held operands reach the divider with +269.7 ps.
+
+On ``e72ef2a``, with the as-of join, 1,124 failing crossings run from a
+lane's element skid buffer through the window splitter's pass-through into
+the predicate lane (worst -153.5 ps) and 6 from the window queue into the
+window splitter (-234.1 ps). These are the paths on which the window
+splitter misses its port budget in its unit layout. Every other pair passes,
+the thinnest the front end into the directory scan (+32.3 ps), the aggregate
+lanes' merged job copies (+39.6 ps) and the reorder unit into the merge
+(+245.8 ps).
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst
@@ -2366,6 +2413,9 @@ The figures below were measured with ``make JOBS=4 gate-top`` and
 ``14494a9`` and ``9833f22`` shared it with other runs, and the
 load average was about 44 on 8 cores during the first.
 ``9833f22`` is the revision of the whole-top layout (see `Whole top`_).
+``ea7d039`` holds the as-of join and was run with ``make JOBS=4 gate-top``
+in an export of that commit at a load average of about 50 on 8 cores. Only
+the two runs of the target were made on it.
 
 .. list-table::
    :header-rows: 1
@@ -2374,6 +2424,7 @@ load average was about 44 on 8 cores during the first.
      - ``990cd43``
      - ``14494a9``
      - ``9833f22``
+     - ``ea7d039``
    * - one-lane netlist
      - 337,766 cells (83,333 registers), 77,305.6 um2, layout estimate met
        with 13 ps to spare
@@ -2381,11 +2432,15 @@ load average was about 44 on 8 cores during the first.
        with 13 ps to spare
      - 411,970 cells (100,959 registers), 88,805.6 um2, layout estimate met
        with 7 ps to spare
+     - 544,010 cells (133,825 registers), 112,149.5 um2, layout estimate met
+       with 95 ps to spare
    * - ``basic_job`` on the netlist (seed 1)
      - 6,542 checks, 0 failed
      - 6,491 checks, 0 failed
      - 6,491 checks, 0 failed
+     - 6,586 checks, 0 failed
    * - reset from an unknown state
+     - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
@@ -2394,6 +2449,7 @@ load average was about 44 on 8 cores during the first.
        release 1.0
      - 3 min 15 s on 4 threads, 2.9 GB peak memory
      - 1 min 53 s on 4 threads, 3.0 GB peak memory
+     - 13 min 31 s on 4 threads under load, 3.9 GB peak memory
 
 On both revisions the other seven entries of the harness's one-lane list
 (``structural_codes``, ``directory_codes``, ``interval_multi_block``,
