@@ -6,8 +6,7 @@ run, and every weakness found by a test, a probe or by reasoning. Each entry
 gives its reason. Tests that fail and are allowed to land are listed by name
 in ``dv/known_issues.txt``, which ``make test`` reads. Only tests of the
 as-of join are listed there today (see `As-of join`_). Every feature of the
-interface specification is built except the limit on the windows that a join
-block uses (design review, row JR-4), and no entry below is a known data
+interface specification is built, and no entry below is a known data
 corruption or hang.
 
 Targets and sign-off
@@ -19,9 +18,12 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make test`` measures 10.13 to 10.34 GB/s on the eight seeds of
+     - ``make test`` measured 10.13 to 10.34 GB/s on the eight seeds of
        ``throughput`` (``6e097d9``) against the 10.0 GB/s target, lowest on
-       seed 5, a margin of 1.3%. ``make credit-compare`` on the RTL of
+       seed 5, a margin of 1.3%. Seeds 2 to 4 and 6 to 8 now run in ``make
+       measure``, which has not been run in full on the join's RTL. With the
+       join, seed 1 gives 10.20 GB/s (``935cba7``) and seed 5 10.26 GB/s
+       (``85afdfc``, 297,046 cycles, the same count as on ``ea7d039``). ``make credit-compare`` on the RTL of
        ``37ed1e4`` measured the same figures with four blocks per lane and
        10.03 to 10.15 GB/s with three. A lane has no block to decode while
        all four of its credits are held in 1.02% to 1.64% of lane cycles,
@@ -33,7 +35,7 @@ Targets and sign-off
        Archives with many literal groups stay below the target by design,
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
-     - ``make test`` (``bucket_throughput``) measures 9.80 GB/s
+     - ``make measure`` (``bucket_throughput``) measured 9.80 GB/s
        (``6e097d9``, 9.49 GB/s at release 1.1) with 1,024 buckets and an edge every three runs, against 10.0 GB/s without
        buckets. The specification sets no target for this case. Each edge
        that falls inside a matching run costs one division on the divider
@@ -42,7 +44,7 @@ Targets and sign-off
        instead of 18, so a cut with the divider free takes 22 cycles instead
        of 27.
    * - XOR decode rate
-     - ``make test`` (``xor_rate``) measures 8.57 samples per cycle
+     - ``make measure`` (``xor_rate``) measured 8.57 samples per cycle
        (``6e097d9``, 8.50 at release 1.1) on an
        archive whose codes average 7.5 bits, 40% of them repeat codes. The
        read port bounds the figure at about 31 bits per sample, and each
@@ -224,7 +226,7 @@ Verification
        fields itself, so the span stage's share of linear pieces is checked
        only in ``unit-pred`` and at the top level.
    * - Dense linear crossings
-     - ``make test`` (``linear_dense``) measures 0.87 GB/s when every segment
+     - ``make measure`` (``linear_dense``) measured 0.87 GB/s when every segment
        crosses both edges of the value range, with 0.57 records per cycle.
        Every such segment gives a record of its own, so the result path and
        not the read port bounds the run. The specification sets no target
@@ -270,35 +272,26 @@ As-of join
 
    * - Item
      - Reason and effect
-   * - Window use past a block's last sample (JR-4)
-     - ``join_wide_range`` and ``join_list_read_error`` fail and are listed as
-       known. The interface specification ends a block's window use at the
-       first window that starts at or after the end of its last sample, and
-       settles a candidate without a next bound by its first window, as the
-       design review decided in row JR-4. The RTL does not do so yet. The
-       window walk pops every window to the end of the list for a candidate
-       without a next bound, and the window splitter pops and checks every
-       window of its block's range before the end element leaves. A read error
-       in the list past the windows that a block uses therefore stops the A
-       phase with ``WINDOW_READ_ERROR``, and a bad window after a block's last
-       sample gives it ``JOIN_WINDOWS``. Each such candidate also makes the
-       walk read the whole list, and a later candidate reads it again from
-       window 0.
    * - ``join_four_blocks``
      - The test fails and is listed as known, because no lane holds four blocks
        at once in the A phase of its job. The candidate pass keeps at most
        eight candidates read ahead, and with blocks of 1.5 KiB behind a read
        latency of 700 cycles the lanes finish their blocks before more
        candidates arrive. A plain job over the same archive behaves the same.
-       Window reads beside payload reads at four blocks per lane are therefore
-       reached only in ``unit-rd_dma`` (window backpressure), and this test
-       does not reach the cover point of the same name.
+       ``join_random_four_blocks`` (seeds 1 and 2) fills every lane in the A
+       phase of a random join with faults in both tags, behind a long head
+       block, and reaches the cover point of the same name. With the
+       throughput archive's shape and 200-cycle memory no lane fills, because
+       eight lanes decode faster than the read port delivers.
    * - Decode watchdog and window waits (JR-7)
-     - The design review leaves open, for the designers to decide, that the
-       decode watchdog can blame the next block for a window wait of the
-       previous one. The watchdog times the block that the decode lane is
-       decoding, while the window splitter behind the lane can still wait for
-       windows of the block before it. No test covers the case.
+     - The lane slice counts a window wait toward the decode watchdog only
+       while the window queue waits for the block that the lane decodes. The
+       elements of an earlier block can still wait in the splitter after the
+       lane has taken the next block, and those cycles count for neither
+       block, so a window read of the earlier block that never returns is
+       caught by the read DMA's fatal read timeout and not by the watchdog.
+       ``unit-window_split`` checks the block named in every cycle of a wait,
+       and no top-level test times out a block on a window wait.
    * - Window splitter proof depth
      - The ``window_split`` job of ``make formal`` checks the window splitter
        by a bounded model check to 12 cycles from reset, the depth at which the
@@ -310,25 +303,38 @@ As-of join
        times the one before. Block ends and the drain of a block's windows, bad
        windows, the values and crossing marks of cut linear parts and the
        window queue are checked only in simulation. The job's divider task is
-       an unbounded induction proof. No run of the job is recorded on a named
-       commit, and the window walk and the window writer have no formal proof.
+       an unbounded induction proof. The job passed on the sources of
+       ``935cba7``. The window walk and the window writer have no formal proof,
+       and the dispatcher's proof covers join jobs, with their candidate queue,
+       only to 14 cycles (verification plan, Formal proofs).
    * - Window splitter port budget
-     - The placed and routed window splitter (``make pnr-mcs_window_split``)
-       meets the clock on every path between registers. At WC its paths from
-       ``elem_i`` to ``elem_valid_o`` and ``elem_o[1]``, the pass-through with
-       its exact compares and about 1.46 ns of logic, have down to -396 ps of
-       slack against the unit's budget of 30% of the clock at each port, so the
-       unit fails its setup criterion. In the lane slice these paths start at
-       the decode lane's element head register and end at stage A of the
-       predicate lane, and no layout of the top with the join times them. The
-       join chapter does not give the revision of this layout.
+     - ``make pnr-mcs_window_split`` fails on ``259d7e3``. The routed
+       splitter misses setup at WC by 378.67 ps (TNS -1,221.14 ps) on its
+       pass-through from ``elem_i`` to ``elem_valid_o``, and also on
+       ``elem_i`` to ``elem_o[1]`` (-342.58 ps), ``win_i`` to
+       ``win_ready_o`` (-195.41 ps) and a few paths into its plan queue (down
+       to -20.37 ps), against the unit's budget of 30% of the clock at each
+       port. Every other criterion holds. On ``935cba7`` its synthesis
+       estimate gives -515 ps from ``elem_i`` to ``elem_valid_o`` and -300 ps
+       from ``win_i`` to ``win_ready_o``. The same-cycle pass of an element
+       needs the product of its count and step from the input port, about
+       0.9 ns of the 1.1 ns between the two port budgets, and every
+       alternative found adds a cycle in the A phase, limits the pass to
+       single samples or costs about 20,000 cells. In the lane slice the
+       pass-through runs from the decode lane's element head register to
+       stage A of the predicate lane. The one-lane synthesis of ``make
+       pnr-top`` on ``a1ff312`` met the clock with 12 ps to spare and did not
+       list it among its latest paths, but no routed top with the join times
+       it.
    * - Window splitter size
-     - Synthesized alone, the window splitter gives 67,007 cells (15,846
-       registers) and its layout 105,128, above the 40,000 cells up to which a
-       block is normally laid out whole, and eight lanes add about 536,000
+     - Synthesized alone on ``259d7e3``, the window splitter gives 69,042
+       cells and its layout 107,493, above the 40,000 cells up to which a
+       block is normally laid out whole, and eight lanes add about 550,000
        cells. Its plan queue (16 entries of 387 bits) and cut FIFO (16 entries
-       of 179 bits) are kept in flops. Its synthesis estimate misses the clock
-       in the radix-4 stages of its crossing divider at a 64-bit divisor, whose
+       of 179 bits) are kept in flops, and so is each lane's window queue of
+       16 lines of 256 bits, which is exactly at the 4,096 bits up to which
+       the FIFO keeps flops. The synthesis estimate misses the clock in the
+       radix-4 stages of the crossing divider at a 64-bit divisor, whose
        trial subtractions are ripple adders, while the layout meets it.
    * - Window splitter testbench
      - In a block with a bad window, a read error or filler beats,
@@ -346,30 +352,60 @@ As-of join
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
    * - Join throughput margin
-     - ``make measure`` (``join_throughput``) measured 9.02 GB/s on ``12e9894``
-       against the target of 9.0 GB/s, a margin of 0.2%. The candidate queue
-       ahead of the dispatcher's hold stage added in that commit raised it from
-       8.95 GB/s. The plan's budget, recomputed in the design review, gave
-       about 9.6 GB/s. The figure comes from one seed, ``join_dense`` has no
-       target and no recorded figure, and no measured share of window traffic
-       or of read slots held by window reads is recorded against the budgets of
-       the microarchitecture.
-   * - Whole-design runs with the join
-     - ``make synth``, ``make cross-unit``, ``make pnr-top`` and ``make
-       gate-top`` have not been run on RTL that holds the join, and their
-       figures above are from ``4733e49`` and ``9833f22``. The paths between
-       the join's units and their neighbours (the window walk between the
-       candidate walk and the dispatcher, window fetch in the read DMA, the
-       window writer into the write DMA, the window queue and window splitter
-       in each lane slice, and the reorder unit's wait on the window writer)
-       are timed only against the port budgets of the unit layouts. The whole
-       design's cells and timing with eight window splitters are not known.
+     - ``make measure`` (``join_throughput``) measured 9.96 GB/s on
+       ``85afdfc``, against the target of 9.0 GB/s, after a block's window
+       use came to end at its end element (``750df51``), which cut the
+       window list read in the A phase from 218,464 to 116,000 bytes and the
+       A phase from 119,219 to 92,409 cycles. On ``ea7d039``, before that
+       change, the same run gave 8.97 GB/s and failed its target, and
+       ``12e9894`` had given 9.02 GB/s. The figure comes from one seed, and
+       under the machine's load that run took 828 s of processor time, close
+       to the 900 s limit of a measurement.
+   * - Join abort phase in the harness
+     - The harness decides in which phase an abort of a join job landed from
+       the status bytes alone. An abort in the A phase that leaves every A
+       block ``ABORTED`` is therefore counted as landing between the phases.
+       The expected results are the same either way, but the cover point
+       ``join_abort_between_phases`` is counted too often and
+       ``join_abort_a_phase`` too rarely. The first abort of
+       ``join_host_abort_a`` and the abort of ``join_abort_walk`` are such
+       cases.
+   * - Whole-design timing with the join
+     - ``make synth`` on ``e72ef2a`` gives 2,625,746 cells (615,159
+       registers), 47% more than on ``4733e49``, and its layout estimate
+       misses 2,778 ps by 28.4 ps, on a path inside a lane's window splitter
+       from the divisor stage (``div_dividend_q``) into the first stage of its
+       crossing divider. The plain report fails by up to 370.7 ps (TNS
+       -488,336.8 ps), and ``make cross-unit`` finds 1,130 failing endpoints
+       whose worst path crosses units, all in the lane slice: 1,124 from the
+       element skid buffer through the window splitter's pass-through into
+       the predicate lane (worst -153.5 ps) and 6 from the window queue into
+       the splitter (-234.1 ps). Every other crossing passes, the thinnest by
+       32.3 ps (front end into the directory scan). The run needed 16.6 GB of
+       memory and was killed for lack of memory once when the machine was
+       shared. The fix belongs to the window splitter's timing (see Window
+       splitter port budget) and has not been made.
+   * - Layout of the whole top with the join
+     - ``make pnr-top`` has not completed on RTL that holds the join. A run
+       on ``a1ff312`` synthesized 549,616 cells with the estimate met by
+       12 ps, and after the clock tree its hold repair inserted 218,483
+       buffers (129,218 on the merged RTL before the join), which raised the
+       utilization to 48.5%. It was stopped in global routing, at iteration 10
+       of the overflow repair with 7,179 tracks of overflow left. The row
+       "Layout of the whole design" above is from ``9833f22``.
+   * - Gate-level top test with the join
+     - ``make gate-top`` passed on ``ea7d039`` with ``basic_job`` (6,586
+       checks) and reset from an unknown state (312 checks) on the one-lane
+       netlist of 544,010 cells, whose estimate met the clock by 95 ps. That
+       revision holds the join but not the end of window use at a block's end
+       element (``750df51``) and later changes.
    * - Unit layouts with the join
-     - The results of the physical design document predate the join, whose
-       wider job and dispatch entries reach many unit tops. The join chapter
-       gives the layouts of the window walk, which passes, and of the window
-       splitter. Neither document records a layout of the window writer, the
-       window queue or the units that the join changed.
+     - Every unit top was laid out again on the commit that completed its
+       RTL for the join (physical design, Results). Every one passes but the
+       window splitter (see Window splitter port budget). Units laid out before
+       ``750df51`` were not laid out again after it added a field of the
+       window token in the predicate package, which only the window units and
+       the lane slice use.
    * - Figures from before the join
      - The coverage figures, the mutant results and the CI rehearsal of the
        verification plan are from ``6e097d9``, before the join. Mutant rows M58
