@@ -47,7 +47,7 @@ Status path
 Each source feeds a two-entry ``mcs_fifo``, so ``scan_status_ready_o`` and
 ``commit_status_ready_o`` depend only on the queue levels. One event per
 cycle is taken from the queue heads, alternating between the two sources
-when both have one. The event is registered, then its byte address
+when both have one, starting with the scanner after reset. The event is registered, then its byte address
 ``status_addr + index`` is computed and registered with it. The per-job
 counts follow one cycle later.
 
@@ -234,7 +234,10 @@ that is not a wait (a beat in hand, a read without a slot, both, or the lane
 not busy) in turn, followed by 180 cycles of waiting for a slot. The waits add up to 2,360 cycles and must not
 time out. A single wait of 60 cycles on that lane, and an unbroken wait from
 the block start on the other lane, must each time out once with their block
-numbers, and the next block must time out on its own wait.
+numbers, and the next block must time out on its own wait. In a directed
+case after each of four resets, the scanner and the reorder unit offer four
+flagged blocks each on every cycle, and the quarantine entries must come
+from the scanner first and then from the two sources in turn.
 
 In join jobs the testbench checks that B quarantine entries carry the tag
 bit, that an A phase with ``abort_at_start`` raises ``abort_o`` in the cycle

@@ -416,6 +416,7 @@ class Bench {
   uint64_t drop_events() const { return drop_events_; }
   const std::vector<uint64_t>& drop_cycles() const { return drop_cycles_; }
   uint32_t qlog_logged_total() const { return qlog_logged_total_; }
+  std::vector<uint32_t>& qlog_order() { return qlog_order_; }
   uint32_t qlog_acked() const { return qlog_acked_; }
   uint32_t jobs_started() const { return jobs_started_; }
   std::string join_summary() const {
@@ -1141,6 +1142,7 @@ class Bench {
         check_eq(offset, found->second.status < 0x28 ? 0 : found->second.offset, "quarantine offset");
         flagged_pending_.erase(found);
       }
+      qlog_order_.push_back(index);
       ql_issue_ = advance(ql_issue_, ql_size_);
       ++job_logged_;
       ++qlog_logged_total_;
@@ -1507,6 +1509,7 @@ class Bench {
   uint32_t job_drops_ = 0;
   uint32_t job_logged_ = 0;
   uint32_t qlog_logged_total_ = 0;
+  std::vector<uint32_t> qlog_order_;
   uint32_t qlog_acked_ = 0;
   uint64_t drop_events_ = 0;
   std::vector<uint64_t> drop_cycles_;
@@ -1879,6 +1882,33 @@ void test_join_noise(Bench& bench, int count) {
   }
   bench.wait_jobs_done();
   bench.join_noise = false;
+}
+
+// The first pick after reset goes to the scanner when both sources offer an event in the same
+// cycle, and the picks then alternate, which the order of quarantine entries shows.
+void test_first_pick(Bench& bench) {
+  const unsigned saved_percent = bench.event_percent;
+  bench.event_percent = 100;
+  for (int n = 0; n < 4; ++n) {
+    bench.reset();
+    base_setup(bench, 64);
+    JobPlan plan;
+    bench.valid_descriptor(plan.descriptor, 8);
+    plan.descriptor[0x02] &= 3;
+    for (uint16_t k = 0; k < 4; ++k) {
+      plan.scan_events.push_back(Event{static_cast<uint16_t>(2 * k), 0x10, 0});
+      plan.commit_events.push_back(Event{static_cast<uint16_t>(2 * k + 1), 0x28, 4u * k});
+    }
+    bench.qlog_order().clear();
+    bench.submit(plan);
+    bench.wait_jobs_done();
+    const std::vector<uint32_t>& order = bench.qlog_order();
+    bench.check_eq(order.size(), 8, "quarantine entries of the first job");
+    for (size_t i = 0; i < order.size(); ++i) {
+      bench.check_eq(order[i] % 2, i % 2, "scanner first after reset, then alternating");
+    }
+  }
+  bench.event_percent = saved_percent;
 }
 
 // a small quarantine log shared by both tags of join jobs
@@ -2410,6 +2440,7 @@ int main(int argc, char** argv) {
   run("memory timeout", [&] { test_fatal(bench, false); });
   bench.reset();
   run("reset after halt", [&] { test_reset_mid_job(bench); });
+  run("first pick", [&] { test_first_pick(bench); });
 
   std::printf("jobs started %u, completions %zu, quarantine entries %u, drops %llu, host aborts %llu, "
               "lane timeouts %llu\n",
