@@ -565,8 +565,12 @@ bits. Each group also holds its lane for about three cycles beyond its codes
 groups or long codes stay below the figure.
 
 The figures below were measured with the make target named in each row, on
-the revision named in its result. The rehearsal of CI on ``6e097d9`` gave every
-figure of ``make test`` there.
+the revision named in its result. ``make measure`` runs the measurements
+that the requirements do not set for CI, before every release: throughput
+seeds 2 to 4 and 6 to 8, the linear, bucket and XOR rates and the join's two
+rates. Their figures from ``6e097d9`` were measured by ``make test``, which
+ran them then. ``make measure`` has not been run in full since, and the rows
+say which of its runs were repeated on later RTL.
 
 .. list-table::
    :header-rows: 1
@@ -576,17 +580,34 @@ figure of ``make test`` there.
      - Result
      - Target
    * - throughput, eight lanes, four blocks per lane
-     - ``make test`` (``throughput``, seeds 1 to 8)
+     - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
+       (seeds 2 to 4 and 6 to 8)
      - 10.13 to 10.34 GB/s, lowest on seed 5; lanes idle with every credit
-       held in 1.02% to 1.64% of lane cycles (``6e097d9``)
+       held in 1.02% to 1.64% of lane cycles (``6e097d9``). With the join,
+       seed 1 gives 10.20 GB/s (``935cba7``) and seed 5 10.26 GB/s with
+       1.37% idle (``85afdfc``)
      - 10.0 GB/s
+   * - as-of join, two archives of 1,000 blocks
+     - ``make measure`` (``join_throughput``)
+     - 9.96 GB/s, B phase 150,195 and A phase 92,409 cycles, window list
+       116,000 bytes read and 103,712 written, all 16 slots busy 39,704
+       cycles and none busy 5,003, lanes busy 0.921 to 0.945 (``85afdfc``);
+       8.97 GB/s on ``ea7d039``, before a block's window use ended at its end
+       element
+     - 9.0 GB/s
+   * - as-of join with a window edge in most A runs
+     - ``make measure`` (``join_dense``)
+     - 0.35 GB/s, 42,000 windows with edges inside 30,826 of 38,192 runs,
+       B phase 85,421 and A phase 343,292 cycles, window list 1,326,464 bytes
+       read and 672,000 written (``85afdfc``)
+     - none
    * - throughput, eight lanes, three and four blocks per lane
      - ``make credit-compare`` (``throughput``, seeds 1 to 8)
      - 10.03 to 10.15 GB/s with three, 10.13 to 10.34 GB/s with four, on the
        RTL of ``37ed1e4``
      - none
    * - throughput with 1,024 buckets and an edge every three runs
-     - ``make test`` (``bucket_throughput``)
+     - ``make measure`` (``bucket_throughput``)
      - 9.80 GB/s (``6e097d9``), 9.49 GB/s at release 1.1
      - none, see the known issues
    * - pruning, payload bytes fetched
@@ -608,17 +629,17 @@ figure of ``make test`` there.
      - 4.13 bytes per cycle, the lowest of the eight seeds
      - 4.0 bytes per cycle
    * - XOR decode rate, eight lanes
-     - ``make test`` (``xor_rate``)
+     - ``make measure`` (``xor_rate``)
      - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
        them repeat codes (``6e097d9``), 8.50 at release 1.1
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
-     - ``make test`` (``linear_throughput``)
+     - ``make measure`` (``linear_throughput``)
      - 11.17 GB/s, 7.64 pieces per cycle, segments of 4.04 bytes, an edge
        inside one segment in 34 and none with two (``6e097d9``)
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
-     - ``make test`` (``linear_dense``)
+     - ``make measure`` (``linear_dense``)
      - 0.87 GB/s, 1.71 pieces per cycle, 0.57 records per cycle
        (``6e097d9``)
      - none
@@ -995,18 +1016,31 @@ own. Eight rows (M50 to M57) were drawn with ``draw.py --since`` on the
 lines added by linear segments, two each in the decode lane, the ramp
 splitter, the crossing divider and the aggregate lane, and committed before
 they were run. All eight were killed, by ``unit-lane``, ``unit-ramp_split``
-and ``unit-agg_lane``. The table holds 47 rows. Two
-survivors are waived as equivalent: M25 by argument, and M07 by the
-``flush`` proof of ``make formal``. In a CI rehearsal on ``6e097d9``
-``make mutants`` ran all 47 rows: 45 were killed and the two waived ones
-survived.
+and ``unit-agg_lane``. Six rows (M58 to M63) were drawn with ``draw.py`` on
+the window walk, the window writer and the window splitter, three of them in
+control logic, and committed before they were run. M61, which raises the
+window writer's rewind pulse in the cycle after a job start, survived
+``unit-window_writer``, whose idle check then held only one way. The
+testbench now also checks that the writer is idle once no window or pulse
+has been offered for two cycles and no write is outstanding, which kills it.
+M59 followed its line when the window walk lost its drain state. M33, which
+sets the error manager's pick of the reorder unit's events first after
+reset, had counted as killed only because ``unit-front`` failed on the
+unmutated tree. With that testbench fixed it survived, and ``unit-front``
+now checks that the first pick after reset goes to the scanner and that the
+picks then alternate, which kills it. The table
+holds 53 rows. Two survivors are waived as equivalent: M25 by argument, and
+M07 by the ``flush`` proof of ``make formal``. MUTANT_RESULT
 
-Before the mutants, ``make mutants`` builds the unmutated tree once with a
-compiler cache, which then holds the harness and model objects. Every mutated
-copy builds against the same cache, whose paths are taken relative to the
-mutants' folder, so only the simulator's own part of the model is rebuilt,
-about 10 s of processor time for the eight-lane harness instead of about
-95 s. In the rehearsal the stage took 13 min of processor time.
+``make mutants`` builds no unmutated tree, because ``make test`` runs every
+killing test on it. The first build of each testbench runs alone with a
+compiler cache, and the other mutated copies then take the harness and model
+objects from the cache, whose paths are taken relative to the mutants'
+folder, so only the simulator's own part of the model is rebuilt. A
+testbench is built only when the first mutant that needs it is due. A
+top-level test stops at its first failed check, and a time-out ends the
+test's whole process group. Each mutant's line gives its wall and processor
+time.
 
 Continuous integration
 ----------------------
@@ -1052,6 +1086,41 @@ it waits, so each stage keeps its low-priority builds to a few compiles.
 ``make test`` and ``make coverage`` build two unit testbenches at a time with
 two compiles each, and ``make mutants`` builds for half as many mutants at a
 time as there are cores.
+
+Runs outside CI
+~~~~~~~~~~~~~~~
+
+CI keeps every functional test, ``throughput`` on seeds 1 and 5 (seed 5 was
+the lowest at release 1.2), ``pruning_measure`` and the structural detection
+corpora of 1,000 and 20,000 blocks, because the requirements set targets for
+them. The targets below run outside CI because each takes far longer than CI
+allows or needs tools and memory that a CI machine may lack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Why it is outside CI
+   * - ``make measure``
+     - ``TOP_TESTS_RELEASE``: ``throughput`` on seeds 2 to 4 and 6 to 8,
+       ``linear_throughput``, ``bucket_throughput``, ``xor_rate``,
+       ``linear_dense``, ``join_throughput`` and ``join_dense``
+     - no target of the requirements rests on them, and they take more
+       than an hour of processor time, most of a two-core CI run; run before
+       every release
+   * - ``make credit-compare``
+     - ``throughput`` on eight seeds with three and with four lane credits
+     - a design study of the credit count
+   * - ``make model``
+     - the protocol models
+     - model checking of the commit protocol, needed only when it changes
+   * - ``make synth``, ``make cross-unit``
+     - synthesis of the whole eight-lane design and its paths between units
+     - about 16 GB of memory and 15 min on eight threads
+   * - ``make pnr``, ``make pnr-top``, ``make gate-top``
+     - unit and top layouts, the gate-level top test
+     - release sign-off, hours of processor time
 
 Each simulation is limited in processor seconds, so a run at low priority is
 not stopped for waiting. The limits are 400 s for a test, 900 s for a
