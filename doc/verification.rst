@@ -790,10 +790,22 @@ counting toward the same source point. It fails below 90% of lines or of
 branches. Points that cannot be reached may be excluded in
 ``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
 The uncovered points are written to ``uncovered.txt`` in the output folder.
-The figures below come from the CI rehearsal on ``6e097d9``, with the cover
-points of linear segments, four blocks per lane and the lane meter counted.
-Release 1.1 reached 97.9% of lines and 98.7% of branches, and 82 of 82 cover
-points.
+The figures below come from the CI rehearsal on ``05f9684``, with the join's
+tests and cover points. Release 1.1 reached 97.9% of lines and 98.7% of
+branches, and 82 of 82 cover points, and ``6e097d9`` 98.1%, 98.9% and 112 of
+112.
+
+``make coverage`` leaves out the runs listed in ``TOP_TESTS_NO_COVERAGE``,
+whose lines and branches the other runs reach. Measured with ``make
+coverage`` on the commit before that list was introduced (``71861d8``) and
+on the commit that introduced it (``cfd07c6``), both on a loaded machine,
+coverage went from 1,213 of 1,263 lines (96.0%) and 1,727 of 1,792 branches
+(96.4%) to 1,211 (95.9%) and 1,724 (96.2%), and the stage's processor time
+from 74 min to 51 min. Both runs also failed three unit testbenches under
+coverage, which have since been fixed. Of the five points lost, four were
+reached only by ``random_jobs`` on seed 6, which was then put back into
+``make coverage``. The fifth, a branch of the reorder unit, is reached by
+``abort_result_ring_full``, which runs in both lists.
 
 .. list-table::
    :header-rows: 1
@@ -802,13 +814,13 @@ points.
      - Result
      - Target
    * - line coverage
-     - 1,058 of 1,079 points, 98.1% (``6e097d9``)
+     - 1,257 of 1,279 points, 98.3% (``05f9684``)
      - 90%
    * - branch coverage
-     - 1,498 of 1,514 points, 98.9% (``6e097d9``)
+     - 1,801 of 1,816 points, 99.2% (``05f9684``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 112 of 112 (``6e097d9``)
+     - 137 of 137 (``05f9684``)
      - all
 
 Formal proofs
@@ -1030,7 +1042,7 @@ unmutated tree. With that testbench fixed it survived, and ``unit-front``
 now checks that the first pick after reset goes to the scanner and that the
 picks then alternate, which kills it. The table
 holds 53 rows. Two survivors are waived as equivalent: M25 by argument, and
-M07 by the ``flush`` proof of ``make formal``. MUTANT_RESULT
+M07 by the ``flush`` proof of ``make formal``. In the CI rehearsal on ``05f9684`` ``make mutants`` ran all 53 rows: 51 were killed and the two waived ones survived.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
 killing test on it. The first build of each testbench runs alone with a
@@ -1055,14 +1067,32 @@ same results. Each stage prints its wall time and the processor time of its
 runs when it ends, and ``make test`` also lists the processor time of every
 top-level run (``processor_time.txt`` in its output folder).
 
-A rehearsal of ``.ci/run`` on a clean clone of ``6e097d9`` passed in 34 min
-13 s on eight otherwise idle cores, against the half hour that CI aims at and
-42 min 53 s for the previous landing. The stages used 259 min of processor
-time: 186 in ``make test`` (177 of them in the top-level runs, about 130 in
-the measurements), 45 in ``make coverage``, 14 in ``make formal`` and 13 in
-``make mutants``, so eight cores need at least 32 min. The eight
-``throughput`` seeds alone take about 72 min of processor time, because the
-simulator runs the eight-lane design at about 540 cycles per second.
+A rehearsal of ``.ci/run`` as root with an empty home folder on a clean
+clone of ``05f9684`` passed in 33 min 31 s on eight cores, with nothing else
+running on the machine. The stages used 260 min of processor time: 179 in
+``make test``, 43 in ``make coverage``, 21 in ``make formal``, 16 in ``make
+mutants`` and about 1 in lint and elaboration. ``make test`` reported 187
+runs passed and one failed, ``join_four_blocks``, which is listed as known.
+The rehearsal on ``6e097d9``, before the join and before the measurements
+moved to ``make measure``, took 34 min 13 s with 259 min of processor time.
+
+CI does not yet fit two cores. On two cores the 260 min of processor time
+need at least 130 min, against the 100 min that a two-core CI run must stay
+within. A rehearsal restricted to cores 0 and 1 (``taskset -c 0,1``) on a
+clean clone of ``0fb2956`` with an empty home folder, with the rest of the
+machine idle, was stopped after 56 min with about half of the top-level runs
+done. By then ``make formal`` had passed in 1,801 s with 17 min of
+processor time and ``make mutants`` had ended in 12 min 11 s with 13 min,
+and ``throughput`` on seeds 1 and 5 had taken 827 s and 814 s of processor
+time, against about 550 s on an idle machine, because the two cores were
+shared by about twenty processes. That is within 10% of the 900 s limit of
+a measurement. Most of the processor time is in the top-level runs, which
+``make test`` runs on the simulator and ``make coverage`` runs again, all
+but the runs of ``TOP_TESTS_NO_COVERAGE``, on the coverage build. The
+simulator's options were measured for a faster build: ``-O2`` for the
+harness made its build 24% longer and left the run time of ``throughput``
+unchanged, because most of the time is spent in the simulator's own model
+code.
 
 The stages share the cores by priority. ``make test`` starts its builds
 together, the eight-lane top-level harness at normal priority and the
