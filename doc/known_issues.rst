@@ -103,17 +103,19 @@ Targets and sign-off
        netlist runs without delays, and the AXI address, length and write data
        fields, whose FIFO storage is not reset, stay unknown after reset until
        their valid is raised.
-   * - CI time
-     - A rehearsal of ``.ci/run`` on a clean clone of ``6e097d9`` passed in
-       34 min 13 s on eight otherwise idle cores, with 259 min of processor
-       time, against the half hour that CI aims at. The measurements that
-       the requirements set (eight ``throughput`` seeds and the linear,
-       bucket, XOR and corpus runs) take about 130 min of it on the
-       simulator, and the other top-level tests about 48 min, so eight cores
-       need at least 32 min. No test was dropped to shorten the run. The CI
-       run of the previous landing, with the corpus of 20,000 blocks in one
-       run, took 42 min 53 s and stopped that run at its 900 s processor
-       limit.
+   * - CI time on two cores
+     - CI must pass in 100 min on a two-core machine and does not yet. A
+       rehearsal of ``.ci/run`` on ``05f9684`` passed in 33 min 31 s on
+       eight cores with 260 min of processor time (179 in ``make test``, 43
+       in ``make coverage``, 21 in ``make formal``, 16 in ``make mutants``),
+       so two cores need at least 130 min. A two-core rehearsal on
+       ``0fb2956`` was stopped after 56 min with about half of the top-level
+       runs done, and its two ``throughput`` runs took 827 s and 814 s of
+       processor time against the 900 s limit of a measurement, because the
+       two cores were shared by about twenty processes. No test was dropped
+       to shorten the run. Moving the further seeds and rates to ``make
+       measure``, trimming the coverage runs, the mutant builds and two unit
+       testbenches saved processor time, and the join's 42 runs added more.
 
 Verification
 ------------
@@ -407,11 +409,10 @@ As-of join
        window token in the predicate package, which only the window units and
        the lane slice use.
    * - Figures from before the join
-     - The coverage figures, the mutant results and the CI rehearsal of the
-       verification plan are from ``6e097d9``, before the join. Mutant rows M58
-       to M63, drawn on the window walk, window writer and window splitter,
-       have no recorded result, and neither has the line, branch and cover
-       point coverage with the join's tests. The CI time with the 39 join runs
-       that ``make test`` now holds is not known. The plain-job rates in the
-       rows above come from the same revision, and the join's units are built
-       to leave a plain job's cycles as they were.
+     - ``make measure`` has not been run in full on the join's RTL. Throughput
+       seeds 2 to 4 and 6 to 8 and the linear, bucket and XOR rates keep
+       their figures from ``6e097d9``, measured by ``make test`` then. The
+       join's units are built to leave a plain job's cycles as they were, and
+       seed 5 gives the same 297,046 cycles on ``ea7d039`` and ``85afdfc``,
+       10.26 GB/s against 10.13 GB/s on ``6e097d9``. The change between
+       ``6e097d9`` and ``ea7d039`` was not traced to a commit.
