@@ -113,11 +113,11 @@ listed in `tools/`.
 | Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`6e097d9`) | 99% |
 | Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`6e097d9`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.1% of lines (1,058 of 1,079) and 98.9% of branches (1,498 of 1,514) (`6e097d9`) | 90% |
-| Cover points of the test plan | `make test` | 112 of 112 (`6e097d9`) | all |
-| Formal proofs | `make formal` | 11 jobs, all passed (`6e097d9`). The splitter is bounded at 14 and 10 cycles and the reorder credits at 20, and the other jobs are unbounded proofs | |
-| Mutants killed | `make mutants` | 47 rows, 45 killed and two waived as equivalent (`6e097d9`) | 30 |
-| CI on a clean clone | `.ci/run` | 34 min 13 s on eight cores with 259 min of processor time (`6e097d9`), 42 min 53 s for the previous landing | half an hour |
+| Line and branch coverage | `make coverage` | 98.3% of lines (1,257 of 1,279) and 99.2% of branches (1,801 of 1,816) (`05f9684`) | 90% |
+| Cover points of the test plan | `make test` | 137 of 137 (`05f9684`) | all |
+| Formal proofs | `make formal` | 15 tasks in 7 jobs, all passed (`05f9684`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Mutants killed | `make mutants` | 53 rows, 51 killed and two waived as equivalent (`05f9684`) | 30 |
+| CI on a clean clone | `.ci/run` | 33 min 31 s on eight cores with 260 min of processor time (`05f9684`). Two cores need at least 130 min, so CI does not yet fit a two-core machine | half an hour, and 100 min on two cores |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | -28.4 ps inside a lane's window splitter, 2,625,746 cells, 1,130 failing endpoints between the element skid buffer, the window splitter and the predicate lane in the plain report (`e72ef2a`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | not completed with the join. Before it, meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
 | Units placed and routed clean | `make pnr` | 25 of 26 unit tops, each on the commit that completed its RTL for the join. The window splitter misses setup at WC by 378.67 ps on its pass-through from its element input to its output valid (`259d7e3`) | all |
