@@ -2,6 +2,15 @@ JOBS ?= $(shell nproc)
 BUILD ?= build
 SEED ?= 1
 
+# One lock file per core, shared by every stage of this make call and by the makes that
+# the stages start, which find the folder in the environment. Every heavy process runs
+# through dv/slot.sh with a priority, the lowest number first.
+ifndef MCS_SLOTS
+export MCS_SLOTS := $(abspath $(BUILD))/slots/$(shell nproc)
+$(shell mkdir -p $(MCS_SLOTS) && cd $(MCS_SLOTS) && for n in $$(seq $$(nproc)); do : > slot.$$n; done)
+endif
+SLOT := $(CURDIR)/dv/slot.sh
+
 include tools/flow.mk
 
 RTL_F := rtl/mcs.f
@@ -20,12 +29,12 @@ all: lint elab test
 
 # lint both simulators' front ends on the shipped build
 lint:
-	$(LINT_VERILATOR) rtl/lint_waivers.vlt -f $(SIM_F) --top-module mcs_top
-	$(LINT_SLANG) -f $(SIM_F) --top mcs_top
+	$(SLOT) 30 $(LINT_VERILATOR) rtl/lint_waivers.vlt -f $(SIM_F) --top-module mcs_top
+	$(SLOT) 30 $(LINT_SLANG) -f $(SIM_F) --top mcs_top
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(ELAB_CMD) --top mcs_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	$(SLOT) 30 $(ELAB_CMD) --top mcs_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	@tail -n 5 $(BUILD)/elab/elab.log
 
 # unit testbenches: dv/unit/NAME/unit.mk sets NAME_TOP, NAME_FILES, NAME_CPP, NAME_ARGS
@@ -98,15 +107,12 @@ cov-unit-$(1): $(BUILD)/cov/unit/$(1)/V$$($(1)_TOP)
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
-# Coverage and mutants run at low priority, so that beside make test under make -j they
-# take only the cores that its long measurements leave. The coverage build of the top level
-# alone runs at normal priority, because every coverage run waits for it.
 coverage:
 	bash dv/run_coverage.sh $(BUILD)/cov
 
 # one-line faults of the mutant table, each on a copy of the tree
 mutants:
-	nice -n 10 python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
 
 # place and route unit by unit, and the whole top at a reduced size
 # (pnr-top), outside the per-landing checks

@@ -8,11 +8,13 @@ cd "$(dirname "$0")/.."
 rm -rf "$out/data" "$out/logs"
 mkdir -p "$out/data" "$out/logs"
 jobs=$(nproc)
-# limits as in dv/run_tests.sh: processor seconds per run, and an hour of wall time
+# limits as in dv/run_tests.sh: processor seconds per run, and an hour of wall time, both
+# from the moment the run holds its processor slot
 limit=${TEST_TIME_LIMIT:-600}
 wall_limit=3600
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS
+slot=$PWD/dv/slot.sh
 # Every build compiles the simulator's run-time library and most compile the model, so
 # they share those objects through a compiler cache where one is installed.
 if command -v ccache > /dev/null; then
@@ -25,15 +27,17 @@ make_var() {
 
 build_root=${out%/cov}
 
-# builds beside each other, the unit testbenches two at a time to bound the memory that
-# waiting compiles hold
-make --no-print-directory BUILD="$build_root" cov-top > "$out/logs/top-build.log" 2>&1 &
+# builds, each in a slot with two compiles as in dv/run_tests.sh, the top level first
+# because every top-level run waits for it
+"$slot" 10 make --no-print-directory BUILD="$build_root" JOBS=2 cov-top \
+  > "$out/logs/top-build.log" 2>&1 &
 top_build=$!
 unit_lines=$(make_var units)
 units=$(printf '%s\n' "$unit_lines" | cut -d ' ' -f 1)
-export build_root out
-printf '%s\n' $units | nice -n 10 xargs -P 2 -I{} bash -c '
-  make --no-print-directory BUILD="$build_root" JOBS=2 cov-unit-{} > "$out/logs/unit-{}-build.log" 2>&1
+export build_root out slot
+printf '%s\n' $units | xargs -P "$jobs" -I{} bash -c '
+  "$slot" 30 make --no-print-directory BUILD="$build_root" JOBS=2 cov-unit-{} \
+    > "$out/logs/unit-{}-build.log" 2>&1
   echo $? > "$out/logs/unit-{}-build.status"' &
 
 run_unit() {
@@ -45,25 +49,27 @@ run_unit() {
   binary=$(realpath "$out/unit/$unit/V$top")
   mkdir -p "$out/data/unit-$unit"
   (cd "$out/data/unit-$unit" && ulimit -t "$limit" \
-    && exec timeout "$wall_limit" "$binary" $run_opts +seed=1 $args) \
+    && exec "$slot" 60 timeout "$wall_limit" "$binary" $run_opts +seed=1 $args) \
     > "$out/logs/unit-$unit.log" 2>&1
   echo $? > "$out/logs/unit-$unit.status"
 }
 
 run_top() {
-  local entry=$1 name seed=1 tag
+  # priority, entry
+  local priority=$1 entry=$2 name seed=1 tag
   name=${entry%%:*}
   [ "$entry" != "$name" ] && seed=${entry#*:}
   tag=${entry//:/_}
-  (ulimit -t "$limit"; exec timeout "$wall_limit" "$out/top/Vmcs_tb" $run_opts +test="$name" \
-    +seed="$seed" +coverage="$out/data/top-$tag.dat") > "$out/logs/top-$tag.log" 2>&1 \
+  (ulimit -t "$limit"; exec "$slot" "$priority" timeout "$wall_limit" "$out/top/Vmcs_tb" \
+    $run_opts +test="$name" +seed="$seed" +coverage="$out/data/top-$tag.dat") \
+    > "$out/logs/top-$tag.log" 2>&1 \
     || echo "note: top-level test $entry did not pass under coverage"
 }
 
 run_item() {
   case $1 in
     unit) run_unit "${@:2}" ;;
-    top) run_top "$2" ;;
+    top) run_top "$2" "$3" ;;
   esac
 }
 
@@ -82,14 +88,14 @@ slow=$(make_var TOP_TESTS_SLOW)
     tests=$(make_var TOP_TESTS)
     for entry in $slow; do
       case " $tests " in *" $entry "*) ;; *) continue ;; esac
-      case " $skipped " in *" $entry "*) ;; *) echo "top $entry" ;; esac
+      case " $skipped " in *" $entry "*) ;; *) echo "top 40 $entry" ;; esac
     done
     for entry in $tests; do
-      case " $skipped $slow " in *" $entry "*) ;; *) echo "top $entry" ;; esac
+      case " $skipped $slow " in *" $entry "*) ;; *) echo "top 50 $entry" ;; esac
     done
   fi
   [ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /'
-} | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+} | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 
 status=0

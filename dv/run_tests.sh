@@ -17,14 +17,15 @@ results="$out/results.txt"
 jobs=$(nproc)
 # no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
 ulimit -f 1048576
-# limits are seconds of processor time, so a loaded machine does not kill a slow test, and
-# the wall clock stops a test that waits without computing at four times the longest limit,
-# which leaves room for a run at low priority
+# Limits are seconds of processor time, so a loaded machine does not kill a slow test, and
+# the wall clock stops a test that waits without computing at four times the longest limit.
+# Both start once the run holds its processor slot.
 per_test_limit=${TEST_TIME_LIMIT:-400}
 measure_limit=${MEASURE_TIME_LIMIT:-900}
 wall_limit=$((4 * measure_limit))
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS
+slot=$PWD/dv/slot.sh
 # the builds share their model and harness objects through a compiler cache where one is
 # installed
 if command -v ccache > /dev/null; then
@@ -70,10 +71,10 @@ built() {
 }
 
 build() {
-  # status file, log, make arguments
-  local status=$1 log=$2
-  shift 2
-  timeout "$wall_limit" make --no-print-directory "$@" > "$log" 2>&1
+  # status file, log, priority, make arguments
+  local status=$1 log=$2 priority=$3
+  shift 3
+  "$slot" "$priority" timeout "$wall_limit" make --no-print-directory "$@" > "$log" 2>&1
   echo $? > "$status"
 }
 
@@ -81,7 +82,7 @@ run_unit() {
   # name, testbench top, arguments
   local unit=$1 top=$2 args=$3 log="$logs/unit-$1.log"
   if built "$logs/unit-$unit-build.status"; then
-    (ulimit -t "$per_test_limit"; exec timeout "$wall_limit" "$out/unit/$unit/V$top" \
+    (ulimit -t "$per_test_limit"; exec "$slot" 60 timeout "$wall_limit" "$out/unit/$unit/V$top" \
       $run_opts +seed="$unit_seed" $args) >> "$log" 2>&1
     echo $? > "$log.status"
   else
@@ -90,8 +91,9 @@ run_unit() {
 }
 
 run_top() {
-  # prefix, build folder, processor time limit, entry (name, name:seed or name:seed:plusargs)
-  local prefix=${1#-} build=$2 limit=$3 entry=$4 name rest seed plusargs= file log
+  # prefix, build folder, priority, processor time limit, entry (name, name:seed or
+  # name:seed:plusargs)
+  local prefix=${1#-} build=$2 priority=$3 limit=$4 entry=$5 name rest seed plusargs= file log
   file=${prefix//\//-}
   log="$logs/${file}top-${entry//:/_}.log"
   name=${entry%%:*}
@@ -104,15 +106,15 @@ run_top() {
     echo 1 > "$log.status"
     return
   fi
-  (ulimit -t "$limit"; exec timeout "$wall_limit" "$build/top/Vmcs_tb" $run_opts +test="$name" \
-    +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
+  (ulimit -t "$limit"; exec "$slot" "$priority" timeout "$wall_limit" "$build/top/Vmcs_tb" \
+    $run_opts +test="$name" +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
   echo $? > "$log.status"
 }
 
 run_item() {
   case $1 in
     unit) run_unit "$2" "$3" "${*:4}" ;;
-    top) run_top "$2" "$3" "$per_test_limit" "$4" ;;
+    top) run_top "$2" "$3" 50 "$per_test_limit" "$4" ;;
   esac
 }
 
@@ -150,41 +152,41 @@ unit_seed=$(make_var SEED)
 rm -f "$logs"/*.log "$logs"/*.status
 
 build_unit() {
-  build "$logs/unit-$1-build.status" "$logs/unit-$1.log" BUILD="$out" JOBS=2 "build-unit-$1"
+  build "$logs/unit-$1-build.status" "$logs/unit-$1.log" 30 BUILD="$out" JOBS=2 "build-unit-$1"
 }
 
-# The builds other than the eight-lane one wait long for a core at low priority, and a
-# waiting compile holds its memory, so they run about eight compiles at a time. The
-# small-queue harness differs from the eight-lane one only in its RTL, so it is built after
-# it and takes every harness object from the cache.
+# The small-queue harness differs from the eight-lane one only in its RTL, so it is built
+# after it and takes every harness object from the cache.
 build_rest() {
-  build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" BUILD="$out/lanes1" \
+  build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" 30 BUILD="$out/lanes1" \
     JOBS=2 TB_LANES=1 top &
   {
     built "$logs/top-build.status"
-    build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" BUILD="$out/queue8" \
+    build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" 30 BUILD="$out/queue8" \
       JOBS=2 TB_LANES=8 TB_QUEUE_DEPTH=8 top
   } &
-  printf '%s\n' $units | xargs -P 2 -n 1 bash -c 'build_unit "$0"' &
-  make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
+  printf '%s\n' $units | xargs -P "$jobs" -n 1 bash -c 'build_unit "$0"' &
+  "$slot" 30 make --no-print-directory BUILD="$out" model-selftest > "$logs/model-selftest.log" 2>&1
   echo $? > "$logs/model-selftest.log.status"
   wait
 }
 
 export -f built build build_unit build_rest run_unit run_top run_item
-export out logs per_test_limit measure_limit wall_limit run_opts unit_seed units
+export out logs slot jobs per_test_limit measure_limit wall_limit run_opts unit_seed units
 
-# builds, the eight-lane one ahead of the rest
-build "$logs/top-build.status" "$logs/top-build.log" BUILD="$out" TB_LANES=8 top &
+# A build holds one slot and runs two compiles at a time. Its code generation and link are
+# serial, so it keeps between one and two cores busy, and the eight-lane harness, which
+# most runs wait for and which starts first, is not held to a single compiler.
+build "$logs/top-build.status" "$logs/top-build.log" 10 BUILD="$out" JOBS=2 TB_LANES=8 top &
 if [ "$mode" = test ]; then
-  nice -n 10 bash -c build_rest &
+  bash -c build_rest &
 fi
 
 # The measurements, the eight-lane tests that they repeat and the slow tests are the
-# longest runs. They run one per core at normal priority, longest first: the measurements
-# in list order, each repeated test after the last measurement of its name, then the slow
-# tests. Everything else runs at a lower priority on the cores they leave, so the tail is
-# short on any number of cores.
+# longest runs, so they take the first free slots, longest first: the measurements in list
+# order, each repeated test after the last measurement of its name, then the slow tests.
+# The other top-level tests and then the unit tests take the slots they leave, so the tail
+# is short on any number of cores.
 repeated=
 short=
 for entry in $tests; do
@@ -202,22 +204,22 @@ set -- $measures
 while [ $# -gt 0 ]; do
   entry=$1
   shift
-  queue+=" $measure_limit $entry"
+  queue+=" 20 $measure_limit $entry"
   case " $* " in *" ${entry%%:*} "* | *" ${entry%%:*}:"*) continue ;; esac
   for test in $repeated; do
-    [ "${test%%:*}" = "${entry%%:*}" ] && queue+=" $measure_limit $test"
+    [ "${test%%:*}" = "${entry%%:*}" ] && queue+=" 20 $measure_limit $test"
   done
 done
 for entry in $slow; do
-  case " $tests " in *" $entry "*) queue+=" $per_test_limit $entry" ;; esac
+  case " $tests " in *" $entry "*) queue+=" 40 $per_test_limit $entry" ;; esac
 done
-printf '%s %s\n' $queue | xargs -r -P "$jobs" -L 1 bash -c 'run_top - "$out" "$0" "$1"' &
+printf '%s %s %s\n' $queue | xargs -r -P "$jobs" -L 1 bash -c 'run_top - "$out" "$0" "$1" "$2"' &
 {
   for entry in $short; do echo "top - $out $entry"; done
   for entry in $tests_one_lane; do echo "top lanes1/ $out/lanes1 $entry"; done
   for entry in $tests_small_queue; do echo "top queue8/ $out/queue8 $entry"; done
   [ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /'
-} | nice -n 10 xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+} | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 
 # results in the order of the lists

@@ -9,27 +9,38 @@ FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv rtl/prim/mcs_ram_1r1w.sv 
 
 .PHONY: formal
 
+# tasks that took longest in CI, which take the first free slots beside the long simulations
+FORMAL_LONG := ramp_split_values reorder_bmc bucket_prove
+
 # The formal front end cannot read implications, so the concurrent assertions are
-# dropped from copies of the sources and the wrappers check the same properties. The
-# jobs run side by side, each engine on one core.
+# dropped from copies of the sources and the wrappers check the same properties. Each
+# task of each job runs on its own in a processor slot, and the wall-clock limit of a
+# job starts once it holds the slot.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_SRC)
 	for file in $(FORMAL_RTL); do \
 	  awk -f formal/strip_sva.awk $$file > $(FORMAL_SRC)/$$(basename $$file) || exit 1; \
 	done
-	status=0; start=$$(date +%s); \
+	status=0; start=$$(date +%s); names=; \
 	for job in $(FORMAL_JOBS); do \
 	  sed 's|@SRC@|$(abspath $(FORMAL_SRC))|' formal/$$job.sby > $(FORMAL_DIR)/$$job.sby; \
-	  (cd $(FORMAL_DIR) && $(FORMAL_SBY) -f $$job.sby > $$job.log 2>&1; echo $$? > $$job.status) & \
+	  tasks=$$(awk '/^\[/ { listed = $$0 == "[tasks]"; next } listed && NF { print $$1 }' formal/$$job.sby); \
+	  for task in $${tasks:--}; do \
+	    name=$$job; [ $$task = - ] || name=$${job}_$$task; names="$$names $$name"; \
+	    priority=45; case " $(FORMAL_LONG) " in *" $$name "*) priority=20 ;; esac; \
+	    (cd $(FORMAL_DIR) && $(SLOT) $$priority $(FORMAL_SBY) -f $$job.sby $${task#-} > $$name.log 2>&1; \
+	      echo $$? > $$name.status) & \
+	  done; \
 	done; \
-	bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush > $(FORMAL_DIR)/equiv.log 2>&1 || status=1; \
+	$(SLOT) 45 bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush --sequential \
+	  > $(FORMAL_DIR)/equiv.log 2>&1 || status=1; \
 	wait; \
-	for job in $(FORMAL_JOBS); do \
-	  [ "$$(cat $(FORMAL_DIR)/$$job.status 2>/dev/null)" = 0 ] || status=1; \
-	  grep -h "DONE" $(FORMAL_DIR)/$$job.log; \
-	  if grep "DONE" $(FORMAL_DIR)/$$job.log | grep -qv "DONE (PASS"; then status=1; fi; \
-	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$job.log || status=1; \
+	for name in $$names; do \
+	  [ "$$(cat $(FORMAL_DIR)/$$name.status 2>/dev/null)" = 0 ] || status=1; \
+	  grep -h "DONE" $(FORMAL_DIR)/$$name.log; \
+	  if grep "DONE" $(FORMAL_DIR)/$$name.log | grep -qv "DONE (PASS"; then status=1; fi; \
+	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$name.log || status=1; \
 	done; \
 	cat $(FORMAL_DIR)/equiv.log; \
 	[ $$(grep -c "DONE (PASS" $(FORMAL_DIR)/equiv.log) -eq 2 ] || status=1; \

@@ -68,6 +68,34 @@ MAKE_ENV = {name: value for name, value in os.environ.items()
             if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 
 
+SLOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "slot.sh")
+
+
+class Slot:
+    # Holds a processor slot of the make call while the block runs. The slot script holds it
+    # for a shell that writes one line and then waits for the end of its input, so the time
+    # limit of a run starts once the slot is taken, and the slot is freed when this process
+    # ends in any way.
+
+    def __init__(self, priority):
+        self.priority = priority
+        self.holder = None
+
+    def __enter__(self):
+        if os.environ.get("MCS_SLOTS"):
+            self.holder = subprocess.Popen(
+                ["bash", SLOT, str(self.priority), "sh", "-c", "echo; exec cat > /dev/null"],
+                stdin=subprocess.PIPE, stdout=subprocess.PIPE)
+            self.holder.stdout.readline()
+        return self
+
+    def __exit__(self, *error):
+        if self.holder:
+            self.holder.stdin.close()
+            self.holder.wait()
+            self.holder.stdout.close()
+
+
 def group_seconds(group):
     # processor time of the live processes of a group, with that of the children they reaped
     ticks = 0
@@ -147,8 +175,7 @@ class Builds:
     # The first build of each target runs alone. The harness and model objects are the same in
     # every copy, so once one build of a target has passed, the others take them from the cache.
 
-    def __init__(self, slots):
-        self.slots = slots
+    def __init__(self):
         self.lock = threading.Lock()
         self.first = {}
         self.passed = set()
@@ -166,7 +193,7 @@ class Builds:
         return status, seconds
 
     def make(self, destination, target, log):
-        with self.slots:
+        with Slot(30):
             return run_capped(["make", "-s", target, "BUILD=" + os.path.join(destination, "build"),
                                "JOBS=2", "SIM_CCACHE=1"], destination, log)
 
@@ -203,8 +230,9 @@ def run_steps(root, work, row, timeout, builds):
                 built.add(needed)
             stop = top_failure if target.startswith("top-") else None
             try:
-                result, spent = run_capped(["make", "-s", target, "BUILD=" + build], destination,
-                                           log, timeout, stop)
+                with Slot(50):
+                    result, spent = run_capped(["make", "-s", target, "BUILD=" + build],
+                                               destination, log, timeout, stop)
             except subprocess.TimeoutExpired as expired:
                 return "timed out", log_path, seconds + expired.seconds
             seconds += spent
@@ -222,8 +250,7 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    # wall seconds per test target, generous because CI runs this stage at low priority
-    # beside the others
+    # wall seconds per test target, from the moment it holds its processor slot
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
@@ -256,9 +283,7 @@ def main():
     results = {}
     durations = {}
     processor = {}
-    # Builds run half as many at a time as mutants, because at low priority a build can
-    # wait long for a core and holds its memory meanwhile.
-    builds = Builds(threading.BoundedSemaphore(max(1, args.jobs // 2)))
+    builds = Builds()
 
     # longest first: mutants that need the top-level build, then by their number of tests
     def cost(row):
