@@ -1094,28 +1094,22 @@ harness made its build 24% longer and left the run time of ``throughput``
 unchanged, because most of the time is spent in the simulator's own model
 code.
 
-The stages share the cores by priority. ``make test`` starts its builds
-together, the eight-lane top-level harness at normal priority and the
-one-lane and small-queue harnesses, the unit testbenches and the model
-self-test at low priority (nice 10). When the eight-lane build is done, every
-entry of ``TOP_TESTS_MEASURE`` and every eight-lane test that a measurement
-repeats on another seed or size start together at normal priority, because
-they are the longest runs. The corpus of 20,000 blocks runs as four corpora of
-5,000 for the same reason, each needing 320 to 410 s of processor time
-instead of about 1,400 s for the whole corpus. The other top-level tests and the unit tests run
-at low priority, one per core. ``make coverage`` and ``make mutants`` run at
-low priority as well, so beside ``make test`` they take only the cores that
-the measurements leave, except the coverage build of the top level, which
-runs at normal priority because every coverage run waits for it. ``make formal`` runs its jobs side by side at normal
-priority, because SymbiYosys stops a job after a wall-clock limit. ``make
-test`` prints its results in the order of the test lists, whatever the order
-in which the runs end.
-
-A build at low priority can wait long for a core and holds its memory while
-it waits, so each stage keeps its low-priority builds to a few compiles.
-``make test`` and ``make coverage`` build two unit testbenches at a time with
-two compiles each, and ``make mutants`` builds for half as many mutants at a
-time as there are cores.
+The stages share one budget of processor slots, one per core that the make
+call may use (``nproc``, which follows ``taskset``). The make call leaves one
+lock file per slot under its build folder, and every build, simulation, formal
+task, mutant step, lint and elaboration runs through ``dv/slot.sh``, which holds
+a lock with ``flock`` while the process runs, so a process that crashes frees
+its slot. A waiting process takes no slot while one of a lower priority number
+waits, so the builds that a whole stage waits for start first (10), then the
+measurements, the tests they repeat and the three longest formal tasks (20),
+the other builds with lint and elaboration (30), ``TOP_TESTS_SLOW`` (40), the
+other formal tasks (45), the other top-level runs and the mutants' tests (50)
+and the unit tests (60). The corpus of 20,000 blocks runs as four corpora of
+5,000 so that they can run side by side, each needing 320 to 410 s of
+processor time instead of about 1,400 s for the whole corpus. A build holds
+one slot and runs two compiles at a time, because its code generation and
+link are serial. ``make test`` prints its results in the order of the test
+lists, whatever the order in which the runs end.
 
 Runs outside CI
 ~~~~~~~~~~~~~~~
@@ -1152,8 +1146,9 @@ allows or needs tools and memory that a CI machine may lack.
      - unit and top layouts, the gate-level top test
      - release sign-off, hours of processor time
 
-Each simulation is limited in processor seconds, so a run at low priority is
-not stopped for waiting. The limits are 400 s for a test, 900 s for a
+Each simulation is limited in processor seconds, so a run that shares its core
+is not stopped for waiting. The limits are 400 s for a test, 900 s for a
 measurement and 600 s for a run under coverage. A wall-clock limit of one
 hour stops a run that waits without computing, and a mutant's test target
-has the same hour. A run stopped by either limit fails.
+has the same hour. Both limits start once the run holds its processor slot, and
+a run stopped by either limit fails.
