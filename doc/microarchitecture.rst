@@ -180,7 +180,9 @@ everything, including beats still arriving. ``busy`` is high while the lane
 holds a block, ``block_start`` pulses in the cycle in which a block
 becomes the decoding block, and ``starved`` is high while the decoding block
 needs a beat that the input FIFO does not hold. Every element carries its block's
-``bucket_pos`` and ``bucket_edge``. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
+``bucket_pos`` and ``bucket_edge``. Beside each element the lane gives
+``elem_last``, the timestamp of its last sample, ``time_start + (count - 1) *
+step``, or 0 with an end element. The lane sees ``abort`` and ``job_start`` one cycle late. It takes
 no block, beat or verdict in the cycle after ``job_start``, which the
 directory pass guarantees, and it takes and drops blocks offered under
 ``abort``. The offset of a ``WATCHDOG`` status is the parse position.

@@ -48,6 +48,10 @@ of up to 32 repeat codes, per cycle. Every element carries its block's
    * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
      - out, out, in
      - run, sample, linear and end elements
+   * - ``elem_last_o``
+     - out
+     - timestamp of the element's last sample, ``time_start + (count - 1) *
+       step``, and 0 with an end element, valid and held with ``elem_o``
    * - ``busy_o``
      - out
      - a block is held
@@ -71,7 +75,8 @@ Structure
      - Contents
    * - ``mcs_lane``
      - block queue (``Cfg.lane_blocks`` entries, four), verdict queue (five
-       entries), element queue (12 entries behind a head register), bucket
+       entries), element queue (12 entries behind a head register) with its
+       last timestamp queue, bucket
        queue (``Cfg.lane_blocks`` entries, four), block sequencing, block numbers, discard, end element, payload skip
    * - ``mcs_lane_window``
      - input FIFO, predecode, line FIFO (two entries), byte window
@@ -101,7 +106,10 @@ answers a cycle later and cost about 7% of the lane's rate. Only an end
 element has a status and offset, and it has no slope, so the queue keeps both
 in one 32-bit field and rebuilds the element at its output. An entry is then
 251 bits. The queue keeps its oldest element in a head register, and the 16
-flop entries that it allocates for the 12 behind it hold 4,016 bits, below the 4,096 bits that synthesis keeps in flops. The bucket queue
+flop entries that it allocates for the 12 behind it hold 4,016 bits, below the 4,096 bits that synthesis keeps in flops. The last
+timestamps therefore wait in a queue of their own beside it, under the same
+push and pop, and the head register holds the oldest one beside its element.
+The bucket queue
 takes a block's ``bucket_pos`` and ``bucket_edge`` when the block starts, and
 its head is attached to every element that leaves the lane. The entry leaves
 with the block's end element. A block starts only when the bucket queue has
@@ -253,7 +261,10 @@ only one sum.
 The running timestamp is carried from group to group in two 32-bit halves.
 The time stage adds the lower half of the product to the lower half and
 registers the carry, and the order stage adds the upper half of the product
-and that carry to the upper half in the next cycle. Each compare of the order
+and that carry to the upper half in the next cycle. The element's last
+timestamp, the running timestamp plus the product less one step, is added
+beside it in the same halves, with the complement of the step and a one in
+place of a subtract. Each compare of the order
 stage takes its lower half from the time stage, so no 64-bit sum is carried
 from group to group. A halt can leave the two halves out of step, which does
 not matter because the next block start loads both.
@@ -509,6 +520,9 @@ fills bytes past the payload with random values, marks read errors from a
 chosen beat to the end of its 32-beat burst, and sends each verdict after the
 block's last beat. It gives every block random bucket fields and checks them
 on every element.
+
+The last timestamp of every sample element must equal the model's time of
+its last sample, and that of every end element must be 0.
 
 A linear element is checked against the model's samples: its first and last
 value, its slope as the first value less the value before it, and every

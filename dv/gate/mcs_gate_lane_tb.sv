@@ -24,6 +24,7 @@ job_t job;
   // data outputs are not checked, so they may stay unknown
   /* verilator lint_off UNUSEDSIGNAL */
   elem_t elem;
+  logic [TimeWidth-1:0] elem_last;
   logic [PayloadPosWidth-1:0] block_number;
   payload_skip_t skip;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -53,6 +54,7 @@ job_t job;
     .verdict_ok_i      (1'b0),
     .elem_valid_o      (elem_valid),
     .elem_o            (elem),
+    .elem_last_o       (elem_last),
     .elem_ready_i      (1'b0),
     .busy_o            (busy),
     .block_start_o     (block_start),

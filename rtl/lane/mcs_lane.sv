@@ -26,6 +26,7 @@ module mcs_lane
   input  logic                                verdict_ok_i,
   output logic                                elem_valid_o,
   output elem_t                               elem_o,
+  output logic          [      TimeWidth-1:0] elem_last_o,
   input  logic                                elem_ready_i,
   output logic                                busy_o,
   output logic                                block_start_o,
@@ -134,6 +135,7 @@ module mcs_lane
 
   logic decode_elem_valid;
   elem_t decode_elem;
+  logic [TimeWidth-1:0] decode_last;
   logic outcome_valid;
   status_e outcome_status;
   logic [OffsetWidth-1:0] outcome_offset;
@@ -155,6 +157,12 @@ module mcs_lane
   elem_body_t elem_head_q;
   end_info_t elem_end_info;
   logic elem_take;
+  logic [TimeWidth-1:0] push_last;
+  logic last_push_ready;
+  logic last_queue_valid;
+  logic [TimeWidth-1:0] last_queue_head;
+  logic [ElemQueueLevelWidth-1:0] last_queue_level;
+  logic [TimeWidth-1:0] elem_last_q;
 
   logic bucket_push_ready;
   logic bucket_valid;
@@ -337,6 +345,7 @@ module mcs_lane
     .value_edge_valid_i(value_edge_valid_i),
     .elem_valid_o      (decode_elem_valid),
     .elem_o            (decode_elem),
+    .elem_last_o       (decode_last),
     .outcome_valid_o   (outcome_valid),
     .outcome_status_o  (outcome_status),
     .outcome_offset_o  (outcome_offset),
@@ -472,6 +481,7 @@ module mcs_lane
   // element queue
   assign elem_push = (decode_elem_valid && phase_q == PhaseDecode && !flush) || end_push;
   assign elem_push_data = end_push ? end_elem : decode_elem;
+  assign push_last = end_push ? '0 : decode_last;
 
   always_comb begin
     push_body.kind = elem_push_data.kind;
@@ -511,6 +521,24 @@ module mcs_lane
     .level_o     (elem_queue_level)
   );
 
+  // Last timestamps wait in a queue of their own beside the element queue and under the same
+  // controls. Added to the element queue they would move it past the size kept in flops.
+  mcs_fifo #(
+    .data_t(logic [TimeWidth-1:0]),
+    .Depth (ElemQueueDepth)
+  ) u_last_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush),
+    .push_valid_i(elem_queue_push),
+    .push_data_i (push_last),
+    .push_ready_o(last_push_ready),
+    .pop_valid_o (last_queue_valid),
+    .pop_data_o  (last_queue_head),
+    .pop_ready_i (elem_head_from_queue),
+    .level_o     (last_queue_level)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elem_head_valid_q <= 1'b0;
@@ -524,8 +552,10 @@ module mcs_lane
   always_ff @(posedge clk_i) begin
     if (elem_head_from_queue) begin
       elem_head_q <= elem_queue_head;
+      elem_last_q <= last_queue_head;
     end else if (elem_head_from_push) begin
       elem_head_q <= push_body;
+      elem_last_q <= push_last;
     end
   end
 
@@ -576,6 +606,7 @@ module mcs_lane
     end
   end
   assign elem_valid_o = elem_head_valid_q && !flush;
+  assign elem_last_o = elem_last_q;
   assign busy_o = block_valid && !flush;
   assign block_start_o = start;
   assign block_number_o = next_number_q;
@@ -596,6 +627,8 @@ module mcs_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     elem_valid_o && !elem_ready_i && !flush |=> flush || (elem_valid_o && $stable(
     elem_o
+  ) && $stable(
+    elem_last_o
   )));
 
   // the queue rebuilds the status and offset of every element that is not an end
@@ -611,6 +644,11 @@ module mcs_lane
 
   elem_push_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_push |-> elem_push_ready);
+
+  last_queue_beside_elem_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    last_queue_valid == elem_queue_valid && last_queue_level == elem_queue_level &&
+    last_push_ready == elem_push_ready);
 
   elem_queue_behind_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_queue_valid |-> elem_head_valid_q);
@@ -674,5 +712,23 @@ module mcs_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) xor_group_valid |-> !$past(
     window_filler[0]
   ));
+
+`ifndef SYNTHESIS
+  logic [WideWidth-1:0] last_exact;
+
+  // last timestamp from the element's own fields, wide enough that nothing wraps
+  assign last_exact = WideWidth'(elem_o.time_start) +
+                      WideWidth'(elem_o.count - 1'b1) * WideWidth'(elem_o.step);
+
+  // the time order check faults an element before its last sample can pass 2^64 - 1
+  last_fits_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.kind != ElemEnd |-> elem_o.count != '0 &&
+    last_exact[WideWidth-1:TimeWidth] == '0);
+
+  last_exact_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o |-> elem_last_o == ((elem_o.kind == ElemEnd) ? '0 : last_exact[TimeWidth-1:0]));
+`endif
 
 endmodule

@@ -14,6 +14,7 @@ module mcs_lane_decode
   input  logic        [MaxValueEdges-1:0] value_edge_valid_i,
   output logic                            elem_valid_o,
   output elem_t                           elem_o,
+  output logic        [    TimeWidth-1:0] elem_last_o,
   output logic                            outcome_valid_o,
   output status_e                         outcome_status_o,
   output logic        [  OffsetWidth-1:0] outcome_offset_o,
@@ -83,6 +84,8 @@ module mcs_lane_decode
     values_t values;
     logic [HalfWidth-1:0] start_low;
     logic end_carry;
+    logic [HalfWidth-1:0] last_low;
+    logic [1:0] last_carry;
     logic [HalfWidth-1:0] product_high;
     logic total_overflow;
     logic [HalfWidth:0] bound_high;
@@ -96,6 +99,7 @@ module mcs_lane_decode
     sample_t sample;
     values_t values;
     logic [TimeWidth-1:0] time_start;
+    logic [TimeWidth-1:0] time_last;
   } ordered_t;
 
   typedef struct packed {
@@ -152,6 +156,11 @@ module mcs_lane_decode
   logic [HalfWidth-1:0] time_high_q;
   logic [HalfWidth-1:0] time_end_high;
   logic [HalfWidth:0] time_end_low;
+  logic [HalfWidth-1:0] step_low_inverse;
+  logic [HalfWidth-1:0] last_majority;
+  logic [HalfWidth+1:0] last_sum_row;
+  logic [HalfWidth+1:0] last_carry_row;
+  logic [HalfWidth+1:0] time_last_low;
   logic [TimeWidth-1:0] product_time;
 
   // three rows to two, full adders without a carry chain
@@ -432,12 +441,32 @@ module mcs_lane_decode
   assign product_time = product_q.product;
   assign time_end_low = {1'b0, time_low_q} + {1'b0, product_time[HalfWidth-1:0]};
 
+  // The last sample lies one step before the end, so the step is added as its complement and
+  // a one, which takes the free low bit of the carry row. The lower half can carry two.
+  assign step_low_inverse = ~product_q.sample.step[HalfWidth-1:0];
+  assign last_sum_row = {2'b00, time_low_q ^ product_time[HalfWidth-1:0] ^ step_low_inverse};
+  assign last_majority = (time_low_q & product_time[HalfWidth-1:0]) |
+                         (time_low_q & step_low_inverse) |
+                         (product_time[HalfWidth-1:0] & step_low_inverse);
+  assign last_carry_row = {1'b0, last_majority, 1'b1};
+
+  mcs_carry_select #(
+    .Width  (HalfWidth + 2),
+    .Segment(12)
+  ) u_last_low (
+    .a_i  (last_sum_row),
+    .b_i  (last_carry_row),
+    .sum_o(time_last_low)
+  );
+
   always_comb begin
     timed.slots = product_q.slots;
     timed.sample = product_q.sample;
     timed.values = product_q.values;
     timed.start_low = time_low_q;
     timed.end_carry = time_end_low[HalfWidth];
+    timed.last_low = time_last_low[HalfWidth-1:0];
+    timed.last_carry = time_last_low[HalfWidth+1:HalfWidth];
     timed.product_high = product_time[TimeWidth-1:HalfWidth];
     timed.total_overflow = product_q.product_overflow;
     timed.bound_high = product_q.bound[TimeWidth:HalfWidth];
@@ -474,12 +503,15 @@ module mcs_lane_decode
     logic [HalfWidth:0] end_high;
     logic [HalfWidth-1:0] step_inverse;
     logic [HalfWidth-1:0] next_high;
+    logic [HalfWidth-1:0] last_high;
     logic end_reaches;
     logic start_passes;
     logic start_reaches;
 
     end_high = {1'b0, time_high_q} + {1'b0, timed_q.product_high}
                + (HalfWidth + 1)'(timed_q.end_carry);
+    last_high = time_high_q + timed_q.product_high + ~timed_q.sample.step[TimeWidth-1:HalfWidth] +
+                HalfWidth'(timed_q.last_carry);
     step_inverse = ~timed_q.sample.step[TimeWidth-1:HalfWidth];
     next_high = limits_q.next_base[TimeWidth-1:HalfWidth];
     end_reaches = (end_high > timed_q.bound_high) ||
@@ -509,6 +541,7 @@ module mcs_lane_decode
     ordered.sample = timed_q.sample;
     ordered.values = timed_q.values;
     ordered.time_start = {time_high_q, timed_q.start_low};
+    ordered.time_last = {last_high, timed_q.last_low};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,8 +609,10 @@ module mcs_lane_decode
     elem_o.kind = (ordered_q.slots.b_kind inside {SlotRun, SlotRepeat}) ? ElemRun
                 : (ordered_q.slots.b_kind == SlotLinear) ? ElemLinear : ElemSamples;
     elem_o.count = ordered_q.sample.count;
+    elem_last_o = ordered_q.time_last;
     if (ordered_q.slots.b_kind == SlotDelta && !(ordered_q.slots.c_valid && ordered_q.slots.c_fault == StatusNone)) begin
       elem_o.count = SampleCountWidth'(1);
+      elem_last_o  = ordered_q.time_start;
     end
     elem_o.value0 = ordered_q.values.b_value;
     elem_o.value1 = ordered_q.values.c_value;

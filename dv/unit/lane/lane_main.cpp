@@ -429,7 +429,7 @@ class Bench {
     uint32_t value0, value1;
     uint32_t slope;
     bool crossing;
-    uint64_t time_start, step;
+    uint64_t time_start, step, time_last;
     uint8_t quality, status;
     uint32_t offset;
     uint16_t bucket_pos;
@@ -447,6 +447,7 @@ class Bench {
     e.crossing = top_->elem_crossing_o;
     e.time_start = top_->elem_time_start_o;
     e.step = top_->elem_step_o;
+    e.time_last = top_->elem_last_o;
     e.quality = top_->elem_quality_o;
     e.status = top_->elem_status_o;
     e.offset = top_->elem_offset_o;
@@ -512,6 +513,7 @@ class Bench {
       check(!e.crossing && e.slope == 0, block.label + ": slope or crossing on an element that is not linear");
     }
     if (cursor == 0) marks_.clear();
+    check_last(block, e, cursor);
     switch (e.kind) {
       case kElemLinear:
         consume_linear(block, e, cursor);
@@ -582,6 +584,29 @@ class Bench {
         check(false, "unknown element kind");
         return false;
     }
+  }
+
+  // the last timestamp is the model's time of the element's last sample, and 0 on an end
+  void check_last(const BlockCase& block, const Elem& e, size_t cursor) {
+    const std::vector<mcs::DecodedSample>& want = block.expect.samples;
+    char text[256];
+    if (e.kind == kElemEnd) {
+      std::snprintf(text, sizeof(text), "%s: end element with last time %llu", block.label.c_str(),
+                    static_cast<unsigned long long>(e.time_last));
+      check(e.time_last == 0, text);
+      return;
+    }
+    const size_t last = cursor + e.count - 1;
+    if (!check(e.count >= 1 && last < want.size(),
+               block.label + ": no model sample for the last time of the element at sample " +
+                   std::to_string(cursor))) {
+      return;
+    }
+    std::snprintf(text, sizeof(text), "%s: element at sample %zu of %u samples got last time %llu, want %llu",
+                  block.label.c_str(), cursor, e.count, static_cast<unsigned long long>(e.time_last),
+                  static_cast<unsigned long long>(want[last].time));
+    check(e.time_last == want[last].time, text);
+    ++last_checks_;
   }
 
   // A linear element against the model's samples: the first and last values, the slope as
@@ -674,6 +699,7 @@ class Bench {
   uint64_t fifo_full() const { return fifo_full_; }
   uint64_t linear_elements() const { return linear_elements_; }
   uint64_t crossing_marks() const { return crossing_marks_; }
+  uint64_t last_checks() const { return last_checks_; }
   const EdgeSet& edges() const { return edges_; }
 
  private:
@@ -693,6 +719,7 @@ class Bench {
   uint64_t fifo_full_ = 0;
   uint64_t linear_elements_ = 0;
   uint64_t crossing_marks_ = 0;
+  uint64_t last_checks_ = 0;
   EdgeSet edges_;
   std::vector<bool> marks_;
   std::vector<bool> timeout_sent_;
@@ -2030,6 +2057,8 @@ int main(int argc, char** argv) {
                   bench.wrong_timeouts() > 0,
               "watchdog ends, kept faults, skips and stray timeouts all occurred");
   bench.report_statuses();
+  std::printf("lane: %llu last timestamps checked\n", static_cast<unsigned long long>(bench.last_checks()));
+  bench.check(bench.last_checks() > 0, "last timestamps checked");
 #if VM_COVERAGE
   context.coveragep()->write("coverage.dat");
 #endif
