@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstring>
+#include <functional>
 
 namespace tb {
 
@@ -213,6 +214,132 @@ bool join_candidate(const mcs::Expected& full, uint32_t block, bool tag_b) {
   return std::find(full.window_pruned.begin(), full.window_pruned.end(), block) != full.window_pruned.end();
 }
 
+constexpr uint32_t kAbortRequest = 1u << 31;
+constexpr unsigned kSubmissionEntries = 64;
+
+struct PhaseMarks {
+  const JobRun* run = nullptr;
+  uint16_t job_id = 0;
+  unsigned sq_index = 0;
+  uint64_t sq_low = 0;
+  uint64_t sq_bytes = 0;
+  uint64_t a_reads = 0;
+  uint64_t first_a_read = 0;
+  bool abort_written = false;
+  uint64_t abort_cycle = 0;
+  bool b_write_pending = false;
+};
+
+std::vector<PhaseMarks>& phase_marks() {
+  static std::vector<PhaseMarks> marks;
+  return marks;
+}
+
+bool inside(uint64_t addr, uint64_t base, uint64_t bytes) { return addr >= base && addr - base < bytes; }
+
+// A's directory, A's window and the window list are read in the A phase alone, unless they share
+// bytes with the descriptors or with what the B phase reads
+bool a_phase_read(const PhaseMarks& marks, uint64_t addr) {
+  const mcs::Job& job = marks.run->job;
+  const mcs::JoinDescriptor& b = marks.run->b;
+  if (inside(addr, marks.sq_low, marks.sq_bytes)) return false;
+  if (inside(addr, job.join_addr, mcs::kDescriptorBytes)) return false;
+  if (inside(addr, b.directory_addr, uint64_t(b.block_count) * mcs::kHeaderBytes)) return false;
+  if (inside(addr, b.window_base, b.window_size)) return false;
+  uint64_t list_bytes = (b.join_size + kBeatBytes - 1) & ~uint64_t(kBeatBytes - 1);
+  return inside(addr, job.directory_addr, uint64_t(job.block_count) * mcs::kHeaderBytes) ||
+         inside(addr, job.window_base, job.window_size) || inside(addr, b.join_base, list_bytes);
+}
+
+struct PhaseTap {
+  Bench* bench;
+  std::function<void(uint64_t, unsigned)> previous;
+
+  void operator()(uint64_t addr, unsigned beats) const {
+    if (previous) previous(addr, beats);
+    for (PhaseMarks& marks : phase_marks()) {
+      if (marks.run->done || !a_phase_read(marks, addr)) continue;
+      if (!marks.a_reads++) marks.first_a_read = bench->cycle();
+      return;
+    }
+  }
+};
+
+PhaseMarks* find_marks(const JobRun& run) {
+  for (PhaseMarks& marks : phase_marks()) {
+    if (marks.run == &run && marks.job_id == run.job.job_id && marks.sq_index == run.sq_index) return &marks;
+  }
+  return nullptr;
+}
+
+// drops the addresses whose writes have all been answered, true while any remains
+bool keep_pending(Bench& bench, std::vector<uint64_t>& addresses) {
+  std::vector<uint64_t> still;
+  for (uint64_t addr : addresses) {
+    if (bench.axi.write_pending(addr, 1)) still.push_back(addr);
+  }
+  addresses.swap(still);
+  return !addresses.empty();
+}
+
+}  // namespace
+
+void watch_join_phase(Bench& bench, Host& host, const JobRun& run) {
+  // a new host replaces the meter and with it the tap, and the runs watched before go with it
+  if (!bench.axi.on_read_meter.target<PhaseTap>()) {
+    phase_marks().clear();
+    bench.axi.on_read_meter = PhaseTap{&bench, bench.axi.on_read_meter};
+  }
+  PhaseMarks marks;
+  marks.run = &run;
+  marks.job_id = run.job.job_id;
+  marks.sq_index = run.sq_index;
+  marks.sq_low = host.layout.sq_base;
+  marks.sq_bytes = uint64_t(kSubmissionEntries) * mcs::kDescriptorBytes;
+  phase_marks().push_back(marks);
+}
+
+void abort_join(Bench& bench, const JobRun& run) {
+  PhaseMarks* marks = find_marks(run);
+  bench.checks.check(marks != nullptr, format("job %u aborted without a phase watch", run.job.job_id));
+
+  // each B status byte is written once, so a byte that awaits its response before and after the
+  // abort had that write issued before the abort and answered after it
+  std::vector<uint64_t> waiting;
+  for (uint32_t block = 0; block < run.b.block_count; ++block) waiting.push_back(run.b.status_addr + block);
+  keep_pending(bench, waiting);
+  uint64_t cycle = bench.cycle();
+  bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+  bool pending = keep_pending(bench, waiting);
+  if (!marks) return;
+  marks->abort_written = true;
+  marks->abort_cycle = cycle;
+  marks->b_write_pending = pending;
+}
+
+namespace {
+
+// every B block has its status and every A block is ABORTED: the A phase had started when a read
+// that only it issues was seen, and had not when a B status write awaited its response across the
+// abort; with neither, the bus leaves the two apart and neither point is counted
+void place_abort_by_bus(Bench& bench, const JobRun& run) {
+  const PhaseMarks* marks = find_marks(run);
+  unsigned job_id = run.job.job_id;
+  if (!bench.checks.check(marks != nullptr, format("job %u has a phase watch", job_id))) return;
+  if (marks->a_reads) {
+    std::printf("job %u: abort in the A phase, %llu reads of it from cycle %llu\n", job_id,
+                (unsigned long long)marks->a_reads, (unsigned long long)marks->first_a_read);
+    cover("join_abort_a_phase");
+  } else if (marks->abort_written && marks->b_write_pending) {
+    std::printf("job %u: abort between the phases at cycle %llu, a B status write awaiting its response\n",
+                job_id, (unsigned long long)marks->abort_cycle);
+    cover("join_abort_between_phases");
+  } else {
+    std::printf("job %u: no A phase read and no B write outstanding across the abort, so the bus cannot tell "
+                "an abort between the phases from one early in the A phase\n", job_id);
+  }
+}
+
 }  // namespace
 
 void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
@@ -224,7 +351,7 @@ void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
     return;
   }
 
-  // where the abort landed, from the status bytes of both tags
+  // where the abort landed, from the status bytes of both tags and, where they leave it open, the bus
   uint32_t b_from = run.b.block_count;
   bool b_directory = false;
   for (uint32_t block = 0; block < run.b.block_count; ++block) {
@@ -284,9 +411,13 @@ void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code) {
   }
 
   mcs::Expected expected;
-  if (b_from < run.b.block_count || a_all_aborted) {
+  if (b_from < run.b.block_count) {
     std::printf("%s cut short in the B phase from B block %u of %u\n", name.c_str(), b_from, run.b.block_count);
-    cover(b_from < run.b.block_count ? "join_abort_b_phase" : "join_abort_between_phases");
+    cover("join_abort_b_phase");
+    expected = mcs::run_reference_aborted_b(bench.memory, run.job, run.regs, run.faults, b_from);
+  } else if (a_all_aborted) {
+    std::printf("%s cut short once every B block had its status, every A block ABORTED\n", name.c_str());
+    place_abort_by_bus(bench, run);
     expected = mcs::run_reference_aborted_b(bench.memory, run.job, run.regs, run.faults, b_from);
   } else {
     std::printf("%s cut short in the A phase from block %u of %u\n", name.c_str(), a_from, run.job.block_count);

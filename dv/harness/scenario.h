@@ -85,7 +85,13 @@ void check_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
 // for an abort that may land in the directory pass: every byte is the full run's status or
 // ABORTED, committed candidates form a prefix, and the counts agree with the bytes
 void check_abort_anywhere(Bench& bench, Host& host, JobRun& run, uint8_t code);
-// a join job cut short in either phase or between them, told apart by its status bytes
+// notes the reads that only a join job's A phase issues, from submission to completion
+void watch_join_phase(Bench& bench, Host& host, const JobRun& run);
+// writes ABORT for a watched join job and notes whether a B status write awaited its response
+// on both sides of the write
+void abort_join(Bench& bench, const JobRun& run);
+// a join job cut short in either phase or between them, told apart by its status bytes and by
+// what the read port and the write responses showed
 void check_join_cut_short(Bench& bench, Host& host, JobRun& run, uint8_t code);
 
 }  // namespace tb

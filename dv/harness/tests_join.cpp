@@ -14,8 +14,6 @@ namespace {
 
 using mcs::Segment;
 
-constexpr uint32_t kAbortRequest = 1u << 31;
-
 // alternating matching and failing stretches of count samples each, value 1 then 0
 std::vector<Segment> pulses(uint64_t step, unsigned pairs, uint32_t high, uint32_t low) {
   std::vector<Segment> segments = {mcs::step_segment(step)};
@@ -36,7 +34,9 @@ mcs::Faults store_pair(Bench& bench, const mcs::Archive& a, const mcs::Archive& 
 JobRun& submit_join_job(Host& host, mcs::Job job, const mcs::JoinDescriptor& b,
                         const mcs::Faults& faults = mcs::Faults(), bool ring = true) {
   if (job.aggregate_addr == 0) prepare_area(host, job);
-  return host.submit_join(job, b, faults, ring);
+  JobRun& run = host.submit_join(job, b, faults, ring);
+  watch_join_phase(host.bench, host, run);
+  return run;
 }
 
 // the windows the engine wrote, against the B blocks it ended OK: every window lies where a matching
@@ -569,7 +569,7 @@ TB_TEST(join_abort_walk) {
   if (!list_returned && waited > options.read_latency + options.latency_jitter && other_beats > 0) {
     cover("join_window_reads_held");
   }
-  bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+  abort_join(bench, run);
   host.wait_done(run);
   bench.axi.on_read = nullptr;
   bench.axi.on_read_beat = nullptr;
@@ -819,7 +819,7 @@ void abort_after_reads(Bench& bench, Host& host, JobRun& run, uint64_t low, uint
   }
   std::printf("abort at cycle %llu with %u status bytes of tag A written\n", (unsigned long long)bench.cycle(),
               a_written);
-  bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+  abort_join(bench, run);
   bench.axi.on_read = nullptr;
   host.wait_done(run);
   std::printf("%s\n", describe(run.completion).c_str());
@@ -876,7 +876,7 @@ TB_TEST(join_host_abort_b) {
         return true;
       },
       400000, "every B status byte written");
-  bench.write(reg::kAbort, kAbortRequest | between.sq_index);
+  abort_join(bench, between);
   host.wait_done(between);
   std::printf("%s\n", describe(between.completion).c_str());
   bench.checks.equal(between.completion.code, mcs::kJobAborted, "completion code after an abort between the phases");
@@ -917,7 +917,7 @@ TB_TEST(join_host_abort_a) {
         return written >= 3;
       },
       400000, "three A blocks committed");
-  bench.write(reg::kAbort, kAbortRequest | late.sq_index);
+  abort_join(bench, late);
   host.wait_done(late);
   std::printf("%s\n", describe(late.completion).c_str());
   bench.checks.equal(late.completion.code, mcs::kJobAborted, "completion code after an abort among A's commits");
@@ -1777,7 +1777,7 @@ TB_TEST(join_abort_between_overflow) {
         },
         400000, "every B status byte written");
     bench.tick(delay);
-    bench.write(reg::kAbort, kAbortRequest | run.sq_index);
+    abort_join(bench, run);
     host.wait_done(run);
     std::printf("abort %u cycles after the last B status write: %s\n", delay, describe(run.completion).c_str());
     bench.checks.equal(run.completion.code, mcs::kJobJoinOverflow, "an abort between the phases after an overflow");
