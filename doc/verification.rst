@@ -363,7 +363,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_overflow_speculative``
      - J-7: an area one window short only while a CRC-flagged B block streams, and one that is truly too small
    * - ``join_host_abort_b``, ``join_host_abort_a``
-     - a host abort once the B phase has issued three payload reads, or the A phase two, each followed by a clean join job. In ``join_host_abort_a`` that abort comes before any A block has its status (on seed 1 every A block ends ``ABORTED``), so the status bytes cannot tell it from an abort between the phases. A second abort comes once three A blocks that end ``OK`` have their status and must land in the A phase. ``join_host_abort_b`` adds an abort between the phases, while write responses take 1,500 cycles and every B status byte has been written
+     - a host abort once the B phase has issued three payload reads, or the A phase two, each followed by a clean join job. In ``join_host_abort_a`` that abort comes before any A block has its status (on seed 1 every A block ends ``ABORTED``), so only the reads of the A phase on the read port place it in that phase. A second abort comes once three A blocks that end ``OK`` have their status and must land in the A phase. ``join_host_abort_b`` adds an abort between the phases, while write responses take 1,500 cycles and every B status byte has been written
    * - ``join_reset_b``, ``join_reset_a``
      - reset in each phase with reads and writes in flight, a register read and a doorbell from the first cycle after release, and a clean join job
    * - ``join_abort_policy_a``, ``join_abort_policy_b``
@@ -731,7 +731,7 @@ reached listed in the log.
    * - ``join_window_reads_held``
      - a host abort while a read of the join area has waited past the memory's latency without a beat, and beats of other reads have returned since its address was taken
    * - ``join_abort_b_phase``, ``join_abort_between_phases``, ``join_abort_a_phase``
-     - where a host abort of a join job took effect
+     - where a host abort of a join job took effect. When every B block keeps its status and every A block is ``ABORTED``, a read of A's directory, A's window or the join area, outside the descriptors and B's archive, places the abort in the A phase, and a B status byte whose write awaits its B response both before and after the ``ABORT`` write places it between the phases. A case with neither counts toward no point and the test prints a line for it
    * - ``join_reset_b_phase``, ``join_reset_a_phase``
      - reset before the job's completion entry, in the B phase after reads of the B descriptor and of B's archive and before any read of A's archive or the join area, and in the A phase after such a read while an A block has no status byte
    * - ``join_then_plain``, ``join_four_blocks``
