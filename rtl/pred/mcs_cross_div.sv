@@ -42,6 +42,11 @@ module mcs_cross_div #(
   logic [HeadWidth-1:0] head_partial;
   logic [HeadTrialWidth-1:0] head_divisor;
   logic [2:0][HeadTrialWidth-1:0] head_trial;
+  logic [HeadTrialWidth-1:0] head_save;
+  logic [HeadTrialWidth-1:0] head_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [HeadTrialWidth:0] head_three;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0] head_digit;
   logic [HeadWidth-1:0] head_remainder;
   stage_t head;
@@ -51,10 +56,19 @@ module mcs_cross_div #(
   assign head_partial = dividend_i[DividendWidth-1-:HeadWidth];
   assign head_divisor = HeadTrialWidth'(divisor_i[HeadWidth-1:0]);
 
+  // The third trial takes one and two divisors in carry-save form, so that it is one adder deep
+  // like the others. The two added ones of the negations go in as the carry's free low bit and
+  // as a low bit below both operands.
+  assign head_save = HeadTrialWidth'(head_partial) ^ ~head_divisor ^ ~(head_divisor << 1);
+  assign head_carry = (((HeadTrialWidth'(head_partial) & ~head_divisor) |
+      (HeadTrialWidth'(head_partial) & ~(head_divisor << 1)) | (~head_divisor & ~(head_divisor << 1))) << 1) |
+      HeadTrialWidth'(1);
+  assign head_three = {head_save, 1'b1} + {head_carry, 1'b1};
+
   always_comb begin
     head_trial[0] = HeadTrialWidth'(head_partial) - head_divisor;
     head_trial[1] = HeadTrialWidth'(head_partial) - (head_divisor << 1);
-    head_trial[2] = HeadTrialWidth'(head_partial) - head_divisor - (head_divisor << 1);
+    head_trial[2] = head_three[HeadTrialWidth:1];
     if (head_big || head_trial[0][HeadTrialWidth-1]) begin
       head_digit = 2'd0;
       head_remainder = head_partial;
