@@ -103,6 +103,7 @@ module fv_window_split
     .value_edge_valid_i('0),
     .elem_valid_i      (elem_valid_i),
     .elem_i            (elem),
+    .elem_last_i       (TimeWidth'(in_last)),
     .elem_ready_o      (elem_ready),
     .win_valid_i       (win_valid),
     .win_i             (win),

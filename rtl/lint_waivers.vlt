@@ -43,6 +43,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pred/mcs_pred_eval.sv" -match "*'a_word_
 // the read DMA reads only the region and watchdog fields of the shared structs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd_dma/mcs_rd_dma.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd_dma/mcs_rd_dma.sv" -match "*'job_i'*"
-
-// the window splitter does not take the decode lane's last timestamp yet
-lint_off -rule PINMISSING -file "*rtl/core/mcs_lane_slice.sv" -match "*'elem_last_o'*"

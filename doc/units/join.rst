@@ -867,7 +867,8 @@ Window splitter
 
 Every lane slice has one ``mcs_window_split`` between the decode lane's
 element skid buffer and the predicate lane, fed by its own window queue
-(``mcs_window_queue``). In the A phase it cuts runs, repeat strings and
+(``mcs_window_queue``). The skid buffer carries each element together with
+the lane's ``elem_last_o``. In the A phase it cuts runs, repeat strings and
 linear segments at window edges and marks every part in or out, so a run is
 never expanded. The predicate lane ANDs each sample's mark into the sum of
 products. The splitter's cut assembly is in ``mcs_window_part``.
@@ -922,17 +923,24 @@ beat arrives, so these jobs run in the same cycles as before the join.
    * - ``elem_valid_i``, ``elem_i``, ``elem_ready_o``
      - in, in, out
      - elements from the decode lane, ready from registers in the A phase
+   * - ``elem_last_i``
+     - in
+     - timestamp of the element's last sample,
+       ``time_start + (count - 1) * step``, valid with the element (0 for
+       the end element)
    * - ``win_valid_i``, ``win_i``, ``win_ready_o``
      - in, in, out
-     - checked windows from the window queue, one per cycle
+     - checked windows from the window queue, one per cycle, into the
+       splitter's window head
    * - ``win_drop_o``
      - out
-     - with ``win_ready_o``, the window taken is the block's last one used,
-       and the queue drops the rest of the block's windows
+     - with ``win_ready_o``, the window taken is the first after the block's
+       last one used, and the queue drops it with the rest of the block's
+       windows
    * - ``win_wait_o``
      - out
-     - the walker holds an element and the block's next window has not
-       arrived
+     - the walker holds an element, the window head is empty and the
+       block's next window is not offered
    * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
      - out, out, in
      - elements and parts to the ramp splitter, combinational from ``elem_i``
@@ -956,9 +964,11 @@ A block with no windows gives a single token marked as having none. The
 range FIFO also holds the block's base timestamp, and each token is marked
 ``after_base`` when its window starts at or after the base.
 
-When the splitter takes a window with ``win_drop_o``, the rest of the
-block's windows are dropped. A window already in the token register goes
-with them, and the block's lines then leave one per cycle as they arrive,
+When the splitter takes a window with ``win_drop_o``, that window and the
+rest of the block's windows are dropped. The splitter raises it on the first
+window after the last one the block uses. A window taken in this way that is
+the block's last is simply taken, and nothing more is dropped. Otherwise the
+window emitted in the same cycle goes with the rest, and the block's lines then leave one per cycle as they arrive,
 each freed, up to the line marked ``last``. In the next cycle the queue sends
 a window-only skip (``skip_valid_o``, ``skip_o``) to the read DMA with the
 position of the block's window read, so the beats not yet read come back as
@@ -986,9 +996,10 @@ When the splitter holds nothing, an element arriving in the A phase is
 compared with the window in view. It leaves in the same cycle when that
 window ends after its first sample and its last sample lies before the
 window's next edge (the start when the first sample is outside, otherwise
-the end). The last sample is not formed. Its product ``count * step`` is
-folded into the two compares. A literal pair leaves in the same cycle when
-its second sample lies before the window's end, with a mark for each sample.
+the end). The decision uses four compares of ``time_start`` and
+``elem_last_i`` with the window's start and end, and no arithmetic. A
+literal pair leaves in the same cycle when its second sample, which is
+``elem_last_i``, lies before the window's end, with a mark for each sample.
 An element that needs no window and arrives after the block's windows are
 used up leaves at once, marked out. Every other element, and every end
 element, takes the slow path. If ``elem_ready_i`` is low, a passing element
@@ -997,13 +1008,13 @@ waits in the output register.
 Walker
 ~~~~~~
 
-The slow path takes an element through a skid buffer, an element register
-that holds a copy of ``count - 1`` for each of the four 16 x 16 products, and
-a stage that forms the products with the step. The walker register then gets
-the last sample ``t0 + (count - 1) * step`` from a carry-save step and a
-carry-select add, and handles one element at a time. A window whose start
-was cut, or that lies before the first sample, is kept behind. In each cycle
-the walker does one of the following.
+The slow path takes an element and its last timestamp through a skid buffer
+and an element register into the walker, which handles one element at a
+time. The splitter forms no product. The two stages of 16 x 16 partial
+products that formed the last sample on this path before ``elem_last_i``
+existed are removed. A window whose start was cut, or that lies before the
+first sample, is kept behind. In each cycle the walker does one of the
+following.
 
 .. list-table::
    :header-rows: 1
@@ -1032,6 +1043,32 @@ ended still gives its own cut. The first part's mark is taken once the
 windows ending at or before the first sample are popped. An element with
 cuts enters the plan queue with its first cut, and the close follows its
 last.
+
+The window in view is held in a window head register inside the splitter,
+which takes the queue's next window in the cycle the walker pops the one in
+view, so windows still move at one per cycle. The walker does not compare a
+window with its position or last sample in the cycle it decides. The
+position, the last sample and the end of the block's samples move to their
+next values in one place, and the compares of the window's start and end
+with them are formed from the next window and those next values and
+registered. The decision, ``win_ready_o`` and the division requests then
+start from flops, and neither ``win_i`` nor the queue's token register reaches
+``win_ready_o``. The assertion ``compares_current`` checks that the
+registered compares equal those of the registers in every cycle.
+
+.. list-table:: Registered compares of the walker
+   :header-rows: 1
+
+   * - Register
+     - Compare
+   * - ``start_below_pos_q``, ``start_at_pos_q``
+     - window start below, and at, the position
+   * - ``end_upto_pos_q``
+     - window end at or below the position
+   * - ``start_upto_last_q``, ``end_upto_last_q``
+     - window start, and end, at or below the last sample
+   * - ``stop_q``
+     - window start at or above the end of the block's last sample
 
 Cut rule
 ~~~~~~~~
@@ -1064,20 +1101,23 @@ stall.
 Block end and flush
 ~~~~~~~~~~~~~~~~~~~
 
-A block's window use ends at its end element. Every sample element that the
-splitter takes, on either path, is copied into a small register, and the end
-element carries that copy's start, count and step through the product
-stages in place of its own, so the walker gets the end of the block's last
-sample, ``t_last + step``, one bit wider than a timestamp. The end element
-then pops windows up to and including the first that starts at or after
-that end, or up to the block's last window when none does. A block that gave
-no sample uses the base in place of the end, through the token's
-``after_base`` mark. The end takes the last window it uses with
-``win_drop_o`` when the block has windows after it, and the queue drops
-those. The compare of a window's start with the end is registered, so the
-end decides on a window one cycle after it comes into view, except on the
-block's last window and in a block without samples. This keeps the compare
-off ``win_ready_o``. Only the windows used are checked, so the block's status
+A block's window use ends at its end element. The last timestamp and step
+of every sample element that the splitter takes, on either path, are copied
+into a small register. When the end element moves into the element register
+it takes ``t_last + step`` from that copy, one bit wider than a timestamp, so
+the walker gets the end of the block's last sample. The end element then
+pops windows up to and including the first that starts at or after that
+end, or up to the block's last window when none does. A block that gave no
+sample uses the base in place of the end, through the token's
+``after_base`` mark. The compare with the end is one of the registered
+compares, so the end decides on a window in the cycle it comes into view.
+
+When the block has windows after the last one used, the end takes the next
+window from the queue with ``win_drop_o``, in the same cycle if the queue
+offers it and otherwise as soon as it arrives, and the queue drops that
+window and the rest. Until then the window head stays empty and
+``win_wait_o`` stays low, because the wait is on the earlier block's read.
+Only the windows used are checked, so the block's status
 depends on its data alone. When any window used was bad, the end element
 leaves with ``JOIN_WINDOWS`` and offset 0 in place of the lane's status and
 offset. A bad window is handed on as an empty window at
@@ -1088,13 +1128,19 @@ as sent by the lane, after the windows it uses, fillers included.
 No element is taken while an end element moves from the skid buffer into the
 element register, so the copy that the end takes is always of its own
 block. The assertions ``drop_at_end`` and ``use_ends_after_samples`` check
-that only an end drops windows, and never one that starts before the end of
-the block's last sample. The queue's ``drop_skips_own_read`` checks that each
+that only an end decides to drop windows, and never at one that starts
+before the end of the block's last sample, and ``drop_only_after_stop`` that
+no other window is taken with ``win_drop_o``. The assertion
+``last_from_lane`` checks in simulation that ``elem_last_i`` equals
+``time_start + (count - 1) * step`` for every sample element taken in the A
+phase. It is kept from synthesis, so the netlist does not depend on it. The queue's ``drop_skips_own_read`` checks that each
 drop sends its skip with the block's position.
 
-``flush_i`` empties the queues, the walker, the divisions in flight and the
-output register in one cycle, and the window queue drops its lines and
-ranges. While it is high no element is offered.
+``flush_i`` empties the queues, the walker, the window head, a pending drop,
+the divisions in flight and the output register in one cycle, and the
+window queue drops its lines and ranges. The walker's steps are not gated by
+the flush, whose clear of every valid bit takes priority, so the flush stays
+off the registered compares. While it is high no element is offered.
 
 .. list-table:: Splitter figures
    :header-rows: 1
@@ -1132,9 +1178,10 @@ rule. It walks a block's windows in order, sees a bad or filler window as an
 empty window at the last end, flags the block for a bad window among those
 used, and ends the use at the first window that starts at or after the end
 of the block's last sample, or at or after the block's base when it has no
-sample. It checks the number of windows popped for every block, that the
-last one used carries the drop exactly when windows follow it, that each
-drop is followed by a skip that names the block's window read, and that the
+sample. It checks the number of windows taken for every block, that the
+window after the last one used carries the drop exactly when windows follow
+the last one used, that each drop of a window other than the block's last is
+followed by a skip that names the block's window read, and that the
 queue names the block whose windows the splitter waits for in every cycle
 of a wait. On a skip the harness turns the block's beats not yet sent into
 fillers, except for up to two that are taken as in flight, and at the end
@@ -1150,7 +1197,8 @@ The elements are runs of up to 65,535 samples, repeat strings, single and
 paired literals and linear segments, with steps that change now and then
 and times near 2^64 in a quarter of the jobs. One job in eight is a plain
 job. The harness idles the input and holds the output at random, starts new
-jobs in the middle and keeps the line credit.
+jobs in the middle and keeps the line credit. It drives ``elem_last_i`` from
+its own product of count and step, and 0 for an end element.
 
 Two rate checks run beside the compare. With the splitter empty and the
 block's windows delivered 16 cycles before, every element that needs no
@@ -1175,27 +1223,27 @@ base.
    * - failed checks
      - 0
    * - elements and parts
-     - 11,609 to 13,865 elements, 23,857 to 28,451 parts
+     - 11,764 to 14,720 elements, 25,125 to 30,151 parts
    * - cut elements, of them with a dropped cut
-     - 1,352 to 1,657, of them 696 to 863
+     - 1,407 to 1,754, of them 738 to 959
    * - literal pairs split
-     - 46 to 68
+     - 54 to 73
    * - flagged blocks, blocks with filler windows
-     - 36 to 60, 30 to 44
+     - 35 to 54, 27 to 48
    * - ends with windows after the last sample
-     - 139 to 182
-   * - ends that dropped windows, each with its skip
-     - 121 to 138
+     - 157 to 177
+   * - ends that dropped windows, skips
+     - 122 to 157, 96 to 119
    * - blocks without samples
-     - 32 to 56
+     - 30 to 63
    * - cycles of a wait, checked for the block named
-     - 1,156 to 1,540
+     - 1,185 to 1,821
    * - elements checked to pass in the cycle they arrive
-     - 114 to 252
+     - 103 to 486
    * - job starts, of them with cuts in flight
-     - 172 to 185, of them 8 to 24
+     - 170 to 183, of them 9 to 19
    * - streams, cycles over the walker's count
-     - at most 17
+     - at most 18
 
 Each seed was run as ``make unit-window_split SEED=N``.
 

@@ -38,6 +38,7 @@ value_edge_t [MaxValueEdges-1:0] value_edges;
     .value_edge_valid_i('0),
     .elem_valid_i      (1'b0),
     .elem_i            (elem),
+    .elem_last_i       ('0),
     .elem_ready_o      (elem_ready),
     .win_valid_i       (1'b0),
     .win_i             (win),

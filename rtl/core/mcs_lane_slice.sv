@@ -61,12 +61,18 @@ module mcs_lane_slice
   value_edge_t [MaxValueEdges-1:0] value_edge;
   logic [MaxValueEdges-1:0] value_edge_valid;
 
-  // decode lane to predicate lane
+  // decode lane to predicate lane, each element with its last timestamp
+  typedef struct packed {
+    elem_t elem;
+    logic [TimeWidth-1:0] last;
+  } lane_elem_t;
+
   logic elem_valid;
   elem_t elem;
+  logic [TimeWidth-1:0] elem_last;
   logic elem_ready;
   logic skid_elem_valid;
-  elem_t skid_elem;
+  lane_elem_t skid_elem;
   logic skid_elem_ready;
   logic win_valid;
   window_token_t win;
@@ -160,6 +166,7 @@ module mcs_lane_slice
     .value_edge_valid_i(value_edge_valid),
     .elem_valid_o      (elem_valid),
     .elem_o            (elem),
+    .elem_last_o       (elem_last),
     .elem_ready_i      (elem_ready),
     .busy_o            (busy_o),
     .block_start_o     (block_start_o),
@@ -170,13 +177,13 @@ module mcs_lane_slice
   );
 
   mcs_skid #(
-    .data_t(elem_t)
+    .data_t(lane_elem_t)
   ) u_elem_skid (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (flush),
     .in_valid_i (elem_valid),
-    .in_i       (elem),
+    .in_i       ('{elem: elem, last: elem_last}),
     .in_ready_o (elem_ready),
     .out_valid_o(skid_elem_valid),
     .out_o      (skid_elem),
@@ -216,7 +223,8 @@ module mcs_lane_slice
     .value_edge_i      (value_edge),
     .value_edge_valid_i(value_edge_valid),
     .elem_valid_i      (skid_elem_valid),
-    .elem_i            (skid_elem),
+    .elem_i            (skid_elem.elem),
+    .elem_last_i       (skid_elem.last),
     .elem_ready_o      (skid_elem_ready),
     .win_valid_i       (win_valid),
     .win_i             (win),

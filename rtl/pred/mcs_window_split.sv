@@ -15,6 +15,7 @@ module mcs_window_split
   input  logic          [MaxValueEdges-1:0] value_edge_valid_i,
   input  logic                              elem_valid_i,
   input  elem_t                             elem_i,
+  input  logic          [    TimeWidth-1:0] elem_last_i,
   output logic                              elem_ready_o,
   input  logic                              win_valid_i,
   input  window_token_t                     win_i,
@@ -27,20 +28,19 @@ module mcs_window_split
 );
 
   localparam int unsigned QuotientBits = CountBits + CountBits % 2;
-  localparam int unsigned WideBits = TimeBits + CountBits + 2;
   localparam int unsigned CreditWidth = $clog2(CutDepth + 1);
   localparam int unsigned PlanLevelWidth = $clog2(PlanDepth + 1);
   localparam int unsigned TimeSegment = 16;
 
   typedef logic [TimeBits-1:0] stamp_t;
   typedef logic [CountBits-1:0] count_t;
-  typedef logic [WideBits-1:0] wide_t;
   typedef logic [ValueWidth-1:0] value_t;
   typedef logic [MaxValueEdges-1:0] edge_mask_t;
 
-  function automatic wide_t wide(input stamp_t value);
-    return wide_t'(value);
-  endfunction
+  typedef struct packed {
+    elem_t  elem;
+    stamp_t last;
+  } slow_t;
 
   // arrival
   logic take;
@@ -50,6 +50,7 @@ module mcs_window_split
   stamp_t win_start;
   stamp_t win_end;
   stamp_t in_time;
+  stamp_t in_last;
   stamp_t in_step;
   count_t in_count;
   logic in_single;
@@ -66,24 +67,16 @@ module mcs_window_split
   logic into_out;
   logic into_slow;
 
-  // slow path: skid, partial products of the last timestamp, walker
+  // slow path: skid, element register, walker
   logic skid_ready;
   logic skid_valid;
-  elem_t skid_elem;
+  slow_t skid_out;
   logic m1_valid_q;
   elem_t m1_elem_q;
+  stamp_t m1_last_q;
+  logic [TimeBits:0] m1_end_q;
+  logic m1_seen_q;
   logic m1_free;
-  logic m2_valid_q;
-  elem_t m2_elem_q;
-  span_parts_t m2_parts_q;
-  logic m2_free;
-  logic [SpanParts-1:0][SampleCountWidth-1:0] m1_factor_q;
-  logic [TimeWidth-1:0] m1_step;
-  stamp_t m2_even;
-  stamp_t m2_odd;
-  stamp_t m2_start;
-  stamp_t last_save;
-  stamp_t last_carry;
 
   logic wk_valid_q;
   elem_t wk_elem_q;
@@ -97,7 +90,6 @@ module mcs_window_split
   edge_mask_t wk_under_last_q;
   logic wk_free;
   logic wk_load;
-  stamp_t m2_last;
 
   stamp_t wk_time;
   logic wk_end;
@@ -114,26 +106,35 @@ module mcs_window_split
   logic start_done_q;
   logic credit_ok;
 
+  // window head, taken from the queue ahead of its use
+  logic head_valid_q;
+  window_token_t head_q;
+  logic head_free;
+  logic head_load;
+  logic discard_q;
+  logic stop_drop;
+
+  // compares of the window in view with the walker, formed from the next state
+  stamp_t next_start;
+  stamp_t next_end;
+  stamp_t next_pos;
+  stamp_t next_last;
+  logic [TimeBits:0] next_use_end;
+  logic start_below_pos_q;
+  logic start_at_pos_q;
+  logic end_upto_pos_q;
+  logic start_upto_last_q;
+  logic end_upto_last_q;
+  logic stop_q;
+
   // last sample element taken, whose end is where the block's window use ends
   logic track_valid_q;
-  stamp_t track_time_q;
-  count_t track_count_q;
+  stamp_t track_last_q;
   stamp_t track_step_q;
+  logic [TimeBits:0] track_end;
   logic end_enter;
-  stamp_t m1_time_q;
-  stamp_t m1_step_q;
-  logic m1_seen_q;
-  stamp_t m2_time_q;
-  stamp_t m2_step_q;
-  logic m2_seen_q;
-  logic [TimeBits:0] end_save;
-  logic [TimeBits:0] end_carry;
-  logic [TimeBits:0] m2_end;
   logic wk_seen_q;
   logic [TimeBits:0] wk_use_end_q;
-  logic stop_q;
-  logic stop_fresh_q;
-  logic use_known;
   logic use_stop;
 
   logic wk_done;
@@ -172,44 +173,28 @@ module mcs_window_split
   elem_t out_q;
 
   // window in view; a block whose windows are used up, or that has none, sees every sample out
-  assign win_start = win_i.window.start_time[TimeBits-1:0];
-  assign win_end = win_i.window.end_time[TimeBits-1:0];
-  assign no_window = exhausted_q || (win_valid_i && win_i.none);
-  assign window_real = win_valid_i && !win_i.none && !exhausted_q;
+  assign win_start = head_q.window.start_time[TimeBits-1:0];
+  assign win_end = head_q.window.end_time[TimeBits-1:0];
+  assign no_window = exhausted_q || (head_valid_q && head_q.none);
+  assign window_real = head_valid_q && !head_q.none && !exhausted_q;
 
-  // arrival: the last timestamp against both edges of the window, exactly, with the product
-  // count times step folded into the compare
+  // arrival: first and last timestamps against both edges of the window
   assign in_time = elem_i.time_start[TimeBits-1:0];
+  assign in_last = elem_last_i[TimeBits-1:0];
   assign in_step = elem_i.step[TimeBits-1:0];
   assign in_count = elem_i.count[CountBits-1:0];
   assign in_single = (in_count == count_t'(1));
   assign in_pair = (elem_i.kind == ElemSamples) && !in_single;
   assign in_clear = in_time < win_end;
   assign in_inside = win_start <= in_time;
-  assign in_before_start = wide(
-    in_time
-  ) + wide_t'(in_count) * wide(
-    in_step
-  ) < wide(
-    win_start
-  ) + wide(
-    in_step
-  );
-  assign in_before_end = wide(
-    in_time
-  ) + wide_t'(in_count) * wide(
-    in_step
-  ) < wide(
-    win_end
-  ) + wide(
-    in_step
-  );
+  assign in_before_start = in_last < win_start;
+  assign in_before_end = in_last < win_end;
 
   assign in_pass = (elem_i.kind != ElemEnd) && (no_window || (window_real && in_clear &&
       (in_single || ((in_inside || in_pair) ? in_before_end : in_before_start))));
   assign in_bits = no_window ? 2'b00 : (in_pair ? {!in_before_start, in_inside} : {2{in_inside}});
 
-  assign idle = skid_ready && !m1_valid_q && !m2_valid_q && !wk_valid_q && (plan_level == '0) && !out_valid_q &&
+  assign idle = skid_ready && !m1_valid_q && !wk_valid_q && (plan_level == '0) && !out_valid_q &&
       (credit_q == '0);
   assign bypass_valid = join_i && elem_valid_i && idle && in_pass;
 
@@ -224,45 +209,37 @@ module mcs_window_split
   assign into_slow = take && join_i && !bypass_valid;
 
   mcs_skid #(
-    .data_t(elem_t)
+    .data_t(slow_t)
   ) u_in_skid (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (flush_i),
     .in_valid_i (into_slow),
-    .in_i       (elem_i),
+    .in_i       ('{elem: elem_i, last: in_last}),
     .in_ready_o (skid_ready),
     .out_valid_o(skid_valid),
-    .out_o      (skid_elem),
+    .out_o      (skid_out),
     .out_ready_i(m1_free)
   );
 
-  // element register, then the partial products of count times step
-  assign m1_free = !m1_valid_q || m2_free;
-  assign m2_free = !m2_valid_q || wk_free;
+  // element register
+  assign m1_free = !m1_valid_q || wk_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m1_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
     end else if (flush_i) begin
       m1_valid_q <= 1'b0;
-      m2_valid_q <= 1'b0;
-    end else begin
-      if (m1_free) begin
-        m1_valid_q <= skid_valid;
-      end
-      if (m2_free) begin
-        m2_valid_q <= m1_valid_q;
-      end
+    end else if (m1_free) begin
+      m1_valid_q <= skid_valid;
     end
   end
 
   // Every sample element taken, on either path, is kept until the next one. An end element
-  // takes its times through the product stages in place of its own, so that the walker gets the
-  // end of its block's last sample. No element is taken while the end moves into the element
-  // register, so the copy it takes is of its own block.
-  assign end_enter = m1_free && skid_valid && (skid_elem.kind == ElemEnd);
+  // takes the end of that sample into the element register, so that the walker gets the end of
+  // its block's last sample. No element is taken while the end moves into the element register,
+  // so the copy it takes is of its own block.
+  assign end_enter = m1_free && skid_valid && (skid_out.elem.kind == ElemEnd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,110 +253,80 @@ module mcs_window_split
 
   always_ff @(posedge clk_i) begin
     if (take && (elem_i.kind != ElemEnd)) begin
-      track_time_q  <= in_time;
-      track_count_q <= in_count;
-      track_step_q  <= in_step;
+      track_last_q <= in_last;
+      track_step_q <= in_step;
     end
   end
 
-  // The data loads whenever a stage is free, to keep the arrival decision off its enable. Each
-  // product gets its own copy of count - 1, to keep the fan-out of the multipliers low.
-  always_ff @(posedge clk_i) begin
-    if (m1_free) begin
-      m1_elem_q <= skid_elem;
-      if (skid_elem.kind == ElemEnd) begin
-        m1_time_q   <= track_time_q;
-        m1_step_q   <= track_step_q;
-        m1_seen_q   <= track_valid_q;
-        m1_factor_q <= {SpanParts{SampleCountWidth'(track_count_q - 1'b1)}};
-      end else begin
-        m1_time_q   <= skid_elem.time_start[TimeBits-1:0];
-        m1_step_q   <= skid_elem.step[TimeBits-1:0];
-        m1_seen_q   <= 1'b1;
-        m1_factor_q <= {SpanParts{SampleCountWidth'(skid_elem.count[CountBits-1:0] - 1'b1)}};
-      end
-    end
-    if (m2_free) begin
-      m2_elem_q <= m1_elem_q;
-      m2_time_q <= m1_time_q;
-      m2_step_q <= m1_step_q;
-      m2_seen_q <= m1_seen_q;
-      for (int unsigned i = 0; i < SpanParts; i++) begin
-        m2_parts_q[i] <= (2 * SpanPartWidth)'(m1_factor_q[i]) *
-            (2 * SpanPartWidth)'(m1_step[i*SpanPartWidth+:SpanPartWidth]);
-      end
-    end
-  end
-
-  // last timestamp t0 + (count - 1) * step, three operands to two and one carry-select add
-  assign m1_step = TimeWidth'(m1_step_q);
-  assign m2_even = stamp_t'(span_even(m2_parts_q));
-  assign m2_odd = stamp_t'(span_odd(m2_parts_q));
-  assign m2_start = m2_time_q;
-  assign last_save = m2_even ^ m2_odd ^ m2_start;
-  assign last_carry = ((m2_even & m2_odd) | (m2_even & m2_start) | (m2_odd & m2_start)) << 1;
-
-  mcs_carry_select #(
-    .Width  (TimeBits),
-    .Segment(TimeSegment)
-  ) u_last (
-    .a_i  (last_save),
-    .b_i  (last_carry),
-    .sum_o(m2_last)
-  );
-
-  // end of the last sample, one more carry-save step, one bit wider
-  assign end_save = {1'b0, last_save} ^ {1'b0, last_carry} ^ {1'b0, m2_step_q};
-  assign end_carry = (({1'b0, last_save} & {1'b0, last_carry}) | ({1'b0, last_save} & {1'b0, m2_step_q})
-      | ({1'b0, last_carry} & {1'b0, m2_step_q})) << 1;
-
+  // end of the last sample, one bit wider than a timestamp
   mcs_carry_select #(
     .Width  (TimeBits + 1),
     .Segment(TimeSegment)
   ) u_end (
-    .a_i  (end_save),
-    .b_i  (end_carry),
-    .sum_o(m2_end)
+    .a_i  ({1'b0, track_last_q}),
+    .b_i  ({1'b0, track_step_q}),
+    .sum_o(track_end)
   );
+
+  // the end and its flag are only read for an end element
+  always_ff @(posedge clk_i) begin
+    if (m1_free) begin
+      m1_elem_q <= skid_out.elem;
+      m1_last_q <= skid_out.last;
+      m1_end_q  <= track_end;
+      m1_seen_q <= track_valid_q;
+    end
+  end
+
+  // window head
+  assign head_free = !head_valid_q || win_pop;
+  assign head_load = win_valid_i && head_free && !discard_q && !stop_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      discard_q <= 1'b0;
+    end else if (flush_i) begin
+      head_valid_q <= 1'b0;
+      discard_q <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_valid_q <= head_load;
+      end
+      discard_q <= (discard_q || stop_drop) && !win_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= win_i;
+    end
+  end
 
   // walker
   assign wk_free = !wk_valid_q || wk_done;
-  assign wk_load = m2_valid_q && wk_free && !flush_i;
+  assign wk_load = m1_valid_q && wk_free;
 
   assign wk_time = wk_elem_q.time_start[TimeBits-1:0];
   assign wk_end = (wk_elem_q.kind == ElemEnd);
   assign wk_single = (wk_elem_q.count[CountBits-1:0] == count_t'(1));
   assign wk_pair = (wk_elem_q.kind == ElemSamples) && !wk_single;
   // After a cut at an end, a window that starts at that same time still brings its own edge, so
-  // the part after the cut takes the later window's bit. A start already cut stays behind.
+  // the part after the cut takes the later window's bit. A start already cut stays behind. The
+  // position equals the first sample while the element is fresh.
   assign start_ahead = !start_done_q &&
-      (wk_fresh_q ? (win_start > wk_pos_q) : (win_start >= wk_pos_q));
-  assign end_passed = win_end <= wk_pos_q;
-  assign start_reached = win_start <= wk_last_q;
-  assign end_reached = win_end <= wk_last_q;
+      (wk_fresh_q ? !(start_below_pos_q || start_at_pos_q) : !start_below_pos_q);
+  assign end_passed = end_upto_pos_q;
+  assign start_reached = start_upto_last_q;
+  assign end_reached = end_upto_last_q;
   assign edge_reached = start_ahead ? start_reached : end_reached;
-  assign first_bit = wk_fresh_q ? (window_real && (win_start <= wk_time)) : wk_first_q;
+  assign first_bit = wk_fresh_q ? (window_real && (start_below_pos_q || start_at_pos_q)) : wk_first_q;
 
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
 
   // The end element uses windows up to the first that starts at or after the end of the last
-  // sample, or at or after the base when the block gave no sample, and drops the rest. The
-  // compare with the end is registered to keep it off the window ready, so the end decides on a
-  // window one cycle after it is in view, unless it is the block's last.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_fresh_q <= 1'b0;
-    end else begin
-      stop_fresh_q <= wk_valid_q && wk_end && !wk_done && win_valid_i && !win_pop && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stop_q <= {1'b0, win_start} >= wk_use_end_q;
-  end
-
-  assign use_known = win_i.last || !wk_seen_q || stop_fresh_q;
-  assign use_stop  = win_i.last || (wk_seen_q ? stop_q : win_i.after_base);
+  // sample, or at or after the base when the block gave no sample, and drops the rest.
+  assign use_stop = head_q.last || (wk_seen_q ? stop_q : head_q.after_base);
 
   always_comb begin
     wk_done = 1'b0;
@@ -395,17 +342,17 @@ module mcs_window_split
       under_last: wk_under_last_q
     };
     plan_in.elem.in_window = {2{first_bit}};
-    if (wk_valid_q && !flush_i) begin
+    if (wk_valid_q) begin
       if (wk_end) begin
         // the windows used are popped before the end leaves
         plan_in.elem.in_window = 2'b11;
-        if (bad_q || (win_valid_i && !exhausted_q && win_i.bad)) begin
+        if (bad_q || (head_valid_q && !exhausted_q && head_q.bad)) begin
           plan_in.elem.status = StatusJoinWindows;
           plan_in.elem.offset = '0;
         end
         if (exhausted_q) begin
           plan_push = plan_room;
-        end else if (win_valid_i && use_known) begin
+        end else if (head_valid_q) begin
           win_pop   = !use_stop || plan_room;
           plan_push = use_stop && plan_room;
         end
@@ -438,11 +385,14 @@ module mcs_window_split
     end
   end
 
-  assign win_ready_o = win_pop;
-  assign win_drop_o  = win_pop && wk_end && use_stop && !win_i.last;
+  // The head already holds the last window used when the end stops, so the drop goes with the
+  // next window of the block, now or once it arrives, and the queue drops the rest behind it.
+  assign stop_drop = win_pop && wk_end && use_stop && !head_q.last;
+  assign win_ready_o = discard_q || head_free;
+  assign win_drop_o = discard_q || stop_drop;
 
   // the walker holds an element and the block's next window has not arrived
-  assign win_wait_o  = wk_valid_q && !exhausted_q && !win_valid_i;
+  assign win_wait_o = wk_valid_q && !exhausted_q && !head_valid_q && !discard_q && !win_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,14 +413,14 @@ module mcs_window_split
       wk_first_q <= 1'b0;
     end else begin
       if (wk_free) begin
-        wk_valid_q <= m2_valid_q;
+        wk_valid_q <= m1_valid_q;
       end
       if (wk_end && wk_done) begin
         exhausted_q <= 1'b0;
         bad_q <= 1'b0;
       end else if (win_pop) begin
-        exhausted_q <= win_i.last;
-        bad_q <= bad_q || win_i.bad;
+        exhausted_q <= head_q.last;
+        bad_q <= bad_q || head_q.bad;
       end
       if ((wk_end && wk_done) || win_pop) begin
         start_done_q <= 1'b0;
@@ -490,22 +440,48 @@ module mcs_window_split
 
   always_ff @(posedge clk_i) begin
     if (wk_load) begin
-      wk_elem_q <= m2_elem_q;
-      wk_seen_q <= m2_seen_q;
-      wk_use_end_q <= m2_end;
-      wk_last_q <= m2_last;
-      wk_pos_q <= m2_elem_q.time_start[TimeBits-1:0];
-      wk_second_q <= m2_elem_q.value0 + m2_elem_q.slope;
-      wk_under_first_q <= edges_above(m2_elem_q.value0, value_edge_i, value_edge_valid_i);
-      wk_under_last_q <= edges_above(m2_elem_q.value1, value_edge_i, value_edge_valid_i);
+      wk_elem_q <= m1_elem_q;
+      wk_seen_q <= m1_seen_q;
+      wk_second_q <= m1_elem_q.value0 + m1_elem_q.slope;
+      wk_under_first_q <= edges_above(m1_elem_q.value0, value_edge_i, value_edge_valid_i);
+      wk_under_last_q <= edges_above(m1_elem_q.value1, value_edge_i, value_edge_valid_i);
     end else if (pair_split) begin
       wk_elem_q.count <= SampleCountWidth'(1);
       wk_elem_q.value0 <= wk_elem_q.value1;
       wk_elem_q.time_start <= TimeWidth'(wk_last_q);
-      wk_pos_q <= wk_last_q;
-    end else if (issue_cut) begin
-      wk_pos_q <= start_ahead ? win_start : win_end;
     end
+  end
+
+  // Position, last sample and end move to their next values here, and the compares with the
+  // window are formed from those same values, so that the walker decides from registers. The
+  // steps are not gated by a flush, which clears every valid bit behind them, to keep the flush
+  // off the compares.
+  assign next_start = head_load ? win_i.window.start_time[TimeBits-1:0] : win_start;
+  assign next_end = head_load ? win_i.window.end_time[TimeBits-1:0] : win_end;
+  assign next_last = wk_load ? m1_last_q : wk_last_q;
+  assign next_use_end = wk_load ? m1_end_q : wk_use_end_q;
+
+  always_comb begin
+    next_pos = wk_pos_q;
+    if (wk_load) begin
+      next_pos = m1_elem_q.time_start[TimeBits-1:0];
+    end else if (pair_split) begin
+      next_pos = wk_last_q;
+    end else if (issue_cut) begin
+      next_pos = start_ahead ? win_start : win_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wk_pos_q <= next_pos;
+    wk_last_q <= next_last;
+    wk_use_end_q <= next_use_end;
+    start_below_pos_q <= next_start < next_pos;
+    start_at_pos_q <= next_start == next_pos;
+    end_upto_pos_q <= next_end <= next_pos;
+    start_upto_last_q <= next_start <= next_last;
+    end_upto_last_q <= next_end <= next_last;
+    stop_q <= {1'b0, next_start} >= next_use_end;
   end
 
   // division requests: edge - t0 - 1 over the step gives k - 2
@@ -544,7 +520,7 @@ module mcs_window_split
       div_tag_q <= '{
         close: issue_close,
         at_end: !start_ahead,
-        window: win_i.window,
+        window: head_q.window,
         first: wk_elem_q.value0,
         second: wk_second_q,
         slope: wk_elem_q.slope
@@ -647,7 +623,7 @@ module mcs_window_split
 
   plain_passes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !join_i |-> !out_valid_q && !wk_valid_q && !m1_valid_q && !m2_valid_q && plan_level == '0 && credit_q == '0);
+    !join_i |-> !out_valid_q && !wk_valid_q && !m1_valid_q && plan_level == '0 && credit_q == '0);
 
   credit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
@@ -655,8 +631,26 @@ module mcs_window_split
   one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(into_out && asm_load));
 
-  window_pop_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_pop |-> win_valid_i);
+  window_pop_in_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_pop |-> head_valid_q);
+
+  head_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    head_valid_q && !win_pop |=> head_valid_q && $stable(
+    head_q
+  ));
+
+  discard_without_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> !head_valid_q);
+
+  compares_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_below_pos_q == (win_start < wk_pos_q) && start_at_pos_q == (win_start == wk_pos_q) &&
+    end_upto_pos_q == (win_end <= wk_pos_q) && start_upto_last_q == (win_start <= wk_last_q) &&
+    end_upto_last_q == (win_end <= wk_last_q) && stop_q == ({1'b0, win_start} >= wk_use_end_q));
+
+  fresh_at_first_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wk_valid_q && wk_fresh_q |-> wk_pos_q == wk_time);
 
   no_empty_part :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !join_i)
@@ -669,15 +663,27 @@ module mcs_window_split
 
   end_waits_for_windows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    plan_push && wk_end |-> exhausted_q || (win_pop && use_stop && use_known));
+    plan_push && wk_end |-> exhausted_q || (win_pop && use_stop));
 
   // windows are dropped only by an end, past every window that a sample of its block reaches
   drop_at_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_drop_o |-> wk_end && plan_push);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_drop |-> wk_end && plan_push);
 
   use_ends_after_samples :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    win_drop_o && wk_seen_q |-> {1'b0, win_start} >= wk_use_end_q);
+    stop_drop && wk_seen_q |-> {1'b0, win_start} >= wk_use_end_q);
+
+  drop_only_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_drop_o |-> discard_q || stop_drop);
+
+  // The lane forms the last timestamp exactly, and the same-cycle decision relies on it. The
+  // check is kept from synthesis so that nothing in the netlist depends on it.
+`ifndef SYNTHESIS
+  last_from_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && join_i && elem_i.kind != ElemEnd |->
+    in_last == in_time + (stamp_t'(in_count) - 1'b1) * in_step);
+`endif
 
   fast_path_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) join_i && direct);

@@ -648,6 +648,7 @@ class Bench {
   uint64_t drained_ends_ = 0;
   uint64_t dropped_ends_ = 0;
   uint64_t skips_ = 0;
+  uint64_t skipped_drops_ = 0;
   uint64_t flushed_drops_ = 0;
   uint64_t waits_checked_ = 0;
   uint64_t bare_bases_ = 0;
@@ -687,6 +688,7 @@ class Bench {
     top_->elem_crossing_i = elem.crossing;
     top_->elem_time_i = elem.time;
     top_->elem_step_i = elem.step;
+    top_->elem_last_i = elem.kind == kKindEnd ? 0 : last_time(elem);
     top_->elem_quality_i = elem.quality;
     top_->elem_status_i = elem.status;
     top_->elem_offset_i = elem.offset;
@@ -965,11 +967,14 @@ class Bench {
     if (block.windows.empty()) {
       check(tokens_ == 1 && !top_->tok_drop_o, "a block without windows takes more than one token", tokens_);
     } else {
-      check(tokens_ == block.used, "windows used differ from the model", static_cast<int64_t>(tokens_));
+      // the drop comes with the first window after the last one used
+      check(tokens_ == block.used + (top_->tok_drop_o ? 1 : 0), "windows used differ from the model",
+            static_cast<int64_t>(tokens_));
       check(top_->tok_drop_o == (block.used < block.windows.size()), "drop differs from the model",
             static_cast<int64_t>(block.used));
-      if (top_->tok_drop_o) {
-        ++dropped_ends_;
+      if (top_->tok_drop_o) ++dropped_ends_;
+      if (top_->tok_drop_o && !top_->tok_last_o) {
+        ++skipped_drops_;
         skip_block_ = token_block_;
       }
     }
@@ -1162,7 +1167,7 @@ int main(int argc, char** argv) {
   bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
   bench.check(bench.dropped_ends_ > 0, "no windows dropped after the last one used");
-  bench.check(bench.skips_ + bench.flushed_drops_ == bench.dropped_ends_, "a drop without its skip");
+  bench.check(bench.skips_ + bench.flushed_drops_ == bench.skipped_drops_, "a drop without its skip");
   bench.check(bench.waits_checked_ > 0, "no wait on windows checked");
   bench.check(bench.bare_bases_ > 0, "no block without samples");
   bench.check(bench.fast_checked_ > 0, "no pass-through checked");
