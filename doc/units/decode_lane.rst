@@ -657,6 +657,8 @@ clean block's end element waits for its verdict.
      - 80 to 104, 8 to 18, 90 to 112 per seed
    * - timeouts for other block numbers, all without effect
      - 869 to 1,551 per seed
+   * - last timestamps checked on ``f15f2b0``, all equal to the model's
+     - 94,229 to 159,804 per seed
    * - coverage of the lane by ``dv/coverage.py``, seed 1
      - lines 97.9 % (184 of 188 points), branches 99.7 % (301 of 302), every
        point of ``mcs_lane_xor`` and of the linear path covered
@@ -691,3 +693,13 @@ the count of last lines held is updated only by the discard, which alone
 drops a block's last line, so neither lies on the shift or the parse pointer.
 These are estimates before placement. The element queue and the bucket queue
 hold about 4,320 of the registers.
+
+The last timestamp (``f15f2b0``) adds 3,724 cells and 1,198 registers. On
+that commit ``make pnr-synth-mcs_lane PNR_REVISION=f15f2b0`` gives 72,080
+cells, of which 17,108 are registers, against 68,356 and 15,910 on
+``c974695`` before it. The estimate of the layout meets the clock with 61 ps
+to spare (42 ps on ``c974695``), on the bit decoder's element register. The
+path report fails by 37.4 ps on the path above from the parse pointer to the
+byte window, where ``c974695`` passed with 64.7 ps on a path of the partial
+stage. No register of the last timestamp is among the latest paths of either
+report.
