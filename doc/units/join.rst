@@ -1261,9 +1261,11 @@ the output. A proof by ``abc pdr`` did not converge in runs of up to ten
 minutes, and each further cycle of the bounded check costs two to three
 times the one before. The divider at these widths is proven by k-induction.
 The harness also asserts that no window is dropped, since it offers no end
-element. On the sources of commit 935cba7 the bounded check, the cover task
-and the divider proof of ``formal/window_split.sby`` pass, the bounded
-check in 2 min 16 s of processor time.
+element, and gives ``elem_last_i`` from its own product of count and step.
+On the sources of commit 6f8cd48 the bounded check, the cover task and the
+divider proof of ``formal/window_split.sby`` pass, the bounded check in
+3 min 14 s of processor time. The cover task reaches the last part of a cut
+run at step 12.
 The tiling rules are also concurrent assertions of ``mcs_window_part``
 (``parts_tile_element``, ``parts_continue``, ``part_time_exact``,
 ``no_empty_part``, ``cuts_never_fall``) and of ``mcs_window_split``
@@ -1271,45 +1273,42 @@ The tiling rules are also concurrent assertions of ``mcs_window_part``
 simulation, and the testbench compares every part's window bits with its
 reference.
 
-A slow-corner synthesis of the splitter alone (``make
-pnr-synth-mcs_window_split PNR_UNITS=mcs_window_split PNR_REVISION=``) gives
-67,007 cells, of which 15,846 are registers. Its estimate of the layout
-misses the clock in the radix-4 stages of ``mcs_cross_div`` at a 64-bit
-divisor, whose three trial subtractions of 67 bits are built as ripple
-adders, but the placed and routed splitter (``make pnr-mcs_window_split``)
-meets the clock on every path between registers. The figures below are for
-that layout of 105,128 cells on a die 160.7 um square, whose routed netlist
-is equivalent to the source, with 0 router DRC and the gate-level reset test
-passing.
+The splitter before the last timestamp came from the lane (commit 259d7e3)
+failed the unit's budget of 30 % of the clock at each port, by 378.67 ps
+at WC on its pass-through from ``elem_i`` to ``elem_valid_o``, whose
+compares held the product of count and step, and by 195.41 ps from
+``win_i`` to ``win_ready_o``.
+
+``make pnr-mcs_window_split PNR_REVISION=6f8cd48`` first synthesizes the
+splitter alone at the slow corner, which gives 61,934 cells, of which
+15,828 are registers, and its estimate of the layout meets the clock with
+12 ps to spare, the latest path in the radix-4 stages of
+``mcs_cross_div``. The estimate of the path from ``elem_i`` to
+``elem_valid_o`` has 85.6 ps of slack against its budget. ``win_i`` now
+reaches only the window head and the next-state compares, and no longer
+``win_ready_o``.
+
+The same run places and routes 99,655 cells on a die 155.9 um square with
+0 router DRC, the routed netlist is equivalent to the source, and the
+gate-level reset test passes with 120 checks. Every setup and hold check passes at both corners.
 
 .. list-table::
    :header-rows: 1
 
    * - Corner
-     - Worst setup slack between registers
-     - Worst setup slack from the ports
+     - Worst setup slack
+     - Worst setup path
      - Worst hold slack
    * - WC
-     - +167 ps, a divider head stage
-     - -396 ps, ``elem_i`` to ``elem_valid_o``
-     - +52 ps
+     - +40.75 ps
+     - ``elem_i`` to ``elem_valid_o``
+     - +44.37 ps
    * - BC
-     - +1,475 ps
-     - +340 ps
-     - +15 ps
+     - +574.73 ps
+     - ``elem_i`` to ``elem_valid_o``
+     - +15.88 ps
 
-The two failing paths, to ``elem_valid_o`` and ``elem_o[1]``, are the
-pass-through with its exact compares, about 1.46 ns of logic, and fail only
-the unit's budget of 30 % of the clock at each port. In the lane slice they
-start at the decode lane's element head register and end at stage A of the
-predicate lane.
-
-The change that ends a block's window use at its end element was
-synthesized in the same way on the sources of commit 935cba7, but not laid
-out. It adds the copy of the last sample element, the end's sum and the
-registered stop compare, for 69,042 cells, of which 16,317 are registers.
-The estimate of the path from ``elem_i`` to ``elem_valid_o`` is -515 ps,
-against -432 ps for the splitter before the change in the same flow, and the
-path from ``win_i`` to ``win_ready_o`` through the walker's window compares
-is -300 ps, against -149 ps. The pass-through still fails the port budget,
-as described in the known issues.
+At WC the worst path between registers is in the radix-4 stages of the
+crossing divider, with 116.15 ps of slack. The divider's head step forms its
+trial with three divisors from the partial and one and two divisors in
+carry-save form, so it is one adder deep like the other two trials.
