@@ -829,8 +829,9 @@ Formal proofs
 ``make formal`` runs the SymbiYosys jobs in ``formal/`` on reduced sizes, set
 through ``mcs_cfg_t`` and module parameters without changes to the logic.
 Each property also runs in simulation as a concurrent assertion in the RTL,
-or for the ramp splitter's piece values and edges in its unit testbench. The
-jobs run side by side. The times in the table are wall-clock seconds of
+or for the ramp splitter's piece values and edges in its unit testbench. Each
+task of each job runs in a processor slot of its own (see Continuous
+integration), the three longest first. The times in the table are wall-clock seconds of
 earlier runs, noted under the table. In a CI rehearsal on ``6e097d9`` every
 job passed with all stages running beside it on eight cores. ``make formal``
 then took 882 s of wall time and 14 min of processor time, and the longest
@@ -1040,8 +1041,15 @@ sets the error manager's pick of the reorder unit's events first after
 reset, had counted as killed only because ``unit-front`` failed on the
 unmutated tree. With that testbench fixed it survived, and ``unit-front``
 now checks that the first pick after reset goes to the scanner and that the
-picks then alternate, which kills it. The table
-holds 53 rows. Two survivors are waived as equivalent: M25 by argument, and
+picks then alternate, which kills it. M60 was dropped when the window
+splitter's registered window head removed its line, and four rows (M64 to
+M67) were then drawn with ``draw.py --since`` on the lines that the last
+timestamp added to the decode lane and the window splitter, two in control
+logic, and committed before they were run. All four were killed, by
+``unit-lane`` and ``unit-window_split``, on ``513e2c4``, where the older rows
+of the crossing divider, the window splitter and the decode lane (M06, M46,
+M54, M55 and M63) were also still killed. The table
+holds 56 rows. Two survivors are waived as equivalent: M25 by argument, and
 M07 by the ``flush`` proof of ``make formal``. In the CI rehearsal on ``05f9684`` ``make mutants`` ran all 53 rows: 51 were killed and the two waived ones survived.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
