@@ -1192,6 +1192,9 @@ windows shorter than one step, edges on samples and one past them, windows
 far apart and around the block, many windows after the last sample, and a
 mix. One block in eight gets an empty window, a window that goes back in
 time or a bad beat, and one in twelve ends its window read with fillers.
+In one job in four the window beats arrive slowly, so that ends often stop
+before the next window of their block has arrived and take it later with
+the drop, and every seed must see such a drop.
 One block in ten has no samples, and its windows lie around its base.
 The elements are runs of up to 65,535 samples, repeat strings, single and
 paired literals and linear segments, with steps that change now and then
@@ -1200,8 +1203,9 @@ job. The harness idles the input and holds the output at random, starts new
 jobs in the middle and keeps the line credit. It drives ``elem_last_i`` from
 its own product of count and step, and 0 for an end element.
 
-Two rate checks run beside the compare. With the splitter empty and the
-block's windows delivered 16 cycles before, every element that needs no
+Two rate checks run beside the compare. With the splitter empty, the
+block's windows delivered 16 cycles before and the last end element 16
+cycles gone, every element that needs no
 pop and crosses no edge must leave in the cycle it arrives. Thirty streams
 with the output always ready must finish within 24 cycles of the walker's
 step count from the reference, one step for each window popped, edge
@@ -1223,25 +1227,27 @@ base.
    * - failed checks
      - 0
    * - elements and parts
-     - 11,764 to 14,720 elements, 25,125 to 30,151 parts
+     - 11,885 to 13,630 elements, 24,482 to 28,290 parts
    * - cut elements, of them with a dropped cut
-     - 1,407 to 1,754, of them 738 to 959
+     - 1,396 to 1,662, of them 743 to 878
    * - literal pairs split
-     - 54 to 73
+     - 44 to 78
    * - flagged blocks, blocks with filler windows
-     - 35 to 54, 27 to 48
+     - 42 to 57, 27 to 46
    * - ends with windows after the last sample
-     - 157 to 177
-   * - ends that dropped windows, skips
-     - 122 to 157, 96 to 119
+     - 127 to 160
+   * - ends that dropped windows, of them on a window that arrived later
+     - 115 to 136, of them 2 to 8
+   * - skips
+     - 93 to 111
    * - blocks without samples
-     - 30 to 63
+     - 32 to 54
    * - cycles of a wait, checked for the block named
-     - 1,185 to 1,821
+     - 11,688 to 23,060
    * - elements checked to pass in the cycle they arrive
-     - 103 to 486
+     - 80 to 401
    * - job starts, of them with cuts in flight
-     - 170 to 183, of them 9 to 19
+     - 175 to 185, of them 15 to 20
    * - streams, cycles over the walker's count
      - at most 18
 

@@ -54,6 +54,7 @@ module tb_window_split
   output logic [     BucketEdgeWidth-1:0]                     out_bucket_edge_o,
   output logic [                     1:0]                     out_in_window_o,
   output logic                                                in_flight_o,
+  output logic                                                late_drop_o,
   output logic                                                tok_pop_o,
   output logic                                                tok_last_o,
   output logic                                                tok_drop_o,
@@ -161,6 +162,7 @@ module tb_window_split
   assign out_bucket_edge_o = out.bucket_edge;
   assign out_in_window_o = out.in_window;
   assign in_flight_o = (u_dut.credit_q != '0);
+  assign late_drop_o = u_dut.discard_q;
   assign tok_pop_o = win_valid && win_ready;
   assign tok_last_o = win.last;
   assign tok_drop_o = win_drop;

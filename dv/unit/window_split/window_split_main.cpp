@@ -489,6 +489,8 @@ class Bench {
     tick();
     top_->flush_i = 0;
     join_ = join;
+    // one job in four gets its window beats slowly, so that ends often wait for the next window
+    slow_beats_ = random(4) == 0;
     blocks_.clear();
     beats_.clear();
     outstanding_.clear();
@@ -649,6 +651,7 @@ class Bench {
   uint64_t dropped_ends_ = 0;
   uint64_t skips_ = 0;
   uint64_t skipped_drops_ = 0;
+  uint64_t late_drops_ = 0;
   uint64_t flushed_drops_ = 0;
   uint64_t waits_checked_ = 0;
   uint64_t bare_bases_ = 0;
@@ -790,7 +793,10 @@ class Bench {
       done = head.elem.kind == kKindEnd || head.sent == head.elem.count;
     }
     if (!done) return;
-    if (head.elem.kind == kKindEnd) ++blocks_ended_;
+    if (head.elem.kind == kKindEnd) {
+      ++blocks_ended_;
+      last_end_cycle_ = cycle_;
+    }
     outstanding_.pop_front();
   }
 
@@ -815,6 +821,18 @@ class Bench {
     return edges_upto(edges, last_time(elem)) == edges_upto(edges, elem.time);
   }
 
+  // the queue drops the lines of an earlier block, behind that block's end, before it gives this
+  // block's windows
+  bool earlier_lines_settled(int index) const {
+    if (cycle_ < last_end_cycle_ + kSettle) return false;
+    for (int b = index - 1; b >= 0; --b) {
+      const Block& earlier = blocks_[b];
+      if (earlier.windows.empty()) continue;
+      return earlier.beats_sent && cycle_ >= earlier.beats_done_cycle + kSettle;
+    }
+    return true;
+  }
+
   // one cycle; returns whether anything moved
   bool step(int gap_percent, int ready_percent) {
     top_->flush_i = 0;
@@ -834,10 +852,12 @@ class Bench {
       ++next_info_;
     }
 
-    // window beats, within the line credit
+    // window beats, within the line credit; slow jobs keep full speed in the rate streams and the
+    // drain at a job's end
     top_->beat_valid_i = 0;
     if (join_ && !beats_.empty() && credit_ > 0 && beats_.front().block < next_info_ + 1 &&
-        static_cast<int>(random(100)) >= gap_percent / 2) {
+        static_cast<int>(random(100)) >= gap_percent / 2 &&
+        (!slow_beats_ || gap_percent == 0 || gap_percent == 100 || random(100) < 5)) {
       const Beat& beat = beats_.front();
       top_->beat_valid_i = 1;
       for (int w = 0; w < 8; ++w) top_->beat_data_i[w] = beat.data[w];
@@ -906,7 +926,8 @@ class Bench {
         // with nothing in the splitter and the windows in view, an element that needs no pop
         // and crosses no edge leaves in the cycle it arrives
         const bool settled = block.info_sent && cycle_ >= block.info_cycle + kSettle &&
-                             (block.windows.empty() || (block.beats_sent && cycle_ >= block.beats_done_cycle + kSettle));
+                             (block.windows.empty() || (block.beats_sent && cycle_ >= block.beats_done_cycle + kSettle)) &&
+                             earlier_lines_settled(next_elem_block_);
         if (outstanding_.empty() && settled && passes_at_once(elem, block, next_elem_)) {
           check(top_->out_valid_o && same(entry.parts[0], read_out()), "no pass-through with the splitter empty",
                 elem.kind);
@@ -957,6 +978,7 @@ class Bench {
       }
       skip_block_ = -1;
     }
+    if (top_->tok_pop_o && top_->late_drop_o) ++late_drops_;
     if (!top_->tok_pop_o) return;
     check(token_block_ < static_cast<int>(blocks_.size()), "window popped past the last block");
     if (token_block_ >= static_cast<int>(blocks_.size())) return;
@@ -989,6 +1011,8 @@ class Bench {
   std::deque<Beat> beats_;
   std::deque<Outstanding> outstanding_;
   bool join_ = true;
+  bool slow_beats_ = false;
+  uint64_t last_end_cycle_ = 0;
   int next_info_ = 0;
   int next_elem_block_ = 0;
   int next_elem_ = 0;
@@ -1151,9 +1175,10 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.drained_ends_),
               static_cast<unsigned long long>(bench.fast_checked_),
               static_cast<unsigned long long>(bench.plain_checked_));
-  std::printf("window_split: %llu ends that dropped windows, %llu skips, %llu waits checked, %llu blocks without "
-              "samples\n",
-              static_cast<unsigned long long>(bench.dropped_ends_), static_cast<unsigned long long>(bench.skips_),
+  std::printf("window_split: %llu ends that dropped windows, %llu of them on a later window, %llu skips, %llu waits "
+              "checked, %llu blocks without samples\n",
+              static_cast<unsigned long long>(bench.dropped_ends_), static_cast<unsigned long long>(bench.late_drops_),
+              static_cast<unsigned long long>(bench.skips_),
               static_cast<unsigned long long>(bench.waits_checked_),
               static_cast<unsigned long long>(bench.bare_bases_));
   std::printf("window_split: %llu job starts, %llu with cuts in flight, %llu cycles held by the output, streams at "
@@ -1167,6 +1192,7 @@ int main(int argc, char** argv) {
   bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
   bench.check(bench.dropped_ends_ > 0, "no windows dropped after the last one used");
+  bench.check(bench.late_drops_ > 0, "no drop on a window that arrived after its end");
   bench.check(bench.skips_ + bench.flushed_drops_ == bench.skipped_drops_, "a drop without its skip");
   bench.check(bench.waits_checked_ > 0, "no wait on windows checked");
   bench.check(bench.bare_bases_ > 0, "no block without samples");
