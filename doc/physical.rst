@@ -297,6 +297,24 @@ a load average of about 50 on 8 cores (between 24 and 73 when it was read).
 Their run times are five to six times those of the same units in the first
 round.
 
+After the join, the last timestamp of each element and the crossing
+divider's head step changed five unit tops. The decode lane gives the
+timestamp on a new port, ``elem_last_o`` (``f15f2b0``), and ``mcs_lane`` was
+laid out on that commit with ``make PNR_REVISION=f15f2b0 pnr-mcs_lane`` and
+the layout scripts and constraints of that commit. The window splitter takes
+the timestamp into a new pass-through and window head (``6f8cd48``), and
+``mcs_window_split`` was laid out with ``make PNR_THREADS=4
+PNR_REVISION=6f8cd48 pnr-mcs_window_split``. The divider forms the third trial
+of its head step in carry-save form (``875bc0e``), which ``6f8cd48`` holds.
+``mcs_cross_div`` was laid out with ``make PNR_REVISION=704fee0
+pnr-mcs_cross_div``, with the default of four threads, on the commit that was
+``HEAD`` when the run started. The head step is the only change to the RTL of
+the divider, the ramp splitter and the predicate lane since ``aeed101``, and
+the RTL of the decode lane and the window splitter on ``704fee0`` is that of
+their layouts. ``mcs_ramp_split`` and ``mcs_pred_lane`` keep their rows from
+``aeed101``, because their layouts on ``704fee0`` were still running. The run
+time of the decode lane's layout was not kept.
+
 The synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and
 cell area come from ``pnr-signoff-UNIT`` and include buffers and hold cells
 but no tap, fill or decap cells. The cell area also includes the macros.
@@ -372,11 +390,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_lane``
-     - ``aeed101``
-     - 68,356
-     - 105,738
+     - ``f15f2b0``
+     - 72,080
+     - 110,542
      - 5
-     - 14,967.4
+     - 15,705.2
      - 0
      - 0
    * - ``mcs_pred_lane``
@@ -492,11 +510,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_cross_div``
-     - ``aeed101``
-     - 4,725
-     - 5,711
+     - ``704fee0``
+     - 4,749
+     - 5,720
      - 0
-     - 753.5
+     - 759.2
      - 0
      - 0
    * - ``mcs_join_walk``
@@ -516,11 +534,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_window_split``
-     - ``259d7e3``
-     - 69,042
-     - 107,493
+     - ``6f8cd48``
+     - 61,934
+     - 99,655
      - 0
-     - 13,344.1
+     - 12,533.7
      - 0
      - 0
    * - ``mcs_window_queue``
@@ -571,10 +589,10 @@ cell counts, area and slack of their previous layouts.
      - 855.20 / 0
      - 13.15 / 0
    * - ``mcs_lane``
-     - 438.34 / 0
-     - 48.53 / 0
-     - 1,333.01 / 0
-     - 14.27 / 0
+     - 314.34 / 0
+     - 52.41 / 0
+     - 1,331.28 / 0
+     - 14.71 / 0
    * - ``mcs_pred_lane``
      - 187.18 / 0
      - 55.78 / 0
@@ -646,10 +664,10 @@ cell counts, area and slack of their previous layouts.
      - 619.64 / 0
      - 17.63 / 0
    * - ``mcs_cross_div``
-     - 226.53 / 0
-     - 50.85 / 0
-     - 1,081.51 / 0
-     - 17.33 / 0
+     - 234.24 / 0
+     - 51.18 / 0
+     - 1,082.69 / 0
+     - 18.44 / 0
    * - ``mcs_join_walk``
      - 353.77 / 0
      - 40.05 / 0
@@ -661,10 +679,10 @@ cell counts, area and slack of their previous layouts.
      - 894.92 / 0
      - 17.06 / 0
    * - ``mcs_window_split``
-     - -378.67 / -1,221.14
-     - 52.51 / 0
-     - 353.03 / 0
-     - 10.80 / 0
+     - 40.75 / 0
+     - 44.37 / 0
+     - 574.73 / 0
+     - 15.88 / 0
    * - ``mcs_window_queue``
      - 483.60 / 0
      - 45.77 / 0
@@ -705,7 +723,7 @@ cell counts, area and slack of their previous layouts.
    * - ``mcs_lane``
      - equivalent
      - 168 checks, 0 failed
-     - pass
+     - every criterion met, exit status not kept
    * - ``mcs_pred_lane``
      - equivalent
      - 96 checks, 0 failed
@@ -777,13 +795,13 @@ cell counts, area and slack of their previous layouts.
    * - ``mcs_window_split``
      - equivalent
      - 120 checks, 0 failed
-     - fails (exit status 2, WC setup)
+     - every criterion met, exit status not kept
    * - ``mcs_window_queue``
      - equivalent
      - 120 checks, 0 failed
      - pass
 
-.. list-table:: Run time of ``make PNR_THREADS=2 pnr-UNIT`` for the join
+.. list-table:: Run time of ``make pnr-UNIT`` since the join
    :header-rows: 1
 
    * - Unit
@@ -815,9 +833,9 @@ cell counts, area and slack of their previous layouts.
      - 22 min 41 s
      - 1.0 GB
    * - ``mcs_lane``
-     - ``aeed101``
-     - 10 min 8 s
-     - 2.3 GB
+     - ``f15f2b0``
+     - not kept
+     - not kept
    * - ``mcs_pred_lane``
      - ``aeed101``
      - 15 min 32 s
@@ -875,8 +893,8 @@ cell counts, area and slack of their previous layouts.
      - 6 min 14 s
      - 1.3 GB
    * - ``mcs_cross_div``
-     - ``aeed101``
-     - 1 min 42 s
+     - ``704fee0``
+     - 1 min 22 s with ``PNR_THREADS=4``
      - 0.4 GB
    * - ``mcs_join_walk``
      - ``7d54bdc``
@@ -887,9 +905,9 @@ cell counts, area and slack of their previous layouts.
      - 12 min 34 s
      - 0.4 GB
    * - ``mcs_window_split``
-     - ``259d7e3``
-     - 42 min 16 s
-     - 1.7 GB
+     - ``6f8cd48``
+     - about 7 min with ``PNR_THREADS=4``
+     - 1.9 GB
    * - ``mcs_window_queue``
      - ``a805e9b``
      - 11 min 32 s
@@ -897,25 +915,37 @@ cell counts, area and slack of their previous layouts.
 
 The worst setup path of each unit at the slow corner is listed below. Paths
 from a port carry the 833.4 ps input delay, and paths to a port the 833.4 ps
-output delay. The window splitter fails setup at WC on ``259d7e3``, so its
-``pnr-UNIT`` fails. Its worst path runs from ``elem_i[344]`` to
-``elem_valid_o`` with a slack of -378.67 ps, and the failing paths add up to
-a TNS of -1,221.14 ps. The ten worst paths of the signoff report also show
-the element pass-through late at ``elem_o[1]`` (-342.58 ps) and
-``elem_o[0]`` (-152.31 ps), the path from ``win_i[4]`` to the window ready
-(``win_ready_o``, -195.41 ps), and paths from ``win_i`` into the divider's
-dividend (``div_dividend_q[62]``, -20.37 ps) and into the plan FIFO of the
-cut assembly (``u_part.u_plan_low``, -10.79 ps). The
-synthesis estimate on the same revision puts the path from ``elem_i[342]``
-to ``elem_valid_o`` 515 ps late. The pass-through failed by 396 ps in the
-splitter's earlier layout (join chapter, section Splitter verification). At
-BC the splitter meets setup by 353.03 ps and hold by 10.80 ps, and it routes
-with no violation. The smallest setup margin of the other units is that of
-``mcs_agg``, 25.15 ps from the bucket address (``addr_q``) to its look-ahead
-(``addr_ahead_q``), where it had 212.66 ps before the join. The next is
-``mcs_dir_scan`` with 92.36 ps from the job fields into the zone evaluation
-(``term_empty_q``). The smallest hold margin, 8.54 ps at BC, is that of
-``mcs_integrity``.
+output delay. The window splitter failed setup at WC on ``259d7e3`` by
+378.67 ps (TNS -1,221.14 ps), on its pass-through from ``elem_i[344]`` to
+``elem_valid_o``, and by 195.41 ps from ``win_i[4]`` to the window ready
+(``win_ready_o``). On ``6f8cd48`` the pass-through compares only the first
+and last timestamps with the window, and ``win_i`` no longer reaches
+``win_ready_o``. The pass-through is still the worst path, from
+``elem_i[177]`` to ``elem_valid_o`` with 40.75 ps, and the worst path between
+registers lies in the radix-4 stages of the crossing divider
+(``u_div.stage_q[1]`` to ``u_div.stage_q[2]``, 116.15 ps). Its synthesis
+gives 61,934 cells (15,828 registers), 7,108 fewer than on ``259d7e3``, with
+the layout estimate met by 12 ps and the plain report failing by 37.5 ps.
+
+The crossing divider's worst path on ``704fee0`` starts at the divisor port
+(``divisor_i[2]``) and ends in the first stage, with 234.24 ps against
+226.53 ps on ``aeed101``. Its worst path between registers, from the first
+stage into the second, has 441.30 ps. The decode lane meets setup at WC
+with 314.34 ps on ``f15f2b0``, against 438.34 ps on ``aeed101``. Its worst
+path of that run was not kept. The synthesis of ``make pnr-synth-mcs_lane``
+on ``f15f2b0`` gives 72,080 cells (17,108 registers), with the layout
+estimate met by 61.0 ps and the plain report failing by 37.4 ps (TNS
+-18,870.8 ps) from the parse pointer to the byte window. On ``c974695``,
+before the last timestamp, it gave 68,356 cells, an estimate met by 41.9 ps
+and a plain report met by 64.7 ps. The plain report is not a criterion of
+the layout.
+
+The smallest setup margin is that of ``mcs_agg``, 25.15 ps from the bucket
+address (``addr_q``) to its look-ahead (``addr_ahead_q``), where it had
+212.66 ps before the join. The window splitter follows with 40.75 ps, and
+then ``mcs_dir_scan`` with 92.36 ps from the job fields into the zone
+evaluation (``term_empty_q``). The smallest hold margin, 8.54 ps at BC, is
+that of ``mcs_integrity``.
 
 .. list-table:: Worst setup path at WC
    :header-rows: 1
@@ -949,9 +979,9 @@ with no violation. The smallest setup margin of the other units is that of
      - ``high_q[1]``
      - ``position_q[9]``
    * - ``mcs_lane``
-     - 438.34
-     - ``u_decode.state_q[48]``
-     - ``u_decode.partial_q[367]``
+     - 314.34
+     - not kept
+     - not kept
    * - ``mcs_pred_lane``
      - 187.18
      - ``u_setup.bump_q``
@@ -1009,9 +1039,9 @@ with no violation. The smallest setup margin of the other units is that of
      - ``elem_i[283]``
      - ``word_o[97]``
    * - ``mcs_cross_div``
-     - 226.53
-     - ``divisor_i[1]``
-     - ``stage_q[0][34]``
+     - 234.24
+     - ``divisor_i[2]``
+     - ``stage_q[0][33]``
    * - ``mcs_join_walk``
      - 353.77
      - ``u_beats.g_ram.out_head_q``
@@ -1021,8 +1051,8 @@ with no violation. The smallest setup margin of the other units is that of
      - ``spec_q[130]``
      - ``spec_q[188]``
    * - ``mcs_window_split``
-     - -378.67
-     - ``elem_i[344]``
+     - 40.75
+     - ``elem_i[177]``
      - ``elem_valid_o``
    * - ``mcs_window_queue``
      - 483.60
@@ -1429,7 +1459,7 @@ The following checks were not run, or not run in full.
   abstract views of the macros.
 * The power grid over and around the macros was not analysed for voltage
   drop.
-* ``mcs_lane`` (about 67,000 cells), ``mcs_dir_scan`` (about 96,000),
+* ``mcs_lane`` (about 72,000 cells), ``mcs_dir_scan`` (about 96,000),
   ``mcs_pred_lane`` (about 109,000) and ``mcs_ramp_split`` (about 53,000) are
   more than the 40,000 cells up to which a block is normally laid out whole.
   The first three were laid out whole because each is a single unit with no
