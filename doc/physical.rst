@@ -307,12 +307,14 @@ the timestamp into a new pass-through and window head (``6f8cd48``), and
 PNR_REVISION=6f8cd48 pnr-mcs_window_split``. The divider forms the third trial
 of its head step in carry-save form (``875bc0e``), which ``6f8cd48`` holds.
 ``mcs_cross_div`` was laid out with ``make PNR_REVISION=704fee0
-pnr-mcs_cross_div``, with the default of four threads, on the commit that was
-``HEAD`` when the run started. The head step is the only change to the RTL of
-the divider, the ramp splitter and the predicate lane since ``aeed101``, and
-the RTL of the decode lane and the window splitter on ``704fee0`` is that of
-their layouts. ``mcs_ramp_split`` and ``mcs_pred_lane`` keep their rows from
-``aeed101``, because their layouts on ``704fee0`` were still running. The run
+pnr-mcs_cross_div`` on the commit that was ``HEAD`` when the run started,
+and ``mcs_ramp_split``, which contains the divider, was then laid out in the
+same way. Both runs used the default of four threads, one layout at a time,
+at a load average of 10 to 19 on 8 cores. The head step is the only change to
+the RTL of the divider, the ramp splitter and the predicate lane since
+``aeed101``, and the RTL of the decode lane and the window splitter on
+``704fee0`` is that of their layouts. ``mcs_pred_lane`` keeps its row from
+``aeed101``, because its layout on ``704fee0`` was still running. The run
 time of the decode lane's layout was not kept.
 
 The synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and
@@ -502,11 +504,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_ramp_split``
-     - ``aeed101``
-     - 53,268
-     - 86,731
+     - ``704fee0``
+     - 53,326
+     - 86,381
      - 0
-     - 10,923.6
+     - 10,895.2
      - 0
      - 0
    * - ``mcs_cross_div``
@@ -659,10 +661,10 @@ cell counts, area and slack of their previous layouts.
      - 1,828.27 / 0
      - 23.00 / 0
    * - ``mcs_ramp_split``
-     - 147.60 / 0
-     - 30.69 / 0
-     - 619.64 / 0
-     - 17.63 / 0
+     - 196.89 / 0
+     - 46.45 / 0
+     - 651.48 / 0
+     - 17.52 / 0
    * - ``mcs_cross_div``
      - 234.24 / 0
      - 51.18 / 0
@@ -889,9 +891,9 @@ cell counts, area and slack of their previous layouts.
      - 1 min 51 s
      - 0.4 GB
    * - ``mcs_ramp_split``
-     - ``aeed101``
-     - 6 min 14 s
-     - 1.3 GB
+     - ``704fee0``
+     - 5 min 12 s with ``PNR_THREADS=4``
+     - 1.7 GB
    * - ``mcs_cross_div``
      - ``704fee0``
      - 1 min 22 s with ``PNR_THREADS=4``
@@ -930,7 +932,12 @@ the layout estimate met by 12 ps and the plain report failing by 37.5 ps.
 The crossing divider's worst path on ``704fee0`` starts at the divisor port
 (``divisor_i[2]``) and ends in the first stage, with 234.24 ps against
 226.53 ps on ``aeed101``. Its worst path between registers, from the first
-stage into the second, has 441.30 ps. The decode lane meets setup at WC
+stage into the second, has 441.30 ps. In the ramp splitter the worst path
+at WC now runs from the value edges (``value_edge_i[363]``) to
+``p1_before_q[30]`` with 196.89 ps, where ``aeed101`` had 147.60 ps from
+``elem_i[283]`` to ``word_o[97]``. The path from the element port to
+``word_o[97]`` has 210.65 ps on ``704fee0``, and no path that ends in the
+divider is among the ten worst. The decode lane meets setup at WC
 with 314.34 ps on ``f15f2b0``, against 438.34 ps on ``aeed101``. Its worst
 path of that run was not kept. The synthesis of ``make pnr-synth-mcs_lane``
 on ``f15f2b0`` gives 72,080 cells (17,108 registers), with the layout
@@ -1035,9 +1042,9 @@ that of ``mcs_integrity``.
      - ``sync_q[1]``
      - ``rst_no``
    * - ``mcs_ramp_split``
-     - 147.60
-     - ``elem_i[283]``
-     - ``word_o[97]``
+     - 196.89
+     - ``value_edge_i[363]``
+     - ``p1_before_q[30]``
    * - ``mcs_cross_div``
      - 234.24
      - ``divisor_i[2]``
