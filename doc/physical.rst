@@ -308,14 +308,14 @@ PNR_REVISION=6f8cd48 pnr-mcs_window_split``. The divider forms the third trial
 of its head step in carry-save form (``875bc0e``), which ``6f8cd48`` holds.
 ``mcs_cross_div`` was laid out with ``make PNR_REVISION=704fee0
 pnr-mcs_cross_div`` on the commit that was ``HEAD`` when the run started,
-and ``mcs_ramp_split``, which contains the divider, was then laid out in the
-same way. Both runs used the default of four threads, one layout at a time,
-at a load average of 10 to 19 on 8 cores. The head step is the only change to
-the RTL of the divider, the ramp splitter and the predicate lane since
-``aeed101``, and the RTL of the decode lane and the window splitter on
-``704fee0`` is that of their layouts. ``mcs_pred_lane`` keeps its row from
-``aeed101``, because its layout on ``704fee0`` was still running. The run
-time of the decode lane's layout was not kept.
+and ``mcs_ramp_split`` and ``mcs_pred_lane``, which contain the divider, were
+then laid out in the same way. The three runs used the default of four
+threads, one layout at a time, at a load average of 8 to 19 on 8 cores. The
+head step is the only change to the RTL of the divider, the ramp splitter and
+the predicate lane since ``aeed101``, and the RTL of the decode lane and the
+window splitter on ``704fee0`` is that of their layouts. The run time of the
+decode lane's layout was not kept. The other 21 unit tops were not laid out
+again, because their RTL has not changed since the revisions of their rows.
 
 The synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and
 cell area come from ``pnr-signoff-UNIT`` and include buffers and hold cells
@@ -400,11 +400,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_pred_lane``
-     - ``aeed101``
-     - 108,634
-     - 179,248
+     - ``704fee0``
+     - 109,081
+     - 178,865
      - 0
-     - 21,342.8
+     - 21,563.5
      - 0
      - 0
    * - ``mcs_piece_span``
@@ -596,10 +596,10 @@ cell counts, area and slack of their previous layouts.
      - 1,331.28 / 0
      - 14.71 / 0
    * - ``mcs_pred_lane``
-     - 187.18 / 0
-     - 55.78 / 0
-     - 810.92 / 0
-     - 14.69 / 0
+     - 223.92 / 0
+     - 47.48 / 0
+     - 746.27 / 0
+     - 15.92 / 0
    * - ``mcs_piece_span``
      - 763.14 / 0
      - 41.34 / 0
@@ -839,9 +839,9 @@ cell counts, area and slack of their previous layouts.
      - not kept
      - not kept
    * - ``mcs_pred_lane``
-     - ``aeed101``
-     - 15 min 32 s
-     - 2.9 GB
+     - ``704fee0``
+     - 10 min 1 s with ``PNR_THREADS=4``
+     - 3.4 GB
    * - ``mcs_piece_span``
      - ``aeed101``
      - 5 min 11 s
@@ -937,7 +937,10 @@ at WC now runs from the value edges (``value_edge_i[363]``) to
 ``p1_before_q[30]`` with 196.89 ps, where ``aeed101`` had 147.60 ps from
 ``elem_i[283]`` to ``word_o[97]``. The path from the element port to
 ``word_o[97]`` has 210.65 ps on ``704fee0``, and no path that ends in the
-divider is among the ten worst. The decode lane meets setup at WC
+divider is among the ten worst. The predicate lane's worst path at WC stays
+in the term setup, from ``u_setup.bump_q`` to ``u_setup.sort_edge_q[767]``,
+with 223.92 ps against 187.18 ps on ``aeed101``, and no path through the
+splitter's divider is among its ten worst. The decode lane meets setup at WC
 with 314.34 ps on ``f15f2b0``, against 438.34 ps on ``aeed101``. Its worst
 path of that run was not kept. The synthesis of ``make pnr-synth-mcs_lane``
 on ``f15f2b0`` gives 72,080 cells (17,108 registers), with the layout
@@ -990,9 +993,9 @@ that of ``mcs_integrity``.
      - not kept
      - not kept
    * - ``mcs_pred_lane``
-     - 187.18
+     - 223.92
      - ``u_setup.bump_q``
-     - ``u_setup.sort_edge_q[639]``
+     - ``u_setup.sort_edge_q[767]``
    * - ``mcs_piece_span``
      - 763.14
      - ``e_span_q[32]``
