@@ -2201,10 +2201,12 @@ On ``e72ef2a``, with the as-of join, 1,124 failing crossings run from a
 lane's element skid buffer through the window splitter's pass-through into
 the predicate lane (worst -153.5 ps) and 6 from the window queue into the
 window splitter (-234.1 ps). These are the paths on which the window
-splitter misses its port budget in its unit layout. Every other pair passes,
-the thinnest the front end into the directory scan (+32.3 ps), the aggregate
-lanes' merged job copies (+39.6 ps) and the reorder unit into the merge
-(+245.8 ps).
+splitter missed its port budget in its unit layout on ``259d7e3``. Its layout
+on ``6f8cd48``, with the last timestamp, meets that budget (see `Results`_),
+and this chapter gives no whole-design synthesis of RTL that holds it. Every
+other pair passes, the thinnest the front end into the directory scan
+(+32.3 ps), the aggregate lanes' merged job copies (+39.6 ps) and the reorder
+unit into the merge (+245.8 ps).
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst
