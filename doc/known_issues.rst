@@ -309,35 +309,16 @@ As-of join
        ``935cba7``. The window walk and the window writer have no formal proof,
        and the dispatcher's proof covers join jobs, with their candidate queue,
        only to 14 cycles (verification plan, Formal proofs).
-   * - Window splitter port budget
-     - ``make pnr-mcs_window_split`` fails on ``259d7e3``. The routed
-       splitter misses setup at WC by 378.67 ps (TNS -1,221.14 ps) on its
-       pass-through from ``elem_i`` to ``elem_valid_o``, and also on
-       ``elem_i`` to ``elem_o[1]`` (-342.58 ps), ``win_i`` to
-       ``win_ready_o`` (-195.41 ps) and a few paths into its plan queue (down
-       to -20.37 ps), against the unit's budget of 30% of the clock at each
-       port. Every other criterion holds. On ``935cba7`` its synthesis
-       estimate gives -515 ps from ``elem_i`` to ``elem_valid_o`` and -300 ps
-       from ``win_i`` to ``win_ready_o``. The same-cycle pass of an element
-       needs the product of its count and step from the input port, about
-       0.9 ns of the 1.1 ns between the two port budgets, and every
-       alternative found adds a cycle in the A phase, limits the pass to
-       single samples or costs about 20,000 cells. In the lane slice the
-       pass-through runs from the decode lane's element head register to
-       stage A of the predicate lane. The one-lane synthesis of ``make
-       pnr-top`` on ``a1ff312`` met the clock with 12 ps to spare and did not
-       list it among its latest paths, but no routed top with the join times
-       it.
    * - Window splitter size
-     - Synthesized alone on ``259d7e3``, the window splitter gives 69,042
-       cells and its layout 107,493, above the 40,000 cells up to which a
-       block is normally laid out whole, and eight lanes add about 550,000
-       cells. Its plan queue (16 entries of 387 bits) and cut FIFO (16 entries
-       of 179 bits) are kept in flops, and so is each lane's window queue of
-       16 lines of 256 bits, which is exactly at the 4,096 bits up to which
-       the FIFO keeps flops. The synthesis estimate misses the clock in the
-       radix-4 stages of the crossing divider at a 64-bit divisor, whose
-       trial subtractions are ripple adders, while the layout meets it.
+     - Synthesized alone on ``6f8cd48``, the window splitter gives 61,934
+       cells and its layout 99,655, above the 40,000 cells up to which a
+       block is normally laid out whole, and eight lanes add about 500,000
+       cells. Its plan queue and cut FIFO of 16 entries each are kept in
+       flops, and so is each lane's window queue of 16 lines of 256 bits,
+       which is exactly at the 4,096 bits up to which the FIFO keeps flops.
+       The routed splitter meets setup at WC with 40.75 ps to spare, on its
+       pass-through from ``elem_i`` to ``elem_valid_o``, which is the
+       thinnest port margin of the lane slice's units.
    * - Window splitter testbench
      - In a block with a bad window, a read error or filler beats,
        ``unit-window_split`` checks only the place of each part in its element
@@ -364,29 +345,39 @@ As-of join
        under the machine's load that run took 828 s of processor time, close
        to the 900 s limit of a measurement.
    * - Join abort phase in the harness
-     - The harness decides in which phase an abort of a join job landed from
-       the status bytes alone. An abort in the A phase that leaves every A
-       block ``ABORTED`` is therefore counted as landing between the phases.
-       The expected results are the same either way, but the cover point
-       ``join_abort_between_phases`` is counted too often and
-       ``join_abort_a_phase`` too rarely. The first abort of
-       ``join_host_abort_a`` and the abort of ``join_abort_walk`` are such
-       cases.
+     - When a host abort of a join job leaves every B block with its status
+       and every A block ``ABORTED``, the testbench places it from the bus. A
+       read of A's directory, A's window or the join area places it in the A
+       phase, and a B status byte whose write awaits its B response both
+       before and after the ``ABORT`` write places it between the phases. An
+       abort written after those responses and before the A phase's first
+       read cannot be placed, because the specification fixes only that the A
+       phase starts after every B response of the B phase, not when it issues
+       its first read. Such a case counts toward neither
+       ``join_abort_between_phases`` nor ``join_abort_a_phase``, and the test
+       prints a line for it. None occurred in the join abort tests on seed 1.
    * - Whole-design timing with the join
-     - ``make synth`` on ``e72ef2a`` gives 2,625,746 cells (615,159
-       registers), 47% more than on ``4733e49``, and its layout estimate
-       misses 2,778 ps by 28.4 ps, on a path inside a lane's window splitter
-       from the divisor stage (``div_dividend_q``) into the first stage of its
-       crossing divider. The plain report fails by up to 370.7 ps (TNS
-       -488,336.8 ps), and ``make cross-unit`` finds 1,130 failing endpoints
-       whose worst path crosses units, all in the lane slice: 1,124 from the
-       element skid buffer through the window splitter's pass-through into
-       the predicate lane (worst -153.5 ps) and 6 from the window queue into
-       the splitter (-234.1 ps). Every other crossing passes, the thinnest by
-       32.3 ps (front end into the directory scan). The run needed 16.6 GB of
-       memory and was killed for lack of memory once when the machine was
-       shared. The fix belongs to the window splitter's timing (see Window
-       splitter port budget) and has not been made.
+     - ``make synth`` on ``704fee0`` gives 2,581,286 cells (622,040
+       registers), and its layout estimate meets 2,778 ps with 5 ps to spare,
+       on a path inside a lane's window splitter from its divisor register
+       into the first stage of its crossing divider (``e72ef2a`` had missed by
+       28.4 ps). The plain report, which buffers no net, fails by up to
+       419.4 ps (TNS -453,802.3 ps) on 5,882 endpoints: 3,009 in the window
+       splitters, nearly all in their crossing dividers (-255.4 ps), 1,668 in
+       the decode lanes, most in the byte window (-66.0 ps) and the bit
+       decoder (-213.2 ps), 868 in the predicate lanes, worst from the bucket
+       cursor of the piece walk into its dividend register (-419.4 ps) and in
+       the evaluation stage (-414.7 ps), 210 in the aggregate lanes
+       (-248.2 ps), 118 in the interval builders (-76.3 ps), 7 in the piece
+       span stages and 2 in the dispatcher (-36.9 ps). ``make cross-unit`` finds 105 failing
+       endpoints whose worst path crosses units, all from the value type
+       register of lane 0's aggregate lane, which synthesis merged with the
+       equal registers of the other lanes, into lane 7's (-248.2 ps). Every
+       other crossing passes, the thinnest by 88.2 ps (front end into the
+       directory scan), and the element skid buffer into the predicate lane
+       through the splitter's pass-through, which failed 1,124 endpoints on
+       ``e72ef2a``, passes by 207.9 ps. The run took 17 min 44 s and 16.6 GB
+       of memory.
    * - Layout of the whole top with the join
      - ``make pnr-top`` has not completed on RTL that holds the join. A run
        on ``a1ff312`` synthesized 549,616 cells with the estimate met by

@@ -2148,6 +2148,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 281,214
      - 1,130
      - -234.1
+   * - ``make synth``, ``704fee0``
+     - 655,595
+     - 250,649
+     - 105
+     - -248.2
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -2201,12 +2206,22 @@ On ``e72ef2a``, with the as-of join, 1,124 failing crossings run from a
 lane's element skid buffer through the window splitter's pass-through into
 the predicate lane (worst -153.5 ps) and 6 from the window queue into the
 window splitter (-234.1 ps). These are the paths on which the window
-splitter missed its port budget in its unit layout on ``259d7e3``. Its layout
-on ``6f8cd48``, with the last timestamp, meets that budget (see `Results`_),
-and this chapter gives no whole-design synthesis of RTL that holds it. Every
-other pair passes, the thinnest the front end into the directory scan
+splitter missed its port budget in its unit layout on ``259d7e3``. Every
+other pair passed, the thinnest the front end into the directory scan
 (+32.3 ps), the aggregate lanes' merged job copies (+39.6 ps) and the reorder
 unit into the merge (+245.8 ps).
+
+On ``704fee0``, whose window splitter takes the last timestamp from the decode
+lane and holds its window in a head register, the element skid buffer reaches
+the predicate lane with +207.9 ps and the window queue reaches the splitter
+with more than 800 ps. The 105 failing crossings all run from the value type
+register of lane 0's aggregate lane, which synthesis merged with the equal
+registers of the other lanes, into the minimum and maximum registers of
+lane 7's (worst -248.2 ps). Every other pair passes, the thinnest the front
+end into the directory scan (+88.2 ps). The layout estimate of that run meets
+the clock with 5 ps to spare, on a path inside a lane's window splitter into
+the first stage of its crossing divider, and the run took 17 min 44 s with a
+peak memory of 16.6 GB.
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst
