@@ -1155,8 +1155,11 @@ allows or needs tools and memory that a CI machine may lack.
      - release sign-off, hours of processor time
 
 Each simulation is limited in processor seconds, so a run that shares its core
-is not stopped for waiting. The limits are 400 s for a test, 900 s for a
-measurement and 600 s for a run under coverage. A wall-clock limit of one
+is not stopped for waiting. The limits are 600 s for a test, 1,500 s for a
+measurement and 900 s for a run under coverage. They are set well above the
+runs they bound, because the processor time of one run changes with the load
+of the machine: ``throughput`` on seed 5 took 513 s alone on a core of an
+idle machine and 874 s on the same core while the other cores were busy. A wall-clock limit of one
 hour stops a run that waits without computing, and a mutant's test target
 has the same hour. Both limits start once the run holds its processor slot, and
 a run stopped by either limit fails.

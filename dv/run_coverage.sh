@@ -10,7 +10,7 @@ mkdir -p "$out/data" "$out/logs"
 jobs=$(nproc)
 # limits as in dv/run_tests.sh: processor seconds per run, and an hour of wall time, both
 # from the moment the run holds its processor slot
-limit=${TEST_TIME_LIMIT:-600}
+limit=${TEST_TIME_LIMIT:-900}
 wall_limit=3600
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS

@@ -18,11 +18,11 @@ jobs=$(nproc)
 # no log may grow past 1 GiB, so a test that prints without end cannot fill the disk
 ulimit -f 1048576
 # Limits are seconds of processor time, so a loaded machine does not kill a slow test, and
-# the wall clock stops a test that waits without computing at four times the longest limit.
-# Both start once the run holds its processor slot.
-per_test_limit=${TEST_TIME_LIMIT:-400}
-measure_limit=${MEASURE_TIME_LIMIT:-900}
-wall_limit=$((4 * measure_limit))
+# the wall clock stops a test that waits without computing after an hour. Both start once
+# the run holds its processor slot.
+per_test_limit=${TEST_TIME_LIMIT:-600}
+measure_limit=${MEASURE_TIME_LIMIT:-1500}
+wall_limit=3600
 # CI runs the stages under make -j, whose job server the makes below must not share
 unset MAKEFLAGS MFLAGS
 slot=$PWD/dv/slot.sh
