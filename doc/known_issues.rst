@@ -394,11 +394,14 @@ As-of join
        element (``750df51``) and later changes.
    * - Unit layouts with the join
      - Every unit top was laid out again on the commit that completed its
-       RTL for the join (physical design, Results). Every one passes but the
-       window splitter (see Window splitter port budget). Units laid out before
-       ``750df51`` were not laid out again after it added a field of the
-       window token in the predicate package, which only the window units and
-       the lane slice use.
+       RTL for the join, and every one passes (physical design, Results).
+       The decode lane was laid out on ``f15f2b0``, the window splitter on
+       ``6f8cd48`` and the crossing divider, the ramp splitter and the
+       predicate lane on ``704fee0``, after the last timestamp and the
+       divider's carry-save head step. Units laid out before ``750df51``
+       were not laid out again after it added a field of the window token in
+       the predicate package, which only the window units and the lane slice
+       use.
    * - Figures from before the join
      - ``make measure`` has not been run in full on the join's RTL. Throughput
        seeds 2 to 4 and 6 to 8 and the linear, bucket and XOR rates keep
