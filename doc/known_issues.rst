@@ -18,12 +18,15 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - ``make test`` measured 10.13 to 10.34 GB/s on the eight seeds of
-       ``throughput`` (``6e097d9``) against the 10.0 GB/s target, lowest on
-       seed 5, a margin of 1.3%. Seeds 2 to 4 and 6 to 8 now run in ``make
-       measure``, which has not been run in full on the join's RTL. With the
-       join, seed 1 gives 10.20 GB/s (``935cba7``) and seed 5 10.26 GB/s
-       (``85afdfc``, 297,046 cycles, the same count as on ``ea7d039``). ``make credit-compare`` on the RTL of
+     - On the join's RTL the eight seeds of ``throughput`` give 10.09 to
+       10.26 GB/s against the 10.0 GB/s target, lowest on seed 4, a margin of
+       0.9%. Seeds 1 and 5, which ``make test`` runs, gave 10.20 and
+       10.26 GB/s (297,944 and 297,046 cycles) in the CI rehearsal on
+       ``dc6f49a``, and ``make measure`` gave 10.22, 10.10, 10.09, 10.18,
+       10.19 and 10.11 GB/s on seeds 2 to 4 and 6 to 8 on ``c974695``, whose
+       plain jobs take the same cycles on seeds 1 and 5. Before the join
+       (``6e097d9``) the eight seeds gave 10.13 to 10.34 GB/s, lowest on seed
+       5, so seeds 3 and 4 fell (see Plain rates with the join). ``make credit-compare`` on the RTL of
        ``37ed1e4`` measured the same figures with four blocks per lane and
        10.03 to 10.15 GB/s with three. A lane has no block to decode while
        all four of its credits are held in 1.02% to 1.64% of lane cycles,
@@ -35,9 +38,10 @@ Targets and sign-off
        Archives with many literal groups stay below the target by design,
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
-     - ``make measure`` (``bucket_throughput``) measured 9.80 GB/s
-       (``6e097d9``, 9.49 GB/s at release 1.1) with 1,024 buckets and an edge every three runs, against 10.0 GB/s without
-       buckets. The specification sets no target for this case. Each edge
+     - ``make measure`` (``bucket_throughput``) measured 9.66 GB/s on
+       ``c974695`` with 1,024 buckets and an edge every three runs, against
+       9.80 GB/s on ``6e097d9`` (see Plain rates with the join) and 9.49 GB/s
+       at release 1.1, and against 10.0 GB/s without buckets. The specification sets no target for this case. Each edge
        that falls inside a matching run costs one division on the divider
        that the eight lanes share. The registered divider port adds four
        cycles to each division, and a quotient below 2^8 now takes 8 steps
@@ -104,18 +108,25 @@ Targets and sign-off
        fields, whose FIFO storage is not reset, stay unknown after reset until
        their valid is raised.
    * - CI time on two cores
-     - CI must pass in 100 min on a two-core machine and does not yet. A
-       rehearsal of ``.ci/run`` on ``05f9684`` passed in 33 min 31 s on
-       eight cores with 260 min of processor time (179 in ``make test``, 43
-       in ``make coverage``, 21 in ``make formal``, 16 in ``make mutants``),
-       so two cores need at least 130 min. A two-core rehearsal on
-       ``0fb2956`` was stopped after 56 min with about half of the top-level
-       runs done, and its two ``throughput`` runs took 827 s and 814 s of
-       processor time against the 900 s limit of a measurement, because the
-       two cores were shared by about twenty processes. No test was dropped
-       to shorten the run. Moving the further seeds and rates to ``make
-       measure``, trimming the coverage runs, the mutant builds and two unit
-       testbenches saved processor time, and the join's 42 runs added more.
+     - CI must pass in 100 min on a two-core machine and does not yet. The
+       stages now share one processor slot per core, so two cores run two
+       heavy processes at a time. A
+       rehearsal of ``.ci/run`` restricted to cores 0 and 1 on a clean clone
+       of ``dc6f49a`` with an empty home folder was stopped after 65 min,
+       while the other six cores ran layouts, synthesis and simulations. By
+       then it had built every harness and testbench, run the seven longest
+       top-level runs (both ``throughput`` seeds and the five corpora, 3,942 s
+       of processor time, each within its limit), three formal tasks and the
+       first mutants. The processor times of the eight-core rehearsal put the
+       rest at about 150 min of processor time, so the whole run would have
+       taken about 140 min. Most of it is top-level runs: the same run takes
+       3.3 times the processor time in the simulator that it takes in
+       Verilator's coverage build (``join_wide_range``, 50.6 s against
+       15.5 s), and one run's processor time changes by up to 1.7 times with
+       the load of the machine (``throughput`` on seed 5, 513 s to 874 s).
+       Fitting two cores needs far fewer simulated cycles in CI or a faster
+       simulation of the top-level runs, and neither is done. No test was
+       dropped to shorten the run.
 
 Verification
 ------------
@@ -335,15 +346,13 @@ As-of join
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
    * - Join throughput margin
-     - ``make measure`` (``join_throughput``) measured 9.96 GB/s on
-       ``85afdfc``, against the target of 9.0 GB/s, after a block's window
-       use came to end at its end element (``750df51``), which cut the
-       window list read in the A phase from 218,464 to 116,000 bytes and the
-       A phase from 119,219 to 92,409 cycles. On ``ea7d039``, before that
-       change, the same run gave 8.97 GB/s and failed its target, and
-       ``12e9894`` had given 9.02 GB/s. The figure comes from one seed, and
-       under the machine's load that run took 828 s of processor time, close
-       to the 900 s limit of a measurement.
+     - ``make top-join_throughput`` measured 10.03 GB/s on ``704fee0``, with
+       the last timestamp and the window head, against the target of
+       9.0 GB/s (B phase 150,195 and A phase 90,925 cycles), and ``make
+       measure`` gave 9.96 GB/s on ``c974695`` (A phase 92,409 cycles). On
+       ``ea7d039``, before a block's window use came to end at its end
+       element (``750df51``), the same run gave 8.97 GB/s and failed its
+       target. The figure comes from one seed.
    * - Join abort phase in the harness
      - When a host abort of a join job leaves every B block with its status
        and every A block ``ABORTED``, the testbench places it from the bus. A
@@ -402,11 +411,21 @@ As-of join
        were not laid out again after it added a field of the window token in
        the predicate package, which only the window units and the lane slice
        use.
-   * - Figures from before the join
-     - ``make measure`` has not been run in full on the join's RTL. Throughput
-       seeds 2 to 4 and 6 to 8 and the linear, bucket and XOR rates keep
-       their figures from ``6e097d9``, measured by ``make test`` then. The
-       join's units are built to leave a plain job's cycles as they were, and
-       seed 5 gives the same 297,046 cycles on ``ea7d039`` and ``85afdfc``,
-       10.26 GB/s against 10.13 GB/s on ``6e097d9``. The change between
-       ``6e097d9`` and ``ea7d039`` was not traced to a commit.
+   * - Plain rates with the join
+     - ``make measure`` ran in full on ``c974695`` and all twelve runs passed.
+       Against ``6e097d9``, before the join, ``linear_throughput`` rose from
+       11.17 to 11.21 GB/s and ``xor_rate`` from 8.57 to 8.69 samples per
+       cycle, and ``linear_dense`` stayed at 0.87 GB/s, but
+       ``bucket_throughput`` fell from 9.80 to 9.66 GB/s (310,194 to 314,472
+       cycles) and ``throughput`` on seeds 3 and 4 from 10.32 and 10.34 GB/s
+       to 10.10 and 10.09 GB/s (297,854 and 295,002 cycles to 304,500 and
+       302,362), while seed 5 rose from 10.13 to 10.26 GB/s. Every run reads
+       the same archive on both commits. A shortened run of seed 3
+       (``+blocks=500``) takes 75,359 cycles on ``6e097d9`` and 76,028 on
+       ``d4e558e`` and every later commit tried (``3536274``, ``5db6539``,
+       ``d55d3c2``, ``2cc6572``, ``c974695``), and ``d4e558e`` only adds the
+       join's shared types and ties their new fields (the element's in-window
+       bits, the dispatch entry's window range and trusted next base, a
+       window flag on drained beats). Why that commit moves the cycle counts
+       was not found, and the falls are not repaired. Every figure with a
+       target still meets it.

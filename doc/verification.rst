@@ -1084,23 +1084,25 @@ runs passed and one failed, ``join_four_blocks``, which is listed as known.
 The rehearsal on ``6e097d9``, before the join and before the measurements
 moved to ``make measure``, took 34 min 13 s with 259 min of processor time.
 
-CI does not yet fit two cores. On two cores the 260 min of processor time
-need at least 130 min, against the 100 min that a two-core CI run must stay
-within. A rehearsal restricted to cores 0 and 1 (``taskset -c 0,1``) on a
-clean clone of ``0fb2956`` with an empty home folder, with the rest of the
-machine idle, was stopped after 56 min with about half of the top-level runs
-done. By then ``make formal`` had passed in 1,801 s with 17 min of
-processor time and ``make mutants`` had ended in 12 min 11 s with 13 min,
-and ``throughput`` on seeds 1 and 5 had taken 827 s and 814 s of processor
-time, against about 550 s on an idle machine, because the two cores were
-shared by about twenty processes. That is within 10% of the 900 s limit of
-a measurement. Most of the processor time is in the top-level runs, which
-``make test`` runs on the simulator and ``make coverage`` runs again, all
-but the runs of ``TOP_TESTS_NO_COVERAGE``, on the coverage build. The
-simulator's options were measured for a faster build: ``-O2`` for the
-harness made its build 24% longer and left the run time of ``throughput``
-unchanged, because most of the time is spent in the simulator's own model
-code.
+CI does not yet fit two cores. A rehearsal restricted to cores 0 and 1
+(``taskset -c 0,1``) on a clean clone of ``dc6f49a`` with an empty home
+folder, with the stages sharing two processor slots, was stopped after 65 min
+while the other six cores ran layouts, synthesis and simulations. It had then
+built every harness and testbench and run the seven longest top-level runs,
+three formal tasks and the first mutants. ``throughput`` took 827.8 s and
+873.7 s of processor time on seeds 1 and 5 and the corpora of 5,000 blocks 521
+to 562 s. From the processor times of the eight-core rehearsal the rest
+needed about 150 min of processor time, so the whole run would have taken
+about 140 min. A rehearsal on ``0fb2956``, before the slots, had been stopped
+after 56 min with about half of the top-level runs done. Most of the
+processor time is in the top-level runs, which ``make test`` runs on the
+simulator and ``make coverage`` runs again, all but the runs of
+``TOP_TESTS_NO_COVERAGE``, on the coverage build. The same run takes 3.3 times
+the processor time on the simulator that it takes on the coverage build
+(``join_wide_range``, 50.6 s against 15.5 s). The simulator's options were
+measured for a faster build: ``-O2`` for the harness made its build 24%
+longer and left the run time of ``throughput`` unchanged, and the other
+options tried are listed with the tools (Tools, Simulation speed).
 
 The stages share one budget of processor slots, one per core that the make
 call may use (``nproc``, which follows ``taskset``). The make call leaves one
