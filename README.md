@@ -100,15 +100,15 @@ listed in `tools/`.
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5, all eight seeds measured by `make test` at `6e097d9`. With the join, seed 1 gives 10.20 GB/s (`935cba7`) and seed 5 10.26 GB/s (`85afdfc`) | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.09 to 10.26 GB/s, lowest on seed 4: seeds 1 and 5 10.20 and 10.26 GB/s (`dc6f49a`), the other six 10.09 to 10.22 GB/s (`c974695`). Before the join 10.13 to 10.34 GB/s (`6e097d9`), so seeds 3 and 4 fell by 2.2%, as the known issues describe | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 1.02% to 1.64%, all eight seeds measured by `make test` at `6e097d9` | none |
-| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge, measured by `make test` at `6e097d9` | 10.0 GB/s |
-| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle, measured by `make test` at `6e097d9` | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s, measured by `make test` at `6e097d9`, and 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle, measured by `make test` at `6e097d9`, and 8.50 at release 1.1 | 7.0 |
-| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 9.96 GB/s, B phase 150,195 and A phase 92,409 cycles, 116,000 bytes of window list read and 103,712 written (`85afdfc`) | 9.0 GB/s |
-| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.35 GB/s, 42,000 windows, B phase 85,421 and A phase 343,292 cycles (`85afdfc`) | none |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 1.37% to 2.40% (seeds 1 and 5 at `dc6f49a`, the others at `c974695`), against 1.02% to 1.64% at `6e097d9` | none |
+| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.21 GB/s, 7.67 pieces per cycle, one segment in 34 crossing an edge (`c974695`), and 11.17 GB/s at `6e097d9` | 10.0 GB/s |
+| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`c974695`), the same as at `6e097d9` | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.66 GB/s (`c974695`), against 9.80 GB/s at `6e097d9` and 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.69 samples per cycle (`c974695`), and 8.57 at `6e097d9` | 7.0 |
+| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.03 GB/s, B phase 150,195 and A phase 90,925 cycles, 116,000 bytes of window list read and 103,712 written (`704fee0`, run by `make top-join_throughput`), and 9.96 GB/s in `make measure` at `c974695` | 9.0 GB/s |
+| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s, 42,000 windows, B phase 85,421 and A phase 337,832 cycles (`704fee0`, run by `make top-join_dense`) | none |
 | Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`6e097d9`) | under 8% |
 | Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`6e097d9`) | 99% |
 | Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`6e097d9`) | 99% |
@@ -118,9 +118,9 @@ listed in `tools/`.
 | Formal proofs | `make formal` | 15 tasks in 7 jobs, all passed (`05f9684`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
 | Mutants killed | `make mutants` | 53 rows, 51 killed and two waived as equivalent (`05f9684`) | 30 |
 | CI on a clean clone | `.ci/run` | 33 min 31 s on eight cores with 260 min of processor time (`05f9684`). Two cores need at least 130 min, so CI does not yet fit a two-core machine | half an hour, and 100 min on two cores |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | -28.4 ps inside a lane's window splitter, 2,625,746 cells, 1,130 failing endpoints between the element skid buffer, the window splitter and the predicate lane in the plain report (`e72ef2a`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +5 ps, 2,581,286 cells, 105 failing endpoints between units in the plain report, all from one merged register of the aggregate lanes (`704fee0`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | not completed with the join. Before it, meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
-| Units placed and routed clean | `make pnr` | 25 of 26 unit tops, each on the commit that completed its RTL for the join. The window splitter misses setup at WC by 378.67 ps on its pass-through from its element input to its output valid (`259d7e3`) | all |
+| Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL for the join: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0` | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 544,010 cells (`ea7d039`) | pass |
 
 Open items are listed in the known issues document.
