@@ -832,11 +832,12 @@ Each property also runs in simulation as a concurrent assertion in the RTL,
 or for the ramp splitter's piece values and edges in its unit testbench. Each
 task of each job runs in a processor slot of its own (see Continuous
 integration), the three longest first. The times in the table are wall-clock seconds of
-earlier runs, noted under the table. In a CI rehearsal on ``6e097d9`` every
-job passed with all stages running beside it on eight cores. ``make formal``
-then took 882 s of wall time and 14 min of processor time, and the longest
-tasks were ``values`` (881 s), ``reorder_bmc`` (724 s) and ``bucket_prove``
-(477 s).
+earlier runs, noted under the table. In the CI rehearsal on ``a6d99cb`` all
+15 tasks passed with the other stages sharing the eight processor slots, and
+``make formal`` took 1,584 s of wall time and 22 min of processor time. In a
+rehearsal on ``6e097d9``, with every task started at once, it took 882 s and
+14 min, and the longest tasks were ``values`` (881 s), ``reorder_bmc``
+(724 s) and ``bucket_prove`` (477 s).
 
 .. list-table::
    :header-rows: 1
@@ -1050,7 +1051,8 @@ logic, and committed before they were run. All four were killed, by
 of the crossing divider, the window splitter and the decode lane (M06, M46,
 M54, M55 and M63) were also still killed. The table
 holds 56 rows. Two survivors are waived as equivalent: M25 by argument, and
-M07 by the ``flush`` proof of ``make formal``. In the CI rehearsal on ``05f9684`` ``make mutants`` ran all 53 rows: 51 were killed and the two waived ones survived.
+M07 by the ``flush`` proof of ``make formal``. In the CI rehearsal on ``a6d99cb`` ``make mutants`` ran all 56 rows: 54 were
+killed and the two waived ones survived.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
 killing test on it. The first build of each testbench runs alone with a
@@ -1076,13 +1078,17 @@ runs when it ends, and ``make test`` also lists the processor time of every
 top-level run (``processor_time.txt`` in its output folder).
 
 A rehearsal of ``.ci/run`` as root with an empty home folder on a clean
-clone of ``05f9684`` passed in 33 min 31 s on eight cores, with nothing else
-running on the machine. The stages used 260 min of processor time: 179 in
-``make test``, 43 in ``make coverage``, 21 in ``make formal``, 16 in ``make
+clone of ``a6d99cb``, with the stages sharing eight processor slots, passed in
+36 min 24 s on eight cores with nothing else running on the machine. The
+stages used 273 min of processor time: 183 in ``make test``, 49 in ``make
+coverage``, 22 in ``make formal`` (1,584 s of wall time), 17 in ``make
 mutants`` and about 1 in lint and elaboration. ``make test`` reported 187
-runs passed and one failed, ``join_four_blocks``, which is listed as known.
-The rehearsal on ``6e097d9``, before the join and before the measurements
-moved to ``make measure``, took 34 min 13 s with 259 min of processor time.
+runs passed and one failed, ``join_four_blocks``, which is listed as known,
+and its 168 top-level runs took 10,262 s of processor time, the longest
+``throughput`` on seed 5 with 928 s. The rehearsal on ``05f9684``, before the
+slots, passed in 33 min 31 s with 260 min of processor time, and the one on
+``6e097d9``, before the join and before the measurements moved to ``make
+measure``, in 34 min 13 s with 259 min.
 
 CI does not yet fit two cores. A rehearsal restricted to cores 0 and 1
 (``taskset -c 0,1``) on a clean clone of ``dc6f49a`` with an empty home

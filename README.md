@@ -109,15 +109,15 @@ listed in `tools/`.
 | XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.69 samples per cycle (`c974695`), and 8.57 at `6e097d9` | 7.0 |
 | As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.03 GB/s, B phase 150,195 and A phase 90,925 cycles, 116,000 bytes of window list read and 103,712 written (`704fee0`, run by `make top-join_throughput`), and 9.96 GB/s in `make measure` at `c974695` | 9.0 GB/s |
 | As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s, 42,000 windows, B phase 85,421 and A phase 337,832 cycles (`704fee0`, run by `make top-join_dense`) | none |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`6e097d9`) | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`6e097d9`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`6e097d9`) | 99% |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`a6d99cb`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`a6d99cb`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`a6d99cb`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.3% of lines (1,257 of 1,279) and 99.2% of branches (1,801 of 1,816) (`05f9684`) | 90% |
-| Cover points of the test plan | `make test` | 137 of 137 (`05f9684`) | all |
-| Formal proofs | `make formal` | 15 tasks in 7 jobs, all passed (`05f9684`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
-| Mutants killed | `make mutants` | 53 rows, 51 killed and two waived as equivalent (`05f9684`) | 30 |
-| CI on a clean clone | `.ci/run` | 33 min 31 s on eight cores with 260 min of processor time (`05f9684`). Two cores need at least 130 min, so CI does not yet fit a two-core machine | half an hour, and 100 min on two cores |
+| Line and branch coverage | `make coverage` | 98.3% of lines (1,260 of 1,282) and 99.2% of branches (1,809 of 1,824) (`a6d99cb`) | 90% |
+| Cover points of the test plan | `make test` | 137 of 137 (`a6d99cb`) | all |
+| Formal proofs | `make formal` | 15 tasks in 7 jobs, all passed (`a6d99cb`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Mutants killed | `make mutants` | 56 rows, 54 killed and two waived as equivalent (`a6d99cb`) | 30 |
+| CI on a clean clone | `.ci/run` | 36 min 24 s on eight cores with 273 min of processor time (`a6d99cb`). A two-core run on `dc6f49a` was stopped after 65 min, and would have needed about 140 min, so CI does not yet fit a two-core machine | half an hour, and 100 min on two cores |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +5 ps, 2,581,286 cells, 105 failing endpoints between units in the plain report, all from one merged register of the aggregate lanes (`704fee0`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | not completed with the join. Before it, meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
 | Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL for the join: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0` | all |
