@@ -582,24 +582,26 @@ say which of its runs were repeated on later RTL.
    * - throughput, eight lanes, four blocks per lane
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
-     - 10.13 to 10.34 GB/s, lowest on seed 5; lanes idle with every credit
-       held in 1.02% to 1.64% of lane cycles (``6e097d9``). With the join,
-       seed 1 gives 10.20 GB/s (``935cba7``) and seed 5 10.26 GB/s with
-       1.37% idle (``85afdfc``)
+     - 10.09 to 10.26 GB/s, lowest on seed 4; lanes idle with every credit
+       held in 1.37% to 2.40% of lane cycles (seeds 1 and 5 on ``dc6f49a``,
+       the others on ``c974695``). Before the join 10.13 to 10.34 GB/s and
+       1.02% to 1.64% (``6e097d9``)
      - 10.0 GB/s
    * - as-of join, two archives of 1,000 blocks
      - ``make measure`` (``join_throughput``)
-     - 9.96 GB/s, B phase 150,195 and A phase 92,409 cycles, window list
-       116,000 bytes read and 103,712 written, all 16 slots busy 39,704
-       cycles and none busy 5,003, lanes busy 0.921 to 0.945 (``85afdfc``);
-       8.97 GB/s on ``ea7d039``, before a block's window use ended at its end
-       element
+     - 10.03 GB/s, B phase 150,195 and A phase 90,925 cycles, window list
+       116,000 bytes read and 103,712 written, all 16 slots busy 39,590
+       cycles and none busy 5,018 (``704fee0``, by ``make
+       top-join_throughput``); 9.96 GB/s in ``make measure`` on ``c974695``
+       and 8.97 GB/s on ``ea7d039``, before a block's window use ended at its
+       end element
      - 9.0 GB/s
    * - as-of join with a window edge in most A runs
      - ``make measure`` (``join_dense``)
-     - 0.35 GB/s, 42,000 windows with edges inside 30,826 of 38,192 runs,
-       B phase 85,421 and A phase 343,292 cycles, window list 1,326,464 bytes
-       read and 672,000 written (``85afdfc``)
+     - 0.36 GB/s, 42,000 windows, B phase 85,421 and A phase 337,832
+       cycles, window list 1,326,464 bytes read and 672,000 written
+       (``704fee0``, by ``make top-join_dense``); 0.35 GB/s with edges
+       inside 30,826 of 38,192 runs on ``85afdfc``
      - none
    * - throughput, eight lanes, three and four blocks per lane
      - ``make credit-compare`` (``throughput``, seeds 1 to 8)
@@ -608,21 +610,22 @@ say which of its runs were repeated on later RTL.
      - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make measure`` (``bucket_throughput``)
-     - 9.80 GB/s (``6e097d9``), 9.49 GB/s at release 1.1
+     - 9.66 GB/s (``c974695``), 9.80 GB/s on ``6e097d9`` and 9.49 GB/s at
+       release 1.1
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive (``6e097d9``)
+     - 6.07% of the archive (``a6d99cb``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them) (``6e097d9``)
+       linear segments (227 of 500 integer blocks hold them) (``a6d99cb``)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
      - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
-       of 2,303 with linear segments (``6e097d9``)
+       of 2,303 with linear segments (``a6d99cb``)
      - 99%
    * - decode lane rate on runs
      - ``make unit-lane SEED=1`` to ``8``
@@ -630,18 +633,19 @@ say which of its runs were repeated on later RTL.
      - 4.0 bytes per cycle
    * - XOR decode rate, eight lanes
      - ``make measure`` (``xor_rate``)
-     - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
-       them repeat codes (``6e097d9``), 8.50 at release 1.1
+     - 8.69 samples per cycle, with codes of 7.5 bits on average and 40% of
+       them repeat codes (``c974695``), 8.57 on ``6e097d9`` and 8.50 at
+       release 1.1
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make measure`` (``linear_throughput``)
-     - 11.17 GB/s, 7.64 pieces per cycle, segments of 4.04 bytes, an edge
-       inside one segment in 34 and none with two (``6e097d9``)
+     - 11.21 GB/s, 7.67 pieces per cycle, an edge inside one segment in 34
+       (``c974695``), 11.17 GB/s on ``6e097d9``
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
      - ``make measure`` (``linear_dense``)
-     - 0.87 GB/s, 1.71 pieces per cycle, 0.57 records per cycle
-       (``6e097d9``)
+     - 0.87 GB/s, 1.71 pieces per cycle (``c974695``), the same on
+       ``6e097d9``
      - none
 
 Cover points
@@ -814,13 +818,13 @@ reached only by ``random_jobs`` on seed 6, which was then put back into
      - Result
      - Target
    * - line coverage
-     - 1,257 of 1,279 points, 98.3% (``05f9684``)
+     - 1,260 of 1,282 points, 98.3% (``a6d99cb``)
      - 90%
    * - branch coverage
-     - 1,801 of 1,816 points, 99.2% (``05f9684``)
+     - 1,809 of 1,824 points, 99.2% (``a6d99cb``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 137 of 137 (``05f9684``)
+     - 137 of 137 (``a6d99cb``)
      - all
 
 Formal proofs
