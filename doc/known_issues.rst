@@ -396,11 +396,13 @@ As-of join
        of the overflow repair with 7,179 tracks of overflow left. The row
        "Layout of the whole design" above is from ``9833f22``.
    * - Gate-level top test with the join
-     - ``make gate-top`` passed on ``ea7d039`` with ``basic_job`` (6,586
+     - ``make gate-top`` passed on ``704fee0`` with ``basic_job`` (6,586
        checks) and reset from an unknown state (312 checks) on the one-lane
-       netlist of 544,010 cells, whose estimate met the clock by 95 ps. That
-       revision holds the join but not the end of window use at a block's end
-       element (``750df51``) and later changes.
+       netlist of 548,008 cells. That synthesis misses the clock in its
+       layout estimate by 22 ps, from the window splitter's divisor register
+       into the first stage of its crossing divider, the path that the
+       eight-lane estimate of ``make synth`` meets by 5 ps and the splitter's
+       own layout meets. The netlist of ``ea7d039`` had met it by 95 ps.
    * - Unit layouts with the join
      - Every unit top was laid out again on the commit that completed its
        RTL for the join, and every one passes (physical design, Results).

@@ -2473,6 +2473,9 @@ load average was about 44 on 8 cores during the first.
 ``ea7d039`` holds the as-of join and was run with ``make JOBS=4 gate-top``
 in an export of that commit at a load average of about 50 on 8 cores. Only
 the two runs of the target were made on it.
+``704fee0`` holds the last timestamp and the window splitter's window head,
+and was run with ``make gate-top`` in a checkout of that commit on an otherwise
+idle machine. Only the two runs of the target were made on it.
 
 .. list-table::
    :header-rows: 1
@@ -2482,6 +2485,7 @@ the two runs of the target were made on it.
      - ``14494a9``
      - ``9833f22``
      - ``ea7d039``
+     - ``704fee0``
    * - one-lane netlist
      - 337,766 cells (83,333 registers), 77,305.6 um2, layout estimate met
        with 13 ps to spare
@@ -2491,12 +2495,17 @@ the two runs of the target were made on it.
        with 7 ps to spare
      - 544,010 cells (133,825 registers), 112,149.5 um2, layout estimate met
        with 95 ps to spare
+     - 548,008 cells (135,659 registers), 112,821.4 um2, layout estimate
+       missed by 22 ps, from the window splitter's divisor register into the
+       first stage of its crossing divider
    * - ``basic_job`` on the netlist (seed 1)
      - 6,542 checks, 0 failed
      - 6,491 checks, 0 failed
      - 6,491 checks, 0 failed
      - 6,586 checks, 0 failed
+     - 6,586 checks, 0 failed
    * - reset from an unknown state
+     - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
      - 312 checks, 0 failed; payload unknown in 24 of 24 samples
@@ -2507,6 +2516,7 @@ the two runs of the target were made on it.
      - 3 min 15 s on 4 threads, 2.9 GB peak memory
      - 1 min 53 s on 4 threads, 3.0 GB peak memory
      - 13 min 31 s on 4 threads under load, 3.9 GB peak memory
+     - 1 min 51 s, 3.7 GB peak memory
 
 On both revisions the other seven entries of the harness's one-lane list
 (``structural_codes``, ``directory_codes``, ``interval_multi_block``,

@@ -121,6 +121,6 @@ listed in `tools/`.
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +5 ps, 2,581,286 cells, 105 failing endpoints between units in the plain report, all from one merged register of the aggregate lanes (`704fee0`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | not completed with the join. Before it, meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
 | Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL for the join: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0` | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 544,010 cells (`ea7d039`) | pass |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 548,008 cells (`704fee0`) | pass |
 
 Open items are listed in the known issues document.
