@@ -428,6 +428,13 @@ As-of join
        ``d55d3c2``, ``2cc6572``, ``c974695``), and ``d4e558e`` only adds the
        join's shared types and ties their new fields (the element's in-window
        bits, the dispatch entry's window range and trusted next base, a
-       window flag on drained beats). Why that commit moves the cycle counts
-       was not found, and the falls are not repaired. Every figure with a
+       window flag on drained beats). Printing each FIFO's width, depth and
+       storage at elaboration on ``6e097d9`` and ``d4e558e`` shows the cause:
+       the dispatch entry grew from 477 to 542 bits, so the candidate walk's
+       output FIFO of eight entries (``u_dir_scan.u_walk.u_out``) passed the
+       4,096 bits up to which a FIFO keeps flops and now stores its entries
+       in a RAM macro, whose read adds two cycles before a word that enters
+       an empty FIFO can leave it. An entry of at most 512 bits or a RAM path
+       that a word can pass in one cycle would restore the old timing, and
+       neither is made, so the falls are not repaired. Every figure with a
        target still meets it.
