@@ -58,6 +58,8 @@ struct Block {
   bool bad = false;
   // windows the end element uses, and the block's position among the blocks with windows
   size_t used = 0;
+  // the windows as the queue hands them on, bad and filler windows emptied at the last end
+  std::vector<Window> kept;
   int position = 0;
   std::vector<Elem> elems;
   uint64_t info_cycle = 0;
@@ -82,10 +84,9 @@ struct Beat {
 struct Outstanding {
   Elem elem;
   int block = 0;
-  bool exact = true;
+  bool faulty = false;
   std::vector<Elem> parts;
   size_t got = 0;
-  uint32_t sent = 0;
 };
 
 uint64_t last_time(const Elem& elem) { return elem.time + static_cast<uint64_t>(elem.count - 1) * elem.step; }
@@ -241,6 +242,7 @@ class Bench {
   // block's last sample, or at or after its base when it has none. A used window that is empty,
   // goes back in time or sits in a bad beat flags the block, and is seen as an empty window at
   // the last end. The windows of filler lines are emptied in the same way but never flag it.
+  // Parts are cut by these kept windows, which the queue forms for every window of the block.
   static void window_use(Block& block) {
     unsigned __int128 end = block.base;
     bool seen = false;
@@ -251,6 +253,8 @@ class Bench {
     }
     block.bad = false;
     block.used = block.windows.size();
+    block.kept.clear();
+    bool using_windows = true;
     uint64_t previous = 0;
     for (size_t i = 0; i < block.windows.size(); ++i) {
       const int line = block.line_of(i);
@@ -258,13 +262,25 @@ class Bench {
       const Window raw = filler ? Window{0, 0} : block.windows[i];
       const bool fault = !filler && (block.error_lines.count(line) != 0 || raw.end <= raw.start || raw.start < previous);
       const Window kept = (filler || fault) ? Window{previous, previous} : raw;
-      block.bad = block.bad || fault;
+      block.kept.push_back(kept);
       previous = kept.end;
+      if (!using_windows) continue;
+      block.bad = block.bad || fault;
       if (seen ? kept.start >= end : raw.start >= block.base) {
         block.used = i + 1;
-        break;
+        using_windows = false;
       }
     }
+  }
+
+  // the end element, with the status and offset of a flagged block replaced
+  static Elem end_part(const Elem& elem, const Block& block) {
+    Elem part = elem;
+    if (block.bad) {
+      part.status = kStatusJoinWindows;
+      part.offset = 0;
+    }
+    return part;
   }
 
   // ---------------------------------------------------------------- stimulus
@@ -645,6 +661,10 @@ class Bench {
   uint64_t cut_elements_ = 0;
   uint64_t repeated_cuts_ = 0;
   uint64_t pair_splits_ = 0;
+  uint64_t faulty_parts_ = 0;
+  uint64_t faulty_cut_elements_ = 0;
+  uint64_t faulty_pair_splits_ = 0;
+  uint64_t fault_changed_ = 0;
   uint64_t bad_blocks_ = 0;
   uint64_t timed_out_blocks_ = 0;
   uint64_t drained_ends_ = 0;
@@ -730,6 +750,14 @@ class Bench {
            a.bucket_low == b.bucket_low && a.bucket_high == b.bucket_high && a.in_window == b.in_window;
   }
 
+  static bool same_parts(const std::vector<Elem>& a, const std::vector<Elem>& b) {
+    if (a.size() != b.size()) return false;
+    for (size_t i = 0; i < a.size(); ++i) {
+      if (!same(a[i], b[i])) return false;
+    }
+    return true;
+  }
+
   void report(const Elem& want, const Elem& got) {
     if (failed_ > 30) return;
     std::printf("  want kind %u count %u time %llu v %d/%d x %d in %u status %02x\n", want.kind, want.count,
@@ -738,28 +766,6 @@ class Bench {
     std::printf("  got  kind %u count %u time %llu v %d/%d x %d in %u status %02x\n", got.kind, got.count,
                 static_cast<unsigned long long>(got.time), got.value0, got.value1, got.crossing, got.in_window,
                 got.status);
-  }
-
-  // a part of an element of a flagged or timed-out block: only its place in the element is known
-  void check_tiling(Outstanding& head, const Elem& got) {
-    const Elem& elem = head.elem;
-    check(got.kind == elem.kind, "part kind in a flagged block", got.kind);
-    if (elem.kind == kKindEnd) {
-      const bool bad = blocks_[head.block].bad;
-      check(got.status == (bad ? kStatusJoinWindows : elem.status) && got.offset == (bad ? 0 : elem.offset),
-            "end status of a flagged or timed-out block", got.status);
-      head.sent = 1;
-      return;
-    }
-    check(got.count != 0, "empty part in a flagged block");
-    check(got.time == elem.time + static_cast<uint64_t>(head.sent) * elem.step, "part time in a flagged block",
-          static_cast<int64_t>(got.time - elem.time));
-    if (elem.kind == kKindLinear) {
-      check(got.value0 == wrap(static_cast<int64_t>(elem.value0) + static_cast<int64_t>(head.sent) * elem.slope),
-            "part first value in a flagged block", got.value0);
-    }
-    head.sent += got.count;
-    check(head.sent <= elem.count, "parts overrun the element in a flagged block", head.sent);
   }
 
   void take_output() {
@@ -774,25 +780,23 @@ class Bench {
       outstanding_.pop_front();
       return;
     }
-    bool done;
-    if (head.exact) {
-      const Elem& want = head.parts[head.got];
-      const bool match = same(want, got);
-      check(match, "part differs from the reference", head.elem.kind);
-      if (!match) report(want, got);
-      if (!match && failed_ <= 30) {
-        std::printf("  of element time %llu last %llu step %llu in a block of %zu windows\n",
-                    static_cast<unsigned long long>(head.elem.time),
-                    static_cast<unsigned long long>(last_time(head.elem)),
-                    static_cast<unsigned long long>(head.elem.step), blocks_[head.block].windows.size());
-      }
-      ++head.got;
-      done = head.got == head.parts.size();
-    } else {
-      check_tiling(head, got);
-      done = head.elem.kind == kKindEnd || head.sent == head.elem.count;
+    const Elem& want = head.parts[head.got];
+    const bool match = same(want, got);
+    check(match, head.faulty ? "part of a flagged or timed-out block differs from the reference"
+                             : "part differs from the reference",
+          head.elem.kind);
+    if (head.faulty) ++faulty_parts_;
+    if (!match) report(want, got);
+    if (!match && failed_ <= 30) {
+      const Block& block = blocks_[head.block];
+      std::printf("  of element time %llu last %llu step %llu in a block of %zu windows, %s, filler from line %d\n",
+                  static_cast<unsigned long long>(head.elem.time),
+                  static_cast<unsigned long long>(last_time(head.elem)),
+                  static_cast<unsigned long long>(head.elem.step), block.windows.size(),
+                  block.bad ? "flagged" : "not flagged", block.filler_from);
     }
-    if (!done) return;
+    ++head.got;
+    if (head.got != head.parts.size()) return;
     if (head.elem.kind == kKindEnd) {
       ++blocks_ended_;
       last_end_cycle_ = cycle_;
@@ -802,12 +806,12 @@ class Bench {
 
   // could the element pass in the cycle it arrives: no window to pop and no edge crossed
   bool passes_at_once(const Elem& elem, const Block& block, int index) const {
-    if (elem.kind == kKindEnd || block.bad || block.filler_from >= 0) return false;
+    if (elem.kind == kKindEnd) return false;
     uint64_t reached = 0;
     const bool started = index > 0;
     if (started) reached = last_time(block.elems[index - 1]);
     const Window* current = nullptr;
-    for (const Window& window : block.windows) {
+    for (const Window& window : block.kept) {
       if (!started || window.end > reached) {
         current = &window;
         break;
@@ -817,7 +821,7 @@ class Bench {
     if (elem.time >= current->end) return false;
     if (elem.count == 1) return true;
     if (elem.kind == kKindSamples) return elem.time + elem.step < current->end;
-    const std::vector<uint64_t> edges = edge_list(block.windows);
+    const std::vector<uint64_t> edges = edge_list(block.kept);
     return edges_upto(edges, last_time(elem)) == edges_upto(edges, elem.time);
   }
 
@@ -898,23 +902,28 @@ class Bench {
       Outstanding entry;
       entry.elem = elem;
       entry.block = next_elem_block_;
-      const bool exact = !block.bad && block.filler_from < 0;
-      entry.exact = !join_ || exact;
+      const bool clean = !block.bad && block.filler_from < 0;
+      entry.faulty = !clean;
       if (join_) {
-        if (exact) entry.parts = reference_parts(elem, block.windows);
+        if (elem.kind == kKindEnd) {
+          entry.parts.push_back(end_part(elem, block));
+        } else {
+          entry.parts = reference_parts(elem, block.kept);
+          if (!clean && !same_parts(entry.parts, reference_parts(elem, block.windows))) ++fault_changed_;
+        }
         ++elements_;
-        if (exact && elem.kind != kKindSamples && entry.parts.size() > 1) {
-          ++cut_elements_;
-          const std::vector<uint64_t> edges = edge_list(block.windows);
+        if (elem.kind != kKindSamples && entry.parts.size() > 1) {
+          ++(clean ? cut_elements_ : faulty_cut_elements_);
+          const std::vector<uint64_t> edges = edge_list(block.kept);
           if (edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time) + 1 > entry.parts.size()) {
             ++repeated_cuts_;
           }
         }
-        if (exact && elem.kind == kKindSamples && entry.parts.size() == 2) ++pair_splits_;
+        if (elem.kind == kKindSamples && entry.parts.size() == 2) ++(clean ? pair_splits_ : faulty_pair_splits_);
         if (elem.kind == kKindEnd && block.filler_from >= 0) ++timed_out_blocks_;
         if (elem.kind == kKindEnd && block.bad) ++bad_blocks_;
         if (elem.kind == kKindEnd && next_elem_ == 0 && !block.windows.empty()) ++bare_bases_;
-        if (elem.kind == kKindEnd && exact && next_elem_ > 0) {
+        if (elem.kind == kKindEnd && clean && next_elem_ > 0) {
           const uint64_t reached = last_time(block.elems[next_elem_ - 1]);
           for (const Window& window : block.windows) {
             if (window.start > reached) {
@@ -1056,6 +1065,26 @@ Block bare_block(uint64_t base, std::vector<Window> windows) {
   return block;
 }
 
+struct Expected {
+  uint32_t count;
+  uint64_t time;
+  uint8_t in_window;
+  int32_t value0;
+  int32_t value1;
+};
+
+// parts of the block's first element by the reference, against parts worked out by hand
+void expect_parts(Bench& bench, const Block& block, const std::vector<Expected>& want, const char* what) {
+  const std::vector<Elem> parts = bench.reference_parts(block.elems.front(), block.kept);
+  bool match = parts.size() == want.size();
+  for (size_t i = 0; match && i < want.size(); ++i) {
+    match = parts[i].count == want[i].count && parts[i].time == want[i].time &&
+            parts[i].in_window == want[i].in_window && parts[i].value0 == want[i].value0 &&
+            parts[i].value1 == want[i].value1;
+  }
+  bench.check(match, what, static_cast<int64_t>(parts.size()));
+}
+
 void directed(Bench& bench) {
   bench.new_job(true);
   // a run across one window: out, in, out
@@ -1105,6 +1134,53 @@ void directed(Bench& bench) {
   Block past = bare_block(500, {{500, 510}, {505, 530}, {540, 550}});
   bench.check(past.used == 1 && !past.bad, "directed: bare block with its first window at the base");
   bench.add_block(past);
+  bench.run(0, 100);
+
+  // parts of faulty blocks, cut by the windows as the queue hands them on
+  bench.new_job(true);
+  // [140, 130) is handed on as [165, 165), which cuts at 170 together with [170, 185)
+  Block emptied = hand_block({make(kKindRun, 10, 100, 10)}, {{125, 165}, {140, 130}, {170, 185}});
+  bench.check(emptied.used == 3 && emptied.bad, "directed: empty window in a run");
+  expect_parts(bench, emptied, {{3, 100, 0, 0, 0}, {4, 130, 3, 0, 0}, {2, 170, 3, 0, 0}, {1, 190, 0, 0, 0}},
+               "directed: parts of a run past an empty window");
+  const Elem flagged_end = Bench::end_part(emptied.elems.back(), emptied);
+  bench.check(flagged_end.status == kStatusJoinWindows && flagged_end.offset == 0,
+              "directed: end of a block with an empty window");
+  bench.add_block(emptied);
+  // [103, 120) starts inside [90, 105) and is handed on as [105, 105), so the pair splits and
+  // its second sample is out
+  Block pair = hand_block({make(kKindSamples, 2, 100, 10)}, {{90, 105}, {103, 120}});
+  bench.check(pair.used == 2 && pair.bad, "directed: window going back behind a pair");
+  expect_parts(bench, pair, {{1, 100, 3, 0, 0}, {1, 110, 0, 0, 0}}, "directed: pair split at a window going back");
+  bench.add_block(pair);
+  // a read error on the first line empties both its windows at 0
+  Block errored = hand_block({make(kKindRun, 5, 1000, 100)}, {{1050, 1150}, {1250, 1300}, {1350, 1500}});
+  errored.error_lines = {0};
+  Bench::window_use(errored);
+  bench.check(errored.used == 3 && errored.bad, "directed: read error on the first line");
+  expect_parts(bench, errored, {{4, 1000, 0, 0, 0}, {1, 1400, 3, 0, 0}}, "directed: parts of a run past a read error");
+  bench.add_block(errored);
+  // a window drained at the end that goes back flags the block and leaves the parts alone
+  Block drained = hand_block({make(kKindRun, 3, 100, 10)}, {{105, 115}, {120, 140}, {135, 150}});
+  bench.check(drained.used == 3 && drained.bad, "directed: window going back after the last sample");
+  expect_parts(bench, drained, {{1, 100, 0, 0, 0}, {1, 110, 3, 0, 0}, {1, 120, 3, 0, 0}},
+               "directed: parts of a run before a bad drained window");
+  bench.add_block(drained);
+  // a timed-out block with fillers from its second line, whose windows are emptied at 31
+  Elem segment = make(kKindLinear, 20, 0, 3);
+  segment.value0 = 100;
+  segment.slope = -7;
+  segment.value1 = 100 - 7 * 19;
+  segment.crossing = bench.value_crossing(segment.value0, segment.value1);
+  Block timed_out = hand_block({segment}, {{10, 31}, {40, 50}, {55, 60}});
+  timed_out.odd = true;
+  timed_out.filler_from = 1;
+  timed_out.elems.back().status = 0x48;
+  Bench::window_use(timed_out);
+  bench.check(timed_out.used == 3 && !timed_out.bad, "directed: timed-out block");
+  expect_parts(bench, timed_out, {{4, 0, 0, 100, 79}, {7, 12, 3, 72, 30}, {9, 33, 0, 23, -33}},
+               "directed: parts of a segment with filler windows");
+  bench.add_block(timed_out);
   bench.run(0, 100);
 }
 
@@ -1175,6 +1251,12 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.drained_ends_),
               static_cast<unsigned long long>(bench.fast_checked_),
               static_cast<unsigned long long>(bench.plain_checked_));
+  std::printf("window_split: %llu parts of flagged or timed-out blocks, %llu of their elements with parts changed "
+              "by the faults, %llu cut, %llu pairs split\n",
+              static_cast<unsigned long long>(bench.faulty_parts_),
+              static_cast<unsigned long long>(bench.fault_changed_),
+              static_cast<unsigned long long>(bench.faulty_cut_elements_),
+              static_cast<unsigned long long>(bench.faulty_pair_splits_));
   std::printf("window_split: %llu ends that dropped windows, %llu of them on a later window, %llu skips, %llu waits "
               "checked, %llu blocks without samples\n",
               static_cast<unsigned long long>(bench.dropped_ends_), static_cast<unsigned long long>(bench.late_drops_),
@@ -1190,6 +1272,9 @@ int main(int argc, char** argv) {
   bench.check(bench.pair_splits_ > 0, "no pair split");
   bench.check(bench.bad_blocks_ > 0, "no flagged block");
   bench.check(bench.timed_out_blocks_ > 0, "no block with filler windows");
+  bench.check(bench.faulty_cut_elements_ > 0, "no element cut in a flagged or timed-out block");
+  bench.check(bench.faulty_pair_splits_ > 0, "no pair split in a flagged or timed-out block");
+  bench.check(bench.fault_changed_ > 0, "no part changed by a bad or filler window");
   bench.check(bench.drained_ends_ > 0, "no windows drained at an end");
   bench.check(bench.dropped_ends_ > 0, "no windows dropped after the last one used");
   bench.check(bench.late_drops_ > 0, "no drop on a window that arrived after its end");
