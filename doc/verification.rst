@@ -394,6 +394,12 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - JR-5: an overflow found at the end of the B phase and a host abort 40, 120 and 600 cycles after the last B status write, while write responses take 1,500 cycles, which must give ``JOIN_OVERFLOW``
    * - ``join_b_untrusted_overlap``
      - JR-6: a last sample at 995 with step 10 before a block flagged ``LAYOUT``, whose hold reaches 1005, two ``OK`` blocks that overlap next to a bad magic, and a last sample before an ``ORDER`` block under a limit of 50, which must hold for its own step only
+   * - ``join_watchdog_window``
+     - JR-7: the lane's read of one list beat inside a long A block's windows held by memory for 7,500 cycles under a ``WATCHDOG`` of 3,000, while the walk's read of that beat is answered at once, so the block ends ``WATCHDOG`` with its quarantine entry of tag A no earlier than ``WATCHDOG`` cycles after that read's AR handshake and before its beat is sent, then a clean plain job. The block's offset is taken from its entry, must not pass its payload, and is given to the model, against which every other block of both tags, the records, the aggregates and the completion entry are compared
+   * - ``join_watchdog_window_short``
+     - the same read held for 2,850 cycles, 150 below the limit, so the block ends ``OK`` after the beat is sent, with the whole job against the model
+   * - ``join_watchdog_window_policy``
+     - ``join_watchdog_window`` under the abort policy, ``POLICY_ABORTED`` and the committed prefix
    * - ``join_throughput``, ``join_dense``
      - the join throughput target and a join with window edges in most A runs (measurements)
 
@@ -740,6 +746,8 @@ reached listed in the log.
      - reset before the job's completion entry, in the B phase after reads of the B descriptor and of B's archive and before any read of A's archive or the join area, and in the A phase after such a read while an A block has no status byte
    * - ``join_then_plain``, ``join_four_blocks``
      - a plain job completed after a join job, every lane holding four blocks in the A phase of a join job
+   * - ``join_watchdog_window``
+     - an A block ended ``WATCHDOG`` while the lane's read of its windows was held
 
 The watchdog tests reach ``status_WATCHDOG``.
 

@@ -40,7 +40,10 @@ TOP_TESTS_JOIN := \
   join_list_error_last_beat \
   join_wide_range \
   join_abort_between_overflow \
-  join_b_untrusted_overlap
+  join_b_untrusted_overlap \
+  join_watchdog_window \
+  join_watchdog_window_short \
+  join_watchdog_window_policy
 
 # release measurements, outside CI
 TOP_TESTS_JOIN_RELEASE := join_throughput join_dense

@@ -1,0 +1,267 @@
+#include <algorithm>
+
+#include "cover.h"
+#include "host.h"
+#include "join_blocks.h"
+#include "registry.h"
+#include "scenario.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr uint32_t kDecodeLimit = 3000;
+constexpr uint64_t kHoldPastLimit = 7500;
+// the held beat reaches the lane a few cycles after memory sends it, so the hold stays that far
+// below the limit
+constexpr uint64_t kHoldBelowLimit = kDecodeLimit - 150;
+constexpr uint32_t kHeldBlock = 3;
+
+// short blocks around one long block of many runs, so the long block's lane cannot decode past a
+// missing window into its next block
+mcs::Archive window_wait_archive() {
+  std::vector<BlockPlan> plans;
+  uint64_t base = 10000;
+  for (uint32_t k = 0; k < 7; ++k) {
+    std::vector<mcs::Segment> segments = {mcs::step_segment(10)};
+    if (k == kHeldBlock) {
+      for (unsigned run = 0; run < 60; ++run) {
+        segments.push_back(mcs::run_segment(1, 4));
+        segments.push_back(mcs::run_segment(-1, 4));
+      }
+    } else {
+      segments.push_back(mcs::run_segment(3, 10));
+      segments.push_back(mcs::run_segment(int32_t(k % 3) - 1, 10));
+    }
+    segments.push_back(mcs::end_segment());
+    plans.push_back(plan_at(base, segments));
+    base = block_end(plans.back());
+  }
+  return archive_a(plans);
+}
+
+// one B block of pulses of 60 ns every 120 ns over the whole of A
+mcs::Archive pulse_b() {
+  std::vector<mcs::Segment> segments = {mcs::step_segment(30)};
+  for (unsigned pair = 0; pair < 56; ++pair) {
+    segments.push_back(mcs::run_segment(1, 2));
+    segments.push_back(mcs::run_segment(-1, 2));
+  }
+  segments.push_back(mcs::end_segment());
+  return archive_b({plan_at(9900, segments)});
+}
+
+// the model's window list for a join job, on a copy of the memory
+std::vector<mcs::Window> model_windows(Bench& bench, const mcs::Job& job_in, const mcs::JoinDescriptor& b_in) {
+  mcs::Memory trial = bench.memory;
+  const uint64_t scratch = 0x7e000000;
+  mcs::JoinDescriptor b = b_in;
+  b.status_addr = scratch;
+  b.join_base = scratch + 0x100000;
+  mcs::Job job = job_in;
+  job.status_addr = scratch + 0x200000;
+  job.aggregate_addr = scratch + 0x300000;
+  job.join = true;
+  job.join_addr = scratch + 0x400000;
+  uint8_t bytes[mcs::kDescriptorBytes];
+  mcs::write_join_descriptor(bytes, b);
+  trial.write(job.join_addr, mcs::kDescriptorBytes, bytes);
+  mcs::RegConfig regs;
+  regs.result_size = mcs::kMinResultRecords;
+  regs.qlog_size = 4096;
+  return mcs::run_reference(trial, job, regs, mcs::Faults()).windows;
+}
+
+// a beat of the list in the middle of the held block's windows, neither of whose windows belongs to
+// a neighbouring block's range
+uint32_t private_beat(Bench& bench, const mcs::Archive& a, const std::vector<mcs::Window>& windows) {
+  uint64_t low = a.headers[kHeldBlock].base_time;
+  uint64_t high = a.headers[kHeldBlock + 1].base_time;
+  std::vector<uint32_t> inside;
+  for (uint32_t beat = 0; 2 * beat + 1 < windows.size(); ++beat) {
+    if (windows[2 * beat].start > low && windows[2 * beat + 1].end < high) inside.push_back(beat);
+  }
+  bench.checks.check(inside.size() >= 6, "six beats of the list or more inside the held block (test construction)");
+  return inside.empty() ? 0 : inside[inside.size() / 2];
+}
+
+struct WindowHold {
+  uint64_t beat = 0;
+  unsigned reads = 0;
+  unsigned beats_sent = 0;
+  uint64_t lane_beat_sent = 0;
+  uint64_t status_written = 0;
+};
+
+// runs a join job whose lane read of one list beat is held for the given cycles; the walk's read of
+// the beat, the first, is answered at once
+JobRun& run_window_hold(Bench& bench, Host& host, mcs::Job job, const mcs::JoinDescriptor& b,
+                        uint32_t beat, uint64_t hold, const mcs::Faults& faults, WindowHold& marks) {
+  MemoryOptions& options = bench.axi.options;
+  marks.beat = b.join_base + 32ull * beat;
+  bench.axi.clear_hold_marks();
+  uint64_t status_byte = job.status_addr + kHeldBlock;
+
+  auto observe_read = bench.axi.on_read;
+  bench.axi.on_read = [&](uint64_t addr, unsigned beats, uint64_t cycle) {
+    if (observe_read) observe_read(addr, beats, cycle);
+    if (marks.beat < addr || marks.beat >= addr + uint64_t(beats) * kBeatBytes) return;
+    if (++marks.reads == 1) {
+      options.hold_low = marks.beat;
+      options.hold_high = marks.beat + kBeatBytes;
+      options.hold_cycles = hold;
+    }
+  };
+  auto observe_beat = bench.axi.on_read_beat;
+  bench.axi.on_read_beat = [&](uint64_t addr, uint64_t cycle) {
+    if (observe_beat) observe_beat(addr, cycle);
+    if (addr == marks.beat && ++marks.beats_sent == 2) marks.lane_beat_sent = cycle;
+  };
+  auto observe_write = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& written, uint64_t cycle) {
+    if (observe_write) observe_write(written, cycle);
+    if (written.addr == (status_byte & ~uint64_t(31)) && (written.strobe >> (status_byte & 31) & 1)) {
+      marks.status_written = cycle;
+    }
+  };
+
+  prepare_area(host, job);
+  JobRun& run = host.submit_join(job, b, faults);
+  watch_join_phase(bench, host, run);
+  host.wait_done(run);
+  bench.axi.on_read = observe_read;
+  bench.axi.on_read_beat = observe_beat;
+  bench.axi.on_write = observe_write;
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
+
+  std::printf("%s\n", describe(run.completion).c_str());
+  std::printf("list beat %u read %u times, lane read taken at %llu, held beat sent at %llu, "
+              "block %u status byte at %llu, hold %llu, WATCHDOG %u\n",
+              beat, marks.reads, (unsigned long long)bench.axi.first_hold_accept(),
+              (unsigned long long)marks.lane_beat_sent, kHeldBlock,
+              (unsigned long long)marks.status_written, (unsigned long long)hold, kDecodeLimit);
+  Checks& checks = bench.checks;
+  checks.equal(marks.reads, 2, "reads of the held list beat, the walk's and the lane's");
+  checks.check(bench.axi.first_hold_accept() != 0, "the lane's read of the held beat was taken");
+  checks.equal(marks.beats_sent, 2, "beats sent of the held list beat");
+  checks.check(marks.lane_beat_sent >= bench.axi.first_hold_accept() + hold,
+               "the held beat was sent no earlier than the hold");
+  checks.equal(bench.axi.reads_outstanding(), 0, "reads outstanding at completion");
+  uint32_t status = bench.read(reg::kStatus);
+  checks.equal(status & (reg::kStatusMemTimeout | reg::kStatusHalted), 0,
+               "STATUS.MEM_TIMEOUT and HALTED clear after a window read held below the read timeout");
+  checks.equal(bench.read(reg::kIrqStatus) & reg::kIrqFatal, 0, "IRQ_STATUS.FATAL clear");
+  return run;
+}
+
+struct WindowSetup {
+  mcs::Archive a, b;
+  mcs::JoinDescriptor descriptor;
+  uint32_t beat = 0;
+};
+
+WindowSetup window_setup(Bench& bench, Host& host) {
+  WindowSetup setup;
+  setup.a = window_wait_archive();
+  setup.b = pulse_b();
+  setup.a.store(bench.memory);
+  setup.b.store(bench.memory);
+  setup.descriptor = b_equal(setup.b, 1, 0);
+  setup.descriptor.join_base = host.next_job_area(setup.descriptor.join_size);
+  std::vector<mcs::Window> windows = model_windows(bench, job_for(setup.a, 0), setup.descriptor);
+  setup.beat = private_beat(bench, setup.a, windows);
+  std::printf("%zu windows, block %u holds beats of the list around %u\n", windows.size(), kHeldBlock,
+              setup.beat);
+  return setup;
+}
+
+// the held block ends WATCHDOG, at a decode position the test reads back and hands to the model
+void check_timed_out(Bench& bench, Host& host, JobRun& run, const WindowSetup& setup, const WindowHold& marks) {
+  Checks& checks = bench.checks;
+  const QlogRecord* entry = nullptr;
+  for (const QlogRecord& record : run.qlog) {
+    if (record.block_index == kHeldBlock && !(record.flags & 1)) entry = &record;
+  }
+  if (!checks.check(entry != nullptr, format("a quarantine entry of A block %u", kHeldBlock))) return;
+  uint32_t length = setup.a.headers[kHeldBlock].payload_length;
+  std::printf("block %u ended %s at offset %u of %u payload bytes\n", kHeldBlock, mcs::status_name(entry->status),
+              entry->offset, length);
+  checks.check(entry->offset <= length,
+               format("WATCHDOG offset %u past the payload of %u bytes", entry->offset, length));
+  checks.check(marks.status_written >= bench.axi.first_hold_accept() + kDecodeLimit,
+               "held block's status byte written no earlier than WATCHDOG cycles after the lane's read");
+  checks.check(marks.status_written != 0 && marks.status_written < marks.lane_beat_sent,
+               "held block's status byte written before the held beat was sent");
+
+  mcs::Faults faults;
+  faults.watchdog_blocks[kHeldBlock] = entry->offset;
+  mcs::Expected expected = mcs::run_reference(bench.memory, run.job, run.regs, faults);
+  checks.equal(expected.status[kHeldBlock], mcs::kStatusWatchdog, "model status of the held block");
+  check_run(host, run, expected);
+  if (bench.memory.read_u8(run.job.status_addr + kHeldBlock) == mcs::kStatusWatchdog) {
+    cover("join_watchdog_window");
+  }
+}
+
+}  // namespace
+
+TB_TEST(join_watchdog_window) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  WindowSetup setup = window_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c10);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  mcs::Faults faults;
+  faults.watchdog_blocks[kHeldBlock] = 0;
+  WindowHold marks;
+  JobRun& run = run_window_hold(bench, host, job, setup.descriptor, setup.beat, kHoldPastLimit, faults, marks);
+  check_timed_out(bench, host, run, setup, marks);
+
+  // the next job runs clean
+  run_job(bench, host, job_for(setup.a, 0x7c11));
+}
+
+TB_TEST(join_watchdog_window_short) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  WindowSetup setup = window_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c20);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  WindowHold marks;
+  JobRun& run = run_window_hold(bench, host, job, setup.descriptor, setup.beat, kHoldBelowLimit,
+                                mcs::Faults(), marks);
+  bench.checks.equal(run.expected.status[kHeldBlock], mcs::kStatusOk, "model status of the held block");
+  bench.checks.check(marks.status_written > marks.lane_beat_sent,
+                     "held block's status byte written after the held beat was sent");
+  check_run(host, run);
+
+  run_job(bench, host, job_for(setup.a, 0x7c21));
+}
+
+TB_TEST(join_watchdog_window_policy) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  WindowSetup setup = window_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c30);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  job.abort_on_error = true;
+  mcs::Faults faults;
+  faults.watchdog_blocks[kHeldBlock] = 0;
+  WindowHold marks;
+  JobRun& run = run_window_hold(bench, host, job, setup.descriptor, setup.beat, kHoldPastLimit, faults, marks);
+  bench.checks.equal(run.expected.completion_code, mcs::kJobPolicyAborted, "model code");
+  check_timed_out(bench, host, run, setup, marks);
+
+  mcs::Job after = job_for(setup.a, 0x7c31);
+  after.abort_on_error = true;
+  run_job(bench, host, after);
+}
