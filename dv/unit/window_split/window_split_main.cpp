@@ -913,13 +913,17 @@ class Bench {
         }
         ++elements_;
         if (elem.kind != kKindSamples && entry.parts.size() > 1) {
-          ++(clean ? cut_elements_ : faulty_cut_elements_);
+          ++cut_elements_;
+          if (!clean) ++faulty_cut_elements_;
           const std::vector<uint64_t> edges = edge_list(block.kept);
           if (edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time) + 1 > entry.parts.size()) {
             ++repeated_cuts_;
           }
         }
-        if (elem.kind == kKindSamples && entry.parts.size() == 2) ++(clean ? pair_splits_ : faulty_pair_splits_);
+        if (elem.kind == kKindSamples && entry.parts.size() == 2) {
+          ++pair_splits_;
+          if (!clean) ++faulty_pair_splits_;
+        }
         if (elem.kind == kKindEnd && block.filler_from >= 0) ++timed_out_blocks_;
         if (elem.kind == kKindEnd && block.bad) ++bad_blocks_;
         if (elem.kind == kKindEnd && next_elem_ == 0 && !block.windows.empty()) ++bare_bases_;
@@ -1252,7 +1256,7 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.fast_checked_),
               static_cast<unsigned long long>(bench.plain_checked_));
   std::printf("window_split: %llu parts of flagged or timed-out blocks, %llu of their elements with parts changed "
-              "by the faults, %llu cut, %llu pairs split\n",
+              "by the faults, %llu of the cut elements and %llu of the pairs split\n",
               static_cast<unsigned long long>(bench.faulty_parts_),
               static_cast<unsigned long long>(bench.fault_changed_),
               static_cast<unsigned long long>(bench.faulty_cut_elements_),
