@@ -60,6 +60,7 @@ struct Block {
   size_t used = 0;
   // the windows as the queue hands them on, bad and filler windows emptied at the last end
   std::vector<Window> kept;
+  std::vector<uint64_t> edges;
   int position = 0;
   std::vector<Elem> elems;
   uint64_t info_cycle = 0;
@@ -171,6 +172,11 @@ class Bench {
   // after sample k - 1 and at or before sample k. Each part takes its window bit from its own
   // first sample.
   std::vector<Elem> reference_parts(const Elem& elem, const std::vector<Window>& windows) const {
+    return reference_parts(elem, windows, edge_list(windows));
+  }
+
+  std::vector<Elem> reference_parts(const Elem& elem, const std::vector<Window>& windows,
+                                    const std::vector<uint64_t>& edges) const {
     std::vector<Elem> parts;
     if (elem.kind == kKindEnd) {
       parts.push_back(elem);
@@ -211,7 +217,6 @@ class Bench {
       }
       return parts;
     }
-    const std::vector<uint64_t> edges = edge_list(windows);
     std::vector<uint32_t> starts{0};
     if (edges_upto(edges, last_time(elem)) != edges_upto(edges, elem.time)) {
       size_t below = edges_upto(edges, elem.time);
@@ -271,6 +276,7 @@ class Bench {
         using_windows = false;
       }
     }
+    block.edges = edge_list(block.kept);
   }
 
   // the end element, with the status and offset of a flagged block replaced
@@ -821,7 +827,7 @@ class Bench {
     if (elem.time >= current->end) return false;
     if (elem.count == 1) return true;
     if (elem.kind == kKindSamples) return elem.time + elem.step < current->end;
-    const std::vector<uint64_t> edges = edge_list(block.kept);
+    const std::vector<uint64_t>& edges = block.edges;
     return edges_upto(edges, last_time(elem)) == edges_upto(edges, elem.time);
   }
 
@@ -908,14 +914,14 @@ class Bench {
         if (elem.kind == kKindEnd) {
           entry.parts.push_back(end_part(elem, block));
         } else {
-          entry.parts = reference_parts(elem, block.kept);
+          entry.parts = reference_parts(elem, block.kept, block.edges);
           if (!clean && !same_parts(entry.parts, reference_parts(elem, block.windows))) ++fault_changed_;
         }
         ++elements_;
         if (elem.kind != kKindSamples && entry.parts.size() > 1) {
           ++cut_elements_;
           if (!clean) ++faulty_cut_elements_;
-          const std::vector<uint64_t> edges = edge_list(block.kept);
+          const std::vector<uint64_t>& edges = block.edges;
           if (edges_upto(edges, last_time(elem)) - edges_upto(edges, elem.time) + 1 > entry.parts.size()) {
             ++repeated_cuts_;
           }
