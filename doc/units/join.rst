@@ -1169,9 +1169,15 @@ before every sample for which a window edge lies after the sample before it
 and at or before the sample itself, and each part takes its bit from the
 window test of its first sample. A literal pair splits when its second
 sample lies at or past the end of the first window that ends after its
-first sample. Every part is compared field by field. In a block with a bad
-window, a read error or filler beats only the place of each part in its
-element and the end status are checked.
+first sample. Every part of every block is compared field by field, the end
+values and crossing mark of a linear part and both ``in_window`` bits
+included. The reference cuts by the windows as the queue hands them on, so
+in a block with a bad window, a read error or filler beats each such window
+counts as an empty window at the end of the window before it. The end
+element of a flagged block must carry ``JOIN_WINDOWS`` and offset 0, and
+every other field of the lane's end element. The windows after a block's
+last one used reach no part, so their content is not checked, only that
+they are dropped.
 
 The harness's model of window use follows the queue's checks and the use
 rule. It walks a block's windows in order, sees a bad or filler window as an
@@ -1194,7 +1200,9 @@ mix. One block in eight gets an empty window, a window that goes back in
 time or a bad beat, and one in twelve ends its window read with fillers.
 In one job in four the window beats arrive slowly, so that ends often stop
 before the next window of their block has arrived and take it later with
-the drop, and every seed must see such a drop.
+the drop, and every seed must see such a drop. Every seed must also see
+cut elements and split pairs in flagged or timed-out blocks, and elements
+whose parts a fault changes.
 One block in ten has no samples, and its windows lie around its base.
 The elements are runs of up to 65,535 samples, repeat strings, single and
 paired literals and linear segments, with steps that change now and then
@@ -1206,7 +1214,8 @@ its own product of count and step, and 0 for an end element.
 Two rate checks run beside the compare. With the splitter empty, the
 block's windows delivered 16 cycles before and the last end element 16
 cycles gone, every element that needs no
-pop and crosses no edge must leave in the cycle it arrives. Thirty streams
+pop and crosses no edge must leave in the cycle it arrives, in flagged and
+timed-out blocks by the windows as handed on. Thirty streams
 with the output always ready must finish within 24 cycles of the walker's
 step count from the reference, one step for each window popped, edge
 crossed and element, two for each window used at an end, and one for each
@@ -1219,39 +1228,52 @@ Blocks without samples and a base of 500 use their first two windows when
 the first straddles the base, and only the first when it starts at the
 base.
 
+Five more directed blocks check the reference itself against parts worked
+out by hand, in count, first timestamp, bits and end values. They are a run
+cut by an empty window and the window after it, a literal pair split by a
+window that goes back, a run after a read error on the first line, a run
+whose window that goes back lies after its last sample and is used at the
+end, and a linear segment whose windows are fillers from the second line.
+
 .. list-table::
    :header-rows: 1
 
    * - Result, seeds 1 to 8
      - Value
-   * - failed checks
-     - 0
+   * - checks, failed checks
+     - 143,565 to 192,228, 0 failed
    * - elements and parts
-     - 11,885 to 13,630 elements, 24,482 to 28,290 parts
+     - 11,901 to 14,660 elements, 24,868 to 30,645 parts
    * - cut elements, of them with a dropped cut
-     - 1,396 to 1,662, of them 743 to 878
+     - 1,664 to 2,034, of them 846 to 1,113
    * - literal pairs split
-     - 44 to 78
+     - 55 to 86
    * - flagged blocks, blocks with filler windows
-     - 42 to 57, 27 to 46
+     - 48 to 67, 35 to 51
+   * - parts of flagged or timed-out blocks
+     - 2,985 to 3,708
+   * - elements of those blocks whose parts a fault changes
+     - 190 to 431
+   * - cut elements and pairs split in those blocks
+     - 210 to 275 and 8 to 17
    * - ends with windows after the last sample
-     - 127 to 160
+     - 142 to 186
    * - ends that dropped windows, of them on a window that arrived later
-     - 115 to 136, of them 2 to 8
+     - 120 to 159, of them 1 to 7
    * - skips
-     - 93 to 111
+     - 91 to 130
    * - blocks without samples
-     - 32 to 54
+     - 35 to 60
    * - cycles of a wait, checked for the block named
-     - 11,688 to 23,060
+     - 8,140 to 24,798
    * - elements checked to pass in the cycle they arrive
-     - 80 to 401
+     - 143 to 443
    * - job starts, of them with cuts in flight
-     - 175 to 185, of them 15 to 20
+     - 174 to 180, of them 10 to 18
    * - streams, cycles over the walker's count
-     - at most 18
+     - at most 20
 
-Each seed was run as ``make unit-window_split SEED=N``.
+Each seed was run as ``make unit-window_split SEED=N`` on ``8d1c07c``.
 
 ``formal/window_split.sby`` checks the splitter at 6-bit times and 3-bit
 counts, with plan and cut FIFOs of two entries, against two windows fixed
