@@ -71,6 +71,27 @@ module mcs_cand_walk
     logic follow;
   } entry_tag_t;
 
+  // The dispatch and join fields of block_t are filled after the scanner, so only the re-check's
+  // fields pass the output queue. This keeps the queue in flops, where a push is offered a cycle
+  // later, instead of the ram form, which adds two cycles.
+  typedef struct packed {
+    logic [BlockIndexWidth-1:0] index;
+    status_e status;
+    logic [TimeWidth-1:0] base_time;
+    logic [SampleCountWidth-1:0] sample_count;
+    logic [ValueWidth-1:0] min_value;
+    logic [ValueWidth-1:0] max_value;
+    logic [QualityWidth-1:0] quality_low;
+    logic [QualityWidth-1:0] quality_high;
+    logic [AddrWidth-1:0] payload_addr;
+    logic [PayloadLengthWidth-1:0] payload_length;
+    logic [CrcWidth-1:0] block_crc;
+    logic [CrcWidth-1:0] header_state;
+    logic next_valid;
+    logic next_trusted;
+    logic [TimeWidth-1:0] next_base;
+  } out_entry_t;
+
   function automatic logic [MapWidth-1:0] range_mask(input logic [WordIndexWidth-1:0] word,
                                                      input logic [BlockCountWidth-1:0] low,
                                                      input logic [BlockCountWidth-1:0] high);
@@ -197,9 +218,9 @@ module mcs_cand_walk
 
   assign pipeline_idle = (reserved_q == '0) && !out_valid && (beats_q == '0) && !cmd_valid_q;
 
-  // The output queue of block_t entries takes its ram form, whose valid trails a push by up to
-  // two cycles after the reserve is given back, so the drain also waits for its level to clear.
-  assign pass_drained = pipeline_idle && (out_level == '0);
+  // The drain also waits for the output queue's level. Should the queue take its ram form, its
+  // valid trails a push by up to two cycles after the reserve is given back.
+  assign pass_drained  = pipeline_idle && (out_level == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,8 +477,10 @@ module mcs_cand_walk
   end
 
   // re-check of every entry read
-  logic   check_valid;
+  logic check_valid;
   block_t out_block;
+  out_entry_t push_entry;
+  out_entry_t pop_entry;
 
   mcs_cand_check u_check (
     .clk_i         (clk_i),
@@ -476,25 +499,65 @@ module mcs_cand_walk
   );
 
   assign out_push = check_valid;
+  assign push_entry = '{
+      index: out_block.index,
+      status: out_block.status,
+      base_time: out_block.base_time,
+      sample_count: out_block.sample_count,
+      min_value: out_block.min_value,
+      max_value: out_block.max_value,
+      quality_low: out_block.quality_low,
+      quality_high: out_block.quality_high,
+      payload_addr: out_block.payload_addr,
+      payload_length: out_block.payload_length,
+      block_crc: out_block.block_crc,
+      header_state: out_block.header_state,
+      next_valid: out_block.next_valid,
+      next_trusted: out_block.next_trusted,
+      next_base: out_block.next_base
+    };
 
   mcs_fifo #(
-    .data_t(block_t),
+    .data_t(out_entry_t),
     .Depth (OutDepth)
   ) u_out (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (job_start_i || abort_i),
     .push_valid_i(out_push),
-    .push_data_i (out_block),
+    .push_data_i (push_entry),
     // verilator lint_off PINCONNECTEMPTY
     // space was reserved when the command was issued
     .push_ready_o(),
     // verilator lint_on PINCONNECTEMPTY
     .pop_valid_o (out_valid),
-    .pop_data_o  (cand_o),
+    .pop_data_o  (pop_entry),
     .pop_ready_i (cand_ready_i && !abort_i),
     .level_o     (out_level)
   );
+
+  assign cand_o = '{
+      index: pop_entry.index,
+      status: pop_entry.status,
+      seq: '0,
+      base_time: pop_entry.base_time,
+      sample_count: pop_entry.sample_count,
+      min_value: pop_entry.min_value,
+      max_value: pop_entry.max_value,
+      quality_low: pop_entry.quality_low,
+      quality_high: pop_entry.quality_high,
+      payload_addr: pop_entry.payload_addr,
+      payload_length: pop_entry.payload_length,
+      block_crc: pop_entry.block_crc,
+      header_state: pop_entry.header_state,
+      next_valid: pop_entry.next_valid,
+      next_trusted: pop_entry.next_trusted,
+      next_base: pop_entry.next_base,
+      bucket_pos: '0,
+      bucket_edge: '0,
+      first_window: '0,
+      window_count: '0
+    };
 
   assign cand_valid_o = out_valid && !abort_i;
   assign out_take = cand_valid_o && cand_ready_i;
@@ -566,6 +629,16 @@ module mcs_cand_walk
   no_candidate_left_at_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     (state_q == WalkDone) && !abort_i |-> (out_level == '0));
+
+  later_fields_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> (out_block.seq == '0) && (out_block.bucket_pos == '0)
+    && (out_block.bucket_edge == '0) && (out_block.first_window == '0)
+    && (out_block.window_count == '0));
+
+  empty_out_offers_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+    out_push && (out_level == '0) |=> out_valid);
 
   data_has_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_i |-> run_valid);
