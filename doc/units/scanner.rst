@@ -162,10 +162,18 @@ Runs hold at most seven entries because a candidate whose follower lies in the
 next run keeps its room while it waits. With seven, the next run always fits
 once the others have drained.
 
+The queue holds only the fields that the re-check fills, 395 of the 542 bits
+of ``block_t``. The sequence number and bucket fields, which the dispatcher
+fills, and the window range, which the join walk fills, leave the scanner as
+zero. Eight entries of 395 bits stay within the 4,096 bits up to which a FIFO
+is built from flops, so a candidate that enters the empty queue is offered on
+the next cycle. In the RAM form, which the whole ``block_t`` selected, it was
+offered two cycles later, and the plain throughput fell with it.
+
 The pass has drained when no command or beat is outstanding, no room is
-reserved and the output queue's level is zero. The level is used rather than
-the queue's valid, because at the width of ``block_t`` the queue takes its RAM
-form, whose valid trails a push by up to two cycles.
+reserved and the output queue's level is zero. The level is checked beside the
+queue's valid, because in the RAM form the valid trails a push by up to two
+cycles.
 
 Data returns in command order. Each entry passes the header checker. A
 candidate waits for the next entry when its follow bit is set and is released
