@@ -400,6 +400,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - the same read held for 2,850 cycles, 150 below the limit, so the block ends ``OK`` after the beat is sent, with the whole job against the model
    * - ``join_watchdog_window_policy``
      - ``join_watchdog_window`` under the abort policy, ``POLICY_ABORTED`` and the committed prefix
+   * - ``join_watchdog_b_payload``
+     - a B block's payload held for 7,500 cycles under a ``WATCHDOG`` of 3,000, so the block ends ``WATCHDOG`` with a quarantine entry of tag B, no earlier than ``WATCHDOG`` cycles after its read's AR handshake and before its first beat is sent. The A phase runs on the windows of the other B blocks, the whole job is compared with the model, and a clean plain job follows
    * - ``join_throughput``, ``join_dense``
      - the join throughput target and a join with window edges in most A runs (measurements)
 

@@ -43,7 +43,8 @@ TOP_TESTS_JOIN := \
   join_b_untrusted_overlap \
   join_watchdog_window \
   join_watchdog_window_short \
-  join_watchdog_window_policy
+  join_watchdog_window_policy \
+  join_watchdog_b_payload
 
 # release measurements, outside CI
 TOP_TESTS_JOIN_RELEASE := join_throughput join_dense

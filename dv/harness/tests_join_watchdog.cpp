@@ -265,3 +265,80 @@ TB_TEST(join_watchdog_window_policy) {
   after.abort_on_error = true;
   run_job(bench, host, after);
 }
+
+// the B phase decodes as any job does, so a held B payload times its block out with a quarantine entry
+// of tag B, and the A phase runs on the windows of the other B blocks
+TB_TEST(join_watchdog_b_payload) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+
+  mcs::Archive a = window_wait_archive();
+  std::vector<BlockPlan> plans;
+  uint64_t base = 9900;
+  for (unsigned k = 0; k < 5; ++k) {
+    std::vector<mcs::Segment> segments = {mcs::step_segment(30)};
+    for (unsigned pair = 0; pair < 12; ++pair) {
+      segments.push_back(mcs::run_segment(1, 2));
+      segments.push_back(mcs::run_segment(-1, 2));
+    }
+    segments.push_back(mcs::end_segment());
+    plans.push_back(plan_at(base, segments));
+    base = block_end(plans.back());
+  }
+  mcs::Archive b = archive_b(plans);
+  a.store(bench.memory);
+  b.store(bench.memory);
+
+  const uint32_t held = 2;
+  uint64_t padded = (b.headers[held].payload_length + 31) & ~uint64_t(31);
+  MemoryOptions& options = bench.axi.options;
+  options.hold_low = b.window_base + b.headers[held].payload_offset;
+  options.hold_high = options.hold_low + padded;
+  options.hold_cycles = kHoldPastLimit;
+  bench.axi.clear_hold_marks();
+
+  mcs::Faults faults;
+  faults.watchdog_blocks_b[held] = 0;
+  mcs::JoinDescriptor descriptor = b_equal(b, 1, 0);
+  descriptor.status_addr = host.next_job_area(descriptor.block_count + 64);
+  uint64_t status_byte = descriptor.status_addr + held;
+  uint64_t status_written = 0;
+  auto observe = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& written, uint64_t cycle) {
+    if (observe) observe(written, cycle);
+    if (written.addr == (status_byte & ~uint64_t(31)) && (written.strobe >> (status_byte & 31) & 1)) {
+      status_written = cycle;
+    }
+  };
+  mcs::Job job = job_for(a, 0x7c40);
+  prepare_area(host, job);
+  JobRun& run = host.submit_join(job, descriptor, faults);
+  watch_join_phase(bench, host, run);
+  host.wait_done(run);
+  bench.axi.on_write = observe;
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
+  std::printf("%s\n", describe(run.completion).c_str());
+  std::printf("B block %u: read taken at %llu, held beats from %llu, status byte at %llu\n", held,
+              (unsigned long long)bench.axi.first_hold_accept(), (unsigned long long)bench.axi.first_held_beat(),
+              (unsigned long long)status_written);
+
+  // the held burst's beats arrive after the timeout, so its bytes may be missing from the count
+  mcs::Expected expected = run.expected;
+  expected.payload_bytes_max = std::max(expected.payload_bytes_max, expected.payload_bytes);
+  expected.payload_bytes -= padded;
+  Checks& checks = bench.checks;
+  checks.equal(expected.b_status[held], mcs::kStatusWatchdog, "model status of the held B block");
+  checks.check(expected.windows_written > 20, "windows of the other B blocks (test construction)");
+  checks.check(bench.axi.first_hold_accept() != 0, "the held B payload was read");
+  checks.check(status_written >= bench.axi.first_hold_accept() + kDecodeLimit &&
+                   (bench.axi.held_beats_sent() == 0 || status_written < bench.axi.first_held_beat()),
+               "held B block's status byte written between WATCHDOG cycles after its read and its first beat");
+  check_run(host, run, expected);
+  checks.equal(bench.axi.reads_outstanding(), 0, "reads outstanding at completion");
+  checks.equal(bench.read(reg::kStatus) & (reg::kStatusMemTimeout | reg::kStatusHalted), 0,
+               "STATUS.MEM_TIMEOUT and HALTED clear");
+
+  run_job(bench, host, job_for(a, 0x7c41));
+}
