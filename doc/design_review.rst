@@ -744,8 +744,10 @@ JR-1 to JR-7).
        the lane slice counts the wait toward the watchdog only when that
        position is the lane's decoding block. A window read of the earlier
        block that never returns is left to the fatal read timeout.
-     - ``unit-window_split``, which checks the block named by every wait.
-       No top-level test times a block out on a window wait.
+     - ``unit-window_split``, which checks the block named by every wait,
+       and ``join_watchdog_window``, ``join_watchdog_window_short`` and
+       ``join_watchdog_window_policy``, which hold a lane's window read of
+       the block it decodes past and just below the limit.
 
 The reviewer of the plan also noted that a lane's window reads and payload
 reads must be issued from separate queues, each with its own reservation,
