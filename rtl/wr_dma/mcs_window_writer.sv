@@ -292,4 +292,46 @@ module mcs_window_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write |-> job_i.join_base[BeatShift-1:0] == '0);
 
+  // the list tail, moved only by a write, a commit or a rewind
+  write_inside_area :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write |-> {spec_q.line, spec_q.upper, WindowShift'(0)} - job_i.join_base < job_i.join_size);
+
+  write_at_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write |-> {spec_q.line, spec_q.upper, WindowShift'(0)} ==
+      job_i.join_base + (AddrWidth'(spec_q.count) << WindowShift));
+
+  write_moves_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    write |=> spec_q.count == $past(spec_q.count) + 1'b1);
+
+  tail_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    !write && !rewind_q1 |=> spec_q.count == $past(spec_q.count));
+
+  commit_moves_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    commit_q1 |=> commit_q == $past(spec_q));
+
+  rewind_restores_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    rewind_q1 |=> spec_q == $past(commit_q));
+
+  commit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    !commit_q1 |=> commit_q == $past(commit_q));
+
+  spill_sets_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    spill && !rewind_q1 |=> spec_q.overflow);
+
+  overflow_only_on_spill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    !spec_q.overflow && !spill && !rewind_q1 |=> !spec_q.overflow);
+
+  final_overflow_only_on_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    !overflow_q && !(commit_q1 && spec_q.overflow) |=> !overflow_q);
+
 endmodule
