@@ -317,6 +317,18 @@ window splitter on ``704fee0`` is that of their layouts. The run time of the
 decode lane's layout was not kept. The other 21 unit tops were not laid out
 again, because their RTL has not changed since the revisions of their rows.
 
+The candidate walk's output queue now carries only the fields that the
+re-check fills (``f021aef``), so its eight entries are held in flops instead
+of RAM macros. ``mcs_dir_scan`` was laid out with ``make PNR_THREADS=2
+PNR_REVISION=f021aef pnr-mcs_dir_scan`` beside one or two top-level
+simulations, at a load average of 8 to 17 on 8 cores. The nine macros of the
+queue are gone, and its 3,160 data flops raise the synthesized cells from
+91,607 to 94,003 (24,034 registers), while the cell area falls from 26,837.3
+to 25,202.8 um2. The synthesis estimate meets the clock by 5 ps. The worst
+setup path at WC still runs from the job fields into the zone evaluation, now
+with 79.67 ps against 92.36 ps on ``ea7d039``, and does not pass the queue.
+No other unit changed.
+
 The synthesized cell count comes from ``pnr-synth-UNIT``. Routed cells and
 cell area come from ``pnr-signoff-UNIT`` and include buffers and hold cells
 but no tap, fill or decap cells. The cell area also includes the macros.
@@ -368,11 +380,11 @@ cell counts, area and slack of their previous layouts.
      - 0
      - 0
    * - ``mcs_dir_scan``
-     - ``ea7d039``
-     - 91,607
-     - 151,665
-     - 13
-     - 26,837.3
+     - ``f021aef``
+     - 94,003
+     - 153,668
+     - 4
+     - 25,202.8
      - 0
      - 0
    * - ``mcs_integrity``
@@ -576,10 +588,10 @@ cell counts, area and slack of their previous layouts.
      - 1,000.18 / 0
      - 19.06 / 0
    * - ``mcs_dir_scan``
-     - 92.36 / 0
-     - 49.51 / 0
-     - 789.52 / 0
-     - 9.88 / 0
+     - 79.67 / 0
+     - 54.54 / 0
+     - 839.48 / 0
+     - 13.40 / 0
    * - ``mcs_integrity``
      - 793.92 / 0
      - 42.47 / 0
@@ -823,9 +835,9 @@ cell counts, area and slack of their previous layouts.
      - 4 min 4 s
      - 0.7 GB
    * - ``mcs_dir_scan``
-     - ``ea7d039``
-     - 72 min 34 s
-     - 2.5 GB
+     - ``f021aef``
+     - 16 min 44 s
+     - 2.6 GB
    * - ``mcs_integrity``
      - ``aeed101``
      - 3 min 51 s
@@ -953,7 +965,7 @@ the layout.
 The smallest setup margin is that of ``mcs_agg``, 25.15 ps from the bucket
 address (``addr_q``) to its look-ahead (``addr_ahead_q``), where it had
 212.66 ps before the join. The window splitter follows with 40.75 ps, and
-then ``mcs_dir_scan`` with 92.36 ps from the job fields into the zone
+then ``mcs_dir_scan`` with 79.67 ps from the job fields into the zone
 evaluation (``term_empty_q``). The smallest hold margin, 8.54 ps at BC, is
 that of ``mcs_integrity``.
 
@@ -977,9 +989,9 @@ that of ``mcs_integrity``.
      - ``job_i[96]``
      - ``join_low_q[31]``
    * - ``mcs_dir_scan``
-     - 92.36
-     - ``job_i[1133]``
-     - ``u_walk.u_check.u_zone.term_empty_q[5]``
+     - 79.67
+     - ``job_i[1360]``
+     - ``u_walk.u_check.u_zone.term_empty_q[7]``
    * - ``mcs_integrity``
      - 793.92
      - ``abort_i``
