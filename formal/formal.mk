@@ -5,7 +5,7 @@ FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv rtl/prim/mcs_ram_1r1w.sv $(wildcard rtl/commit/*.sv) \
   rtl/pred/mcs_pred_pkg.sv rtl/pred/mcs_cross_div.sv rtl/pred/mcs_ramp_split.sv \
   rtl/prim/mcs_skid.sv rtl/pred/mcs_window_part.sv rtl/pred/mcs_window_split.sv \
-  rtl/wr_dma/mcs_window_writer.sv \
+  rtl/wr_dma/mcs_window_writer.sv rtl/scan/mcs_join_walk.sv rtl/models/fakeregfile_128x64.sv \
   $(wildcard formal/*.sv)
 
 .PHONY: formal

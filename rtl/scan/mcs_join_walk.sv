@@ -533,4 +533,33 @@ module mcs_join_walk
     out_load && walk_q.status == StatusNone |->
       33'(first_q) + 33'(count_q) <= 33'(job_i.window_total));
 
+  // candidate ownership and final statuses
+  one_candidate_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> state_q == WalkIdle || out_load);
+
+  final_status_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_load && !abort_i && walk_q.status != StatusNone |-> walk_out == walk_q);
+
+  pruned_when_no_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_load && !abort_i && walk_q.status == StatusNone |->
+      walk_out.status == ((count_q == '0) ? StatusPruned : StatusNone));
+
+  aborted_on_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    join_q && abort_i && cand_valid_o |-> cand_o.status == StatusAborted);
+
+  abort_releases_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    abort_i && state_q != WalkIdle && state_q != WalkEmit |=> state_q == WalkEmit);
+
+  stopped_until_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    state_q == WalkStopped && !abort_i |=> state_q == WalkStopped);
+
+  restart_from_window_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    restart |=> state_q == WalkFirst && position_q == '0 && !last_valid_q);
+
 endmodule
