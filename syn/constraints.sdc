@@ -6,7 +6,11 @@ set output_max [expr {$clock_period * 0.30}]
 set output_min [expr {$clock_period * 0.05}]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# hold compares launch and capture on the same edge, so period jitter drops out
+# and the propagated tree gives the skew, which leaves only the spread between
+# its launch and capture branches that the platform does not derate
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 
