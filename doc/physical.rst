@@ -320,8 +320,9 @@ again, because their RTL has not changed since the revisions of their rows.
 The candidate walk's output queue now carries only the fields that the
 re-check fills (``f021aef``), so its eight entries are held in flops instead
 of RAM macros. ``mcs_dir_scan`` was laid out with ``make PNR_THREADS=2
-PNR_REVISION=f021aef pnr-mcs_dir_scan`` beside one or two top-level
-simulations, at a load average of 8 to 17 on 8 cores. The nine macros of the
+PNR_REVISION=f021aef pnr-mcs_dir_scan`` and the constraints and layout
+scripts of that commit, beside one or two top-level simulations, at a load
+average of 8 to 17 on 8 cores. The nine macros of the
 queue are gone, and its 3,160 data flops raise the synthesized cells from
 91,607 to 94,003 (24,034 registers), while the cell area falls from 26,837.3
 to 25,202.8 um2. The synthesis estimate meets the clock by 5 ps. The worst
