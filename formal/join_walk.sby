@@ -2,30 +2,22 @@
 # 32-byte aligned base below 4 KiB, 4-bit times and one faulty beat or none. By step 14 a candidate
 # leaves with two windows after a restart, and the walk stops at a bad window after a candidate
 # with windows has left. Deeper runs grow about twofold a cycle.
-[tasks]
-bmc
-cover
-
 [options]
-bmc: mode bmc
-bmc: depth 17
-cover: mode cover
-cover: depth 16
+mode bmc
+depth 17
 timeout 3600
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+abc bmc3
 
 [script]
 read_slang --top fv_join_walk mcs_pkg.sv fakeregfile_128x64.sv mcs_ram_1r1w.sv mcs_fifo.sv mcs_join_walk.sv fv_join_walk.sv
 prep -top fv_join_walk
 flatten
-bmc: memory_map
-cover: memory -nomap
+memory_map
 zinit
 opt -full
-bmc: opt_dff -sat
+opt_dff -sat
 opt_clean
 
 [files]

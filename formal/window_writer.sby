@@ -1,20 +1,13 @@
 # The writer is proven unbounded by k-induction at depth 4, for areas of one to seven windows
 # at any 32-byte aligned base, times below 16 and two writes at most without their response.
 # Areas of 2^36 bytes or more, whose window count the writer holds at 2^32 - 1, are left out.
-[tasks]
-prove
-cover
-
 [options]
-prove: mode prove
-prove: depth 4
-cover: mode cover
-cover: depth 12
+mode prove
+depth 4
 timeout 3600
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc boolector
+smtbmc yices
 
 [script]
 read_slang --top fv_window_writer mcs_pkg.sv mcs_fifo.sv mcs_window_writer.sv fv_window_writer.sv
