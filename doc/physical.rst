@@ -128,11 +128,20 @@ Constraints
 -----------
 
 The clock ``clk`` on ``clk_i`` has a period of 2,778 ps with 50 ps of
-uncertainty, which applies to both setup and hold. Every input other than the
-clock has a maximum delay of 833.4 ps and a minimum delay of 138.9 ps, and
-every output has the same two delays. Paths from ``rst_ni`` are false paths,
-because at the top level the reset reaches the units through
-``mcs_rst_sync``.
+uncertainty for setup and 20 ps for hold. Hold compares launch and capture on
+the same clock edge, so period jitter does not apply, and after clock tree
+synthesis the skew is timed from the propagated tree. The hold figure covers
+the variation between the launch and capture branches of the tree, which the
+platform does not derate. Every input other than the clock has a maximum
+delay of 833.4 ps and a minimum delay of 138.9 ps, and every output has the
+same two delays. Paths from ``rst_ni`` are false paths, because at the top
+level the reset reaches the units through ``mcs_rst_sync``.
+
+Before ``c2f6249`` the 50 ps applied to hold as well. Every unit layout in
+`Results`_ was run before that commit, so its hold was repaired and signed
+off against the stricter figure. Those layouts stay valid under the new one,
+because the setup check is unchanged and every hold slack grows by
+30 ps.
 
 .. list-table::
    :header-rows: 1
@@ -227,10 +236,10 @@ parasitics after detailed routing add a few picoseconds of skew that the
 repair before routing does not see. Without the margin ``mcs_err_mgr`` missed
 hold at the fast corner by 0.85 ps. The hook ``syn/pnr/post_cts.tcl`` repeats
 the hold repair after clock tree synthesis with a limit of 80% new buffers.
-Every register that holds its value through its own enable multiplexer needs
-hold padding at the fast corner, because the clock uncertainty also applies
-to hold, and ``mcs_integrity`` ran out of the stock limit (3,672 buffers)
-with 2,163 endpoints still failing by up to 7.3 ps.
+With the hold uncertainty of 50 ps used before ``c2f6249``, every register
+that holds its value through its own enable multiplexer needed hold padding
+at the fast corner, and ``mcs_integrity`` ran out of the stock limit (3,672
+buffers) with 2,163 endpoints still failing by up to 7.3 ps.
 
 RAM macro pins
 ~~~~~~~~~~~~~~
