@@ -265,6 +265,22 @@ module fv_window_writer
     assume (!ack_valid_i || unacked_q != '0 || sent);
   end
 
+`ifdef FV_PROGRESS
+  // a dma that takes every write and answers it a cycle later
+  always @(posedge clk_i) begin
+    assume (wr_ready_i);
+    assume (ack_valid_i == (unacked_q != '0));
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && started_q) begin
+      // every window is taken when offered and leaves as a write two cycles later
+      assert (!phase_b || job_start || res_ready);
+      assert (expect_level_q <= LevelBits'(1));
+    end
+  end
+`endif
+
   logic [AddrWidth-1:0] write_addr;
   logic [AddrWidth-1:0] expect_addr;
   logic upper;
