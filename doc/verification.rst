@@ -852,6 +852,9 @@ earlier runs, noted under the table. In the CI rehearsal on ``a6d99cb`` all
 rehearsal on ``6e097d9``, with every task started at once, it took 882 s and
 14 min, and the longest tasks were ``values`` (881 s), ``reorder_bmc``
 (724 s) and ``bucket_prove`` (477 s).
+On ``662675c``, with the window writer's and the window walk's jobs, all 18
+tasks and both equivalence runs passed, and ``make formal`` took 762 s of
+wall time and 19 min of processor time at a load of 20 to 26.
 
 .. list-table::
    :header-rows: 1
@@ -946,6 +949,43 @@ rehearsal on ``6e097d9``, with every task started at once, it took 882 s and
        cut element leaves; ``divider`` unbounded proof by induction;
        ``cover`` all four covers reached within 16 cycles
      - ``bounded`` 136 of processor time (4)
+   * - ``window_writer``, ``window_writer_cover``
+     - every window write lies inside the join area, at the slot after the
+       last window placed and with the clipped times of its window, in the
+       order the windows were taken; a commit copies the speculative tail to
+       the committed one and a rewind the reverse, so a rewound window is
+       written again at the same slot; the written count and the speculative
+       and final overflow flags equal those of a reference list, so overflow
+       is flagged exactly when a window does not fit and nothing is written
+       once it is final; with the writer's own assertions
+     - areas of one to seven windows at any 32-byte aligned base, times below
+       16, two writes without their response, any number of jobs
+     - unbounded proof by induction (depth 4); the cover job reaches all
+       three covers within 8 cycles
+     - 12 and 3 of processor time (5)
+   * - ``window_writer_progress``
+     - with a write DMA that takes every write and answers it a cycle later,
+       the writer takes a window in every cycle of the B phase, and each
+       window placed leaves as a write in the next cycle
+     - as ``window_writer``
+     - unbounded proof by induction (depth 4)
+     - 3 of processor time (5)
+   * - ``join_walk``, ``join_walk_cover``
+     - candidates leave once and in order; a final-status candidate leaves
+       unchanged and every candidate under an abort as ``ABORTED``; every
+       other gets as first window the first that ends after its base and as
+       count the windows from there that start before its next bound, or all
+       to the list's end when it has none, and ``PRUNED`` when the count is
+       zero, in any candidate order (steps back included); the walk passes
+       on only candidates that the windows below the first bad window settle
+       and stops, with ``window_error_o``, at the first that they do not;
+       with the walk's own assertions
+     - lists of up to four windows at a 32-byte aligned base below 4 KiB,
+       times below 16, at most one faulty beat, which fails every read, one
+       A-phase job
+     - bounded, 17 cycles from reset (BMC); the cover job reaches all five
+       covers within 14 cycles
+     - 99 and 14 of processor time (5)
 
 A PDR run of the two ``reorder_bmc`` properties did not finish within
 900 s, so they stay bounded.
@@ -982,6 +1022,33 @@ jobs and passes unbounded with the levels' invariant in 113 s.
 Window splitter). A PDR run did not converge in runs of up to ten minutes.
 Its tiling rules also run in every simulation as concurrent assertions of
 ``mcs_window_part`` and ``mcs_window_split``.
+
+(5) Processor time in ``make formal`` on ``662675c`` at a load of 20 to 26
+on eight cores, where ``join_walk`` took 449 s of wall time. The writer's
+wrapper keeps a reference list of the windows owed and checks each write
+against its head. Its helper invariants tie the writer's speculative and
+committed places and its write queue to that list, which makes the state
+inductive at depth 4. PDR on the wrapper without them had not finished after
+250 s. Areas of 2^36 bytes or more, in which the writer holds the window
+count at 2^32 - 1, are left out. The walk's wrapper answers list reads in
+order with free delays and computes each candidate's range, and whether it
+is settled, from the list alone. By 14 cycles a candidate has left with two
+windows after a restart, and the walk has stopped at a bad window after a
+candidate with windows left. The run time grows about twofold a cycle
+beyond that (step 16 took 92 s of wall time at a load of about 6). The
+walk's check bounds no time to progress, a read error that only some reads
+of a beat return is not modelled, and the walk's plain-job pass-through is
+not checked. The covers run as jobs of their own, because the walk's cover
+task, then a task of ``join_walk``, once failed to open the status database
+that it shares with the other tasks of its job.
+
+Three one-line faults were applied to copies of the sources. A writer that
+rewinds only its count and room, and one that always finds room, each made
+``window_writer`` fail within 5 s on its induction step, and the second gave
+a trace from reset in a run to a depth of 12. The first also fails the
+assertion ``rewind_restores_tail`` in ``make unit-window_writer``. A walk that
+takes the head instead of the straddling window as a candidate's first window
+failed the range assertion at step 13 of a 15-cycle run.
 
 In simulation the bucket properties are kept as counts and content sums of
 the committed partials and of the partials that leave the ring, because a
