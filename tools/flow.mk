@@ -9,7 +9,9 @@ ifneq ($(SIM_CCACHE),)
 export OBJCACHE := ccache
 endif
 
-# line and branch coverage build
+# line and branch coverage build, which also runs the eight-lane top-level tests of make
+# test, because the simulator's compiled model needs 3.4 times its processor time there
+# and CI would not fit two cores (README.rst, Simulation speed)
 COV_VERILATE := verilator
 COV_OPTS := --cc --exe --build -j $(JOBS) --assert --coverage-line --x-assign unique \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
