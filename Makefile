@@ -23,7 +23,7 @@ UNIT_TESTS :=
 -include dv/credit_compare.mk
 -include formal/formal.mk
 
-.PHONY: all lint elab test measure unit top clean model synth cross-unit coverage cov-top mutants format
+.PHONY: all lint elab test measure unit top clean model synth cross-unit coverage mutants format
 
 all: lint elab test
 
@@ -85,17 +85,7 @@ cross-unit:
 	  > $(BUILD)/synth/cross_unit.rpt
 	head -n 60 $(BUILD)/synth/cross_unit.rpt
 
-# coverage builds of the top-level harness and the unit testbenches
-COV_TOP_DIR = $(BUILD)/cov/top
-$(COV_TOP_DIR)/Vmcs_tb: $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
-	mkdir -p $(COV_TOP_DIR)
-	$(COV_VERILATE) $(COV_OPTS) -CFLAGS -DMCS_TB_LANES=$(TB_LANES) \
-	  +define+MCS_TB_LANES=$(TB_LANES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
-	  $(TOP_CPP) $(MODEL_SRCS) --Mdir $(COV_TOP_DIR) -o Vmcs_tb > $(COV_TOP_DIR)/build.log 2>&1 \
-	  || (tail -n 40 $(COV_TOP_DIR)/build.log; exit 1)
-
-cov-top: $(COV_TOP_DIR)/Vmcs_tb
-
+# coverage builds of the unit testbenches
 define unit_cov_rules
 $(BUILD)/cov/unit/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_FILES) 2>/dev/null) $$($(1)_CPP) $$($(1)_FILES)
 	mkdir -p $(BUILD)/cov/unit/$(1)
@@ -107,7 +97,8 @@ cov-unit-$(1): $(BUILD)/cov/unit/$(1)/V$$($(1)_TOP)
 endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_cov_rules,$(t))))
 
-coverage:
+# the top-level counts come from the eight-lane runs of make test
+coverage: test
 	bash dv/run_coverage.sh $(BUILD)/cov
 
 # one-line faults of the mutant table, each on a copy of the tree

@@ -27,11 +27,7 @@ make_var() {
 
 build_root=${out%/cov}
 
-# builds, each in a slot with two compiles as in dv/run_tests.sh, the top level first
-# because every top-level run waits for it
-"$slot" 10 make --no-print-directory BUILD="$build_root" JOBS=2 cov-top \
-  > "$out/logs/top-build.log" 2>&1 &
-top_build=$!
+# unit builds, each in a slot with two compiles as in dv/run_tests.sh
 unit_lines=$(make_var units)
 units=$(printf '%s\n' "$unit_lines" | cut -d ' ' -f 1)
 export build_root out slot
@@ -54,48 +50,17 @@ run_unit() {
   echo $? > "$out/logs/unit-$unit.status"
 }
 
-run_top() {
-  # priority, entry
-  local priority=$1 entry=$2 name seed=1 tag
-  name=${entry%%:*}
-  [ "$entry" != "$name" ] && seed=${entry#*:}
-  tag=${entry//:/_}
-  (ulimit -t "$limit"; exec "$slot" "$priority" timeout "$wall_limit" "$out/top/Vmcs_tb" \
-    $run_opts +test="$name" +seed="$seed" +coverage="$out/data/top-$tag.dat") \
-    > "$out/logs/top-$tag.log" 2>&1 \
-    || echo "note: top-level test $entry did not pass under coverage"
-}
-
 run_item() {
-  case $1 in
-    unit) run_unit "${@:2}" ;;
-    top) run_top "$2" "$3" ;;
-  esac
+  run_unit "${@:2}"
 }
 
 run_opts=$(make_var SIM_RUN_OPTS)
-export -f run_unit run_top run_item
+export -f run_unit run_item
 export out limit wall_limit run_opts
 
-# the top-level tests but the runs left out, the slow ones first, then one seed of each
-# unit test
-top_status=0
-wait "$top_build" || top_status=1
-skipped=$(make_var TOP_TESTS_NO_COVERAGE)
-slow=$(make_var TOP_TESTS_SLOW)
-{
-  if [ $top_status -eq 0 ]; then
-    tests=$(make_var TOP_TESTS)
-    for entry in $slow; do
-      case " $tests " in *" $entry "*) ;; *) continue ;; esac
-      case " $skipped " in *" $entry "*) ;; *) echo "top 40 $entry" ;; esac
-    done
-    for entry in $tests; do
-      case " $skipped $slow " in *" $entry "*) ;; *) echo "top 50 $entry" ;; esac
-    done
-  fi
-  [ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /'
-} | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
+# one seed of each unit test
+[ -z "$unit_lines" ] || printf '%s\n' "$unit_lines" | sed 's/^/unit /' \
+  | xargs -r -P "$jobs" -L 1 bash -c 'run_item "$@"' run_item
 wait
 
 status=0
@@ -108,12 +73,16 @@ for unit in $units; do
     status=1
   fi
 done
-if [ $top_status -ne 0 ]; then
-  echo "FAIL coverage build of the top level"
-  status=1
-fi
+# the counts of every eight-lane top-level run of make test, which must all be there
+counts=$build_root/test/coverage
+for entry in $(make_var TOP_TESTS_MEASURE) $(make_var TOP_TESTS); do
+  if [ ! -s "$counts/top-${entry//:/_}.dat" ]; then
+    echo "FAIL no coverage counts from top-level run $entry"
+    status=1
+  fi
+done
 
-files=$(ls "$out"/data/top-*.dat "$out"/data/unit-*/coverage.dat 2>/dev/null)
+files=$(ls "$counts"/top-*.dat "$out"/data/unit-*/coverage.dat 2>/dev/null)
 if [ -z "$files" ]; then
   echo "FAIL no coverage data"
   exit 1

@@ -106,6 +106,8 @@ run_top() {
     echo 1 > "$log.status"
     return
   fi
+  # the eight-lane runs of make test write their coverage counts for make coverage
+  [ "$mode" = test ] && [ -z "$file" ] && plusargs+=" +coverage=$counts/top-${entry//:/_}.dat"
   (ulimit -t "$limit"; exec "$slot" "$priority" timeout "$wall_limit" "$build/top/Vmcs_tb" \
     $run_opts +test="$name" +seed="${seed:-1}" ${plusargs//:/ }) > "$log" 2>&1
   echo $? > "$log.status"
@@ -147,21 +149,24 @@ fi
 units=$(printf '%s\n' "$unit_lines" | cut -d ' ' -f 1)
 run_opts=$(make_var SIM_RUN_OPTS)
 unit_seed=$(make_var SEED)
-# the figures, cover points and processor times are read from every log in the folder, so
-# the logs of an earlier run go
+# the figures, cover points, processor times and coverage counts are read from every file in
+# their folders, so those of an earlier run go
 rm -f "$logs"/*.log "$logs"/*.status
+counts="$out/coverage"
+rm -rf "$counts"
+mkdir -p "$counts"
 
 build_unit() {
   build "$logs/unit-$1-build.status" "$logs/unit-$1.log" 30 BUILD="$out" JOBS=2 "build-unit-$1"
 }
 
-# The small-queue harness differs from the eight-lane one only in its RTL, so it is built
+# The small-queue harness differs from the one-lane one only in its RTL, so it is built
 # after it and takes every harness object from the cache.
 build_rest() {
   build "$logs/lanes1-top-build.status" "$logs/lanes1-top-build.log" 30 BUILD="$out/lanes1" \
     JOBS=2 TB_LANES=1 top &
   {
-    built "$logs/top-build.status"
+    built "$logs/lanes1-top-build.status"
     build "$logs/queue8-top-build.status" "$logs/queue8-top-build.log" 30 BUILD="$out/queue8" \
       JOBS=2 TB_LANES=8 TB_QUEUE_DEPTH=8 top
   } &
@@ -172,12 +177,16 @@ build_rest() {
 }
 
 export -f built build build_unit build_rest run_unit run_top run_item
-export out logs slot jobs per_test_limit measure_limit wall_limit run_opts unit_seed units
+export mode out logs counts slot jobs per_test_limit measure_limit wall_limit run_opts unit_seed units
 
 # A build holds one slot and runs two compiles at a time. Its code generation and link are
 # serial, so it keeps between one and two cores busy, and the eight-lane harness, which
-# most runs wait for and which starts first, is not held to a single compiler.
-build "$logs/top-build.status" "$logs/top-build.log" 10 BUILD="$out" JOBS=2 TB_LANES=8 top &
+# most runs wait for and which starts first, is not held to a single compiler. In make
+# test it is the coverage build (see the tools' notes on simulation speed).
+coverage_build=
+[ "$mode" = test ] && coverage_build=TOP_COVERAGE=1
+build "$logs/top-build.status" "$logs/top-build.log" 10 BUILD="$out" JOBS=2 TB_LANES=8 \
+  $coverage_build top &
 if [ "$mode" = test ]; then
   bash -c build_rest &
 fi

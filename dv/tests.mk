@@ -163,46 +163,6 @@ TOP_TESTS_SLOW := \
   result_ring_exact \
   linear_cut_coincide
 
-# runs that make coverage leaves out because the other runs reach every line and branch
-# that they reach (from the coverage data of each run): the measurements, most further
-# seeds of the random tests and the longest directed tests
-TOP_TESTS_NO_COVERAGE := \
-  throughput \
-  fuzz_corpus \
-  pruning_measure \
-  reset_mid_traffic:2 \
-  reset_mid_traffic:3 \
-  random_jobs:2 \
-  random_jobs:3 \
-  random_jobs:5 \
-  random_jobs:7 \
-  random_jobs:8 \
-  bucket_random_dense:1 \
-  bucket_random_dense:2 \
-  bucket_random_dense:3 \
-  bucket_random_dense:4 \
-  xor_random_jobs:2 \
-  xor_random_jobs:3 \
-  xor_random_jobs:4 \
-  linear_random_jobs:2 \
-  linear_random_jobs:3 \
-  linear_random_jobs:4 \
-  random_four_blocks:1 \
-  random_four_blocks:4 \
-  linear_sum_extreme \
-  linear_watchdog \
-  bucket_ring_exact \
-  abort_at_completion \
-  result_ring_exact \
-  linear_cut_coincide \
-  xor_beat_end \
-  linear_reset \
-  xor_watchdog_slow \
-  credit_four_blocks \
-  xor_faults_abort \
-  abort_result_ring_full \
-  xor_reset
-
 # measurements that make test runs beside the tests, each with the measurement limit and
 # ahead of the other runs, longest first; the corpus of 20,000 blocks runs as four corpora
 # of 5,000 blocks on seeds of their own, so that they run side by side (an entry
@@ -232,9 +192,14 @@ include dv/tests_join.mk
 TOP_TESTS += $(TOP_TESTS_JOIN)
 TOP_TESTS_RELEASE += $(TOP_TESTS_JOIN_RELEASE)
 
+# TOP_COVERAGE=1 builds the harness with line coverage, whose counts each run writes where
+# +coverage= names; make test runs the eight-lane tests so, and make coverage sums them
+TOP_COVERAGE ?=
+TOP_BUILD_CMD := $(if $(TOP_COVERAGE),$(COV_VERILATE) $(COV_OPTS),$(SIM_VERILATE) $(SIM_OPTS))
+
 $(TOP_BIN): $(wildcard rtl/*/*.sv rtl/*/*.f) $(TOP_RTL_F) dv/tb/mcs_tb.sv $(TOP_CPP) $(TOP_HDR) $(MODEL_SRCS)
 	mkdir -p $(TOP_DIR)
-	$(SIM_VERILATE) $(SIM_OPTS) $(TB_DEFINES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
+	$(TOP_BUILD_CMD) $(TB_DEFINES) --top-module mcs_tb -f $(TOP_RTL_F) dv/tb/mcs_tb.sv \
 	  $(TOP_CPP) $(MODEL_SRCS) --Mdir $(TOP_DIR) -o Vmcs_tb > $(TOP_DIR)/build.log 2>&1 \
 	  || (tail -n 40 $(TOP_DIR)/build.log; exit 1)
 
