@@ -16,7 +16,9 @@ FORMAL_LONG := ramp_split_values reorder_bmc bucket_prove
 # The formal front end cannot read implications, so the concurrent assertions are
 # dropped from copies of the sources and the wrappers check the same properties. Each
 # task of each job runs on its own in a processor slot, and the wall-clock limit of a
-# job starts once it holds the slot.
+# job starts once it holds the slot. Each task also gets a folder and job file of its
+# own, because tasks of one job file running side by side share a status database,
+# which one of them once failed to open.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_SRC)
@@ -30,8 +32,9 @@ formal:
 	  for task in $${tasks:--}; do \
 	    name=$$job; [ $$task = - ] || name=$${job}_$$task; names="$$names $$name"; \
 	    priority=45; case " $(FORMAL_LONG) " in *" $$name "*) priority=20 ;; esac; \
-	    (cd $(FORMAL_DIR) && $(SLOT) $$priority $(FORMAL_SBY) -f $$job.sby $${task#-} > $$name.log 2>&1; \
-	      echo $$? > $$name.status) & \
+	    mkdir -p $(FORMAL_DIR)/$$name.task && cp $(FORMAL_DIR)/$$job.sby $(FORMAL_DIR)/$$name.task/; \
+	    (cd $(FORMAL_DIR)/$$name.task && $(SLOT) $$priority $(FORMAL_SBY) -f $$job.sby $${task#-} \
+	      > ../$$name.log 2>&1; echo $$? > ../$$name.status) & \
 	  done; \
 	done; \
 	$(SLOT) 45 bash dv/unit/pred/equiv/run.sh $(FORMAL_DIR)/equiv flush --sequential \
