@@ -1467,8 +1467,10 @@ its status, or at the end of the B phase when it has none. The engine then
 ends the B phase as an abort would. Every B candidate after the writing block
 gets ``ABORTED``, a candidate that failed the candidate pass included, the
 job completes with ``JOIN_OVERFLOW`` and the A phase never runs. The list
-holds ``size / 16`` windows. The engine never waits for join area space,
-because nothing frees it.
+holds ``size / 16`` windows, but never more than 2^32 - 1, the largest count
+that the completion entry reports, so an area of 2^36 bytes or more holds
+2^32 - 1 windows. The engine never waits for join area space, because nothing
+frees it.
 
 For example, with room for one window, B block 0 may hold two intervals, the
 second ending at its last sample, and block 1 may follow at block 0's hold
