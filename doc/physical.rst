@@ -1236,8 +1236,9 @@ every unit boundary of a lane slice and of the shared units is present once.
 Smaller directory and queue sizes were not needed. ``PNR_TOP_SIZES``
 (``lanes=1`` unless set) replaces fields of ``DefaultCfg`` through the ``Cfg``
 parameter of ``mcs_top``, so the RTL is not changed. The die is sized by the
-40% utilization of the unit flow, and the flow places the 76 macros (74
-``fakeregfile_128x64`` and 2 ``fakeram7_256x256``).
+40% utilization of the unit flow, and the flow places the macros (80 on
+``c2f6249``, 78 ``fakeregfile_128x64`` and 2 ``fakeram7_256x256``, and 76
+before the join).
 
 At the top, ``rst_ni`` reaches the registers through ``mcs_rst_sync``, so
 reset recovery and removal are timed at every asynchronous set and clear pin
@@ -1269,7 +1270,7 @@ also passed in one pass. It does not hold the read DMA change of ``37ed1e4``,
 which landed after the run had started, but the unit layout of
 ``mcs_rd_dma`` does.
 
-The last column is from ``9833f22``. It was run with ``make PNR_THREADS=4
+The column of ``9833f22`` was run with ``make PNR_THREADS=4
 pnr-top`` while other runs kept the load average at about 40 on
 8 cores, and it also passed in one pass. Its RTL holds the read DMA change,
 the aggregate lane's job copies without reset (``eb40851``), the decode
@@ -1284,16 +1285,123 @@ synthesis of ``make gate-top`` gives the same count of every cell type, the
 same area and the same slack on ``fda62ec`` as on ``9833f22``. The netlists
 were not compared by the equivalence checker.
 
-``make pnr-top`` has not completed on RTL with the as-of join. A run with
+The first run on RTL with the as-of join did not complete. It was run with
 ``PNR_THREADS=3`` in an export of ``a1ff312``, whose RTL is that of
-``750df51``, synthesized 549,616 cells (134,884 registers, 112,760.9 um2)
+``750df51``, and synthesized 549,616 cells (134,884 registers, 112,760.9 um2)
 with the estimate met by 12 ps, on a die of 527.3 um. After the clock tree
 (latency 443.3 to 568.5 ps, skew 125.2 ps) 120,953 endpoints failed hold.
 The first repair stopped at its limit of 119,730 buffers, and the hook after
 the clock tree added 98,753 more, 218,483 in all against 129,218 on the
 merged RTL, which raised the utilization to 48.5%. The run was stopped in
 global routing at iteration 10 of the overflow repair, with 7,179 tracks of
-overflow on 5,920 gcell edges. The columns below are from before the join.
+overflow on 5,920 gcell edges.
+
+The hold endpoints were then counted on the RTL of ``6f8cd48``. The top was
+synthesized with ``pnr-synth-mcs_top`` and taken through the steps of
+``pnr-layout-mcs_top`` by hand up to the clock tree, without the hold repair
+that follows it, and the worst hold path to every endpoint was timed with the
+propagated clock and placement parasitics. At BC, with the hold uncertainty of
+50 ps that applied then, 121,780 endpoints had less slack than the repair
+margin of 20 ps, and 61,833 of them had negative slack. For 89,550 of them the
+path starts at the register itself, and 88,742 of those are registers that
+hold their value through their own enable multiplexer. Such a path has no
+skew, and its slack had a median of 1.0 ps and a minimum of -17.2 ps, so the
+median register needed 19 ps of padding and the worst 37 ps. The repair on
+``a1ff312`` inserted 1.8 buffers per failing endpoint. Words of FIFOs held in
+flops (``mcs_fifo`` up to 4,096 bits) account for 50,306 of the endpoints, and
+the four unit tops that the join added for 22,876. The counts by unit are
+given below, the last column with the hold uncertainty of 20 ps on the same
+placement.
+
+.. list-table:: Hold endpoints below the margin before repair, BC, ``6f8cd48``
+   :header-rows: 1
+
+   * - Unit top
+     - With 50 ps
+     - Path from the register itself
+     - With 20 ps
+   * - ``mcs_pred_lane``
+     - 20,151
+     - 15,339
+     - 3,020
+   * - ``mcs_dir_scan``
+     - 18,108
+     - 10,749
+     - 4,713
+   * - ``mcs_lane``
+     - 15,828
+     - 12,505
+     - 6,456
+   * - ``mcs_window_split``
+     - 14,863
+     - 12,026
+     - 2,521
+   * - ``mcs_front_end``
+     - 7,264
+     - 4,615
+     - 1,620
+   * - ``mcs_dispatch``
+     - 6,725
+     - 5,813
+     - 231
+   * - ``mcs_rd_dma``
+     - 5,646
+     - 4,369
+     - 956
+   * - ``mcs_window_queue``
+     - 5,188
+     - 5,150
+     - 23
+   * - ``mcs_wr_dma``
+     - 4,918
+     - 3,267
+     - 1,312
+   * - ``mcs_piece_span``
+     - 3,913
+     - 1,989
+     - 1,106
+   * - ``mcs_agg``
+     - 3,484
+     - 2,539
+     - 611
+   * - all other units and the lane slice's skid buffers
+     - 15,692
+     - 11,189
+     - 3,902
+   * - total
+     - 121,780
+     - 89,550
+     - 26,471
+
+No hold path was found that points to an RTL fault. The worst 383 endpoints,
+up to 246.32 ps below zero with 50 ps, are registers loaded from the ports
+``m_axi_rsp_i`` (``u_rd_dma.u_reasm.r_q`` and others) and ``s_axil_req_i``
+(``u_front_end.u_regs``). Their minimum input delay of 138.9 ps is given
+against the clock at the port, while the registers take the clock after the
+tree, so they need padding at any hold uncertainty. The worst path between
+registers (-40.45 ps with 50 ps) runs inside the scanner's header check
+(``mcs_hdr_check``), from ``check_base_low_q`` to ``high_base_end_q``.
+
+The hold uncertainty was therefore set to 20 ps (``c2f6249``, see
+`Constraints`_). From the placement above, the clock tree and the rest of the
+layout were run again by hand with that figure added to its constraints. The
+repair after the clock tree inserted 30,860 buffers, the hook 206 and the
+repair after global routing 6,193. Global routing ended with 352 tracks over
+the adjusted capacity and none over the real one, and detailed routing left no
+violation. That layout met setup at WC by 226.14 ps and hold at BC by 12.23
+ps. Its equivalence check and reset test were not run, because the run below
+replaced it.
+
+The last column is from ``c2f6249``, whose RTL is that of ``f4e5c13``. It
+holds the scanner's candidate walk with its output queue in flops again
+(``f021aef``), so the top has 80 macros. It was run with ``make PNR_THREADS=4
+PNR_REVISION=c2f6249 pnr-top`` beside the layout above and other runs, at a
+load average of 8 to 25 on 8 cores, and it passed in one pass. The clock tree
+has a latency of 493.6 to 517.4 ps with 23.8 ps of skew. Hold repair inserted
+318 buffers in the floorplan, 34,424 after the clock tree, 301 in the hook and
+7,578 after global routing, so 34,725 after the clock tree against 218,483 on
+``a1ff312``. The hold slack of the earlier columns is against 50 ps of
+uncertainty and that of the last column against 20 ps.
 
 Utilization is the cell area, macros included, over the core area.
 
@@ -1307,6 +1415,7 @@ Utilization is the cell area, macros included, over the core area.
      - Latest RTL (``ee01483``)
      - Linear RTL (``71b59de``)
      - Head register RTL (``9833f22``)
+     - Join RTL (``c2f6249``)
    * - synthesized cells (registers)
      - ``pnr-synth-mcs_top``
      - 322,462 (79,987)
@@ -1314,6 +1423,7 @@ Utilization is the cell area, macros included, over the core area.
      - 336,752 (83,333)
      - 415,344 (100,543)
      - 411,970 (100,959)
+     - 548,560 (137,727)
    * - synthesized area, layout estimate
      - ``pnr-synth-mcs_top``
      - 75,321.2 um2, met by 30 ps
@@ -1321,6 +1431,7 @@ Utilization is the cell area, macros included, over the core area.
      - 77,367.3 um2, met by 34 ps
      - 88,706.2 um2, met by 13 ps
      - 88,805.6 um2, met by 7 ps
+     - 110,942.5 um2, met by 47 ps
    * - routed cells, macros
      - ``pnr-signoff-mcs_top``
      - 459,736, 76
@@ -1328,6 +1439,7 @@ Utilization is the cell area, macros included, over the core area.
      - 478,678, 76
      - 584,210, 76
      - 585,763, 76
+     - 611,785, 80
    * - cell area, die, utilization
      - ``pnr-signoff-mcs_top``
      - 85,994.4 um2, 430.8 x 430.8 um, 47.2%
@@ -1335,8 +1447,10 @@ Utilization is the cell area, macros included, over the core area.
      - 88,223.3 um2, 436.0 x 436.0 um, 47.3%
      - 101,590.9 um2, 466.3 x 466.3 um, 47.5%
      - 102,104.2 um2, 466.6 x 466.6 um, 47.8%
+     - 114,595.8 um2, 522.6 x 522.6 um, 42.6%
    * - unrouted nets, router DRC
      - ``pnr-signoff-mcs_top``
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -1349,6 +1463,7 @@ Utilization is the cell area, macros included, over the core area.
      - 288.53 / 0
      - 325.00 / 0
      - 274.01 / 0
+     - 256.37 / 0
    * - WC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 59.68 / 0
@@ -1356,6 +1471,7 @@ Utilization is the cell area, macros included, over the core area.
      - 54.03 / 0
      - 55.16 / 0
      - 65.90 / 0
+     - 25.97 / 0
    * - BC setup slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 1,158.45 / 0
@@ -1363,6 +1479,7 @@ Utilization is the cell area, macros included, over the core area.
      - 1,122.66 / 0
      - 1,154.93 / 0
      - 1,126.65 / 0
+     - 1,129.61 / 0
    * - BC hold slack / TNS (ps)
      - ``pnr-signoff-mcs_top``
      - 9.65 / 0
@@ -1370,6 +1487,7 @@ Utilization is the cell area, macros included, over the core area.
      - 8.37 / 0
      - 7.93 / 0
      - 6.37 / 0
+     - 10.12 / 0
    * - equivalence of the routed netlist
      - ``pnr-eq-mcs_top``
      - equivalent, without the control rule (214 s, 8.9 GB)
@@ -1377,8 +1495,10 @@ Utilization is the cell area, macros included, over the core area.
      - equivalent, without the control rule
      - equivalent, without the control rule (620 s)
      - equivalent, without the control rule (482 s, 11.5 GB)
+     - equivalent, without the control rule (536 s, 10.0 GB)
    * - gate-level reset test
      - ``pnr-gate-mcs_top``
+     - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
      - 312 checks, 0 failed
@@ -1391,6 +1511,7 @@ Utilization is the cell area, macros included, over the core area.
      - pass
      - pass
      - pass
+     - pass
    * - run time to sign-off, peak memory
      - ``pnr-top``
      - 31 min, 5.3 GB (detailed routing)
@@ -1398,6 +1519,7 @@ Utilization is the cell area, macros included, over the core area.
      - 19 min 39 s for the whole target, equivalence included
      - 85 min 44 s for the whole target, 6.3 GB (detailed routing)
      - 30 min 51 s for the whole target, 6.1 GB (detailed routing)
+     - 56 min 56 s for the whole target, 7.1 GB (detailed routing)
 
 On the merged RTL the clock tree has a latency of 445 to 558 ps with 113 ps
 of skew (387 to 504 ps and 117 ps on the release RTL). Hold repair inserted
@@ -1422,6 +1544,14 @@ at BC runs between units, from the commit word of ``mcs_reorder``
 recovery has at least 1,208.96 ps of slack at WC (into the scanner's
 ``remaining_q``) and removal at least 26.72 ps at BC (into the aggregate
 lane's ``open_max_q``).
+
+On ``c2f6249`` the worst setup path at WC lies inside the window splitter,
+from ``div_dividend_q[15]`` into the first stage of its divider
+(``u_div.stage_q[0][432]``, 256.37 ps). The worst hold path at BC runs inside
+``mcs_rd_dma``, from the reassembly's ``write_data_q[2]`` into a buffer macro
+(10.12 ps). Reset recovery has at least 777.85 ps of slack at WC (into the
+predicate lane's ``value_valid_q``) and removal at least 24.32 ps at BC (into
+the scanner's ``remaining_q``).
 
 ``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
 at both corners and lists those that cross units (see `Paths between units`_).
