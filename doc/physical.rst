@@ -1551,7 +1551,12 @@ from ``div_dividend_q[15]`` into the first stage of its divider
 ``mcs_rd_dma``, from the reassembly's ``write_data_q[2]`` into a buffer macro
 (10.12 ps). Reset recovery has at least 777.85 ps of slack at WC (into the
 predicate lane's ``value_valid_q``) and removal at least 24.32 ps at BC (into
-the scanner's ``remaining_q``).
+the scanner's ``remaining_q``). Of its 145,522 endpoints, 64,601 have a worst
+setup path at WC and 10,300 a worst hold path at BC that crosses units, and
+none of them fails (``make PNR_REVISION=c2f6249 pnr-ends-mcs_top``). The least
+margin between units is 346.9 ps of setup, from ``mcs_front_end`` into
+``mcs_dir_scan``, and 16.0 ps of hold, from the lane's result queue into
+``mcs_reorder``.
 
 ``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
 at both corners and lists those that cross units (see `Paths between units`_).
@@ -1608,7 +1613,9 @@ The following checks were not run, or not run in full.
   is an AND gate of a data path. On ``71b59de`` it reaches 8,042 clear and 8
   set pins through 447 buffers and inverters, with the same AND gate, and on
   ``9833f22`` 8,033 clear and 8 set pins through 412 buffers and inverters,
-  with one AND gate of a data path.
+  with one AND gate of a data path. On ``c2f6249`` it reaches 9,458 clear and
+  12 set pins through 491 buffers and inverters, and its one further load is
+  an OR gate of a data path.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
