@@ -2312,6 +2312,11 @@ peak memory of 5.4 GB and 7.6 GB.
      - 250,649
      - 105
      - -248.2
+   * - ``make synth``, ``2bd960b``
+     - 656,799
+     - 215,956
+     - 2
+     - -13.5
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -2381,6 +2386,18 @@ end into the directory scan (+88.2 ps). The layout estimate of that run meets
 the clock with 5 ps to spare, on a path inside a lane's window splitter into
 the first stage of its crossing divider, and the run took 17 min 44 s with a
 peak memory of 16.6 GB.
+
+On ``2bd960b``, whose scanner carries the narrower output queue, the merged
+register of the aggregate lanes no longer reaches another lane's registers
+on a failing path (the aggregate lanes' own crossings pass by 398.7 ps). Two
+crossings fail, both from the job register of the front end into the zone
+evaluation's empty-term flags of the directory scan (-13.5 ps and -9.8 ps),
+the pair that earlier runs put between -7.8 ps and +88.2 ps with unrelated
+changes. The thinnest passing pair is the front end into the window
+splitters (+49.6 ps). The layout estimate meets the clock with 0.6 ps to
+spare, again inside a lane's window splitter between the first two stages of
+its crossing divider. The run took 1,628 s of processor time with a peak
+memory of 16.9 GB, and 2,590,362 cells (623,750 registers).
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst
