@@ -12,9 +12,11 @@ Testbench
 ``mcs_tb`` instantiates ``mcs_top`` and flattens both bus structs into plain
 ports, so the harness can drive them without knowing the struct layout. The
 lane count is set with the define ``MCS_TB_LANES`` (1 by default) on top of
-``mcs_pkg::DefaultCfg``. The harness is built once with the simulator's
-compiled flow, with assertions enabled, and each test runs from a random
-initial state.
+``mcs_pkg::DefaultCfg``. The harness is built with the simulator's compiled
+flow, with assertions enabled, and each test runs from a random initial state.
+``make test`` builds its eight-lane harness with Verilator's coverage build
+instead, from the same sources and options, because the simulator needs 3.4
+times its processor time for the same run (see `Continuous integration`_).
 
 .. list-table::
    :header-rows: 1
@@ -590,25 +592,26 @@ say which of its runs were repeated on later RTL.
    * - throughput, eight lanes, four blocks per lane
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
-     - 10.09 to 10.26 GB/s, lowest on seed 4; lanes idle with every credit
-       held in 1.37% to 2.40% of lane cycles (seeds 1 and 5 on ``dc6f49a``,
-       the others on ``c974695``). Before the join 10.13 to 10.34 GB/s and
-       1.02% to 1.64% (``6e097d9``)
+     - 10.13 to 10.34 GB/s, lowest on seed 5, the range of release 1.2
+       (``6e097d9``): seeds 1 and 5 10.27 and 10.13 GB/s with lanes idle
+       with every credit held in 1.46% and 1.64% of lane cycles
+       (``e58da0e``), seeds 3 and 4 10.32 and 10.34 GB/s (``f021aef``),
+       seeds 2 and 6 to 8 10.28, 10.22, 10.21 and 10.28 GB/s (``2bd960b``),
+       the last six each by ``make top-throughput``
      - 10.0 GB/s
    * - as-of join, two archives of 1,000 blocks
      - ``make measure`` (``join_throughput``)
-     - 10.03 GB/s, B phase 150,195 and A phase 90,925 cycles, window list
-       116,000 bytes read and 103,712 written, all 16 slots busy 39,590
-       cycles and none busy 5,018 (``704fee0``, by ``make
-       top-join_throughput``); 9.96 GB/s in ``make measure`` on ``c974695``
-       and 8.97 GB/s on ``ea7d039``, before a block's window use ended at its
-       end element
+     - 10.05 GB/s, B phase 150,188 and A phase 90,384 cycles, window list
+       116,000 bytes read and 103,712 written, all 16 slots busy 35,779
+       cycles and none busy 3,735 (``2bd960b``, by ``make
+       top-join_throughput``); 8.97 GB/s on ``ea7d039``, before a block's
+       window use ended at its end element
      - 9.0 GB/s
    * - as-of join with a window edge in most A runs
      - ``make measure`` (``join_dense``)
-     - 0.36 GB/s, 42,000 windows, B phase 85,421 and A phase 337,832
+     - 0.36 GB/s, 42,000 windows, B phase 85,433 and A phase 337,791
        cycles, window list 1,326,464 bytes read and 672,000 written
-       (``704fee0``, by ``make top-join_dense``); 0.35 GB/s with edges
+       (``2bd960b``, by ``make top-join_dense``); 0.35 GB/s with edges
        inside 30,826 of 38,192 runs on ``85afdfc``
      - none
    * - throughput, eight lanes, three and four blocks per lane
@@ -618,22 +621,22 @@ say which of its runs were repeated on later RTL.
      - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make measure`` (``bucket_throughput``)
-     - 9.66 GB/s (``c974695``), 9.80 GB/s on ``6e097d9`` and 9.49 GB/s at
-       release 1.1
+     - 9.80 GB/s (``f021aef``, by ``make top-bucket_throughput``), the same
+       on ``6e097d9``, and 9.49 GB/s at release 1.1
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive (``a6d99cb``)
+     - 6.07% of the archive (``e58da0e``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them) (``a6d99cb``)
+       linear segments (227 of 500 integer blocks hold them) (``e58da0e``)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
      - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
-       of 2,303 with linear segments (``a6d99cb``)
+       of 2,303 with linear segments (``e58da0e``)
      - 99%
    * - decode lane rate on runs
      - ``make unit-lane SEED=1`` to ``8``
@@ -641,18 +644,18 @@ say which of its runs were repeated on later RTL.
      - 4.0 bytes per cycle
    * - XOR decode rate, eight lanes
      - ``make measure`` (``xor_rate``)
-     - 8.69 samples per cycle, with codes of 7.5 bits on average and 40% of
-       them repeat codes (``c974695``), 8.57 on ``6e097d9`` and 8.50 at
-       release 1.1
+     - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
+       them repeat codes (``2bd960b``, by ``make top-xor_rate``), the same on
+       ``6e097d9``, and 8.50 at release 1.1
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make measure`` (``linear_throughput``)
-     - 11.21 GB/s, 7.67 pieces per cycle, an edge inside one segment in 34
-       (``c974695``), 11.17 GB/s on ``6e097d9``
+     - 11.17 GB/s, 7.64 pieces per cycle, an edge inside one segment in 34 (``2bd960b``, by ``make
+       top-linear_throughput``), the same on ``6e097d9``
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
      - ``make measure`` (``linear_dense``)
-     - 0.87 GB/s, 1.71 pieces per cycle (``c974695``), the same on
+     - 0.87 GB/s (``2bd960b``, by ``make top-linear_dense``), the same on
        ``6e097d9``
      - none
 
@@ -770,6 +773,9 @@ parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
      - the whole suite, into ``build/test``
    * - ``make top``
      - builds the top-level harness into ``build/top``
+   * - ``make top TOP_COVERAGE=1``
+     - builds it with line coverage, as ``make test`` does for eight lanes;
+       a run then writes its counts where ``+coverage=FILE`` names
    * - ``make top-NAME SEED=N``
      - builds and runs one top-level test
    * - ``make top TB_LANES=1 BUILD=build/lanes1``
@@ -797,29 +803,25 @@ cannot build or run counts as failed.
 Coverage
 --------
 
-``make coverage`` builds the top-level harness and every unit testbench with
-line and branch coverage, runs the top-level tests and one seed of each unit
-test, and sums the points of the RTL over all runs, every lane instance
-counting toward the same source point. It fails below 90% of lines or of
-branches. Points that cannot be reached may be excluded in
+``make coverage`` builds every unit testbench with line and branch coverage,
+runs one seed of each, and sums the points of the RTL over those runs and the
+eight-lane top-level runs of ``make test``, each of which writes its own counts
+(``coverage/`` in the output folder of ``make test``). It therefore runs after
+``make test`` and fails when the counts of any eight-lane run are missing.
+Every lane instance counts toward the same source point. It fails below 90% of
+lines or of branches. Points that cannot be reached may be excluded in
 ``dv/coverage_waivers.txt``, each with its reason, and none is excluded today.
 The uncovered points are written to ``uncovered.txt`` in the output folder.
-The figures below come from the CI rehearsal on ``05f9684``, with the join's
-tests and cover points. Release 1.1 reached 97.9% of lines and 98.7% of
-branches, and 82 of 82 cover points, and ``6e097d9`` 98.1%, 98.9% and 112 of
-112.
+Release 1.1 reached 97.9% of lines and 98.7% of branches, and 82 of 82 cover
+points, and ``6e097d9`` 98.1%, 98.9% and 112 of 112.
 
-``make coverage`` leaves out the runs listed in ``TOP_TESTS_NO_COVERAGE``,
-whose lines and branches the other runs reach. Measured with ``make
-coverage`` on the commit before that list was introduced (``71861d8``) and
-on the commit that introduced it (``cfd07c6``), both on a loaded machine,
-coverage went from 1,213 of 1,263 lines (96.0%) and 1,727 of 1,792 branches
-(96.4%) to 1,211 (95.9%) and 1,724 (96.2%), and the stage's processor time
-from 74 min to 51 min. Both runs also failed three unit testbenches under
-coverage, which have since been fixed. Of the five points lost, four were
-reached only by ``random_jobs`` on seed 6, which was then put back into
-``make coverage``. The fifth, a branch of the reorder unit, is reached by
-``abort_result_ring_full``, which runs in both lists.
+Until ``2381cab`` the stage built the top-level harness a second time and ran
+every top-level test again but the runs of a list that the other runs
+covered. Summing the counts of ``make test`` instead gave the same figures on
+the RTL of ``547d791`` as the last run of the old stage on ``a6d99cb``
+(1,260 of 1,282 lines and 1,809 of 1,824 branches), now over all 158
+eight-lane runs, and the stage's processor time fell from 49 min to 11 min
+(``make coverage`` on a machine loaded with layouts).
 
 .. list-table::
    :header-rows: 1
@@ -828,13 +830,13 @@ reached only by ``random_jobs`` on seed 6, which was then put back into
      - Result
      - Target
    * - line coverage
-     - 1,260 of 1,282 points, 98.3% (``a6d99cb``)
+     - 1,260 of 1,282 points, 98.3% (``e58da0e``)
      - 90%
    * - branch coverage
-     - 1,809 of 1,824 points, 99.2% (``a6d99cb``)
+     - 1,809 of 1,824 points, 99.2% (``e58da0e``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 137 of 137 (``a6d99cb``)
+     - 138 of 138 (``e58da0e``)
      - all
 
 Formal proofs
@@ -1132,8 +1134,9 @@ logic, and committed before they were run. All four were killed, by
 of the crossing divider, the window splitter and the decode lane (M06, M46,
 M54, M55 and M63) were also still killed. The table
 holds 56 rows. Two survivors are waived as equivalent: M25 by argument, and
-M07 by the ``flush`` proof of ``make formal``. In the CI rehearsal on ``a6d99cb`` ``make mutants`` ran all 56 rows: 54 were
-killed and the two waived ones survived.
+M07 by the ``flush`` proof of ``make formal``. In the two-core CI rehearsal
+on ``e58da0e`` ``make mutants`` ran all 56 rows: 54 were killed and the two
+waived ones survived.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
 killing test on it. The first build of each testbench runs alone with a
@@ -1158,38 +1161,39 @@ same results. Each stage prints its wall time and the processor time of its
 runs when it ends, and ``make test`` also lists the processor time of every
 top-level run (``processor_time.txt`` in its output folder).
 
-A rehearsal of ``.ci/run`` as root with an empty home folder on a clean
-clone of ``a6d99cb``, with the stages sharing eight processor slots, passed in
-36 min 24 s on eight cores with nothing else running on the machine. The
-stages used 273 min of processor time: 183 in ``make test``, 49 in ``make
-coverage``, 22 in ``make formal`` (1,584 s of wall time), 17 in ``make
-mutants`` and about 1 in lint and elaboration. ``make test`` reported 187
-runs passed and one failed, ``join_four_blocks``, which is listed as known,
-and its 168 top-level runs took 10,262 s of processor time, the longest
-``throughput`` on seed 5 with 928 s. The rehearsal on ``05f9684``, before the
-slots, passed in 33 min 31 s with 260 min of processor time, and the one on
-``6e097d9``, before the join and before the measurements moved to ``make
-measure``, in 34 min 13 s with 259 min.
+``make test`` runs its eight-lane top-level tests in Verilator's coverage
+build, and every run writes its coverage counts, which ``make coverage`` then
+sums with those of the unit testbenches instead of running the top-level
+tests again. The one-lane and small-queue runs, the unit testbenches, the
+mutants and ``make measure`` stay on the simulator. The same run takes 3.4
+to 3.5 times the processor time on the simulator that it takes in the
+coverage build (``join_wide_range``, 51.6 s against 15.1 s on ``547d791``),
+and the simulator offers no faster mode to the C++ harness (Tools, Simulation
+speed).
 
-CI does not yet fit two cores. A rehearsal restricted to cores 0 and 1
-(``taskset -c 0,1``) on a clean clone of ``dc6f49a`` with an empty home
-folder, with the stages sharing two processor slots, was stopped after 65 min
-while the other six cores ran layouts, synthesis and simulations. It had then
-built every harness and testbench and run the seven longest top-level runs,
-three formal tasks and the first mutants. ``throughput`` took 827.8 s and
-873.7 s of processor time on seeds 1 and 5 and the corpora of 5,000 blocks 521
-to 562 s. From the processor times of the eight-core rehearsal the rest
-needed about 150 min of processor time, so the whole run would have taken
-about 140 min. A rehearsal on ``0fb2956``, before the slots, had been stopped
-after 56 min with about half of the top-level runs done. Most of the
-processor time is in the top-level runs, which ``make test`` runs on the
-simulator and ``make coverage`` runs again, all but the runs of
-``TOP_TESTS_NO_COVERAGE``, on the coverage build. The same run takes 3.3 times
-the processor time on the simulator that it takes on the coverage build
-(``join_wide_range``, 50.6 s against 15.5 s). The simulator's options were
-measured for a faster build: ``-O2`` for the harness made its build 24%
-longer and left the run time of ``throughput`` unchanged, and the other
-options tried are listed with the tools (Tools, Simulation speed).
+A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
+as root with an empty home folder on a clean clone of ``e58da0e``, passed in
+52 min 4 s with 103 min of processor time, while the other six cores ran
+simulations and a synthesis of the whole design. ``make test`` took 47 min 7 s
+of wall time and 60 min of processor time, ``make coverage`` 4 min 57 s and
+10 min after it, ``make formal`` 19 min of processor time (1,879 s of wall
+time) and ``make mutants`` 14 min (40 min 53 s of wall time). ``make test``
+reported 191 runs passed and one failed, ``join_four_blocks``, which is listed
+as known, and its 172 top-level runs took 2,259 s of processor time, the
+longest ``throughput`` on seed 5 with 127 s. The same commit on
+eight cores, with nothing else running on the machine, passed in 22 min 10 s
+with 111 min of processor time: ``make test`` 19 min 41 s and 64 min, ``make
+coverage`` 2 min 28 s and 13 min, ``make formal`` 506 s and 20 min, and
+``make mutants`` 9 min 24 s and 15 min. Its eight-lane top-level harness is
+built in one slot with two compiles and was ready 12 min 32 s after the start
+on eight cores and 12 min 56 s on two, so the eight-lane runs wait for the
+build on either machine.
+
+Before the change, a rehearsal on eight cores on ``a6d99cb`` passed in 36 min
+24 s with 273 min of processor time (183 in ``make test``, whose 168
+top-level runs took 10,262 s, 49 in ``make coverage``, 22 in ``make formal``
+and 17 in ``make mutants``), and a two-core rehearsal on ``dc6f49a`` was
+stopped after 65 min and would have needed about 140 min.
 
 The stages share one budget of processor slots, one per core that the make
 call may use (``nproc``, which follows ``taskset``). The make call leaves one
@@ -1245,7 +1249,7 @@ allows or needs tools and memory that a CI machine may lack.
 
 Each simulation is limited in processor seconds, so a run that shares its core
 is not stopped for waiting. The limits are 600 s for a test, 1,500 s for a
-measurement and 900 s for a run under coverage. They are set well above the
+measurement and 900 s for a unit testbench under coverage. They are set well above the
 runs they bound, because the processor time of one run changes with the load
 of the machine: ``throughput`` on seed 5 took 513 s alone on a core of an
 idle machine and 874 s on the same core while the other cores were busy. A wall-clock limit of one
