@@ -18,39 +18,40 @@ Targets and sign-off
    * - Item
      - Reason and effect
    * - Throughput margin
-     - On the join's RTL the eight seeds of ``throughput`` give 10.09 to
-       10.26 GB/s against the 10.0 GB/s target, lowest on seed 4, a margin of
-       0.9%. Seeds 1 and 5, which ``make test`` runs, gave 10.20 and
-       10.26 GB/s (297,944 and 297,046 cycles) in the CI rehearsal on
-       ``dc6f49a``, and ``make measure`` gave 10.22, 10.10, 10.09, 10.18,
-       10.19 and 10.11 GB/s on seeds 2 to 4 and 6 to 8 on ``c974695``, whose
-       plain jobs take the same cycles on seeds 1 and 5. Before the join
-       (``6e097d9``) the eight seeds gave 10.13 to 10.34 GB/s, lowest on seed
-       5, so seeds 3 and 4 fell (see Plain rates with the join). ``make credit-compare`` on the RTL of
+     - The eight seeds of ``throughput`` give 10.13 to 10.34 GB/s against the
+       10.0 GB/s target, lowest on seed 5, a margin of 1.3%, the same range
+       as before the join (``6e097d9``). Seeds 1 and 5, which ``make test``
+       runs, gave 10.27 and 10.13 GB/s (295,832 and 300,965 cycles) in the
+       two-core CI rehearsal on ``e58da0e``. Seeds 3 and 4 gave 10.32 and
+       10.34 GB/s on ``f021aef`` and seeds 2 and 6 to 8 gave 10.28, 10.22,
+       10.21 and 10.28 GB/s on ``2bd960b``, each run by ``make top-throughput``.
+       Seeds 3 and 4 take the cycles of ``6e097d9`` again since the scanner's
+       output queue is back in flops (``f021aef``). ``make credit-compare`` on the RTL of
        ``37ed1e4`` measured the same figures with four blocks per lane and
        10.03 to 10.15 GB/s with three. A lane has no block to decode while
-       all four of its credits are held in 1.02% to 1.64% of lane cycles,
-       and the dispatcher waits for a credit in 73% to 78% of cycles, so the
-       read port and the lanes' decode rate, not the credit loop, now bound
-       the figure. Lanes are busy 93 to 98% of cycles. The three-block
+       all four of its credits are held in 1.46% and 1.64% of lane cycles on
+       seeds 1 and 5, and the dispatcher waits for a credit in 76% to 78% of
+       cycles, so the read port and the lanes' decode rate, not the credit
+       loop, bound the figure. The three-block
        figures were measured while the decode lane's bucket queue kept four
        entries, which it now sizes from the block count.
        Archives with many literal groups stay below the target by design,
        because a lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
-     - ``make measure`` (``bucket_throughput``) measured 9.66 GB/s on
-       ``c974695`` with 1,024 buckets and an edge every three runs, against
-       9.80 GB/s on ``6e097d9`` (see Plain rates with the join) and 9.49 GB/s
-       at release 1.1, and against 10.0 GB/s without buckets. The specification sets no target for this case. Each edge
+     - ``bucket_throughput`` measured 9.80 GB/s on ``f021aef`` (``make
+       top-bucket_throughput``, 310,194 cycles, the same as at ``6e097d9``)
+       with 1,024 buckets and an edge every three runs, against 9.49 GB/s at
+       release 1.1 and 10.0 GB/s without buckets. The specification sets no
+       target for this case. Each edge
        that falls inside a matching run costs one division on the divider
        that the eight lanes share. The registered divider port adds four
        cycles to each division, and a quotient below 2^8 now takes 8 steps
        instead of 18, so a cut with the divider free takes 22 cycles instead
        of 27.
    * - XOR decode rate
-     - ``make measure`` (``xor_rate``) measured 8.57 samples per cycle
-       (``6e097d9``, 8.50 at release 1.1) on an
-       archive whose codes average 7.5 bits, 40% of them repeat codes. The
+     - ``xor_rate`` measured 8.57 samples per cycle on ``2bd960b`` (``make
+       top-xor_rate``), the same as at ``6e097d9`` (8.50 at release 1.1), on
+       an archive whose codes average 7.5 bits, 40% of them repeat codes. The
        read port bounds the figure at about 31 bits per sample, and each
        group holds its lane for about three cycles beyond its codes, so
        archives of long codes or short groups stay below 7.0 samples per
@@ -76,57 +77,39 @@ Targets and sign-off
        +359.5 ps at the slow corner.
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
-       size at its product value, which meets timing at both corners with
-       0 router DRC (585,763 cells) on ``9833f22``, which holds the read DMA's
-       command per held block and the splitter timing change. The later
-       decode lane commits (``6e097d9``, ``fda62ec``) are not in the layout.
-       Their one-lane synthesis gives the same cells, area and slack, and the
-       range stage's move was proved equivalent on the RTL, but the two
-       netlists were not compared. Paths that exist only
+       size at its product value. On ``c2f6249``, whose RTL holds the join and
+       the scanner's narrower output queue, it meets timing at both corners
+       (WC setup +256.37 ps, BC hold +10.12 ps) with 0 router DRC, 611,785
+       cells and 80 macros, and the routed netlist is equivalent. That commit
+       gives hold a clock uncertainty of 20 ps and keeps 50 ps for setup,
+       without which the hold repair of the join's RTL inserted 218,483
+       buffers and global routing did not converge (physical design, Whole
+       top). The unit layouts were signed off against 50 ps of hold
+       uncertainty and were not run again with 20 ps. Paths that exist only
        with several lanes (seven more slices into the divider port, the
        dispatcher, the reorder stage and the error manager) are timed only by
        synthesis. The equivalence check of the top runs without the checker's
        control rule, which gives no answer on the reset synchronizer, so
        glitches on the reset net are not proved. The reset net was traced
        apart and reaches every clear and set pin through buffers and
-       inverters only. The thinnest hold margin at the fast corner is
-       6.37 ps, against the 20 ps that the repair aims at, and the reset
-       removal margin fell from 73.73 ps to 26.72 ps. The decode lane
-       (66,577 cells), the directory scanner (95,611), the predicate lane
-       (109,390) and the ramp splitter (53,268) are laid out whole although
-       they are above 40,000 cells. The crossing divider is laid out as a
-       unit top with a one-bit tag, while the ramp splitter gives it one of
-       214 bits.
+       inverters, and one OR gate of a data path. Inputs from the bus ports
+       need large hold padding, because the constraints give the ports no
+       clock latency while the registers see the clock after the tree. The
+       decode lane, the directory scanner, the predicate lane, the ramp
+       splitter and the window splitter are laid out whole although they are
+       above 40,000 cells. The crossing divider is laid out as a unit top with
+       a one-bit tag, while the ramp splitter gives it one of 214 bits.
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` passed on ``9833f22``, the revision of the
-       whole-top layout, with ``basic_job`` and reset from an unknown state on
-       the one-lane netlist. It runs the one-lane configuration, because the
-       eight-lane netlist of over a million cells is too slow to build and simulate. The
-       netlist runs without delays, and the AXI address, length and write data
-       fields, whose FIFO storage is not reset, stay unknown after reset until
-       their valid is raised.
-   * - CI time on two cores
-     - CI must pass in 100 min on a two-core machine and does not yet. The
-       stages now share one processor slot per core, so two cores run two
-       heavy processes at a time. A
-       rehearsal of ``.ci/run`` restricted to cores 0 and 1 on a clean clone
-       of ``dc6f49a`` with an empty home folder was stopped after 65 min,
-       while the other six cores ran layouts, synthesis and simulations. By
-       then it had built every harness and testbench, run the seven longest
-       top-level runs (both ``throughput`` seeds and the five corpora, 3,942 s
-       of processor time, each within its limit), three formal tasks and the
-       first mutants. The processor times of the eight-core rehearsal put the
-       rest at about 150 min of processor time, so the whole run would have
-       taken about 140 min. Most of it is top-level runs: the same run takes
-       3.3 times the processor time in the simulator that it takes in
-       Verilator's coverage build (``join_wide_range``, 50.6 s against
-       15.5 s), and one run's processor time changes by up to 1.7 times with
-       the load of the machine (``throughput`` on seed 5, 513 s to 874 s).
-       Fitting two cores needs far fewer simulated cycles in CI or a faster
-       simulation of the top-level runs, and neither is done. No test was
-       dropped to shorten the run.
+     - ``make gate-top`` passed on ``c2f6249``, the revision of the
+       whole-top layout, with ``basic_job`` (6,494 checks) and reset from an
+       unknown state (312 checks) on the one-lane netlist of 548,560 cells,
+       whose synthesis estimate meets the clock by 47 ps. It runs the one-lane
+       configuration, because the eight-lane netlist of over two million cells
+       is too slow to build and simulate. The netlist runs without delays, and
+       the AXI address, length and write data fields, whose FIFO storage is
+       not reset, stay unknown after reset until their valid is raised.
 
 Verification
 ------------
@@ -303,8 +286,17 @@ As-of join
        lane has taken the next block, and those cycles count for neither
        block, so a window read of the earlier block that never returns is
        caught by the read DMA's fatal read timeout and not by the watchdog.
-       ``unit-window_split`` checks the block named in every cycle of a wait,
-       and no top-level test times out a block on a window wait.
+       ``unit-window_split`` checks the block named in every cycle of a wait.
+       ``join_watchdog_window`` and ``join_watchdog_window_policy`` time out an
+       A block on a held window read of the block its lane decodes, and
+       ``join_watchdog_window_short`` holds it just below the limit. The
+       short test holds the read 150 cycles below the limit from its address
+       handshake, the bound that the specification fixes, but the block
+       starts to wait about 270 cycles after that handshake, so its longest
+       unbroken wait stays about 420 cycles below the limit. The decode
+       position of a block that times out on a window wait is checked only
+       against its payload length, because the specification gives no closer
+       rule.
    * - Window splitter proof depth
      - The ``window_split`` job of ``make formal`` checks the window splitter
        by a bounded model check to 12 cycles from reset, the depth at which the
@@ -317,9 +309,17 @@ As-of join
        windows, the values and crossing marks of cut linear parts and the
        window queue are checked only in simulation. The job's divider task is
        an unbounded induction proof. The job passed on the sources of
-       ``935cba7``. The window walk and the window writer have no formal proof,
-       and the dispatcher's proof covers join jobs, with their candidate queue,
-       only to 14 cycles (verification plan, Formal proofs).
+       ``935cba7``. The dispatcher's proof covers join jobs, with their
+       candidate queue, only to 14 cycles (verification plan, Formal proofs).
+   * - Window walk and window writer proofs
+     - The window writer is proved without a bound at areas of 1 to 7 windows,
+       so the cap of 2^32 - 1 windows in areas of 2^36 bytes or more is
+       neither proved nor simulated. The window walk is checked to 17 cycles
+       from reset, at up to four windows, 4-bit times and one A-phase job,
+       with reads that fail either always or never, and its pass-through of
+       plain jobs is left out. The walk has no proof that a candidate leaves
+       within a bound, because the specification gives no latency for the
+       list read.
    * - Window splitter size
      - Synthesized alone on ``6f8cd48``, the window splitter gives 61,934
        cells and its layout 99,655, above the 40,000 cells up to which a
@@ -330,10 +330,6 @@ As-of join
        The routed splitter meets setup at WC with 40.75 ps to spare, on its
        pass-through from ``elem_i`` to ``elem_valid_o``, which is the
        thinnest port margin of the lane slice's units.
-   * - Window splitter testbench
-     - In a block with a bad window, a read error or filler beats,
-       ``unit-window_split`` checks only the place of each part in its element
-       and the end status, not the fields and window bits of the parts.
    * - Reorder proof in the B phase
      - The unbounded reorder proof holds the window writer's room report low,
        so a B-phase block that goes on with room instead of the writer's commit
@@ -346,12 +342,10 @@ As-of join
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
    * - Join throughput margin
-     - ``make top-join_throughput`` measured 10.03 GB/s on ``704fee0``, with
-       the last timestamp and the window head, against the target of
-       9.0 GB/s (B phase 150,195 and A phase 90,925 cycles), and ``make
-       measure`` gave 9.96 GB/s on ``c974695`` (A phase 92,409 cycles). On
-       ``ea7d039``, before a block's window use came to end at its end
-       element (``750df51``), the same run gave 8.97 GB/s and failed its
+     - ``make top-join_throughput`` measured 10.05 GB/s on ``2bd960b``
+       against the target of 9.0 GB/s (B phase 150,188 and A phase 90,384
+       cycles). On ``ea7d039``, before a block's window use came to end at its
+       end element (``750df51``), the same run gave 8.97 GB/s and failed its
        target. The figure comes from one seed.
    * - Join abort phase in the harness
      - When a host abort of a join job leaves every B block with its status
@@ -366,75 +360,31 @@ As-of join
        ``join_abort_between_phases`` nor ``join_abort_a_phase``, and the test
        prints a line for it. None occurred in the join abort tests on seed 1.
    * - Whole-design timing with the join
-     - ``make synth`` on ``704fee0`` gives 2,581,286 cells (622,040
-       registers), and its layout estimate meets 2,778 ps with 5 ps to spare,
-       on a path inside a lane's window splitter from its divisor register
-       into the first stage of its crossing divider (``e72ef2a`` had missed by
-       28.4 ps). The plain report, which buffers no net, fails by up to
-       419.4 ps (TNS -453,802.3 ps) on 5,882 endpoints: 3,009 in the window
-       splitters, nearly all in their crossing dividers (-255.4 ps), 1,668 in
-       the decode lanes, most in the byte window (-66.0 ps) and the bit
-       decoder (-213.2 ps), 868 in the predicate lanes, worst from the bucket
-       cursor of the piece walk into its dividend register (-419.4 ps) and in
-       the evaluation stage (-414.7 ps), 210 in the aggregate lanes
-       (-248.2 ps), 118 in the interval builders (-76.3 ps), 7 in the piece
-       span stages and 2 in the dispatcher (-36.9 ps). ``make cross-unit`` finds 105 failing
-       endpoints whose worst path crosses units, all from the value type
-       register of lane 0's aggregate lane, which synthesis merged with the
-       equal registers of the other lanes, into lane 7's (-248.2 ps). Every
-       other crossing passes, the thinnest by 88.2 ps (front end into the
-       directory scan), and the element skid buffer into the predicate lane
-       through the splitter's pass-through, which failed 1,124 endpoints on
-       ``e72ef2a``, passes by 207.9 ps. The run took 17 min 44 s and 16.6 GB
-       of memory.
-   * - Layout of the whole top with the join
-     - ``make pnr-top`` has not completed on RTL that holds the join. A run
-       on ``a1ff312`` synthesized 549,616 cells with the estimate met by
-       12 ps, and after the clock tree its hold repair inserted 218,483
-       buffers (129,218 on the merged RTL before the join), which raised the
-       utilization to 48.5%. It was stopped in global routing, at iteration 10
-       of the overflow repair with 7,179 tracks of overflow left. The row
-       "Layout of the whole design" above is from ``9833f22``.
-   * - Gate-level top test with the join
-     - ``make gate-top`` passed on ``704fee0`` with ``basic_job`` (6,586
-       checks) and reset from an unknown state (312 checks) on the one-lane
-       netlist of 548,008 cells. That synthesis misses the clock in its
-       layout estimate by 22 ps, from the window splitter's divisor register
-       into the first stage of its crossing divider, the path that the
-       eight-lane estimate of ``make synth`` meets by 5 ps and the splitter's
-       own layout meets. The netlist of ``ea7d039`` had met it by 95 ps.
+     - ``make synth`` on ``2bd960b`` gives 2,590,362 cells (623,750
+       registers), and its layout estimate meets 2,778 ps with 0.6 ps to
+       spare, on a path inside a lane's window splitter between the first two
+       stages of its crossing divider (5 ps on ``704fee0``). So thin a margin
+       moves with unrelated changes and is met only in the estimate. The plain
+       report, which buffers no net, fails by up to 244.8 ps (TNS
+       -321,513.2 ps) on 4,689 endpoints: 2,872 in the window splitters,
+       nearly all in their crossing dividers (-244.8 ps), 1,389 in the decode
+       lanes (-216.2 ps), 383 in the predicate lanes (-232.3 ps), 31 in the
+       aggregate lanes (-94.6 ps), 11 in the piece span stages, 2 in the
+       directory scan and 1 in the dispatcher (-39.9 ps). ``make cross-unit``
+       finds two failing endpoints between units, from the front end's job
+       register into the directory scan's zone evaluation (-13.5 ps), a pair
+       that has moved between -7.8 ps and +88.2 ps from run to run. The
+       merged value type register of the aggregate lanes, which failed 105
+       endpoints on ``704fee0``, no longer fails. The run took 1,628 s of
+       processor time and 16.9 GB of memory.
    * - Unit layouts with the join
      - Every unit top was laid out again on the commit that completed its
        RTL for the join, and every one passes (physical design, Results).
        The decode lane was laid out on ``f15f2b0``, the window splitter on
-       ``6f8cd48`` and the crossing divider, the ramp splitter and the
-       predicate lane on ``704fee0``, after the last timestamp and the
-       divider's carry-save head step. Units laid out before ``750df51``
-       were not laid out again after it added a field of the window token in
-       the predicate package, which only the window units and the lane slice
-       use.
-   * - Plain rates with the join
-     - ``make measure`` ran in full on ``c974695`` and all twelve runs passed.
-       Against ``6e097d9``, before the join, ``linear_throughput`` rose from
-       11.17 to 11.21 GB/s and ``xor_rate`` from 8.57 to 8.69 samples per
-       cycle, and ``linear_dense`` stayed at 0.87 GB/s, but
-       ``bucket_throughput`` fell from 9.80 to 9.66 GB/s (310,194 to 314,472
-       cycles) and ``throughput`` on seeds 3 and 4 from 10.32 and 10.34 GB/s
-       to 10.10 and 10.09 GB/s (297,854 and 295,002 cycles to 304,500 and
-       302,362), while seed 5 rose from 10.13 to 10.26 GB/s. Every run reads
-       the same archive on both commits. A shortened run of seed 3
-       (``+blocks=500``) takes 75,359 cycles on ``6e097d9`` and 76,028 on
-       ``d4e558e`` and every later commit tried (``3536274``, ``5db6539``,
-       ``d55d3c2``, ``2cc6572``, ``c974695``), and ``d4e558e`` only adds the
-       join's shared types and ties their new fields (the element's in-window
-       bits, the dispatch entry's window range and trusted next base, a
-       window flag on drained beats). Printing each FIFO's width, depth and
-       storage at elaboration on ``6e097d9`` and ``d4e558e`` shows the cause:
-       the dispatch entry grew from 477 to 542 bits, so the candidate walk's
-       output FIFO of eight entries (``u_dir_scan.u_walk.u_out``) passed the
-       4,096 bits up to which a FIFO keeps flops and now stores its entries
-       in a RAM macro, whose read adds two cycles before a word that enters
-       an empty FIFO can leave it. An entry of at most 512 bits or a RAM path
-       that a word can pass in one cycle would restore the old timing, and
-       neither is made, so the falls are not repaired. Every figure with a
-       target still meets it.
+       ``6f8cd48``, the crossing divider, the ramp splitter and the predicate
+       lane on ``704fee0``, and the directory scanner on ``f021aef``, with the
+       output queue of its candidate walk back in flops. Units laid out before
+       ``750df51`` were not laid out again after it added a field of the
+       window token in the predicate package, which only the window units and
+       the lane slice use. The window writer and the window walk gained
+       assertions after their layouts, and no logic.
