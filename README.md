@@ -1,6 +1,6 @@
 # Mineral-CSE
 
-Version 1.2
+Version 1.3
 
 Mineral-CSE is a compressed time-series search engine. It evaluates range
 predicates directly on run-length-encoded historian blocks in host memory and
@@ -85,7 +85,9 @@ and two jobs on small result queues. It also runs `throughput` on seeds 1 and
 5, `pruning_measure`, and the structural detection corpora of 1,000 and
 20,000 blocks. `make measure` runs `throughput` on the other six seeds, the
 linear, bucket and XOR rate measurements and the join's `join_throughput` and
-`join_dense`, and is run before every release.
+`join_dense`, and is run before every release. `make coverage` sums the line
+and branch coverage of the eight-lane top-level runs of `make test` and of the
+unit testbenches, so it runs after `make test`.
 `make model` runs the protocol model, `make synth` synthesizes the whole
 design and `make cross-unit` lists its paths between units, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
@@ -100,27 +102,27 @@ listed in `tools/`.
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.09 to 10.26 GB/s, lowest on seed 4: seeds 1 and 5 10.20 and 10.26 GB/s (`dc6f49a`), the other six 10.09 to 10.22 GB/s (`c974695`). Before the join 10.13 to 10.34 GB/s (`6e097d9`), so seeds 3 and 4 fell by 2.2%, as the known issues describe | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5: seeds 1 and 5 10.27 and 10.13 GB/s (`e58da0e`), seeds 3 and 4 10.32 and 10.34 GB/s (`f021aef`), seeds 2 and 6 to 8 10.21 to 10.28 GB/s (`2bd960b`), the last six each run by `make top-throughput`. Release 1.2 gave the same range (`6e097d9`) | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 1.37% to 2.40% (seeds 1 and 5 at `dc6f49a`, the others at `c974695`), against 1.02% to 1.64% at `6e097d9` | none |
-| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.21 GB/s, 7.67 pieces per cycle, one segment in 34 crossing an edge (`c974695`), and 11.17 GB/s at `6e097d9` | 10.0 GB/s |
-| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s, 1.71 pieces per cycle (`c974695`), the same as at `6e097d9` | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.66 GB/s (`c974695`), against 9.80 GB/s at `6e097d9` and 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.69 samples per cycle (`c974695`), and 8.57 at `6e097d9` | 7.0 |
-| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.03 GB/s, B phase 150,195 and A phase 90,925 cycles, 116,000 bytes of window list read and 103,712 written (`704fee0`, run by `make top-join_throughput`), and 9.96 GB/s in `make measure` at `c974695` | 9.0 GB/s |
-| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s, 42,000 windows, B phase 85,421 and A phase 337,832 cycles (`704fee0`, run by `make top-join_dense`) | none |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`a6d99cb`) | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`a6d99cb`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`a6d99cb`) | 99% |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`e58da0e`), against 1.02% to 1.64% over eight seeds at release 1.2 (`6e097d9`) | none |
+| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`2bd960b`, run by `make top-linear_throughput`), the same as at release 1.2 | 10.0 GB/s |
+| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s (`2bd960b`, run by `make top-linear_dense`), the same as at release 1.2 | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s (`f021aef`, run by `make top-bucket_throughput`), the same as at release 1.2, and 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle (`2bd960b`, run by `make top-xor_rate`), the same as at release 1.2, and 8.50 at release 1.1 | 7.0 |
+| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.05 GB/s, B phase 150,188 and A phase 90,384 cycles, 116,000 bytes of window list read and 103,712 written (`2bd960b`, run by `make top-join_throughput`) | 9.0 GB/s |
+| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s, B phase 85,433 and A phase 337,791 cycles (`2bd960b`, run by `make top-join_dense`) | none |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`e58da0e`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`e58da0e`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`e58da0e`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.3% of lines (1,260 of 1,282) and 99.2% of branches (1,809 of 1,824) (`a6d99cb`) | 90% |
-| Cover points of the test plan | `make test` | 137 of 137 (`a6d99cb`) | all |
-| Formal proofs | `make formal` | 15 tasks in 7 jobs, all passed (`a6d99cb`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
-| Mutants killed | `make mutants` | 56 rows, 54 killed and two waived as equivalent (`a6d99cb`) | 30 |
-| CI on a clean clone | `.ci/run` | 36 min 24 s on eight cores with 273 min of processor time (`a6d99cb`). A two-core run on `dc6f49a` was stopped after 65 min, and would have needed about 140 min, so CI does not yet fit a two-core machine | half an hour, and 100 min on two cores |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +5 ps, 2,581,286 cells, 105 failing endpoints between units in the plain report, all from one merged register of the aggregate lanes (`704fee0`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | not completed with the join. Before it, meets timing at both corners (WC setup +274.0 ps, BC hold +6.4 ps), 0 router DRC, equivalent with the checker's control rule off, 585,763 cells (`9833f22`) | all |
-| Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL for the join: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0` | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 548,008 cells (`704fee0`) | pass |
+| Line and branch coverage | `make coverage` | 98.3% of lines (1,260 of 1,282) and 99.2% of branches (1,809 of 1,824), summed over every top-level run (`e58da0e`) | 90% |
+| Cover points of the test plan | `make test` | 138 of 138 (`e58da0e`) | all |
+| Formal proofs | `make formal` | 20 tasks in 12 jobs and the flush equivalence, all passed (`e58da0e`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Mutants killed | `make mutants` | 56 rows, 54 killed and two waived as equivalent (`e58da0e`) | 30 |
+| CI on a clean clone | `.ci/run` | 52 min 4 s on two cores (`taskset -c 0,1`) with 103 min of processor time, and 22 min 10 s on eight cores with 111 min (`e58da0e`) | half an hour, and 100 min on two cores |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +0.6 ps, 2,590,362 cells, 2 failing endpoints between units in the plain report, from the front end into the directory scan (`2bd960b`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.37 ps, BC hold +10.12 ps), 0 router DRC, equivalent with the checker's control rule off, 611,785 cells (`c2f6249`, with the join) | all |
+| Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0`, the directory scanner on `f021aef` | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 548,560 cells (`c2f6249`) | pass |
 
 Open items are listed in the known issues document.
