@@ -318,6 +318,18 @@ the engine instead, so a late payload below that limit is contained by the decod
 watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
 already decoding.
 
+In the A phase of a join job a block's elements pass through the lane's
+window path after decoding, so a block can wait for its windows after its
+lane has taken the next block. A cycle in which elements or windows of a
+block wait in that path for a read of the block's windows that has been
+issued on AR but has not returned the awaited beat is a wait cycle of that
+block, whether or not it is still the lane's decoding block. Its wait count
+follows the same rule, so a lane can count a window wait of an earlier block
+and a payload wait of its decoding block at once. A block that reaches the
+limit in a window wait ends with ``WATCHDOG`` as above, with its status byte
+and quarantine entry, unless it already holds a fault. Its offset is the
+decode position it had reached, which is at most its payload length.
+
 An unbroken wait begins no earlier than the AR handshake of the read it waits
 for and ends when the awaited beat reaches the lane. A nonzero ``WATCHDOG``
 must therefore be larger than the longest time that the memory takes from the
@@ -562,12 +574,18 @@ Only header-valid entries serve as neighbours:
   to equal the offset of block ``k - 1`` plus its length rounded up to 32.
   Otherwise it requires an offset not below the end, rounded up to 32, of the
   nearest header-valid block below ``k`` (0 when there is none);
-- the next bound of block ``k`` is the base timestamp of block ``k + 1`` when
-  that block exists, is header-valid and has a base above that of block
-  ``k``. Otherwise block ``k`` has no next bound.
+- the next bound of block ``k`` is the base timestamp of the nearest
+  header-valid block above ``k`` when that block has a base above that of
+  block ``k``. When no header-valid block follows, or the nearest one has a
+  base not above that of block ``k`` (it then fails ``ORDER``), block ``k``
+  has no next bound.
 
 The time span of block ``k`` runs from its base to its next bound minus one,
-or to 2^64 - 1 when it has no next bound.
+or to 2^64 - 1 when it has no next bound. Entries that are not header-valid
+are skipped, so a bad or unreadable header between two blocks never leaves
+the earlier one unbounded. For example, when block 10 has base 0, block 11
+has a bad magic and block 12 has base 500, the next bound of block 10 is 500,
+and a sample of block 10 at or after 500 gives it ``TIME_ORDER``.
 
 A block that passes every check is a candidate unless its zone map rules it
 out. The zone map evaluates the predicate in three-valued logic (false,
@@ -592,16 +610,28 @@ Candidate pass
 ~~~~~~~~~~~~~~
 
 The engine reads the entry of every candidate again, together with the entry
-of the following block when that block is header-valid. A candidate gets
+of the nearest header-valid block above it, which gives its next bound. That
+entry is read even when it lies far above the candidate or above the abort
+policy's limit, so a candidate whose following entry is not header-valid
+costs one more entry read. A candidate gets
 ``HEADER_READ_ERROR`` when either beat of its entry returns a read error, and
 ``HEADER_CHANGED`` when the re-read entry fails its header CRC or any
 directory-pass check, or is no longer a candidate. The ``ORDER`` and
 ``LAYOUT`` checks of this pass compare only with entry ``k - 1`` when it was
 re-read in the same read, because the engine keeps no earlier headers. Host
 memory must not change while a job runs, so this code only reports a host
-that broke that rule. When the following entry
+that broke that rule. When the entry that gives the next bound
 returns a read error or fails its header CRC, the candidate has no next bound
 for decoding. The engine then fetches the payload, rounded up to 32 bytes.
+
+The directory pass evaluates the zone map of block ``k`` with a next bound
+only when block ``k + 1`` gives it. The candidate pass evaluates it again
+with the bound that its re-read gives. When the predicate is then false, the
+candidate gets ``HEADER_CHANGED`` if block ``k + 1`` gave the bound, because
+the directory pass saw the same bound, and ``PRUNED`` otherwise, with no
+payload fetched. In a memory that does not change, this gives every block
+the status that the time span above defines. A block that the candidate pass
+had not evaluated when a host abort came gets ``ABORTED`` instead.
 
 Payload
 -------
@@ -1402,8 +1432,12 @@ blocks end ``OK`` and the hold reaches that sample. Every interval after joining
 its first sample's timestamp and ends, exclusive, where the interval ends. A
 window end is at most 2^64 - 1.
 
-Time steps back only across a block flagged ``ORDER``, and only a block
-whose next base is not trusted can reach into a later block's span.
+Time steps back only across a block flagged ``ORDER``. A block can reach
+into a later block's span only when it has no next bound although a
+header-valid block follows it, which happens when the nearest header-valid
+block above it fails ``ORDER`` or when the entry that gives its next bound
+returns a read error or fails its header CRC in the candidate pass. A block
+whose following entry is bad is bounded by the next header-valid base.
 Only in these two cases can a window start before the end of the window
 written before it. The engine then moves the window's start to that end, and
 drops the window when nothing remains. The list is therefore sorted by time,
@@ -1542,7 +1576,8 @@ therefore depends on the data alone. A window fault counts as found at offset
 0, ahead of every fault of the payload, so ``JOIN_WINDOWS`` takes the place
 of any status that the payload gives, ``CRC_MISMATCH`` included. A cycle in
 which the decoding block waits for an issued read of its windows is a wait
-cycle of the decode watchdog (see `Decode watchdog`_). A timeout keeps
+cycle of the decode watchdog, also after the block's lane has taken its
+next block (see `Decode watchdog`_). A timeout keeps
 ``JOIN_WINDOWS`` only when the window fault was found first, as for any
 fault. The engine checks the windows in list order as the block decodes, so
 a timeout that comes before it has checked a bad window gives ``WATCHDOG``.
