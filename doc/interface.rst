@@ -9,7 +9,9 @@ writes match intervals, one status byte per block, an aggregate area and a
 completion entry back to memory. A damaged block is reported and skipped. It
 contributes nothing to the results. A join job first evaluates a second tag
 and then keeps only the samples of its own tag at which the second tag, as last
-recorded, also matched (`As-of join`_).
+recorded, also matched (`As-of join`_). A pattern job splits its predicate
+into a hold part and a recovery part and reports every hold that lasted long
+enough and was followed by a recovery in time (`Duration patterns`_).
 
 All multi-byte fields in memory are little-endian. Offsets are in bytes.
 Timestamps are unsigned 64-bit nanosecond counts.
@@ -357,7 +359,8 @@ A descriptor is 256 bytes at a 256-byte aligned address.
      - 1
      - flags: bit 0 value type (0 binary32, 1 signed 32-bit integer), bit 1 NaN
        policy (0 a NaN fails every value term, 1 NaNs are ordered by their key),
-       bit 2 error policy (0 skip, 1 abort), bit 3 join, bits 7:4 zero
+       bit 2 error policy (0 skip, 1 abort), bit 3 join, bit 4 pattern,
+       bits 7:5 zero
    * - 0x03
      - 1
      - version, must be 1
@@ -399,7 +402,8 @@ A descriptor is 256 bytes at a 256-byte aligned address.
      - aggregate area address, 32-byte aligned
    * - 0x48
      - 8
-     - B descriptor address of a join job, 256-byte aligned, otherwise
+     - B descriptor address of a join job, 256-byte aligned, pattern
+       extension address of a pattern job, 64-byte aligned, otherwise
        reserved, zero
    * - 0x50
      - 16
@@ -427,13 +431,16 @@ A descriptor is invalid, and the job completes at once with
 - the aggregate area address is not 32-byte aligned, or the area
   (``64 + 32 * bucket count`` bytes) passes 2^64;
 - the join flag is set and the B descriptor address is zero or not 256-byte
-  aligned, or the B descriptor is invalid (see `B descriptor`_).
+  aligned, or the B descriptor is invalid (see `B descriptor`_);
+- the pattern flag and the join flag are both set;
+- the pattern flag is set and the extension address is zero or not 64-byte
+  aligned, or the pattern extension is invalid (see `Pattern extension`_).
 
 A job whose descriptor passes, but that starts while ``RR_SIZE`` is below
 32,769, completes at once with ``CONFIG_ERROR`` and writes no block status.
 A descriptor read that returns a read error completes the job with
 ``READ_ERROR`` and writes no block status. Both rules apply to the B
-descriptor of a join job as well.
+descriptor of a join job and to the extension of a pattern job as well.
 
 Predicate
 ---------
@@ -982,7 +989,8 @@ hold:
 A joined interval ends where its last part ends.
 
 Intervals are written to the result ring in block order, and within a block
-in time order, one 32-byte record each. Block order is time order, except
+in time order, one 32-byte record each. A pattern job writes episode records
+instead (see `Episodes`_). Block order is time order, except
 that a block flagged ``ORDER`` still serves as the neighbour of the next one,
 so time can step back across it.
 
@@ -1028,7 +1036,7 @@ Aggregate area
 At the end of every job that started (it passed descriptor validation and the
 ``RR_SIZE`` check), the engine writes
 the aggregate area over the matching samples of every block that ended
-``OK``:
+``OK`` (in a pattern job, its hold samples):
 
 .. list-table::
    :header-rows: 1
@@ -1199,10 +1207,10 @@ Completion entry
      - blocks ``ABORTED``
    * - 0x1C
      - 4
-     - result records written
+     - result records written, episode records in a pattern job
    * - 0x20
      - 4
-     - result records dropped during abort
+     - result records dropped during abort, episode records in a pattern job
    * - 0x24
      - 4
      - quarantine entries written
@@ -1659,3 +1667,233 @@ took effect in the B phase, and before one that took effect between the
 phases. A host abort that takes effect in the B phase ends the decoding head
 block with ``ABORTED``, so that block's windows never count toward an
 overflow.
+
+Duration patterns
+-----------------
+
+A pattern job answers when a tag held a condition for at least a time ``T``
+and then reached a second condition within a time ``U`` (for example a
+reactor temperature above 410 degrees for at least ten minutes and back
+below 380 within half an hour). The job sets the pattern flag and divides
+its products into a hold predicate ``H`` and a recovery predicate ``R``. It
+writes one episode record for every hold interval of at least ``T`` whose
+next recovery interval starts within ``U`` of its end. The directory pass,
+the candidate pass, decoding, block statuses and the quarantine log are
+those of an ordinary job.
+
+Pattern extension
+~~~~~~~~~~~~~~~~~
+
+A pattern job cannot be a join job, so descriptor field 0x48 holds the
+address of a 32-byte pattern extension, 64-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - ``T``, shortest hold in nanoseconds
+   * - 0x08
+     - 8
+     - ``U``, longest wait for the recovery in nanoseconds, all ones for no
+       limit
+   * - 0x10
+     - 1
+     - recovery product mask, bit ``p`` for product ``p``
+   * - 0x11
+     - 15
+     - zero
+
+The extension is invalid when any of these holds:
+
+- no bit of the recovery mask below the product count is set;
+- every bit of the recovery mask below the product count is set;
+- a bit of the recovery mask at or above the product count is set;
+- a byte from 0x11 to 0x1F is not zero.
+
+The engine reads and validates the job descriptor, then reads the extension
+as one 32-byte read and validates it, before it reads anything else. When
+the job descriptor fails, the extension is not read. A failed validation
+completes the job with ``DESCRIPTOR_ERROR`` and a read error on the extension
+completes it with ``READ_ERROR``. Neither writes a block status, and the
+completion entry carries the job ID and block count of the job descriptor
+and zero in every count. The ``RR_SIZE`` check follows both validations.
+
+Classes
+~~~~~~~
+
+``R`` is the OR of the products below the product count whose mask bit is
+set, and ``H`` is the OR of the other products below the product count. Each
+sample gets exactly one class:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+   * - hold
+     - ``H`` is true
+   * - recovery
+     - ``R`` is true and ``H`` is false
+   * - none
+     - both are false
+
+``H`` takes precedence, so a sample for which both hold is a hold sample.
+
+A hold interval is formed from the hold samples exactly as an interval is
+formed from the matching samples of an ordinary job (see `Intervals`_), and
+a recovery interval from the recovery samples. Within a block, samples of
+one class in sequence always join, and a sample of another class ends the
+interval. Two intervals of the same class in different blocks join only when
+all the conditions of `Intervals`_ hold: the blocks are ``k`` and ``k + 1``
+and both end ``OK``, the first interval ends at the last sample of block
+``k``, the second starts at the first sample of block ``k + 1``, and the end
+of the first is at or after the start of the second. A gap in time and a gap
+in block order, such as a flagged or pruned block, therefore split the
+interval.
+
+Episodes
+~~~~~~~~
+
+Hold and recovery intervals are taken in the order in which an ordinary job
+writes its intervals, block order and then time order within a block. A hold
+interval ``[s, e)`` is long when ``e - s >= T``. The difference cannot wrap,
+because ``e`` is above ``s``, so a short hold near 2^64 - 1 never passes.
+The deadline of a long hold is ``e + U``, held at 2^64 - 1, so ``U`` of all
+ones means no limit. The intervals are matched as follows:
+
+- a long hold interval becomes the waiting hold and replaces any hold that
+  was waiting;
+- a hold interval that is not long cancels the waiting hold and does not
+  wait itself;
+- a recovery interval that starts at ``r`` ends the wait. It completes an
+  episode with the waiting hold when ``r`` is at or below the deadline, and
+  the waiting hold is dropped otherwise;
+- a recovery interval with no waiting hold, and every interval of class
+  none, changes nothing;
+- a hold that is still waiting when the job ends gives no episode.
+
+An episode is therefore a long hold interval followed by a recovery
+interval that starts by its deadline, with no hold interval of any length
+between them, and only the first recovery interval after a hold can
+complete it. Where block order is time order, ``r`` is at or after ``e``.
+When time steps back across a block flagged ``ORDER``, a recovery interval
+can start before the end of the hold it follows. The rules above apply
+unchanged, and the episode then has ``r`` below ``e``.
+
+Each episode is one 32-byte result record, written in the order of the
+recovery intervals that complete them. A pattern job writes no interval
+records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0x00
+     - 8
+     - ``s``, start time of the hold interval
+   * - 0x08
+     - 8
+     - ``e``, end time of the hold interval
+   * - 0x10
+     - 8
+     - ``r``, start time of the recovery interval
+   * - 0x18
+     - 4
+     - hold sample count
+   * - 0x1C
+     - 2
+     - job ID
+   * - 0x1E
+     - 2
+     - flags: bit 0 set in every episode record, bit 1 set when the hold
+       interval was joined across a block edge, bits 15:2 zero
+
+Bit 0 tells an episode record from an interval record, whose bytes 0x1E and
+0x1F are zero.
+
+Aggregates and zone maps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aggregate area and the buckets of a pattern job are those of its hold
+samples, exactly as in an ordinary job whose predicate is ``H``. Recovery
+samples count nowhere but in the episodes.
+
+The zone map is evaluated on the job's whole predicate, the OR of every
+product below the product count, as in an ordinary job. A block is therefore
+pruned only when neither ``H`` nor ``R`` can hold on it, and a pruned block's
+span holds neither class.
+
+Flagged blocks and aborts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The samples of a block that does not end ``OK`` are absent, as in every job.
+They split hold and recovery intervals and are never recovery samples. A
+hold that waits before such a block keeps waiting across it, and the first
+recovery interval of a later block completes it when it starts by the
+deadline. Records that the block's own samples would have given never become
+visible, including an episode that a recovery inside the block would have
+completed.
+
+At the end of every job the open interval is closed as the last interval of
+the job, and it can complete an episode. A job that ends in an abort (host
+abort, abort policy or write error) has the episodes of the blocks that
+ended ``OK`` alone, as though its samples ended with the last of them. A
+hold that is waiting at that point gives no episode. Episode records that
+cannot be written during an abort are dropped and counted as any result
+record is.
+
+Examples
+~~~~~~~~
+
+The examples use an integer job with one value term per product. Product 0
+matches values from 410 up and product 1 values up to 379, the recovery
+mask is 0x02, so ``H`` is product 0 and ``R`` product 1. The step is 10.
+
+A block with base 1000 holds a run of 30 samples of 420 (1000 to 1290), a
+run of 2 samples of 400 (1300 and 1310) and a run of 5 samples of 370 (1320
+to 1360). It gives the hold interval [1000, 1300) of 30 samples, so
+``e - s`` is 300, and a recovery interval that starts at 1320.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``T``
+     - ``U``
+     - Result
+   * - 300
+     - 20
+     - one episode, ``s`` 1000, ``e`` 1300, ``r`` 1320, 30 samples, flags
+       0x0001
+   * - 301
+     - 20
+     - none, the hold is 1 ns short
+   * - 300
+     - 19
+     - none, the recovery starts 1 ns after the deadline
+   * - 300
+     - 0
+     - none. Without the two samples of 400 the recovery starts at 1300 and
+       ``U`` of 0 gives the episode 1000, 1300, 1300
+
+Block 7 ends with six hold samples from 940 to 990, so its hold interval
+ends at 1000 at its last sample. Block 8 has base 1100 and starts with six
+hold samples from 1100 to 1150 followed by recovery samples. With ``T`` of
+100 and ``U`` of 0 the two holds of 60 do not join, because 1000 lies before 1100, and no
+episode is written. With a base of 1000 for block 8 they join into
+[940, 1060) of 12 samples, and the recovery at 1060 completes the episode
+940, 1060, 1060 with flags 0x0003.
+
+With ``T`` of 200, a hold of 99 samples of step 1 from 2^64 - 100 ends at
+2^64 - 1. Its ``e - s`` of 99 is below ``T``, so it cancels any waiting hold
+and completes no episode, although ``s + T`` held at 2^64 - 1 would equal
+``e``.
+
+When block 4 ends with a long hold, block 5 fails its CRC and block 6 starts
+with recovery samples by the deadline, the recovery in block 6 completes the
+episode, whatever block 5 held.
