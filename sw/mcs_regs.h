@@ -104,6 +104,7 @@
 #define MCS_DESC_STATUS_ADDR 0x38u
 #define MCS_DESC_AGGREGATE_ADDR 0x40u
 #define MCS_DESC_JOIN_DESC 0x48u
+#define MCS_DESC_PATTERN_EXT 0x48u
 #define MCS_DESC_PRODUCTS 0x50u
 #define MCS_DESC_TERMS 0x60u
 
@@ -112,6 +113,7 @@
 #define MCS_FLAG_NAN_ORDERED (1u << 1)
 #define MCS_FLAG_ABORT_ON_ERROR (1u << 2)
 #define MCS_FLAG_JOIN (1u << 3)
+#define MCS_FLAG_PATTERN (1u << 4)
 
 #define MCS_MAX_BLOCKS 65536u
 #define MCS_MAX_BUCKETS 1024u
@@ -144,6 +146,14 @@
 #define MCS_JOIN_BASE_ALIGN 32u
 #define MCS_JOIN_WINDOW_BYTES 16u
 #define MCS_ASOF_NO_LIMIT 0xFFFFFFFFFFFFFFFFull
+
+/* pattern extension */
+#define MCS_PEXT_HOLD_MIN 0x00u
+#define MCS_PEXT_RECOVERY_WAIT 0x08u
+#define MCS_PEXT_RECOVERY_MASK 0x10u
+#define MCS_PEXT_BYTES 32u
+#define MCS_PEXT_ALIGN 64u
+#define MCS_PATTERN_NO_LIMIT 0xFFFFFFFFFFFFFFFFull
 
 /* directory entry */
 #define MCS_BLOCK_MAGIC 0x4253434Du
@@ -313,6 +323,22 @@ struct mcs_window {
   uint64_t end_time;
 };
 
+struct mcs_pattern_ext {
+  uint64_t hold_min;
+  uint64_t recovery_wait;
+  uint8_t recovery_mask;
+  uint8_t reserved[15];
+};
+
+struct mcs_episode_record {
+  uint64_t hold_start;
+  uint64_t hold_end;
+  uint64_t recovery_start;
+  uint32_t hold_samples;
+  uint16_t job_id;
+  uint16_t flags;
+};
+
 struct mcs_aggregate {
   uint64_t count;
   uint64_t time_in_range;
@@ -351,11 +377,15 @@ struct mcs_qlog_entry {
 #define MCS_QLOG_TAG_B (1u << 0)
 #define MCS_AGG_SUM_OVERFLOW (1u << 0)
 #define MCS_AGG_ANY_MATCH (1u << 1)
+#define MCS_EPISODE_RECORD (1u << 0)
+#define MCS_EPISODE_JOINED (1u << 1)
 
 #ifdef __cplusplus
 static_assert(sizeof(struct mcs_descriptor) == 256, "descriptor size");
 static_assert(sizeof(struct mcs_join_descriptor) == 256, "join descriptor size");
 static_assert(sizeof(struct mcs_window) == 16, "window size");
+static_assert(sizeof(struct mcs_pattern_ext) == 32, "pattern extension size");
+static_assert(sizeof(struct mcs_episode_record) == 32, "episode record size");
 static_assert(sizeof(struct mcs_dir_entry) == 64, "directory entry size");
 static_assert(sizeof(struct mcs_completion) == 64, "completion entry size");
 static_assert(sizeof(struct mcs_result_record) == 32, "result record size");
@@ -366,6 +396,8 @@ static_assert(sizeof(struct mcs_qlog_entry) == 16, "quarantine entry size");
 _Static_assert(sizeof(struct mcs_descriptor) == 256, "descriptor size");
 _Static_assert(sizeof(struct mcs_join_descriptor) == 256, "join descriptor size");
 _Static_assert(sizeof(struct mcs_window) == 16, "window size");
+_Static_assert(sizeof(struct mcs_pattern_ext) == 32, "pattern extension size");
+_Static_assert(sizeof(struct mcs_episode_record) == 32, "episode record size");
 _Static_assert(sizeof(struct mcs_dir_entry) == 64, "directory entry size");
 _Static_assert(sizeof(struct mcs_completion) == 64, "completion entry size");
 _Static_assert(sizeof(struct mcs_result_record) == 32, "result record size");
