@@ -1,0 +1,360 @@
+Duration patterns
+=================
+
+A pattern job reports every hold of at least ``T`` that is followed by a
+recovery within ``U`` (interface specification, section Duration patterns).
+Runs are still evaluated once. Each sample gets a class in the predicate
+lane, the lane slice and the merge form hold and recovery intervals as they
+form match intervals today, and a new unit, ``mcs_pattern``, matches the
+merged intervals against ``T`` and ``U`` on the way to the result ring. The
+pattern therefore costs one step per interval and nothing per sample.
+
+The RTL of this feature has not been written. This chapter is its design,
+and the module, field and port names below are those that the RTL is to use.
+
+Overview
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change for patterns
+   * - front end
+     - reads and validates the pattern extension after the job descriptor,
+       and waits for ``mcs_pattern`` before the completion entry
+   * - ``mcs_pred_lane``
+     - forms the hold and the recovery sum and gives every element, part and
+       literal sample a class in place of its match bit
+   * - ``mcs_result_build``
+     - keeps one open interval with its class and writes the class into
+       every interval record
+   * - ``mcs_agg_lane``
+     - takes the hold class as its match
+   * - ``mcs_merge``
+     - joins a record across a block edge only to an open interval of the
+       same class, and sends markers in order with its closed intervals
+   * - ``mcs_pattern``
+     - new, between the merge and the write DMA's result port
+   * - ``mcs_wr_dma``
+     - unchanged, its commit and rewind now come from ``mcs_pattern``
+
+Nothing else in the lane slice changes. Every cut that a lane takes, at
+time-term edges, bucket edges, value edges of linear segments and window
+edges, already lies at the edges of all terms, so a class can change only
+between two pieces. The zone map evaluates the whole predicate as in any job,
+which admits a block whenever ``H`` or ``R`` may hold on it.
+
+Job fields
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``job_t.pattern_job``
+     - the descriptor's pattern flag
+   * - ``job_t.hold_min``
+     - ``T`` from the extension
+   * - ``job_t.recovery_wait``
+     - ``U`` from the extension, all ones for no limit
+   * - ``job_t.recovery_mask``
+     - recovery product mask, eight bits, zero in every other job
+
+The front end reads the extension as a one-beat read on read client 0 once
+the job descriptor has passed, in the way it reads the B descriptor of a
+join job, and the read DMA accepts that address on client 0 for a validated
+pattern job. A read error ends the job with ``READ_ERROR``, and a failed
+check of the extension with ``DESCRIPTOR_ERROR``. The ``RR_SIZE`` check
+follows. Every pattern field is zero in other jobs, so a plain job behaves as
+a pattern job with an empty recovery mask whose classes are hold and none.
+
+Classes in the lane slice
+-------------------------
+
+The class is a two-bit field, ``class_e`` with ``ClassNone``, ``ClassHold``
+and ``ClassRecovery``, that takes the place of ``piece_t.match``. At
+``job_start`` the setup stage forms two product masks from the job fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mask
+     - Products
+   * - hold products
+     - below ``product_count`` and clear in ``recovery_mask``
+   * - recovery products
+     - below ``product_count`` and set in ``recovery_mask``
+
+The sum-of-products stage of ``mcs_pred_lane`` ORs its product bits under
+each mask, giving ``H`` and ``R``, and ANDs ``in_window`` into both. The
+class is hold when ``H`` is set, recovery when only ``R`` is set, and none
+otherwise. Each element, each part that a splitter cuts and each sample of a
+literal pair gets its own class, so the two samples of a pair can differ. The
+two ORs sit side by side where one stood, and the class select is one gate
+level, so the stage keeps its depth. Wherever a later stage of the predicate
+lane compares or carries match bits, it carries the class, and bucket cuts
+are taken in hold pieces as they are taken in matching pieces today.
+
+``mcs_result_build`` keeps one open interval with its class. A piece of the
+same class that follows it joins it, and a piece of another class closes it,
+opening a new interval when its class is hold or recovery. ``record_t`` gains
+``recovery``, which is set in a ``RecordInterval`` record of class recovery.
+``at_first`` and ``at_last`` keep their meaning for either class. In other
+jobs no piece has class recovery, so the records are those of today.
+
+``mcs_agg_lane`` takes class hold as its match, so the summary and the
+bucket partials of a pattern job cover the hold samples and nothing else.
+
+Merge
+-----
+
+The open interval of ``mcs_merge`` gains its class. A ``CommitRecord`` joins
+it only when the classes are equal and the rule of the commit path chapter
+holds (adjacent block indices, ``at_last``, ``at_first``, and the open end at
+or after the record's start), so a gap in time splits a hold as it splits a
+match interval. A record of the other class closes the open interval.
+
+In every job except the B phase of a join, the merge's result stream carries
+``pattern_item_t`` items instead of bare records, with the commit and rewind
+pulses turned into items of the same stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Sent
+   * - ``ItemInterval``
+     - a closed interval as ``result_record_t`` with its class in ``recovery``
+   * - ``ItemStart``
+     - at every ``CommitStart``, ahead of any interval that the block's start
+       closes
+   * - ``ItemCommit``
+     - where the merge pulses ``res_commit`` today: a ``CommitEnd`` with
+       status ``OK``, the commit after a restored interval is closed, and the
+       commit after the interval closed at ``finish``
+   * - ``ItemRewind``
+     - at a ``CommitEnd`` with any other status, ahead of the restored
+       interval
+
+A flagged head block therefore gives ``ItemRewind``, the restored interval
+and ``ItemCommit``, in that order. A ``CommitStart`` that also closes the
+open interval sends two items and holds the commit stream for one cycle,
+which happens only when the block does not follow the open interval's block. Under an abort the same sequence ends the
+block that streams, and the interval closed at ``finish`` follows with its
+own ``ItemCommit``. The merge still waits for the receiver to take the
+restored interval before it sends the commit, and takes no commit while an
+item waits, as it does for its pulses today. In the B phase of a join the
+stream and its pulses go to the window writer as today, and ``mcs_pattern``
+takes nothing.
+
+Pattern unit
+------------
+
+``mcs_pattern`` sits between the merge and the write DMA's result port. In a
+job without the pattern flag it passes each interval as its record, turns
+``ItemCommit`` and ``ItemRewind`` into ``res_commit_o`` and ``res_rewind_o``
+pulses and drops ``ItemStart``, through one register stage. In a pattern job
+it writes only episode records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and asynchronous reset, active low
+   * - ``job_i``, ``job_start_i``
+     - in
+     - ``pattern_job``, ``join_phase_b``, ``hold_min``, ``recovery_wait`` and
+       ``job_id`` are read, all state clears at ``job_start_i``
+   * - ``item_valid_i``, ``item_i``, ``item_ready_o``
+     - in, in, out
+     - intervals and markers from the merge
+   * - ``res_valid_o``, ``res_o``, ``res_ready_i``
+     - out, out, in
+     - result records to the write DMA's result port
+   * - ``res_commit_o``, ``res_rewind_o``
+     - out
+     - commit or rewind of every record taken in earlier cycles
+   * - ``finish_done_i``
+     - in
+     - the merge's ``finish_done``
+   * - ``finish_done_o``
+     - out
+     - ``finish_done_i`` with no item left in the unit, to the front end
+
+Pipeline
+~~~~~~~~
+
+In a pattern job every item passes four stages, one per cycle. All stages
+advance together whenever the output register is empty or the write DMA
+takes its record, so the unit takes one item and gives one record or pulse
+per cycle and stalls only behind the write DMA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - length
+     - for a hold interval, ``long`` is the sign of ``e - s - T``, formed in
+       66 bits by a carry-save row and one carry-select adder
+   * - deadline
+     - for a long hold, ``e + U`` on a carry-select adder, held at 2^64 - 1
+       when it carries out
+   * - match
+     - applies the item to the waiting state (below) and forms the episode
+       record
+   * - output
+     - holds one record or one pulse for the write DMA
+
+``e - s`` cannot wrap, because ``e`` is above ``s``, and the unit never forms
+``s + T``, which would saturate and pass a short hold near the end of time.
+A subtract followed by a compare would chain two 64-bit adders in the stage,
+so the two are folded into one. A 64-bit carry-select adder and its select
+fit one cycle at the slow corner.
+
+The match stage holds the waiting state, one waiting hold at most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``wait_valid``
+     - a long hold is waiting for its recovery
+   * - ``wait_start``, ``wait_end``
+     - ``s`` and ``e`` of the waiting hold
+   * - ``wait_deadline``
+     - its deadline, ``e + U`` held at 2^64 - 1
+   * - ``wait_count``
+     - its sample count
+   * - ``wait_joined``
+     - its first and last block differ
+   * - ``copy_*``
+     - a copy of the five registers above, with ``copy_valid``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item at the match stage
+     - Action
+   * - ``ItemInterval``, hold, long
+     - load the waiting state from the item, replacing any waiting hold
+   * - ``ItemInterval``, hold, not long
+     - clear ``wait_valid``
+   * - ``ItemInterval``, recovery
+     - when ``wait_valid`` is set and ``r`` is at or below ``wait_deadline``,
+       send the episode record. Clear ``wait_valid`` in either case
+   * - ``ItemStart``
+     - copy the waiting state, set ``copy_valid``, send nothing
+   * - ``ItemCommit``
+     - clear ``copy_valid``, send ``res_commit_o``
+   * - ``ItemRewind``
+     - restore the waiting state from the copy, clear ``copy_valid``, send
+       ``res_rewind_o``
+
+The episode record holds ``wait_start``, ``wait_end``, ``r``, ``wait_count``,
+``job_id`` and flags with bit 0 set and bit 1 from ``wait_joined``. The only
+loop is the compare of ``r`` with ``wait_deadline`` into ``wait_valid``, one
+64-bit compare. A hold that is still waiting at the end of the job is
+cleared at the next ``job_start``, so it gives no episode.
+
+Speculation
+~~~~~~~~~~~
+
+The copy follows the merge's own copy of its open interval. It is taken at
+the head block's ``ItemStart``, dropped at its commit and restored at its
+rewind, before the restored interval arrives behind the rewind. That
+interval is then matched against the waiting state as it stood before the
+flagged block, which is the stream the specification defines. The merge's
+own commits after the restored close, at ``finish`` and under an abort
+reach the write DMA as pulses in order, so an episode that such an interval
+completes is committed before the next block starts. Without them a second
+flagged head block in a row would rewind that episode, and no copy would be
+left to bring it back.
+
+The write DMA commits and rewinds its speculative tail on the pulses as they
+leave the unit, behind every record they cover, so the unit's pipeline can
+never separate a block's records from their commit or rewind. A pulse
+leaves the output register in a cycle of its own, which keeps the write
+DMA's rule that no pulse falls in a cycle in which a record is taken.
+Episode records of the head block occupy ring space like intervals. Each
+episode takes the place of a recovery interval that the block closes, and a
+block closes no more intervals of one class than a plain job's block closes
+match intervals, so the ring size of 32,769 records still holds.
+
+Job end and abort
+~~~~~~~~~~~~~~~~~
+
+``finish_done_o`` rises when ``finish_done_i`` is high and no item is left in
+the four stages, and the front end waits for it before it writes the
+completion entry, so the entry counts every episode of the job. Under an
+abort the merge's rewind of the head block reaches the unit first, then the
+restored interval and the interval closed at ``finish``, each with its
+commit. Records that the write DMA cannot place during an abort are dropped
+and counted there as today. A hold still waiting is dropped.
+
+Assertions
+~~~~~~~~~~
+
+The concurrent assertions at the end of ``mcs_pattern`` check that:
+
+- ``item_i`` is held while ``item_valid_i`` waits for ``item_ready_o``, and
+  ``res_o`` while ``res_valid_o`` waits for ``res_ready_i``;
+- ``res_commit_o`` and ``res_rewind_o`` are never high together, nor in a
+  cycle in which a record is taken;
+- no item arrives while ``job_i.join_phase_b`` is set;
+- every hold interval has its end above its start;
+- every ``ItemRewind`` follows an ``ItemStart`` with no ``ItemCommit``
+  between them, and an ``ItemCommit`` follows every ``ItemRewind`` before
+  the next ``ItemStart``;
+- in a pattern job every record sent is an episode whose end less start is
+  at least ``hold_min`` and whose ``r`` is at or below the end plus
+  ``recovery_wait`` held at 2^64 - 1, both recomputed in the assertion, with
+  bit 0 of its flags set and bits 15:2 clear;
+- in other jobs each record sent equals the interval taken one stage before;
+- ``finish_done_o`` is never high while an item is in the unit.
+
+Rates
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - pattern throughput
+     - at least 10.0 GB/s under the conditions of the throughput target
+       (2,000-block archive, mean encoded run of 4 bytes or more, 200-cycle
+       memory, no write backpressure), with a hold and a recovery predicate
+       of one value term each, on an archive whose hold and recovery
+       intervals together start at most once per 64 bytes of payload on
+       average
+   * - ``mcs_pattern``
+     - one interval in and one record or pulse out per cycle, with no stall
+       of its own
+   * - dense classes
+     - a class change at every run, reported by its own test with no target
+   * - earlier figures
+     - the throughput, linear, bucket, XOR and join figures must not fall,
+       and jobs without the pattern flag see only the unit's register stage
+
+Verification
+------------
+
+The reference model computes episodes from their definition. It decodes
+every block, drops the samples of blocks that do not end ``OK``, classifies
+every sample, forms the class intervals sample by sample and matches them
+against ``T`` and ``U``. The planned top-level tests are listed in the
+verification plan, section Tests. A unit testbench, ``unit-pattern``, is to
+drive random interval streams with start, commit and rewind markers, runs of
+flagged head blocks, times and limits near 2^64 - 1 and random backpressure,
+and compare every record and pulse with a model of the table above. A formal
+proof is to show that the records after a rewind equal those of a stream in
+which the rewound block never appeared, and the commit protocol model is to
+gain two flagged head blocks in a row.
