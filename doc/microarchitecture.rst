@@ -12,9 +12,9 @@ nothing else is. Widths and record layouts are in ``mcs_pkg``.
      AXI4-Lite ──► front end ──────────────────────────────────────────────────► completion, irq
                       │ job, phase                                ▲ query done
                       ▼                                           │
-   AXI4 R ◄──► read DMA ◄── directory scanner ──► join walk ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 W
-                  │  ▲            │ statuses                      │ blocks   ▲   │           │   agg ──┘ ▲
-                  │  └ payload, windows ◄─────────────────────────┘          │   └─► error manager ─────┘
+   AXI4 R ◄──► read DMA ◄── directory scanner ──► join walk ──► dispatcher ──► reorder ──► merge ──► pattern ──► write DMA ──► AXI4 W
+                  │  ▲            │ statuses                      │ blocks   ▲   │           │               agg ──┘ ▲
+                  │  └ payload, windows ◄─────────────────────────┘          │   └─► error manager ─────────────────┘
                   │               │                                          │               └─► window writer ──► write DMA
                   ▼               ▼                                          │
               integrity ──► lane x N ──► window split ──► predicate ──► build/agg lane ──► result queue
@@ -421,7 +421,9 @@ Merge
 ``mcs_merge`` holds the last interval of the committed stream open and keeps a
 copy of it taken at each ``CommitStart``. A ``CommitRecord`` joins the open
 interval under the rules of the interface specification, or closes it and
-opens a new one. A closed interval goes to the write DMA's result port. On a
+opens a new one. A closed interval goes to the write DMA's result port, and
+once duration patterns are built it passes ``mcs_pattern`` on the way (see
+`Duration patterns`_). On a
 ``CommitEnd`` with status ``OK`` it pulses ``res_commit``. On any other status
 it pulses ``res_rewind``, restores the open interval from its copy and closes
 it, then pulses ``res_commit``. The closing write of the restored interval
@@ -575,6 +577,51 @@ Join budgets
        empty
    * - jobs without the join flag
      - never wait on the window path, so every earlier figure holds
+
+Duration patterns
+~~~~~~~~~~~~~~~~~
+
+Duration patterns are designed but not yet built, and the pattern unit in
+the diagram above is not in the RTL. A pattern job divides its products into
+a hold and a recovery predicate and reports every hold of at least ``T``
+followed by a recovery within ``U`` (interface specification, section
+Duration patterns). The pattern is matched on merged intervals, so it costs
+one step per interval and nothing per sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Place
+     - Function
+   * - ``mcs_pred_lane``
+     - lane slice
+     - forms the hold and the recovery sum and gives every element, part and
+       literal sample a class (hold, recovery or none) in place of its match
+       bit
+   * - ``mcs_result_build``, ``mcs_agg_lane``
+     - lane slice
+     - build intervals of one class each and mark recovery records, and
+       aggregate the hold samples
+   * - ``mcs_merge``
+     - commit path
+     - joins only intervals of the same class, and sends block start, commit
+       and rewind markers in order with its closed intervals
+   * - ``mcs_pattern``
+     - between the merge and the write DMA's result port
+     - one register stage in other jobs. In a pattern job it holds at most
+       one waiting hold, checks ``e - s`` against ``T`` and forms the
+       deadline ``e + U``, writes an episode record when the next recovery
+       interval starts in time, and turns the markers into the write DMA's
+       commit and rewind
+
+The result ring path becomes merge, pattern unit, write DMA. The write DMA
+commits and rewinds its speculative tail on the markers as they leave the
+pattern unit, so records and their commit stay in order, and the completion
+entry waits until the unit has passed the job's last record. In the B phase
+of a join the merge's output still goes to the window writer and the pattern
+unit takes nothing. The pattern chapter of the unit documents gives the
+design.
 
 Time buckets
 ------------
