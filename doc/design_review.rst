@@ -16,7 +16,9 @@ documents alone (rows XR-1 to XR-5). Linear segments were reviewed the same
 two ways: the plan of the feature (rows L-1 to L-4) and then the
 specification and microarchitecture by a reviewer who worked from the
 requirements and the documents alone (rows LR-1 to LR-7). The as-of join was
-reviewed the same two ways (rows J-1 to J-7 and JR-1 to JR-7).
+reviewed the same two ways (rows J-1 to J-7 and JR-1 to JR-7). The plan of
+duration patterns was reviewed before their specification was written (rows
+P-1 to P-4).
 
 First review
 ------------
@@ -754,3 +756,79 @@ reads must be issued from separate queues, each with its own reservation,
 because one queue deadlocks in either order. The read DMA keeps the two
 apart, which ``unit-rd_dma`` (window backpressure) and ``join_four_blocks``
 cover.
+
+Duration patterns
+-----------------
+
+The plan of duration patterns was reviewed from the requirements and the
+whole plan by a reviewer who had no part in its design. The reviewer worked
+cases through the pattern path and the commit path around it, and found the
+rollback copy, the ring size for a head block's episodes, the result path
+rate at the pattern target and the adder depth of the pattern unit sound.
+Two findings, P-1 and P-2, were already met by the merge of release 1.3,
+which commits a restored interval and the interval closed at the end of a
+job on its own and joins across blocks only where the times meet, so the
+fix for them was to carry that behaviour into the pattern path and state it.
+P-3 was a fault of release 1.3 in the bucket rollback as well. The tests
+named below are planned and have not yet been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-1
+     - Block 4 commits a long hold and then opens a recovery interval that
+       is still open when it commits. Block 5 fails its CRC, so the merge
+       restores and closes the recovery, and the pattern unit writes the
+       episode at the speculative tail. Block 6 fails too, and its rewind
+       erases the episode, which no copy holds any more.
+     - major
+     - The merge's own commits, after a restored close, at the end of the
+       job and under an abort, travel as markers through the pattern unit,
+       and the write DMA commits on them, so the episode is committed
+       before block 6 starts.
+     - ``pattern_two_flagged_heads`` and ``two_flagged_heads`` (behind an
+       episode and behind an interval that the first rewind closed), the
+       commit protocol model under ``make model`` with two flagged head
+       blocks in a row
+   * - P-2
+     - Block 7 holds for its last 6 minutes up to 08:00, block 8 starts at
+       09:00 and holds for its first 6 minutes, and ``T`` is 10 minutes. A
+       join on block index alone gives one hold of 72 minutes and an
+       episode that did not happen.
+     - major
+     - Intervals of one class join across a block edge only under the whole
+       rule of the specification: next block index, both blocks ``OK``, the
+       open interval at its block's last sample, the new one at its block's
+       first, and the open end at or after the new start.
+     - ``pattern_time_gap``, with ``T`` just above each part and with the
+       blocks touching in time
+   * - P-3
+     - Block 10 has base 0 and samples up to 1,000, block 11 has a bad
+       magic, and block 12 has base 500 and fails its CRC. When block 10
+       is bounded only by the end of time, it commits buckets 0 to 9,
+       block 12 writes 5 to 14 speculatively, and its rollback restores
+       bucket 5 alone, so buckets 6 to 9 keep samples of a flagged block. A
+       pattern job sees a recovery before the end of its hold.
+     - major
+     - A block whose next header is bad is bounded by the base of the next
+       header-valid block, which the candidate pass reads, and by the end
+       of time only when no header-valid block follows. Commit order is
+       then time order for every block that ends ``OK``, and block 10 ends
+       ``TIME_ORDER``.
+     - ``next_base_buckets``, the same archive in a plain job with buckets
+       and in a pattern job, against the model
+   * - P-4
+     - ``T`` is 200 and a hold runs from 2^64 - 100 to 2^64 - 1. A
+       saturating ``s + T`` equals ``e``, so the short hold passes as long.
+     - minor
+     - The pattern unit compares ``e - s`` with ``T``, which cannot wrap
+       because ``e`` is above ``s``.
+     - ``pattern_end_of_time``, a hold of ``T - 1`` and one of ``T`` that
+       end at 2^64 - 1, each followed across a block flagged ``ORDER`` by a
+       recovery, and ``unit-pattern``
