@@ -481,6 +481,78 @@ as wait time.
 Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
 origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
 
+Planned tests for duration patterns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Duration patterns have no RTL yet. The tests below are planned, are not in
+the test lists and have not been run. The model will compute episodes from
+their definition, with every sample classified and the class intervals
+formed sample by sample, and each test will first check that the model gives
+the episodes its stimulus was built for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``pattern_thresholds``
+     - ``T`` and ``U`` met exactly and missed by 1 ns, ``T`` of 0, ``U`` of
+       0 and of all ones
+   * - ``pattern_join_blocks``
+     - a hold that reaches ``T`` only when joined across two and across
+       three blocks, with flag bit 1
+   * - ``pattern_flagged_recovery``
+     - a flagged head block that holds the recovery, followed by a later
+       recovery in time and by one too late
+   * - ``pattern_flagged_between``
+     - a flagged block and a pruned block between a hold and its recovery
+   * - ``pattern_overlap``
+     - samples for which ``H`` and ``R`` both hold, which must be hold
+   * - ``pattern_short_hold``
+     - a short hold between a waiting hold and its recovery
+   * - ``pattern_literal_pairs``
+     - literal pairs whose two samples differ in class
+   * - ``pattern_linear``
+     - a linear segment that crosses both value edges, so that one segment
+       holds a whole episode
+   * - ``pattern_xor``
+     - holds and recoveries inside XOR repeat strings
+   * - ``pattern_buckets``
+     - aggregates and buckets over the hold samples
+   * - ``pattern_abort``
+     - host abort and the abort policy while a hold waits
+   * - ``pattern_ring_full``
+     - episodes into a full result ring with the host consuming
+   * - ``pattern_descriptor_errors``
+     - each extension rule, the pattern flag with the join flag, a zero and
+       a misaligned extension address, near misses that must run, and a
+       read error on the extension
+   * - ``pattern_random``
+     - random pattern jobs with faults (seeds 1 to 4)
+   * - ``pattern_two_flagged_heads``, ``two_flagged_heads``
+     - P-1: two flagged head blocks in a row behind an episode and behind
+       an interval that the first rewind closed, in a pattern and a plain
+       job
+   * - ``pattern_time_gap``
+     - P-2: two blocks that both hold at their shared edge with a gap in
+       time, ``T`` just above each part, and the same blocks touching
+   * - ``next_base_buckets``
+     - P-3: block 10 from 0 past 500, block 11 with a bad magic and block
+       12 at base 500 flagged ``CRC_MISMATCH``, with buckets, in a plain and
+       a pattern job, where block 10 ends ``TIME_ORDER``
+   * - ``pattern_end_of_time``
+     - P-4: holds of ``T - 1`` and of ``T`` ending at 2^64 - 1, each followed
+       across a block flagged ``ORDER`` by a recovery that starts before the
+       hold's end
+   * - ``pattern_throughput``, ``pattern_dense``
+     - the pattern throughput target and a class change at every run
+       (measurements)
+
+A unit testbench ``unit-pattern`` is planned for the pattern unit, a formal
+proof that the records after a rewind equal those of a stream without the
+rewound block, and two flagged head blocks in a row in the commit protocol
+model of ``make model``.
+
 Measurements
 ~~~~~~~~~~~~
 
