@@ -1772,8 +1772,7 @@ ones means no limit. The intervals are matched as follows:
 - a recovery interval that starts at ``r`` ends the wait. It completes an
   episode with the waiting hold when ``r`` is at or below the deadline, and
   the waiting hold is dropped otherwise;
-- a recovery interval with no waiting hold, and every interval of class
-  none, changes nothing;
+- a recovery interval with no waiting hold changes nothing;
 - a hold that is still waiting when the job ends gives no episode.
 
 An episode is therefore a long hold interval followed by a recovery
