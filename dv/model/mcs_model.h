@@ -435,6 +435,8 @@ struct Expected {
   uint64_t a_payload_bytes = 0, b_payload_bytes = 0;
   // A candidates that passed the candidate pass and were PRUNED for holding no window
   std::vector<uint32_t> window_pruned;
+  // candidates of each tag that the candidate pass PRUNED with a bound from beyond block k + 1
+  std::vector<uint32_t> bound_pruned, b_bound_pruned;
 };
 
 // samples of tag B and the rules that widen or cut the last sample of each block

@@ -35,6 +35,7 @@ struct DirectoryState {
   std::vector<Header> headers;
   std::vector<bool> header_valid;
   std::vector<uint32_t> previous_valid;  // nearest header-valid block below, or kNoBlock
+  std::vector<uint32_t> next_valid;      // nearest header-valid block above, or kNoBlock
 };
 
 // checks up to WINDOW, the ones that decide header-valid, in table order (WINDOW before ORDER)
@@ -90,9 +91,11 @@ struct Candidate {
   uint32_t offset = 0;
   uint64_t fetch_bytes = 0;
   std::vector<DecodedSample> samples;
-  // next bound for decoding, and whether the following entry came back clean in the candidate pass
+  // next bound for decoding, the entry that gives it, and whether that entry came back clean in the
+  // candidate pass
   bool has_next = false;
   uint64_t next_bound = 0;
+  uint32_t bound_block = kNoBlock;
   bool next_clean = false;
   // passed the candidate pass and went through the lanes, so the merge saw it as a head block
   bool decoded = false;
@@ -100,7 +103,7 @@ struct Candidate {
   uint8_t entry[kHeaderBytes];
 };
 
-// candidate pass of one candidate; false when it fails
+// candidate pass of one candidate; false when it fails or its bound prunes it
 bool candidate_pass(const Memory& mem, const Job& job, const Faults& faults, const DirectoryState& dir,
                     uint32_t index, Candidate& result) {
   result.index = index;
@@ -115,20 +118,28 @@ bool candidate_pass(const Memory& mem, const Job& job, const Faults& faults, con
   std::memcpy(result.entry, entry.bytes, kHeaderBytes);
   const Header& h = entry.header;
 
-  // following entry, only when the directory pass found it header-valid
-  if (index + 1 < job.block_count && dir.header_valid[index + 1]) {
-    Entry next = read_entry(later, job, index + 1, faults.bad_beats, &faults.reread_bad_beats);
+  // the nearest entry above that the directory pass found header-valid, however far up
+  uint32_t follower = dir.next_valid[index];
+  if (follower != kNoBlock) {
+    Entry next = read_entry(later, job, follower, faults.bad_beats, &faults.reread_bad_beats);
     result.next_clean = !next.read_error && next.header.header_crc == header_crc(next.bytes);
-    // a following entry that changed but still passes its crc gives its new base as the bound
+    // an entry that changed but still passes its crc gives its new base as the bound
     if (result.next_clean && next.header.base_time > h.base_time) {
       result.has_next = true;
       result.next_bound = next.header.base_time;
+      result.bound_block = follower;
     }
   }
 
-  if (entry_checks(job, entry) != kStatusNone || neighbour_checks(dir, index, h) != kStatusNone ||
-      zone_predicate(job, zone_of(h, result.has_next, result.next_bound)) == kFalse) {
+  if (entry_checks(job, entry) != kStatusNone || neighbour_checks(dir, index, h) != kStatusNone) {
     result.status = kStatusHeaderChanged;
+    return false;
+  }
+
+  // the directory pass saw a bound from block k + 1 only, so a bound from further up can prune
+  if (zone_predicate(job, zone_of(h, result.has_next, result.next_bound)) == kFalse) {
+    bool far_bound = result.has_next && result.bound_block != index + 1;
+    result.status = far_bound ? kStatusPruned : kStatusHeaderChanged;
     return false;
   }
   return true;
@@ -341,6 +352,7 @@ struct Phase {
   bool policy_abort = false, host_abort = false, window_read_error = false;
   std::vector<uint32_t> unspecified;
   std::vector<uint32_t> window_pruned;
+  std::vector<uint32_t> bound_pruned;
 };
 
 // abort_from is a host abort when abort_is_host, and otherwise the end of a B phase that overflowed
@@ -369,6 +381,8 @@ Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_
       last_valid = k;
     }
   }
+  dir.next_valid.assign(count, kNoBlock);
+  for (uint32_t k = count; k-- > 1;) dir.next_valid[k - 1] = dir.header_valid[k] ? k : dir.next_valid[k];
 
   phase.candidate.assign(count, false);
   for (uint32_t k = 0; k < count; ++k) {
@@ -403,6 +417,15 @@ Phase run_phase(const Memory& mem, const Job& job, const Faults& faults, uint32_
     }
     Candidate done;
     bool passed = candidate_pass(mem, job, faults, dir, k, done);
+    if (done.status == kStatusPruned) {
+      // an entry that changed so that it is no longer a candidate even without a bound is HEADER_CHANGED
+      // by one sentence of the candidate pass and PRUNED by another
+      if (zone_predicate(job, zone_of(done.header, false, 0)) == kFalse) phase.unspecified.push_back(k);
+      phase.status[k] = kStatusPruned;
+      phase.bound_pruned.push_back(k);
+      phase.done.push_back(done);
+      continue;
+    }
 
     // the walk stops at the first candidate that the windows below the first bad one leave open
     if (list && passed && !list->settled(done.header.base_time, done.has_next, done.next_bound)) {
@@ -719,6 +742,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     expected.payload_bytes_max += b.payload_bytes_max;
     expected.directory_bytes += 64ull * b_job.block_count;
     expected.b_unspecified_blocks = b.unspecified;
+    expected.b_bound_pruned = b.bound_pruned;
     sort_unique(expected.b_unspecified_blocks);
     add_quarantine(expected, b.status, b.offset, true);
     count_outcomes(b.status, expected.b_blocks_ok, expected.b_blocks_pruned, expected.b_blocks_flagged,
@@ -753,6 +777,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     expected.status = a.status;
     expected.offset = a.offset;
     expected.window_pruned = a.window_pruned;
+    expected.bound_pruned = a.bound_pruned;
     expected.a_payload_bytes = a.payload_bytes;
     expected.payload_bytes_max += a.payload_bytes_max;
     expected.directory_bytes += 64ull * count;

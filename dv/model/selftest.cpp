@@ -2796,6 +2796,117 @@ void test_join_overlap() {
   check(asof_match(b_job, held, 1097) && in_windows(both.windows, 1097), "1097 held by block 0's last sample");
 }
 
+// the next bound skips entries that are not header-valid
+void test_next_base() {
+  // block 0 runs to 1000, block 1 has a bad magic and block 2 at 500 fails its crc
+  auto review = [](uint32_t samples, bool tag_b = false) {
+    std::vector<HandBlock> blocks = {{0, {step_segment(10), run_segment(5, samples), end_segment()}},
+                                     {300, {run_segment(5, 4), end_segment()}},
+                                     {500, {step_segment(10), run_segment(5, 20), end_segment()}}};
+    Archive archive = tag_b ? b_archive(true, blocks) : hand_archive(true, blocks);
+    archive.headers[1].magic = 0;
+    archive.headers[2].block_crc ^= 1;
+    return archive;
+  };
+  Archive late = review(101);
+  Job job = match_all_job(late);
+  job.bucket_count = 12;
+  job.bucket_width = 100;
+  Expected bounded = run_archive(late, job);
+  check_statuses(bounded, {kStatusTimeOrder, kStatusBadMagic, kStatusCrcMismatch}, "bad header between");
+  check_equal<size_t>(bounded.intervals.size(), 0, "bad header between intervals");
+  check_equal<uint64_t>(bounded.aggregates.count, 0, "bad header between matches");
+  check_empty_buckets(bounded, 0, 12, "bad header between");
+
+  Archive early = review(50);
+  Expected inside = run_archive(early, job);
+  check_statuses(inside, {kStatusOk, kStatusBadMagic, kStatusCrcMismatch}, "below the far bound");
+  check_intervals(inside, {{0, 500, 0, 0, 50}}, "below the far bound");
+  check_bucket(inside, 4, 10, 100, 5, 5, "below the far bound");
+  check_empty_buckets(inside, 5, 12, "below the far bound");
+
+  // a time term false only below the far bound: the directory pass keeps block 0, the candidate pass
+  // prunes it without a fetch
+  Job timed = match_all_job(early);
+  timed.term_count = 1;
+  timed.terms[0] = time_term(600, 700);
+  timed.products[0].use_mask = 1;
+  Expected pruned = run_archive(early, timed);
+  check_statuses(pruned, {kStatusPruned, kStatusBadMagic, kStatusCrcMismatch}, "far bound prunes");
+  check_equal<size_t>(pruned.bound_pruned.size(), 1, "far bound prunes in the candidate pass");
+  check_equal<uint64_t>(pruned.payload_bytes, (early.headers[2].payload_length + 31) & ~31u,
+                        "far bound fetches only block 2");
+  Memory mem;
+  early.store(mem);
+  Expected aborted = run_reference_aborted(mem, timed, default_regs(), Faults(), 0);
+  check_statuses(aborted, {kStatusAborted, kStatusBadMagic, kStatusAborted}, "host abort before the far bound");
+  Archive near = hand_archive(true, {{0, {step_segment(10), run_segment(5, 50), end_segment()}},
+                                     {500, {step_segment(10), run_segment(5, 20), end_segment()}}});
+  Job near_job = timed;
+  near.describe(near_job);
+  Expected direct = run_archive(near, near_job);
+  check_statuses(direct, {kStatusPruned, kStatusOk}, "near bound prunes");
+  check_equal<size_t>(direct.bound_pruned.size(), 0, "near bound prunes in the directory pass");
+
+  // the far bound lies above the abort policy's limit and still bounds block 0
+  Job strict = match_all_job(late);
+  strict.abort_on_error = true;
+  Expected policy = run_archive(late, strict);
+  check_statuses(policy, {kStatusTimeOrder, kStatusBadMagic, kStatusAborted}, "far bound under the abort policy");
+  check_equal<unsigned>(policy.completion_code, kJobPolicyAborted, "far bound under the abort policy code");
+
+  // the nearest header-valid block fails ORDER, so block 0 has no bound and runs past block 3's base
+  Archive stepped = hand_archive(true, {{1000, {step_segment(10), run_segment(5, 60), end_segment()}},
+                                        {1100, {run_segment(5, 4), end_segment()}},
+                                        {900, {run_segment(5, 4), end_segment()}},
+                                        {1700, {step_segment(10), run_segment(5, 10), end_segment()}}});
+  stepped.headers[1].magic = 0;
+  Expected order = run_archive(stepped, match_all_job(stepped));
+  check_statuses(order, {kStatusOk, kStatusBadMagic, kStatusOrder, kStatusOk}, "bound block fails ORDER");
+
+  // several bad entries in a row, the last one bad too
+  Archive run = hand_archive(true, {{0, {step_segment(10), run_segment(5, 30), end_segment()}},
+                                    {200, {run_segment(5, 4), end_segment()}},
+                                    {250, {run_segment(5, 4), end_segment()}},
+                                    {280, {run_segment(5, 4), end_segment()}},
+                                    {400, {step_segment(10), run_segment(5, 10), end_segment()}},
+                                    {600, {run_segment(5, 4), end_segment()}}});
+  run.headers[1].magic = 0;
+  run.headers[2].tag ^= 1;
+  run.headers[3].header_crc ^= 1;
+  run.headers[5].magic = 0;
+  Faults read_fault;
+  read_fault.bad_beats.insert(run.directory_addr + 64 * 2 + 32);
+  Expected several = run_archive(run, match_all_job(run), read_fault);
+  check_statuses(several, {kStatusOk, kStatusBadMagic, kStatusDirReadError, kStatusHeaderCrc, kStatusOk,
+                           kStatusBadMagic}, "a run of bad entries");
+  Archive crossing = run;
+  crossing.headers[4].base_time = 250;
+  seal_header(crossing.headers[4], crossing.payloads[4].data(), crossing.headers[4].payload_length);
+  check_statuses(run_archive(crossing, match_all_job(crossing), read_fault),
+                 {kStatusTimeOrder, kStatusBadMagic, kStatusDirReadError, kStatusHeaderCrc, kStatusOk,
+                  kStatusBadMagic}, "a run of bad entries under a low bound");
+
+  // a read error on the entry that gives the bound in the candidate pass leaves block 0 unbounded
+  Faults reread;
+  reread.reread_bad_beats.insert(late.directory_addr + 64 * 2);
+  check_statuses(run_archive(late, match_all_job(late), reread), {kStatusOk, kStatusBadMagic, kStatusHeaderReadError},
+                 "bound entry read error");
+
+  // as B of a join: block 0 of B past the far bound is flagged and gives no window
+  Archive b = review(101, true);
+  Archive a = hand_archive(true, {{0, {step_segment(10), run_segment(7, 100), end_segment()}}});
+  Expected joined = run_join(a, b, match_all_job(a), b_descriptor(b, kNoLimit, 5, 5));
+  check_b_statuses(joined, {kStatusTimeOrder, kStatusBadMagic, kStatusCrcMismatch}, "far bound in B");
+  check_windows(joined, {}, "far bound in B");
+  Archive b_early = review(50, true);
+  Expected held = run_join(a, b_early, match_all_job(a), b_descriptor(b_early, 1000, 5, 5));
+  check_b_statuses(held, {kStatusOk, kStatusBadMagic, kStatusCrcMismatch}, "far bound in B, below it");
+  // block 1 is not trusted, so the last sample holds for its own step and no limit
+  check_windows(held, {{0, 500}}, "far bound in B, below it");
+  check_matches(held, 50, 350, "far bound in B, below it");
+}
+
 // the window list against B's as-of value worked out per timestamp, on generated pairs that never
 // step back in time
 void test_join_definition() {
@@ -3000,6 +3111,7 @@ int main() {
   test_join_window_use();
   test_join_abort_precedence();
   test_join_overlap();
+  test_next_base();
   test_join_definition();
   test_join_definition_fuzzed();
   std::printf("model-selftest: %u checks, %u failed\n", checks, failures);
