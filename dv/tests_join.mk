@@ -44,7 +44,10 @@ TOP_TESTS_JOIN := \
   join_watchdog_window \
   join_watchdog_window_short \
   join_watchdog_window_policy \
-  join_watchdog_b_payload
+  join_watchdog_b_payload \
+  join_watchdog_earlier \
+  join_watchdog_earlier_short \
+  join_watchdog_earlier_policy
 
 # release measurements, outside CI
 TOP_TESTS_JOIN_RELEASE := join_throughput join_dense

@@ -43,7 +43,7 @@ const char* const kPoints[] = {
     "join_overflow_final",    "join_overflow_rewound",  "join_window_reads_held",
     "join_abort_b_phase",     "join_abort_between_phases", "join_abort_a_phase",
     "join_reset_b_phase",     "join_reset_a_phase",     "join_then_plain",
-    "join_four_blocks",       "join_watchdog_window",
+    "join_four_blocks",       "join_watchdog_window",   "join_watchdog_earlier_block",
 };
 
 std::map<std::string, uint64_t>& counts() {

@@ -342,3 +342,309 @@ TB_TEST(join_watchdog_b_payload) {
 
   run_job(bench, host, job_for(a, 0x7c41));
 }
+
+namespace {
+
+// seven long blocks take lanes 0 to 6, so the short held block goes to lane 7 and the block after
+// it follows on lane 7, which then has the fewest outstanding payload bytes
+constexpr uint32_t kLongBlocks = 7;
+constexpr uint32_t kEarlyBlock = kLongBlocks;
+constexpr uint32_t kLaterBlock = kLongBlocks + 1;
+constexpr uint64_t kEarlyHold = kDecodeLimit * 3 / 2;
+constexpr uint64_t kInputFifoBytes = 128 * kBeatBytes;
+// the held block's status byte is written at most this long after the limit of a wait that began
+// once its payload and its window read were both in: the decode of its few elements, the walker's
+// step to the missing window, the commit and the status write
+constexpr uint64_t kStatusSlack = 400;
+
+// the held block has three runs over about ten windows, so its elements and its end fit in the
+// lane's element queue, while the later block is longer than the lane's input fifo and cannot be
+// read to its end while its elements stand behind the held block's
+mcs::Archive earlier_wait_archive() {
+  std::vector<BlockPlan> plans;
+  uint64_t base = 10000;
+  auto add = [&](std::vector<mcs::Segment> segments) {
+    segments.push_back(mcs::end_segment());
+    plans.push_back(plan_at(base, segments));
+    base = block_end(plans.back());
+  };
+  for (uint32_t k = 0; k < kLongBlocks; ++k) {
+    std::vector<mcs::Segment> segments = {mcs::step_segment(1)};
+    for (unsigned run = 0; run < 250; ++run) {
+      segments.push_back(mcs::run_segment(run % 2 ? -700000 : 700000 + int32_t(k), 2));
+    }
+    add(segments);
+  }
+  add({mcs::step_segment(10), mcs::run_segment(3, 40), mcs::run_segment(-2, 40), mcs::run_segment(1, 40)});
+  std::vector<mcs::Segment> later = {mcs::step_segment(1)};
+  for (unsigned run = 0; run < 1100; ++run) later.push_back(mcs::run_segment(run % 2 ? -900000 : 900000, 2));
+  add(later);
+  return archive_a(plans);
+}
+
+// one B block of pulses of 60 ns every 120 ns from before A's first base to past its end
+mcs::Archive pulses_over(const mcs::Archive& a) {
+  const uint64_t first = 9900;
+  uint64_t pairs = (mcs::archive_end(a) - first) / 120 + 2;
+  std::vector<mcs::Segment> segments = {mcs::step_segment(30)};
+  for (uint64_t pair = 0; pair < pairs; ++pair) {
+    segments.push_back(mcs::run_segment(1, 2));
+    segments.push_back(mcs::run_segment(-1, 2));
+  }
+  segments.push_back(mcs::end_segment());
+  return archive_b({plan_at(first, segments)});
+}
+
+struct EarlierSetup {
+  mcs::Archive a, b;
+  mcs::JoinDescriptor descriptor;
+  uint32_t beat = 0;
+};
+
+// the first beat of the list whose two windows both lie inside the held block, so no neighbour's
+// window read holds it
+EarlierSetup earlier_setup(Bench& bench, Host& host) {
+  EarlierSetup setup;
+  setup.a = earlier_wait_archive();
+  setup.b = pulses_over(setup.a);
+  setup.a.store(bench.memory);
+  setup.b.store(bench.memory);
+  setup.descriptor = b_equal(setup.b, 1, 0);
+  setup.descriptor.join_base = host.next_job_area(setup.descriptor.join_size);
+  std::vector<mcs::Window> windows = model_windows(bench, job_for(setup.a, 0), setup.descriptor);
+
+  uint64_t low = setup.a.headers[kEarlyBlock].base_time;
+  uint64_t high = setup.a.headers[kLaterBlock].base_time;
+  bool found = false;
+  for (uint32_t beat = 0; 2 * beat + 1 < windows.size() && !found; ++beat) {
+    if (windows[2 * beat].start > low && windows[2 * beat + 1].end < high) {
+      setup.beat = beat;
+      found = true;
+    }
+  }
+  Checks& checks = bench.checks;
+  checks.check(found, "a beat of the list inside the held block (test construction)");
+  const std::vector<mcs::Header>& headers = setup.a.headers;
+  uint32_t held_length = headers[kEarlyBlock].payload_length;
+  for (uint32_t k = 0; k < kLongBlocks; ++k) {
+    checks.check(headers[k].payload_length > held_length,
+                 format("long block %u of %u bytes longer than the held block's %u (test construction)", k,
+                        headers[k].payload_length, held_length));
+  }
+  checks.check(headers[kLaterBlock].payload_length > kInputFifoBytes + 1024,
+               format("later block of %u bytes past the input fifo (test construction)",
+                      headers[kLaterBlock].payload_length));
+  std::printf("%zu windows, held block %u of %u payload bytes, list beat %u held, later block %u of %u bytes\n",
+              windows.size(), kEarlyBlock, held_length, setup.beat, kLaterBlock,
+              headers[kLaterBlock].payload_length);
+  return setup;
+}
+
+struct EarlierMarks {
+  uint64_t beat = 0;
+  unsigned reads = 0;
+  unsigned beats_sent = 0;
+  uint64_t lane_beat_sent = 0;
+  uint64_t held_payload_done = 0;
+  uint64_t later_last_read = 0;
+  uint64_t status_written = 0;
+  uint64_t completed = 0;
+};
+
+// runs a join job whose lane read of the held block's list beat is held for the given cycles from
+// its AR handshake; the walk's read of that beat, the first, is answered at once
+JobRun& run_earlier_hold(Bench& bench, Host& host, mcs::Job job, const EarlierSetup& setup, uint64_t hold,
+                         const mcs::Faults& faults, EarlierMarks& marks) {
+  MemoryOptions& options = bench.axi.options;
+  marks.beat = setup.descriptor.join_base + 32ull * setup.beat;
+  bench.axi.clear_hold_marks();
+  uint64_t status_byte = job.status_addr + kEarlyBlock;
+  const mcs::Header& held = setup.a.headers[kEarlyBlock];
+  const mcs::Header& later = setup.a.headers[kLaterBlock];
+  uint64_t held_low = setup.a.window_base + held.payload_offset;
+  uint64_t held_high = held_low + held.payload_length;
+  uint64_t later_low = setup.a.window_base + later.payload_offset;
+  uint64_t later_high = later_low + later.payload_length;
+
+  auto observe_read = bench.axi.on_read;
+  bench.axi.on_read = [&](uint64_t addr, unsigned beats, uint64_t cycle) {
+    if (observe_read) observe_read(addr, beats, cycle);
+    if (addr < later_high && addr + uint64_t(beats) * kBeatBytes > later_low) marks.later_last_read = cycle;
+    if (marks.beat < addr || marks.beat >= addr + uint64_t(beats) * kBeatBytes) return;
+    if (++marks.reads == 1) {
+      options.hold_low = marks.beat;
+      options.hold_high = marks.beat + kBeatBytes;
+      options.hold_cycles = hold;
+    }
+  };
+  auto observe_beat = bench.axi.on_read_beat;
+  bench.axi.on_read_beat = [&](uint64_t addr, uint64_t cycle) {
+    if (observe_beat) observe_beat(addr, cycle);
+    if (addr == marks.beat && ++marks.beats_sent == 2) marks.lane_beat_sent = cycle;
+    if (addr + kBeatBytes > held_low && addr < held_high) marks.held_payload_done = cycle;
+  };
+  auto observe_write = bench.axi.on_write;
+  bench.axi.on_write = [&](const WriteBeat& written, uint64_t cycle) {
+    if (observe_write) observe_write(written, cycle);
+    if (written.addr == (status_byte & ~uint64_t(31)) && (written.strobe >> (status_byte & 31) & 1)) {
+      marks.status_written = cycle;
+    }
+  };
+
+  prepare_area(host, job);
+  JobRun& run = host.submit_join(job, setup.descriptor, faults);
+  watch_join_phase(bench, host, run);
+  host.wait_done(run);
+  marks.completed = bench.cycle();
+
+  // the held read may still be out when the job completes, and must come back before the read timeout
+  bench.wait([&] { return bench.axi.reads_outstanding() == 0; }, 4ull * kDecodeLimit, "held read returned");
+  bench.axi.on_read = observe_read;
+  bench.axi.on_read_beat = observe_beat;
+  bench.axi.on_write = observe_write;
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
+
+  uint64_t accept = bench.axi.first_hold_accept();
+  std::printf("%s\n", describe(run.completion).c_str());
+  std::printf("list beat %u read %u times, lane read taken at %llu, held beat sent at %llu, held block's payload "
+              "in at %llu, later block's last payload read at %llu, block %u status byte at %llu, completion "
+              "seen at %llu, hold %llu, WATCHDOG %u\n",
+              setup.beat, marks.reads, (unsigned long long)accept, (unsigned long long)marks.lane_beat_sent,
+              (unsigned long long)marks.held_payload_done, (unsigned long long)marks.later_last_read, kEarlyBlock,
+              (unsigned long long)marks.status_written, (unsigned long long)marks.completed,
+              (unsigned long long)hold, kDecodeLimit);
+  Checks& checks = bench.checks;
+  checks.check(marks.reads >= 2, "reads of the held list beat, the walk's and the lane's");
+  checks.check(accept != 0, "the lane's read of the held beat was taken");
+  checks.check(marks.lane_beat_sent >= accept + hold, "the held beat was sent no earlier than the hold");
+  checks.check(marks.completed < accept + 2ull * kDecodeLimit,
+               "job completed within twice WATCHDOG of the held read, well before the read timeout");
+  uint32_t status = bench.read(reg::kStatus);
+  checks.equal(status & (reg::kStatusMemTimeout | reg::kStatusHalted), 0,
+               "STATUS.MEM_TIMEOUT and HALTED clear after a window read held below the read timeout");
+  checks.equal(bench.read(reg::kIrqStatus) & reg::kIrqFatal, 0, "IRQ_STATUS.FATAL clear");
+  return run;
+}
+
+// the held block ends WATCHDOG at the limit of its own wait, at a decode position the test reads
+// back and hands to the model
+void check_earlier_timed_out(Bench& bench, Host& host, JobRun& run, const EarlierSetup& setup,
+                             const EarlierMarks& marks) {
+  Checks& checks = bench.checks;
+  uint64_t accept = bench.axi.first_hold_accept();
+  // under the abort policy the later block's last reads need not be issued at all
+  bool later_stalled = marks.later_last_read >= accept + kDecodeLimit;
+  if (!run.job.abort_on_error) {
+    checks.check(later_stalled, "later block's payload read to its end only after the held read had waited "
+                                "WATCHDOG cycles, so it stood behind the held block on lane 7 (test construction)");
+  }
+
+  const QlogRecord* entry = nullptr;
+  for (const QlogRecord& record : run.qlog) {
+    if (record.block_index == kEarlyBlock && !(record.flags & 1)) entry = &record;
+  }
+  if (!checks.check(entry != nullptr, format("a quarantine entry of A block %u", kEarlyBlock))) {
+    uint8_t seen = bench.memory.read_u8(run.job.status_addr + kEarlyBlock);
+    std::printf("block %u ended %s with its status byte at %llu, expected WATCHDOG\n", kEarlyBlock,
+                mcs::status_name(seen), (unsigned long long)marks.status_written);
+    return;
+  }
+  uint32_t length = setup.a.headers[kEarlyBlock].payload_length;
+  uint64_t wait_in = std::max(accept, marks.held_payload_done);
+  std::printf("block %u ended %s at offset %u of %u payload bytes, status byte %lld cycles after the limit "
+              "counted from the later of the held read and the block's last payload beat\n",
+              kEarlyBlock, mcs::status_name(entry->status), entry->offset, length,
+              (long long)(marks.status_written - (wait_in + kDecodeLimit)));
+  checks.check(entry->offset <= length,
+               format("WATCHDOG offset %u past the payload of %u bytes", entry->offset, length));
+  checks.check(marks.status_written >= accept + kDecodeLimit,
+               "held block's status byte written no earlier than WATCHDOG cycles after the lane's read");
+  checks.check(marks.status_written != 0 && marks.status_written < marks.lane_beat_sent,
+               "held block's status byte written before the held beat was sent");
+  checks.check(marks.status_written != 0 && marks.status_written <= wait_in + kDecodeLimit + kStatusSlack,
+               format("held block's status byte within %llu cycles of the limit, not at the read's return",
+                      (unsigned long long)kStatusSlack));
+
+  mcs::Faults faults;
+  faults.watchdog_blocks[kEarlyBlock] = entry->offset;
+  mcs::Expected expected = mcs::run_reference(bench.memory, run.job, run.regs, faults);
+  checks.equal(expected.status[kEarlyBlock], mcs::kStatusWatchdog, "model status of the held block");
+  check_run(host, run, expected);
+  bool timed_out = bench.memory.read_u8(run.job.status_addr + kEarlyBlock) == mcs::kStatusWatchdog;
+  if (timed_out && later_stalled && marks.status_written < marks.lane_beat_sent) {
+    cover("join_watchdog_earlier_block");
+  }
+}
+
+}  // namespace
+
+TB_TEST(join_watchdog_earlier) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  EarlierSetup setup = earlier_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c50);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  mcs::Faults faults;
+  faults.watchdog_blocks[kEarlyBlock] = 0;
+  EarlierMarks marks;
+  JobRun& run = run_earlier_hold(bench, host, job, setup, kEarlyHold, faults, marks);
+  bench.checks.equal(run.expected.status[kLaterBlock], mcs::kStatusOk, "model status of the later block");
+  check_earlier_timed_out(bench, host, run, setup, marks);
+
+  run_job(bench, host, job_for(setup.a, 0x7c51));
+}
+
+TB_TEST(join_watchdog_earlier_short) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  EarlierSetup setup = earlier_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c60);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  EarlierMarks marks;
+  JobRun& run = run_earlier_hold(bench, host, job, setup, kHoldBelowLimit, mcs::Faults(), marks);
+  Checks& checks = bench.checks;
+  for (uint32_t block = 0; block < job.block_count; ++block) {
+    checks.equal(run.expected.status[block], mcs::kStatusOk, format("model status of block %u", block));
+  }
+  checks.check(marks.later_last_read >= marks.lane_beat_sent,
+               "later block's payload read to its end only after the held beat was sent, so it stood behind "
+               "the held block on lane 7 (test construction)");
+  checks.check(marks.status_written > marks.lane_beat_sent,
+               "held block's status byte written after the held beat was sent");
+  check_run(host, run);
+
+  run_job(bench, host, job_for(setup.a, 0x7c61));
+}
+
+TB_TEST(join_watchdog_earlier_policy) {
+  Host host(bench);
+  host.layout.watchdog = kDecodeLimit;
+  start(bench, host);
+  quick_memory(bench);
+  EarlierSetup setup = earlier_setup(bench, host);
+
+  mcs::Job job = job_for(setup.a, 0x7c70);
+  job.status_addr = host.next_job_area(job.block_count + 64);
+  job.abort_on_error = true;
+  mcs::Faults faults;
+  faults.watchdog_blocks[kEarlyBlock] = 0;
+  EarlierMarks marks;
+  JobRun& run = run_earlier_hold(bench, host, job, setup, kEarlyHold, faults, marks);
+  Checks& checks = bench.checks;
+  checks.equal(run.expected.completion_code, mcs::kJobPolicyAborted, "model code");
+  for (uint32_t block = 0; block < kEarlyBlock; ++block) {
+    checks.equal(run.expected.status[block], mcs::kStatusOk, format("model status of block %u", block));
+  }
+  checks.equal(run.expected.status[kLaterBlock], mcs::kStatusAborted, "model status of the later block");
+  check_earlier_timed_out(bench, host, run, setup, marks);
+
+  mcs::Job after = job_for(setup.a, 0x7c71);
+  after.abort_on_error = true;
+  run_job(bench, host, after);
+}
