@@ -213,7 +213,7 @@ bool shared_fields_valid(uint8_t version, uint32_t block_count, uint8_t term_cou
 bool is_join(const Job& job) { return job.join || (job.reserved_flags & 1) != 0; }
 
 bool descriptor_valid(const Job& job) {
-  if ((job.reserved_flags & ~1u) != 0) return false;
+  if ((job.reserved_flags & ~(1u | kPatternFlag)) != 0 || !pattern_fields_valid(job)) return false;
   if (!shared_fields_valid(job.version, job.block_count, job.term_count, job.product_count, job.products,
                            job.terms, job.window_base, job.window_size, job.directory_addr)) {
     return false;

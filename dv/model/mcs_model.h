@@ -392,6 +392,15 @@ struct QlogEntry {
   bool tag_b = false;  // byte 0x03 bit 0
 };
 
+// one episode of a pattern job: a long hold interval and the recovery interval that completed it
+struct Episode {
+  uint64_t hold_start = 0, hold_end = 0, recovery_start = 0;
+  uint32_t hold_count = 0;
+  bool joined = false;  // the hold interval was joined across a block edge
+  // blocks of the hold's first and last sample and of the recovery's first, for printing only
+  uint32_t first_block = 0, last_block = 0, recovery_block = 0;
+};
+
 // as-of join window, end exclusive
 struct Window {
   uint64_t start, end;
@@ -403,6 +412,9 @@ struct Expected {
   std::vector<uint8_t> status;   // one per block, empty when no block status is written
   std::vector<uint32_t> offset;  // payload offset of detection, zero for other codes
   std::vector<Interval> intervals;
+  // a pattern job writes episode records in ring order, and no intervals
+  bool pattern = false;
+  std::vector<Episode> episodes;
   Aggregates aggregates;
   bool aggregates_written = false;
   std::vector<Bucket> buckets;  // bucket count entries once the aggregate area is written
@@ -475,6 +487,53 @@ bool in_windows(const std::vector<Window>& windows, uint64_t time);
 bool asof_match(const Job& b_job, const std::vector<AsOfBlock>& blocks, uint64_t time);
 // the same as sorted, merged spans of time, which the A phase searches for each sample
 std::vector<Window> asof_spans(const Job& b_job, const std::vector<AsOfBlock>& blocks);
+
+// duration patterns
+constexpr uint8_t kPatternFlag = 0x02;  // in Job::reserved_flags, descriptor flag bit 4
+constexpr uint32_t kPatternExtensionBytes = 32;
+constexpr uint16_t kEpisodeRecord = 0x0001, kEpisodeJoined = 0x0002;
+
+struct PatternExtension {
+  uint64_t min_hold = 0;         // T
+  uint64_t max_wait = kTimeMax;  // U, all ones: no limit
+  uint8_t recovery_mask = 0;
+  uint8_t zero[15] = {};  // bytes 0x11 to 0x1F
+};
+
+enum SampleClass : uint8_t { kClassNone = 0, kClassHold = 1, kClassRecovery = 2 };
+
+// samples of a block that ended OK
+struct OkBlock {
+  uint32_t index;
+  std::vector<DecodedSample> samples;
+};
+
+// a pattern job as the reference runs it: H and R as jobs of their own, each with its share of the products
+struct PatternSetup {
+  bool on = false;
+  PatternExtension extension;
+  Job hold_job, recovery_job;
+  std::vector<OkBlock> blocks;  // in block order
+};
+
+bool is_pattern(const Job& job);
+// sets the pattern flag; the extension address takes descriptor field 0x48
+void set_pattern(Job& job, uint64_t extension_addr);
+void write_pattern_extension(uint8_t out[32], const PatternExtension& extension);
+PatternExtension read_pattern_extension(const uint8_t in[32]);
+// the job descriptor's pattern rules: no join flag, extension address nonzero and 64-byte aligned
+bool pattern_fields_valid(const Job& job);
+bool pattern_extension_valid(const Job& job, const PatternExtension& extension);
+// reads and checks the extension of a pattern job; returns the completion code, kJobOk to go on
+uint8_t pattern_setup(const Memory& mem, const Job& job, const Faults& faults, PatternSetup& setup);
+// setup for a job and extension taken as valid, without memory
+PatternSetup pattern_setup_of(const Job& job, const PatternExtension& extension);
+SampleClass sample_class(const PatternSetup& setup, const DecodedSample& sample);
+// episodes from the definition over the blocks that ended OK, in the order of their recovery intervals
+std::vector<Episode> pattern_episodes(const PatternSetup& setup, const std::vector<OkBlock>& blocks);
+// puts the episodes in place of the intervals at job end
+void finish_pattern(const PatternSetup& setup, Expected& expected);
+void write_episode(uint8_t out[32], const Episode& episode, uint16_t job_id);
 
 // archives
 struct ArchiveSpec {
@@ -559,6 +618,61 @@ std::vector<DecodedSample> expand_segments(const std::vector<Segment>& segments,
 // of the first quality change take the lowest quality, which start_quality can lower further
 Header summarize_block(const std::vector<Segment>& segments, uint64_t base_time, bool value_int,
                        uint8_t start_quality);
+
+// pattern archives: blocks written piece by piece, so that the samples' classes and times are chosen
+struct PatternPiece {
+  enum Kind : uint8_t { Level, Pair, Ramp, Repeat } kind = Level;
+  uint32_t value = 0;   // Level and Repeat: every sample's value; Pair: the first sample's
+  uint32_t second = 0;  // Pair: the second sample's value
+  int32_t slope = 0;    // Ramp, from the value before the piece
+  uint32_t count = 1;   // samples of a Level, Ramp or Repeat
+  uint64_t step = 0;    // zero keeps the step in force
+};
+
+// a run; a literal group of two; a linear segment (integer blocks); an XOR group of one value, which
+// repeats the value before it as a repeat string and otherwise moves to it first (binary32 blocks)
+PatternPiece level_piece(uint32_t value, uint32_t count, uint64_t step = 0);
+PatternPiece pair_piece(uint32_t first, uint32_t second, uint64_t step = 0);
+PatternPiece ramp_piece(int32_t slope, uint32_t count, uint64_t step = 0);
+PatternPiece repeat_piece(uint32_t value, uint32_t count, uint64_t step = 0);
+
+struct PatternBlockSpec {
+  std::vector<PatternPiece> pieces;
+  // base minus the end of the previous block's last sample: 0 abuts it, a gap is positive, and a
+  // negative value starts the block inside that sample's step
+  int64_t gap = 0;
+  // nonzero: the block's base, in place of the gap, which may also step back in time
+  uint64_t base = 0;
+};
+
+struct PatternArchiveSpec {
+  bool value_int = true;
+  uint32_t tag = 0x4E524150u;
+  uint64_t first_base_time = 1000;
+  uint64_t window_base = 0x100000;
+  std::vector<PatternBlockSpec> blocks;
+};
+
+Archive make_pattern_archive(const PatternArchiveSpec& spec);
+std::vector<Segment> pattern_segments(const PatternBlockSpec& block, bool value_int);
+
+// random pattern archives: stretches of one class drawn from the class's values, cut into pieces
+// of every kind the value type allows, with gaps, steps and block edges at random
+struct PatternRandomSpec {
+  uint32_t blocks = 6;
+  bool value_int = true;
+  std::vector<uint32_t> hold_values, recovery_values, none_values;
+  uint32_t max_stretch = 12;        // samples of one class in a row
+  uint32_t max_block_samples = 40;  // a block ends at the first stretch past this
+  uint64_t max_step = 20;
+  double gap_probability = 0.25;    // a gap of 1 to 3 steps before a block
+  double inside_probability = 0.1;  // a block that starts inside the last sample's step
+  double pair_probability = 0.2;    // two samples of different classes as one literal group
+  double ramp_probability = 0.2;    // integer: a line towards the stretch's value
+  double repeat_probability = 0.3;  // binary32: the stretch as an XOR group
+};
+
+PatternArchiveSpec random_pattern_spec(const PatternRandomSpec& spec, uint64_t seed);
 
 // fuzzer: one fault per block, kinds bit_flip, truncation, bad_count, time_reversal, in a block
 // with an XOR group also xor_control, xor_window, xor_count, xor_pad and xor_truncation, and in a

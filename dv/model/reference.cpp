@@ -677,6 +677,10 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
     return expected;
   }
 
+  PatternSetup pattern;
+  expected.completion_code = pattern_setup(mem, job, faults, pattern);
+  if (expected.completion_code != kJobOk) return expected;
+
   // second descriptor, read as one 8-beat read
   JoinSetup join;
   if (expected.join) {
@@ -705,7 +709,8 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
 
   const uint32_t count = job.block_count;
   expected.buckets.assign(job.bucket_count, Bucket());
-  Results results(job, join.ok ? &expected.windows : nullptr);
+  // a pattern job's aggregates and buckets are those of its hold samples
+  Results results(pattern.on ? pattern.hold_job : job, join.ok ? &expected.windows : nullptr);
 
   // B phase
   bool b_ended = false;
@@ -774,6 +779,9 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
       }
     }
     Phase a = run_phase(mem, job, faults, abort_from, true, join.ok ? &list : nullptr, &results, expected);
+    for (const Candidate& done : a.done) {
+      if (pattern.on && a.status[done.index] == kStatusOk) pattern.blocks.push_back({done.index, done.samples});
+    }
     expected.status = a.status;
     expected.offset = a.offset;
     expected.window_pruned = a.window_pruned;
@@ -793,6 +801,7 @@ Expected run(const Memory& mem, const Job& job, const RegConfig& regs, const Fau
   expected.payload_bytes = expected.a_payload_bytes + expected.b_payload_bytes;
 
   results.finish(expected);
+  finish_pattern(pattern, expected);
 
   // outcome counts and quarantine entries; tag B's entries come first, since its blocks end first
   count_outcomes(expected.status, expected.blocks_ok, expected.blocks_pruned, expected.blocks_flagged,
