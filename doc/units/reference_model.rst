@@ -602,3 +602,161 @@ the window list against ``asof_match`` for every A sample.
 
 The self-test ends with ``model-selftest: N checks, M failed`` and
 exits non-zero on any failure.
+
+Duration patterns
+-----------------
+
+A pattern job is an ordinary job for ``run_reference`` up to the point where
+its results are formed. The pattern flag (descriptor flag bit 4) is bit 1 of
+``Job::reserved_flags``, which ``is_pattern`` tests and ``set_pattern`` sets
+together with the extension address in the field at 0x48 (``join_addr``).
+``descriptor_valid`` applies the job descriptor's own pattern rules through
+``pattern_fields_valid``: no join flag, and an extension address that is
+nonzero and 64-byte aligned.
+
+``pattern_setup`` then reads the extension, after the job descriptor has
+passed and before the ring size check. The 32 bytes at a
+64-byte aligned address are one beat, so a read fault at that address gives
+``READ_ERROR``. ``pattern_extension_valid`` checks the recovery mask against
+the product count and the 15 zero bytes, and a failure gives
+``DESCRIPTOR_ERROR``. Neither writes a block status or the aggregate area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PatternExtension`` field
+     - Bytes
+   * - ``min_hold``
+     - 0x00, ``T``
+   * - ``max_wait``
+     - 0x08, ``U``, all ones for no limit
+   * - ``recovery_mask``
+     - 0x10
+   * - ``zero``
+     - 0x11 to 0x1F
+
+``PatternSetup`` holds the extension and two jobs of its own, ``hold_job``
+and ``recovery_job``, each with the products of one class moved down to the
+lowest indices. ``sample_class`` evaluates ``H`` first, so a sample that
+satisfies both is a hold sample. The directory pass, the zone map and the
+candidate pass run on the job itself, so a block is pruned only when neither
+class can hold on it. ``Results`` runs on ``hold_job``, which gives the
+aggregates and buckets of the hold samples without any other change. These
+equal the results of an ordinary job with the products of ``H`` except under
+the abort policy, where a flagged block on which only ``R`` can hold stops
+the pattern job but would be pruned in the ordinary one.
+
+Episodes
+~~~~~~~~
+
+The episodes are worked out from the samples, never from the intervals that
+``Results`` forms. After the candidates have run, the samples of every block
+that ended ``OK`` are collected in block order as ``OkBlock`` entries.
+Flagged, aborted and pruned blocks are left out, so their samples are absent
+and a gap in block order splits any interval. ``pattern_episodes`` walks the
+collected samples one by one. A none sample closes the open interval. A hold
+or recovery sample extends the open interval of its class within a block,
+and across a block edge only when the block is the next index after the
+previous ``OK`` block and the open interval's end is at or after the sample's
+timestamp. Otherwise the open interval is closed and a new one starts. An
+interval extended at a block's first sample is marked as joined.
+
+Each closed interval goes to the matcher in the order of closing, which is
+block order and then time order. A hold interval with ``e - s >= T`` becomes
+the waiting hold and replaces any earlier one, and a shorter hold interval
+clears it. A recovery interval clears the waiting hold and completes an
+episode when its start is at or below ``e + U``, computed in 128 bits and
+held at 2^64 - 1. The open interval is closed at the end of the job and can
+still complete an episode, and a hold still waiting then is dropped. Under
+an abort the collected blocks are the committed prefix, so this gives the
+rule of the specification without a step of its own. A hold interval that
+does not end after its start stops the model, because the specification
+rules it out.
+
+``finish_pattern`` sets ``Expected::pattern``, empties ``intervals`` and
+fills ``episodes`` in ring order. ``write_episode`` gives the 32-byte record
+with the job ID and flags. The block fields of ``Episode`` name the blocks
+of the hold's first and last sample and of the recovery's first sample, for
+printing a mismatch, and are not part of the record.
+
+Pattern archives
+~~~~~~~~~~~~~~~~
+
+``make_pattern_archive`` builds an archive from a ``PatternArchiveSpec``, a
+list of blocks given piece by piece, so that a test chooses every class and
+time. Each piece is written with the existing segment writers. A nonzero
+``step`` that differs from the step in force writes a step change first, and
+every block starts at step 1 and value 0 as the decoder does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Segment
+   * - ``level_piece(value, count)``
+     - a run of ``count`` samples of ``value``
+   * - ``pair_piece(first, second)``
+     - a literal group of two samples, often of two classes
+   * - ``ramp_piece(slope, count)``
+     - a linear segment from the value before it, integer blocks only
+   * - ``repeat_piece(value, count)``
+     - an XOR group of ``count`` codes of ``value``, which is a repeat
+       string when the value before it is ``value``, binary32 blocks only
+
+A block starts at the end of the previous block's last sample plus ``gap``,
+so 0 abuts it, a positive gap leaves time between them and a negative one
+starts inside that sample's step. A nonzero ``base`` replaces this and may
+step back in time, which together with an ``ORDER`` block reaches the end of
+the time range. Headers are summarized from the segments and both CRCs are
+sealed, so every block is valid.
+
+``random_pattern_spec`` draws such a list from a ``PatternRandomSpec``. Each
+stretch takes 1 to ``max_stretch`` samples of one class from the class's
+value list and is written as a level, a pair with a value of another class,
+a ramp towards the stretch's value (integer) or an XOR group (binary32). Step
+changes, gaps of up to three times ``max_step`` and starts inside the last
+step are drawn as well. With ``max_block_samples`` of 1 each block holds one stretch, so
+blocks of none samples occur and get ``PRUNED``.
+
+Pattern self-test
+~~~~~~~~~~~~~~~~~
+
+``make model-selftest`` builds the model sources once as objects and links
+them with both ``selftest.cpp`` and ``pattern_selftest.cpp``, then runs the
+two programs in turn. The pattern self-test ends with
+``pattern-selftest: N checks, M failed`` and exits non-zero on any failure.
+
+Its hand-worked cases use the integer job of the specification's examples
+(``H`` from 410 up, ``R`` up to 379, step 10) and expected episodes written
+from the definition. They cover the extension and record layouts, every
+descriptor rule, a read error on the extension and the order of the checks,
+and the examples of the specification with their aggregates and buckets.
+``T`` and ``U`` are each met exactly and missed by 1 ns, and ``T`` of 0, ``U``
+of 0 and ``U`` without a limit appear. Holds join across two and three blocks
+and across a block that starts inside the last step, and are split by gaps of
+100 ns and 1 ns and by a flagged middle block. A class change at a block
+edge, a CRC-flagged block that holds the recovery, a pruned block of none
+samples, the abort policy and host aborts before and after the recovery
+block follow. The matching cases are a short hold that cancels a waiting
+hold, a second long hold that replaces it, a second recovery that never
+counts, ``H`` and ``R`` overlapping under both masks with literal pairs of
+two classes, lines that cross both edges of the none band up and down, and
+XOR strings in a binary32 block. A hold of 99 samples ending at 2^64 - 1
+cancels an earlier hold with ``T`` of 100 and 200. With ``T`` of 99 it waits
+and a recovery after an ``ORDER`` step-back completes it with ``r`` below
+``e``, under ``U`` of 0 and under a ``U`` that saturates.
+
+The random part compares the model with ``plain_episodes``, a second
+reading written for the test. It takes classed samples and block outcomes,
+forms runs of one class from the kept samples pair by pair, and gives every
+long hold run whose next run of another class than none is a recovery run
+that starts by the deadline, compared in 128 bits without saturation. Three
+thousand seeds feed both with sample lists made directly under three product
+layouts, with flagged blocks, steps back across them and ends near 2^64 - 1,
+and with ``T`` and ``U`` drawn at, above and below the lengths and waits that
+occur. Six hundred seeds run whole jobs on random pattern archives, integer
+and binary32, with payload read errors, the abort policy and host aborts.
+For each, the block statuses, the episodes and the hold sample count are
+compared with the plain reading, which classifies values itself, and outside
+the abort policy the aggregate area and buckets must equal those of an
+ordinary job whose products are those of ``H``.
