@@ -1819,9 +1819,13 @@ Bit 0 tells an episode record from an interval record, whose bytes 0x1E and
 Aggregates and zone maps
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The aggregate area and the buckets of a pattern job are those of its hold
-samples, exactly as in an ordinary job whose predicate is ``H``. Recovery
-samples count nowhere but in the episodes.
+The aggregate area and the buckets of a pattern job are taken over the hold
+samples of the blocks that ended ``OK``. They equal those of an ordinary job
+whose predicate is ``H`` only where both jobs give every block the same
+status. Under the abort policy they can differ, because a block on which only
+``R`` can hold is a candidate of the pattern job and can stop it with a flag,
+where the ordinary job would prune that block. Recovery samples count nowhere
+but in the episodes.
 
 The zone map is evaluated on the job's whole predicate, the OR of every
 product below the product count, as in an ordinary job. A block is therefore
