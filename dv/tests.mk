@@ -146,7 +146,16 @@ TOP_TESTS := \
   random_four_blocks:1 \
   random_four_blocks:2 \
   random_four_blocks:4 \
-  credit_four_blocks
+  credit_four_blocks \
+  next_base_buckets \
+  next_base_intervals \
+  next_base_join \
+  next_base_intact \
+  next_base_pruned \
+  next_base_order \
+  next_base_abort_policy \
+  next_base_random:1 \
+  next_base_random:2
 
 # functional tests of a minute or more of processor time, which start after the
 # measurements and ahead of the other tests, longest first
