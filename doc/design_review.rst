@@ -818,9 +818,9 @@ named below are planned and have not yet been run.
      - major
      - A block whose next header is bad is bounded by the base of the next
        header-valid block, which the candidate pass reads, and by the end
-       of time only when no header-valid block follows. Commit order is
-       then time order for every block that ends ``OK``, and block 10 ends
-       ``TIME_ORDER``.
+       of time only when no header-valid block follows. Block 10 then ends
+       ``TIME_ORDER``, and a block that ends ``OK`` reaches into the span of
+       a later header-valid block only across an ``ORDER`` step-back.
      - ``next_base_buckets``, the same archive in a plain job with buckets
        and in a pattern job, against the model
    * - P-4
@@ -832,3 +832,74 @@ named below are planned and have not yet been run.
      - ``pattern_end_of_time``, a hold of ``T - 1`` and one of ``T`` that
        end at 2^64 - 1, each followed across a block flagged ``ORDER`` by a
        recovery, and ``unit-pattern``
+
+The specification and the design chapter of duration patterns were then
+reviewed before any RTL by a second reviewer who had no part in either, from
+the requirements, the plan, the specification and the chapters of the units
+that the feature changes. It worked cases through them and recomputed the
+rate, the adder depth of the pattern unit and the ring size, and found those
+sound. Its findings were fixed in the documents. The tests named are planned
+and have not yet been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - With ``H`` from 410 up, ``R`` up to 379 and a hold open from 1000 to
+       1300, a literal pair of 370 at 1300 and 420 at 1310 closes the hold
+       with its first piece and the recovery with its second in one word,
+       but the interval builder sends one record per word, so one of them
+       and the episode (1000, 1300, 1300) are lost. A linear segment cut
+       where ``H`` and ``R`` share an edge does the same.
+     - major
+     - A word that closes two intervals takes two cycles in the builder,
+       which holds its input ready low for the second record. The one-close
+       assertion holds only for jobs without the pattern flag.
+     - ``pattern_class_pairs`` (pairs of both orders behind an open
+       interval of the other class, and shared-edge linear segments, under
+       backpressure), ``unit-pred``
+   * - PR-2
+     - Block 7 holds from 905 to its last sample at 995 with step 10, so
+       the hold ends at 1005, and block 8 has base 1000 and starts with a
+       recovery. The statement that ``r`` is at or after ``e`` wherever
+       block order is time order is false, and so is the claim that commit
+       order is time order for every ``OK`` block.
+     - minor
+     - The specification states both cases in which ``r`` lies below ``e``
+       and that the rules apply unchanged, and the statements were removed.
+     - ``pattern_recovery_before_end``, the episode (905, 1005, 1000) with
+       ``T`` of 100 and ``U`` of 0
+   * - PR-3
+     - The summary of the specification gave an episode for a hold whose
+       next recovery starts within ``U``, but a short hold between them
+       cancels it (hold [0, 200), hold [300, 310), recovery at 320, ``T`` of
+       100).
+     - minor
+     - The summary now requires no hold interval between the hold and its
+       recovery.
+     - ``pattern_short_hold``
+   * - PR-4
+     - A host abort written while the pattern extension is read fell in the
+       query phase by one reading of the specification and outside it by
+       the design, which completes the job ``OK``.
+     - minor
+     - The query phase of a pattern job starts when the extension has
+       passed its checks, and an abort before then is ignored.
+     - ``pattern_abort_at_start``, ``ABORT`` written in every cycle from the
+       last descriptor beat to the start of the job
+   * - PR-5
+     - The pattern unit's stages advanced only when its output register was
+       empty or its record was taken, so a commit or rewind pulse in the
+       register either cost a cycle or, if cleared only on advance, repeated
+       and hung the unit.
+     - minor
+     - The stages also advance when the register holds a pulse, which
+       leaves in the cycle it is shown.
+     - ``unit-pattern``, back-to-back markers and episodes with the write
+       DMA always ready, one item out per cycle

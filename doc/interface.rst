@@ -992,7 +992,8 @@ Intervals are written to the result ring in block order, and within a block
 in time order, one 32-byte record each. A pattern job writes episode records
 instead (see `Episodes`_). Block order is time order, except
 that a block flagged ``ORDER`` still serves as the neighbour of the next one,
-so time can step back across it.
+so time can step back across it, and that the last sample of a block can last
+past the base of the next one.
 
 .. list-table::
    :header-rows: 1
@@ -1676,8 +1677,9 @@ and then reached a second condition within a time ``U`` (for example a
 reactor temperature above 410 degrees for at least ten minutes and back
 below 380 within half an hour). The job sets the pattern flag and divides
 its products into a hold predicate ``H`` and a recovery predicate ``R``. It
-writes one episode record for every hold interval of at least ``T`` whose
-next recovery interval starts within ``U`` of its end. The directory pass,
+writes one episode record for every hold interval of at least ``T`` that is
+followed by a recovery interval starting within ``U`` of its end, with no
+hold interval between them. The directory pass,
 the candidate pass, decoding, block statuses and the quarantine log are
 those of an ordinary job.
 
@@ -1778,10 +1780,13 @@ ones means no limit. The intervals are matched as follows:
 An episode is therefore a long hold interval followed by a recovery
 interval that starts by its deadline, with no hold interval of any length
 between them, and only the first recovery interval after a hold can
-complete it. Where block order is time order, ``r`` is at or after ``e``.
-When time steps back across a block flagged ``ORDER``, a recovery interval
-can start before the end of the hold it follows. The rules above apply
-unchanged, and the episode then has ``r`` below ``e``.
+complete it. A recovery interval can start before the end of the hold it
+follows in two cases: the hold's last sample lasts past the base of the next
+block (block 7 holds from 905 to its last sample at 995 with step 10, so
+``e`` is 1005, and block 8 starts at its base 1000 with a recovery sample),
+and time steps back across a block flagged ``ORDER``. The rules above apply
+unchanged, and the episode then has ``r`` below ``e``. With ``T`` of 100 and
+``U`` of 0, the first case gives the episode (905, 1005, 1000).
 
 Each episode is one 32-byte result record, written in the order of the
 recovery intervals that complete them. A pattern job writes no interval
@@ -1850,6 +1855,10 @@ ended ``OK`` alone, as though its samples ended with the last of them. A
 hold that is waiting at that point gives no episode. Episode records that
 cannot be written during an abort are dropped and counted as any result
 record is.
+
+The query phase of a pattern job starts when the extension has passed its
+checks. A host abort written before then, while the extension is read or
+checked, is ignored as any abort outside the query phase is.
 
 Examples
 ~~~~~~~~

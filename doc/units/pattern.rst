@@ -104,6 +104,15 @@ opening a new interval when its class is hold or recovery. ``record_t`` gains
 ``at_first`` and ``at_last`` keep their meaning for either class. In other
 jobs no piece has class recovery, so the records are those of today.
 
+With three classes one word can close two intervals. Behind an open hold, a
+literal pair of a recovery sample and a hold sample closes the hold with its
+first piece and the recovery with its second, and a linear segment cut where
+``H`` and ``R`` share an edge does the same. Such a word takes two cycles:
+the builder holds its input ready low, sends the first record, and sends the
+second in the next cycle. The skid in front of the builder absorbs the stall,
+so only words with two class changes pay for it. The assertion that at most
+one interval closes per word is kept for jobs without the pattern flag.
+
 ``mcs_agg_lane`` takes class hold as its match, so the summary and the
 bucket partials of a pattern job cover the hold samples and nothing else.
 
@@ -191,9 +200,10 @@ Pipeline
 ~~~~~~~~
 
 In a pattern job every item passes four stages, one per cycle. All stages
-advance together whenever the output register is empty or the write DMA
-takes its record, so the unit takes one item and gives one record or pulse
-per cycle and stalls only behind the write DMA.
+advance together whenever the output register is empty, holds a commit or
+rewind pulse (which leaves in the cycle it is shown), or holds a record that
+the write DMA takes, so the unit takes one item and gives one record or
+pulse per cycle and stalls only behind the write DMA.
 
 .. list-table::
    :header-rows: 1
