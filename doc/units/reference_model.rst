@@ -65,6 +65,9 @@ abort whose first aborted candidate is ``abort_from``.
      - the payload bytes of each tag, which ``payload_bytes`` adds up
    * - ``window_pruned``
      - A candidates ``PRUNED`` because their decoding span holds no window
+   * - ``bound_pruned``, ``b_bound_pruned``
+     - candidates of tag A and tag B that the candidate pass ``PRUNED`` with a
+       next bound from a block above ``k + 1``
    * - ``b_unspecified_blocks``
      - B blocks whose outcome the specification leaves open
 
@@ -78,6 +81,19 @@ directory pass and fails from the candidate pass on, which is the only way to
 reach ``HEADER_READ_ERROR``. ``reread_memory``, when set, is the memory seen
 from the candidate pass on and reaches ``HEADER_CHANGED``. The testbench's
 memory model must apply the same faults to the same reads.
+
+The directory pass records for every block the nearest header-valid block
+above it. The zone map of the directory pass takes a next bound only from
+block ``k + 1``, as the specification states. The candidate pass of block
+``k`` then reads its own entry and the entry of that nearest header-valid
+block, however far above ``k`` it lies and whether or not it lies above the
+abort policy's limit. When that entry returns no read error and matches its
+header CRC, and its base is above block ``k``'s, it gives the next bound for
+decoding, which the zone map is evaluated with again. A predicate that is
+false with a bound from block ``k + 1`` gives ``HEADER_CHANGED``, and one
+that is false with a bound from a block further up gives ``PRUNED`` without
+a fetch. Such a block counts as a candidate for a host abort, so it is
+``ABORTED`` when the abort comes before its candidate pass.
 
 A payload read error is predicted from the first failing beat of the payload.
 The error also covers every later beat of its 1 KiB burst, but that never
@@ -470,6 +486,9 @@ below and says so at that place in the source.
      - the element offset
    * - following entry that changed but passes its header CRC
      - its new base gives the next bound
+   * - re-read entry that is no longer a candidate even without a bound, with
+       a bound from above block ``k + 1``
+     - ``PRUNED``, the block listed as unspecified
    * - end time of a joined interval
      - that of its last sample, even when the earlier part ended later
    * - two ``OK`` blocks that overlap in time
