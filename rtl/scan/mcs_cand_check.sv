@@ -6,12 +6,14 @@ module mcs_cand_check
   input  job_t                         job_i,
   input  logic                         job_start_i,
   input  logic                         abort_i,
+  input  logic   [BlockIndexWidth-1:0] last_valid_i,
   input  logic                         beat_valid_i,
   input  logic   [      DataWidth-1:0] beat_data_i,
   input  logic                         beat_error_i,
   input  logic   [BlockIndexWidth-1:0] beat_index_i,
   input  logic                         beat_is_cand_i,
-  input  logic                         beat_follow_i,
+  input  logic                         beat_clean_i,
+  output logic                         waiting_o,
   output logic                         out_valid_o,
   output block_t                       out_block_o
 );
@@ -19,7 +21,7 @@ module mcs_cand_check
   typedef struct packed {
     logic [BlockIndexWidth-1:0] index;
     logic is_cand;
-    logic follow;
+    logic clean;
   } entry_tag_t;
 
   // header checks on the re-read entries
@@ -43,7 +45,7 @@ module mcs_cand_check
     .beat_valid_i     (beat_valid_i),
     .beat_data_i      (beat_data_i),
     .beat_error_i     (beat_error_i),
-    .beat_tag_i       ('{index: beat_index_i, is_cand: beat_is_cand_i, follow: beat_follow_i}),
+    .beat_tag_i       ('{index: beat_index_i, is_cand: beat_is_cand_i, clean: beat_clean_i}),
     .out_valid_o      (entry_valid),
     .out_header_o     (entry_header),
     .out_status_o     (entry_status),
@@ -59,7 +61,9 @@ module mcs_cand_check
     .out_tag_o        (entry_tag)
   );
 
-  // previous entry of the stream and the candidate waiting for its follower
+  // Previous entry of the stream and the candidate waiting for its follower. The follower is
+  // the next header-valid block, which is always the next entry of the stream, and every
+  // candidate below the last header-valid block has one.
   logic previous_valid_q;
   logic [BlockIndexWidth-1:0] previous_index_q;
   logic previous_clean_q;
@@ -109,7 +113,7 @@ module mcs_cand_check
       previous_end_q   <= entry_packed_end;
     end
     if (capture) begin
-      pending_follow_q <= entry_tag.follow;
+      pending_follow_q <= entry_tag.index != last_valid_i;
       pending_header_q <= entry_header;
       pending_status_q <= entry_status;
       pending_read_error_q <= entry_read_error;
@@ -136,6 +140,7 @@ module mcs_cand_check
   logic [TimeWidth-1:0] release_neighbour_base_q;
   logic [AddrWidth-1:0] release_neighbour_end_q;
   logic release_next_usable_q;
+  logic release_next_adjacent_q;
   logic release_next_clean_q;
   logic [TimeWidth-1:0] release_next_base_q;
   logic [TimeWidth-1:0] release_next_end_q;
@@ -159,7 +164,8 @@ module mcs_cand_check
       release_neighbour_base_q <= pending_neighbour_base_q;
       release_neighbour_end_q <= pending_neighbour_end_q;
       release_next_usable_q <= pending_follow_q && !entry_read_error && entry_crc_ok;
-      release_next_clean_q <= entry_tag.is_cand || entry_tag.follow;
+      release_next_adjacent_q <= entry_tag.index == pending_index_q + 1'b1;
+      release_next_clean_q <= entry_tag.clean;
       release_next_base_q <= entry_header.base_time;
       release_next_end_q <= entry_base_end;
     end
@@ -171,14 +177,17 @@ module mcs_cand_check
   typedef struct packed {
     block_t block;
     logic   address_carry;
+    logic   far_bound;
   } zone_tag_t;
 
   logic compare_valid_q;
   block_t compare_block_q;
   logic compare_carry_q;
+  logic compare_far_bound_q;
   logic [TimeWidth-1:0] compare_next_end_q;
   logic compare_changed;
   logic next_above;
+  logic release_trusted;
   logic [HalfWidth:0] address_low;
 
   assign compare_changed = (release_status_q != StatusNone)
@@ -193,8 +202,11 @@ module mcs_cand_check
     end
   end
 
-  // a follower that is a candidate, or whose own follow bit is set, passed every directory check
   assign next_above = release_next_usable_q && (release_next_base_q > release_header_q.base_time);
+
+  // only block k + 1 itself can be trusted, and the last block trusts the end of the directory
+  assign release_trusted = (next_above && release_next_adjacent_q && release_next_clean_q)
+                         || (BlockCountWidth'(release_index_q) + 1'b1 == job_i.block_count);
 
   assign address_low = (HalfWidth + 1)'(job_i.window_base[HalfWidth-1:0])
                      + (HalfWidth + 1)'(release_header_q.payload_offset[HalfWidth-1:0]);
@@ -203,6 +215,7 @@ module mcs_cand_check
   always_ff @(posedge clk_i) begin
     if (release_valid_q) begin
       compare_carry_q <= address_low[HalfWidth];
+      compare_far_bound_q <= next_above && !release_next_adjacent_q;
       compare_next_end_q <= release_next_end_q;
       compare_block_q <= '{
         index: release_index_q,
@@ -227,9 +240,7 @@ module mcs_cand_check
         block_crc: release_header_q.block_crc,
         header_state: release_state_q,
         next_valid: next_above,
-        next_trusted:
-        (next_above && release_next_clean_q)
-        || (BlockCountWidth'(release_index_q) + 1'b1 == job_i.block_count),
+        next_trusted: release_trusted,
         next_base: release_next_base_q,
         bucket_pos: '0,
         bucket_edge: '0,
@@ -240,10 +251,17 @@ module mcs_cand_check
   end
 
   // still a candidate with the re-read follower
+  zone_tag_t zone_in_tag;
   logic zone_valid;
   logic zone_pruned;
   zone_tag_t zone_tag;
   block_t out_block;
+
+  assign zone_in_tag = '{
+      block: compare_block_q,
+      address_carry: compare_carry_q,
+      far_bound: compare_far_bound_q
+    };
 
   mcs_zone_eval #(
     .tag_t(zone_tag_t)
@@ -259,7 +277,7 @@ module mcs_cand_check
     .in_base_time_i   (compare_block_q.base_time),
     .in_next_valid_i  (compare_block_q.next_valid),
     .in_next_end_i    (compare_next_end_q),
-    .in_tag_i         ('{block: compare_block_q, address_carry: compare_carry_q}),
+    .in_tag_i         (zone_in_tag),
     .out_valid_o      (zone_valid),
     .out_pruned_o     (zone_pruned),
     .out_tag_o        (zone_tag)
@@ -269,17 +287,31 @@ module mcs_cand_check
     out_block = zone_tag.block;
     out_block.payload_addr[AddrWidth-1:HalfWidth] = job_i.window_base[AddrWidth-1:HalfWidth]
         + zone_tag.block.payload_addr[AddrWidth-1:HalfWidth] + HalfWidth'(zone_tag.address_carry);
+    // the directory pass saw the bound of block k + 1, so only a farther one can prune
     if (zone_tag.block.status == StatusNone && zone_pruned) begin
-      out_block.status = StatusHeaderChanged;
+      out_block.status = zone_tag.far_bound ? StatusPruned : StatusHeaderChanged;
     end
   end
 
   assign out_valid_o = zone_valid && !abort_i && !job_start_i;
   assign out_block_o = out_block;
+  assign waiting_o   = pending_valid_q && pending_follow_q;
 
-  follower_is_next_block :
+  follower_above_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    pending_valid_q && pending_follow_q && entry_valid
-    |-> entry_tag.index == pending_index_q + 1'b1);
+    pending_valid_q && pending_follow_q && entry_valid |-> entry_tag.index > pending_index_q);
+
+  follower_at_or_below_last_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    pending_valid_q && pending_follow_q && entry_valid |-> entry_tag.index <= last_valid_i);
+
+  candidate_at_or_below_last_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    capture |-> entry_tag.index <= last_valid_i);
+
+  pruned_only_by_far_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+    out_valid_o && out_block_o.status == StatusPruned |->
+    out_block_o.next_valid && !out_block_o.next_trusted);
 
 endmodule

@@ -14,10 +14,11 @@ module mcs_cand_walk
   input  logic                                start_i,
   input  logic          [BlockCountWidth-1:0] process_limit_i,
   input  logic          [BlockCountWidth-1:0] aborted_from_i,
+  input  logic          [BlockIndexWidth-1:0] last_valid_i,
   output logic                                map_read_o,
   output logic          [   MapAddrWidth-1:0] map_addr_o,
-  input  logic          [       MapWidth-1:0] cand_word_i,
-  input  logic          [       MapWidth-1:0] follow_word_i,
+  input  logic          [       MapWidth-1:0] pass_word_i,
+  input  logic          [       MapWidth-1:0] mark_word_i,
   output logic                                cmd_valid_o,
   output rd_cmd_t                             cmd_o,
   input  logic                                cmd_ready_i,
@@ -43,11 +44,16 @@ module mcs_cand_walk
   localparam int unsigned CommandDepth = Cfg.read_slots;
   localparam int unsigned CommandCountWidth = $clog2(CommandDepth + 1);
   localparam int unsigned BeatCountWidth = 10;
+  localparam int unsigned SegmentWidth = 32;
+  localparam int unsigned Segments = MapWidth / SegmentWidth;
+  // cycles from the last beat of an entry to its checked result, with margin
+  localparam int unsigned CheckDepth = 16;
 
   typedef enum logic [3:0] {
     WalkIdle,
     WalkRead,
     WalkLoad,
+    WalkCarry,
     WalkScan,
     WalkClose,
     WalkDrain,
@@ -62,13 +68,13 @@ module mcs_cand_walk
     logic [BlockIndexWidth-1:0] start;
     logic [RunWidth-1:0] entries;
     logic [MaskWidth-1:0] cand_mask;
-    logic [MaskWidth-1:0] follow_mask;
+    logic [MaskWidth-1:0] clean_mask;
   } run_t;
 
   typedef struct packed {
     logic [BlockIndexWidth-1:0] index;
     logic is_cand;
-    logic follow;
+    logic clean;
   } entry_tag_t;
 
   // The dispatch and join fields of block_t are filled after the scanner, so only the re-check's
@@ -133,9 +139,11 @@ module mcs_cand_walk
   walk_state_e state_q;
   logic [WordIndexWidth-1:0] word_q;
   logic [WordIndexWidth-1:0] last_word_q;
+  logic [WordIndexWidth-1:0] follow_word_q;
   logic [MapWidth-1:0] remaining_q;
   logic [MapWidth-1:0] cand_bits_q;
-  logic [MapWidth-1:0] follow_bits_q;
+  logic [MapWidth-1:0] valid_bits_q;
+  logic [MapWidth-1:0] clean_bits_q;
   logic carry_q;
   logic host_abort_q;
   logic [BlockCountWidth-1:0] limit_q;
@@ -167,8 +175,12 @@ module mcs_cand_walk
   logic entry_appends;
   logic entry_take;
   logic build_close;
+  logic [MapWidth-1:0] map_cand;
   logic [MapWidth-1:0] word_cand;
+  logic [MapWidth-1:0] word_valid;
   logic [MapWidth-1:0] word_reads;
+  logic [MapWidth-1:0] follow_carry;
+  logic [Segments:0] segment_carry;
 
   assign entry_bit = lowest_set(remaining_q);
   assign entry_index = BlockIndexWidth'({word_q, entry_bit});
@@ -198,9 +210,33 @@ module mcs_cand_walk
     end
   end
 
-  // bits of the word just read, cut at the walk limit
-  assign word_cand  = cand_word_i & range_mask(word_q, '0, limit_q);
-  assign word_reads = word_cand | {word_cand[MapWidth-2:0] & follow_word_i[MapWidth-2:0], carry_q};
+  // candidates of the word just read are cut at the walk limit, header-valid blocks only at the
+  // block count, because a follower above the limit is still read
+  assign map_cand   = pass_word_i & mark_word_i;
+  assign word_cand  = map_cand & range_mask(word_q, '0, limit_q);
+  assign word_valid = (pass_word_i | mark_word_i) & range_mask(word_q, '0, job_i.block_count);
+
+  // The follower of a candidate is the first header-valid bit above it. A carry is generated at
+  // every candidate and runs through bits that are not header-valid, so the carries of
+  // (cand | ~valid) + cand mark the followers. The add is split into carry-select segments.
+  for (genvar s = 0; s < Segments; s++) begin : g_segment
+    logic [SegmentWidth-1:0] generate_bits;
+    logic [SegmentWidth-1:0] addend;
+    logic [  SegmentWidth:0] sum_low;
+    logic [  SegmentWidth:0] sum_high;
+    logic [SegmentWidth-1:0] sum;
+
+    assign generate_bits = cand_bits_q[s*SegmentWidth+:SegmentWidth];
+    assign addend = generate_bits | ~valid_bits_q[s*SegmentWidth+:SegmentWidth];
+    assign sum_low = {1'b0, addend} + {1'b0, generate_bits};
+    assign sum_high = {1'b0, addend} + {1'b0, generate_bits} + (SegmentWidth + 1)'(1);
+    assign sum = segment_carry[s] ? sum_high[SegmentWidth-1:0] : sum_low[SegmentWidth-1:0];
+    assign follow_carry[s*SegmentWidth+:SegmentWidth] = sum ^ addend ^ generate_bits;
+    assign segment_carry[s+1] = segment_carry[s] ? sum_high[SegmentWidth] : sum_low[SegmentWidth];
+  end
+
+  assign segment_carry[0] = carry_q;
+  assign word_reads = cand_bits_q | (valid_bits_q & follow_carry);
 
   // abort walk
   logic [MapBitWidth-1:0] abort_bit;
@@ -227,6 +263,7 @@ module mcs_cand_walk
       state_q <= WalkIdle;
       word_q <= '0;
       last_word_q <= '0;
+      follow_word_q <= '0;
       remaining_q <= '0;
       carry_q <= 1'b0;
       host_abort_q <= 1'b0;
@@ -249,6 +286,7 @@ module mcs_cand_walk
             aborted_from_q <= aborted_from_i;
             word_q <= '0;
             last_word_q <= WordIndexWidth'((process_limit_i - 1'b1) >> MapBitWidth);
+            follow_word_q <= WordIndexWidth'(last_valid_i >> MapBitWidth);
             carry_q <= 1'b0;
             if (process_limit_i == '0) begin
               state_q <= WalkDrain;
@@ -263,18 +301,25 @@ module mcs_cand_walk
         end
 
         WalkLoad: begin
-          remaining_q <= word_reads;
           cand_bits_q <= word_cand;
-          follow_bits_q <= follow_word_i;
-          carry_q <= word_cand[MapWidth-1] & follow_word_i[MapWidth-1];
+          valid_bits_q <= word_valid;
+          clean_bits_q <= pass_word_i;
+          state_q <= abort_i ? WalkDrain : WalkCarry;
+        end
+
+        WalkCarry: begin
+          remaining_q <= word_reads;
+          carry_q <= segment_carry[Segments];
           state_q <= abort_i ? WalkDrain : WalkScan;
         end
 
+        // a candidate still looking for its follower takes the walk past the limit, up to the
+        // word of the last header-valid block
         WalkScan: begin
           if (abort_i) begin
             state_q <= WalkDrain;
           end else if (remaining_q == '0) begin
-            if (word_q < last_word_q || carry_q) begin
+            if (word_q < last_word_q || (carry_q && word_q < follow_word_q)) begin
               word_q  <= word_q + 1'b1;
               state_q <= WalkRead;
             end else begin
@@ -317,7 +362,7 @@ module mcs_cand_walk
         end
 
         AbortLoad: begin
-          remaining_q <= cand_word_i & range_mask(word_q, abort_low_q, aborted_from_q);
+          remaining_q <= map_cand & range_mask(word_q, abort_low_q, aborted_from_q);
           state_q <= AbortEmit;
         end
 
@@ -358,13 +403,13 @@ module mcs_cand_walk
         if (entry_appends) begin
           build_q.entries <= build_q.entries + 1'b1;
           build_q.cand_mask[build_q.entries] <= cand_bits_q[entry_bit];
-          build_q.follow_mask[build_q.entries] <= follow_bits_q[entry_bit];
+          build_q.clean_mask[build_q.entries] <= clean_bits_q[entry_bit];
         end else begin
           build_q <= '{
             start: entry_index,
             entries: RunWidth'(1),
             cand_mask: MaskWidth'(cand_bits_q[entry_bit]),
-            follow_mask: MaskWidth'(follow_bits_q[entry_bit])
+            clean_mask: MaskWidth'(clean_bits_q[entry_bit])
           };
         end
       end else if (build_close) begin
@@ -449,7 +494,7 @@ module mcs_cand_walk
   assign beat_tag = '{
       index: run_head.start + BlockIndexWidth'(run_entry_q),
       is_cand: run_head.cand_mask[run_entry_q],
-      follow: run_head.follow_mask[run_entry_q]
+      clean: run_head.clean_mask[run_entry_q]
     };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,6 +523,7 @@ module mcs_cand_walk
 
   // re-check of every entry read
   logic check_valid;
+  logic check_waiting;
   block_t out_block;
   out_entry_t push_entry;
   out_entry_t pop_entry;
@@ -488,12 +534,14 @@ module mcs_cand_walk
     .job_i         (job_i),
     .job_start_i   (job_start_i),
     .abort_i       (abort_i),
+    .last_valid_i  (last_valid_i),
     .beat_valid_i  (data_take && !abort_i),
     .beat_data_i   (data_i.data),
     .beat_error_i  (data_i.error),
     .beat_index_i  (beat_tag.index),
     .beat_is_cand_i(beat_tag.is_cand),
-    .beat_follow_i (beat_tag.follow),
+    .beat_clean_i  (beat_tag.clean),
+    .waiting_o     (check_waiting),
     .out_valid_o   (check_valid),
     .out_block_o   (out_block)
   );
@@ -650,8 +698,46 @@ module mcs_cand_walk
   last_ends_a_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_take && data_i.last |-> run_pop);
 
+  // followers and the walk's end
+  followers_are_header_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == WalkCarry |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
+
+  candidates_are_header_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == WalkCarry |-> (cand_bits_q & ~valid_bits_q) == '0);
+
+  follower_found_below_last_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    state_q == WalkClose |-> !carry_q || word_q >= follow_word_q);
+
+  waiting_candidate_keeps_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+    check_waiting |-> reserved_q != '0);
+
+  // once every run is issued and has returned, the follower is at most the checker's depth away
+  follower_not_missing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || job_start_i)
+    state_q == WalkDrain && !host_abort_q && beats_q == '0 && !cmd_valid_q && check_waiting
+    |-> ##[1:CheckDepth] !check_waiting);
+
   runs_fit_a_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_o |-> (32'(cmd_run_q.entries) <= EntriesPerBurst) && (RunEntries < OutDepth));
+
+  // The carry-select segments must give the carries of the whole add. The check is kept from
+  // synthesis so that its 257-bit adder is not built.
+`ifndef SYNTHESIS
+  logic [MapWidth-1:0] whole_addend;
+  logic [  MapWidth:0] whole_sum;
+
+  assign whole_addend = cand_bits_q | ~valid_bits_q;
+  assign whole_sum = {1'b0, whole_addend} + {1'b0, cand_bits_q} + (MapWidth + 1)'(carry_q);
+
+  carry_select_is_the_add :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == WalkCarry |->
+    {segment_carry[Segments], follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ cand_bits_q}));
+`endif
 
 endmodule

@@ -49,6 +49,16 @@ module mcs_dir_scan
     ScanDone
   } scan_state_e;
 
+  // The job fields feed deep logic in the zone map and the header checks, so the paths from
+  // the front end end in this register. Only the start loads below read job_i.
+  job_t job_q;
+
+  always_ff @(posedge clk_i) begin
+    if (job_start_i) begin
+      job_q <= job_i;
+    end
+  end
+
   scan_state_e state_q;
   logic walk_start;
   logic walk_done;
@@ -179,7 +189,7 @@ module mcs_dir_scan
   ) u_check (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .job_i            (job_i),
+    .job_i            (job_q),
     .restart_i        (job_start_i),
     .beat_valid_i     (check_beat),
     .beat_data_i      (dir_data_i.data),
@@ -214,6 +224,7 @@ module mcs_dir_scan
   logic [TimeWidth-1:0] last_valid_base_q;
   logic [AddrWidth-1:0] last_valid_end_q;
   logic previous_header_valid_q;
+  logic [BlockIndexWidth-1:0] last_valid_index_q;
   logic [TimeWidth-1:0] previous_base_q;
   logic [AddrWidth-1:0] previous_end_q;
   logic entry_take;
@@ -235,10 +246,12 @@ module mcs_dir_scan
     if (!rst_ni) begin
       last_valid_present_q <= 1'b0;
       previous_header_valid_q <= 1'b0;
+      last_valid_index_q <= '0;
       neighbour_valid_q <= 1'b0;
     end else if (job_start_i) begin
       last_valid_present_q <= 1'b0;
       previous_header_valid_q <= 1'b0;
+      last_valid_index_q <= '0;
       neighbour_valid_q <= 1'b0;
     end else begin
       neighbour_valid_q <= entry_take;
@@ -246,6 +259,7 @@ module mcs_dir_scan
         previous_header_valid_q <= entry_header_valid;
         if (entry_header_valid) begin
           last_valid_present_q <= 1'b1;
+          last_valid_index_q   <= entry_index;
         end
       end
     end
@@ -289,11 +303,11 @@ module mcs_dir_scan
   logic pending_valid_q;
   logic [BlockIndexWidth-1:0] pending_index_q;
   status_e pending_status_q;
+  logic pending_header_valid_q;
   zone_fields_t pending_fields_q;
   logic pending_last_q;
   logic zone_in_valid;
   logic zone_next_valid;
-  logic zone_follow;
 
   always_comb begin
     if (neighbour_status_q != StatusNone) begin
@@ -309,8 +323,8 @@ module mcs_dir_scan
 
   assign zone_in_valid = !abort_i && pending_valid_q
                          && ((neighbour_valid_q && (state_q == ScanDirectory)) || pending_last_q);
-  assign zone_follow = neighbour_valid_q && neighbour_header_valid_q && !pending_last_q;
-  assign zone_next_valid = zone_follow && neighbour_above_previous_q;
+  assign zone_next_valid = neighbour_valid_q && neighbour_header_valid_q && !pending_last_q
+                           && neighbour_above_previous_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -322,7 +336,7 @@ module mcs_dir_scan
     end else begin
       if (neighbour_valid_q) begin
         pending_valid_q <= 1'b1;
-        pending_last_q  <= BlockCountWidth'(neighbour_index_q) == job_i.block_count - 1'b1;
+        pending_last_q  <= BlockCountWidth'(neighbour_index_q) == job_q.block_count - 1'b1;
       end else if (zone_in_valid) begin
         pending_valid_q <= 1'b0;
         pending_last_q  <= 1'b0;
@@ -332,8 +346,9 @@ module mcs_dir_scan
 
   always_ff @(posedge clk_i) begin
     if (neighbour_valid_q) begin
-      pending_index_q  <= neighbour_index_q;
+      pending_index_q <= neighbour_index_q;
       pending_status_q <= neighbour_final;
+      pending_header_valid_q <= neighbour_header_valid_q;
       pending_fields_q <= neighbour_fields_q;
     end
   end
@@ -342,19 +357,26 @@ module mcs_dir_scan
   typedef struct packed {
     logic [BlockIndexWidth-1:0] index;
     status_e status;
-    logic follow;
+    logic header_valid;
   } zone_tag_t;
 
+  zone_tag_t zone_in_tag;
   logic zone_valid;
   logic zone_pruned;
   zone_tag_t zone_tag;
+
+  assign zone_in_tag = '{
+      index: pending_index_q,
+      status: pending_status_q,
+      header_valid: pending_header_valid_q
+    };
 
   mcs_zone_eval #(
     .tag_t(zone_tag_t)
   ) u_zone (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .job_i            (job_i),
+    .job_i            (job_q),
     .in_valid_i       (zone_in_valid),
     .in_min_value_i   (pending_fields_q.min_value),
     .in_max_value_i   (pending_fields_q.max_value),
@@ -363,7 +385,7 @@ module mcs_dir_scan
     .in_base_time_i   (pending_fields_q.base_time),
     .in_next_valid_i  (zone_next_valid),
     .in_next_end_i    (neighbour_base_end_q),
-    .in_tag_i         ('{index: pending_index_q, status: pending_status_q, follow: zone_follow}),
+    .in_tag_i         (zone_in_tag),
     .out_valid_o      (zone_valid),
     .out_pruned_o     (zone_pruned),
     .out_tag_o        (zone_tag)
@@ -373,10 +395,10 @@ module mcs_dir_scan
   status_e final_status;
   logic candidate;
   logic last_block;
-  logic [MapWidth-1:0] cand_gather_q;
-  logic [MapWidth-1:0] follow_gather_q;
-  logic [MapWidth-1:0] cand_word;
-  logic [MapWidth-1:0] follow_word;
+  logic [MapWidth-1:0] pass_gather_q;
+  logic [MapWidth-1:0] mark_gather_q;
+  logic [MapWidth-1:0] pass_word;
+  logic [MapWidth-1:0] mark_word;
   logic [MapBitWidth-1:0] gather_bit;
   logic map_write;
   logic [MapAddrWidth-1:0] map_write_addr;
@@ -388,18 +410,18 @@ module mcs_dir_scan
   assign classify = zone_valid && (state_q == ScanDirectory) && !abort_i;
   assign candidate = (zone_tag.status == StatusNone) && !zone_pruned;
   assign final_status = (zone_tag.status == StatusNone) ? StatusPruned : zone_tag.status;
-  assign last_block = BlockCountWidth'(zone_tag.index) == job_i.block_count - 1'b1;
+  assign last_block = BlockCountWidth'(zone_tag.index) == job_q.block_count - 1'b1;
   assign gather_bit = zone_tag.index[MapBitWidth-1:0];
   assign dir_push = classify && !candidate;
 
-  // A block that is not a candidate sets its follow bit when it passed every check. The walk
-  // reads that bit only for the follower of a candidate, to tell whether its base is trusted.
+  // two bits per block: pass for a candidate or PRUNED, mark for a candidate or a header-valid
+  // block that failed ORDER or LAYOUT
   always_comb begin
-    cand_word   = cand_gather_q;
-    follow_word = follow_gather_q;
+    pass_word = pass_gather_q;
+    mark_word = mark_gather_q;
     if (classify) begin
-      cand_word[gather_bit]   = candidate;
-      follow_word[gather_bit] = candidate ? zone_tag.follow : (zone_tag.status == StatusNone);
+      pass_word[gather_bit] = zone_tag.status == StatusNone;
+      mark_word[gather_bit] = candidate || (zone_tag.header_valid && (zone_tag.status != StatusNone));
     end
   end
 
@@ -411,8 +433,8 @@ module mcs_dir_scan
                                       : zone_tag.index[BlockIndexWidth-1:MapBitWidth];
 
   always_ff @(posedge clk_i) begin
-    cand_gather_q <= cand_word;
-    follow_gather_q <= follow_word;
+    pass_gather_q <= pass_word;
+    mark_gather_q <= mark_word;
     map_write_addr_q <= map_write_addr;
   end
 
@@ -446,31 +468,31 @@ module mcs_dir_scan
   // bitmaps
   logic walk_map_read;
   logic [MapAddrWidth-1:0] walk_map_addr;
-  logic [MapWidth-1:0] cand_map_rdata;
-  logic [MapWidth-1:0] follow_map_rdata;
+  logic [MapWidth-1:0] pass_map_rdata;
+  logic [MapWidth-1:0] mark_map_rdata;
 
   mcs_ram_1rw #(
     .Width(MapWidth),
     .Depth(MapWords)
-  ) u_cand_map (
+  ) u_pass_map (
     .clk_i  (clk_i),
     .en_i   (map_write_q || walk_map_read),
     .we_i   (map_write_q),
     .addr_i (map_write_q ? map_write_addr_q : walk_map_addr),
-    .wdata_i(cand_gather_q),
-    .rdata_o(cand_map_rdata)
+    .wdata_i(pass_gather_q),
+    .rdata_o(pass_map_rdata)
   );
 
   mcs_ram_1rw #(
     .Width(MapWidth),
     .Depth(MapWords)
-  ) u_follow_map (
+  ) u_mark_map (
     .clk_i  (clk_i),
     .en_i   (map_write_q || walk_map_read),
     .we_i   (map_write_q),
     .addr_i (map_write_q ? map_write_addr_q : walk_map_addr),
-    .wdata_i(follow_gather_q),
-    .rdata_o(follow_map_rdata)
+    .wdata_i(mark_gather_q),
+    .rdata_o(mark_map_rdata)
   );
 
   // candidate pass and aborted events
@@ -483,25 +505,26 @@ module mcs_dir_scan
   // the walk starts a cycle after the last block so that its flag is counted
   assign walk_start = (state_q == ScanLaunch) || ((state_q == ScanFlush) && (beats_q == '0));
   assign process_limit = (state_q == ScanFlush) ? '0
-                       : ((job_i.abort_on_error && flag_seen_q) ? lowest_flag_q
-                                                                : job_i.block_count);
-  assign aborted_from = (state_q == ScanFlush) ? classified_q : job_i.block_count;
+                       : ((job_q.abort_on_error && flag_seen_q) ? lowest_flag_q
+                                                                : job_q.block_count);
+  assign aborted_from = (state_q == ScanFlush) ? classified_q : job_q.block_count;
 
   mcs_cand_walk #(
     .Cfg(Cfg)
   ) u_walk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .job_i          (job_i),
+    .job_i          (job_q),
     .job_start_i    (job_start_i),
     .abort_i        (abort_i),
     .start_i        (walk_start),
     .process_limit_i(process_limit),
     .aborted_from_i (aborted_from),
+    .last_valid_i   (last_valid_index_q),
     .map_read_o     (walk_map_read),
     .map_addr_o     (walk_map_addr),
-    .cand_word_i    (cand_map_rdata),
-    .follow_word_i  (follow_map_rdata),
+    .pass_word_i    (pass_map_rdata),
+    .mark_word_i    (mark_map_rdata),
     .cmd_valid_o    (cand_cmd_valid_o),
     .cmd_o          (cand_cmd_o),
     .cmd_ready_i    (cand_cmd_ready_i),
@@ -622,6 +645,22 @@ module mcs_dir_scan
 
   address_carry_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> !next_carry_q);
+
+  job_loaded_before_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i |=> !zone_in_valid && !entry_valid);
+
+  map_codes_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    classify |-> (pass_word[gather_bit] && mark_word[gather_bit]) == candidate);
+
+  map_codes_header_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    classify |-> (pass_word[gather_bit] || mark_word[gather_bit]) == zone_tag.header_valid);
+
+  last_valid_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    entry_take && entry_header_valid && last_valid_present_q |-> entry_index > last_valid_index_q);
 
   no_walk_event_in_directory_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(dir_push && walk_status_valid));
