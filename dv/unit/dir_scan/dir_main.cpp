@@ -49,6 +49,13 @@ struct Client {
   std::map<uint64_t, int> entries_read;
 };
 
+// entries that are not header-valid: 0 bad magic, 1 read error, 2 header CRC, 3 any kind
+struct BadRun {
+  uint32_t first;
+  uint32_t count;
+  int kind;
+};
+
 struct Scenario {
   uint64_t seed;
   uint32_t blocks;
@@ -61,7 +68,215 @@ struct Scenario {
   int host_abort_at;  // cycle after job start, -1 for none
   bool dense_ready;
   int reset_at = -1;   // cycle after job start for a reset in traffic, -1 for none
+  std::vector<BadRun> bad_runs = {};
+  // each block given the base of the other, so that it fails ORDER
+  std::vector<std::pair<uint32_t, uint32_t>> order_faults = {};
+  bool all_candidates = false;  // no terms, so every block that passes its checks is a candidate
+  int time_from = -1;           // the only term admits times from this block's base on
 };
+
+uint64_t round_up32(uint64_t value) { return (value + 31) & ~31ull; }
+
+struct EntryView {
+  uint8_t bytes[64];
+  Header header;
+  bool error;
+};
+
+EntryView read_view(const Memory& mem, uint64_t dir, uint32_t k, const std::set<uint64_t>& bad,
+                    const std::set<uint64_t>* more_bad) {
+  EntryView view;
+  uint64_t addr = dir + 64ull * k;
+  mem.read(addr, 64, view.bytes);
+  view.header = read_header(view.bytes);
+  view.error = bad.count(addr) || bad.count(addr + 32);
+  if (more_bad) view.error = view.error || more_bad->count(addr) || more_bad->count(addr + 32);
+  return view;
+}
+
+// the checks up to WINDOW, whose pass makes an entry header-valid
+uint8_t entry_status(const Job& job, const EntryView& view) {
+  const Header& h = view.header;
+  if (view.error) return kStatusDirReadError;
+  if (h.magic != kBlockMagic) return kStatusBadMagic;
+  if (h.header_crc != header_crc(view.bytes)) return kStatusHeaderCrc;
+  if (h.tag != job.tag) return kStatusWrongTag;
+  if (h.value_type != (job.value_int ? 1 : 0)) return kStatusBadValueType;
+  if (h.sample_count < 1 || h.sample_count > kMaxSamples || h.payload_length < 1 ||
+      h.payload_length > kMaxPayloadBytes || h.quality_low > h.quality_high ||
+      value_key(job.value_int, h.min_value) > value_key(job.value_int, h.max_value)) {
+    return kStatusBounds;
+  }
+  if ((unsigned __int128)h.payload_offset + round_up32(h.payload_length) > job.window_size) {
+    return kStatusWindow;
+  }
+  return kStatusNone;
+}
+
+ZoneRange zone_of(const Header& h, bool has_next, uint64_t next_bound) {
+  ZoneRange zone;
+  zone.min_value = h.min_value;
+  zone.max_value = h.max_value;
+  zone.quality_low = h.quality_low;
+  zone.quality_high = h.quality_high;
+  zone.time_low = h.base_time;
+  zone.time_high = has_next ? next_bound - 1 : ~0ull;
+  return zone;
+}
+
+// what the candidate pass gives a candidate
+struct Reread {
+  uint8_t status = kStatusNone;
+  bool next_valid = false;
+  uint64_t next_base = 0;
+  bool next_trusted = false;
+  uint32_t follower = ~0u;
+};
+
+struct ScanExpect {
+  std::vector<uint8_t> status;  // final status, kStatusNone for a block that goes on to decode
+  std::vector<bool> header_valid;
+  std::vector<bool> passed;  // passed every directory-pass check
+  std::map<uint32_t, Reread> reread;
+  std::set<uint32_t> reads;  // entries of the candidate pass
+  uint32_t bad_between = 0;  // candidates whose bound came from beyond a bad header
+  uint32_t far_pruned = 0;
+};
+
+// Both passes as the interface specification words them, with the next bound of block k from the
+// nearest header-valid block above it, read again for every candidate below the walk limit.
+ScanExpect scan_reference(const Memory& mem, const Memory& later, const Job& job, const Faults& faults) {
+  const uint32_t count = job.block_count;
+  const uint64_t dir = job.directory_addr;
+  const uint32_t none = ~0u;
+  ScanExpect out;
+  out.status.assign(count, kStatusNone);
+  out.header_valid.assign(count, false);
+  out.passed.assign(count, false);
+  std::vector<Header> headers(count);
+
+  uint32_t last_valid = none;
+  for (uint32_t k = 0; k < count; ++k) {
+    EntryView view = read_view(mem, dir, k, faults.bad_beats, nullptr);
+    const Header& h = view.header;
+    headers[k] = h;
+    uint8_t status = entry_status(job, view);
+    if (status == kStatusNone) {
+      out.header_valid[k] = true;
+      if (last_valid != none && h.base_time <= headers[last_valid].base_time) {
+        status = kStatusOrder;
+      } else if (k > 0 && out.header_valid[k - 1]) {
+        const Header& left = headers[k - 1];
+        if (h.payload_offset != left.payload_offset + round_up32(left.payload_length)) status = kStatusLayout;
+      } else {
+        uint64_t floor = 0;
+        if (last_valid != none) {
+          floor = round_up32(headers[last_valid].payload_offset + headers[last_valid].payload_length);
+        }
+        if (h.payload_offset % 32 != 0 || h.payload_offset < floor) status = kStatusLayout;
+      }
+      last_valid = k;
+    }
+    out.status[k] = status;
+  }
+
+  // the directory pass bounds block k by block k + 1 only
+  std::vector<bool> candidate(count, false);
+  uint32_t lowest_flag = count;
+  for (uint32_t k = 0; k < count; ++k) {
+    if (out.status[k] != kStatusNone) {
+      if (lowest_flag == count) lowest_flag = k;
+      continue;
+    }
+    out.passed[k] = true;
+    bool has_next = k + 1 < count && out.header_valid[k + 1] && headers[k + 1].base_time > headers[k].base_time;
+    uint64_t bound = has_next ? headers[k + 1].base_time : 0;
+    if (zone_predicate(job, zone_of(headers[k], has_next, bound)) == kFalse) {
+      out.status[k] = kStatusPruned;
+    } else {
+      candidate[k] = true;
+    }
+  }
+
+  uint32_t limit = job.abort_on_error ? lowest_flag : count;
+  for (uint32_t k = 0; k < count; ++k) {
+    if (!candidate[k]) continue;
+    if (k >= limit) {
+      out.status[k] = kStatusAborted;
+      continue;
+    }
+    Reread result;
+    EntryView view = read_view(later, dir, k, faults.bad_beats, &faults.reread_bad_beats);
+    out.reads.insert(k);
+    bool previous_read = k > 0 && out.reads.count(k - 1);
+    uint32_t j = k + 1;
+    while (j < count && !out.header_valid[j]) ++j;
+    bool follower_clean = false;
+    EntryView next{};
+    if (j < count) {
+      result.follower = j;
+      out.reads.insert(j);
+      next = read_view(later, dir, j, faults.bad_beats, &faults.reread_bad_beats);
+      follower_clean = !next.error && next.header.header_crc == header_crc(next.bytes);
+    }
+    if (view.error) {
+      result.status = kStatusHeaderReadError;
+      out.reread[k] = result;
+      out.status[k] = result.status;
+      continue;
+    }
+    const Header& h = view.header;
+    bool has_next = follower_clean && next.header.base_time > h.base_time;
+    uint64_t bound = has_next ? next.header.base_time : 0;
+    if (has_next && j != k + 1) ++out.bad_between;
+
+    // ORDER and LAYOUT again only against entry k - 1 when it was read just before and is clean
+    bool changed = entry_status(job, view) != kStatusNone;
+    if (!changed && previous_read) {
+      EntryView left = read_view(later, dir, k - 1, faults.bad_beats, &faults.reread_bad_beats);
+      if (entry_status(job, left) == kStatusNone) {
+        const Header& l = left.header;
+        changed = h.base_time <= l.base_time ||
+                  h.payload_offset != l.payload_offset + round_up32(l.payload_length);
+      }
+    }
+    if (changed) {
+      result.status = kStatusHeaderChanged;
+    } else if (zone_predicate(job, zone_of(h, has_next, bound)) == kFalse) {
+      // the directory pass already saw the bound of block k + 1
+      result.status = has_next && j != k + 1 ? kStatusPruned : kStatusHeaderChanged;
+      if (result.status == kStatusPruned) ++out.far_pruned;
+    } else {
+      result.next_valid = has_next;
+      result.next_base = bound;
+      result.next_trusted = (has_next && j == k + 1 && out.passed[j]) || k + 1 == count;
+    }
+    out.reread[k] = result;
+    out.status[k] = result.status;
+  }
+  return out;
+}
+
+void spoil_entry(Memory& mem, Faults& faults, uint64_t dir, const Job& job, uint32_t k, int kind,
+                 std::mt19937_64& rng) {
+  uint64_t addr = dir + 64ull * k;
+  uint8_t bytes[64];
+  mem.read(addr, 64, bytes);
+  Header h = read_header(bytes);
+  if (kind == 3) kind = rng() % 7;
+  switch (kind) {
+    case 0: h.magic ^= 1u << (rng() % 32); break;
+    case 1: faults.bad_beats.insert(addr + 32 * (rng() & 1)); return;
+    case 2: bytes[0x30 + rng() % 4] ^= uint8_t(1u << (rng() % 8)); mem.write(addr, 64, bytes); return;
+    case 3: h.tag ^= 0x4; break;
+    case 4: h.value_type ^= 1; break;
+    case 5: h.sample_count = 0; break;
+    default: h.payload_offset = job.window_size; break;
+  }
+  write_header(bytes, h);
+  store_u32(bytes + 0x30, header_crc(bytes));
+  mem.write(addr, 64, bytes);
+}
 
 class Bench {
  public:
@@ -147,6 +362,34 @@ class Bench {
     }
 
     Faults faults;
+    for (const BadRun& run : sc.bad_runs) {
+      for (uint32_t k = run.first; k < run.first + run.count && k < count; ++k) {
+        spoil_entry(mem, faults, dir, job, k, run.kind, rng);
+      }
+    }
+    for (const auto& fault : sc.order_faults) {
+      uint8_t bytes[64];
+      mem.read(dir + 64ull * fault.first, 64, bytes);
+      Header h = read_header(bytes);
+      h.base_time = mem.read_u64(dir + 64ull * fault.second + 8);
+      write_header(bytes, h);
+      store_u32(bytes + 0x30, header_crc(bytes));
+      mem.write(dir + 64ull * fault.first, 64, bytes);
+    }
+    if (sc.all_candidates) {
+      job.term_count = 0;
+      job.product_count = 1;
+      job.products[0] = Product{};
+    }
+    if (sc.time_from >= 0) {
+      job.term_count = 1;
+      job.product_count = 1;
+      job.terms[0].kind = kTermTime;
+      job.terms[0].low = archive.headers[sc.time_from].base_time;
+      job.terms[0].high = ~0ull;
+      job.products[0].use_mask = 1;
+      job.products[0].negate_mask = 0;
+    }
     for (int f = 0; f < sc.read_faults; ++f) {
       faults.bad_beats.insert(dir + 32ull * (rng() % (2ull * count)));
     }
@@ -178,40 +421,8 @@ class Bench {
       faults.reread_memory = &later;
     }
 
-    RegConfig regs;
-    regs.result_size = 40000;
-    // the scanner alone stops only at directory-pass flags, later ones reach it as an abort
-    Job skip_job = job;
-    skip_job.abort_on_error = false;
-    Expected expected = run_reference(mem, skip_job, regs, faults);
-    check(expected.completion_code != kJobDescriptorError, "descriptor valid");
-    if (expected.status.size() != count) return;
-    if (job.abort_on_error) {
-      uint32_t lowest = count;
-      for (uint32_t k = 0; k < count && lowest == count; ++k) {
-        if (expected.status[k] >= 0x10 && expected.status[k] <= 0x18) lowest = k;
-      }
-      for (uint32_t k = lowest; k < count; ++k) {
-        uint8_t s = expected.status[k];
-        if (s != kStatusPruned && !(s >= 0x10 && s <= 0x18)) expected.status[k] = kStatusAborted;
-      }
-    }
-
-    // header-valid in the directory pass, for the set of re-read entries
-    auto header_valid = [&](uint32_t k) {
-      uint8_t s = expected.status[k];
-      return !(s >= 0x10 && s <= 0x15) && s != 0x17;
-    };
-    std::set<uint32_t> must_reread;
-    if (sc.host_abort_at < 0) {
-      for (uint32_t k = 0; k < count; ++k) {
-        uint8_t s = expected.status[k];
-        bool processed = s == kStatusOk || s >= 0x20;
-        if (!processed) continue;
-        must_reread.insert(k);
-        if (k + 1 < count && header_valid(k + 1)) must_reread.insert(k + 1);
-      }
-    }
+    check(descriptor_valid(job), "descriptor valid");
+    ScanExpect expected = scan_reference(mem, faults.reread_memory ? later : mem, job, faults);
 
     // job inputs
     top_->value_int_i = job.value_int;
@@ -349,8 +560,8 @@ class Bench {
         last_cand = k;
         if (k < count) {
           ++outcome[k];
-          seen_status[k] = 0;
-          check_candidate(job, faults, sc.reread_change ? later : mem, expected, k, header_valid);
+          seen_status[k] = top_->cand_status_o;
+          check_candidate(job, sc.reread_change ? later : mem, expected, k);
         }
         last_progress = g_cycle;
       }
@@ -401,36 +612,37 @@ class Bench {
       int wrong = 0;
       for (uint32_t k = 0; k < count; ++k) {
         int reads = clients[1].entries_read.count(k) ? clients[1].entries_read[k] : 0;
-        if (reads != (must_reread.count(k) ? 1 : 0)) {
+        if (reads != (expected.reads.count(k) ? 1 : 0)) {
           ++wrong;
           if (wrong < 4) check(false, "candidate pass entry reads", k, reads);
         }
       }
       check(wrong == 0, "candidate pass reads exactly the specified entries", wrong);
     }
-    int candidates = 0;
-    for (uint32_t k = 0; k < count; ++k) candidates += seen_status[k] == 0;
-    std::printf("  seed %llu: %u blocks, %d candidates, abort %d%s, %llu cycles\n",
-                (unsigned long long)sc.seed, count, candidates, sc.host_abort_at,
+    int candidates = 0, not_valid = 0;
+    for (uint32_t k = 0; k < count; ++k) {
+      candidates += seen_status[k] == 0;
+      not_valid += !expected.header_valid[k];
+    }
+    std::printf("  seed %llu: %u blocks, %d not header-valid, %d candidates, %u bounded past a bad header, "
+                "%u pruned by that bound, abort %d%s, %llu cycles\n",
+                (unsigned long long)sc.seed, count, not_valid, candidates, expected.bad_between,
+                expected.far_pruned, sc.host_abort_at,
                 clients[0].beats_delivered < 2ull * count ? " in directory pass" : "",
                 (unsigned long long)(g_cycle - start));
   }
 
  private:
-  template <typename HeaderValid>
-  void check_candidate(const Job& job, const Faults& faults, const Memory& seen, const Expected& expected,
-                       uint32_t k, HeaderValid header_valid) {
+  void check_candidate(const Job& job, const Memory& seen, const ScanExpect& expected, uint32_t k) {
     uint8_t status = top_->cand_status_o;
-    uint8_t want = expected.status[k];
-    if (want == kStatusHeaderReadError || want == kStatusHeaderChanged) {
-      check(status == want, "candidate pass status", k, status * 256 + want);
+    auto found = expected.reread.find(k);
+    if (found == expected.reread.end()) {
+      check(false, "candidate the reference does not have", k, expected.status[k]);
       return;
     }
-    check(status == kStatusNone, "candidate to decode", k, status * 256 + want);
-    if (want == kStatusPruned || (want >= 0x10 && want <= 0x18) || want == kStatusAborted) {
-      check(false, "candidate the model does not have", k, want);
-      return;
-    }
+    const Reread& want = found->second;
+    check(status == want.status, "candidate pass status", k, status * 256 + want.status);
+    if (want.status != kStatusNone) return;
     uint64_t dir = job.directory_addr;
     uint8_t bytes[64];
     seen.read(dir + 64ull * k, 64, bytes);
@@ -447,30 +659,9 @@ class Bench {
     check(top_->cand_length_o == h.payload_length, "payload length", k);
     check(top_->cand_block_crc_o == h.block_crc, "block crc", k);
     check(top_->cand_state_o == crc32c_update(0xffffffffu, masked, 64), "header state", k);
-    bool next_valid = false;
-    uint64_t next_base = 0;
-    if (k + 1 < job.block_count && header_valid(k + 1)) {
-      uint8_t next[64];
-      seen.read(dir + 64ull * (k + 1), 64, next);
-      uint64_t addr = dir + 64ull * (k + 1);
-      bool error = faults.bad_beats.count(addr) || faults.bad_beats.count(addr + 32) ||
-                   faults.reread_bad_beats.count(addr) || faults.reread_bad_beats.count(addr + 32);
-      Header n = read_header(next);
-      if (!error && n.header_crc == header_crc(next) && n.base_time > h.base_time) {
-        next_valid = true;
-        next_base = n.base_time;
-      }
-    }
-    check(top_->cand_next_valid_o == next_valid, "next valid", k, top_->cand_next_valid_o);
-    if (next_valid) check(top_->cand_next_base_o == next_base, "next base", k);
-
-    // the next base is trusted when its block passed every directory-pass check, or there is none
-    bool trusted = k + 1 == job.block_count;
-    if (next_valid) {
-      uint8_t s = expected.status[k + 1];
-      trusted = !(s >= kStatusDirReadError && s <= kStatusLayout);
-    }
-    check(top_->cand_next_trusted_o == trusted, "next trusted", k, top_->cand_next_trusted_o);
+    check(top_->cand_next_valid_o == want.next_valid, "next valid", k, want.follower);
+    if (want.next_valid) check(top_->cand_next_base_o == want.next_base, "next base", k, want.follower);
+    check(top_->cand_next_trusted_o == want.next_trusted, "next trusted", k, top_->cand_next_trusted_o);
   }
 
   void random_predicate(std::mt19937_64& rng, Job& job, const Archive& archive) {
@@ -550,6 +741,50 @@ int main(int argc, char** argv) {
     reset_case.seed += 1000;
     scenarios.push_back(reset_case);
   }
+
+  // bad headers between blocks, in runs across a bitmap word and a 1 KiB block of the directory, before
+  // a block that fails ORDER, at the end, above the abort policy's limit, and before a bound that prunes
+  auto directed = [&](uint64_t tag, uint32_t blocks, bool abort_on_error, std::vector<BadRun> runs) {
+    Scenario sc{seed * 100 + tag, blocks, bool(rng() & 1), abort_on_error, 0, 0, 0, false, -1, bool(rng() & 1)};
+    sc.bad_runs = runs;
+    sc.all_candidates = true;
+    return sc;
+  };
+  scenarios.push_back(directed(70, 40, false, {{10, 1, 0}, {20, 1, 1}, {30, 1, 2}}));
+  scenarios.push_back(directed(71, 600, false, {{250, 281, 3}}));
+  scenarios.push_back(directed(72, 700, false, {{240, 20, 0}, {600, 30, 2}}));
+  Scenario order_case = directed(73, 100, false, {{50, 1, 0}, {70, 2, 1}});
+  order_case.order_faults = {{51, 49}, {72, 69}};
+  scenarios.push_back(order_case);
+  scenarios.push_back(directed(74, 64, false, {{63, 1, 0}}));
+  scenarios.push_back(directed(75, 257, false, {{256, 1, 2}}));
+  scenarios.push_back(directed(76, 300, false, {{290, 10, 3}}));
+  scenarios.push_back(directed(77, 700, true, {{255, 266, 0}}));
+  scenarios.push_back(directed(78, 200, true, {{120, 1, 1}, {121, 30, 2}}));
+  const std::vector<std::pair<int, Scenario>> pruning = {
+      {150, directed(79, 300, false, {{149, 1, 0}})},
+      {520, directed(80, 600, false, {{255, 265, 3}})},
+      {40, directed(81, 60, false, {{39, 1, 1}})},
+      {256, directed(82, 400, true, {{200, 56, 0}})},
+  };
+  for (auto [from, sc] : pruning) {
+    sc.all_candidates = false;
+    sc.time_from = from;
+    scenarios.push_back(sc);
+  }
+
+  // random directories with many bad headers, some in long runs
+  for (int i = 0; i < 8; ++i) {
+    uint32_t blocks = uint32_t(200 + rng() % 700);
+    Scenario sc{seed * 100 + 84 + i, blocks, bool(rng() & 1), bool(rng() % 3 == 0), int(blocks / 5),
+                int(rng() % 6), int(rng() % 4), rng() % 4 == 0, i < 2 ? int(rng() % 1500) : -1, bool(rng() & 1)};
+    for (int r = 1 + rng() % 4; r > 0; --r) {
+      sc.bad_runs.push_back({uint32_t(rng() % blocks), uint32_t(1 + rng() % 300), 3});
+    }
+    sc.all_candidates = i % 3 == 2;
+    scenarios.push_back(sc);
+  }
+
   for (const Scenario& sc : scenarios) bench.run(sc);
   std::printf("dir_scan: %d checks, %d failed\n", g_checks, g_failed);
 #if VM_COVERAGE
