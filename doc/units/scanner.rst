@@ -40,6 +40,19 @@ evaluator.
      - out
      - both passes over, status queue empty, no read of the scanner outstanding
 
+Job register
+------------
+
+The job fields are taken into a register of the scanner at ``job_start_i``,
+and every part of the scanner reads them from there. The front end holds
+``job_i`` stable for the whole job, so only the timing changes. The register
+ends the paths from the front end's job register, which otherwise ran
+through the term bound keys and compares of the zone-map evaluator and the
+tag and window compares of the header checker. Only the directory command
+counter and address load from ``job_i`` itself, in the cycle of
+``job_start_i``. Nothing else reads a job field in that cycle, and the first
+block reaches the zone map many cycles later, after its directory read.
+
 Directory pass
 --------------
 
@@ -83,6 +96,9 @@ entries:
    * - previous base
      - base time of entry k - 1, valid or not
      - next bound of block k - 1
+   * - last valid index
+     - index of the latest header-valid entry
+     - end of the candidate walk's follower search
 
 The registers change only with the header-valid flag of the entry, which is
 known before the neighbour stage, so the 64-bit compares sit alone in their
@@ -90,8 +106,12 @@ stage and the rate of one entry every two cycles holds.
 
 Block k is held until entry k + 1 has passed the neighbour stage. It then
 enters the zone-map evaluator with a next bound when entry k + 1 is
-header-valid and has a larger base. The last block enters on its own, one
-cycle after its neighbour stage, without a next bound.
+header-valid and has a larger base, and without one otherwise. The last
+block enters on its own, one cycle after its neighbour stage, without a next
+bound. A block whose following entry is not header-valid is bounded by a
+later block only in the candidate pass. Its zone map is wider here than
+there, so the directory pass never prunes a block that the candidate pass
+would keep.
 
 Zone map
 ~~~~~~~~
@@ -117,29 +137,36 @@ predicate is false and a candidate otherwise. Every block that is not a
 candidate gets a status event with offset 0. The first block with a flag code
 sets the lowest flagged index.
 
-Two bitmaps are written, one 256-bit word at a time through ``mcs_ram_1rw``
-(256 words each):
+Two bitmaps, pass and mark, are written one 256-bit word at a time through
+``mcs_ram_1rw`` (256 words each). Together they hold one of four states for
+every block:
 
 .. list-table::
    :header-rows: 1
 
-   * - Bitmap
-     - Bit k is set when
-   * - candidate
-     - block k is a candidate
-   * - follow
-     - block k is a candidate and block k + 1 exists and is header-valid, or
-       block k is ``PRUNED``
+   * - Pass
+     - Mark
+     - Block
+   * - 0
+     - 0
+     - not header-valid
+   * - 0
+     - 1
+     - header-valid, flagged ``ORDER`` or ``LAYOUT``
+   * - 1
+     - 0
+     - ``PRUNED``
+   * - 1
+     - 1
+     - candidate
 
-The follow bitmap stands in for a header-valid bitmap. The candidate pass only
-needs to know whether the entry after a candidate is read, and storing that
-bit at the candidate's own position keeps it in the same word. The bit of a
-block that is not a candidate is read only when that block follows a
-candidate, and it then tells the candidate pass whether the block passed every
-directory-pass check, which ``next_trusted`` needs. Bits are gathered in
+A block is a candidate when both bits are set, header-valid when either is
+set, and has passed every directory-pass check when its pass bit is set. The
+walk reads all three from the same pair of words. Bits are gathered in
 registers and a word is written when its last bit or the last block is
 classified. Nothing is cleared between jobs, because the walk masks
-every bit at or above the index it was given.
+candidate bits at or above its limit and header-valid bits at or above the
+block count.
 
 Candidate pass
 --------------
@@ -148,19 +175,48 @@ The walk starts one cycle after the last block is classified, so a flag on the
 last block still limits it. Under the abort policy with a flagged block, the
 walk limit is the lowest flagged index, otherwise the block count.
 
-The walk reads one word of both bitmaps, masks candidate bits at or above the
-limit, and forms the set of entries to read: every candidate, and the entry
-after a candidate whose follow bit is set. A carry takes the follower of bit
-255 into the next word. A priority encoder takes one entry per cycle and
-appends it to the run being built while it is contiguous, the run holds fewer
-than seven entries and the entry does not start a new 1 KiB block of the
-directory. Otherwise the run is issued as a command and a new one starts.
+The walk reads the entries of every candidate below the limit and of each
+candidate's follower, the nearest header-valid block above it. The follower
+gives the candidate's next bound. It can lie in a later word, a later 1 KiB
+block of the directory or above the limit, and a candidate that is the last
+header-valid block has none.
+
+Each word takes three cycles before its entries are taken. The walk reads
+both bitmaps, then registers the candidate bits (cut at the limit) and the
+header-valid bits (cut at the block count), and then finds the followers.
+Finding the first header-valid bit above a candidate is a carry chain, which
+is generated at every candidate and propagates through bits that are not
+header-valid. With ``valid`` and ``cand`` the registered bits, the
+carries into each bit of ``(cand | ~valid) + cand`` mark the followers where
+``valid`` is set. The add is built from eight 32-bit carry-select segments,
+each summed with a carry in of 0 and of 1, and the segment carries ripple
+through eight multiplexers, so the stage holds one 32-bit add. The carry out
+of bit 255 is the carry into the next word. A candidate is read whether or
+not it is also a follower.
+
+The walk moves to the next word while the word holds candidates below the
+limit, and also while a carry is pending and the word is below that of the
+last valid index. Past the limit the words hold no candidates, so only the
+search for the pending follower goes on. A carry still pending at the last
+valid index's word belongs to the last header-valid block, which has no
+follower, so no entry is read for it.
+
+A priority encoder takes one entry per cycle and appends it to the run being
+built while it is contiguous, the run holds fewer than seven entries and the
+entry does not start a new 1 KiB block of the directory. Otherwise the run
+is issued as a command and a new one starts.
 
 Re-read candidates go to an eight-entry output queue, and a run is issued only
 when the queue has room for its candidates beyond those already in flight.
 Runs hold at most seven entries because a candidate whose follower lies in the
 next run keeps its room while it waits. With seven, the next run always fits
-once the others have drained.
+once the others have drained. Entries are read in block order, and no entry
+between a candidate and its follower is read, because every candidate and
+every follower is header-valid. The follower is therefore always the next
+entry of the stream, in the same run as its candidate or first in the next
+one, however many words the walk read to find it. While the walk searches,
+the candidate's run stays in the builder and holds no room, so the rule
+above holds as before.
 
 The queue holds only the fields that the re-check fills, 395 of the 542 bits
 of ``block_t``. The sequence number and bucket fields, which the dispatcher
@@ -176,8 +232,9 @@ queue's valid, because in the RAM form the valid trails a push by up to two
 cycles.
 
 Data returns in command order. Each entry passes the header checker. A
-candidate waits for the next entry when its follow bit is set and is released
-with it, or one cycle later when the bit is clear. It then gets:
+candidate whose index is below the last valid index waits for the next entry,
+its follower, and is released with it. A candidate that is the last
+header-valid block is released one cycle after its own entry. The candidate then gets:
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +244,9 @@ with it, or one cycle later when the bit is clear. It then gets:
    * - ``HEADER_READ_ERROR``
      - either beat of its entry returned an error
    * - ``HEADER_CHANGED``
-     - it fails its header CRC or a check up to ``WINDOW``, fails ``ORDER`` or ``LAYOUT`` against the entry read just before it, or the zone map with the re-read follower prunes it
+     - it fails its header CRC or a check up to ``WINDOW``, fails ``ORDER`` or ``LAYOUT`` against the entry read just before it, or the zone map prunes it without a bound from beyond block k + 1
+   * - ``PRUNED``
+     - the zone map prunes it with the bound of a follower above block k + 1
    * - none
      - otherwise, and the block is decoded
 
@@ -195,7 +254,11 @@ with it, or one cycle later when the bit is clear. It then gets:
 block k - 1 and passed its own checks. When block k - 1 was not read in the
 candidate pass, they are not repeated, because the scanner keeps no copy of
 earlier headers. The follower gives a next bound when it returned no read
-error, passes its header CRC and has a larger base.
+error, passes its header CRC and has a larger base. The directory pass saw
+the bound of block k + 1, so only a bound from a farther follower can prune
+a candidate that is otherwise unchanged, and that gives ``PRUNED``. A
+candidate without a next bound that the zone map prunes has changed in
+memory and gets ``HEADER_CHANGED``.
 
 .. list-table::
    :header-rows: 1
@@ -209,8 +272,8 @@ error, passes its header CRC and has a larger base.
    * - ``next_valid``, ``next_base``
      - next bound from the re-read follower
    * - ``next_trusted``
-     - the follower gives a next bound and passed every directory-pass check
-       (its candidate bit or its follow bit is set), or the block is the last
+     - the follower is block k + 1, gives a next bound and passed every
+       directory-pass check (its pass bit is set), or the block is the last
        one. In the B phase of a join job it decides how far the block's
        last sample holds (join chapter, section As-of widening)
    * - ``seq``, ``start_bucket``, ``bucket_edge``
