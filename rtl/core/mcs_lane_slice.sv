@@ -22,6 +22,7 @@ module mcs_lane_slice
   input  drain_beat_t                         win_beat_i,
   output logic                                win_line_free_o,
   output logic                                win_starved_o,
+  output logic          [PayloadPosWidth-1:0] win_wait_pos_o,
   output logic                                win_skip_valid_o,
   output payload_skip_t                       win_skip_o,
   input  logic                                verdict_valid_i,
@@ -80,7 +81,13 @@ module mcs_lane_slice
   logic win_drop;
   logic win_wait;
   logic [PayloadPosWidth-1:0] win_wait_pos;
-  logic [PayloadPosWidth-1:0] decoding_pos_q;
+  logic [PayloadPosWidth-1:0] walker_pos;
+  logic drop_skip_valid;
+  payload_skip_t drop_skip;
+  logic cut_skip_valid;
+  payload_skip_t cut_skip;
+  logic cut_skip_held_q;
+  payload_skip_t cut_skip_q;
   logic pred_elem_valid;
   elem_t pred_elem;
   logic pred_elem_ready;
@@ -210,8 +217,8 @@ module mcs_lane_slice
     .win_o        (win),
     .win_ready_i  (win_ready),
     .win_drop_i   (win_drop),
-    .skip_valid_o (win_skip_valid_o),
-    .skip_o       (win_skip_o),
+    .skip_valid_o (drop_skip_valid),
+    .skip_o       (drop_skip),
     .wait_pos_o   (win_wait_pos)
   );
 
@@ -231,22 +238,39 @@ module mcs_lane_slice
     .win_ready_o       (win_ready),
     .win_drop_o        (win_drop),
     .win_wait_o        (win_wait),
+    .win_wait_pos_o    (walker_pos),
+    .timeout_i         (timeout_i),
+    .timeout_number_i  (timeout_number_i),
+    .cut_skip_valid_o  (cut_skip_valid),
+    .cut_skip_o        (cut_skip),
     .elem_valid_o      (pred_elem_valid),
     .elem_o            (pred_elem),
     .elem_ready_i      (pred_elem_ready)
   );
 
-  // Only a wait for the decoding block's own windows counts toward its watchdog. The splitter can
-  // still wait for an earlier block's windows once the lane has taken the next block.
+  // A window wait counts for the block the splitter works on, which may be older than the
+  // lane's decoding block. The watchdog sorts it out by number.
+  assign win_starved_o  = win_wait;
+  assign win_wait_pos_o = walker_pos;
+
+  // The skip of a timed-out block's window read waits while a drop's skip goes out. Timeouts
+  // of one lane are at least two cycles apart, so one held skip is enough.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decoding_pos_q <= '0;
-    end else if (block_start_o) begin
-      decoding_pos_q <= block_number_o;
+      cut_skip_held_q <= 1'b0;
+      cut_skip_q <= '0;
+    end else if (flush) begin
+      cut_skip_held_q <= 1'b0;
+    end else begin
+      cut_skip_held_q <= (cut_skip_valid || cut_skip_held_q) && drop_skip_valid;
+      if (cut_skip_valid) begin
+        cut_skip_q <= cut_skip;
+      end
     end
   end
 
-  assign win_starved_o = win_wait && (win_wait_pos == decoding_pos_q);
+  assign win_skip_valid_o = drop_skip_valid || cut_skip_valid || cut_skip_held_q;
+  assign win_skip_o = drop_skip_valid ? drop_skip : (cut_skip_held_q ? cut_skip_q : cut_skip);
 
   // predicate lane
   mcs_pred_lane #(
@@ -492,6 +516,14 @@ module mcs_lane_slice
     summary_push_valid && !summary_push_ready |=> summary_push_valid && $stable(
     summary_push
   ));
+
+  // the splitter and the window queue agree on the block that waits
+  wait_names_walker_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !join_windows)
+    win_wait |-> win_wait_pos == walker_pos);
+
+  held_skip_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_skip_held_q |-> !cut_skip_valid);
 
   // window reads are numbered as the lane's blocks, so every block of the a phase has windows
   a_phase_blocks_have_windows :

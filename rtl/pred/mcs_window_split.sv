@@ -7,24 +7,29 @@ module mcs_window_split
   parameter int unsigned PlanDepth = 16,
   parameter int unsigned CutDepth  = 16
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              flush_i,
-  input  logic                              join_i,
-  input  value_edge_t   [MaxValueEdges-1:0] value_edge_i,
-  input  logic          [MaxValueEdges-1:0] value_edge_valid_i,
-  input  logic                              elem_valid_i,
-  input  elem_t                             elem_i,
-  input  logic          [    TimeWidth-1:0] elem_last_i,
-  output logic                              elem_ready_o,
-  input  logic                              win_valid_i,
-  input  window_token_t                     win_i,
-  output logic                              win_ready_o,
-  output logic                              win_drop_o,
-  output logic                              win_wait_o,
-  output logic                              elem_valid_o,
-  output elem_t                             elem_o,
-  input  logic                              elem_ready_i
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                flush_i,
+  input  logic                                join_i,
+  input  value_edge_t   [  MaxValueEdges-1:0] value_edge_i,
+  input  logic          [  MaxValueEdges-1:0] value_edge_valid_i,
+  input  logic                                elem_valid_i,
+  input  elem_t                               elem_i,
+  input  logic          [      TimeWidth-1:0] elem_last_i,
+  output logic                                elem_ready_o,
+  input  logic                                win_valid_i,
+  input  window_token_t                       win_i,
+  output logic                                win_ready_o,
+  output logic                                win_drop_o,
+  output logic                                win_wait_o,
+  output logic          [PayloadPosWidth-1:0] win_wait_pos_o,
+  input  logic                                timeout_i,
+  input  logic          [PayloadPosWidth-1:0] timeout_number_i,
+  output logic                                cut_skip_valid_o,
+  output payload_skip_t                       cut_skip_o,
+  output logic                                elem_valid_o,
+  output elem_t                               elem_o,
+  input  logic                                elem_ready_i
 );
 
   localparam int unsigned QuotientBits = CountBits + CountBits % 2;
@@ -106,6 +111,17 @@ module mcs_window_split
   logic start_done_q;
   logic credit_ok;
 
+  // timeout of the walker's block, counted in blocks with windows
+  logic timeout_q;
+  logic [PayloadPosWidth-1:0] timeout_number_q;
+  logic [PayloadPosWidth-1:0] block_pos_q;
+  logic block_leave;
+  logic none_head;
+  logic cut;
+  logic expired_q;
+  logic cut_skip_valid_q;
+  logic [PayloadPosWidth-1:0] cut_skip_pos_q;
+
   // window head, taken from the queue ahead of its use
   logic head_valid_q;
   window_token_t head_q;
@@ -175,8 +191,8 @@ module mcs_window_split
   // window in view; a block whose windows are used up, or that has none, sees every sample out
   assign win_start = head_q.window.start_time[TimeBits-1:0];
   assign win_end = head_q.window.end_time[TimeBits-1:0];
-  assign no_window = exhausted_q || (head_valid_q && head_q.none);
-  assign window_real = head_valid_q && !head_q.none && !exhausted_q;
+  assign no_window = exhausted_q || expired_q || (head_valid_q && head_q.none);
+  assign window_real = head_valid_q && !head_q.none && !exhausted_q && !expired_q;
 
   // arrival: first and last timestamps against both edges of the window
   assign in_time = elem_i.time_start[TimeBits-1:0];
@@ -326,7 +342,7 @@ module mcs_window_split
 
   // The end element uses windows up to the first that starts at or after the end of the last
   // sample, or at or after the base when the block gave no sample, and drops the rest.
-  assign use_stop = head_q.last || (wk_seen_q ? stop_q : head_q.after_base);
+  assign use_stop = expired_q || head_q.last || (wk_seen_q ? stop_q : head_q.after_base);
 
   always_comb begin
     wk_done = 1'b0;
@@ -342,13 +358,15 @@ module mcs_window_split
       under_last: wk_under_last_q
     };
     plan_in.elem.in_window = {2{first_bit}};
-    if (wk_valid_q) begin
+    if (wk_valid_q && !cut) begin
       if (wk_end) begin
         // the windows used are popped before the end leaves
         plan_in.elem.in_window = 2'b11;
-        if (bad_q || (head_valid_q && !exhausted_q && head_q.bad)) begin
+        if (bad_q || (head_valid_q && !exhausted_q && !expired_q && head_q.bad)) begin
           plan_in.elem.status = StatusJoinWindows;
           plan_in.elem.offset = '0;
+        end else if (expired_q && wk_elem_q.status == StatusOk) begin
+          plan_in.elem.status = StatusWatchdog;
         end
         if (exhausted_q) begin
           plan_push = plan_room;
@@ -392,7 +410,52 @@ module mcs_window_split
   assign win_drop_o = discard_q || stop_drop;
 
   // the walker holds an element and the block's next window has not arrived
-  assign win_wait_o = wk_valid_q && !exhausted_q && !head_valid_q && !discard_q && !win_valid_i;
+  assign win_wait_o = wk_valid_q && !exhausted_q && !expired_q && !head_valid_q && !discard_q &&
+      !win_valid_i && !flush_i;
+  assign win_wait_pos_o = block_pos_q;
+
+  // The walker's block is numbered as the window queue numbers reads, so an end moves the
+  // number on unless its block had no windows. The timeout is taken from a register, and the
+  // walker stands still in the cycle it is applied, so the end of the block it names cannot
+  // leave in that cycle.
+  assign block_leave = wk_valid_q && wk_end && wk_done;
+  assign none_head = head_valid_q && head_q.none && !exhausted_q;
+  assign cut = timeout_q && join_i && !expired_q && !none_head && (timeout_number_q == block_pos_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= 1'b0;
+      timeout_number_q <= '0;
+      block_pos_q <= '0;
+      expired_q <= 1'b0;
+      cut_skip_valid_q <= 1'b0;
+      cut_skip_pos_q <= '0;
+    end else if (flush_i) begin
+      timeout_q <= 1'b0;
+      block_pos_q <= '0;
+      expired_q <= 1'b0;
+      cut_skip_valid_q <= 1'b0;
+    end else begin
+      timeout_q <= timeout_i;
+      timeout_number_q <= timeout_number_i;
+      if (block_leave && (exhausted_q || !head_q.none)) begin
+        block_pos_q <= block_pos_q + 1'b1;
+      end
+      if (cut) begin
+        expired_q <= 1'b1;
+      end else if (block_leave) begin
+        expired_q <= 1'b0;
+      end
+      // a block whose windows are all in the splitter has no read left to stop
+      cut_skip_valid_q <= cut && !exhausted_q;
+      if (cut) begin
+        cut_skip_pos_q <= block_pos_q;
+      end
+    end
+  end
+
+  assign cut_skip_valid_o = cut_skip_valid_q && !flush_i;
+  assign cut_skip_o = '{pos: cut_skip_pos_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -671,7 +734,7 @@ module mcs_window_split
 
   use_ends_after_samples :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stop_drop && wk_seen_q |-> {1'b0, win_start} >= wk_use_end_q);
+    stop_drop && wk_seen_q && !expired_q |-> {1'b0, win_start} >= wk_use_end_q);
 
   drop_only_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_drop_o |-> discard_q || stop_drop);
@@ -685,11 +748,40 @@ module mcs_window_split
     in_last == in_time + (stamp_t'(in_count) - 1'b1) * in_step);
 `endif
 
+  // timeouts of the walker's block
+  walker_still_at_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cut |-> !wk_done && !win_pop && !plan_push && !issue_cut && !issue_close && !pair_split);
+
+  cut_once_per_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) cut |=> expired_q && !cut);
+
+  expired_until_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    expired_q && !block_leave |=> expired_q);
+
+  expired_block_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    expired_q && plan_push && wk_end |-> plan_in.elem.status != StatusOk);
+
+  no_wait_after_timeout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expired_q |-> !win_wait_o);
+
+  expired_samples_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    expired_q && plan_push && !wk_end && !wk_cut_q |-> plan_in.elem.in_window == 2'b00);
+
   fast_path_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) join_i && direct);
 
   pair_splits :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pair_split);
+
+  timeout_applied :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cut && wk_valid_q && !wk_end);
+
+  timeout_at_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) expired_q && block_leave && !exhausted_q);
 
   flush_with_cuts :
   cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i && credit_q != '0);

@@ -287,6 +287,8 @@ module tb_front
     .lane_busy_i          (lane_busy_i),
     .lane_starved_i       (lane_starved_i),
     .lane_mem_wait_i      (lane_mem_wait_i),
+    .lane_window_wait_i   ('0),
+    .lane_window_number_i ('0),
     .lane_block_start_i   (lane_block_start_i),
     .lane_block_number_i  (lane_block_number_i),
     .lane_timeout_o       (lane_timeout_o),

@@ -61,7 +61,22 @@ module tb_window_split
   output logic                                                wait_o,
   output logic [     PayloadPosWidth-1:0]                     wait_pos_o,
   output logic                                                skip_valid_o,
-  output logic [     PayloadPosWidth-1:0]                     skip_pos_o
+  output logic [     PayloadPosWidth-1:0]                     skip_pos_o,
+  input  logic [                    31:0]                     limit_i,
+  input  logic                                                payload_wait_i,
+  input  logic                                                window_mem_wait_i,
+  input  logic                                                block_start_i,
+  input  logic [     PayloadPosWidth-1:0]                     block_number_i,
+  output logic                                                timeout_o,
+  output logic [     PayloadPosWidth-1:0]                     timeout_number_o,
+  output logic [                    31:0]                     decode_count_o,
+  output logic [                    31:0]                     early_count_o,
+  output logic [     PayloadPosWidth-1:0]                     early_number_o,
+  output logic                                                bad_o,
+  output logic [     PayloadPosWidth-1:0]                     walker_pos_o,
+  output logic                                                cut_skip_valid_o,
+  output logic [     PayloadPosWidth-1:0]                     cut_skip_pos_o,
+  output logic                                                expired_o
 );
 
   elem_t elem;
@@ -73,6 +88,7 @@ module tb_window_split
   logic win_ready;
   logic win_drop;
   payload_skip_t skip;
+  payload_skip_t cut_skip;
 
   always_comb begin
     elem.kind = elem_kind_e'(elem_kind_i);
@@ -142,10 +158,37 @@ module tb_window_split
     .win_ready_o       (win_ready),
     .win_drop_o        (win_drop),
     .win_wait_o        (wait_o),
+    .win_wait_pos_o    (walker_pos_o),
+    .timeout_i         (timeout_o),
+    .timeout_number_i  (timeout_number_o),
+    .cut_skip_valid_o  (cut_skip_valid_o),
+    .cut_skip_o        (cut_skip),
     .elem_valid_o      (out_valid_o),
     .elem_o            (out),
     .elem_ready_i      (out_ready_i)
   );
+
+  // the lane's watchdog, with the splitter's window wait beside a payload wait from the bench
+  mcs_watchdog u_watchdog (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .clear_i         (flush_i),
+    .limit_i         (limit_i),
+    .busy_i          (1'b1),
+    .starved_i       (payload_wait_i),
+    .mem_wait_i      (1'b1),
+    .window_wait_i   (wait_o && window_mem_wait_i),
+    .window_number_i (walker_pos_o),
+    .block_start_i   (block_start_i),
+    .block_number_i  (block_number_i),
+    .timeout_o       (timeout_o),
+    .timeout_number_o(timeout_number_o)
+  );
+
+  assign decode_count_o = u_watchdog.count_q;
+  assign early_count_o = u_watchdog.early_count_q;
+  assign early_number_o = u_watchdog.early_number_q;
+  assign bad_o = u_dut.bad_q;
 
   assign out_kind_o = out.kind;
   assign out_count_o = out.count;
@@ -167,12 +210,19 @@ module tb_window_split
   assign tok_last_o = win.last;
   assign tok_drop_o = win_drop;
   assign skip_pos_o = skip.pos;
+  assign cut_skip_pos_o = cut_skip.pos;
+  assign expired_o = u_dut.expired_q;
 
   // the plain path is a wire in both directions
   plain_is_wire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !join_i |-> out_valid_o == elem_valid_i && elem_ready_o == out_ready_i &&
     out.in_window == 2'b11 && out.count == elem.count && out.time_start == elem.time_start);
+
+  // the splitter names the block that the queue waits for
+  wait_pos_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !join_i || flush_i)
+    wait_o |-> walker_pos_o == wait_pos_o);
 
   no_output_in_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && join_i |-> !out_valid_o);

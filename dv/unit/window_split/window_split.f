@@ -9,4 +9,5 @@ rtl/pred/mcs_cross_div.sv
 rtl/pred/mcs_window_queue.sv
 rtl/pred/mcs_window_part.sv
 rtl/pred/mcs_window_split.sv
+rtl/err/mcs_watchdog.sv
 dv/unit/window_split/tb_window_split.sv

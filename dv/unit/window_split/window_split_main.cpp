@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <random>
 #include <set>
 #include <vector>
@@ -18,7 +19,9 @@ constexpr uint8_t kKindRun = 0;
 constexpr uint8_t kKindSamples = 1;
 constexpr uint8_t kKindEnd = 2;
 constexpr uint8_t kKindLinear = 3;
+constexpr uint8_t kStatusOk = 0x01;
 constexpr uint8_t kStatusJoinWindows = 0x29;
+constexpr uint8_t kStatusWatchdog = 0x48;
 constexpr int kLines = 16;
 constexpr int kBlocksAhead = 6;
 // cycles after a block's last beat by which its windows are in the splitter's view
@@ -65,6 +68,16 @@ struct Block {
   std::vector<Elem> elems;
   uint64_t info_cycle = 0;
   uint64_t beats_done_cycle = 0;
+  // memory holds the block's beats from this line for this many cycles
+  int hold_from = -1;
+  uint64_t hold_cycles = 0;
+  // the range is not sent, so the lane does not take the block, before this cycle of the job
+  uint64_t info_not_before = 0;
+  // timed out in the splitter, with JOIN_WINDOWS kept when a bad window was used before
+  bool expired = false;
+  bool bad_at_cut = false;
+  bool skipped = false;
+  uint64_t most_wait = 0;
   bool info_sent = false;
   bool beats_sent = false;
   int lines() const {
@@ -80,6 +93,7 @@ struct Beat {
   bool first;
   bool last;
   int block;
+  uint64_t hold;
 };
 
 struct Outstanding {
@@ -88,6 +102,24 @@ struct Outstanding {
   bool faulty = false;
   std::vector<Elem> parts;
   size_t got = 0;
+  // an element of a block that timed out before it was out, checked for its samples only
+  bool relaxed = false;
+  uint64_t got_count = 0;
+};
+
+// what the watchdog saw in one cycle, and the count and stop of one block number
+struct WaitSample {
+  bool payload = false;
+  bool window = false;
+  uint32_t window_number = 0;
+  bool start = false;
+  uint32_t number = 0;
+};
+
+struct WaitCount {
+  uint64_t count = 0;
+  bool stopped = false;
+  uint64_t most = 0;
 };
 
 uint64_t last_time(const Elem& elem) { return elem.time + static_cast<uint64_t>(elem.count - 1) * elem.step; }
@@ -513,6 +545,16 @@ class Bench {
     join_ = join;
     // one job in four gets its window beats slowly, so that ends often wait for the next window
     slow_beats_ = random(4) == 0;
+    job_start_ = cycle_;
+    wait_counts_.clear();
+    pulses_.clear();
+    last_due_ = 0;
+    previous_ = WaitSample();
+    decoding_ = 0;
+    expired_seen_ = false;
+    hold_start_ = 0;
+    payload_from_ = 0;
+    payload_until_ = 0;
     blocks_.clear();
     beats_.clear();
     outstanding_.clear();
@@ -557,6 +599,7 @@ class Bench {
       beat.first = line == 0;
       beat.last = line == lines - 1;
       beat.block = index;
+      beat.hold = line == added.hold_from ? added.hold_cycles : 0;
       beats_.push_back(beat);
     }
     if (lines == 0) added.beats_sent = true;
@@ -658,6 +701,12 @@ class Bench {
     return budget;
   }
 
+  const Block& block(int index) const { return blocks_[index]; }
+
+  // cycles with nothing to send, up to a cycle of the job
+  void idle_until(uint64_t cycle) {
+    while (cycle_ < job_start_ + cycle) step(100, 100);
+  }
   int checks() const { return checks_; }
   int failed() const { return failed_; }
   uint64_t cycles() const { return cycle_; }
@@ -686,6 +735,188 @@ class Bench {
   uint64_t flushes_ = 0;
   uint64_t flush_in_flight_ = 0;
   uint64_t backpressured_ = 0;
+  uint32_t limit_ = 0;
+  uint64_t payload_from_ = 0;
+  uint64_t payload_until_ = 0;
+  uint64_t timeouts_ = 0;
+  uint64_t early_timeouts_ = 0;
+  uint64_t cuts_ = 0;
+  uint64_t cut_skips_ = 0;
+  uint64_t counts_checked_ = 0;
+  uint64_t both_waiting_ = 0;
+  uint64_t relaxed_parts_ = 0;
+  uint64_t expired_ends_ = 0;
+  uint64_t handovers_ = 0;
+
+  // the block with windows at a position, the newest whose range went in
+  int block_at(uint32_t number) const {
+    for (int b = next_info_ - 1; b >= 0; --b) {
+      if (!blocks_[b].windows.empty() && static_cast<uint32_t>(blocks_[b].position & 15) == number) return b;
+    }
+    return -1;
+  }
+
+  // The watchdog's rule from the specification: a block's count is the length of its current
+  // unbroken wait, a payload wait of the decoding block or a window wait that names the block,
+  // and it times out once when the count is at or above the limit. The watchdog sees a cycle's
+  // waits a cycle later and answers a cycle after that, and two timeouts of one cycle leave one
+  // after the other.
+  void check_watchdog() {
+    // outputs against the state after the cycle before last
+    const bool due = !pulses_.empty() && pulses_.front().first == cycle_;
+    check(top_->timeout_o == due, "watchdog timeout differs from the model", static_cast<int64_t>(cycle_));
+    if (top_->timeout_o && due) {
+      check(top_->timeout_number_o == pulses_.front().second, "watchdog timeout names another block",
+            top_->timeout_number_o);
+      ++timeouts_;
+      if (pulses_.front().second != decoding_) ++early_timeouts_;
+    }
+    if (due) pulses_.pop_front();
+    // the counts clear a cycle after the job start
+    const bool settled = cycle_ > job_start_;
+    const WaitCount& decoding = wait_counts_[decoding_];
+    if (settled && !decoding.stopped) {
+      check(top_->decode_count_o == decoding.count, "count of the decoding block differs from the model",
+            static_cast<int64_t>(top_->decode_count_o) - static_cast<int64_t>(decoding.count));
+      ++counts_checked_;
+    }
+    int early = 0;
+    for (const auto& [number, state] : wait_counts_) {
+      if (!settled || number == decoding_ || state.stopped || state.count == 0) continue;
+      ++early;
+      check(top_->early_number_o == number && top_->early_count_o == state.count,
+            "count of an earlier waiting block differs from the model", static_cast<int64_t>(state.count));
+      ++counts_checked_;
+    }
+    check(early <= 1, "more than one earlier block waits", early);
+    if (early != 0 && decoding.count != 0 && !decoding.stopped) ++both_waiting_;
+
+    // step the model on the inputs of the cycle before
+    const WaitSample r = previous_;
+    std::vector<uint32_t> fired;
+    if (r.start) {
+      const uint32_t old = decoding_;
+      WaitCount& before = wait_counts_[old];
+      if (r.window && r.window_number == old) {
+        ++handovers_;
+      } else {
+        before.count = 0;
+      }
+      decoding_ = r.number;
+      wait_counts_[decoding_] = WaitCount();
+    }
+    for (auto& [number, state] : wait_counts_) {
+      if (r.start && number == decoding_) continue;
+      if (!state.stopped && limit_ != 0 && state.count >= limit_) {
+        state.stopped = true;
+        if (number == decoding_ && !r.start) {
+          fired.insert(fired.begin(), number);
+        } else {
+          fired.push_back(number);
+        }
+        continue;
+      }
+      const bool waits = (number == decoding_ && !r.start && r.payload) || (r.window && r.window_number == number);
+      if (state.stopped) continue;
+      state.count = waits ? state.count + 1 : 0;
+      const int block = block_at(number);
+      if (block >= 0) blocks_[block].most_wait = std::max(blocks_[block].most_wait, state.count);
+    }
+    for (uint32_t number : fired) {
+      last_due_ = std::max(last_due_ + 1, cycle_ + 1);
+      pulses_.push_back({last_due_, number});
+    }
+
+    WaitSample now;
+    now.payload = top_->payload_wait_i;
+    now.window = top_->wait_o && top_->window_mem_wait_i;
+    now.window_number = top_->walker_pos_o;
+    now.start = top_->block_start_i;
+    now.number = top_->block_number_i;
+    previous_ = now;
+  }
+
+  // the splitter takes a timeout of its block: its elements not yet out are checked for their
+  // samples only, and its end for the status that the rule gives
+  void check_timeouts() {
+    if (top_->expired_o && !expired_seen_) {
+      const int index = block_at(top_->walker_pos_o);
+      check(index >= 0 && index >= blocks_ended_, "timeout taken for a block that is not in the splitter",
+            top_->walker_pos_o);
+      if (index >= 0) {
+        Block& block = blocks_[index];
+        check(!block.expired, "block timed out twice", index);
+        block.expired = true;
+        block.bad_at_cut = top_->bad_o;
+        for (Outstanding& entry : outstanding_) {
+          if (entry.block == index && !entry.relaxed) {
+            entry.relaxed = true;
+            entry.got_count = 0;
+            for (size_t i = 0; i < entry.got; ++i) entry.got_count += entry.parts[i].count;
+          }
+        }
+        ++cuts_;
+      }
+    }
+    expired_seen_ = top_->expired_o;
+    if (top_->cut_skip_valid_o) {
+      ++cut_skips_;
+      const int index = block_at(top_->cut_skip_pos_o);
+      check(index >= 0 && blocks_[index].expired, "skip of a block that did not time out", top_->cut_skip_pos_o);
+      if (index >= 0) {
+        blocks_[index].skipped = true;
+        // memory stops holding the read, and every beat not yet sent comes as a filler
+        for (Beat& beat : beats_) {
+          if (beat.block != index) continue;
+          beat.filler = true;
+          beat.read_error = false;
+          beat.hold = 0;
+          for (uint32_t& word : beat.data) word = 0;
+        }
+        if (!beats_.empty() && beats_.front().block == index) hold_start_ = 0;
+      }
+    }
+  }
+
+  static Elem expired_end(const Elem& elem, const Block& block) {
+    Elem part = elem;
+    if (block.bad_at_cut) {
+      part.status = kStatusJoinWindows;
+      part.offset = 0;
+    } else if (elem.status == kStatusOk) {
+      part.status = kStatusWatchdog;
+    }
+    return part;
+  }
+
+  void take_relaxed(Outstanding& head, const Elem& got) {
+    const Block& block = blocks_[head.block];
+    ++relaxed_parts_;
+    if (head.elem.kind == kKindEnd) {
+      const Elem want = expired_end(head.elem, block);
+      const bool match = same(want, got);
+      check(match, "end of a timed-out block differs from the rule", got.status);
+      if (!match) report(want, got);
+      ++expired_ends_;
+      ++blocks_ended_;
+      last_end_cycle_ = cycle_;
+      outstanding_.pop_front();
+      return;
+    }
+    // parts follow each other over the element's samples, with its own step and fields
+    const Elem& elem = head.elem;
+    const bool fields = got.kind == elem.kind && got.step == elem.step && got.quality == elem.quality &&
+                        got.bucket_pos == elem.bucket_pos && got.bucket_low == elem.bucket_low &&
+                        got.bucket_high == elem.bucket_high && got.status == 0 && got.offset == 0;
+    check(fields, "part of a timed-out block changes the element's fields", elem.kind);
+    check(got.count != 0 && head.got_count + got.count <= elem.count, "parts of a timed-out block overrun the element",
+          static_cast<int64_t>(got.count));
+    check(got.time == elem.time + head.got_count * elem.step, "part of a timed-out block starts off its sample",
+          static_cast<int64_t>(got.time - elem.time));
+    head.got_count += got.count;
+    ++head.got;
+    if (head.got_count >= elem.count) outstanding_.pop_front();
+  }
 
  private:
   void tick() {
@@ -786,6 +1017,10 @@ class Bench {
       outstanding_.pop_front();
       return;
     }
+    if (head.relaxed) {
+      take_relaxed(head, got);
+      return;
+    }
     const Elem& want = head.parts[head.got];
     const bool match = same(want, got);
     check(match, head.faulty ? "part of a flagged or timed-out block differs from the reference"
@@ -850,10 +1085,16 @@ class Bench {
 
     // block ranges ahead of their elements, as the lane takes them
     top_->block_valid_i = 0;
+    top_->block_start_i = 0;
     if (join_ && next_info_ < static_cast<int>(blocks_.size()) && next_info_ - blocks_ended_ < kBlocksAhead &&
-        random(3) != 0) {
+        cycle_ >= job_start_ + blocks_[next_info_].info_not_before && random(3) != 0) {
       Block& block = blocks_[next_info_];
       top_->block_valid_i = 1;
+      // the lane takes the block as its range goes in, so it decodes the newest block
+      if (!block.windows.empty()) {
+        top_->block_start_i = 1;
+        top_->block_number_i = static_cast<uint32_t>(block.position & 15);
+      }
       top_->block_odd_i = block.odd;
       top_->block_count_i = static_cast<uint32_t>(block.windows.size());
       top_->block_base_i = block.base;
@@ -865,7 +1106,16 @@ class Bench {
     // window beats, within the line credit; slow jobs keep full speed in the rate streams and the
     // drain at a job's end
     top_->beat_valid_i = 0;
-    if (join_ && !beats_.empty() && credit_ > 0 && beats_.front().block < next_info_ + 1 &&
+    bool held = false;
+    if (!beats_.empty() && beats_.front().hold != 0) {
+      if (hold_start_ == 0) hold_start_ = cycle_;
+      held = cycle_ < hold_start_ + beats_.front().hold;
+      if (!held) {
+        beats_.front().hold = 0;
+        hold_start_ = 0;
+      }
+    }
+    if (join_ && !held && !beats_.empty() && credit_ > 0 && beats_.front().block < next_info_ + 1 &&
         static_cast<int>(random(100)) >= gap_percent / 2 &&
         (!slow_beats_ || gap_percent == 0 || gap_percent == 100 || random(100) < 5)) {
       const Beat& beat = beats_.front();
@@ -895,9 +1145,20 @@ class Bench {
       noise.count = static_cast<uint32_t>(random(65536));
       drive(noise);
     }
+    top_->limit_i = limit_;
+    top_->payload_wait_i = cycle_ >= job_start_ + payload_from_ && cycle_ < job_start_ + payload_until_ &&
+                           !top_->block_start_i;
+    // an awaited read is issued unless it was skipped, after which its beats come as fillers
+    // and a block without windows has no read to wait for
+    top_->window_mem_wait_i = token_block_ < static_cast<int>(blocks_.size()) && !blocks_[token_block_].skipped &&
+                              !blocks_[token_block_].windows.empty();
     top_->eval();
 
-    if (join_) check_windows();
+    if (join_) {
+      check_windows();
+      check_watchdog();
+      check_timeouts();
+    }
 
     const bool accepted = offer && top_->elem_ready_o;
     const bool taken = top_->out_valid_o && top_->out_ready_i;
@@ -910,6 +1171,7 @@ class Bench {
       entry.block = next_elem_block_;
       const bool clean = !block.bad && block.filler_from < 0;
       entry.faulty = !clean;
+      entry.relaxed = block.expired;
       if (join_) {
         if (elem.kind == kKindEnd) {
           entry.parts.push_back(end_part(elem, block));
@@ -947,7 +1209,7 @@ class Bench {
         const bool settled = block.info_sent && cycle_ >= block.info_cycle + kSettle &&
                              (block.windows.empty() || (block.beats_sent && cycle_ >= block.beats_done_cycle + kSettle)) &&
                              earlier_lines_settled(next_elem_block_);
-        if (outstanding_.empty() && settled && passes_at_once(elem, block, next_elem_)) {
+        if (outstanding_.empty() && settled && !block.expired && passes_at_once(elem, block, next_elem_)) {
           check(top_->out_valid_o && same(entry.parts[0], read_out()), "no pass-through with the splitter empty",
                 elem.kind);
           ++fast_checked_;
@@ -977,6 +1239,8 @@ class Bench {
     if (top_->wait_o && token_block_ < static_cast<int>(blocks_.size()) && !blocks_[token_block_].windows.empty()) {
       check(top_->wait_pos_o == static_cast<uint32_t>(blocks_[token_block_].position & 15),
             "wait names another block than the one whose windows are awaited", top_->wait_pos_o);
+      check(top_->walker_pos_o == static_cast<uint32_t>(blocks_[token_block_].position & 15),
+            "splitter names another block than the one whose windows are awaited", top_->walker_pos_o);
       ++waits_checked_;
     }
     if (top_->skip_valid_o) {
@@ -1007,6 +1271,14 @@ class Bench {
     if (!done) return;
     if (block.windows.empty()) {
       check(tokens_ == 1 && !top_->tok_drop_o, "a block without windows takes more than one token", tokens_);
+    } else if (block.expired) {
+      // a block that timed out stops at the first window its end finds
+      check(tokens_ <= block.windows.size(), "timed-out block takes more windows than it has",
+            static_cast<int64_t>(tokens_));
+      if (top_->tok_drop_o && !top_->tok_last_o) {
+        ++skipped_drops_;
+        skip_block_ = token_block_;
+      }
     } else {
       // the drop comes with the first window after the last one used
       check(tokens_ == block.used + (top_->tok_drop_o ? 1 : 0), "windows used differ from the model",
@@ -1041,6 +1313,14 @@ class Bench {
   size_t tokens_ = 0;
   int positions_ = 0;
   int skip_block_ = -1;
+  uint64_t job_start_ = 0;
+  uint64_t hold_start_ = 0;
+  std::map<uint32_t, WaitCount> wait_counts_;
+  std::deque<std::pair<uint64_t, uint32_t>> pulses_;
+  uint64_t last_due_ = 0;
+  WaitSample previous_;
+  uint32_t decoding_ = 0;
+  bool expired_seen_ = false;
   uint64_t cycle_ = 0;
   int checks_ = 0;
   int failed_ = 0;
@@ -1194,6 +1474,83 @@ void directed(Bench& bench) {
   bench.run(0, 100);
 }
 
+// A block whose window read memory holds, and a next block that the lane takes meanwhile
+Block held_block(uint64_t hold, uint8_t status = 0x01) {
+  Block block = hand_block({make(kKindRun, 40, 1000, 10)},
+                           {{1005, 1015}, {1100, 1200}, {1250, 1260}, {1300, 1310}, {1350, 1360}, {1380, 1500}});
+  block.elems.back().status = status;
+  block.elems.back().offset = 777;
+  block.hold_from = 1;
+  block.hold_cycles = hold;
+  return block;
+}
+
+Block next_block(uint64_t not_before) {
+  Block block = hand_block({make(kKindRun, 20, 2000, 10), make(kKindSamples, 2, 2200, 10)},
+                           {{2050, 2100}, {2150, 2205}, {2300, 2400}});
+  block.info_not_before = not_before;
+  return block;
+}
+
+void watchdog_case(Bench& bench, const char* what, uint32_t limit, Block held, Block next, uint64_t payload_from,
+                   uint64_t payload_until, uint64_t timeouts, bool expired) {
+  bench.new_job(true);
+  bench.limit_ = limit;
+  bench.payload_from_ = payload_from;
+  bench.payload_until_ = payload_until;
+  const uint64_t before = bench.timeouts_;
+  const uint64_t cuts = bench.cuts_;
+  bench.add_block(held);
+  bench.add_block(next);
+  bench.run(0, 100);
+  bench.idle_until(payload_until + 4);
+  std::printf("window_split: %s: longest wait of the held block %llu, of the next %llu, %llu timeouts\n", what,
+              static_cast<unsigned long long>(bench.block(0).most_wait),
+              static_cast<unsigned long long>(bench.block(1).most_wait),
+              static_cast<unsigned long long>(bench.timeouts_ - before));
+  bench.check(bench.timeouts_ - before == timeouts, what, static_cast<int64_t>(bench.timeouts_ - before));
+  bench.check(bench.block(0).expired == expired && bench.cuts_ - cuts == (expired ? 1u : 0u), what,
+              static_cast<int64_t>(bench.cuts_ - cuts));
+  bench.limit_ = 0;
+  bench.payload_from_ = 0;
+  bench.payload_until_ = 0;
+}
+
+void watchdog_directed(Bench& bench) {
+  // the next block is taken at once, so the held block waits as an earlier block only
+  watchdog_case(bench, "window read held past the limit", 200, held_block(600), next_block(0), 0, 0, 1, true);
+  bench.check(bench.block(1).most_wait < 20 && !bench.block(1).expired, "next block waited long or timed out");
+  // the next block is taken during the wait, which moves to the earlier block's count
+  const uint64_t handovers = bench.handovers_;
+  watchdog_case(bench, "wait handed over at the next block", 200, held_block(600), next_block(60), 0, 0, 1, true);
+  bench.check(bench.handovers_ > handovers, "no handover of a wait to the earlier block's count");
+  // just below the limit nothing times out
+  watchdog_case(bench, "window read held just below the limit", 200, held_block(200), next_block(0), 0, 0, 0, false);
+  bench.check(bench.block(0).most_wait >= 190 && bench.block(0).most_wait < 200, "held wait not close to the limit",
+              static_cast<int64_t>(bench.block(0).most_wait));
+  // the decoding block waits for payload beside the earlier block's window wait
+  const uint64_t both = bench.both_waiting_;
+  watchdog_case(bench, "payload wait beside a window wait", 200, held_block(600), next_block(0), 40, 180, 1, true);
+  bench.check(bench.both_waiting_ > both, "no cycle in which both blocks wait");
+  // both reach the limit, each times out once and the splitter takes only its own block's
+  watchdog_case(bench, "both blocks past the limit", 200, held_block(600), next_block(0), 40, 400, 2, true);
+  // a fault found before the timeout is kept
+  watchdog_case(bench, "fault kept at a timeout", 200, held_block(600, 0x33), next_block(0), 0, 0, 1, true);
+  Block flagged = held_block(600);
+  flagged.error_lines = {0};
+  Bench::window_use(flagged);
+  watchdog_case(bench, "bad window used before the timeout", 200, flagged, next_block(0), 0, 0, 1, true);
+  bench.check(bench.block(0).bad_at_cut, "bad window not seen before the timeout");
+
+  // memory holds the line after the last window used, so the end's drop waits for it
+  const uint64_t late = bench.late_drops_;
+  Block dropped = hand_block({make(kKindRun, 5, 100, 10)}, {{95, 105}, {160, 170}, {180, 190}, {200, 210}});
+  dropped.hold_from = 1;
+  dropped.hold_cycles = 50;
+  watchdog_case(bench, "drop of a held line without a watchdog", 0, dropped, next_block(0), 0, 0, 0, false);
+  bench.check(bench.late_drops_ > late, "no drop on a window that arrived after its end");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1211,6 +1568,7 @@ int main(int argc, char** argv) {
   Bench bench(&context, seed);
   bench.reset();
   directed(bench);
+  watchdog_directed(bench);
 
   // random jobs: gaps, backpressure, flushes, plain jobs now and then
   for (int job = 0; job < jobs; ++job) {
@@ -1218,12 +1576,23 @@ int main(int argc, char** argv) {
     bench.new_job(join);
     uint64_t time = bench.random(4) == 0 ? ~0ull - (1ull << 44) : bench.random(1ull << 40);
     const int blocks = 1 + static_cast<int>(bench.random(12));
-    for (int b = 0; b < blocks; ++b) bench.add_block(bench.random_block(time, static_cast<int>(bench.random(7))));
+    // one join job in five runs the watchdog, with memory holding a read now and then
+    const bool watchdog = join && bench.random(5) == 0;
+    bench.limit_ = watchdog ? 20 + static_cast<uint32_t>(bench.random(150)) : 0;
+    for (int b = 0; b < blocks; ++b) {
+      Block block = bench.random_block(time, static_cast<int>(bench.random(7)));
+      if (watchdog && block.lines() > 0 && bench.random(3) == 0) {
+        block.hold_from = static_cast<int>(bench.random(block.lines()));
+        block.hold_cycles = bench.random(2 * bench.limit_);
+      }
+      bench.add_block(block);
+    }
     const int gap = static_cast<int>(bench.random(4)) * 20;
     const int ready = 100 - static_cast<int>(bench.random(4)) * 25;
     const int flush = bench.random(4) == 0 ? 6 : 0;
     bench.run(gap, ready, flush);
   }
+  bench.limit_ = 0;
 
   // back to back with the output ready: the walker's count of windows, edges and elements
   uint64_t worst_over = 0;
@@ -1277,6 +1646,17 @@ int main(int argc, char** argv) {
               "most %llu cycles over the walker's count\n",
               static_cast<unsigned long long>(bench.flushes_), static_cast<unsigned long long>(bench.flush_in_flight_),
               static_cast<unsigned long long>(bench.backpressured_), static_cast<unsigned long long>(worst_over));
+  std::printf("window_split: %llu timeouts, %llu of earlier blocks, %llu taken by the splitter, %llu skips of timed-out "
+              "reads, %llu handovers, %llu cycles with both blocks waiting, %llu counts checked, %llu parts and %llu "
+              "ends of timed-out blocks\n",
+              static_cast<unsigned long long>(bench.timeouts_), static_cast<unsigned long long>(bench.early_timeouts_),
+              static_cast<unsigned long long>(bench.cuts_), static_cast<unsigned long long>(bench.cut_skips_),
+              static_cast<unsigned long long>(bench.handovers_), static_cast<unsigned long long>(bench.both_waiting_),
+              static_cast<unsigned long long>(bench.counts_checked_), static_cast<unsigned long long>(bench.relaxed_parts_),
+              static_cast<unsigned long long>(bench.expired_ends_));
+  bench.check(bench.early_timeouts_ > 0, "no timeout of an earlier block");
+  bench.check(bench.cut_skips_ > 0, "no skip of a timed-out read");
+  bench.check(bench.expired_ends_ > 0, "no end of a timed-out block");
   bench.check(bench.cut_elements_ > 0, "no element cut");
   bench.check(bench.repeated_cuts_ > 0, "no dropped cut");
   bench.check(bench.pair_splits_ > 0, "no pair split");
