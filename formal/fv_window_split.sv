@@ -110,6 +110,11 @@ module fv_window_split
     .win_ready_o       (win_ready),
     .win_drop_o        (win_drop),
     .win_wait_o        (),
+    .win_wait_pos_o    (),
+    .timeout_i         (1'b0),
+    .timeout_number_i  ('0),
+    .cut_skip_valid_o  (),
+    .cut_skip_o        (),
     .elem_valid_o      (out_valid),
     .elem_o            (out),
     .elem_ready_i      (out_ready_i)

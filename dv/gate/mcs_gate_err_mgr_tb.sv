@@ -80,6 +80,8 @@ module mcs_gate_err_mgr_tb;
     .lane_busy_i          (lane_inputs),
     .lane_starved_i       (lane_inputs),
     .lane_mem_wait_i      (lane_inputs),
+    .lane_window_wait_i   (lane_inputs),
+    .lane_window_number_i (lane_numbers),
     .lane_block_start_i   (lane_inputs),
     .lane_block_number_i  (lane_numbers),
     .lane_timeout_o       (lane_timeout),

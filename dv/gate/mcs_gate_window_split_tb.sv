@@ -45,6 +45,11 @@ value_edge_t [MaxValueEdges-1:0] value_edges;
     .win_ready_o       (win_ready),
     .win_drop_o        (win_drop),
     .win_wait_o        (win_wait),
+    .win_wait_pos_o    (),
+    .timeout_i         (1'b0),
+    .timeout_number_i  ('0),
+    .cut_skip_valid_o  (),
+    .cut_skip_o        (),
     .elem_valid_o      (elem_valid),
     .elem_o            (out),
     .elem_ready_i      (1'b0)

@@ -86,8 +86,8 @@ module mcs_top
   logic [Lanes-1:0] win_line_free;
   logic [Lanes-1:0] win_mem_wait;
   logic [Lanes-1:0] win_starved;
-  logic [Lanes-1:0] wait_starved;
-  logic [Lanes-1:0] wait_memory;
+  logic [Lanes-1:0][PayloadPosWidth-1:0] win_wait_pos;
+  logic [Lanes-1:0] win_wait;
   logic scan_done;
   logic scan_status_valid;
   status_event_t scan_status;
@@ -422,6 +422,7 @@ module mcs_top
       .win_beat_i      (drain_beat),
       .win_line_free_o (win_line_free[lane]),
       .win_starved_o   (win_starved[lane]),
+      .win_wait_pos_o  (win_wait_pos[lane]),
       .win_skip_valid_o(win_skip_valid[lane]),
       .win_skip_o      (win_skip[lane]),
       .verdict_valid_i (verdict_valid[lane]),
@@ -565,9 +566,8 @@ module mcs_top
     .wr_ready_i    (wr_ready[WriteClientAggregate])
   );
 
-  // a lane waits on memory for either its payload or its windows
-  assign wait_starved = lane_starved | win_starved;
-  assign wait_memory  = (lane_starved & rd_mem_wait) | (win_starved & win_mem_wait);
+  // a lane's window wait is counted apart, for the block it names
+  assign win_wait = win_starved & win_mem_wait;
 
   // error manager
   mcs_err_mgr #(
@@ -601,8 +601,10 @@ module mcs_top
     .walk_idle_i          (walk_idle),
     .walk_stopped_i       (walk_stopped),
     .lane_busy_i          (lane_busy),
-    .lane_starved_i       (wait_starved),
-    .lane_mem_wait_i      (wait_memory),
+    .lane_starved_i       (lane_starved),
+    .lane_mem_wait_i      (rd_mem_wait),
+    .lane_window_wait_i   (win_wait),
+    .lane_window_number_i (win_wait_pos),
     .lane_block_start_i   (lane_block_start),
     .lane_block_number_i  (lane_block_number),
     .lane_timeout_o       (lane_timeout),
