@@ -303,6 +303,12 @@ slice's ports as they are.
        ``line_free_o``, ``verdict_*``, ``busy_o``, ``block_start_o``,
        ``block_number_o``, ``starved_o``, ``skip_*``
      - ``mcs_lane``
+   * - ``timeout_i``, ``timeout_number_i``
+     - ``mcs_window_split`` as well, for a block that waits for its windows
+   * - ``win_beat_*``, ``win_line_free_o``, ``win_starved_o``,
+       ``win_wait_pos_o``, ``win_skip_*``
+     - ``mcs_window_queue`` and ``mcs_window_split``, with the queue's and
+       the splitter's window-only skips merged onto ``win_skip_*``
    * - ``div_*``
      - ``mcs_pred_lane``
    * - ``head_rec_*``, ``head_sum_*``, ``level_o``
@@ -539,8 +545,8 @@ must stay apart, because a payload read that waits for window space behind a
 window read that waits for payload space, or the other way round, deadlocks
 the lane. Window reads are checked against the join area. A lane never waits
 on a central feeder, and the decode watchdog counts a cycle in which the
-decoding block is starved for an issued read of its own windows as it counts
-one starved for payload.
+window splitter waits for an issued read of a block's windows toward that
+block, whether or not the lane still decodes it.
 
 The window splitter keeps the current window and pops every window that ends
 at or before an element's first timestamp. A run, a repeat string or a
@@ -822,24 +828,19 @@ it takes to decode. Three signals per lane feed the error manager's
 
 In the A phase of a join job the lane slice also reports
 ``window_starved``, high while the window splitter holds an element and the
-next window of the block that the lane decodes has not arrived, and the read
-DMA reports
-``window_mem_wait``, high while the lane's oldest window beat not yet granted
-waits for an issued read. The top combines each lane's waits before the error
-manager, with ``payload_starved`` and ``payload_mem_wait`` the two signals of
-the table:
-
-.. code-block:: text
-
-   starved  = payload_starved | window_starved
-   mem_wait = (payload_starved & payload_mem_wait) | (window_starved & window_mem_wait)
-
-A window read that never returns therefore times the block out as a payload
-read would, and a read in flight for one stream never counts while the block
-waits for the other. Once the lane has taken the next block, the splitter can
-still wait for the windows of the block before it, and that wait does not
-count, so a timeout never names a block for another block's wait. Outside
-the A phase both window signals are low.
+next window of its block has not arrived, with that block's number, and the
+read DMA reports ``window_mem_wait``, high while the lane's oldest window
+beat not yet granted waits for an issued read. The top passes the AND of the
+two to the error manager beside the payload signals of the table. The
+splitter's block can be older than the decoding block, because the lane
+goes on decoding while elements wait for windows, so the watchdog keeps a
+second count for an older block and sends its timeout on the same
+``timeout`` port. A window read that never returns therefore times its block
+out as a payload read would, wherever the block is, and a read in flight for
+one stream never counts while a block waits for the other. The error
+manager's document describes the two counts, and the join document how the
+splitter ends a block that times out there. Outside the A phase both window
+signals are low.
 
 The counter counts the consecutive cycles in which ``busy``, ``starved`` and
 ``mem_wait`` are all high and returns to zero in any cycle in which one of

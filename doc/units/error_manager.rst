@@ -32,10 +32,12 @@ quarantine log pointers and write queue are in ``mcs_qlog``.
      - the join walk holds the candidate it stopped at after a window list
        read error, and every candidate before it has left the walk
    * - ``lane_busy_i``, ``lane_starved_i``, ``lane_mem_wait_i``
-     - per lane: a block is held, the decoding block needs a beat the lane
-       does not hold, and the read DMA waits for that beat on an issued read,
-       payload and window waits combined at the top (microarchitecture,
-       section Decode watchdog)
+     - per lane: a block is held, the decoding block needs a payload beat the
+       lane does not hold, and the read DMA waits for that beat on an issued
+       read
+   * - ``lane_window_wait_i``, ``lane_window_number_i``
+     - per lane: the window splitter waits for a window on an issued read,
+       and the number modulo 16 of the block whose window it awaits
    * - ``lane_block_start_i``, ``lane_block_number_i``
      - per lane: a block becomes the decoding block, and its number modulo 16
    * - ``lane_timeout_o``, ``lane_timeout_number_o``
@@ -187,26 +189,48 @@ and stays high until the next ``job_start_i``.
 Decode watchdog
 ---------------
 
-Each ``mcs_watchdog`` measures how long its lane's decoding block has waited
-for memory without a break. It counts the consecutive cycles in which
-``lane_busy_i``, ``lane_starved_i`` and ``lane_mem_wait_i`` are all high, and
-the count returns to zero in any cycle in which one of them is low. Decode
-work, a full result queue, a read that has no slot yet and beats that wait for
-the drain are never counted, and every beat that reaches the lane restarts
-the count, so the waits for the many reads of a long block never add up. The
-count clears at ``lane_block_start_i`` as well, when the watchdog also keeps
-the block's number, and at ``job_start_i``. When the count is at or above
-``WATCHDOG``, ``lane_timeout_o`` pulses with that number on
-``lane_timeout_number_o``, and the counter stops until the next block start.
-A ``WATCHDOG`` lowered below a running count therefore times the block out at
-once. A ``WATCHDOG`` of 0 disables the timeout. The lane inputs, ``job_start_i``
-and the limit are registered before they reach the counter, so the watchdog
-acts one cycle after them, and a new ``WATCHDOG`` value applies two cycles
-after it is written. This keeps late signals off the 32-bit increment and
-compare.
+Each ``mcs_watchdog`` measures how long a block of its lane has waited for
+memory without a break. It keeps two counts, because in the A phase of a
+join the window splitter can wait for the windows of a block that the lane
+has already finished decoding, while the lane waits for the payload of its
+next block.
 
-The lane ignores a pulse whose number is not that of its decoding block, so a
-pulse that comes after its block has ended never reaches the next one.
+The decode count belongs to the decoding block. A cycle counts when
+``lane_busy_i``, ``lane_starved_i`` and ``lane_mem_wait_i`` are all high, or
+when ``lane_window_wait_i`` is high and ``lane_window_number_i`` names the
+decoding block. The count returns to zero in any other cycle. Decode work, a
+full result queue, a read that has no slot yet and beats that wait for the
+drain are never counted, and every beat that reaches the lane restarts the
+count, so the waits for the many reads of a long block never add up. The
+count clears at ``lane_block_start_i`` as well, when the watchdog also keeps
+the block's number, and at ``job_start_i``.
+
+The early count belongs to the block that ``lane_window_number_i`` names when
+that is not the decoding block. It grows in each cycle of that block's window
+wait, returns to zero in any other cycle, and starts again at one when the
+wait names another block. At a block start the old block stops being the
+decoding block, so a window wait that names it in that cycle moves to the
+early count with the count and stop that the block had reached, and its
+unbroken wait goes on. A stop stays with the early count's number through
+breaks in the wait, so a block is timed out at most once.
+
+When a count is at or above ``WATCHDOG``, ``lane_timeout_o`` pulses with its
+block's number on ``lane_timeout_number_o``, and that count stops. When both
+counts time out in one cycle, the decoding block's pulse leaves first and
+the other a cycle later. A ``WATCHDOG`` lowered below a running count
+therefore times the block out at once, and a ``WATCHDOG`` of 0 disables the
+timeout. The lane inputs, ``job_start_i`` and the limit are registered before
+they reach the counters, so the watchdog acts one cycle after them, and a new
+``WATCHDOG`` value applies two cycles after it is written. This keeps late
+signals off the 32-bit increments and compares. A pulse due in the cycle of
+``job_start_i`` is dropped, because its block belongs to the job before.
+
+The lane takes a pulse that names its decoding block while the block's end
+element has not left it, and ignores any other, so a pulse that comes after
+its block has ended never reaches the next one. The window splitter takes a
+pulse that names the block it works on, whose end element has not left it
+(the join document, section Window wait timeout). A pulse that names a block
+that has left both is dropped.
 
 A timeout keeps a fault already found in the block, and a bad window that
 the window splitter has already checked is such a fault, so the block ends
@@ -225,7 +249,10 @@ consecutive log slots with the right content, that drops are counted, and
 that ``query_done`` comes only after every status write and quarantine
 entry has been accepted. A model of the counting rule above checks every
 lane timeout and its block number cycle by cycle, with busy, starved and
-memory-wait spells and numbered block starts driven at random, while
+memory-wait spells and numbered block starts driven at random, with the
+window wait inputs low (the window splitter's testbench drives them and
+checks both counts, as the join document states in its section Splitter
+verification), while
 ``WATCHDOG`` is written to 0, 1, 2, 7, 40, 5,000, 3, 0 and 12 with the lanes
 counting. The step from 5,000 to 3 times out the lanes whose count is above
 the new limit at once. A directed case then sets ``WATCHDOG`` to 60 and gives

@@ -798,14 +798,14 @@ Memory waits and counts
 destination. It is high when the oldest window beat not yet granted belongs
 to a read that is not skipped, whose AR handshake is done and whose beat has
 not arrived. The decode watchdog counts a cycle in which the lane is starved
-for windows and ``win_mem_wait_o`` is high, as it counts one starved for
-payload with ``mem_wait_o`` high. Keeping the two apart means that a window
-read in flight for a later block never counts while the decoding block waits
-for payload that has no slot yet. The lane is starved for windows only when
-the splitter waits for a window of the block that the lane decodes (see
-`Window queue`_). Once the lane has taken the next block, the splitter can
-still wait for the windows of the block before it, and that wait never
-counts, so a timeout always names the block that waits.
+for windows and ``win_mem_wait_o`` is high toward the block that the
+splitter names, and a cycle starved for payload with ``mem_wait_o`` high
+toward the decoding block. Keeping the two apart means that a window read in
+flight for a later block never counts while the decoding block waits for
+payload that has no slot yet. The splitter can still wait for the windows of
+a block after the lane has taken the next one, so the two waits can belong to
+different blocks in the same cycle, and each counts for its own block (see
+`Window wait timeout`_).
 
 Neither list reads nor window reads count toward ``payload_bytes_o`` or
 ``header_bytes_o``. Both counts restart at every ``job_start``, and the front
@@ -896,10 +896,11 @@ beat arrives, so these jobs run in the same cycles as before the join.
    * - ``win_line_free_o``
      - out
      - one pulse for every line taken from the window queue
-   * - ``win_starved_o``
+   * - ``win_starved_o``, ``win_wait_pos_o``
      - out
-     - the splitter holds an element and the next window of the block that
-       the lane decodes has not arrived
+     - the splitter holds an element and the next window of its block has
+       not arrived, and the position of that block, which may be older than
+       the lane's decoding block
    * - ``win_skip_valid_o``, ``win_skip_o``
      - out
      - window-only skip of a block's window read once the block has used its
@@ -940,7 +941,18 @@ beat arrives, so these jobs run in the same cycles as before the join.
    * - ``win_wait_o``
      - out
      - the walker holds an element, the window head is empty and the
-       block's next window is not offered
+       block's next window is not offered, low once the block has timed out
+   * - ``win_wait_pos_o``
+     - out
+     - position of the walker's block, counted as the window queue counts
+       reads
+   * - ``timeout_i``, ``timeout_number_i``
+     - in
+     - the lane's watchdog pulse and the position it names
+   * - ``cut_skip_valid_o``, ``cut_skip_o``
+     - out
+     - window-only skip of the read of a block that timed out in the
+       splitter
    * - ``elem_valid_o``, ``elem_o``, ``elem_ready_i``
      - out, out, in
      - elements and parts to the ramp splitter, combinational from ``elem_i``
@@ -975,11 +987,10 @@ position of the block's window read, so the beats not yet read come back as
 fillers without waiting for memory. The queue numbers window reads as the
 read DMA does, by counting blocks with windows from the flush, and it shows
 the position of the block whose next window the splitter would wait for on
-``wait_pos_o``. The lane slice raises ``win_starved_o`` only when that
-position is the lane's decoding block, registered at the lane's
-``block_start_o``. Every block of the A phase has a window range, so the
-lane's block numbers and the window positions agree, and an assertion of the
-lane slice checks it.
+``wait_pos_o``. The splitter numbers its walker's block in the same way, and
+the lane slice asserts that both name the same block in every wait. Every
+block of the A phase has a window range, so the lane's block numbers and the
+window positions agree, and an assertion of the lane slice checks it.
 
 Each window is checked against its own block. It must end after it starts
 and start at or after the previous window's end. A failed window, or a window
@@ -1122,8 +1133,9 @@ depends on its data alone. When any window used was bad, the end element
 leaves with ``JOIN_WINDOWS`` and offset 0 in place of the lane's status and
 offset. A bad window is handed on as an empty window at
 the last end, so the use can go on past it, which changes nothing because
-the block is flagged already. A block that timed out ends with ``WATCHDOG``
-as sent by the lane, after the windows it uses, fillers included.
+the block is flagged already. A block that the lane timed out ends with
+``WATCHDOG`` as sent by the lane, after the windows it uses, fillers
+included.
 
 No element is taken while an end element moves from the skid buffer into the
 element register, so the copy that the end takes is always of its own
@@ -1158,6 +1170,65 @@ off the registered compares. While it is high no element is offered.
    * - throughput
      - one walker step per cycle: one element, window popped or cut issued,
        and one part or dropped cut
+
+Window wait timeout
+~~~~~~~~~~~~~~~~~~~
+
+Each lane's watchdog keeps two counts (see the error manager's section
+Decode watchdog), one for the decoding block and one for an older block that
+waits in the splitter, and sends the timeouts of both on the lane's one
+``timeout`` port. The lane takes a pulse that names its decoding block while
+that block's end element is still in the lane. The splitter takes a pulse
+that names its walker's block, whatever the lane does with it, so a block
+that the lane times out while the walker works on it stops using windows
+from then on.
+
+The walker's block is counted in ``block_pos_q``, which moves on when an end
+element leaves the walker, unless its block had no windows. The pulse is
+registered on entry, and in the cycle it is applied the walker stands still,
+so the end of the named block cannot leave in that cycle and a timeout is
+never applied to the next block. A block without windows never waits for
+memory, and a head that holds its token blocks the timeout.
+
+Once a block has timed out (``expired_q``), its sample elements leave marked
+out of every window, on the pass-through or the slow path, with no cut, and
+an element already cut is closed. No window of the block is checked any
+more, and ``win_wait_o`` stays low for it. The end element stops at the
+first window that it finds in the head, or arrives in it, and drops the rest
+as after its last window used, and it leaves at once when the block's
+windows are all in the splitter. It leaves with ``JOIN_WINDOWS`` and offset 0
+when a window used before the timeout was bad, keeps a fault that the lane
+sent with it (``WATCHDOG`` included), and otherwise leaves with
+``WATCHDOG`` and the lane's offset, which is the decode position the block
+reached. The block's status therefore travels in its own end element, and
+the reorder unit sees exactly one status for it and rolls back the records
+that its earlier parts gave.
+
+In the cycle after the timeout the splitter sends a window-only skip with
+the block's position, unless its windows are all in the splitter. The lane
+slice merges it with the window queue's skip, holding it a cycle when both
+come together, so the read DMA completes the read with fillers and frees its
+slots as their beats arrive, as for a payload skip. The window queue then
+drops the block's lines as usual.
+
+.. list-table:: Timeout assertions of the splitter and the slice
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``walker_still_at_cut``
+     - the walker takes no step in the cycle a timeout is applied
+   * - ``cut_once_per_block``, ``expired_until_end``
+     - a block times out once, and stays timed out until its end leaves
+   * - ``expired_block_flagged``, ``expired_samples_out``
+     - the end of a timed-out block never leaves ``OK``, and its samples
+       leave marked out
+   * - ``no_wait_after_timeout``
+     - a timed-out block never waits again
+   * - ``wait_names_walker_block``
+     - the splitter and the window queue name the same block in a wait
+   * - ``held_skip_alone``
+     - a held skip never meets a new one
 
 Splitter verification
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1235,45 +1306,105 @@ window that goes back, a run after a read error on the first line, a run
 whose window that goes back lies after its last sample and is used at the
 end, and a linear segment whose windows are fillers from the second line.
 
+The testbench also holds the lane's ``mcs_watchdog``, fed with the
+splitter's window wait and position and with a payload wait and block starts
+that the harness plays for the lane, which takes a block as its range goes
+in. Memory can hold one beat of a block's window read for a number of
+cycles, and a window-only skip from a timeout turns the read's remaining
+beats into fillers at once. The harness counts each block's unbroken wait by
+the rule of the interface specification, from the wait it drove and the
+block it awaits, and checks in every cycle that the splitter and the window
+queue name that block, that the watchdog's count of the decoding block and
+of the one earlier waiting block equal the model's, that no second earlier
+block waits, and that every timeout pulse comes in the cycle the model
+gives, with the block's number. When a block times out in the splitter, its
+elements not yet out must still cover their samples in order with their own
+fields, and its end must carry ``JOIN_WINDOWS`` and offset 0 when a bad
+window was used before the timeout, the lane's fault when it sent one, and
+otherwise ``WATCHDOG`` with the lane's offset. The skip must name a block
+that timed out. One random join job in five sets ``WATCHDOG`` to 20 to 169
+cycles and holds a beat in one block in three for up to twice the limit.
+
+.. list-table:: Directed watchdog cases, limit 200
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - window read held past the limit
+     - a 40-sample run waits for its second window line for 600 cycles
+       after the lane has taken the next block, and times out once as an
+       earlier block, while the next block keeps its own parts
+   * - wait handed over at the next block
+     - the lane takes the next block 60 cycles into the wait, and the count
+       goes on under the earlier block's number
+   * - window read held just below the limit
+     - the same hold of 200 cycles gives a wait of 194 and no timeout
+   * - payload wait beside a window wait
+     - the decoding block waits 140 cycles for payload while the earlier
+       block waits for its windows, both counts rise together, and only the
+       earlier block times out
+   * - both blocks past the limit
+     - the decoding block's payload wait of 360 cycles also times out, so
+       two pulses come, each once
+   * - fault kept at a timeout
+     - the lane's ``ZERO_COUNT`` stays on the timed-out block
+   * - bad window used before the timeout
+     - a read error on the first window line gives ``JOIN_WINDOWS``
+   * - drop of a held line without a watchdog
+     - the line after the last window used is held for 50 cycles, so the
+       end's drop waits for it
+
 .. list-table::
    :header-rows: 1
 
    * - Result, seeds 1 to 8
      - Value
    * - checks, failed checks
-     - 143,565 to 192,228, 0 failed
+     - 385,741 to 477,989, 0 failed
    * - elements and parts
-     - 11,901 to 14,660 elements, 24,868 to 30,645 parts
+     - 12,829 to 13,379 elements, 25,576 to 27,776 parts
    * - cut elements, of them with a dropped cut
-     - 1,664 to 2,034, of them 846 to 1,113
+     - 1,759 to 1,897, of them 929 to 1,029
    * - literal pairs split
-     - 55 to 86
+     - 67 to 94
    * - flagged blocks, blocks with filler windows
-     - 48 to 67, 35 to 51
+     - 43 to 64, 30 to 54
    * - parts of flagged or timed-out blocks
-     - 2,985 to 3,708
+     - 2,331 to 3,686
    * - elements of those blocks whose parts a fault changes
-     - 190 to 431
+     - 130 to 315
    * - cut elements and pairs split in those blocks
-     - 210 to 275 and 8 to 17
+     - 180 to 254 and 4 to 13
    * - ends with windows after the last sample
-     - 142 to 186
+     - 151 to 191
    * - ends that dropped windows, of them on a window that arrived later
-     - 120 to 159, of them 1 to 7
+     - 123 to 152, of them 2 to 12
    * - skips
-     - 91 to 130
+     - 121 to 136
    * - blocks without samples
-     - 35 to 60
+     - 35 to 53
    * - cycles of a wait, checked for the block named
-     - 8,140 to 24,798
+     - 13,943 to 27,836
    * - elements checked to pass in the cycle they arrive
-     - 143 to 443
+     - 213 to 383
    * - job starts, of them with cuts in flight
-     - 174 to 180, of them 10 to 18
+     - 182 to 191, of them 8 to 18
    * - streams, cycles over the walker's count
-     - at most 20
+     - at most 18
+   * - watchdog timeouts, of them of an earlier block
+     - 11 to 36, of them 9 to 31
+   * - timeouts taken by the splitter, each with its skip
+     - 10 to 35
+   * - waits handed over at a block start
+     - 18 to 31
+   * - cycles in which both blocks wait
+     - 308 to 310
+   * - watchdog counts checked
+     - 79,564 to 104,586
+   * - parts of timed-out blocks checked for their samples
+     - 93 to 517
 
-Each seed was run as ``make unit-window_split SEED=N`` on ``8d1c07c``.
+Each seed was run as ``make unit-window_split SEED=N`` on ``d3d26fe``.
 
 ``formal/window_split.sby`` checks the splitter at 6-bit times and 3-bit
 counts, with plan and cut FIFOs of two entries, against two windows fixed
