@@ -54,6 +54,7 @@ module mcs_cand_walk
     WalkRead,
     WalkLoad,
     WalkCarry,
+    WalkSelect,
     WalkScan,
     WalkClose,
     WalkDrain,
@@ -218,21 +219,36 @@ module mcs_cand_walk
 
   // The follower of a candidate is the first header-valid bit above it. A carry is generated at
   // every candidate and runs through bits that are not header-valid, so the carries of
-  // (cand | ~valid) + cand mark the followers. The add is split into carry-select segments.
+  // (cand | ~valid) + cand mark the followers. The add is split into carry-select segments,
+  // whose carries for a carry in of 0 and of 1 are registered in WalkCarry and picked along the
+  // chain of segment carries in WalkSelect.
   for (genvar s = 0; s < Segments; s++) begin : g_segment
     logic [SegmentWidth-1:0] generate_bits;
     logic [SegmentWidth-1:0] addend;
-    logic [  SegmentWidth:0] sum_low;
-    logic [  SegmentWidth:0] sum_high;
-    logic [SegmentWidth-1:0] sum;
+    logic [SegmentWidth:0] sum_low;
+    logic [SegmentWidth:0] sum_high;
+    logic [SegmentWidth-1:0] carry_low_q;
+    logic [SegmentWidth-1:0] carry_high_q;
+    logic out_low_q;
+    logic out_high_q;
 
     assign generate_bits = cand_bits_q[s*SegmentWidth+:SegmentWidth];
     assign addend = generate_bits | ~valid_bits_q[s*SegmentWidth+:SegmentWidth];
     assign sum_low = {1'b0, addend} + {1'b0, generate_bits};
     assign sum_high = {1'b0, addend} + {1'b0, generate_bits} + (SegmentWidth + 1)'(1);
-    assign sum = segment_carry[s] ? sum_high[SegmentWidth-1:0] : sum_low[SegmentWidth-1:0];
-    assign follow_carry[s*SegmentWidth+:SegmentWidth] = sum ^ addend ^ generate_bits;
-    assign segment_carry[s+1] = segment_carry[s] ? sum_high[SegmentWidth] : sum_low[SegmentWidth];
+
+    always_ff @(posedge clk_i) begin
+      if (state_q == WalkCarry) begin
+        carry_low_q  <= sum_low[SegmentWidth-1:0] ^ addend ^ generate_bits;
+        carry_high_q <= sum_high[SegmentWidth-1:0] ^ addend ^ generate_bits;
+        out_low_q    <= sum_low[SegmentWidth];
+        out_high_q   <= sum_high[SegmentWidth];
+      end
+    end
+
+    assign follow_carry[s*SegmentWidth+:SegmentWidth] = segment_carry[s] ? carry_high_q
+                                                                         : carry_low_q;
+    assign segment_carry[s+1] = segment_carry[s] ? out_high_q : out_low_q;
   end
 
   assign segment_carry[0] = carry_q;
@@ -308,6 +324,10 @@ module mcs_cand_walk
         end
 
         WalkCarry: begin
+          state_q <= abort_i ? WalkDrain : WalkSelect;
+        end
+
+        WalkSelect: begin
           remaining_q <= word_reads;
           carry_q <= segment_carry[Segments];
           state_q <= abort_i ? WalkDrain : WalkScan;
@@ -701,11 +721,11 @@ module mcs_cand_walk
   // followers and the walk's end
   followers_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkSelect |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
 
   candidates_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |-> (cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkSelect |-> (cand_bits_q & ~valid_bits_q) == '0);
 
   follower_found_below_last_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
@@ -736,7 +756,7 @@ module mcs_cand_walk
 
   carry_select_is_the_add :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |->
+    state_q == WalkSelect |->
     {segment_carry[Segments], follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ cand_bits_q}));
 `endif
 
