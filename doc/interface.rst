@@ -1584,9 +1584,9 @@ may leave them unread. Which windows are checked, and so the block's status,
 therefore depends on the data alone. A window fault counts as found at offset
 0, ahead of every fault of the payload, so ``JOIN_WINDOWS`` takes the place
 of any status that the payload gives, ``CRC_MISMATCH`` included. A cycle in
-which the decoding block waits for an issued read of its windows is a wait
-cycle of the decode watchdog, also after the block's lane has taken its
-next block (see `Decode watchdog`_). A timeout keeps
+which the block's elements or windows wait for an issued read of its windows
+is a wait cycle of that block, also after its lane has taken its next block
+(see `Decode watchdog`_). A timeout keeps
 ``JOIN_WINDOWS`` only when the window fault was found first, as for any
 fault. The engine checks the windows in list order as the block decodes, so
 a timeout that comes before it has checked a bad window gives ``WATCHDOG``.
