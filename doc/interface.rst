@@ -329,8 +329,10 @@ block, whether or not it is still the lane's decoding block. Its wait count
 follows the same rule, so a lane can count a window wait of an earlier block
 and a payload wait of its decoding block at once. A block that reaches the
 limit in a window wait ends with ``WATCHDOG`` as above, with its status byte
-and quarantine entry, unless it already holds a fault. Its offset is the
-decode position it had reached, which is at most its payload length.
+and quarantine entry, unless it already holds a fault. When its lane had
+already decoded its whole payload without a fault, its offset is 0, as for a
+fault of its windows. Otherwise the offset is the decode position it had
+reached, which is at most its payload length.
 
 An unbroken wait begins no earlier than the AR handshake of the read it waits
 for and ends when the awaited beat reaches the lane. A nonzero ``WATCHDOG``

@@ -421,7 +421,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_watchdog_b_payload``
      - a B block's payload held for 7,500 cycles under a ``WATCHDOG`` of 3,000, so the block ends ``WATCHDOG`` with a quarantine entry of tag B, no earlier than ``WATCHDOG`` cycles after its read's AR handshake and before its first beat is sent. The A phase runs on the windows of the other B blocks, the whole job is compared with the model, and a clean plain job follows
    * - ``join_watchdog_earlier``
-     - seven long A blocks take lanes 0 to 6, so a short block of three runs and the 5.5 KiB block after it both go to lane 7. The lane's read of a list beat inside the short block's windows is held for 4,500 cycles from its AR handshake under a ``WATCHDOG`` of 3,000, after the short block's elements and end have left the lane. The short block must end ``WATCHDOG`` with its quarantine entry of tag A no earlier than ``WATCHDOG`` cycles after that handshake, before the beat is sent, and at most 400 cycles past the limit counted from the later of the handshake and the block's last payload beat. The next block's last payload read must come after the limit, which shows that it stood behind the short block on lane 7. The short block was decoded to its end before the wait, so its offset must be its payload length. The offset is taken from the entry and given to the model, against which the whole job is compared. The job must complete within 6,000 cycles of the handshake, and a clean plain job follows
+     - seven long A blocks take lanes 0 to 6, so a short block of three runs and the 5.5 KiB block after it both go to lane 7. The lane's read of a list beat inside the short block's windows is held for 4,500 cycles from its AR handshake under a ``WATCHDOG`` of 3,000, after the short block's elements and end have left the lane. The short block must end ``WATCHDOG`` with its quarantine entry of tag A no earlier than ``WATCHDOG`` cycles after that handshake, before the beat is sent, and at most 400 cycles past the limit counted from the later of the handshake and the block's last payload beat. The next block's last payload read must come after the limit, which shows that it stood behind the short block on lane 7. The short block was decoded whole without a fault before the wait, so its offset must be 0. The offset is taken from the entry and given to the model, against which the whole job is compared. The job must complete within 6,000 cycles of the handshake, and a clean plain job follows
    * - ``join_watchdog_earlier_short``
      - the same read held for 2,850 cycles, so every block ends ``OK`` and the short block's status byte follows the held beat
    * - ``join_watchdog_earlier_policy``

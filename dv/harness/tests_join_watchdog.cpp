@@ -557,9 +557,9 @@ void check_earlier_timed_out(Bench& bench, Host& host, JobRun& run, const Earlie
               (long long)(marks.status_written - (wait_in + kDecodeLimit)));
   checks.check(entry->offset <= length,
                format("WATCHDOG offset %u past the payload of %u bytes", entry->offset, length));
-  // the block's end left the lane before the wait, since the lane went on with the later block, so
-  // the decode position it had reached is the end of its payload
-  checks.equal(entry->offset, length, "WATCHDOG offset of a block decoded to its end, the payload length");
+  // the lane went on with the later block, so it had decoded this one whole without a fault, and
+  // such a block takes offset 0 as a window fault does
+  checks.equal(entry->offset, 0u, "WATCHDOG offset of a block decoded whole before its window wait");
   checks.check(marks.status_written >= accept + kDecodeLimit,
                "held block's status byte written no earlier than WATCHDOG cycles after the lane's read");
   checks.check(marks.status_written != 0 && marks.status_written < marks.lane_beat_sent,
