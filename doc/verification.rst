@@ -329,21 +329,21 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``random_four_blocks``
      - random archives of short blocks with one or two blocks of 16 KiB or more, one of them followed by at least 32 blocks, in rounds of random jobs, a host abort and a reset in random order and a last round of jobs, under read latencies of 300 to 900 cycles, backpressure on every channel and slow write responses, with fuzzed blocks, read errors and both policies (seeds 1, 2 and 4). The abort and the reset come once every lane holds four blocks. The test fails unless every lane held four blocks at some time and some lane held four in a tenth of the cycles or more. For each long block it prints its longest read from the AR handshake to a beat, which must stay below ``WATCHDOG`` for a healthy block (seed 4 holds two blocks whose waits add up past ``WATCHDOG``)
    * - ``next_base_buckets``
-     - the review's archive: block 10 from time T with samples every 10 ns up to T + 1000, block 11 with a bad magic, block 12 at T + 500 failing its block CRC, so block 10 ends ``TIME_ORDER`` and block 12 ``CRC_MISMATCH``, with 100 ns buckets from T and from T - 2000, plain and with a value term (2.4 s of processor time)
+     - the review's archive: block 10 from time T with samples every 10 ns up to T + 1000, block 11 with a bad magic, block 12 at T + 500 failing its block CRC, so block 10 ends ``TIME_ORDER`` and block 12 ``CRC_MISMATCH``, with 100 ns buckets from T and from T - 2000, plain and with a value term (2.4 s of processor time on the simulator's build at 768bd86)
    * - ``next_base_intervals``
-     - the same archive for intervals only, with block 10 ending at T + 490 so that it ends ``OK``, and with block 12 intact, whose intervals never join block 10's (7.1 s)
+     - the same archive for intervals only, with block 10 ending at T + 490 so that it ends ``OK``, and with block 12 intact, whose intervals never join block 10's (6.9 s)
    * - ``next_base_join``
-     - the same archive as tag B of a join, block 10 past and below block 12's base, under limits of 0, 7 and none and two B predicates, one of which matches block 10's last sample, whose hold ends at its own step because block 11 is not header-valid, against an A archive over the span (11.6 s)
+     - the same archive as tag B of a join, block 10 past and below block 12's base, under limits of 0, 7 and none and two B predicates, one of which matches block 10's last sample, whose hold ends at its own step because block 11 is not header-valid, against an A archive over the span (13.9 s)
    * - ``next_base_intact``
-     - 600 intact blocks with single bad headers of each kind (bad magic, header CRC, wrong tag, a read error on either beat of an entry) at blocks 2, 47, 64, 130, 255, 257, 319, 511, 512 and the last, and a run of five from block 400: every other block ends ``OK``, with buckets and with a value range (39.8 s)
+     - 600 intact blocks with single bad headers of each kind (bad magic, header CRC, wrong tag, a read error on either beat of an entry) at blocks 2, 47, 64, 130, 255, 257, 319, 511, 512 and the last, and a run of five from block 400: every other block ends ``OK``, with buckets and with a value range (42.1 s)
    * - ``next_base_pruned``
-     - a block whose time term is false only under the base of the nearest header-valid block above a bad magic, a bad header CRC, a directory read error or two bad entries: it ends ``PRUNED`` with no byte of its payload read on the bus, and a wider term decodes it and reads its payload once (7.1 s)
+     - a block whose time term is false only under the base of the nearest header-valid block above a bad magic, a bad header CRC, a directory read error or two bad entries: it ends ``PRUNED`` with no byte of its payload read on the bus, and a wider term decodes it and reads its payload once (6.0 s)
    * - ``next_base_order``
-     - a bad magic whose nearest header-valid block fails ``ORDER`` below and at the earlier block's base, so the earlier block has no bound, once with its samples past the base of the block after the ``ORDER`` block (5.7 s)
+     - a bad magic whose nearest header-valid block fails ``ORDER`` below and at the earlier block's base, so the earlier block has no bound, once with its samples past the base of the block after the ``ORDER`` block (5.2 s)
    * - ``next_base_abort_policy``
-     - the abort policy with a bad magic after a candidate whose bound lies above the walk's limit: the candidate ends ``TIME_ORDER``, ``OK`` or ``PRUNED`` by that bound and the job ``POLICY_ABORTED`` (2.3 s)
+     - the abort policy with a bad magic after a candidate whose bound lies above the walk's limit: the candidate ends ``TIME_ORDER``, ``OK`` or ``PRUNED`` by that bound and the job ``POLICY_ABORTED`` (2.4 s)
    * - ``next_base_random``
-     - three random archives of 120 to 240 blocks per seed with bad headers alone and in runs of two to four, the block after some runs moved back into the span of the block before them, candidate-pass read errors on bounding entries, fuzzed payloads, a bad last header, buckets, time and value terms and backpressure (seeds 1 and 2, 39.9 s and 37.0 s)
+     - three random archives of 120 to 240 blocks per seed with bad headers alone and in runs of two to four, the block after some runs moved back into the span of the block before them, candidate-pass read errors on bounding entries, fuzzed payloads, a bad last header, buckets, time and value terms and backpressure (seeds 1 and 2, 42.8 s and 43.1 s)
    * - ``linear_throughput``, ``linear_dense``
      - the linear throughput target and the dense crossing rate (measurements)
    * - ``join_basic``
