@@ -44,8 +44,7 @@ module mcs_cand_walk
   localparam int unsigned CommandDepth = Cfg.read_slots;
   localparam int unsigned CommandCountWidth = $clog2(CommandDepth + 1);
   localparam int unsigned BeatCountWidth = 10;
-  localparam int unsigned SegmentWidth = 32;
-  localparam int unsigned Segments = MapWidth / SegmentWidth;
+  localparam int unsigned PrefixLevels = MapBitWidth;
   // cycles from the last beat of an entry to its checked result, with margin
   localparam int unsigned CheckDepth = 16;
 
@@ -54,7 +53,6 @@ module mcs_cand_walk
     WalkRead,
     WalkLoad,
     WalkCarry,
-    WalkSelect,
     WalkScan,
     WalkClose,
     WalkDrain,
@@ -181,7 +179,6 @@ module mcs_cand_walk
   logic [MapWidth-1:0] word_valid;
   logic [MapWidth-1:0] word_reads;
   logic [MapWidth-1:0] follow_carry;
-  logic [Segments:0] segment_carry;
 
   assign entry_bit = lowest_set(remaining_q);
   assign entry_index = BlockIndexWidth'({word_q, entry_bit});
@@ -218,40 +215,28 @@ module mcs_cand_walk
   assign word_valid = (pass_word_i | mark_word_i) & range_mask(word_q, '0, job_i.block_count);
 
   // The follower of a candidate is the first header-valid bit above it. A carry is generated at
-  // every candidate and runs through bits that are not header-valid, so the carries of
-  // (cand | ~valid) + cand mark the followers. The add is split into carry-select segments,
-  // whose carries for a carry in of 0 and of 1 are registered in WalkCarry and picked along the
-  // chain of segment carries in WalkSelect.
-  for (genvar s = 0; s < Segments; s++) begin : g_segment
-    logic [SegmentWidth-1:0] generate_bits;
-    logic [SegmentWidth-1:0] addend;
-    logic [SegmentWidth:0] sum_low;
-    logic [SegmentWidth:0] sum_high;
-    logic [SegmentWidth-1:0] carry_low_q;
-    logic [SegmentWidth-1:0] carry_high_q;
-    logic out_low_q;
-    logic out_high_q;
+  // every candidate and propagates through bits that are not header-valid, so the carries of
+  // (cand | ~valid) + cand mark the followers. The carries come from a parallel prefix of eight
+  // levels, because synthesis built a written add as a ripple of full adders.
+  logic [PrefixLevels:0][MapWidth-1:0] group_generate;
+  logic [PrefixLevels:0][MapWidth-1:0] group_propagate;
+  logic carry_out;
 
-    assign generate_bits = cand_bits_q[s*SegmentWidth+:SegmentWidth];
-    assign addend = generate_bits | ~valid_bits_q[s*SegmentWidth+:SegmentWidth];
-    assign sum_low = {1'b0, addend} + {1'b0, generate_bits};
-    assign sum_high = {1'b0, addend} + {1'b0, generate_bits} + (SegmentWidth + 1)'(1);
+  assign group_generate[0]  = cand_bits_q;
+  assign group_propagate[0] = ~valid_bits_q;
 
-    always_ff @(posedge clk_i) begin
-      if (state_q == WalkCarry) begin
-        carry_low_q  <= sum_low[SegmentWidth-1:0] ^ addend ^ generate_bits;
-        carry_high_q <= sum_high[SegmentWidth-1:0] ^ addend ^ generate_bits;
-        out_low_q    <= sum_low[SegmentWidth];
-        out_high_q   <= sum_high[SegmentWidth];
-      end
-    end
+  for (genvar level = 0; level < PrefixLevels; level++) begin : g_prefix
+    localparam int unsigned Span = 2 ** level;
 
-    assign follow_carry[s*SegmentWidth+:SegmentWidth] = segment_carry[s] ? carry_high_q
-                                                                         : carry_low_q;
-    assign segment_carry[s+1] = segment_carry[s] ? out_high_q : out_low_q;
+    assign group_generate[level+1] = group_generate[level]
+        | (group_propagate[level] & {group_generate[level][MapWidth-1-Span:0], {Span{1'b0}}});
+    assign group_propagate[level+1] = group_propagate[level]
+        & {group_propagate[level][MapWidth-1-Span:0], {Span{1'b1}}};
   end
 
-  assign segment_carry[0] = carry_q;
+  assign {carry_out, follow_carry} = {
+    group_generate[PrefixLevels] | (group_propagate[PrefixLevels] & {MapWidth{carry_q}}), carry_q
+  };
   assign word_reads = cand_bits_q | (valid_bits_q & follow_carry);
 
   // abort walk
@@ -324,12 +309,8 @@ module mcs_cand_walk
         end
 
         WalkCarry: begin
-          state_q <= abort_i ? WalkDrain : WalkSelect;
-        end
-
-        WalkSelect: begin
           remaining_q <= word_reads;
-          carry_q <= segment_carry[Segments];
+          carry_q <= carry_out;
           state_q <= abort_i ? WalkDrain : WalkScan;
         end
 
@@ -721,11 +702,11 @@ module mcs_cand_walk
   // followers and the walk's end
   followers_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkSelect |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkCarry |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
 
   candidates_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkSelect |-> (cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkCarry |-> (cand_bits_q & ~valid_bits_q) == '0);
 
   follower_found_below_last_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
@@ -745,8 +726,8 @@ module mcs_cand_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_o |-> (32'(cmd_run_q.entries) <= EntriesPerBurst) && (RunEntries < OutDepth));
 
-  // The carry-select segments must give the carries of the whole add. The check is kept from
-  // synthesis so that its 257-bit adder is not built.
+  // The prefix must give the carries of the whole add. The check is kept from synthesis so that
+  // its 257-bit adder is not built.
 `ifndef SYNTHESIS
   logic [MapWidth-1:0] whole_addend;
   logic [  MapWidth:0] whole_sum;
@@ -754,10 +735,10 @@ module mcs_cand_walk
   assign whole_addend = cand_bits_q | ~valid_bits_q;
   assign whole_sum = {1'b0, whole_addend} + {1'b0, cand_bits_q} + (MapWidth + 1)'(carry_q);
 
-  carry_select_is_the_add :
+  prefix_is_the_add :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkSelect |->
-    {segment_carry[Segments], follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ cand_bits_q}));
+    state_q == WalkCarry |->
+    {carry_out, follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ cand_bits_q}));
 `endif
 
 endmodule
