@@ -638,7 +638,10 @@ only when block ``k + 1`` gives it. The candidate pass evaluates it again
 with the bound that its re-read gives. When the predicate is then false, the
 candidate gets ``HEADER_CHANGED`` if block ``k + 1`` gave the bound, because
 the directory pass saw the same bound, and ``PRUNED`` otherwise, with no
-payload fetched. In a memory that does not change, this gives every block
+payload fetched. A re-read entry that fails a check gives ``HEADER_CHANGED``
+first. A predicate that is false with a bound from above block ``k + 1``
+gives ``PRUNED`` even when a change of host memory has made it false without
+a bound as well. In a memory that does not change, this gives every block
 the status that the time span above defines. A block that the candidate pass
 had not evaluated when a host abort came gets ``ABORTED`` instead.
 
@@ -1448,7 +1451,11 @@ into a later block's span only when it has no next bound although a
 header-valid block follows it, which happens when the nearest header-valid
 block above it fails ``ORDER`` or when the entry that gives its next bound
 returns a read error or fails its header CRC in the candidate pass. A block
-whose following entry is bad is bounded by the next header-valid base.
+whose following entry is bad is bounded by the next header-valid base, but
+its next base is not trusted, so its last sample holds for its own step and
+can still pass that base (a last sample at 1090 with step 10 and a bound of
+1095 gives a window that ends at 1100, and a window of the next block that
+starts at 1095 starts at 1100 instead).
 Only in these two cases can a window start before the end of the window
 written before it. The engine then moves the window's start to that end, and
 drops the window when nothing remains. The list is therefore sorted by time,
