@@ -119,11 +119,17 @@ module mcs_cand_walk
     return above_low & below_high;
   endfunction
 
-  // isolate the lowest one, then encode it with or-trees
+  // Isolate the lowest one, then encode it with or-trees. The ones below each bit are gathered
+  // by a prefix of eight levels, because synthesis built ~bits + 1 as a ripple.
   function automatic logic [MapBitWidth-1:0] lowest_set(input logic [MapWidth-1:0] bits);
+    logic [MapWidth-1:0] below;
     logic [MapWidth-1:0] lowest;
     logic [MapBitWidth-1:0] index;
-    lowest = bits & (~bits + 1'b1);
+    below = {bits[MapWidth-2:0], 1'b0};
+    for (int unsigned level = 0; level < MapBitWidth; level++) begin
+      below = below | (below << (2 ** level));
+    end
+    lowest = bits & ~below;
     for (int unsigned j = 0; j < MapBitWidth; j++) begin
       index[j] = 1'b0;
       for (int unsigned b = 0; b < MapWidth; b++) begin
