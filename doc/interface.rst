@@ -1732,6 +1732,8 @@ completes the job with ``DESCRIPTOR_ERROR`` and a read error on the extension
 completes it with ``READ_ERROR``. Neither writes a block status, and the
 completion entry carries the job ID and block count of the job descriptor
 and zero in every count. The ``RR_SIZE`` check follows both validations.
+The payload and header byte counts of the completion entry leave out the
+read of the extension.
 
 Classes
 ~~~~~~~
