@@ -646,9 +646,10 @@ module mcs_dir_scan
   address_carry_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> !next_carry_q);
 
+  // the zone map's bounds settle two cycles after the job register
   job_loaded_before_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i |=> !zone_in_valid && !entry_valid);
+    job_start_i |=> !zone_in_valid && !entry_valid ##1 !zone_in_valid ##1 !zone_in_valid);
 
   map_codes_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

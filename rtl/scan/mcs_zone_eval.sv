@@ -68,7 +68,8 @@ module mcs_zone_eval
     for (int unsigned t = 0; t < MaxTerms; t++) begin
       term_low_q[t] <= term_low[t];
       term_high_q[t] <= term_high[t];
-      term_empty_q[t] <= term_low[t] > term_high[t];
+      // a cycle behind the bounds, so the key select and the compare do not share a stage
+      term_empty_q[t] <= term_low_q[t] > term_high_q[t];
       term_kind_q[t] <= job_i.terms[t].kind;
       term_present_q[t] <= t < 32'(job_i.term_count);
     end
