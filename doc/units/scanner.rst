@@ -50,8 +50,11 @@ ends the paths from the front end's job register, which otherwise ran
 through the term bound keys and compares of the zone-map evaluator and the
 tag and window compares of the header checker. Only the directory command
 counter and address load from ``job_i`` itself, in the cycle of
-``job_start_i``. Nothing else reads a job field in that cycle, and the first
-block reaches the zone map many cycles later, after its directory read.
+``job_start_i``. Nothing else reads a job field in that cycle. The zone-map
+evaluator registers its term bounds in compare form from the job register
+and compares them for an empty range a cycle later, so its bounds are
+settled three cycles after ``job_start_i``. The first block reaches the zone
+map many cycles later, after its directory read.
 
 Directory pass
 --------------
@@ -182,17 +185,18 @@ block of the directory or above the limit, and a candidate that is the last
 header-valid block has none.
 
 Each word takes three cycles before its entries are taken. The walk reads
-both bitmaps, then registers the candidate bits (cut at the limit) and the
+both bitmaps, registers the candidate bits (cut at the limit) and the
 header-valid bits (cut at the block count), and then finds the followers.
 Finding the first header-valid bit above a candidate is a carry chain, which
 is generated at every candidate and propagates through bits that are not
-header-valid. With ``valid`` and ``cand`` the registered bits, the
-carries into each bit of ``(cand | ~valid) + cand`` mark the followers where
-``valid`` is set. The add is built from eight 32-bit carry-select segments,
-each summed with a carry in of 0 and of 1, and the segment carries ripple
-through eight multiplexers, so the stage holds one 32-bit add. The carry out
-of bit 255 is the carry into the next word. A candidate is read whether or
-not it is also a follower.
+header-valid. With ``valid`` and ``cand`` the registered bits, the carries
+into each bit of ``(cand | ~valid) + cand`` mark the followers where
+``valid`` is set. The carries are formed by a parallel prefix of eight
+levels over the 256 bits, starting from the carry of the previous word. A
+written add was built by synthesis as a ripple of full adders, which missed
+the clock even in 32-bit segments. The carry out of bit 255 is the carry
+into the next word. A candidate is read whether or not it is also a
+follower.
 
 The walk moves to the next word while the word holds candidates below the
 limit, and also while a carry is pending and the word is below that of the
