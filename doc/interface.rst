@@ -627,7 +627,7 @@ costs one more entry read. A candidate gets
 ``HEADER_CHANGED`` when the re-read entry fails its header CRC or any
 directory-pass check, or is no longer a candidate. The ``ORDER`` and
 ``LAYOUT`` checks of this pass compare only with entry ``k - 1`` when it was
-re-read in the same read, because the engine keeps no earlier headers. Host
+the entry re-read just before, because the engine keeps no earlier headers. Host
 memory must not change while a job runs, so this code only reports a host
 that broke that rule. When the entry that gives the next bound
 returns a read error or fails its header CRC, the candidate has no next bound
@@ -636,9 +636,10 @@ for decoding. The engine then fetches the payload, rounded up to 32 bytes.
 The directory pass evaluates the zone map of block ``k`` with a next bound
 only when block ``k + 1`` gives it. The candidate pass evaluates it again
 with the bound that its re-read gives. When the predicate is then false, the
-candidate gets ``HEADER_CHANGED`` if block ``k + 1`` gave the bound, because
-the directory pass saw the same bound, and ``PRUNED`` otherwise, with no
-payload fetched. A re-read entry that fails a check gives ``HEADER_CHANGED``
+candidate gets ``PRUNED``, with no payload fetched, if a block above
+``k + 1`` gave the bound. It gets ``HEADER_CHANGED`` if block ``k + 1`` gave
+the bound or the candidate has no bound, because the directory pass saw the
+same bound. A re-read entry that fails a check gives ``HEADER_CHANGED``
 first. A predicate that is false with a bound from above block ``k + 1``
 gives ``PRUNED`` even when a change of host memory has made it false without
 a bound as well. In a memory that does not change, this gives every block
