@@ -283,7 +283,9 @@ Otherwise the write is ignored. An abort written in the cycle in which the
 query phase ends is ignored, so it can never reach the next job.
 
 An abort takes effect between block commits, so the committed blocks always
-form a prefix of the job's candidates in block order. An abort that arrives
+form a prefix of the job's candidates in block order. An abort that takes
+effect before the first directory read is issued leaves the directory
+unread, and the completion entry's header byte count is then 0. An abort that arrives
 after every block has its status, but before the query phase ends, still
 completes the job with ``ABORTED`` and no block ``ABORTED``. The engine then stops
 reading, waits until every read in flight has returned, writes ``ABORTED`` for
