@@ -36,6 +36,9 @@ module mcs_cand_walk
   localparam int unsigned WordIndexWidth = MapAddrWidth + 1;
   // one short of the output depth, so that the candidate waiting on the next run always fits
   localparam int unsigned RunEntries = 7;
+  // Past this many entries a run grows only while the queue has room for one more candidate, so
+  // that it is issued while earlier candidates still wait in the queue instead of after they drain.
+  localparam int unsigned RunFloor = 4;
   localparam int unsigned RunWidth = $clog2(RunEntries + 1);
   localparam int unsigned MaskWidth = 2 ** RunWidth;
   localparam int unsigned EntriesPerBurst = BurstBytes / HeaderBytes;
@@ -170,6 +173,7 @@ module mcs_cand_walk
   logic [OutLevelWidth-1:0] reserved_next;
   logic cmd_take;
   logic [RunWidth-1:0] build_cands;
+  logic [OutLevelWidth:0] queue_claim;
   logic close_allowed;
 
   // scan of the current word
@@ -191,13 +195,17 @@ module mcs_cand_walk
   assign entry_contiguous = entry_index == (build_q.start + BlockIndexWidth'(build_q.entries));
   assign entry_on_boundary = (job_i.directory_addr[9:6] + entry_index[3:0]) == 4'd0;
   assign entry_appends = build_valid_q && entry_contiguous && !entry_on_boundary
-                         && (build_q.entries != RunWidth'(RunEntries));
+                         && (build_q.entries != RunWidth'(RunEntries))
+                         && ((build_q.entries < RunWidth'(RunFloor))
+                             || (queue_claim < (OutLevelWidth + 1)'(OutDepth)));
 
   assign cmd_take = cmd_valid_q && cmd_ready_i && !abort_i;
   assign build_cands = RunWidth'($countones(build_q.cand_mask));
+  assign queue_claim = (OutLevelWidth + 1)'(out_level) + (OutLevelWidth + 1)'(reserved_q)
+                     + (OutLevelWidth + 1)'(build_cands);
   assign close_allowed = (!cmd_valid_q || cmd_take)
                          && (commands_q < CommandCountWidth'(CommandDepth - 1))
-                         && ((32'(out_level) + 32'(reserved_q) + 32'(build_cands)) <= OutDepth);
+                         && (queue_claim <= (OutLevelWidth + 1)'(OutDepth));
 
   always_comb begin
     entry_take  = 1'b0;
