@@ -207,20 +207,34 @@ follower, so no entry is read for it.
 
 A priority encoder takes one entry per cycle and appends it to the run being
 built while it is contiguous, the run holds fewer than seven entries and the
-entry does not start a new 1 KiB block of the directory. Otherwise the run
-is issued as a command and a new one starts.
+entry does not start a new 1 KiB block of the directory. A run of four or
+more entries also grows only while the output queue has room for one more
+candidate beyond those queued, in flight and in the run. Otherwise the run is
+issued as a command and a new one starts.
 
 Re-read candidates go to an eight-entry output queue, and a run is issued only
 when the queue has room for its candidates beyond those already in flight.
 Runs hold at most seven entries because a candidate whose follower lies in the
 next run keeps its room while it waits. With seven, the next run always fits
-once the others have drained. Entries are read in block order, and no entry
-between a candidate and its follower is read, because every candidate and
-every follower is header-valid. The follower is therefore always the next
-entry of the stream, in the same run as its candidate or first in the next
-one, however many words the walk read to find it. While the walk searches,
-the candidate's run stays in the builder and holds no room, so the rule
-above holds as before.
+once the others have drained.
+
+The dispatcher takes candidates in bursts, up to one every five cycles in
+the eight-lane throughput test, and a candidate-pass read behind full payload
+traffic returns some 200 cycles after its command. A run that always filled
+to seven entries could be issued only once the queue had drained to the
+candidate waiting on it, and the dispatcher then waited out the whole read.
+With the room rule, a run of four is issued as soon as four places are free,
+while earlier candidates are still queued, and a run grows past four only
+while fewer than four candidates are queued or in flight. The floor of four keeps runs from shrinking to single entries,
+each a command of its own. In the steady state the directory is read in runs
+of four.
+
+Entries are read in block order, and no entry between a candidate and its
+follower is read, because every candidate and every follower is
+header-valid. The follower is therefore always the next entry of the stream,
+in the same run as its candidate or first in the next one, however many
+words the walk read to find it. While the walk searches, the candidate's run
+stays in the builder and holds no room, so the room rule holds as before.
 
 The queue holds only the fields that the re-check fills, 395 of the 542 bits
 of ``block_t``. The sequence number and bucket fields, which the dispatcher
