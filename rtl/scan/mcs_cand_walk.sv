@@ -36,9 +36,6 @@ module mcs_cand_walk
   localparam int unsigned WordIndexWidth = MapAddrWidth + 1;
   // one short of the output depth, so that the candidate waiting on the next run always fits
   localparam int unsigned RunEntries = 7;
-  // Past this many entries a run grows only while the queue has room for one more candidate, so
-  // that it is issued while earlier candidates still wait in the queue instead of after they drain.
-  localparam int unsigned RunFloor = 4;
   localparam int unsigned RunWidth = $clog2(RunEntries + 1);
   localparam int unsigned MaskWidth = 2 ** RunWidth;
   localparam int unsigned EntriesPerBurst = BurstBytes / HeaderBytes;
@@ -55,7 +52,6 @@ module mcs_cand_walk
     WalkIdle,
     WalkRead,
     WalkLoad,
-    WalkCarry,
     WalkScan,
     WalkClose,
     WalkDrain,
@@ -150,7 +146,6 @@ module mcs_cand_walk
   logic [WordIndexWidth-1:0] follow_word_q;
   logic [MapWidth-1:0] remaining_q;
   logic [MapWidth-1:0] cand_bits_q;
-  logic [MapWidth-1:0] valid_bits_q;
   logic [MapWidth-1:0] clean_bits_q;
   logic carry_q;
   logic host_abort_q;
@@ -173,7 +168,6 @@ module mcs_cand_walk
   logic [OutLevelWidth-1:0] reserved_next;
   logic cmd_take;
   logic [RunWidth-1:0] build_cands;
-  logic [OutLevelWidth:0] queue_claim;
   logic close_allowed;
 
   // scan of the current word
@@ -195,17 +189,13 @@ module mcs_cand_walk
   assign entry_contiguous = entry_index == (build_q.start + BlockIndexWidth'(build_q.entries));
   assign entry_on_boundary = (job_i.directory_addr[9:6] + entry_index[3:0]) == 4'd0;
   assign entry_appends = build_valid_q && entry_contiguous && !entry_on_boundary
-                         && (build_q.entries != RunWidth'(RunEntries))
-                         && ((build_q.entries < RunWidth'(RunFloor))
-                             || (queue_claim < (OutLevelWidth + 1)'(OutDepth)));
+                         && (build_q.entries != RunWidth'(RunEntries));
 
   assign cmd_take = cmd_valid_q && cmd_ready_i && !abort_i;
   assign build_cands = RunWidth'($countones(build_q.cand_mask));
-  assign queue_claim = (OutLevelWidth + 1)'(out_level) + (OutLevelWidth + 1)'(reserved_q)
-                     + (OutLevelWidth + 1)'(build_cands);
   assign close_allowed = (!cmd_valid_q || cmd_take)
                          && (commands_q < CommandCountWidth'(CommandDepth - 1))
-                         && (queue_claim <= (OutLevelWidth + 1)'(OutDepth));
+                         && ((32'(out_level) + 32'(reserved_q) + 32'(build_cands)) <= OutDepth);
 
   always_comb begin
     entry_take  = 1'b0;
@@ -231,13 +221,15 @@ module mcs_cand_walk
   // The follower of a candidate is the first header-valid bit above it. A carry is generated at
   // every candidate and propagates through bits that are not header-valid, so the carries of
   // (cand | ~valid) + cand mark the followers. The carries come from a parallel prefix of eight
-  // levels, because synthesis built a written add as a ripple of full adders.
+  // levels, because synthesis built a written add as a ripple of full adders. The prefix takes the
+  // bitmap words as they arrive, so that a word still costs two cycles and the candidate stream
+  // keeps the timing against the payload reads that the plain throughput was measured with.
   logic [PrefixLevels:0][MapWidth-1:0] group_generate;
   logic [PrefixLevels:0][MapWidth-1:0] group_propagate;
   logic carry_out;
 
-  assign group_generate[0]  = cand_bits_q;
-  assign group_propagate[0] = ~valid_bits_q;
+  assign group_generate[0]  = word_cand;
+  assign group_propagate[0] = ~word_valid;
 
   for (genvar level = 0; level < PrefixLevels; level++) begin : g_prefix
     localparam int unsigned Span = 2 ** level;
@@ -251,7 +243,7 @@ module mcs_cand_walk
   assign {carry_out, follow_carry} = {
     group_generate[PrefixLevels] | (group_propagate[PrefixLevels] & {MapWidth{carry_q}}), carry_q
   };
-  assign word_reads = cand_bits_q | (valid_bits_q & follow_carry);
+  assign word_reads = word_cand | (word_valid & follow_carry);
 
   // abort walk
   logic [MapBitWidth-1:0] abort_bit;
@@ -317,12 +309,7 @@ module mcs_cand_walk
 
         WalkLoad: begin
           cand_bits_q <= word_cand;
-          valid_bits_q <= word_valid;
           clean_bits_q <= pass_word_i;
-          state_q <= abort_i ? WalkDrain : WalkCarry;
-        end
-
-        WalkCarry: begin
           remaining_q <= word_reads;
           carry_q <= carry_out;
           state_q <= abort_i ? WalkDrain : WalkScan;
@@ -716,11 +703,11 @@ module mcs_cand_walk
   // followers and the walk's end
   followers_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |-> (word_reads & ~cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkLoad |-> (word_reads & ~word_cand & ~word_valid) == '0);
 
   candidates_are_header_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |-> (cand_bits_q & ~valid_bits_q) == '0);
+    state_q == WalkLoad |-> (word_cand & ~word_valid) == '0);
 
   follower_found_below_last_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
@@ -746,13 +733,13 @@ module mcs_cand_walk
   logic [MapWidth-1:0] whole_addend;
   logic [  MapWidth:0] whole_sum;
 
-  assign whole_addend = cand_bits_q | ~valid_bits_q;
-  assign whole_sum = {1'b0, whole_addend} + {1'b0, cand_bits_q} + (MapWidth + 1)'(carry_q);
+  assign whole_addend = word_cand | ~word_valid;
+  assign whole_sum = {1'b0, whole_addend} + {1'b0, word_cand} + (MapWidth + 1)'(carry_q);
 
   prefix_is_the_add :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == WalkCarry |->
-    {carry_out, follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ cand_bits_q}));
+    state_q == WalkLoad |->
+    {carry_out, follow_carry} == (whole_sum ^ {1'b0, whole_addend ^ word_cand}));
 `endif
 
 endmodule
