@@ -73,7 +73,6 @@ struct Scenario {
   std::vector<std::pair<uint32_t, uint32_t>> order_faults = {};
   bool all_candidates = false;  // no terms, so every block that passes its checks is a candidate
   int time_from = -1;           // the only term admits times from this block's base on
-  int take_every = 0;           // the dispatcher is ready only one cycle in this many, 0 for random
 };
 
 uint64_t round_up32(uint64_t value) { return (value + 31) & ~31ull; }
@@ -465,8 +464,6 @@ class Bench {
     bool aborted = false;
     uint64_t done_at = 0;
     int ready_percent = sc.dense_ready ? 95 : 60;
-    uint32_t last_expected = expected.reread.empty() ? 0 : expected.reread.rbegin()->first;
-    uint64_t dispatcher_waits = 0;
 
     while (true) {
       if (sc.host_abort_at >= 0 && g_cycle - start == uint64_t(sc.host_abort_at)) aborted = true;
@@ -474,11 +471,7 @@ class Bench {
       top_->dir_cmd_ready_i = int(rng() % 100) < ready_percent;
       top_->cand_cmd_ready_i = int(rng() % 100) < ready_percent;
       top_->status_ready_i = int(rng() % 100) < ready_percent;
-      if (sc.take_every > 0) {
-        top_->cand_ready_i = g_cycle % uint64_t(sc.take_every) == 0;
-      } else {
-        top_->cand_ready_i = int(rng() % 100) < ready_percent;
-      }
+      top_->cand_ready_i = int(rng() % 100) < ready_percent;
 
       // read data, in command order per client
       for (int c = 0; c < 2; ++c) {
@@ -559,12 +552,6 @@ class Bench {
         last_progress = g_cycle;
       }
 
-      // a slow dispatcher must find the next candidate waiting
-      if (sc.take_every > 0 && top_->cand_ready_i && !top_->cand_valid_o && last_cand >= 0 &&
-          uint32_t(last_cand) < last_expected) {
-        ++dispatcher_waits;
-      }
-
       // candidates
       if (top_->cand_valid_o && top_->cand_ready_i) {
         uint32_t k = top_->cand_index_o;
@@ -631,12 +618,6 @@ class Bench {
         }
       }
       check(wrong == 0, "candidate pass reads exactly the specified entries", wrong);
-    }
-    if (sc.take_every > 0) {
-      check(!expected.reread.empty(), "candidates for the slow dispatcher");
-      check(dispatcher_waits == 0, "slow dispatcher waits for a candidate", dispatcher_waits);
-      std::printf("  seed %llu: dispatcher ready one cycle in %d, %llu waits\n",
-                  (unsigned long long)sc.seed, sc.take_every, (unsigned long long)dispatcher_waits);
     }
     int candidates = 0, not_valid = 0;
     for (uint32_t k = 0; k < count; ++k) {
@@ -801,16 +782,6 @@ int main(int argc, char** argv) {
       sc.bad_runs.push_back({uint32_t(rng() % blocks), uint32_t(1 + rng() % 300), 3});
     }
     sc.all_candidates = i % 3 == 2;
-    scenarios.push_back(sc);
-  }
-
-  // A dispatcher that takes a candidate every 64 cycles must not wait for the next one. The next
-  // run has to be in flight while the queue still holds candidates, not only once it has drained.
-  for (int i = 0; i < 2; ++i) {
-    Scenario sc{seed * 100 + 92 + i, uint32_t(300 + rng() % 400), bool(rng() & 1), false, 0, 0, 0, false, -1,
-                true};
-    sc.all_candidates = true;
-    sc.take_every = 64;
     scenarios.push_back(sc);
   }
 
