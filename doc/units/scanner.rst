@@ -184,17 +184,21 @@ gives the candidate's next bound. It can lie in a later word, a later 1 KiB
 block of the directory or above the limit, and a candidate that is the last
 header-valid block has none.
 
-Each word takes three cycles before its entries are taken. The walk reads
-both bitmaps, registers the candidate bits (cut at the limit) and the
-header-valid bits (cut at the block count), and then finds the followers.
-Finding the first header-valid bit above a candidate is a carry chain, which
-is generated at every candidate and propagates through bits that are not
-header-valid. With ``valid`` and ``cand`` the registered bits, the carries
-into each bit of ``(cand | ~valid) + cand`` mark the followers where
-``valid`` is set. The carries are formed by a parallel prefix of eight
-levels over the 256 bits, starting from the carry of the previous word. A
-written add was built by synthesis as a ripple of full adders, which missed
-the clock even in 32-bit segments. The carry out of bit 255 is the carry
+Each word takes two cycles before its entries are taken, as it did before
+the follower search. The walk reads both bitmaps and, in the cycle the words
+arrive, cuts the candidate bits at the limit and the header-valid bits at the
+block count and finds the followers. Finding the first header-valid bit
+above a candidate is a carry chain, which is generated at every candidate and
+propagates through bits that are not header-valid. With ``valid`` and
+``cand`` the cut bits, the carries into each bit of
+``(cand | ~valid) + cand`` mark the followers where ``valid`` is set. The
+carries are formed by a parallel prefix of eight levels over the 256 bits,
+starting from the carry of the previous word. A written add was built by
+synthesis as a ripple of full adders, which missed the clock even in 32-bit
+segments. The prefix follows the bitmap read in the same cycle and is the
+latest path of the walk. A registered stage before it, as in an earlier
+version, moved the candidate stream against the payload reads and cost 1,548
+cycles of plain throughput on seed 1. The carry out of bit 255 is the carry
 into the next word. A candidate is read whether or not it is also a
 follower.
 
@@ -207,34 +211,25 @@ follower, so no entry is read for it.
 
 A priority encoder takes one entry per cycle and appends it to the run being
 built while it is contiguous, the run holds fewer than seven entries and the
-entry does not start a new 1 KiB block of the directory. A run of four or
-more entries also grows only while the output queue has room for one more
-candidate beyond those queued, in flight and in the run. Otherwise the run is
-issued as a command and a new one starts.
+entry does not start a new 1 KiB block of the directory. Otherwise the run
+is issued as a command and a new one starts.
 
 Re-read candidates go to an eight-entry output queue, and a run is issued only
 when the queue has room for its candidates beyond those already in flight.
 Runs hold at most seven entries because a candidate whose follower lies in the
 next run keeps its room while it waits. With seven, the next run always fits
-once the others have drained.
-
-The dispatcher takes candidates in bursts, up to one every five cycles in
-the eight-lane throughput test, and a candidate-pass read behind full payload
-traffic returns some 200 cycles after its command. A run that always filled
-to seven entries could be issued only once the queue had drained to the
-candidate waiting on it, and the dispatcher then waited out the whole read.
-With the room rule, a run of four is issued as soon as four places are free,
-while earlier candidates are still queued, and a run grows past four only
-while fewer than four candidates are queued or in flight. The floor of four keeps runs from shrinking to single entries,
-each a command of its own. In the steady state the directory is read in runs
-of four.
+once the others have drained. The dispatcher then waits out a whole
+candidate-pass read, some 200 cycles behind full payload traffic. Runs cut
+to four entries while the queue still held candidates removed part of that
+wait, but the plain throughput fell on seeds 4, 6, 7 and 8 by up to 2.3%, so
+runs are still filled to seven.
 
 Entries are read in block order, and no entry between a candidate and its
 follower is read, because every candidate and every follower is
 header-valid. The follower is therefore always the next entry of the stream,
 in the same run as its candidate or first in the next one, however many
 words the walk read to find it. While the walk searches, the candidate's run
-stays in the builder and holds no room, so the room rule holds as before.
+stays in the builder and holds no room, so the rule above holds as before.
 
 The queue holds only the fields that the re-check fills, 395 of the 542 bits
 of ``block_t``. The sequence number and bucket fields, which the dispatcher
