@@ -629,7 +629,8 @@ costs one more entry read. A candidate gets
 ``HEADER_CHANGED`` when the re-read entry fails its header CRC or any
 directory-pass check, or is no longer a candidate. The ``ORDER`` and
 ``LAYOUT`` checks of this pass compare only with entry ``k - 1`` when it was
-the entry re-read just before, because the engine keeps no earlier headers. Host
+the entry re-read just before and passed its own checks, because the engine
+keeps no earlier headers. Host
 memory must not change while a job runs, so this code only reports a host
 that broke that rule. When the entry that gives the next bound
 returns a read error or fails its header CRC, the candidate has no next bound
