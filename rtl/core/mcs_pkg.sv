@@ -310,6 +310,11 @@ package mcs_pkg;
     logic [AddrWidth-1:0] join_size;
     logic [TimeWidth-1:0] asof_limit;
     logic [JoinWindowIndexWidth-1:0] window_total;
+    logic pattern_job;
+    logic [AddrWidth-1:0] pattern_addr;
+    logic [TimeWidth-1:0] hold_min;
+    logic [TimeWidth-1:0] recovery_wait;
+    logic [MaxProducts-1:0] recovery_mask;
   } job_t;
 
   // as-of join window, end exclusive
@@ -524,9 +529,12 @@ package mcs_pkg;
 
   // predicate output, one run or linear piece or up to two samples; a linear piece holds its
   // first sample in value, its last in value_last and their signed sum in value_sum
+  // match is the hold class and recovery the recovery class; a job without the pattern flag
+  // has no recovery products, so its match is the predicate as before
   typedef struct packed {
     logic valid;
     logic match;
+    logic recovery;
     logic [TimeWidth-1:0] time_start;
     logic [TimeWidth-1:0] step;
     logic [SampleCountWidth-1:0] count;
@@ -558,6 +566,7 @@ package mcs_pkg;
     logic [SampleCountWidth:0] count;
     logic at_first;
     logic at_last;
+    logic recovery;
     logic [BucketIndexWidth-1:0] bucket;
   } record_t;
 
@@ -659,9 +668,10 @@ package mcs_pkg;
     logic [63:0] header_bytes;
   } job_stats_t;
 
-  // result ring record as written to memory
+  // result ring record as written to memory; an episode record holds its recovery start in
+  // last_block and first_block, high word first
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [15:0] flags;
     logic [15:0] job_id;
     logic [31:0] count;
     logic [31:0] last_block;
@@ -669,5 +679,22 @@ package mcs_pkg;
     logic [TimeWidth-1:0] end_time;
     logic [TimeWidth-1:0] start_time;
   } result_record_t;
+
+  localparam int unsigned EpisodeFlagEpisode = 0;
+  localparam int unsigned EpisodeFlagJoined = 1;
+
+  // result stream from the merge to the pattern unit
+  typedef enum logic [1:0] {
+    ItemInterval = 2'd0,
+    ItemStart = 2'd1,
+    ItemCommit = 2'd2,
+    ItemRewind = 2'd3
+  } pattern_item_kind_e;
+
+  typedef struct packed {
+    pattern_item_kind_e kind;
+    logic recovery;
+    result_record_t record;
+  } pattern_item_t;
 
 endpackage
