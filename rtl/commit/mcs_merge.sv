@@ -8,7 +8,7 @@ module mcs_merge
 ) (
   input  logic           clk_i,
   input  logic           rst_ni,
-  // only the job ID is used
+  // only the job ID and the join phase are used
   // verilator lint_off UNUSEDSIGNAL
   input  job_t           job_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -25,7 +25,10 @@ module mcs_merge
   output result_record_t res_o,
   input  logic           res_ready_i,
   output logic           res_commit_o,
-  output logic           res_rewind_o
+  output logic           res_rewind_o,
+  output logic           item_valid_o,
+  output pattern_item_t  item_o,
+  input  logic           item_ready_i
 );
 
   localparam int unsigned OutDepth = 2;
@@ -42,6 +45,7 @@ module mcs_merge
 
   typedef struct packed {
     logic valid;
+    logic recovery;
     logic [TimeWidth-1:0] start_time;
     logic [TimeWidth-1:0] end_time;
     logic [BlockIndexWidth-1:0] first_block;
@@ -57,55 +61,79 @@ module mcs_merge
   logic block_ok_q;
   logic finish_pending_q;
   logic closing_q;
+  logic close_pending_q;
 
+  logic phase_b;
   logic accept;
   logic is_interval;
   logic joins;
   logic gap;
+  logic settled;
   logic out_push;
+  pattern_item_kind_e out_kind;
   // the valid and at_last flags of a closed interval are not written out
   // verilator lint_off UNUSEDSIGNAL
   interval_t out_interval;
   // verilator lint_on UNUSEDSIGNAL
-  result_record_t out_record;
+  pattern_item_t out_item;
+  pattern_item_t head_item;
+  logic head_valid;
+  logic head_ready;
   logic out_ready;
   logic [OutLevelWidth-1:0] out_level;
   logic drained;
 
+  assign phase_b = job_i.join_phase_b;
   assign accept = commit_valid_i && commit_ready_o;
   assign is_interval = (commit_i.kind == CommitRecord) && (commit_i.record.kind == RecordInterval);
-  assign drained = (out_level == '0);
+  assign drained = (out_level == '0) && !close_pending_q;
+  assign settled = (state_q == MergeSettle) && drained;
 
-  // join rule across adjacent blocks
+  // join rule across adjacent blocks, within one class
   assign joins = open_q.valid && open_q.at_last && commit_i.record.at_first &&
+                 (open_q.recovery == commit_i.record.recovery) &&
                  (open_q.last_block + 1'b1 == block_q) &&
                  (open_q.end_time >= commit_i.record.start_time);
 
   assign gap = open_q.valid && (open_q.last_block + 1'b1 != commit_i.index);
 
+  // one push per cycle
   always_comb begin
     out_push = 1'b0;
+    out_kind = ItemInterval;
     out_interval = open_q;
-    unique case (state_q)
-      MergeRun: begin
-        if (accept && commit_i.kind == CommitStart) begin
-          out_push = gap;
-        end else if (accept && is_interval) begin
-          out_push = open_q.valid && !joins;
+    if (close_pending_q) begin
+      out_push = out_ready;
+      out_interval = copy_q;
+    end else begin
+      unique case (state_q)
+        MergeRun: begin
+          if (accept && commit_i.kind == CommitStart) begin
+            out_push = gap || !phase_b;
+            out_kind = phase_b ? ItemInterval : ItemStart;
+          end else if (accept && is_interval) begin
+            out_push = open_q.valid && !joins;
+          end
         end
-      end
-      MergeRestore: begin
-        out_push = copy_q.valid;
-        out_interval = copy_q;
-      end
-      MergeFinish: begin
-        out_push = open_q.valid && out_ready;
-      end
-      default: ;
-    endcase
+        MergeSettle: begin
+          out_push = drained && !phase_b;
+          out_kind = block_ok_q ? ItemCommit : ItemRewind;
+        end
+        MergeRestore: begin
+          out_push = copy_q.valid;
+          out_interval = copy_q;
+        end
+        MergeFinish: begin
+          out_push = open_q.valid && out_ready;
+        end
+        default: ;
+      endcase
+    end
   end
 
-  assign commit_ready_o = (state_q == MergeRun) && out_ready;
+  // after a start that closes the open interval, the next commit cannot push unless an interval
+  // was opened since, so the stream holds only in that case
+  assign commit_ready_o = (state_q == MergeRun) && out_ready && !(close_pending_q && open_q.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,6 +144,7 @@ module mcs_merge
       block_ok_q <= 1'b0;
       finish_pending_q <= 1'b0;
       closing_q <= 1'b0;
+      close_pending_q <= 1'b0;
     end else if (job_start_i) begin
       state_q <= MergeRun;
       open_q <= '0;
@@ -124,9 +153,14 @@ module mcs_merge
       block_ok_q <= 1'b0;
       finish_pending_q <= 1'b0;
       closing_q <= 1'b0;
+      close_pending_q <= 1'b0;
     end else begin
       if (finish_i) begin
         finish_pending_q <= 1'b1;
+      end
+
+      if (close_pending_q && out_ready) begin
+        close_pending_q <= 1'b0;
       end
 
       unique case (state_q)
@@ -138,6 +172,7 @@ module mcs_merge
                 block_q <= commit_i.index;
                 if (gap) begin
                   open_q.valid <= 1'b0;
+                  close_pending_q <= !phase_b;
                 end
               end
               CommitRecord: begin
@@ -149,6 +184,7 @@ module mcs_merge
                     open_q.at_last <= commit_i.record.at_last;
                   end else begin
                     open_q.valid <= 1'b1;
+                    open_q.recovery <= commit_i.record.recovery;
                     open_q.start_time <= commit_i.record.start_time;
                     open_q.end_time <= commit_i.record.end_time;
                     open_q.first_block <= block_q;
@@ -169,7 +205,7 @@ module mcs_merge
           end
         end
 
-        // pulses wait until the write DMA has taken every record before them
+        // pulses and markers wait until the receiver has taken every record before them
         MergeSettle: begin
           if (drained) begin
             if (block_ok_q) begin
@@ -187,7 +223,7 @@ module mcs_merge
         end
 
         MergeFinish: begin
-          if (out_ready) begin
+          if (out_ready && !close_pending_q) begin
             open_q.valid <= 1'b0;
             block_ok_q <= 1'b1;
             closing_q <= 1'b1;
@@ -203,36 +239,48 @@ module mcs_merge
     end
   end
 
-  assign res_commit_o  = (state_q == MergeSettle) && drained && block_ok_q;
-  assign res_rewind_o  = (state_q == MergeSettle) && drained && !block_ok_q;
-  assign finish_done_o = (state_q == MergeDone);
+  // pulses only in the b phase, every other job gets them as markers in the item stream
+  assign res_commit_o  = settled && block_ok_q && phase_b;
+  assign res_rewind_o  = settled && !block_ok_q && phase_b;
+  assign finish_done_o = (state_q == MergeDone) && drained;
 
-  // closed intervals
+  // closed intervals and markers
   always_comb begin
-    out_record = '0;
-    out_record.job_id = job_i.job_id;
-    out_record.start_time = out_interval.start_time;
-    out_record.end_time = out_interval.end_time;
-    out_record.first_block = 32'(out_interval.first_block);
-    out_record.last_block = 32'(out_interval.last_block);
-    out_record.count = out_interval.count;
+    out_item = '0;
+    out_item.kind = out_kind;
+    if (out_kind == ItemInterval) begin
+      out_item.recovery = out_interval.recovery;
+      out_item.record.job_id = job_i.job_id;
+      out_item.record.start_time = out_interval.start_time;
+      out_item.record.end_time = out_interval.end_time;
+      out_item.record.first_block = 32'(out_interval.first_block);
+      out_item.record.last_block = 32'(out_interval.last_block);
+      out_item.record.count = out_interval.count;
+    end
   end
 
   mcs_fifo #(
-    .data_t(result_record_t),
+    .data_t(pattern_item_t),
     .Depth (OutDepth)
   ) u_out_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (job_start_i),
     .push_valid_i(out_push),
-    .push_data_i (out_record),
+    .push_data_i (out_item),
     .push_ready_o(out_ready),
-    .pop_valid_o (res_valid_o),
-    .pop_data_o  (res_o),
-    .pop_ready_i (res_ready_i),
+    .pop_valid_o (head_valid),
+    .pop_data_o  (head_item),
+    .pop_ready_i (head_ready),
     .level_o     (out_level)
   );
+
+  // window writer in the b phase, pattern unit otherwise
+  assign head_ready = phase_b ? res_ready_i : item_ready_i;
+  assign res_valid_o = head_valid && phase_b;
+  assign res_o = head_item.record;
+  assign item_valid_o = head_valid && !phase_b;
+  assign item_o = head_item;
 
   // assertions
   no_record_with_pulse :
@@ -256,5 +304,20 @@ module mcs_merge
   block_stream_framed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept && commit_i.kind == CommitRecord |-> block_q == commit_i.index);
+
+  only_markers_outside_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_b |-> !close_pending_q && !(out_push && out_kind != ItemInterval));
+
+  no_second_push_on_pending_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    close_pending_q && accept |-> !(is_interval && open_q.valid && !joins) &&
+      commit_i.kind != CommitStart);
+
+  item_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    item_valid_o && !item_ready_i |=> item_valid_o && $stable(
+    item_o
+  ));
 
 endmodule
