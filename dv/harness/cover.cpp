@@ -44,6 +44,14 @@ const char* const kPoints[] = {
     "join_abort_b_phase",     "join_abort_between_phases", "join_abort_a_phase",
     "join_reset_b_phase",     "join_reset_a_phase",     "join_then_plain",
     "join_four_blocks",       "join_watchdog_window",   "join_watchdog_earlier_block",
+    "pattern_job",            "pattern_episode",        "pattern_joined_two",
+    "pattern_joined_three",   "pattern_recovery_before_end", "pattern_hold_exact",
+    "pattern_recovery_at_deadline", "pattern_no_limit", "pattern_wait_across_flagged",
+    "pattern_wait_across_pruned", "pattern_extension_read_error", "pattern_extension_invalid",
+    "pattern_class_pair",     "pattern_linear_both_edges", "pattern_xor_string",
+    "pattern_flagged_head_recovery", "pattern_abort_waiting", "pattern_policy_waiting",
+    "pattern_reset",          "pattern_ring_full",      "pattern_buckets",
+    "pattern_then_plain",     "pattern_then_join",
 };
 
 std::map<std::string, uint64_t>& counts() {

@@ -69,6 +69,15 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
     uint64_t directory_end = job.directory_addr + uint64_t(job.block_count) * mcs::kHeaderBytes;
     uint64_t ring_bytes = uint64_t(kRingEntries) * mcs::kDescriptorBytes;
     bool descriptor = addr >= layout.sq_base && addr - layout.sq_base < ring_bytes;
+    if (run.pattern && !descriptor) {
+      // the extension counts in neither byte count and is read first, as one beat
+      if (addr < job.join_addr + mcs::kPatternExtensionBytes && addr + bytes > job.join_addr) {
+        ++run.bus_extension_reads;
+        bench.checks.equal(beats, 1, format("job %u: beats of the extension read", job.job_id));
+        return;
+      }
+      if (run.bus_extension_reads == 0) ++run.bus_reads_before_extension;
+    }
     if (run.join) {
       // the window list and the B descriptor count in neither byte count
       const mcs::JoinDescriptor& b = run.b;
@@ -183,6 +192,18 @@ JobRun& Host::submit_join(const mcs::Job& job_in, const mcs::JoinDescriptor& b_i
   return submit(job, faults, ring);
 }
 
+JobRun& Host::submit_pattern(const mcs::Job& job_in, const mcs::PatternExtension& extension,
+                             const mcs::Faults& faults, bool ring, bool keep_address) {
+  mcs::Job job = job_in;
+  if (!keep_address) mcs::set_pattern(job, next_job_area(mcs::kPatternExtensionBytes));
+  uint8_t bytes[mcs::kPatternExtensionBytes];
+  mcs::write_pattern_extension(bytes, extension);
+  if (job.join_addr != 0) bench.memory.write(job.join_addr, mcs::kPatternExtensionBytes, bytes);
+  pending_extension_ = extension;
+  pending_pattern_ = true;
+  return submit(job, faults, ring);
+}
+
 std::vector<mcs::Window> Host::read_windows(const JobRun& run) const {
   std::vector<mcs::Window> windows;
   uint64_t capacity = run.b.join_size / mcs::kWindowBytes;
@@ -199,6 +220,9 @@ JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool rin
   run.join = pending_join_;
   if (pending_join_) run.b = pending_b_;
   pending_join_ = false;
+  run.pattern = mcs::is_pattern(run.job);
+  if (pending_pattern_) run.extension = pending_extension_;
+  pending_pattern_ = false;
   if (run.job.status_addr == 0) run.job.status_addr = next_job_area(run.job.block_count + 64);
   if (run.job.aggregate_addr == 0) {
     run.job.aggregate_addr =
@@ -218,8 +242,8 @@ JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool rin
   run.regs.qlog_head_index = qlog_head & kIndexMask;
   run.regs.qlog_head_phase = qlog_head & kPhaseBit;
   run.expected = mcs::run_reference(bench.memory, run.job, run.regs, run.faults);
-  result_tail_predicted =
-      advance(result_tail_predicted, run.expected.intervals.size(), layout.result_size);
+  size_t records = run.expected.pattern ? run.expected.episodes.size() : run.expected.intervals.size();
+  result_tail_predicted = advance(result_tail_predicted, uint32_t(records), layout.result_size);
   qlog_tail_predicted = advance(qlog_tail_predicted, run.expected.qlog_written, layout.qlog_size);
 
   uint8_t descriptor[mcs::kDescriptorBytes];
@@ -424,13 +448,23 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     checks.equal(c.windows_written, 0, name + " windows written without a B phase");
     checks.equal(c.b_blocks_flagged, 0, name + " B blocks flagged without a B phase");
   }
-  if (!validated && expected.join) {
-    // a join job that never started reports its own block count and zero in every count
+  if (!validated && (expected.join || run.pattern)) {
+    // a join or pattern job that never started reports its own block count and zero in every count
     checks.equal(c.block_count, job.block_count, name + " completion block count");
     uint64_t counts = uint64_t(c.blocks_ok) + c.blocks_pruned + c.blocks_flagged + c.blocks_aborted +
                       c.records_written + c.records_dropped + c.qlog_written + c.payload_bytes + c.header_bytes;
-    checks.equal(counts, 0, name + " completion counts of a join job that never started");
+    checks.equal(counts, 0, name + " completion counts of a job that never started");
   }
+  if (run.pattern) {
+    // one read of the extension once the job descriptor has passed, ahead of every other read
+    bool read_expected = mcs::descriptor_valid(job);
+    checks.equal(run.bus_extension_reads, read_expected ? 1 : 0, name + " extension reads");
+    if (read_expected) checks.equal(run.bus_reads_before_extension, 0, name + " reads ahead of the extension");
+    if (c.code == mcs::kJobReadError && expected.completion_code == mcs::kJobReadError) {
+      cover("pattern_extension_read_error");
+    }
+  }
+  size_t records_expected = expected.pattern ? expected.episodes.size() : expected.intervals.size();
   if (validated) {
     checks.equal(c.block_count, job.block_count, name + " completion block count");
     checks.equal(c.blocks_ok, expected.blocks_ok, name + " blocks OK");
@@ -439,7 +473,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     checks.equal(c.blocks_aborted, expected.blocks_aborted, name + " blocks ABORTED");
     checks.equal(c.qlog_written, expected.qlog_written, name + " quarantine entries written");
     if (!host_aborted) {
-      checks.equal(c.records_written, expected.intervals.size(), name + " records written");
+      checks.equal(c.records_written, records_expected, name + " records written");
       checks.equal(c.records_dropped, 0, name + " records dropped");
     }
     if (expected.payload_bytes_max > expected.payload_bytes) {
@@ -499,25 +533,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     return;
   }
 
-  // result records
-  checks.equal(run.records.size(), expected.intervals.size(), name + " result record count");
-  size_t records = std::min(run.records.size(), expected.intervals.size());
-  unsigned record_mismatches = 0;
-  for (size_t i = 0; i < records && record_mismatches < 10; ++i) {
-    const Record& got = run.records[i];
-    const mcs::Interval& want = expected.intervals[i];
-    bool same = got.start_time == want.start_time && got.end_time == want.end_time &&
-                got.first_block == want.first_block && got.last_block == want.last_block &&
-                got.count == want.count && got.job_id == job.job_id && got.zero == 0;
-    if (!same) ++record_mismatches;
-    checks.check(same, format("%s record %zu: [%llu, %llu) blocks %u-%u count %u job %u, "
-                              "expected [%llu, %llu) blocks %u-%u count %u",
-                              name.c_str(), i, (unsigned long long)got.start_time,
-                              (unsigned long long)got.end_time, got.first_block, got.last_block,
-                              got.count, got.job_id, (unsigned long long)want.start_time,
-                              (unsigned long long)want.end_time, want.first_block,
-                              want.last_block, want.count));
-  }
+  check_records(run, expected);
 
   // aggregate area and bucket array
   if (expected.aggregates_written) {
@@ -551,6 +567,71 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
       if (got.flags & 1) cover("join_b_quarantine");
     }
   }
+}
+
+void Host::check_records(JobRun& run, const mcs::Expected& expected) {
+  Checks& checks = bench.checks;
+  const mcs::Job& job = run.job;
+  std::string name = format("job %u", job.job_id);
+  size_t want_count = expected.pattern ? expected.episodes.size() : expected.intervals.size();
+  checks.equal(run.records.size(), want_count, name + " result record count");
+  size_t records = std::min(run.records.size(), want_count);
+  unsigned record_mismatches = 0;
+  for (size_t i = 0; i < records && record_mismatches < 10; ++i) {
+    const Record& got = run.records[i];
+    if (!expected.pattern) {
+      const mcs::Interval& want = expected.intervals[i];
+      bool same = got.start_time == want.start_time && got.end_time == want.end_time &&
+                  got.first_block == want.first_block && got.last_block == want.last_block &&
+                  got.count == want.count && got.job_id == job.job_id && got.flags == 0;
+      if (!same) ++record_mismatches;
+      checks.check(same, format("%s record %zu: [%llu, %llu) blocks %u-%u count %u job %u bytes 0x1e 0x%04x, "
+                                "expected [%llu, %llu) blocks %u-%u count %u",
+                                name.c_str(), i, (unsigned long long)got.start_time,
+                                (unsigned long long)got.end_time, got.first_block, got.last_block,
+                                got.count, got.job_id, got.flags, (unsigned long long)want.start_time,
+                                (unsigned long long)want.end_time, want.first_block,
+                                want.last_block, want.count));
+      continue;
+    }
+
+    // an episode record against the model's bytes
+    const mcs::Episode& want = expected.episodes[i];
+    uint16_t want_flags = uint16_t(mcs::kEpisodeRecord | (want.joined ? mcs::kEpisodeJoined : 0));
+    bool same = got.start_time == want.hold_start && got.end_time == want.hold_end &&
+                got.recovery_time() == want.recovery_start && got.count == want.hold_count &&
+                got.job_id == job.job_id && got.flags == want_flags;
+    if (!same) ++record_mismatches;
+    checks.check(same, format("%s episode %zu: s %llu e %llu r %llu count %u job %u flags 0x%04x, "
+                              "expected s %llu e %llu r %llu count %u flags 0x%04x (hold blocks %u-%u, "
+                              "recovery block %u)",
+                              name.c_str(), i, (unsigned long long)got.start_time,
+                              (unsigned long long)got.end_time, (unsigned long long)got.recovery_time(),
+                              got.count, got.job_id, got.flags, (unsigned long long)want.hold_start,
+                              (unsigned long long)want.hold_end, (unsigned long long)want.recovery_start,
+                              want.hold_count, want_flags, want.first_block, want.last_block,
+                              want.recovery_block));
+    if (!same) continue;
+    cover("pattern_episode");
+    if (want.joined) cover(want.first_block + 1 < want.last_block ? "pattern_joined_three" : "pattern_joined_two");
+    if (want.recovery_start < want.hold_end) cover("pattern_recovery_before_end");
+    if (want.hold_end - want.hold_start == run.extension.min_hold) cover("pattern_hold_exact");
+    if (run.extension.max_wait != mcs::kTimeMax && want.recovery_start >= want.hold_end &&
+        want.recovery_start - want.hold_end == run.extension.max_wait) {
+      cover("pattern_recovery_at_deadline");
+    }
+    if (run.extension.max_wait == mcs::kTimeMax) cover("pattern_no_limit");
+    for (uint32_t block = want.last_block + 1; block < want.recovery_block && block < expected.status.size();
+         ++block) {
+      if (mcs::status_flags(expected.status[block])) cover("pattern_wait_across_flagged");
+      if (expected.status[block] == mcs::kStatusPruned) cover("pattern_wait_across_pruned");
+    }
+  }
+  if (!expected.pattern) return;
+  cover("pattern_job");
+  unsigned without_bit = 0;
+  for (const Record& got : run.records) without_bit += !(got.flags & mcs::kEpisodeRecord);
+  checks.equal(without_bit, 0, name + " records of a pattern job without the episode bit");
 }
 
 void Host::check_join(JobRun& run, const mcs::Expected& expected, bool host_aborted) {

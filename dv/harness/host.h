@@ -83,10 +83,12 @@ struct Completion {
   uint64_t cycle = 0;
 };
 
+// an interval record, or an episode record of a pattern job, whose r takes both block fields
 struct Record {
   uint64_t start_time, end_time;
   uint32_t first_block, last_block, count;
-  uint16_t job_id, zero;
+  uint16_t job_id, flags;
+  uint64_t recovery_time() const { return uint64_t(last_block) << 32 | first_block; }
 };
 
 struct QlogRecord {
@@ -115,6 +117,11 @@ struct JobRun {
   uint64_t bus_window_list_bytes = 0;
   uint64_t bus_b_descriptor_bytes = 0;
   uint64_t bus_window_bytes_written = 0;
+  // pattern job: the extension as submitted, its reads, and reads of the job that came before them
+  bool pattern = false;
+  mcs::PatternExtension extension;
+  unsigned bus_extension_reads = 0;
+  unsigned bus_reads_before_extension = 0;
 };
 
 class Host {
@@ -136,6 +143,11 @@ class Host {
   // keep_address (for descriptor tests)
   JobRun& submit_join(const mcs::Job& job, const mcs::JoinDescriptor& b,
                       const mcs::Faults& faults = mcs::Faults(), bool ring = true, bool keep_address = false);
+  // a pattern job: the extension goes into a slot of the job area, and the job's pattern flag and
+  // extension address are set unless keep_address, which writes the extension at the job's own
+  // address when that is nonzero (for descriptor tests)
+  JobRun& submit_pattern(const mcs::Job& job, const mcs::PatternExtension& extension,
+                         const mcs::Faults& faults = mcs::Faults(), bool ring = true, bool keep_address = false);
   // reads the window list that the completion entry reports
   std::vector<mcs::Window> read_windows(const JobRun& run) const;
   void ring_doorbell();
@@ -172,6 +184,7 @@ class Host {
 
  private:
   void check_join(JobRun& run, const mcs::Expected& expected, bool host_aborted);
+  void check_records(JobRun& run, const mcs::Expected& expected);
   void read_records(uint32_t tail);
   void read_qlog(uint32_t tail);
   void read_completions(unsigned tail);
@@ -182,6 +195,8 @@ class Host {
   // the B descriptor of the join job being submitted
   bool pending_join_ = false;
   mcs::JoinDescriptor pending_b_;
+  bool pending_pattern_ = false;
+  mcs::PatternExtension pending_extension_;
   // completion entries seen on the bus, which gives the running job since jobs run in order
   size_t entries_written_ = 0;
   uint64_t last_poll_ = 0;
