@@ -257,9 +257,11 @@ commit report outstanding.
 Merge
 -----
 
-``mcs_merge`` holds the open interval (start and end time, first and last
-block, a 32-bit sample count and the ``at_last`` flag of its last record) and
-a copy of it taken at every ``CommitStart``.
+``mcs_merge`` holds the open interval (class, start and end time, first and
+last block, a 32-bit sample count and the ``at_last`` flag of its last
+record) and a copy of it taken at every ``CommitStart``. The class is hold,
+or recovery when ``record_t.recovery`` is set, and only a pattern job has
+recovery intervals.
 
 .. list-table::
    :header-rows: 1
@@ -275,29 +277,57 @@ a copy of it taken at every ``CommitStart``.
    * - ``CommitRecord`` of another kind
      - ignored
    * - ``CommitEnd`` with status ``OK``
-     - pulse ``res_commit_o``
+     - commit
    * - ``CommitEnd`` with any other status
-     - pulse ``res_rewind_o``, restore the open interval from the copy,
-       close it, pulse ``res_commit_o``
+     - rewind, restore the open interval from the copy, close it, commit
 
-A record joins when the open interval ends at the last sample of its block
-(``at_last``), its last block is the block before the current one, the record
-starts at the first sample of the current block (``at_first``), and the open
-end time is at or after the record's start time. The open interval only ever
-holds data of committed blocks when a block starts, so both blocks of a join
-are known to end ``OK`` once the current block commits. A flagged or aborted
-block undoes its joins through the copy.
+A record joins when it has the class of the open interval, the open interval
+ends at the last sample of its block (``at_last``), its last block is the
+block before the current one, the record starts at the first sample of the
+current block (``at_first``), and the open end time is at or after the
+record's start time. The open interval only ever holds data of committed
+blocks when a block starts, so both blocks of a join are known to end ``OK``
+once the current block commits. A flagged or aborted block undoes its joins
+through the copy.
 
-Closed intervals go through a two-entry output queue to the write DMA as
-``result_record_t`` with the job ID. A commit or rewind pulse is given only
-when that queue is empty, so it covers every record taken before it and never
-falls in a cycle in which a record is taken. While a pulse is pending the
-merge takes no commit, and after a rewind it writes the restored interval,
-waits for the write DMA to take it and then pulses ``res_commit_o``.
+Closed intervals go through a two-entry output queue with the job ID. In the
+B phase of a join the queue leaves as ``result_record_t`` to the window
+writer, and a commit or rewind is a pulse on ``res_commit_o`` or
+``res_rewind_o``. In every other job the queue leaves as ``pattern_item_t``
+to ``mcs_pattern``, which places the write DMA's pulses. There an interval
+carries its class, every ``CommitStart`` sends an ``ItemStart`` ahead of the
+interval it closes, and a commit or rewind is an ``ItemCommit`` or
+``ItemRewind`` item (duration patterns chapter, section Merge).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``res_valid_o``, ``res_o``, ``res_ready_i``
+     - out, out, in
+     - closed intervals in the B phase, ``res_valid_o`` low otherwise
+   * - ``res_commit_o``, ``res_rewind_o``
+     - out
+     - commit and rewind in the B phase, low otherwise
+   * - ``item_valid_o``, ``item_o``, ``item_ready_i``
+     - out, out, in
+     - closed intervals and markers outside the B phase, ``item_valid_o``
+       low in it
+
+A commit or rewind is given only when the queue is empty, so it covers every
+record taken before it, and a pulse never falls in a cycle in which a record
+is taken. While it is pending the merge takes no commit, and after a rewind
+it writes the restored interval, waits for the receiver to take it and then
+commits. A start that closes an interval outside the B phase pushes its
+``ItemStart`` first and the closed interval, held in the copy, in the next
+cycle.
 
 ``finish_i`` is held until the merge is between blocks. The open interval is
-then closed and written, ``res_commit_o`` follows once it is taken, and
-``finish_done_o`` stays high until ``job_start_i``, which clears all state.
+then closed and written, the commit follows once it is taken, and
+``finish_done_o`` rises when the queue has drained behind it and stays high
+until ``job_start_i``, which clears all state.
 
 Aggregator
 ----------

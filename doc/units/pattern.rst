@@ -125,9 +125,13 @@ holds (adjacent block indices, ``at_last``, ``at_first``, and the open end at
 or after the record's start), so a gap in time splits a hold as it splits a
 match interval. A record of the other class closes the open interval.
 
-In every job except the B phase of a join, the merge's result stream carries
+In every job except the B phase of a join, the merge's output queue carries
 ``pattern_item_t`` items instead of bare records, with the commit and rewind
-pulses turned into items of the same stream.
+pulses turned into items of the same stream. The queue leaves on
+``item_valid_o``, ``item_o`` and ``item_ready_i`` to ``mcs_pattern``. In the
+B phase it leaves on ``res_valid_o``, ``res_o`` and ``res_ready_i`` with the
+pulses ``res_commit_o`` and ``res_rewind_o``, exactly as before, and
+``item_valid_o`` stays low. Outside the B phase the pulses stay low.
 
 .. list-table::
    :header-rows: 1
@@ -140,23 +144,33 @@ pulses turned into items of the same stream.
      - at every ``CommitStart``, ahead of any interval that the block's start
        closes
    * - ``ItemCommit``
-     - where the merge pulses ``res_commit`` today: a ``CommitEnd`` with
-       status ``OK``, the commit after a restored interval is closed, and the
-       commit after the interval closed at ``finish``
+     - where the merge pulses ``res_commit`` in the B phase: a ``CommitEnd``
+       with status ``OK``, the commit after a restored interval is closed,
+       and the commit after the interval closed at ``finish``
    * - ``ItemRewind``
      - at a ``CommitEnd`` with any other status, ahead of the restored
        interval
 
 A flagged head block therefore gives ``ItemRewind``, the restored interval
-and ``ItemCommit``, in that order. A ``CommitStart`` that also closes the
-open interval sends two items and holds the commit stream for one cycle,
-which happens only when the block does not follow the open interval's block. Under an abort the same sequence ends the
+and ``ItemCommit``, in that order. Under an abort the same sequence ends the
 block that streams, and the interval closed at ``finish`` follows with its
-own ``ItemCommit``. The merge still waits for the receiver to take the
-restored interval before it sends the commit, and takes no commit while an
-item waits, as it does for its pulses today. In the B phase of a join the
-stream and its pulses go to the window writer as today, and ``mcs_pattern``
-takes nothing.
+own ``ItemCommit``.
+
+The queue takes one item per cycle. A ``CommitStart`` that also closes the
+open interval, which happens only when the block does not follow the open
+interval's block, pushes ``ItemStart`` and leaves the close pending. The
+closed interval is pushed in the next cycle from the copy, which holds the
+same interval. No interval is open in that cycle, so the record taken with it
+cannot close one, and the commit stream waits only while the queue is full.
+The state machine of the merge takes the same cycles per block as before.
+Outside the B phase each block adds ``ItemStart`` and its marker to the
+queue, which the pattern unit takes at one item per cycle.
+
+A marker is pushed where the pulse was given, once the queue is empty and no
+close is pending. The merge thus still waits for the receiver to take the
+restored interval before it sends the commit, and takes no commit while a
+marker waits. ``finish_done_o`` rises once the commit after ``finish`` has
+left the queue.
 
 Pattern unit
 ------------
@@ -164,8 +178,9 @@ Pattern unit
 ``mcs_pattern`` sits between the merge and the write DMA's result port. In a
 job without the pattern flag it passes each interval as its record, turns
 ``ItemCommit`` and ``ItemRewind`` into ``res_commit_o`` and ``res_rewind_o``
-pulses and drops ``ItemStart``, through one register stage. In a pattern job
-it writes only episode records.
+pulses and drops ``ItemStart``, through one register stage, the output
+register, which is loaded from the item itself. In a pattern job it writes
+only episode records.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +240,20 @@ pulse per cycle and stalls only behind the write DMA.
 ``e - s`` cannot wrap, because ``e`` is above ``s``, and the unit never forms
 ``s + T``, which would saturate and pass a short hold near the end of time.
 A subtract followed by a compare would chain two 64-bit adders in the stage,
-so the two are folded into one. A 64-bit carry-select adder and its select
-fit one cycle at the slow corner.
+so the two are folded into one. The carry-save row adds ``e`` to the
+inverses of ``s`` and ``T``, and the two ones that the inverses owe enter as
+the low bit of the carry row and as a one in the low bit of both operands of
+a 67-bit ``mcs_carry_select``. The hold is long when bit 66 of that sum, the
+sign of the 66-bit difference, is clear. The difference lies between
+-(2^64 - 2) and 2^64 - 1, so its bit 64 is a sign bit as well, and a change
+between the two bits cannot be seen at the ports. The deadline uses a 65-bit
+``mcs_carry_select`` whose top bit selects all ones. Each adder's segments
+of 24 bits and their select fit one cycle at the slow corner.
+
+The item is registered as it is taken, so the length stage works on a
+register and not on the merge's queue output. The stage registers hold the
+item with the ``long`` bit and the deadline beside it, only their valid bits
+are reset, and in a job without the pattern flag the valid bits stay low.
 
 The match stage holds the waiting state, one waiting hold at most.
 
@@ -319,7 +346,8 @@ The concurrent assertions at the end of ``mcs_pattern`` check that:
 - ``res_commit_o`` and ``res_rewind_o`` are never high together, nor in a
   cycle in which a record is taken;
 - no item arrives while ``job_i.join_phase_b`` is set;
-- every hold interval has its end above its start;
+- in a pattern job every hold interval has its end above its start (the
+  unit passes the records of other jobs as they come);
 - every ``ItemRewind`` follows an ``ItemStart`` with no ``ItemCommit``
   between them, and an ``ItemCommit`` follows every ``ItemRewind`` before
   the next ``ItemStart``;
@@ -328,7 +356,68 @@ The concurrent assertions at the end of ``mcs_pattern`` check that:
   ``recovery_wait`` held at 2^64 - 1, both recomputed in the assertion, with
   bit 0 of its flags set and bits 15:2 clear;
 - in other jobs each record sent equals the interval taken one stage before;
+- a rewind at the match stage finds a copy held;
 - ``finish_done_o`` is never high while an item is in the unit.
+
+The marker order, the recomputed length and deadline of every episode and
+the record last taken in other jobs are kept in flops outside synthesis,
+beside the assertions that use them.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/pattern`` (``make unit-pattern``) drives
+``mcs_pattern`` alone. Its C++ harness builds item streams as the merge sends
+them: blocks framed by ``ItemStart`` and ``ItemCommit``, or by
+``ItemStart``, ``ItemRewind``, an optional restored interval and
+``ItemCommit``, with the close at ``finish`` and its commit last. Flagged
+head blocks come in runs of one to four. Hold lengths are drawn at
+``T - 1``, ``T`` and ``T + 1`` and recovery starts at the deadline and one
+either side of it, or before the hold's end, with ``T`` and ``U`` of 0,
+powers of two, all ones and values just below 2^64 - 1, and a quarter of the
+jobs place their intervals against the end of time. A quarter of the jobs
+are without the pattern flag, a few B phases with no items are mixed in, and
+the item bus carries noise while it is idle. Four jobs in five offer items
+and take records with random readiness, and the others keep both sides
+ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - every record and pulse in order, with all record fields
+     - the waiting-state table above, applied to each item as it is taken
+   * - records committed by the end of the job, through a stand-in write DMA
+       that commits and drops its speculative list on the pulses
+     - the episode rules of the specification on the stream without the
+       rewound blocks, or the intervals of the kept blocks in other jobs
+   * - with both sides always ready, no item refused and every output
+       exactly four cycles (pattern job) or one cycle (other jobs) after its
+       item
+     - cycle count
+   * - no pulse with a taken record, no two pulses together, nothing after
+       the finish, ``finish_done_o`` only behind ``finish_done_i`` and after
+       every output
+     - the harness's own count
+
+Directed jobs come first: the episode (905, 1005, 1000) with ``T`` of 100
+and ``U`` of 0, a short hold that cancels a long one, holds of ``T - 1`` and
+``T`` ending at 2^64 - 1 for ``T`` of 1, 200 and 2^64 - 1 with ``U`` of 0, 5
+and all ones, ``T`` and ``U`` of 0, an episode closed by a restored recovery
+and followed by two flagged head blocks, and 40 blocks of back-to-back holds,
+recoveries, episodes and markers with both sides ready, once in a pattern job
+and once in a plain job. Each run covers 600 random jobs. Seeds 1 to 8 pass
+with 470,070 to 513,199 checks each, and seed 1 gives 12,314 records of
+which 2,778 are episodes, 13,133 commits and 5,734 rewinds.
+
+The harness was run against eight changes to the RTL: a strict compare with
+the deadline, no restore from the copy, no saturation of the deadline, no
+advance on a pulse, a lost joined flag, a short hold that keeps the wait, a
+lost carry-in of the length adder and a sign taken from bit 63 of the
+difference. Each one fails on seed 1, the last by an assertion and the others
+with 524 to 25,408 failed checks. A change of the sign bit from bit 66 to
+bit 65 passes, and is equivalent by the range above.
 
 Rates
 -----
