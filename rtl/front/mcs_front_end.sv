@@ -61,6 +61,7 @@ module mcs_front_end
 
   logic fetch_start;
   logic fetch_second;
+  logic fetch_extension;
   logic [AddrWidth-1:0] fetch_base;
   logic [RingIndexWidth-1:0] fetch_index;
   logic fetch_data_done;
@@ -70,6 +71,7 @@ module mcs_front_end
   logic [15:0] fetch_job_id;
   logic [31:0] fetch_block_count;
   logic fetch_join;
+  logic fetch_pattern;
   logic [AddrWidth-1:0] fetch_second_addr;
   logic [AddrWidth-1:0] fetch_join_base;
   logic [AddrWidth-1:0] fetch_join_size;
@@ -130,6 +132,7 @@ module mcs_front_end
     .mem_timeout_i      (mem_timeout_i),
     .fetch_start_o      (fetch_start),
     .fetch_second_o     (fetch_second),
+    .fetch_extension_o  (fetch_extension),
     .fetch_base_o       (fetch_base),
     .fetch_index_o      (fetch_index),
     .fetch_data_done_i  (fetch_data_done),
@@ -139,6 +142,7 @@ module mcs_front_end
     .fetch_job_id_i     (fetch_job_id),
     .fetch_block_count_i(fetch_block_count),
     .fetch_join_i       (fetch_join),
+    .fetch_pattern_i    (fetch_pattern),
     .fetch_second_addr_i(fetch_second_addr),
     .fetch_join_base_i  (fetch_join_base),
     .fetch_join_size_i  (fetch_join_size),
@@ -182,6 +186,7 @@ module mcs_front_end
     .rst_ni         (rst_ni),
     .start_i        (fetch_start),
     .second_i       (fetch_second),
+    .extension_i    (fetch_extension),
     .base_i         (fetch_base),
     .index_i        (fetch_index),
     .result_size_i  (cfg.result_size),
@@ -198,6 +203,7 @@ module mcs_front_end
     .job_id_o       (fetch_job_id),
     .block_count_o  (fetch_block_count),
     .join_o         (fetch_join),
+    .pattern_o      (fetch_pattern),
     .second_addr_o  (fetch_second_addr),
     .join_base_o    (fetch_join_base),
     .join_size_o    (fetch_join_size),

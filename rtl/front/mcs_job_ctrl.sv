@@ -12,6 +12,7 @@ module mcs_job_ctrl
   input  logic                                  mem_timeout_i,
   output logic                                  fetch_start_o,
   output logic                                  fetch_second_o,
+  output logic                                  fetch_extension_o,
   output logic       [           AddrWidth-1:0] fetch_base_o,
   output logic       [      RingIndexWidth-1:0] fetch_index_o,
   input  logic                                  fetch_data_done_i,
@@ -21,6 +22,7 @@ module mcs_job_ctrl
   input  logic       [                    15:0] fetch_job_id_i,
   input  logic       [                    31:0] fetch_block_count_i,
   input  logic                                  fetch_join_i,
+  input  logic                                  fetch_pattern_i,
   input  logic       [           AddrWidth-1:0] fetch_second_addr_i,
   input  logic       [           AddrWidth-1:0] fetch_join_base_i,
   input  logic       [           AddrWidth-1:0] fetch_join_size_i,
@@ -101,6 +103,7 @@ module mcs_job_ctrl
   logic second_done;
   logic plain_start;
   logic join_fetch;
+  logic extension_fetch;
   logic second_start;
   logic phase_start;
   logic any_start;
@@ -119,6 +122,10 @@ module mcs_job_ctrl
   logic between_abort;
   logic [JoinWindowIndexWidth-1:0] windows_q;
   logic [BlockCountWidth-1:0] second_flagged_q;
+
+  // pattern job state
+  logic pattern_q;
+  job_t pattern_job;
   logic [31:0] second_qlog_q;
   logic [63:0] second_payload_q;
   logic [63:0] second_header_q;
@@ -135,12 +142,15 @@ module mcs_job_ctrl
   assign cq_used = cq_tail_q - cq_head_i;
   assign cq_full = (cq_used == RingPtrWidth'(RingEntries));
 
-  // a join job reads its B descriptor only after its own passes, and the ring size check comes last
+  // a join job reads its B descriptor and a pattern job its extension only after its own
+  // descriptor passes, and the ring size check comes last
   assign first_done = (state_q == StFetch) && fetch_done_i;
   assign second_done = (state_q == StFetchSecond) && fetch_done_i;
   assign join_fetch = first_done && fetch_join_i
       && (fetch_code_i == JobOk || fetch_code_i == JobConfigError);
-  assign plain_start = first_done && !fetch_join_i && (fetch_code_i == JobOk);
+  assign extension_fetch = first_done && fetch_pattern_i
+      && (fetch_code_i == JobOk || fetch_code_i == JobConfigError);
+  assign plain_start = first_done && !fetch_join_i && !fetch_pattern_i && (fetch_code_i == JobOk);
   assign second_start = second_done && (fetch_code_i == JobOk);
   assign phase_start = (state_q == StSwitch);
   assign any_start = plain_start || second_start || phase_start;
@@ -159,7 +169,7 @@ module mcs_job_ctrl
         end
       end
       StFetch: begin
-        if (join_fetch) begin
+        if (join_fetch || extension_fetch) begin
           state_d = StFetchSecond;
         end else if (fetch_done_i) begin
           state_d = (fetch_code_i == JobOk) ? StRun : StComplete;
@@ -209,6 +219,7 @@ module mcs_job_ctrl
       started_q <= 1'b0;
       join_q <= 1'b0;
       second_fetch_q <= 1'b0;
+      pattern_q <= 1'b0;
       between_abort_q <= 1'b0;
       second_code_q <= JobOk;
       overflow_q <= 1'b0;
@@ -216,7 +227,7 @@ module mcs_job_ctrl
       state_q <= state_d;
       job_start_q <= any_start;
       finish_q <= (state_q == StRun) && query_done_i;
-      second_fetch_q <= join_fetch;
+      second_fetch_q <= join_fetch || extension_fetch;
       if (any_start) begin
         active_q <= 1'b1;
       end else if (query_done_i) begin
@@ -225,6 +236,7 @@ module mcs_job_ctrl
       if (first_done) begin
         started_q <= plain_start;
         join_q <= fetch_join_i && (fetch_code_i != JobReadError);
+        pattern_q <= extension_fetch;
       end else if (second_done) begin
         started_q <= second_start;
       end
@@ -257,6 +269,16 @@ module mcs_job_ctrl
     second_job.asof_limit = fetch_asof_limit_i;
   end
 
+  // a pattern job keeps its own descriptor's fields and takes the extension's
+  always_comb begin
+    pattern_job = first_job_q;
+    pattern_job.pattern_job = 1'b1;
+    pattern_job.pattern_addr = fetch_job_i.pattern_addr;
+    pattern_job.hold_min = fetch_job_i.hold_min;
+    pattern_job.recovery_wait = fetch_job_i.recovery_wait;
+    pattern_job.recovery_mask = fetch_job_i.recovery_mask;
+  end
+
   always_comb begin
     first_job = first_job_q;
     first_job.join_job = 1'b1;
@@ -278,14 +300,14 @@ module mcs_job_ctrl
       if (plain_start) begin
         job_q <= fetch_job_i;
       end
-      if (join_fetch) begin
+      if (join_fetch || extension_fetch) begin
         first_job_q <= fetch_job_i;
       end
     end
     if (second_done) begin
       code_q <= fetch_code_i;
       if (second_start) begin
-        job_q <= second_job;
+        job_q <= pattern_q ? pattern_job : second_job;
       end
     end
     if (phase_start) begin
@@ -391,7 +413,8 @@ module mcs_job_ctrl
       && (abort_index_i == job_q.sq_index);
 
   // fetch and completion writer inputs
-  assign fetch_second_o = second_fetch_q;
+  assign fetch_second_o = second_fetch_q && !pattern_q;
+  assign fetch_extension_o = second_fetch_q && pattern_q;
   assign fetch_base_o = second_fetch_q ? second_addr_q : sq_base_i;
   assign fetch_index_o = second_fetch_q ? '0 : sq_head_q[RingIndexWidth-1:0];
   assign cq_tail_o = cq_tail_q;
@@ -443,6 +466,21 @@ module mcs_job_ctrl
   second_fetch_only_for_join :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_second_o |-> state_q == StFetchSecond && join_q);
+
+  extension_fetch_only_for_pattern :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_extension_o |-> state_q == StFetchSecond && pattern_q && !join_q);
+
+  pattern_job_after_extension :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o && job_o.pattern_job |-> !job_o.join_job && $past(
+    state_q == StFetchSecond && pattern_q
+  ));
+
+  pattern_fields_only_in_pattern_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_o && !job_o.pattern_job |-> job_o.pattern_addr == '0 && job_o.hold_min == '0
+        && job_o.recovery_wait == '0 && job_o.recovery_mask == '0);
 
   plain_job_has_no_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

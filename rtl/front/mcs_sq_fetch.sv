@@ -5,6 +5,7 @@ module mcs_sq_fetch
   input  logic                              rst_ni,
   input  logic                              start_i,
   input  logic                              second_i,
+  input  logic                              extension_i,
   input  logic      [        AddrWidth-1:0] base_i,
   input  logic      [   RingIndexWidth-1:0] index_i,
   input  logic      [BigRingIndexWidth-1:0] result_size_i,
@@ -21,6 +22,7 @@ module mcs_sq_fetch
   output logic      [                 15:0] job_id_o,
   output logic      [                 31:0] block_count_o,
   output logic                              join_o,
+  output logic                              pattern_o,
   output logic      [        AddrWidth-1:0] second_addr_o,
   output logic      [        AddrWidth-1:0] join_base_o,
   output logic      [        AddrWidth-1:0] join_size_o,
@@ -34,7 +36,8 @@ module mcs_sq_fetch
   localparam int unsigned TermBase = 'h60;
   localparam int unsigned MaxBlockCount = MaxBlocks;
   localparam int unsigned FlagJoin = 3;
-  localparam int unsigned FlagReservedLow = 4;
+  localparam int unsigned FlagPattern = 4;
+  localparam int unsigned FlagReservedLow = 5;
   localparam int unsigned SecondFlagReservedLow = 2;
   localparam int unsigned WindowRecordShift = $clog2(JoinWindowBytes);
   localparam logic [7:0] KindLimit = 8'd2;
@@ -44,10 +47,15 @@ module mcs_sq_fetch
   localparam int unsigned DescriptorShift = $clog2(DescriptorBytes);
   localparam int unsigned SlotTop = DescriptorShift + RingIndexWidth;
   localparam int unsigned DirectorySpanWidth = 32 + $clog2(HeaderBytes);
+  localparam int unsigned ExtensionBytes = 32;
+  localparam int unsigned ExtensionBeats = ExtensionBytes / BeatBytes;
+  localparam int unsigned ExtensionShift = $clog2(2 * ExtensionBytes);
+  localparam int unsigned ExtensionMaskByte = 'h10;
 
   logic [1:0] address_stage_q;
   logic [AddrWidth-1:0] base_q;
   logic second_q;
+  logic extension_q;
   logic [HalfWidth:0] address_low_q;
   logic cmd_valid_q;
   logic [AddrWidth-1:0] cmd_addr_q;
@@ -92,6 +100,14 @@ module mcs_sq_fetch
   logic [MaxTerms-1:0] term_present_q;
   logic [MaxProducts-1:0] product_present_q;
 
+  // pattern extension
+  logic [TimeWidth-1:0] hold_min_q;
+  logic [TimeWidth-1:0] recovery_wait_q;
+  logic [MaxProducts-1:0] recovery_mask_q;
+  logic extension_reserved_q;
+  logic [MaxProducts-1:0] recovery_present;
+  logic extension_error;
+
   // validation pipeline
   logic [CheckStages-1:0] check_q;
   logic done_q;
@@ -126,10 +142,12 @@ module mcs_sq_fetch
       beat_q <= '0;
       read_error_q <= 1'b0;
       second_q <= 1'b0;
+      extension_q <= 1'b0;
     end else begin
       address_stage_q <= {address_stage_q[0], start_i};
       if (start_i) begin
         second_q <= second_i;
+        extension_q <= extension_i;
         receiving_q <= 1'b1;
         beat_q <= '0;
         read_error_q <= 1'b0;
@@ -168,13 +186,27 @@ module mcs_sq_fetch
   end
 
   assign rd_cmd_valid_o = cmd_valid_q;
-  assign rd_cmd_o = '{addr: cmd_addr_q, beats: BurstBeatsWidth'(DescriptorBeats)};
-  assign rd_second_o = second_q;
+  assign rd_cmd_o = '{
+      addr: cmd_addr_q,
+      beats: BurstBeatsWidth'(extension_q ? ExtensionBeats : DescriptorBeats)
+    };
+  assign rd_second_o = second_q || extension_q;
 
   // beats that returned an error are stored as zero so the completion stays deterministic
   always_ff @(posedge clk_i) begin
-    if (rd_data_valid_i) begin
+    if (rd_data_valid_i && !extension_q) begin
       raw_q[beat_q] <= rd_data_i.error ? '0 : rd_data_i.data;
+    end
+  end
+
+  // the extension lands beside the job descriptor, which stays whole for the job fields
+  always_ff @(posedge clk_i) begin
+    if (rd_data_valid_i && extension_q) begin
+      hold_min_q <= rd_data_i.error ? '0 : rd_data_i.data[8*'h00+:TimeWidth];
+      recovery_wait_q <= rd_data_i.error ? '0 : rd_data_i.data[8*'h08+:TimeWidth];
+      recovery_mask_q <= rd_data_i.error ? '0 : rd_data_i.data[8*ExtensionMaskByte+:MaxProducts];
+      extension_reserved_q <= !rd_data_i.error
+          && rd_data_i.data[DataWidth-1:8*(ExtensionMaskByte+1)] != '0;
     end
   end
 
@@ -259,6 +291,10 @@ module mcs_sq_fetch
       if (flags[FlagJoin] && (second_addr == '0 || second_addr[DescriptorShift-1:0] != '0)) begin
         simple_error = 1'b1;
       end
+      if (flags[FlagPattern] && (flags[FlagJoin] || second_addr == '0
+          || second_addr[ExtensionShift-1:0] != '0)) begin
+        simple_error = 1'b1;
+      end
     end
   end
 
@@ -290,6 +326,12 @@ module mcs_sq_fetch
     end
   end
 
+  // extension rules against the registered product count, in the second stage
+  assign recovery_present = recovery_mask_q & product_present_q;
+  assign extension_error = extension_q && (recovery_present == '0
+      || recovery_present == product_present_q || (recovery_mask_q & ~product_present_q) != '0
+      || extension_reserved_q);
+
   // window and join area rules, split into 32-bit halves over four stages
   assign directory_span = {block_count, {$clog2(HeaderBytes) {1'b0}}};
 
@@ -314,7 +356,7 @@ module mcs_sq_fetch
       join_low_q <= {1'b0, join_base[HalfWidth-1:0]} + {1'b0, join_size[HalfWidth-1:0]};
     end
     if (check_q[1]) begin
-      field_error_q <= simple_error_q || mask_error;
+      field_error_q <= simple_error_q || mask_error || extension_error;
       window_end_q <= {
         {1'b0, window_base[AddrWidth-1:HalfWidth]} + {1'b0, window_size[AddrWidth-1:HalfWidth]}
             + (HalfWidth + 1)'(window_low_q[HalfWidth]),
@@ -366,6 +408,7 @@ module mcs_sq_fetch
   assign job_id_o = job_id;
   assign block_count_o = block_count;
   assign join_o = !second_q && flags[FlagJoin];
+  assign pattern_o = !second_q && flags[FlagPattern];
   assign second_addr_o = second_addr;
   assign join_base_o = join_base;
   assign join_size_o = join_size;
@@ -404,6 +447,13 @@ module mcs_sq_fetch
         job_o.products[p].negate_mask = negate_mask[p];
       end
     end
+    if (extension_q) begin
+      job_o.pattern_job = 1'b1;
+      job_o.pattern_addr = second_addr;
+      job_o.hold_min = hold_min_q;
+      job_o.recovery_wait = recovery_wait_q;
+      job_o.recovery_mask = recovery_mask_q;
+    end
   end
 
   // fetch protocol checks
@@ -417,7 +467,12 @@ module mcs_sq_fetch
 
   last_on_final_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_data_valid_i |-> rd_data_i.last == (beat_q == BeatIndexWidth'(DescriptorBeats - 1)));
+    rd_data_valid_i |-> rd_data_i.last == (beat_q == BeatIndexWidth'(
+      extension_q ? ExtensionBeats - 1 : DescriptorBeats - 1
+    )));
+
+  one_kind_of_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !(second_i && extension_i));
 
   command_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
