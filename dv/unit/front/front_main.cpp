@@ -78,22 +78,29 @@ struct Event {
   uint32_t offset;
 };
 
-constexpr uint8_t kFlagJoin = 0x08;
+constexpr uint8_t kFlagJoin = 0x08, kFlagPattern = 0x10;
 constexpr uint8_t kJoinOverflow = 0x07, kWindowReadError = 0x08;
 constexpr uint64_t kNever = ~0ull;
 
-// job descriptor rules of the specification, with the join flag and the B descriptor address
+// job descriptor rules of the specification, with the join and pattern flags and the address at 0x48
 bool job_descriptor_passes(const uint8_t* d) {
   uint8_t plain[256];
   std::memcpy(plain, d, 256);
-  plain[0x02] &= static_cast<uint8_t>(~kFlagJoin);
+  plain[0x02] &= static_cast<uint8_t>(~(kFlagJoin | kFlagPattern));
   store_le(plain + 0x48, 0, 8);
   if (!mcs::descriptor_valid(mcs::read_descriptor(plain))) return false;
   if (d[0x02] & kFlagJoin) {
     uint64_t second = load_le(d + 0x48, 8);
     if (second == 0 || second % 256 != 0) return false;
   }
-  return true;
+  return mcs::pattern_fields_valid(mcs::read_descriptor(d));
+}
+
+bool is_pattern(const uint8_t* d) { return (d[0x02] & kFlagPattern) != 0; }
+
+// pattern extension rules, from the reference model
+bool extension_passes(const uint8_t* d, const uint8_t* extension) {
+  return mcs::pattern_extension_valid(mcs::read_descriptor(d), mcs::read_pattern_extension(extension));
 }
 
 // B descriptor rules: the shared fields through the job descriptor's rules, then its own
@@ -131,6 +138,9 @@ struct JobPlan {
   uint64_t payload_bytes = 0, header_bytes = 0;
   // join job: the B descriptor in second->descriptor, with the B phase's events and figures
   std::shared_ptr<JobPlan> second;
+  // pattern job: the 32-byte extension and a read error on its beat
+  uint8_t extension[32] = {};
+  bool extension_error = false;
   int overflow_after = -1;      // accepted B events before the window writer overflows
   bool overflow_final = false;  // overflow found by the B phase's finish instead
   uint32_t windows_written = 0;
@@ -355,6 +365,28 @@ class Bench {
     return plan;
   }
 
+  // a valid pattern job: two products or more, a 64-byte aligned extension address and a mask
+  // that splits the products below the count
+  JobPlan pattern_plan(uint32_t blocks, unsigned flagged_percent) {
+    JobPlan plan;
+    do {
+      valid_descriptor(plan.descriptor, blocks);
+    } while (plan.descriptor[0x27] < 2);
+    uint8_t* d = plan.descriptor;
+    d[0x02] = static_cast<uint8_t>((d[0x02] & 3) | kFlagPattern);
+    uint64_t address = (rng_() | 1) << 6;
+    if (chance(20)) address = 0ull - 64 * (1 + random(4));
+    store_le(d + 0x48, address, 8);
+    unsigned limit = (1u << d[0x27]) - 1;
+    uint64_t hold = chance(20) ? 0 : (chance(20) ? ~0ull : rng_());
+    uint64_t wait = chance(30) ? ~0ull : (chance(20) ? 0 : rng_());
+    store_le(plan.extension + 0x00, hold, 8);
+    store_le(plan.extension + 0x08, wait, 8);
+    plan.extension[0x10] = static_cast<uint8_t>(1 + random(limit - 1));
+    plan_events(plan, blocks, flagged_percent);
+    return plan;
+  }
+
   // spreads one status per block over the two event streams
   void plan_events(JobPlan& plan, uint32_t blocks, unsigned flagged_percent) {
     static const uint8_t kFlags[] = {0x10, 0x11, 0x12, 0x13, 0x14, 0x15, 0x16, 0x17, 0x18, 0x20,
@@ -429,6 +461,18 @@ class Bench {
     return text;
   }
   uint64_t host_abort_pulses() const { return host_abort_pulses_; }
+  uint32_t descriptors_read() const { return descriptors_read_; }
+  uint32_t extension_fetches() const { return extension_fetches_; }
+  bool extension_open() const { return fetch_open_ && fetch_extension_; }
+  unsigned next_slot() const { return sq_tail_ & 63; }
+  std::string pattern_summary() const {
+    static const char* kNames[] = {"ok", "descriptor", "config", "aborted", "policy", "write", "read"};
+    std::string text = "pattern completions:";
+    for (unsigned code = 0; code < 7; ++code) text += " " + std::string(kNames[code]) + " " + std::to_string(pattern_codes_[code]);
+    text += ", started " + std::to_string(pattern_starts_) + ", extension reads " + std::to_string(extension_fetches_) +
+            ", then plain " + std::to_string(after_pattern_starts_[0]) + " join " + std::to_string(after_pattern_starts_[1]);
+    return text;
+  }
   uint64_t lane_timeouts() const { return lane_timeouts_; }
   uint64_t lane_timeouts(int lane) const { return lane_timeout_count_[lane]; }
   uint32_t last_timeout_number(int lane) const { return last_timeout_number_[lane]; }
@@ -710,12 +754,27 @@ class Bench {
       uint64_t addr = t->rd_cmd_addr_o;
       check(plan_order_.size() > 0, "descriptor fetch without a pending submission");
       unsigned slot = plan_order_.empty() ? 0 : plan_order_.front();
-      check_eq(t->rd_cmd_beats_o, 8, "descriptor beats");
+      check_eq(t->rd_cmd_beats_o, extension_fetch_due_ ? 1 : 8, "descriptor beats");
+      check_eq(t->rd_second_o, second_fetch_due_ || extension_fetch_due_,
+               "region check waived for the B descriptor and the extension alone");
       check(!fetch_open_, "one descriptor fetch at a time");
       fetch_open_ = true;
       fetch_slot_ = slot;
       const JobPlan& plan = plans_[slot];
-      if (second_fetch_due_) {
+      fetch_extension_ = false;
+      if (extension_fetch_due_) {
+        check_eq(addr, load_le(plan.descriptor + 0x48, 8), "pattern extension address");
+        Beat entry;
+        std::memcpy(entry.data, plan.extension, 32);
+        entry.error = plan.extension_error;
+        if (entry.error) std::memset(entry.data, 0x5A, 32);
+        entry.last = true;
+        beats_.push_back(entry);
+        extension_fetch_due_ = false;
+        fetch_extension_ = true;
+        fetch_second_ = false;
+        ++extension_fetches_;
+      } else if (second_fetch_due_) {
         check_eq(addr, load_le(plan.descriptor + 0x48, 8), "B descriptor address");
         check(plan.second != nullptr, "B descriptor read for a plan that has one");
         fill_beats(plan.second ? plan.second->descriptor : nullptr,
@@ -736,8 +795,11 @@ class Bench {
         fetch_open_ = false;
         fetch_done_cycle_ = cycle_;
         const JobPlan& plan = plans_[fetch_slot_];
-        second_fetch_due_ = !fetch_second_ && (plan.descriptor[0x02] & kFlagJoin) && plan.bad_beats.empty()
-            && job_descriptor_passes(plan.descriptor);
+        bool own = !fetch_second_ && !fetch_extension_;
+        bool passed = own && plan.bad_beats.empty() && job_descriptor_passes(plan.descriptor);
+        second_fetch_due_ = passed && (plan.descriptor[0x02] & kFlagJoin);
+        extension_fetch_due_ = passed && is_pattern(plan.descriptor);
+        if (own) ++descriptors_read_;
       }
     }
 
@@ -950,7 +1012,10 @@ class Bench {
     }
     bool valid = plan.bad_beats.empty() && job_descriptor_passes(plan.descriptor) && rr_size_ >= 32769;
     if (join) valid = valid && plan.second->bad_beats.empty() && second_descriptor_passes(plan.second->descriptor);
+    bool pattern = is_pattern(plan.descriptor);
+    if (pattern) valid = valid && !plan.extension_error && extension_passes(plan.descriptor, plan.extension);
     check(valid, "job started only for valid descriptors");
+    check(!extension_fetch_due_ && !second_fetch_due_, "job started after every read of its setup");
 
     current_slot_ = slot;
     join_stage_ = stage;
@@ -967,6 +1032,17 @@ class Bench {
     check_eq(t->job_join_size_o, b ? load_le(b + 0x30, 8) : 0, "join area size");
     check_eq(t->job_asof_limit_o, b ? load_le(b + 0x40, 8) : 0, "as-of limit");
     check_eq(t->job_window_total_o, stage == 2 ? plan.windows_written : 0, "window total");
+
+    // pattern fields, zero in every other job
+    mcs::PatternExtension extension = mcs::read_pattern_extension(plan.extension);
+    check_eq(t->job_pattern_o, pattern, "pattern job");
+    check_eq(t->job_pattern_addr_o, pattern ? load_le(plan.descriptor + 0x48, 8) : 0, "pattern extension address");
+    check_eq(t->job_hold_min_o, pattern ? extension.min_hold : 0, "shortest hold");
+    check_eq(t->job_recovery_wait_o, pattern ? extension.max_wait : 0, "longest recovery wait");
+    check_eq(t->job_recovery_mask_o, pattern ? extension.recovery_mask : 0, "recovery mask");
+    if (pattern) ++pattern_starts_;
+    if (!pattern && last_start_pattern_) ++after_pattern_starts_[join ? 1 : 0];
+    last_start_pattern_ = pattern;
 
     job_running_ = true;
     ++jobs_started_;
@@ -1215,7 +1291,11 @@ class Bench {
     // the B descriptor is read only after the job's own passed
     bool second_read = !own_valid || !join_flag || (plan.second && plan.second->bad_beats.empty());
     bool second_valid = !own_valid || !join_flag || (second_read && second_descriptor_passes(plan.second->descriptor));
-    bool started = own_valid && second_read && second_valid && rr_size_ >= 32769;
+    // the extension likewise, and it can fail only when the job descriptor passed
+    bool pattern = is_pattern(plan.descriptor);
+    bool extension_read = !own_valid || !pattern || !plan.extension_error;
+    bool extension_valid = !own_valid || !pattern || (extension_read && extension_passes(plan.descriptor, plan.extension));
+    bool started = own_valid && second_read && second_valid && extension_read && extension_valid && rr_size_ >= 32769;
     bool join = started && join_flag;
     uint8_t code;
     if (!own_read) {
@@ -1225,6 +1305,10 @@ class Bench {
     } else if (!second_read) {
       code = mcs::kJobReadError;
     } else if (!second_valid) {
+      code = mcs::kJobDescriptorError;
+    } else if (!extension_read) {
+      code = mcs::kJobReadError;
+    } else if (!extension_valid) {
       code = mcs::kJobDescriptorError;
     } else if (rr_size_ < 32769) {
       code = mcs::kJobConfigError;
@@ -1253,6 +1337,8 @@ class Bench {
     if (join && abort_at_start_) ++aborted_phases_;
     if (join && between_abort_) ++between_aborts_;
     check(!second_fetch_due_, "no completion while the B descriptor is still to be read");
+    check(!extension_fetch_due_, "no completion while the extension is still to be read");
+    if (pattern) ++pattern_codes_[code & 15];
 
     const uint8_t* e = cq_entry_;
     std::string where = " (slot " + std::to_string(slot) + ")";
@@ -1369,6 +1455,9 @@ class Bench {
     join_stage_ = 0;
     second_fetch_due_ = false;
     fetch_second_ = false;
+    extension_fetch_due_ = false;
+    fetch_extension_ = false;
+    last_start_pattern_ = false;
     abort_at_start_ = false;
     host_abort_cycle_ = overflow_cycle_ = window_cycle_ = kNever;
     overflow_level_ = window_error_level_ = false;
@@ -1459,6 +1548,14 @@ class Bench {
   int join_stage_ = 0;  // 0 plain, 1 B phase, 2 A phase
   bool second_fetch_due_ = false;
   bool fetch_second_ = false;
+  bool extension_fetch_due_ = false;
+  bool fetch_extension_ = false;
+  uint32_t descriptors_read_ = 0;
+  uint32_t extension_fetches_ = 0;
+  uint32_t pattern_starts_ = 0;
+  uint32_t pattern_codes_[16] = {};
+  uint32_t after_pattern_starts_[2] = {};
+  bool last_start_pattern_ = false;
   bool abort_at_start_ = false;
   uint64_t host_abort_cycle_ = kNever, overflow_cycle_ = kNever, window_cycle_ = kNever;
   bool overflow_level_ = false, window_error_level_ = false;
@@ -1620,7 +1717,7 @@ void test_descriptor_validation(Bench& bench, int count) {
     // one rule broken, or none
     switch (bench.random(23)) {
       case 0: d[0x03] = static_cast<uint8_t>(2 + bench.random(250)); break;
-      case 1: d[0x02] |= static_cast<uint8_t>(0x10 << bench.random(4)); break;
+      case 1: d[0x02] |= static_cast<uint8_t>(0x20 << bench.random(3)); break;
       case 2: store_le(d + 0x20, 0, 4); break;
       case 3: store_le(d + 0x20, 65537 + bench.random(1000), 4); break;
       case 4: store_le(d + 0x24, 1025 + bench.random(100), 2); break;
@@ -1884,6 +1981,178 @@ void test_join_noise(Bench& bench, int count) {
   bench.join_noise = false;
 }
 
+// each pattern rule broken alone, read errors on either descriptor, and edge cases that pass
+void test_pattern_validation(Bench& bench, int rounds) {
+  constexpr int kRules = 16;
+  for (int round = 0; round < rounds; ++round) {
+    for (int rule = 0; rule < kRules; ++rule) {
+      JobPlan plan = bench.pattern_plan(1 + bench.random(12), 10);
+      uint8_t* d = plan.descriptor;
+      uint8_t* e = plan.extension;
+      unsigned count = d[0x27];
+      unsigned limit = (1u << count) - 1;
+      uint8_t want = mcs::kJobOk;
+      bool read = true;
+      switch (rule) {
+        case 0: {
+          // both flags, at an address that suits either
+          d[0x02] |= kFlagJoin;
+          store_le(d + 0x48, (load_le(d + 0x48, 8) & ~0xFFull) | 0x100, 8);
+          want = mcs::kJobDescriptorError;
+          read = false;
+          break;
+        }
+        case 1: {
+          store_le(d + 0x48, 0, 8);
+          want = mcs::kJobDescriptorError;
+          read = false;
+          break;
+        }
+        case 2: {
+          d[0x48] = static_cast<uint8_t>(d[0x48] | (1 + bench.random(63)));
+          want = mcs::kJobDescriptorError;
+          read = false;
+          break;
+        }
+        case 3: {
+          // no recovery product, also with bits above the count that do not count as recovery
+          e[0x10] = count < 8 && bench.chance(50) ? static_cast<uint8_t>(~limit) : 0;
+          want = mcs::kJobDescriptorError;
+          break;
+        }
+        case 4: {
+          e[0x10] = static_cast<uint8_t>(limit);
+          want = mcs::kJobDescriptorError;
+          break;
+        }
+        case 5: {
+          if (count == 8) {
+            d[0x27] = 7;
+            count = 7;
+            limit = 0x7F;
+          }
+          e[0x10] = static_cast<uint8_t>((1 + bench.random(limit - 1)) | (1u << (count + bench.random(8 - count))));
+          want = mcs::kJobDescriptorError;
+          break;
+        }
+        case 6: {
+          e[0x11 + bench.random(15)] = static_cast<uint8_t>(1 + bench.random(255));
+          want = mcs::kJobDescriptorError;
+          break;
+        }
+        case 7: {
+          plan.extension_error = true;
+          want = mcs::kJobReadError;
+          break;
+        }
+        case 8: {
+          // a read error decides over a broken rule
+          plan.extension_error = true;
+          e[0x10] = 0;
+          want = mcs::kJobReadError;
+          break;
+        }
+        case 9: {
+          d[0x03] = 0;
+          want = mcs::kJobDescriptorError;
+          read = false;
+          break;
+        }
+        case 10: {
+          plan.bad_beats.insert(bench.random(8));
+          want = mcs::kJobReadError;
+          read = false;
+          break;
+        }
+        case 11: {
+          // one product can never be split
+          d[0x27] = 1;
+          e[0x10] = static_cast<uint8_t>(bench.random(2));
+          want = mcs::kJobDescriptorError;
+          break;
+        }
+        case 12: e[0x10] = static_cast<uint8_t>(limit & ~(1u << bench.random(count))); break;
+        case 13: store_le(d + 0x48, (load_le(d + 0x48, 8) & ~0xFFull) | (0x40u * (1 + bench.random(3))), 8); break;
+        case 14: {
+          store_le(e + 0x00, ~0ull, 8);
+          store_le(e + 0x08, ~0ull, 8);
+          break;
+        }
+        default: break;
+      }
+      uint32_t fetches = bench.extension_fetches();
+      bench.submit(plan);
+      bench.wait_jobs_done();
+      std::string where = " (pattern rule " + std::to_string(rule) + ")";
+      bench.check_eq(bench.completions().back().bytes[2], want, "completion code" + where);
+      bench.check_eq(bench.extension_fetches() - fetches, read ? 1 : 0, "extension read" + where);
+    }
+  }
+}
+
+// pattern jobs with every outcome, each followed by a plain job or a join job
+void test_pattern_jobs(Bench& bench, int count, bool backpressure) {
+  bench.write_ready_percent = backpressure ? 40 : 100;
+  bench.event_percent = backpressure ? 50 : 100;
+  bench.rd_ready_percent = backpressure ? 50 : 100;
+  bench.rd_beat_percent = backpressure ? 50 : 100;
+  for (int n = 0; n < count; ++n) {
+    uint32_t blocks = 1 + bench.random(bench.chance(10) ? 400 : 60);
+    JobPlan plan = bench.pattern_plan(blocks, bench.random(30));
+    if (bench.chance(20)) plan.descriptor[0x02] |= 4;
+    switch (bench.random(6)) {
+      case 0: plan.policy_abort_after = 1 + bench.random(blocks); break;
+      case 1: plan.write_error_after = 1 + bench.random(blocks); break;
+      case 2: plan.write_error_late = true; break;
+      default: break;
+    }
+    bench.submit(plan);
+    if (bench.chance(50)) {
+      bench.submit(job_with_events(bench, 1 + bench.random(40), bench.random(20)));
+    } else {
+      bench.submit(bench.join_plan(1 + bench.random(40), 1 + bench.random(40), bench.random(20)));
+    }
+    if (bench.chance(50)) bench.wait_jobs_done();
+  }
+  bench.wait_jobs_done();
+  bench.write_ready_percent = 70;
+  bench.event_percent = 70;
+  bench.rd_ready_percent = 70;
+  bench.rd_beat_percent = 60;
+}
+
+// ABORT written in each cycle from the job descriptor's last beat until the job runs: ignored
+// while the extension is read or checked, taken from job_start on
+void test_pattern_abort_at_start(Bench& bench) {
+  bench.quick_writes = true;
+  int ignored = 0, during_read = 0, taken = 0;
+  for (int n = 0; n < 40; ++n) {
+    JobPlan plan = bench.pattern_plan(1, 0);
+    unsigned slot = bench.next_slot();
+    uint32_t read_before = bench.descriptors_read();
+    bench.read_busy_until = ~0ull;
+    bench.submit(plan);
+    bench.run_until([&] { return bench.descriptors_read() != read_before; });
+    bench.idle(n % 30);
+    bool open = bench.extension_open();
+    uint64_t pulses = bench.host_abort_pulses();
+    uint64_t exec = bench.write(kRegAbort, 0x80000000u | slot);
+    bench.run_until([&] { return bench.job_running(); });
+    uint64_t start = bench.job_start_cycle();
+    bool pulsed = bench.host_abort_pulses() != pulses;
+    bench.check_eq(pulsed, exec >= start, "abort taken only from the start of a pattern job");
+    bench.read_busy_until = 0;
+    bench.wait_jobs_done();
+    bench.check_eq(bench.completions().back().bytes[2], pulsed ? mcs::kJobAborted : mcs::kJobOk,
+                   "completion code of an abort near the extension read");
+    if (exec < start) ++ignored;
+    if (exec < start && open) ++during_read;
+    if (pulsed) ++taken;
+  }
+  bench.check(ignored > 0 && during_read > 0 && taken > 0, "aborts fell before, during and after the extension read");
+  bench.quick_writes = false;
+}
+
 // The first pick after reset goes to the scanner when both sources offer an event in the same
 // cycle, and the picks then alternate, which the order of quarantine entries shows.
 void test_first_pick(Bench& bench) {
@@ -1945,6 +2214,16 @@ void test_config_and_read_errors(Bench& bench) {
     if (n % 3 == 2) plan.second->bad_beats.insert(bench.random(8));
     bench.submit(plan);
     bench.wait_jobs_done();
+  }
+  // and a pattern job its extension
+  for (int n = 0; n < 6; ++n) {
+    JobPlan plan = bench.pattern_plan(4, 0);
+    if (n % 3 == 1) plan.extension[0x10] = 0;
+    if (n % 3 == 2) plan.extension_error = true;
+    bench.submit(plan);
+    bench.wait_jobs_done();
+    const uint8_t want[] = {mcs::kJobConfigError, mcs::kJobDescriptorError, mcs::kJobReadError};
+    bench.check_eq(bench.completions().back().bytes[2], want[n % 3], "ring size check after the extension");
   }
   bench.write(kRegCtrl, 0);
   bench.configure(0x0000123400000000ull, 0x0000200000001000ull, 32769, 0x0000300000000010ull, 8);
@@ -2430,6 +2709,11 @@ int main(int argc, char** argv) {
   run("join aborts", [&] { test_join_aborts(bench, jobs / 2); });
   run("join noise", [&] { test_join_noise(bench, jobs / 2); });
   run("join quarantine", [&] { test_join_quarantine(bench); });
+  base_setup(bench, 1 << 20);
+  run("pattern validation", [&] { test_pattern_validation(bench, std::max(1, jobs / 20)); });
+  run("pattern jobs", [&] { test_pattern_jobs(bench, jobs, false); });
+  run("pattern backpressure", [&] { test_pattern_jobs(bench, jobs, true); });
+  run("pattern abort at start", [&] { test_pattern_abort_at_start(bench); });
   run("watchdog", [&] { test_watchdog(bench); });
   run("watchdog restart", [&] { test_watchdog_restart(bench); });
   run("address carries", [&] { test_address_carries(bench); });
@@ -2453,6 +2737,7 @@ int main(int argc, char** argv) {
   context->coveragep()->write(coverage_arg && *coverage_arg ? coverage_arg + 10 : "coverage.dat");
 #endif
   std::printf("%s\n", bench.join_summary().c_str());
+  std::printf("%s\n", bench.pattern_summary().c_str());
   std::printf("front: %d checks, %d failed\n", bench.checks(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }

@@ -27,6 +27,7 @@ module tb_front
   output logic                                            rd_cmd_valid_o,
   output logic [            AddrWidth-1:0]                rd_cmd_addr_o,
   output logic [      BurstBeatsWidth-1:0]                rd_cmd_beats_o,
+  output logic                                            rd_second_o,
   input  logic                                            rd_cmd_ready_i,
   input  logic                                            rd_data_valid_i,
   input  logic [            DataWidth-1:0]                rd_data_i,
@@ -67,6 +68,11 @@ module tb_front
   output logic [            AddrWidth-1:0]                job_join_size_o,
   output logic [            TimeWidth-1:0]                job_asof_limit_o,
   output logic [ JoinWindowIndexWidth-1:0]                job_window_total_o,
+  output logic                                            job_pattern_o,
+  output logic [            AddrWidth-1:0]                job_pattern_addr_o,
+  output logic [            TimeWidth-1:0]                job_hold_min_o,
+  output logic [            TimeWidth-1:0]                job_recovery_wait_o,
+  output logic [          MaxProducts-1:0]                job_recovery_mask_o,
   output logic [            AddrWidth-1:0]                cfg_qlog_base_o,
   output logic [                     31:0]                cfg_watchdog_o,
   // other units
@@ -227,6 +233,7 @@ module tb_front
     .cfg_o            (reg_cfg),
     .rd_cmd_valid_o   (rd_cmd_valid_o),
     .rd_cmd_o         (rd_cmd),
+    .rd_second_o      (rd_second_o),
     .rd_cmd_ready_i   (rd_cmd_ready_i),
     .rd_data_valid_i  (rd_data_valid_i),
     .rd_data_i        (rd_data),
@@ -334,6 +341,11 @@ module tb_front
   assign job_join_size_o = job.join_size;
   assign job_asof_limit_o = job.asof_limit;
   assign job_window_total_o = job.window_total;
+  assign job_pattern_o = job.pattern_job;
+  assign job_pattern_addr_o = job.pattern_addr;
+  assign job_hold_min_o = job.hold_min;
+  assign job_recovery_wait_o = job.recovery_wait;
+  assign job_recovery_mask_o = job.recovery_mask;
 
   for (genvar t = 0; t < MaxTerms; t++) begin : g_term
     assign job_term_kind_o[t] = job.terms[t].kind;
