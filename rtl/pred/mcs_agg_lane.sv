@@ -666,6 +666,22 @@ module mcs_agg_lane
     )));
   end
 
+  // recovery pieces count nowhere
+  for (genvar i = 0; i < Pieces; i++) begin : g_class_checks
+    piece_class_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_i.word.piece[i].valid |->
+          !(in_i.word.piece[i].match && in_i.word.piece[i].recovery));
+
+    recovery_not_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_word_q.word.piece[i].recovery |-> !a_match[i] && a_count_q[i] == '0);
+
+    no_recovery_outside_patterns :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_i.word.piece[i].valid && !job_i.pattern_job |-> !in_i.word.piece[i].recovery);
+  end
+
   pair_total_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_valid_q && f_any_q |-> !f_pair_total_q[0]);

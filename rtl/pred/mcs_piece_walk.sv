@@ -17,7 +17,8 @@ module mcs_piece_walk
   input  logic        [    Edges-1:0][TimeWidth-1:0] term_edge_i,
   input  logic        [    Edges-1:0][TimeWidth-1:0] sorted_edge_i,
   input  logic        [    Edges-1:0]                sorted_valid_i,
-  input  logic        [ Products-1:0]                product_used_i,
+  input  logic        [ Products-1:0]                product_hold_i,
+  input  logic        [ Products-1:0]                product_recovery_i,
   input  logic        [ Products-1:0][    Terms-1:0] product_use_i,
   input  logic        [ Products-1:0][    Terms-1:0] product_negate_i,
   input  logic                                       c_valid_i,
@@ -26,6 +27,7 @@ module mcs_piece_walk
   input  logic                                       c_second_piece_i,
   input  logic        [  Samples-1:0][    Terms-1:0] c_fixed_hit_i,
   input  logic        [  Samples-1:0]                c_match_i,
+  input  logic        [  Samples-1:0]                c_recovery_i,
   input  logic        [TimeWidth-1:0]                c_next_time_i,
   input  logic        [TimeWidth-1:0]                c_last_time_i,
   input  logic        [    Edges-1:0]                c_after_start_i,
@@ -80,6 +82,7 @@ module mcs_piece_walk
   logic d_second_piece_q;
   logic [Samples-1:0][Terms-1:0] d_fixed_hit_q;
   logic [Samples-1:0] d_match_q;
+  logic [Samples-1:0] d_recovery_q;
   logic [TimeWidth-1:0] d_next_time_q;
   logic [TimeWidth-1:0] d_last_time_q;
   logic [Edges-1:0] d_after_start_q;
@@ -95,6 +98,7 @@ module mcs_piece_walk
   logic [SampleCountWidth-1:0] piece_count_q;
   logic [SpanParts-1:0][SampleCountWidth-1:0] piece_factor_q;
   logic piece_match_q;
+  logic piece_recovery_q;
   logic piece_index_q;
   logic piece_second_q;
   logic [TimeWidth-1:0] next_edge_q;
@@ -155,20 +159,20 @@ module mcs_piece_walk
   logic [Edges-1:0] piece_after;
   logic [Edges-1:0] piece_after_q;
   logic [Terms-1:0] piece_hit;
+  logic [Products-1:0] piece_product;
+  logic piece_hold;
+  logic piece_recover;
   logic piece_window;
   logic quotient_fits;
 
-  function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
-                                    input logic [Products-1:0][Terms-1:0] use_mask,
-                                    input logic [Products-1:0][Terms-1:0] negate_mask);
-    logic result;
-    result = 1'b0;
+  function automatic logic [Products-1:0] product_hits(
+    input logic [Terms-1:0] hit, input logic [Products-1:0][Terms-1:0] use_mask,
+    input logic [Products-1:0][Terms-1:0] negate_mask);
+    logic [Products-1:0] hits;
     for (int unsigned p = 0; p < Products; p++) begin
-      if (used[p] && (((hit ^ negate_mask[p]) | ~use_mask[p]) == '1)) begin
-        result = 1'b1;
-      end
+      hits[p] = (((hit ^ negate_mask[p]) | ~use_mask[p]) == '1);
     end
-    return result;
+    return hits;
   endfunction
 
   function automatic logic [Terms-1:0] time_hits(
@@ -200,6 +204,7 @@ module mcs_piece_walk
       d_second_piece_q <= c_second_piece_i;
       d_fixed_hit_q <= c_fixed_hit_i;
       d_match_q <= c_match_i;
+      d_recovery_q <= c_recovery_i;
       d_next_time_q <= c_next_time_i;
       d_last_time_q <= c_last_time_i;
       d_after_start_q <= c_after_start_i;
@@ -237,6 +242,9 @@ module mcs_piece_walk
   assign piece_hit = d_fixed_hit_q[piece_index_q] | time_hits(
     piece_after_q, time_term_i, high_is_max_i
   );
+  assign piece_product = product_hits(piece_hit, product_use_i, product_negate_i);
+  assign piece_hold = (piece_product & product_hold_i) != '0;
+  assign piece_recover = (piece_product & product_recovery_i) != '0;
   assign quotient_fits = quotient_q < TimeWidth'(piece_left_q - 1'b1);
 
   // every piece of a walked element lies on the same side of the join's windows
@@ -510,9 +518,8 @@ module mcs_piece_walk
 
       // edge compare and product terms
       PieceCheck: begin
-        piece_match_q <= evaluate(
-          piece_hit, product_used_i, product_use_i, product_negate_i
-        ) && piece_window;
+        piece_match_q <= piece_hold && piece_window;
+        piece_recovery_q <= piece_recover && !piece_hold && piece_window;
         term_cut_q <= next_found_q && (next_edge_q <= piece_last_q);
       end
       PieceStep: begin
@@ -593,31 +600,33 @@ module mcs_piece_walk
 
   // output word
   mcs_piece_word u_word (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .flush_i       (flush_i),
-    .load_i        (out_load),
-    .free_o        (out_free),
-    .walk_i        ((piece_state_q == PieceEmit) || (piece_state_q == PieceLast)),
-    .bucket_i      (piece_state_q == PieceBucket),
-    .second_i      (piece_state_q == PieceSecond),
-    .elem_i        (d_elem_q),
-    .piece_i       (d_piece_q),
-    .second_piece_i(d_second_piece_q),
-    .match_i       (d_match_q),
-    .next_time_i   (d_next_time_q),
-    .pair_split_i  (pair_split),
-    .walk_match_i  (piece_match_q),
-    .walk_time_i   (piece_time_q),
-    .walk_count_i  ((piece_state_q == PieceEmit) ? piece_count_q : piece_left_q),
-    .walk_value_i  (piece_value_q),
-    .walk_last_i   (sum_last),
-    .bucket_start_i(bucket_start),
-    .bucket_count_i(bucket_count),
-    .pos_i         (cursor_pos),
-    .out_valid_o   (out_valid_o),
-    .out_o         (out_o),
-    .out_ready_i   (out_ready_i)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_i        (flush_i),
+    .load_i         (out_load),
+    .free_o         (out_free),
+    .walk_i         ((piece_state_q == PieceEmit) || (piece_state_q == PieceLast)),
+    .bucket_i       (piece_state_q == PieceBucket),
+    .second_i       (piece_state_q == PieceSecond),
+    .elem_i         (d_elem_q),
+    .piece_i        (d_piece_q),
+    .second_piece_i (d_second_piece_q),
+    .match_i        (d_match_q),
+    .recovery_i     (d_recovery_q),
+    .next_time_i    (d_next_time_q),
+    .pair_split_i   (pair_split),
+    .walk_match_i   (piece_match_q),
+    .walk_recovery_i(piece_recovery_q),
+    .walk_time_i    (piece_time_q),
+    .walk_count_i   ((piece_state_q == PieceEmit) ? piece_count_q : piece_left_q),
+    .walk_value_i   (piece_value_q),
+    .walk_last_i    (sum_last),
+    .bucket_start_i (bucket_start),
+    .bucket_count_i (bucket_count),
+    .pos_i          (cursor_pos),
+    .out_valid_o    (out_valid_o),
+    .out_o          (out_o),
+    .out_ready_i    (out_ready_i)
   );
 
   assign d_ready_o = d_ready;
@@ -645,6 +654,14 @@ module mcs_piece_walk
   bucket_cuts_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     piece_state_q == PieceStep && !piece_past_q && bucket_cut |-> piece_match_q);
+
+  walked_classes_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    piece_state_q == PieceStep |-> !(piece_match_q && piece_recovery_q));
+
+  word_classes_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    d_valid_q |-> (d_match_q & d_recovery_q) == '0);
 
   linear_pieces_skip_bucket_loop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,9 +14,11 @@ module mcs_piece_word
   input  ramp_piece_t [                 1:0] piece_i,
   input  logic                               second_piece_i,
   input  logic        [                 1:0] match_i,
+  input  logic        [                 1:0] recovery_i,
   input  logic        [       TimeWidth-1:0] next_time_i,
   input  logic                               pair_split_i,
   input  logic                               walk_match_i,
+  input  logic                               walk_recovery_i,
   input  logic        [       TimeWidth-1:0] walk_time_i,
   input  logic        [SampleCountWidth-1:0] walk_count_i,
   input  logic        [      ValueWidth-1:0] walk_value_i,
@@ -36,12 +38,13 @@ module mcs_piece_word
   pred_out_t out_next;
 
   // flat piece
-  function automatic piece_t flat_piece(input logic match, input logic [TimeWidth-1:0] time_start,
-                                        input logic [SampleCountWidth-1:0] count,
-                                        input logic [ValueWidth-1:0] value);
+  function automatic piece_t flat_piece(
+    input logic match, input logic recovery, input logic [TimeWidth-1:0] time_start,
+    input logic [SampleCountWidth-1:0] count, input logic [ValueWidth-1:0] value);
     piece_t piece;
     piece.valid = 1'b1;
     piece.match = match;
+    piece.recovery = recovery;
     piece.time_start = time_start;
     piece.step = elem_i.step;
     piece.count = count;
@@ -54,10 +57,12 @@ module mcs_piece_word
   endfunction
 
   // piece from the splitter
-  function automatic piece_t ramp_piece(input logic match, input ramp_piece_t ramp);
+  function automatic piece_t ramp_piece(input logic match, input logic recovery,
+                                        input ramp_piece_t ramp);
     piece_t piece;
     piece.valid = 1'b1;
     piece.match = match;
+    piece.recovery = recovery;
     piece.time_start = ramp.time_start;
     piece.step = elem_i.step;
     piece.count = ramp.count;
@@ -80,39 +85,40 @@ module mcs_piece_word
     out_next.piece[0].bucket_pos = pos_i;
     out_next.piece[1].bucket_pos = pos_i;
     if (walk_i) begin
-      out_next.piece[0] = flat_piece(walk_match_i, walk_time_i, walk_count_i, walk_value_i);
+      out_next.piece[0] =
+        flat_piece(walk_match_i, walk_recovery_i, walk_time_i, walk_count_i, walk_value_i);
       if (linear) begin
         out_next.piece[0].linear = 1'b1;
         out_next.piece[0].value_last = walk_last_i;
         out_next.piece[0].value_sum = walk_sum;
       end
     end else if (bucket_i) begin
-      out_next.piece[0] = flat_piece(1'b1, bucket_start_i, bucket_count_i, elem_i.value0);
+      out_next.piece[0] = flat_piece(1'b1, 1'b0, bucket_start_i, bucket_count_i, elem_i.value0);
     end else if (second_i) begin
       if (linear) begin
-        out_next.piece[0] = ramp_piece(match_i[1], piece_i[1]);
+        out_next.piece[0] = ramp_piece(match_i[1], recovery_i[1], piece_i[1]);
       end else begin
         out_next.piece[0] =
-          flat_piece(match_i[1], next_time_i, SampleCountWidth'(1), elem_i.value1);
+          flat_piece(match_i[1], recovery_i[1], next_time_i, SampleCountWidth'(1), elem_i.value1);
       end
     end else begin
       unique case (elem_i.kind)
         ElemRun: begin
           out_next.piece[0] =
-            flat_piece(match_i[0], elem_i.time_start, elem_i.count, elem_i.value0);
+            flat_piece(match_i[0], recovery_i[0], elem_i.time_start, elem_i.count, elem_i.value0);
           out_next.piece[0].valid = (elem_i.count != '0);
         end
         ElemSamples: begin
-          out_next.piece[0] =
-            flat_piece(match_i[0], elem_i.time_start, SampleCountWidth'(1), elem_i.value0);
+          out_next.piece[0] = flat_piece(match_i[0], recovery_i[0], elem_i.time_start,
+                                         SampleCountWidth'(1), elem_i.value0);
           out_next.piece[0].valid = (elem_i.count != '0);
           out_next.piece[1] =
-            flat_piece(match_i[1], next_time_i, SampleCountWidth'(1), elem_i.value1);
+            flat_piece(match_i[1], recovery_i[1], next_time_i, SampleCountWidth'(1), elem_i.value1);
           out_next.piece[1].valid = (elem_i.count > SampleCountWidth'(1)) && !pair_split_i;
         end
         ElemLinear: begin
-          out_next.piece[0] = ramp_piece(match_i[0], piece_i[0]);
-          out_next.piece[1] = ramp_piece(match_i[1], piece_i[1]);
+          out_next.piece[0] = ramp_piece(match_i[0], recovery_i[0], piece_i[0]);
+          out_next.piece[1] = ramp_piece(match_i[1], recovery_i[1], piece_i[1]);
           out_next.piece[1].valid = second_piece_i && !pair_split_i;
         end
         ElemEnd: begin
@@ -172,6 +178,11 @@ module mcs_piece_word
   walked_pieces_travel_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_i && (walk_i || bucket_i || second_i) |-> !out_next.piece[1].valid);
+
+  pieces_have_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> !(out_o.piece[0].match && out_o.piece[0].recovery) &&
+        !(out_o.piece[1].match && out_o.piece[1].recovery));
 
   sums_hold_both_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

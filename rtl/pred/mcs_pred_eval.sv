@@ -23,7 +23,8 @@ module mcs_pred_eval
   input  logic        [    Terms-1:0]                   high_is_max_i,
   input  logic        [    Edges-1:0][   TimeWidth-1:0] term_edge_i,
   input  logic        [    Edges-1:0]                   term_edge_valid_i,
-  input  logic        [ Products-1:0]                   product_used_i,
+  input  logic        [ Products-1:0]                   product_hold_i,
+  input  logic        [ Products-1:0]                   product_recovery_i,
   input  logic        [ Products-1:0][       Terms-1:0] product_use_i,
   input  logic        [ Products-1:0][       Terms-1:0] product_negate_i,
   input  logic                                          word_valid_i,
@@ -35,6 +36,7 @@ module mcs_pred_eval
   output logic                                          c_second_piece_o,
   output logic        [  Samples-1:0][       Terms-1:0] c_fixed_hit_o,
   output logic        [  Samples-1:0]                   c_match_o,
+  output logic        [  Samples-1:0]                   c_recovery_o,
   output logic        [TimeWidth-1:0]                   c_next_time_o,
   output logic        [TimeWidth-1:0]                   c_last_time_o,
   output logic        [    Edges-1:0]                   c_after_start_o,
@@ -88,21 +90,22 @@ module mcs_pred_eval
   logic [TimeWidth-1:0] c_base_q;
   logic [TimeWidth-1:0] c_span_q;
   logic [Edges-1:0] c_after_start_q;
+  logic [Samples-1:0][Products-1:0] c_product;
+  logic [Samples-1:0] c_hold;
+  logic [Samples-1:0] c_recover;
   logic [Samples-1:0] c_match;
+  logic [Samples-1:0] c_recovery;
   logic [Samples-1:0] c_window;
   logic [TimeWidth-1:0] c_last_time;
 
-  function automatic logic evaluate(input logic [Terms-1:0] hit, input logic [Products-1:0] used,
-                                    input logic [Products-1:0][Terms-1:0] use_mask,
-                                    input logic [Products-1:0][Terms-1:0] negate_mask);
-    logic result;
-    result = 1'b0;
+  function automatic logic [Products-1:0] product_hits(
+    input logic [Terms-1:0] hit, input logic [Products-1:0][Terms-1:0] use_mask,
+    input logic [Products-1:0][Terms-1:0] negate_mask);
+    logic [Products-1:0] hits;
     for (int unsigned p = 0; p < Products; p++) begin
-      if (used[p] && (((hit ^ negate_mask[p]) | ~use_mask[p]) == '1)) begin
-        result = 1'b1;
-      end
+      hits[p] = (((hit ^ negate_mask[p]) | ~use_mask[p]) == '1);
     end
-    return result;
+    return hits;
   endfunction
 
   function automatic logic [Terms-1:0] time_hits(
@@ -243,14 +246,16 @@ module mcs_pred_eval
     end
   end
 
-  // stage c, a sample outside the join's windows never matches
+  // stage c, hold takes precedence and a sample outside the join's windows has no class
   assign c_window = c_elem_q.in_window | {Samples{!windows_i}};
-  assign c_match[0] = evaluate(
-    c_hit_q[0], product_used_i, product_use_i, product_negate_i
-  ) && c_window[0];
-  assign c_match[1] = evaluate(
-    c_hit_q[1], product_used_i, product_use_i, product_negate_i
-  ) && c_window[1];
+
+  for (genvar s = 0; s < Samples; s++) begin : g_class
+    assign c_product[s] = product_hits(c_hit_q[s], product_use_i, product_negate_i);
+    assign c_hold[s] = (c_product[s] & product_hold_i) != '0;
+    assign c_recover[s] = (c_product[s] & product_recovery_i) != '0;
+    assign c_match[s] = c_hold[s] && c_window[s];
+    assign c_recovery[s] = c_recover[s] && !c_hold[s] && c_window[s];
+  end
 
   mcs_carry_select #(
     .Width  (TimeWidth),
@@ -267,6 +272,7 @@ module mcs_pred_eval
   assign c_second_piece_o = c_second_piece_q;
   assign c_fixed_hit_o = c_fixed_hit_q;
   assign c_match_o = c_match;
+  assign c_recovery_o = c_recovery;
   assign c_next_time_o = c_next_time_q;
   assign c_last_time_o = c_last_time;
   assign c_after_start_o = c_after_start_q;
@@ -292,6 +298,14 @@ module mcs_pred_eval
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     a_valid_q && a_second_piece |-> a_word_q.piece[1].count != '0 &&
         a_word_q.piece[1].time_start > a_word_q.piece[0].time_start);
+
+  classes_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    c_valid_q |-> (c_match & c_recovery) == '0);
+
+  no_recovery_without_products :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    c_valid_q && product_recovery_i == '0 |-> c_recovery == '0);
 
   linear_words_are_integer :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

@@ -25,6 +25,8 @@ module mcs_pred_setup
   output logic        [        Edges-1:0][   TimeWidth-1:0] sorted_edge_o,
   output logic        [        Edges-1:0]                   sorted_valid_o,
   output logic        [     Products-1:0]                   product_used_o,
+  output logic        [     Products-1:0]                   product_hold_o,
+  output logic        [     Products-1:0]                   product_recovery_o,
   output logic        [     Products-1:0][       Terms-1:0] product_use_o,
   output logic        [     Products-1:0][       Terms-1:0] product_negate_o,
   output value_edge_t [MaxValueEdges-1:0]                   value_edge_o,
@@ -36,6 +38,8 @@ module mcs_pred_setup
   logic [Terms-1:0][ValueWidth-1:0] low_float_key;
   logic [Terms-1:0][ValueWidth-1:0] high_float_key;
   logic [Terms-1:0] term_used;
+  logic [Products-1:0] product_used;
+  logic [Products-1:0] product_recovery;
   logic [Edges-1:0][TimeWidth-1:0] job_edge;
   logic [Edges-1:0] job_edge_valid;
 
@@ -93,6 +97,12 @@ module mcs_pred_setup
         (job_i.terms[t].high != '1);
   end
 
+  // hold and recovery products
+  for (genvar p = 0; p < Products; p++) begin : g_product
+    assign product_used[p] = (4'(p) < job_i.product_count);
+    assign product_recovery[p] = product_used[p] && job_i.pattern_job && job_i.recovery_mask[p];
+  end
+
   // per-job registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,6 +114,8 @@ module mcs_pred_setup
       high_is_max_o <= '0;
       edge_valid_o <= '0;
       product_used_o <= '0;
+      product_hold_o <= '0;
+      product_recovery_o <= '0;
       product_use_o <= '0;
       product_negate_o <= '0;
     end else if (job_start_i) begin
@@ -117,7 +129,9 @@ module mcs_pred_setup
       end
       edge_valid_o <= job_edge_valid;
       for (int unsigned p = 0; p < Products; p++) begin
-        product_used_o[p] <= (4'(p) < job_i.product_count);
+        product_used_o[p] <= product_used[p];
+        product_hold_o[p] <= product_used[p] && !product_recovery[p];
+        product_recovery_o[p] <= product_recovery[p];
         product_use_o[p] <= job_i.products[p].use_mask[Terms-1:0] & term_used;
         product_negate_o[p] <= job_i.products[p].negate_mask[Terms-1:0] & term_used;
       end
@@ -291,6 +305,14 @@ module mcs_pred_setup
   assign ready_o = (passes_left_q == '0) && !bump_q && !compact_q;
   assign sorted_edge_o = sort_edge_q;
   assign sorted_valid_o = sort_valid_q;
+
+  // the two classes split the products in use
+  product_classes_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (product_hold_o & product_recovery_o) == '0);
+
+  product_classes_cover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (product_hold_o | product_recovery_o) == product_used_o);
 
   valid_edges_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

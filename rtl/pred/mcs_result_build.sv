@@ -33,6 +33,7 @@ module mcs_result_build
   typedef struct packed {
     logic valid;
     logic match;
+    logic recovery;
     logic [TimeWidth-1:0] start;
     logic [TimeWidth-1:0] stop;
     logic [SampleCountWidth-1:0] count;
@@ -56,6 +57,7 @@ module mcs_result_build
   span_t [Pieces-1:0] f_piece_q;
 
   logic open_q;
+  logic open_recovery_q;
   logic [TimeWidth-1:0] open_start_q;
   logic [TimeWidth-1:0] open_stop_q;
   logic [IntervalCountWidth-1:0] open_count_q;
@@ -63,6 +65,7 @@ module mcs_result_build
   logic started_q;
 
   logic walk_open;
+  logic walk_recovery;
   logic [TimeWidth-1:0] walk_start;
   logic [TimeWidth-1:0] walk_stop;
   logic [IntervalCountWidth-1:0] walk_count;
@@ -70,7 +73,8 @@ module mcs_result_build
   logic walk_started;
   logic walk_closed;
   logic [1:0] walk_closes;
-  record_t walk_record;
+  record_t [Pieces-1:0] walk_record;
+  logic second_q;
 
   logic rec_valid_q;
   record_t rec_q;
@@ -117,6 +121,7 @@ module mcs_result_build
       for (int unsigned i = 0; i < Pieces; i++) begin
         f_piece_q[i].valid <= in_i.word.piece[i].valid;
         f_piece_q[i].match <= in_i.word.piece[i].match;
+        f_piece_q[i].recovery <= in_i.word.piece[i].recovery;
         f_piece_q[i].start <= in_i.word.piece[i].time_start;
         f_piece_q[i].count <= in_i.word.piece[i].count;
       end
@@ -125,9 +130,10 @@ module mcs_result_build
     end
   end
 
-  // join pieces in time order
+  // join pieces in time order, a piece of another class closing the open interval
   always_comb begin
     walk_open = open_q;
+    walk_recovery = open_recovery_q;
     walk_start = open_start_q;
     walk_stop = open_stop_q;
     walk_count = open_count_q;
@@ -138,41 +144,52 @@ module mcs_result_build
     walk_record = '0;
     for (int unsigned i = 0; i < Pieces; i++) begin
       if (f_piece_q[i].valid) begin
-        if (f_piece_q[i].match) begin
+        if (walk_open && (!(f_piece_q[i].match || f_piece_q[i].recovery) ||
+                          (f_piece_q[i].recovery != walk_recovery))) begin
+          walk_record[walk_closes[0]].kind = RecordInterval;
+          walk_record[walk_closes[0]].start_time = walk_start;
+          walk_record[walk_closes[0]].end_time = walk_stop;
+          walk_record[walk_closes[0]].count = walk_count;
+          walk_record[walk_closes[0]].at_first = walk_at_first;
+          walk_record[walk_closes[0]].at_last = 1'b0;
+          walk_record[walk_closes[0]].recovery = walk_recovery;
+          walk_closed = 1'b1;
+          walk_closes = walk_closes + 1'b1;
+          walk_open = 1'b0;
+        end
+        if (f_piece_q[i].match || f_piece_q[i].recovery) begin
           if (!walk_open) begin
             walk_open = 1'b1;
+            walk_recovery = f_piece_q[i].recovery;
             walk_start = f_piece_q[i].start;
             walk_count = '0;
             walk_at_first = !walk_started;
           end
           walk_count = walk_count + IntervalCountWidth'(f_piece_q[i].count);
           walk_stop  = f_piece_q[i].stop;
-        end else if (walk_open) begin
-          walk_closed = 1'b1;
-          walk_closes = walk_closes + 1'b1;
-          walk_record.kind = RecordInterval;
-          walk_record.start_time = walk_start;
-          walk_record.end_time = walk_stop;
-          walk_record.count = walk_count;
-          walk_record.at_first = walk_at_first;
-          walk_record.at_last = 1'b0;
-          walk_open = 1'b0;
         end
         walk_started = 1'b1;
       end
     end
   end
 
-  // a block end closes the open interval first, then sends its own record
+  // A word that closes two intervals sends the first record, holds its input and sends the
+  // second in the next cycle. A block end closes the open interval first, then sends its own
+  // record.
   always_comb begin
     f_done   = 1'b0;
     rec_load = 1'b0;
     rec_next = '0;
     if (f_valid_q) begin
       if (!f_block_end_q) begin
-        f_done   = !walk_closed || rec_free;
-        rec_load = walk_closed && rec_free;
-        rec_next = walk_record;
+        if (walk_closes == 2'd2 && !second_q) begin
+          rec_load = rec_free;
+          rec_next = walk_record[0];
+        end else begin
+          f_done   = !walk_closed || rec_free;
+          rec_load = walk_closed && rec_free;
+          rec_next = second_q ? walk_record[1] : walk_record[0];
+        end
       end else if (open_q) begin
         rec_load = rec_free && hold_ready;
         rec_next.kind = RecordInterval;
@@ -181,6 +198,7 @@ module mcs_result_build
         rec_next.count = open_count_q;
         rec_next.at_first = open_at_first_q;
         rec_next.at_last = 1'b1;
+        rec_next.recovery = open_recovery_q;
       end else begin
         f_done = rec_free;
         rec_load = rec_free;
@@ -191,12 +209,24 @@ module mcs_result_build
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else if (flush || f_done) begin
+      second_q <= 1'b0;
+    end else if (rec_load && !f_block_end_q) begin
+      second_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       open_q <= 1'b0;
+      open_recovery_q <= 1'b0;
       open_at_first_q <= 1'b0;
       started_q <= 1'b0;
       open_count_q <= '0;
     end else if (flush) begin
       open_q <= 1'b0;
+      open_recovery_q <= 1'b0;
       open_at_first_q <= 1'b0;
       started_q <= 1'b0;
       open_count_q <= '0;
@@ -204,6 +234,7 @@ module mcs_result_build
       if (!f_block_end_q) begin
         if (f_done) begin
           open_q <= walk_open;
+          open_recovery_q <= walk_recovery;
           open_at_first_q <= walk_at_first;
           started_q <= walk_started;
           open_count_q <= walk_count;
@@ -316,7 +347,61 @@ module mcs_result_build
   ));
 
   one_close_per_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f_valid_q |-> walk_closes <= 2'd1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && !job_i.pattern_job |-> walk_closes <= 2'd1);
+
+  second_close_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    second_q |-> f_valid_q && !f_block_end_q && walk_closes == 2'd2);
+
+  first_close_holds_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && !f_block_end_q && walk_closes == 2'd2 && !second_q |-> !in_ready_o);
+
+  // classes
+  for (genvar i = 0; i < Pieces; i++) begin : g_class
+    piece_class_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_valid_i && in_i.word.piece[i].valid |->
+          !(in_i.word.piece[i].match && in_i.word.piece[i].recovery));
+
+    no_recovery_outside_patterns :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+      in_valid_i && in_i.word.piece[i].valid && !job_i.pattern_job |-> !in_i.word.piece[i].recovery);
+  end
+
+  no_recovery_record_outside_patterns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    rec_valid_o && rec_o.kind == RecordInterval && !job_i.pattern_job |-> !rec_o.recovery);
+
+  // class of the last piece that had one, kept apart from the walk
+  logic check_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_class_q <= 1'b0;
+    end else if (f_valid_q && f_done && !f_block_end_q) begin
+      for (int unsigned i = 0; i < Pieces; i++) begin
+        if (f_piece_q[i].valid && (f_piece_q[i].match || f_piece_q[i].recovery)) begin
+          check_class_q <= f_piece_q[i].recovery;
+        end
+      end
+    end
+  end
+
+  first_close_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    f_valid_q && !f_block_end_q && walk_closed |->
+        walk_record[0].recovery == (open_q ? check_class_q : f_piece_q[0].recovery));
+
+  end_close_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    rec_load && f_block_end_q && rec_next.kind == RecordInterval |-> rec_next.recovery == check_class_q);
+
+  second_close_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && walk_closes == 2'd2 |-> walk_record[1].recovery == f_piece_q[0].recovery &&
+        walk_record[0].recovery != walk_record[1].recovery);
 
   // a linear piece may take the second slot, so its end must cover all of its samples
   piece_ends :
