@@ -44,9 +44,11 @@ uint32_t order_key(bool value_int, uint32_t bits) {
 }
 
 // a stretch of samples, all matching or all failing: a run or literal piece keeps one value, a
-// linear piece moves by slope from one sample to the next
+// linear piece moves by slope from one sample to the next; in a pattern job a failing piece may
+// be of class recovery, which counts nowhere
 struct Piece {
   bool match = false;
+  bool recovery = false;
   bool linear = false;
   uint64_t time_start = 0;
   uint64_t step = 1;
@@ -104,6 +106,7 @@ struct Block {
 struct Job {
   std::string name;
   bool value_int = true;
+  bool pattern = false;
   uint16_t bucket_count = 0;
   uint64_t origin = 0;
   uint64_t width = 1;
@@ -123,6 +126,8 @@ struct Tally {
   uint64_t words = 0;
   uint64_t pieces = 0;
   uint64_t linear_pieces = 0;
+  uint64_t recovery_pieces = 0;
+  uint64_t pattern_jobs = 0;
   uint64_t rising = 0;
   uint64_t falling = 0;
   uint64_t linear_pairs = 0;
@@ -315,6 +320,7 @@ void Bench::drive_word(const Word& word) {
       valid[i] = true;
     } else {
       p[i].match = chance(50);
+      p[i].recovery = !p[i].match && chance(50);
       p[i].linear = chance(50);
       p[i].time_start = bits();
       p[i].step = bits();
@@ -341,6 +347,7 @@ void Bench::drive_word(const Word& word) {
 
   top_->p0_valid_i = valid[0];
   top_->p0_match_i = p[0].match;
+  top_->p0_recovery_i = p[0].recovery;
   top_->p0_time_start_i = p[0].time_start;
   top_->p0_step_i = p[0].step;
   top_->p0_count_i = p[0].count;
@@ -351,6 +358,7 @@ void Bench::drive_word(const Word& word) {
   top_->p0_bucket_pos_i = p[0].pos;
   top_->p1_valid_i = valid[1];
   top_->p1_match_i = p[1].match;
+  top_->p1_recovery_i = p[1].recovery;
   top_->p1_time_start_i = p[1].time_start;
   top_->p1_step_i = p[1].step;
   top_->p1_count_i = p[1].count;
@@ -474,6 +482,7 @@ void Bench::run_job(const Job& job) {
   idle_inputs();
   top_->value_int_i = job.value_int;
   top_->bucket_count_i = job.bucket_count;
+  top_->pattern_job_i = job.pattern;
   top_->job_start_i = 1;
   top_->in_valid_i = chance(50);
   drive_garbage();
@@ -540,6 +549,7 @@ void Bench::run_job(const Job& job) {
   }
 
   ++tally_.jobs;
+  if (job.pattern) ++tally_.pattern_jobs;
   tally_.blocks += job.blocks.size();
   for (const Block& block : job.blocks) {
     tally_.words += block.words.size();
@@ -550,6 +560,7 @@ void Bench::run_job(const Job& job) {
       for (int i = 0; i < word.pieces; ++i) {
         const Piece& p = word.piece[i];
         ++tally_.pieces;
+        if (p.recovery) ++tally_.recovery_pieces;
         if (!p.linear) continue;
         ++tally_.linear_pieces;
         if (p.slope > 0 && p.count > 1) ++tally_.rising;
@@ -678,6 +689,7 @@ void cut_segment(Bench& bench, const Job& job, const Segment& seg, uint64_t star
   cuts.erase(std::unique(cuts.begin(), cuts.end()), cuts.end());
   for (size_t c = 0; c + 1 < cuts.size(); ++c) {
     const bool match = bench.chance(70);
+    const bool recovery = !match && job.pattern && bench.chance(60);
     uint32_t k = cuts[c];
     while (k < cuts[c + 1]) {
       uint32_t end = cuts[c + 1];
@@ -689,6 +701,7 @@ void cut_segment(Bench& bench, const Job& job, const Segment& seg, uint64_t star
       }
       Piece p;
       p.match = match;
+      p.recovery = recovery;
       p.linear = seg.linear;
       p.time_start = start + static_cast<uint64_t>(k) * seg.step;
       p.step = seg.step;
@@ -798,6 +811,7 @@ void random_buckets(Bench& bench, Job& job, uint64_t typical_span) {
 Job random_job(Bench& bench, int number) {
   Job job;
   job.value_int = bench.chance(80);
+  job.pattern = bench.chance(30);
   job.valid_rate = bench.chance(30) ? 100 : bench.random(20, 100);
   job.sum_rate = bench.chance(30) ? 100 : bench.random(10, 100);
   job.part_rate = bench.chance(30) ? 100 : bench.random(10, 100);
@@ -991,6 +1005,63 @@ void pair_cases(Bench& bench) {
   }
 }
 
+// A pattern job whose class changes at every piece. Recovery pieces carry the ends of the range,
+// long spans and bucket positions of their own, so any of them counted would move the count,
+// extremes, sum, time in range or a partial. Pairs hold both orders of the two classes.
+void pattern_cases(Bench& bench) {
+  for (int variant = 0; variant < 2; ++variant) {
+    Job job;
+    job.name = variant == 0 ? "pattern_classes" : "pattern_classes_float";
+    job.value_int = variant == 0;
+    job.pattern = true;
+    job.bucket_count = 16;
+    job.origin = 1000;
+    job.width = 50;
+    for (int b = 0; b < 6; ++b) {
+      Block block;
+      uint64_t time = 900 + 7 * static_cast<uint64_t>(b);
+      for (int i = 0; i < 24; ++i) {
+        Piece p;
+        const bool hold = ((i + b) % 2) == 0;
+        p.match = hold;
+        p.recovery = !hold;
+        p.linear = job.value_int && (i % 3 == 0);
+        p.time_start = time;
+        p.step = hold ? 1 : 9;
+        p.count = p.linear ? 2 : 1;
+        if (!hold && !p.linear) p.count = 1 + static_cast<uint32_t>(i % 4 == 1 ? 60 : 0);
+        if (job.value_int) {
+          p.first = hold ? static_cast<uint32_t>(bench.random(-20, 20))
+                         : (i % 4 == 1 ? static_cast<uint32_t>(kIntMin) : static_cast<uint32_t>(kIntMax));
+          p.slope = p.linear ? (hold ? 3 : (i % 2 ? 1 : -1)) : 0;
+          if (!hold && p.linear) p.first = p.slope > 0 ? static_cast<uint32_t>(kIntMax - 1) : static_cast<uint32_t>(kIntMin + 1);
+        } else {
+          p.first = hold ? 0x3f800000u : (i % 4 == 1 ? 0xff800000u : 0x7f800000u);
+        }
+        // a hold piece never crosses a bucket edge
+        if (hold && position(job, time) != position(job, time + p.count - 1)) p.count = 1;
+        p.pos = position(job, time);
+        block.pieces.push_back(p);
+        time += static_cast<uint64_t>(p.count) * p.step;
+      }
+      for (size_t i = 0; i < block.pieces.size();) {
+        Word word;
+        word.pieces = (i + 1 < block.pieces.size() && pairs_with(block.pieces[i], block.pieces[i + 1])) ? 2 : 1;
+        for (int k = 0; k < word.pieces; ++k) word.piece[k] = block.pieces[i + k];
+        i += static_cast<size_t>(word.pieces);
+        block.words.push_back(word);
+      }
+      Word end;
+      end.block_end = true;
+      end.offset = static_cast<uint32_t>(b);
+      block.words.push_back(end);
+      expect_block(job, block, kStatusOk, end.offset);
+      job.blocks.push_back(block);
+    }
+    bench.run_job(job);
+  }
+}
+
 // each word of two linear pieces lands in a new bucket, and no output is ever held
 void rate_cases(Bench& bench) {
   for (int variant = 0; variant < 2; ++variant) {
@@ -1029,6 +1100,7 @@ int main(int argc, char** argv) {
   tie_cases(bench);
   pair_cases(bench);
   rate_cases(bench);
+  pattern_cases(bench);
   for (int number = 0; number < jobs; ++number) {
     Job job = random_job(bench, number);
     bench.run_job(job);
@@ -1049,6 +1121,8 @@ int main(int argc, char** argv) {
       static_cast<unsigned long long>(t.summaries),
       static_cast<unsigned long long>(t.partials), static_cast<unsigned long long>(t.flushes),
       static_cast<unsigned long long>(t.cycles));
+  std::printf("pattern jobs %llu, recovery pieces %llu\n", static_cast<unsigned long long>(t.pattern_jobs),
+              static_cast<unsigned long long>(t.recovery_pieces));
   std::printf("rate: %llu words in %llu cycles\n", static_cast<unsigned long long>(t.rate_words),
               static_cast<unsigned long long>(t.rate_cycles));
   std::printf("agg_lane: %llu checks, %llu failed\n",

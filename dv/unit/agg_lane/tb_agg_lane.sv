@@ -10,6 +10,7 @@ module tb_agg_lane
   input  logic                          abort_i,
   input  logic                          value_int_i,
   input  logic [  BucketCountWidth-1:0] bucket_count_i,
+  input  logic                          pattern_job_i,
   // span word
   input  logic                          in_valid_i,
   output logic                          in_ready_o,
@@ -24,6 +25,7 @@ module tb_agg_lane
   input  logic [         TimeWidth-1:0] stop1_i,
   input  logic                          p0_valid_i,
   input  logic                          p0_match_i,
+  input  logic                          p0_recovery_i,
   input  logic [         TimeWidth-1:0] p0_time_start_i,
   input  logic [         TimeWidth-1:0] p0_step_i,
   input  logic [  SampleCountWidth-1:0] p0_count_i,
@@ -34,6 +36,7 @@ module tb_agg_lane
   input  logic [  BucketCountWidth-1:0] p0_bucket_pos_i,
   input  logic                          p1_valid_i,
   input  logic                          p1_match_i,
+  input  logic                          p1_recovery_i,
   input  logic [         TimeWidth-1:0] p1_time_start_i,
   input  logic [         TimeWidth-1:0] p1_step_i,
   input  logic [  SampleCountWidth-1:0] p1_count_i,
@@ -78,6 +81,8 @@ module tb_agg_lane
     job = '0;
     job.value_int = value_int_i;
     job.bucket_count = bucket_count_i;
+    job.pattern_job = pattern_job_i;
+    job.recovery_mask = pattern_job_i ? 8'h02 : 8'h00;
   end
 
   always_comb begin
@@ -87,6 +92,7 @@ module tb_agg_lane
     word.word.offset = offset_i;
     word.word.piece[0].valid = p0_valid_i;
     word.word.piece[0].match = p0_match_i;
+    word.word.piece[0].recovery = p0_recovery_i;
     word.word.piece[0].time_start = p0_time_start_i;
     word.word.piece[0].step = p0_step_i;
     word.word.piece[0].count = p0_count_i;
@@ -97,6 +103,7 @@ module tb_agg_lane
     word.word.piece[0].bucket_pos = p0_bucket_pos_i;
     word.word.piece[1].valid = p1_valid_i;
     word.word.piece[1].match = p1_match_i;
+    word.word.piece[1].recovery = p1_recovery_i;
     word.word.piece[1].time_start = p1_time_start_i;
     word.word.piece[1].step = p1_step_i;
     word.word.piece[1].count = p1_count_i;

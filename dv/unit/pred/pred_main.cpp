@@ -52,6 +52,7 @@ struct Record {
   uint64_t start = 0, end = 0;
   uint32_t count = 0;
   bool at_first = false, at_last = false;
+  bool recovery = false;
   uint32_t bucket = 0;
 };
 
@@ -89,7 +90,7 @@ struct WordSample {
   bool end = false;
   uint64_t time = 0, step = 0;
   uint32_t value = 0;
-  bool match = false;
+  int cls = 0;
   bool linear = false;
   uint64_t element = 0;
   uint32_t position = 0;
@@ -157,9 +158,38 @@ uint32_t bucket_of(const mcs::Job& job, uint64_t time) {
   return (position >= 1 && position <= job.bucket_count) ? position - 1 : kNoBucket;
 }
 
-// expected records and summary of one block, sample by sample from the reference predicate
-void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const Element& end,
-                  std::deque<BlockRecords>& records, std::deque<Summary>& summaries) {
+enum Class { kNone = 0, kHold = 1, kRecovery = 2 };
+
+// H and R of a pattern job as jobs of their own, each with its share of the products below the
+// count; a job without the pattern flag is all H
+struct Classes {
+  mcs::Job hold, recovery;
+};
+
+Classes split_products(const mcs::Job& job, uint8_t recovery_mask) {
+  Classes classes;
+  classes.hold = job;
+  classes.recovery = job;
+  classes.hold.product_count = 0;
+  classes.recovery.product_count = 0;
+  for (unsigned p = 0; p < job.product_count; ++p) {
+    mcs::Job& side = ((recovery_mask >> p) & 1) ? classes.recovery : classes.hold;
+    side.products[side.product_count++] = job.products[p];
+  }
+  return classes;
+}
+
+// H takes precedence over R
+int sample_class(const Classes& classes, const Sample& sample) {
+  if (mcs::sample_matches(classes.hold, sample.value, sample.time, sample.quality)) return kHold;
+  if (mcs::sample_matches(classes.recovery, sample.value, sample.time, sample.quality)) return kRecovery;
+  return kNone;
+}
+
+// expected records and summary of one block, sample by sample from the reference predicate: class
+// intervals, and the summary and partials over hold samples
+void expect_block(const mcs::Job& job, const Classes& classes, const std::vector<Sample>& samples,
+                  const Element& end, std::deque<BlockRecords>& records, std::deque<Summary>& summaries) {
   BlockRecords block;
   Record partial;
   bool partial_open = false;
@@ -168,19 +198,28 @@ void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const
   summary.offset = end.offset;
   __int128 exact_sum = 0;
   bool open = false;
+  int open_class = kNone;
   Record interval;
   for (size_t i = 0; i < samples.size(); ++i) {
     const Sample& sample = samples[i];
-    const bool match = mcs::sample_matches(job, sample.value, sample.time, sample.quality);
-    if (match) {
+    const int cls = sample_class(classes, sample);
+    if (open && cls != open_class) {
+      open = false;
+      block.intervals.push_back(interval);
+    }
+    if (cls != kNone) {
       if (!open) {
         open = true;
+        open_class = cls;
         interval = Record();
         interval.start = sample.time;
         interval.at_first = (i == 0);
+        interval.recovery = cls == kRecovery;
       }
       interval.count += 1;
       interval.end = sample.time + sample.step;
+    }
+    if (cls == kHold) {
       if (summary.count == 0) {
         summary.first_time = sample.time;
         summary.first_value = sample.value;
@@ -223,9 +262,6 @@ void expect_block(const mcs::Job& job, const std::vector<Sample>& samples, const
         exact_sum += static_cast<int32_t>(sample.value);
         if (exact_sum > INT64_MAX || exact_sum < INT64_MIN) summary.overflow = true;
       }
-    } else if (open) {
-      open = false;
-      block.intervals.push_back(interval);
     }
   }
   if (open) {
@@ -287,6 +323,11 @@ class Bench {
     make_blocks(job, throughput, elements, block_samples);
     make_predicate(job, throughput, block_samples);
     make_buckets(job, throughput, block_samples);
+    // a pattern job sets some but not all of the products below the count in its recovery mask
+    if (!throughput && job.product_count >= 2 && rng_() % 3 == 0) {
+      const uint32_t limit = (1u << job.product_count) - 1;
+      recovery_mask_ = static_cast<uint8_t>(1 + rng_() % (limit - 1));
+    }
     finish_job(job, elements, block_samples, throughput, abort_at);
   }
 
@@ -599,6 +640,160 @@ class Bench {
     }
   }
 
+  void add_value_run(std::vector<Element>& elements, std::vector<Sample>& samples, uint64_t time,
+                     uint64_t step, uint32_t count, uint32_t value) {
+    Element element;
+    element.kind = kElemRun;
+    element.time = time;
+    element.step = step;
+    element.count = count;
+    element.quality = rng_() % 6;
+    element.value0 = value;
+    ++serial_;
+    for (uint32_t i = 0; i < count; ++i) {
+      samples.push_back({time + i * step, step, value, element.quality, false, serial_});
+    }
+    elements.push_back(element);
+  }
+
+  void add_value_pair(std::vector<Element>& elements, std::vector<Sample>& samples, uint64_t time,
+                      uint64_t step, uint32_t first, uint32_t second) {
+    Element element;
+    element.kind = kElemSamples;
+    element.time = time;
+    element.step = step;
+    element.count = 2;
+    element.quality = rng_() % 6;
+    element.value0 = first;
+    element.value1 = second;
+    ++serial_;
+    samples.push_back({time, step, first, element.quality, false, serial_});
+    samples.push_back({time + step, step, second, element.quality, false, serial_});
+    elements.push_back(element);
+  }
+
+  // Directed pattern jobs. H is product 0, values from 410 up, and R is product 1, values up to
+  // 379 or, where the two share an edge, up to 409. 420, 370 and 400 stand for the three classes.
+  void pattern_job(int which) {
+    ++job_number_;
+    mcs::Job job;
+    job.value_int = which != 1;
+    job.nan_ordered = rng_() & 1;
+    narrow_values_ = false;
+    job.bucket_count = 0;
+    job.bucket_origin = rng_();
+    job.bucket_width = rng_();
+    job.term_count = 2, job.product_count = 2;
+    product(job, 0, 1, 0);
+    product(job, 1, 2, 0);
+    recovery_mask_ = 0x02;
+    const bool shared = which == 2;
+    uint32_t value_of[3] = {400, 420, 370};
+    if (job.value_int) {
+      value_term(job, 0, 410, INT32_MAX);
+      value_term(job, 1, INT32_MIN, shared ? 409 : 379);
+    } else {
+      // binary32 410.0 up and up to 379.0, with 400.0, 420.0 and 370.0
+      job.terms[0].kind = mcs::kTermValue, job.terms[0].low = 0x43cd0000u, job.terms[0].high = 0x7f800000u;
+      job.terms[1].kind = mcs::kTermValue, job.terms[1].low = 0xff800000u, job.terms[1].high = 0x43bd8000u;
+      value_of[kNone] = 0x43c80000u, value_of[kHold] = 0x43d20000u, value_of[kRecovery] = 0x43b90000u;
+    }
+    std::vector<Element> elements;
+    std::vector<std::vector<Sample>> block_samples;
+    std::vector<Sample> samples;
+    uint64_t time = 1000;
+    switch (which) {
+      case 0:
+        // the hand-worked pair: hold [1000, 1300), then 370 at 1300 and 420 at 1310
+        add_value_run(elements, samples, 1000, 10, 30, value_of[kHold]);
+        add_value_pair(elements, samples, 1300, 10, value_of[kRecovery], value_of[kHold]);
+        add_value_run(elements, samples, 1320, 10, 2, value_of[kNone]);
+        end_block(elements, block_samples, samples);
+        // every ordered pair of classes in a literal pair, behind an open interval of each class
+        time = 5000;
+        for (int open = 0; open < 3; ++open) {
+          for (int first = 0; first < 3; ++first) {
+            for (int second = 0; second < 3; ++second) {
+              add_value_run(elements, samples, time, 10, 2, value_of[open]);
+              add_value_pair(elements, samples, time + 20, 10, value_of[first], value_of[second]);
+              time += 40;
+            }
+          }
+        }
+        end_block(elements, block_samples, samples);
+        // a block that starts and ends with a pair of two classes
+        add_value_pair(elements, samples, time, 3, value_of[kRecovery], value_of[kHold]);
+        add_value_pair(elements, samples, time + 6, 3, value_of[kHold], value_of[kRecovery]);
+        end_block(elements, block_samples, samples);
+        break;
+      case 1:
+        // strings of literal pairs as an XOR group gives them, classes at random, with NaN and
+        // infinities among them
+        for (int block = 0; block < 4; ++block) {
+          for (int pair = 0; pair < 300; ++pair) {
+            uint32_t first = value_of[rng_() % 3], second = value_of[rng_() % 3];
+            if (rng_() % 16 == 0) first = kFloatPalette[rng_() % (sizeof(kFloatPalette) / sizeof(kFloatPalette[0]))];
+            add_value_pair(elements, samples, time, 7, first, second);
+            time += 14;
+          }
+          end_block(elements, block_samples, samples);
+          time += 100;
+        }
+        break;
+      case 2:
+        // linear segments cut where H and R share the edge at 410, in both directions, behind
+        // an open interval of either class, with one and two samples on each side
+        for (int open = 1; open < 3; ++open) {
+          for (int rising = 0; rising < 2; ++rising) {
+            for (int side = 1; side <= 3; ++side) {
+              const int32_t slope = rising ? 1 : -1;
+              const int32_t first = rising ? 410 - side : 409 + side;
+              add_value_run(elements, samples, time, 1, 3, value_of[open]);
+              add_linear(elements, samples, time + 3, 1, first, slope, 2 * side);
+              time += 3 + 2 * side;
+            }
+            add_linear(elements, samples, time, 2, rising ? 380 : 440, rising ? 3 : -3, 21);
+            time += 42;
+          }
+        }
+        end_block(elements, block_samples, samples);
+        break;
+      case 3:
+        // a class change at every run, runs of one to three samples
+        for (int block = 0; block < 3; ++block) {
+          int last = kNone;
+          for (int run = 0; run < 400; ++run) {
+            const int cls = (last + 1 + static_cast<int>(rng_() % 2)) % 3;
+            const uint32_t count = 1 + rng_() % 3;
+            add_value_run(elements, samples, time, 5, count, value_of[cls]);
+            time += 5 * count;
+            last = cls;
+          }
+          end_block(elements, block_samples, samples);
+        }
+        break;
+      default:
+        // a time term inside long runs of 420: product 0 holds before 20,000 and product 1
+        // from 20,000 on, so the walk cuts each run into a hold and a recovery piece, and bucket
+        // edges fall in both
+        job.term_count = 3, job.product_count = 3;
+        time_term(job, 2, 0, 19999);
+        product(job, 0, 0x5, 0);
+        product(job, 1, 0x1, 0);
+        product(job, 2, 0x2, 0);
+        recovery_mask_ = 0x06;
+        job.bucket_count = 40, job.bucket_origin = 19000, job.bucket_width = 64;
+        add_value_run(elements, samples, 19500, 7, 200, value_of[kHold]);
+        add_value_run(elements, samples, 19500 + 7 * 200, 7, 3, value_of[kRecovery]);
+        end_block(elements, block_samples, samples);
+        add_value_pair(elements, samples, 19990, 10, value_of[kHold], value_of[kHold]);
+        add_value_run(elements, samples, 20010, 3, 50, value_of[kNone]);
+        end_block(elements, block_samples, samples);
+        break;
+    }
+    finish_job(job, elements, block_samples, false, 0);
+  }
+
   void set_all_match(mcs::Job& job) {
     job.term_count = 0;
     job.product_count = 1;
@@ -609,6 +804,7 @@ class Bench {
   void finish_job(const mcs::Job& job, std::vector<Element>& elements,
                   const std::vector<std::vector<Sample>>& block_samples, bool throughput, uint64_t abort_at) {
     assign_positions(job, elements);
+    const Classes classes = split_products(job, recovery_mask_);
     const std::vector<int64_t> edges = value_edges(job);
     for (Element& element : elements) {
       if (element.kind == kElemLinear) element.crossing = crossings(edges, element) > 0;
@@ -620,7 +816,7 @@ class Bench {
         word.time = sample.time;
         word.step = sample.step;
         word.value = sample.value;
-        word.match = mcs::sample_matches(job, sample.value, sample.time, sample.quality);
+        word.cls = sample_class(classes, sample);
         word.linear = sample.linear;
         word.element = sample.element;
         word.position = bucket_position(job, sample.time);
@@ -636,7 +832,7 @@ class Bench {
     uint64_t division_bound = 0;
     for (const Element& element : elements) {
       if (element.kind == kElemEnd) {
-        expect_block(job, block_samples[block], element, records, summaries);
+        expect_block(job, classes, block_samples[block], element, records, summaries);
         ++block;
       } else if (element.kind == kElemRun) {
         division_bound += edges_inside(job, element);
@@ -656,6 +852,7 @@ class Bench {
         std::printf("  product %u use 0x%02x negate 0x%02x\n", p, job.products[p].use_mask,
                     job.products[p].negate_mask);
       }
+      if (recovery_mask_ != 0) std::printf("  pattern, recovery mask 0x%02x\n", recovery_mask_);
       for (const Element& element : elements) {
         if (&element - &elements[0] > 12) break;
         std::printf("  elem kind %d count %u time 0x%llx step 0x%llx value 0x%x q %u\n", element.kind,
@@ -668,7 +865,10 @@ class Bench {
                     static_cast<unsigned long long>(job.terms[t].high));
       }
     }
+    if (recovery_mask_ != 0) ++pattern_jobs_;
+    word_class_ = kNone;
     run_job(job, elements, records, summaries, throughput, abort_at, division_bound);
+    recovery_mask_ = 0;
   }
 
   void set_verbose(bool verbose) { verbose_ = verbose; }
@@ -683,6 +883,13 @@ class Bench {
     std::printf("predicate words %llu, pieces %llu, linear pieces %llu\n",
                 static_cast<unsigned long long>(words_checked_), static_cast<unsigned long long>(pieces_checked_),
                 static_cast<unsigned long long>(linear_pieces_checked_));
+    std::printf("pattern jobs %d, pieces of class none %llu, hold %llu, recovery %llu, recovery intervals %llu, "
+                "words with two class changes %llu\n",
+                pattern_jobs_, static_cast<unsigned long long>(class_pieces_[kNone]),
+                static_cast<unsigned long long>(class_pieces_[kHold]),
+                static_cast<unsigned long long>(class_pieces_[kRecovery]),
+                static_cast<unsigned long long>(recovery_records_),
+                static_cast<unsigned long long>(double_closes_));
   }
 
   int checks() const { return checks_; }
@@ -1069,9 +1276,11 @@ class Bench {
       const bool at_end = !words_.empty() && words_.front().end;
       check(at_end, "block end before the block's last sample", words_.size());
       if (at_end) words_.pop_front();
+      word_class_ = kNone;
       return;
     }
     check((valid & 1) != 0, "word without a first piece", valid);
+    int word_changes = 0;
     for (int p = 0; p < 2; ++p) {
       if (((valid >> p) & 1) == 0) continue;
       const uint64_t time = p ? top_->piece1_time_o : top_->piece0_time_o;
@@ -1082,6 +1291,9 @@ class Bench {
       const uint64_t sum = p ? top_->piece1_sum_o : top_->piece0_sum_o;
       const uint32_t position = p ? top_->piece1_pos_o : top_->piece0_pos_o;
       const bool match = (top_->piece_match_o >> p) & 1;
+      const bool recovery = (top_->piece_recovery_o >> p) & 1;
+      const int cls = match ? kHold : recovery ? kRecovery : kNone;
+      check(!(match && recovery), "piece both hold and recovery", time);
       const bool linear = (top_->piece_linear_o >> p) & 1;
       check(count > 0, "piece of no samples", time);
       bool times = true, matches = true, kinds = true, one_element = true, values = true, positions = true;
@@ -1097,7 +1309,7 @@ class Bench {
         if (j == 0) first = sample;
         last = sample;
         times &= sample.time == time + j * step && sample.step == step;
-        matches &= sample.match == match;
+        matches &= sample.cls == cls;
         kinds &= sample.linear == linear;
         one_element &= sample.element == first.element;
         values &= linear || sample.value == value;
@@ -1107,7 +1319,10 @@ class Bench {
       if (linear) ++linear_pieces_checked_;
       check(inside, "piece runs past its block", time);
       check(times, "piece sample times", time);
-      check(matches, "piece sample matches", time);
+      check(matches, "piece sample classes", time);
+      ++class_pieces_[cls];
+      if (word_class_ != kNone && cls != word_class_) ++word_changes;
+      word_class_ = cls;
       check(kinds, "piece kind", linear);
       check(one_element, "piece spans two elements", time);
       check(values, "piece sample values", value);
@@ -1123,6 +1338,7 @@ class Bench {
         check(sum == (static_cast<uint64_t>(value) << 1), "flat piece value sum", sum);
       }
     }
+    if (word_changes == 2) ++double_closes_;
   }
 
   void set_wide(VlWide<16>& wide, int index, uint64_t value) {
@@ -1135,6 +1351,8 @@ class Bench {
     top_->job_nan_ordered_i = job.nan_ordered;
     top_->job_term_count_i = job.term_count;
     top_->job_product_count_i = job.product_count;
+    top_->job_pattern_i = recovery_mask_ != 0;
+    top_->job_recovery_mask_i = recovery_mask_;
     uint32_t kinds = 0;
     uint64_t use = 0, negate = 0;
     for (unsigned t = 0; t < 8; ++t) {
@@ -1203,13 +1421,14 @@ class Bench {
     got.count = top_->rec_count_o;
     got.at_first = top_->rec_at_first_o;
     got.at_last = top_->rec_at_last_o;
+    got.recovery = top_->rec_recovery_o;
     got.bucket = top_->rec_bucket_o;
     BlockRecords& block = records.front();
     if (got.kind == kRecordBlockEnd) {
       check(block.intervals.empty(), "block end ahead of an interval", block.intervals.size());
       check(block.partials.empty(), "block end ahead of a bucket partial", block.partials.size());
       check(got.start == 0 && got.end == 0 && got.count == 0 && !got.at_first && !got.at_last &&
-                got.bucket == 0,
+                !got.recovery && got.bucket == 0,
             "block end record fields zero", got.start);
       records.pop_front();
       return;
@@ -1238,6 +1457,8 @@ class Bench {
       check(got.count == want.count, "interval count", got.count);
       check(got.at_first == want.at_first, "interval at_first", got.at_first);
       check(got.at_last == want.at_last, "interval at_last", got.at_last);
+      check(got.recovery == want.recovery, "interval class", got.recovery);
+      if (got.recovery) ++recovery_records_;
     } else {
       ++partials_checked_;
       check(got.bucket == want.bucket, "partial bucket", got.bucket);
@@ -1245,7 +1466,7 @@ class Bench {
       check(got.start == want.start, "partial time in range", got.start);
       check(static_cast<uint32_t>(got.end) == static_cast<uint32_t>(want.end), "partial min", got.end);
       check((got.end >> 32) == (want.end >> 32), "partial max", got.end);
-      check(!got.at_first && !got.at_last, "partial flags zero", got.at_first);
+      check(!got.at_first && !got.at_last && !got.recovery, "partial flags zero", got.at_first);
     }
   }
 
@@ -1474,6 +1695,12 @@ class Bench {
   uint64_t words_checked_ = 0;
   uint64_t pieces_checked_ = 0;
   uint64_t linear_pieces_checked_ = 0;
+  uint8_t recovery_mask_ = 0;
+  int pattern_jobs_ = 0;
+  int word_class_ = kNone;
+  uint64_t class_pieces_[3] = {};
+  uint64_t recovery_records_ = 0;
+  uint64_t double_closes_ = 0;
 
  public:
   bool aligned_buckets_ = false;
@@ -1516,6 +1743,9 @@ int main(int argc, char** argv) {
     bench.linear_job(which, true);
   }
   bench.linear_throughput_job();
+  for (int which = 0; which < 5; ++which) {
+    bench.pattern_job(which);
+  }
   for (int job = 0; job < jobs && bench.failed() <= kFailureLimit; ++job) {
     switch (plan() % 8) {
       case 0: bench.random_job(false, 1 + plan() % 40); break;

@@ -9,6 +9,8 @@ module tb_pred
   input  logic                                         job_nan_ordered_i,
   input  logic [                   3:0]                job_term_count_i,
   input  logic [                   3:0]                job_product_count_i,
+  input  logic                                         job_pattern_i,
+  input  logic [       MaxProducts-1:0]                job_recovery_mask_i,
   input  logic [          MaxTerms-1:0][          1:0] term_kind_i,
   input  logic [          MaxTerms-1:0][TimeWidth-1:0] term_low_i,
   input  logic [          MaxTerms-1:0][TimeWidth-1:0] term_high_i,
@@ -36,6 +38,7 @@ module tb_pred
   output logic                                         pred_block_end_o,
   output logic [                   1:0]                piece_valid_o,
   output logic [                   1:0]                piece_match_o,
+  output logic [                   1:0]                piece_recovery_o,
   output logic [                   1:0]                piece_linear_o,
   output logic [         TimeWidth-1:0]                piece0_time_o,
   output logic [         TimeWidth-1:0]                piece1_time_o,
@@ -67,6 +70,7 @@ module tb_pred
   output logic [    SampleCountWidth:0]                rec_count_o,
   output logic                                         rec_at_first_o,
   output logic                                         rec_at_last_o,
+  output logic                                         rec_recovery_o,
   output logic [  BucketIndexWidth-1:0]                rec_bucket_o,
   input  logic                                         sum_ready_i,
   output logic                                         sum_valid_o,
@@ -120,6 +124,8 @@ module tb_pred
     job.nan_ordered = job_nan_ordered_i;
     job.term_count = job_term_count_i;
     job.product_count = job_product_count_i;
+    job.pattern_job = job_pattern_i;
+    job.recovery_mask = job_recovery_mask_i;
     job.bucket_count = job_bucket_count_i;
     job.bucket_origin = job_bucket_origin_i;
     job.bucket_width = job_bucket_width_i;
@@ -177,8 +183,9 @@ module tb_pred
   assign pred_take_o = pred_valid & pred_ready;
   assign pred_block_end_o = pred_out.block_end;
   for (genvar p = 0; p < 2; p++) begin : g_piece
-    assign piece_valid_o[p]  = pred_out.piece[p].valid;
-    assign piece_match_o[p]  = pred_out.piece[p].match;
+    assign piece_valid_o[p] = pred_out.piece[p].valid;
+    assign piece_match_o[p] = pred_out.piece[p].match;
+    assign piece_recovery_o[p] = pred_out.piece[p].recovery;
     assign piece_linear_o[p] = pred_out.piece[p].linear;
   end
   assign piece0_time_o = pred_out.piece[0].time_start;
@@ -306,6 +313,7 @@ module tb_pred
   assign rec_count_o = record.count;
   assign rec_at_first_o = record.at_first;
   assign rec_at_last_o = record.at_last;
+  assign rec_recovery_o = record.recovery;
   assign rec_bucket_o = record.bucket;
 
   assign sum_status_o = summary.status;

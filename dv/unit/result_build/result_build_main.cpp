@@ -20,11 +20,14 @@ constexpr int kLaneBlocks = 4;
 constexpr uint64_t kNoProgressCycles = 2000;
 constexpr uint64_t kFailurePrintLimit = 20;
 
+// a piece's class: match alone is hold, recovery alone is recovery, neither is none
+enum Class { kNone = 0, kHold = 1, kRecovery = 2 };
+
 struct Piece {
   uint64_t start = 0;
   uint64_t step = 1;
   uint32_t count = 1;
-  bool match = false;
+  Class cls = kNone;
   uint64_t stop() const { return start + step * count; }
 };
 
@@ -41,6 +44,7 @@ struct Record {
   uint32_t count = 0;
   bool at_first = false;
   bool at_last = false;
+  bool recovery = false;
 };
 
 struct Block {
@@ -53,29 +57,35 @@ struct Block {
 
 struct Job {
   bool phase_b = true;
+  bool pattern = false;
   uint64_t limit = 0;
   std::vector<Block> blocks;
 };
 
-// intervals of a block from its pieces, and the as-of end of the one still open at the block end
+// Intervals of a block from its pieces, and the as-of end of the one still open at the block end.
+// Pieces of one class in a row join, and a piece of any other class ends the interval.
 std::vector<Record> expected_records(const Job& job, const Block& block) {
   std::vector<Record> records;
   bool open = false;
   bool seen = false;
+  Class open_class = kNone;
   Record current;
   for (const Piece& piece : block.pieces) {
-    if (piece.match) {
+    if (open && piece.cls != open_class) {
+      records.push_back(current);
+      open = false;
+    }
+    if (piece.cls != kNone) {
       if (!open) {
         open = true;
+        open_class = piece.cls;
         current = Record{};
         current.start = piece.start;
         current.at_first = !seen;
+        current.recovery = piece.cls == kRecovery;
       }
       current.count += piece.count;
       current.end = piece.stop();
-    } else if (open) {
-      records.push_back(current);
-      open = false;
     }
     seen = true;
   }
@@ -114,6 +124,9 @@ class Bench {
   uint64_t capped() const { return capped_; }
   uint64_t saturated() const { return saturated_; }
   uint64_t records() const { return records_; }
+  uint64_t recovery_records() const { return recovery_records_; }
+  uint64_t double_closes() const { return double_closes_; }
+  uint64_t stalled_double_closes() const { return stalled_double_closes_; }
   void set_traffic(const Traffic& traffic) { traffic_ = traffic; }
 
   void check(bool condition, const char* what, uint64_t detail = 0) {
@@ -150,12 +163,17 @@ class Bench {
     int outstanding = 0;
     int words_in = 0;
     bool offer_held = false;
+    bool double_taken = false;
     uint64_t last_progress = cycle_;
     for (const Block& each : job.blocks) {
       for (const Record& record : expected_records(job, each)) {
         expected.push_back(record);
         count_widening(job, each, record);
       }
+    }
+    std::vector<std::vector<bool>> doubles;
+    for (const Block& each : job.blocks) {
+      doubles.push_back(double_close_words(each));
     }
     while (block < job.blocks.size() || !expected.empty()) {
       if (abort_after >= 0 && words_in >= abort_after) {
@@ -185,6 +203,17 @@ class Bench {
 
       top_->clk_i = 0;
       top_->eval();
+      // a word that closes two intervals holds the builder's input for the cycle after it is taken
+      if (double_taken) {
+        check(!top_->in_ready_o, "input ready behind a word closing two intervals", word);
+        if (!top_->rec_ready_i) {
+          ++stalled_double_closes_;
+        }
+      }
+      double_taken = offer && top_->in_ready_o && doubles[block][word];
+      if (double_taken) {
+        ++double_closes_;
+      }
       if (offer && top_->in_ready_o) {
         offer_held = false;
         ++words_in;
@@ -249,6 +278,7 @@ class Bench {
   void start(const Job& job) {
     quiet();
     top_->join_phase_b_i = job.phase_b;
+    top_->pattern_job_i = job.pattern;
     top_->asof_limit_i = job.limit;
     top_->job_start_i = 1;
     clock();
@@ -282,7 +312,10 @@ class Bench {
   void drive_word(const Word& word) {
     top_->block_end_i = word.block_end;
     top_->piece_valid_i = word.pieces == 0 ? 0 : (word.pieces == 1 ? 1 : 3);
-    top_->piece_match_i = (word.piece[0].match ? 1 : 0) | (word.piece[1].match ? 2 : 0);
+    top_->piece_match_i =
+        (word.piece[0].cls == kHold ? 1 : 0) | (word.pieces == 2 && word.piece[1].cls == kHold ? 2 : 0);
+    top_->piece_recovery_i = (word.piece[0].cls == kRecovery ? 1 : 0) |
+                             (word.pieces == 2 && word.piece[1].cls == kRecovery ? 2 : 0);
     top_->start0_i = word.piece[0].start;
     top_->step0_i = word.piece[0].step;
     top_->count0_i = word.piece[0].count;
@@ -302,6 +335,27 @@ class Bench {
     check(top_->rec_count_o == want.count, "interval count", top_->rec_count_o);
     check(top_->rec_at_first_o == want.at_first, "interval at_first", top_->rec_at_first_o);
     check(top_->rec_at_last_o == want.at_last, "interval at_last", top_->rec_at_last_o);
+    check(top_->rec_recovery_o == want.recovery, "interval class", top_->rec_recovery_o);
+    if (want.recovery) {
+      ++recovery_records_;
+    }
+  }
+
+  // words whose second piece closes the interval that their first piece closed one behind
+  static std::vector<bool> double_close_words(const Block& block) {
+    std::vector<bool> doubles;
+    Class open = kNone;
+    for (const Word& word : block.words) {
+      int closes = 0;
+      for (int p = 0; p < word.pieces; ++p) {
+        if (open != kNone && word.piece[p].cls != open) {
+          ++closes;
+        }
+        open = word.piece[p].cls;
+      }
+      doubles.push_back(closes == 2);
+    }
+    return doubles;
   }
 
   void count_widening(const Job& job, const Block& block, const Record& record) {
@@ -329,6 +383,9 @@ class Bench {
   uint64_t capped_ = 0;
   uint64_t saturated_ = 0;
   uint64_t records_ = 0;
+  uint64_t recovery_records_ = 0;
+  uint64_t double_closes_ = 0;
+  uint64_t stalled_double_closes_ = 0;
 };
 
 // words of one or two pieces, then the block end word
@@ -359,7 +416,115 @@ Block make_block(std::vector<Piece> pieces, bool next_valid, bool next_trusted,
 }
 
 Piece piece(uint64_t start, uint64_t step, uint32_t count, bool match) {
-  return Piece{start, step, count, match};
+  return Piece{start, step, count, match ? kHold : kNone};
+}
+
+Piece classed(uint64_t start, uint64_t step, uint32_t count, Class cls) {
+  return Piece{start, step, count, cls};
+}
+
+// every piece a word of its own, or pieces paired from the first
+void pack_fixed(Block& block, int pieces_per_word) {
+  block.words.clear();
+  for (size_t i = 0; i < block.pieces.size();) {
+    Word word;
+    word.pieces = (pieces_per_word == 2 && i + 1 < block.pieces.size()) ? 2 : 1;
+    for (int p = 0; p < word.pieces; ++p) {
+      word.piece[p] = block.pieces[i + p];
+    }
+    i += word.pieces;
+    block.words.push_back(word);
+  }
+  Word end;
+  end.block_end = true;
+  block.words.push_back(end);
+}
+
+// pattern cases: literal pairs of both orders behind an open interval of the other class, and a
+// class change at every piece, each packed in pairs and as single pieces, with the record
+// consumer fast and slow
+void pattern_cases(Bench& bench) {
+  auto run_one = [&](std::vector<Piece> pieces, int pieces_per_word, int ready_percent) {
+    Block block = make_block(std::move(pieces), false, false, 0);
+    pack_fixed(block, pieces_per_word);
+    Job job;
+    job.phase_b = false;
+    job.pattern = true;
+    job.blocks.push_back(block);
+    Traffic traffic;
+    traffic.take_percent = 100;
+    traffic.offer_percent = 100;
+    traffic.ready_percent = ready_percent;
+    bench.set_traffic(traffic);
+    bench.run(job);
+  };
+  const int readies[] = {100, 50, 10};
+  for (int ready : readies) {
+    // hold [1000, 1300), then a pair of recovery at 1300 and hold at 1310
+    run_one({classed(1000, 10, 30, kHold), classed(1300, 10, 1, kRecovery),
+             classed(1310, 10, 1, kHold), classed(1320, 10, 1, kNone)},
+            1, ready);
+    std::vector<Piece> pairs = {classed(1000, 10, 30, kHold), classed(1300, 10, 1, kRecovery),
+                                classed(1310, 10, 1, kHold), classed(1320, 10, 1, kNone)};
+    Block block = make_block(pairs, false, false, 0);
+    block.words.clear();
+    Word head;
+    head.pieces = 1;
+    head.piece[0] = pairs[0];
+    Word pair;
+    pair.pieces = 2;
+    pair.piece[0] = pairs[1];
+    pair.piece[1] = pairs[2];
+    Word tail;
+    tail.pieces = 1;
+    tail.piece[0] = pairs[3];
+    Word end;
+    end.block_end = true;
+    block.words = {head, pair, tail, end};
+    Job job;
+    job.phase_b = false;
+    job.pattern = true;
+    job.blocks.push_back(block);
+    Traffic traffic;
+    traffic.take_percent = 100;
+    traffic.offer_percent = 100;
+    traffic.ready_percent = ready;
+    bench.set_traffic(traffic);
+    bench.run(job);
+
+    // the other order: recovery open, a pair of hold then recovery
+    Block other = make_block({classed(500, 1, 5, kRecovery), classed(505, 1, 1, kHold),
+                              classed(506, 1, 1, kRecovery), classed(507, 1, 3, kRecovery)},
+                             false, false, 0);
+    other.words.clear();
+    Word first;
+    first.pieces = 1;
+    first.piece[0] = other.pieces[0];
+    Word second;
+    second.pieces = 2;
+    second.piece[0] = other.pieces[1];
+    second.piece[1] = other.pieces[2];
+    Word third;
+    third.pieces = 1;
+    third.piece[0] = other.pieces[3];
+    other.words = {first, second, third, end};
+    job.blocks = {other};
+    bench.run(job);
+
+    // a class change at every piece, over all nine ordered pairs of classes
+    std::vector<Piece> changes;
+    uint64_t time = 7;
+    const Class order[] = {kHold, kRecovery, kHold, kNone, kRecovery, kNone, kHold, kHold,
+                           kRecovery, kRecovery, kNone, kNone, kHold, kRecovery};
+    for (const Class cls : order) {
+      changes.push_back(classed(time, 3, 1, cls));
+      time += 3;
+    }
+    run_one(changes, 2, ready);
+    run_one(changes, 1, ready);
+    changes.erase(changes.begin());
+    run_one(changes, 2, ready);
+  }
 }
 
 void directed_cases(Bench& bench) {
@@ -399,7 +564,8 @@ void directed_cases(Bench& bench) {
 Job random_job(Bench& bench) {
   auto& rng = bench.rng();
   Job job;
-  job.phase_b = rng() % 5 != 0;
+  job.pattern = rng() % 3 == 0;
+  job.phase_b = !job.pattern && rng() % 5 != 0;
   switch (rng() % 5) {
     case 0: job.limit = 0; break;
     case 1: job.limit = rng() % 100; break;
@@ -421,7 +587,10 @@ Job random_job(Bench& bench) {
       each.count = 1 + static_cast<uint32_t>(rng() % (rng() % 8 == 0 ? 65535 : 20));
       each.count = std::min(each.count, samples_left);
       each.start = time + (rng() % 3 == 0 ? rng() % 50 : 0);
-      each.match = rng() % 2 == 0;
+      each.cls = rng() % 2 == 0 ? kHold : kNone;
+      if (job.pattern && rng() % 2 == 0) {
+        each.cls = each.cls == kHold ? kRecovery : kHold;
+      }
       if (each.start > kEndOfTime - 1 - each.step * each.count) {
         each.count = 1;
         each.step = 1;
@@ -466,6 +635,7 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), seed);
   bench.reset();
   directed_cases(bench);
+  pattern_cases(bench);
   for (int number = 0; number < jobs; ++number) {
     Traffic traffic;
     traffic.take_percent = 10 + static_cast<int>(bench.rng()() % 91);
@@ -489,6 +659,11 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(bench.widened()),
               static_cast<unsigned long long>(bench.capped()),
               static_cast<unsigned long long>(bench.saturated()));
+  std::printf("classes: %llu recovery records, %llu words closing two intervals, %llu of them "
+              "stalled by the consumer\n",
+              static_cast<unsigned long long>(bench.recovery_records()),
+              static_cast<unsigned long long>(bench.double_closes()),
+              static_cast<unsigned long long>(bench.stalled_double_closes()));
 #if VM_COVERAGE
   context->coveragep()->write("coverage.dat");
 #endif

@@ -7,6 +7,7 @@ module tb_result_build
   input  logic                        job_start_i,
   input  logic                        abort_i,
   input  logic                        join_phase_b_i,
+  input  logic                        pattern_job_i,
   input  logic [       TimeWidth-1:0] asof_limit_i,
   input  logic                        block_take_i,
   input  logic                        next_valid_i,
@@ -16,6 +17,7 @@ module tb_result_build
   input  logic                        block_end_i,
   input  logic [                 1:0] piece_valid_i,
   input  logic [                 1:0] piece_match_i,
+  input  logic [                 1:0] piece_recovery_i,
   input  logic [       TimeWidth-1:0] start0_i,
   input  logic [       TimeWidth-1:0] step0_i,
   input  logic [SampleCountWidth-1:0] count0_i,
@@ -30,6 +32,7 @@ module tb_result_build
   output logic [  SampleCountWidth:0] rec_count_o,
   output logic                        rec_at_first_o,
   output logic                        rec_at_last_o,
+  output logic                        rec_recovery_o,
   input  logic                        rec_ready_i
 );
 
@@ -43,6 +46,8 @@ module tb_result_build
     job.join_job = join_phase_b_i;
     job.join_phase_b = join_phase_b_i;
     job.asof_limit = asof_limit_i;
+    job.pattern_job = pattern_job_i;
+    job.recovery_mask = pattern_job_i ? 8'h02 : 8'h00;
     block = '0;
     block.next_valid = next_valid_i;
     block.next_trusted = next_trusted_i;
@@ -51,11 +56,13 @@ module tb_result_build
     word.word.block_end = block_end_i;
     word.word.piece[0].valid = piece_valid_i[0];
     word.word.piece[0].match = piece_match_i[0];
+    word.word.piece[0].recovery = piece_recovery_i[0];
     word.word.piece[0].time_start = start0_i;
     word.word.piece[0].step = step0_i;
     word.word.piece[0].count = count0_i;
     word.word.piece[1].valid = piece_valid_i[1];
     word.word.piece[1].match = piece_match_i[1];
+    word.word.piece[1].recovery = piece_recovery_i[1];
     word.word.piece[1].time_start = start1_i;
     word.word.piece[1].step = step1_i;
     word.word.piece[1].count = count1_i;
@@ -91,5 +98,6 @@ module tb_result_build
   assign rec_count_o = rec.count;
   assign rec_at_first_o = rec.at_first;
   assign rec_at_last_o = rec.at_last;
+  assign rec_recovery_o = rec.recovery;
 
 endmodule
