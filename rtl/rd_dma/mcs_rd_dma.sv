@@ -218,7 +218,8 @@ module mcs_rd_dma
     assign cmd_end = {1'b0, cmd_i[c].addr} + ((AddrWidth + 1)'(cmd_i[c].beats) << BeatShift);
 
     if (c == ReadClientDescriptor) begin : g_ring
-      // the b descriptor of a join job lies wherever its validated job descriptor points
+      // the b descriptor of a join job and the extension of a pattern job lie wherever their
+      // validated job descriptor points
       assign in_region = cmd_second_i
           || ((cmd_i[c].addr >= cfg_i.sq_base) && (cmd_end <= sq_end_q));
     end else if (c == ReadClientWindowList) begin : g_join
