@@ -25,7 +25,7 @@ Overview
        and waits for ``mcs_pattern`` before the completion entry
    * - ``mcs_pred_lane``
      - forms the hold and the recovery sum and gives every element, part and
-       literal sample a class in place of its match bit
+       literal sample a class in its ``match`` and ``recovery`` bits
    * - ``mcs_result_build``
      - keeps one open interval with its class and writes the class into
        every interval record
@@ -73,48 +73,65 @@ a pattern job with an empty recovery mask whose classes are hold and none.
 Classes in the lane slice
 -------------------------
 
-The class is a two-bit field, ``class_e`` with ``ClassNone``, ``ClassHold``
-and ``ClassRecovery``, that takes the place of ``piece_t.match``. At
-``job_start`` the setup stage forms two product masks from the job fields:
+A piece carries its class in two bits of ``piece_t``: ``match`` is set in
+class hold, ``recovery`` in class recovery, and both are clear in class none.
+Every unit that reads ``match`` therefore sees the hold class without a
+change. At ``job_start`` ``mcs_pred_setup`` registers two product masks from
+the job fields:
 
 .. list-table::
    :header-rows: 1
 
    * - Mask
      - Products
-   * - hold products
+   * - ``product_hold_o``
      - below ``product_count`` and clear in ``recovery_mask``
-   * - recovery products
-     - below ``product_count`` and set in ``recovery_mask``
+   * - ``product_recovery_o``
+     - below ``product_count``, set in ``recovery_mask``, in a job with
+       ``pattern_job`` set
 
-The sum-of-products stage of ``mcs_pred_lane`` ORs its product bits under
-each mask, giving ``H`` and ``R``, and ANDs ``in_window`` into both. The
-class is hold when ``H`` is set, recovery when only ``R`` is set, and none
-otherwise. Each element, each part that a splitter cuts and each sample of a
-literal pair gets its own class, so the two samples of a pair can differ. The
-two ORs sit side by side where one stood, and the class select is one gate
-level, so the stage keeps its depth. Wherever a later stage of the predicate
-lane compares or carries match bits, it carries the class, and bucket cuts
-are taken in hold pieces as they are taken in matching pieces today.
+The recovery mask is taken only with the pattern flag, so a job without it
+has every product in use in the hold mask and no recovery piece, and its
+pieces and records are those of a plain job.
+
+Stage C of ``mcs_pred_eval`` forms the product bits of both samples once,
+ORs them under each mask to give ``H`` and ``R``, and ANDs ``in_window`` into
+both. ``match`` is ``H`` and ``recovery`` is ``R`` with ``H`` clear. The two
+ORs sit side by side where one stood, and the select adds one gate, so the
+stage keeps its depth. The piece walk classifies every piece it cuts at a
+time-term edge in the same way, one cycle after its edge compares. Each
+element, each part that a splitter cuts and each sample of a literal pair
+gets its own class, so the two samples of a pair can differ. Stage D carries
+``recovery`` beside ``match`` into the output word.
+
+Bucket cuts are taken in hold pieces only, as they are taken in matching
+pieces of a plain job, and a piece that the bucket walk sends is always a
+hold piece. A recovery piece can therefore span a bucket edge, and its
+``bucket_pos`` has no meaning.
 
 ``mcs_result_build`` keeps one open interval with its class. A piece of the
 same class that follows it joins it, and a piece of another class closes it,
-opening a new interval when its class is hold or recovery. ``record_t`` gains
-``recovery``, which is set in a ``RecordInterval`` record of class recovery.
-``at_first`` and ``at_last`` keep their meaning for either class. In other
-jobs no piece has class recovery, so the records are those of today.
+opening a new interval when its class is hold or recovery. ``record_t``
+gains ``recovery``, which is set in a ``RecordInterval`` record of class
+recovery. ``at_first`` and ``at_last`` keep their meaning for either class.
+In other jobs no piece has class recovery, so the records are those of
+today.
 
 With three classes one word can close two intervals. Behind an open hold, a
 literal pair of a recovery sample and a hold sample closes the hold with its
 first piece and the recovery with its second, and a linear segment cut where
-``H`` and ``R`` share an edge does the same. Such a word takes two cycles:
-the builder holds its input ready low, sends the first record, and sends the
-second in the next cycle. The skid in front of the builder absorbs the stall,
-so only words with two class changes pay for it. The assertion that at most
-one interval closes per word is kept for jobs without the pattern flag.
+``H`` and ``R`` share an edge does the same. Such a word takes two cycles.
+The builder holds its input ready low, sends the first record and sets a
+flag, and in the next cycle sends the second record and takes the word. The
+open interval moves only when the word is taken, so both cycles walk the
+same pieces from the same state. The skid in front of the builder absorbs
+the stall, so only words with two class changes pay for it. The assertion
+that at most one interval closes per word is kept for jobs without the
+pattern flag.
 
-``mcs_agg_lane`` takes class hold as its match, so the summary and the
-bucket partials of a pattern job cover the hold samples and nothing else.
+``mcs_agg_lane`` takes ``match`` as its match, so the summary and the bucket
+partials of a pattern job cover the hold samples and nothing else. An
+assertion checks that a recovery piece adds no count.
 
 Merge
 -----

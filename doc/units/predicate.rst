@@ -81,6 +81,13 @@ compares the sample's quality with its 8-bit bounds. A time term at time
 2^64 - 1, is below ``high + 1``. The sum of products takes the products below
 the product count, and a product with an empty use mask is true.
 
+In a pattern job the products are split into a hold sum ``H`` and a recovery
+sum ``R`` by the recovery mask, and each piece carries its class in ``match``
+(hold) and ``recovery``, with hold taking precedence. In every other job the
+recovery mask is empty and ``match`` is the whole sum of products. The
+duration pattern chapter describes the masks and where the classes are
+formed.
+
 Pipeline
 --------
 
@@ -114,8 +121,8 @@ at each piece's first sample. ``t_last`` is the last sample of the word, in
      - sum of the partial products, every term edge compared with the first
        and second sample times, time terms
    * - C
-     - last sample time ``t_last = time_start + (count - 1) * step``, sum of
-       products for both samples
+     - last sample time ``t_last = time_start + (count - 1) * step``, hold
+       and recovery sums and the class of both samples
    * - D
      - for a run, every valid edge compared with ``t_last``, the first
        sample, ``t_last`` and the second literal sample compared with the
@@ -778,6 +785,21 @@ of three or four samples, one in eight crossing one or two edges, with ready
 outputs must take no more than ``max(1, c)`` cycles per segment that crosses
 ``c`` edges, plus 16 (16,515 cycles are measured against 16,515 due).
 
+A third of the random jobs with two or more products are pattern jobs, with a
+random recovery mask that sets some but not all of the products below the
+count. The testbench classifies every sample by evaluating the reference
+predicate on the hold products and on the recovery products apart, and expects
+intervals of either class with their class, and summaries and partials over
+the hold samples alone. Every piece of a predicate word must carry the class
+of all its samples. Directed pattern jobs, with ``H`` from 410 up and ``R`` up
+to 379, cover a pair of 370 at 1300 and 420 at 1310 behind the hold [1000,
+1300), all 27 orders of an open class and the two classes of a following pair,
+1,200 binary32 literal pairs of random classes as an XOR group gives them,
+linear segments cut where ``H`` and an ``R`` up to 409 share the edge at 410
+in both directions behind an open interval of either class, 1,200 runs with a
+class change at every run, and long runs that a time term cuts into a hold
+piece and a recovery piece while bucket edges fall in both.
+
 While ``abort_i`` is high, no
 record or summary may be valid after the first cycle, which is the one cycle
 the output registers take to clear. A job that runs past a cycle limit set by
@@ -803,9 +825,16 @@ the run going.
      - 586,118
      - 0
    * - ``make unit-pred``
-     - seed 1, 443 jobs (400 of them random), 84 aborted, 24,003 partials
-       compared, 88,732 predicate words with 26,995 linear pieces
-     - 1,365,787
+     - seed 1, 148 jobs (100 of them random), 19 aborted, 7,701 partials
+       compared, 63,392 predicate words with 19,834 linear pieces, 36
+       pattern jobs with 1,521 recovery pieces, 1,033 recovery intervals and
+       180 words with two class changes
+     - 970,301
+     - 0
+   * - ``make unit-pred``
+     - seeds 1 to 8, 31 to 44 pattern jobs and 1,009 to 1,055 recovery
+       intervals per seed
+     - 949,867 to 1,016,767 per seed
      - 0
    * - ``unit-pred`` binary
      - seeds 1 to 30, 1,500 jobs each, 32,662 to 40,650 linear pieces per

@@ -68,13 +68,21 @@ end of each piece, the time after its last sample, which is ``stop0`` for
 ``piece[0]`` and ``stop1`` for ``piece[1]``.
 
 The stage keeps the open interval of the current block (start time, end
-time, sample count, ``at_first``) and a flag that the block has had a sample.
-It walks the two pieces in order. A matching piece opens an interval when
-none is open, with ``at_first`` set when no earlier sample of the block was
-seen, and then adds its count and moves the end. A piece that does not match
-closes the open interval. At most one interval closes per word. A linear
+time, sample count, ``at_first``, class) and a flag that the block has had a
+sample. It walks the two pieces in order. A piece of class hold or recovery
+opens an interval of its class when none is open, with ``at_first`` set when
+no earlier sample of the block was seen, and then adds its count and moves
+the end. A piece of another class closes the open interval first. A linear
 piece joins like a run piece, because only its count, its first timestamp and
-its end enter the interval.
+its end enter the interval. A piece's class is hold when ``match`` is set
+and recovery when ``recovery`` is set. Jobs without the pattern flag have no
+recovery pieces, so their intervals are the match intervals.
+
+A word closes at most one interval in a job without the pattern flag. In a
+pattern job it can close two, when its first piece closes the open interval
+and its second closes the one the first opened. The builder then sends the
+first record, holds its input ready low for one cycle, and sends the second
+record as it takes the word.
 
 .. list-table::
    :header-rows: 1
@@ -83,8 +91,9 @@ its end enter the interval.
      - Fields
    * - ``RecordInterval``
      - ``start_time`` of the first sample, ``end_time`` after the last sample,
-       ``count``, ``at_first``, and ``at_last`` set only for the interval that
-       is still open at the block end
+       ``count``, ``at_first``, ``at_last`` set only for the interval that
+       is still open at the block end, and ``recovery`` set in an interval of
+       class recovery
    * - ``RecordBlockEnd``
      - every other field zero
 
@@ -104,7 +113,8 @@ Aggregate lane
 --------------
 
 The aggregate lane accumulates over the matching pieces of a block and sends
-one ``summary_t`` at ``block_end``. A word holds up to two pieces, either a
+one ``summary_t`` at ``block_end``. In a pattern job these are the hold
+pieces, and recovery pieces count nowhere. A word holds up to two pieces, either a
 run or sample piece followed by a sample or two linear pieces, and both are
 taken in the same cycle.
 
@@ -300,6 +310,8 @@ each checked by an assertion:
 - a valid piece holds at least one sample, and ``span`` and ``before`` are
   ``count * step`` and ``time_start - step`` of it, ``stop`` their sum;
 - the matching pieces of a word share a bucket position;
+- no piece is both ``match`` and ``recovery``, and no piece is ``recovery``
+  in a job without the pattern flag;
 - a linear piece belongs to an integer job, its ``value_sum`` is
   ``value + value_last``, and a piece of one sample has equal ends.
 
@@ -312,3 +324,37 @@ predicate chapter describes. The aggregate lane also has its own testbench,
 with random backpressure and flushes, and compares every summary and partial
 with a sample-by-sample computation of the interface specification's rules.
 It also checks that words of two linear pieces are taken at one per cycle.
+Three in ten of its random jobs are pattern jobs, in which a piece that does
+not match may be of class recovery, and a directed pattern job changes class
+at every piece, with recovery pieces at the ends of the value range, of long
+spans and in buckets of their own.
+
+The builder also has its own testbench, ``unit-result_build``, which drives
+words of one or two pieces with random backpressure and compares every
+record with intervals formed piece by piece from the rules of the interface
+specification. A third of its random jobs are pattern jobs with pieces of
+all three classes. Directed pattern jobs cover a literal pair of a recovery
+and a hold sample behind an open hold, the reverse behind an open recovery,
+and a class change at every piece over all nine ordered pairs of classes,
+each with the record consumer always ready, half the time and one cycle in
+ten. The testbench checks that the builder takes nothing in the cycle after
+it takes a word that closes two intervals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Run
+     - Checks
+     - Failed
+   * - ``make unit-result_build``
+     - seeds 1 to 8, 3,525 to 4,055 recovery records and 481 to 570 words
+       closing two intervals per seed, 213 to 281 of them with the consumer
+       stalled
+     - 205,845 to 212,138 per seed
+     - 0
+   * - ``make unit-agg_lane``
+     - seeds 1 to 8, 79 to 112 pattern jobs and 1,367 to 2,242 recovery
+       pieces per seed
+     - 66,354 to 85,336 per seed
+     - 0
