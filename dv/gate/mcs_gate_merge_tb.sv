@@ -16,10 +16,12 @@ job_t job;
   logic res_valid;
   logic res_commit;
   logic res_rewind;
+  logic item_valid;
 
   // data outputs are not checked, so they may stay unknown
   /* verilator lint_off UNUSEDSIGNAL */
   result_record_t res;
+  pattern_item_t item;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign job    = '0;
@@ -39,7 +41,10 @@ job_t job;
     .res_o         (res),
     .res_ready_i   (1'b0),
     .res_commit_o  (res_commit),
-    .res_rewind_o  (res_rewind)
+    .res_rewind_o  (res_rewind),
+    .item_valid_o  (item_valid),
+    .item_o        (item),
+    .item_ready_i  (1'b0)
   );
 
   task automatic check_outputs();
@@ -48,6 +53,7 @@ job_t job;
     check_known("res_valid_o", $isunknown(res_valid), in_reset);
     check_known("res_commit_o", $isunknown(res_commit), in_reset);
     check_known("res_rewind_o", $isunknown(res_rewind), in_reset);
+    check_known("item_valid_o", $isunknown(item_valid), in_reset);
   endtask
 
 endmodule
