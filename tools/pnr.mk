@@ -2,7 +2,8 @@
 PNR_UNITS ?= mcs_err_mgr mcs_integrity mcs_front_end mcs_wr_dma mcs_rd_dma mcs_lane \
   mcs_rst_sync mcs_dir_scan mcs_dispatch mcs_reorder mcs_merge mcs_pred_lane mcs_piece_span \
   mcs_result_build mcs_agg_lane mcs_result_queue mcs_div64 mcs_div_port mcs_agg mcs_part_arbiter \
-  mcs_ramp_split mcs_cross_div mcs_join_walk mcs_window_writer mcs_window_split mcs_window_queue
+  mcs_ramp_split mcs_cross_div mcs_join_walk mcs_window_writer mcs_window_split mcs_window_queue \
+  mcs_pattern
 PNR_THREADS ?= 4
 # sources are taken from this commit, or from the working tree when it is empty
 PNR_REVISION ?= HEAD
