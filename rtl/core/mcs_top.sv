@@ -29,6 +29,7 @@ module mcs_top
   job_code_e query_code;
   logic finish;
   logic merge_finish_done;
+  logic pattern_finish_done;
   logic agg_finish_done;
   logic err_finish_done;
   logic host_abort;
@@ -142,13 +143,21 @@ module mcs_top
   logic policy_abort;
   logic reorder_idle;
 
-  // writes
+  // result path
+  logic item_valid;
+  pattern_item_t item;
+  logic item_ready;
   logic result_valid;
   result_record_t result;
   logic result_commit;
   logic result_rewind;
-  logic ring_valid;
-  logic ring_ready;
+  logic result_ready;
+  logic merge_valid;
+  result_record_t merge_result;
+  logic merge_commit;
+  logic merge_rewind;
+
+  // writes
   logic window_valid;
   logic window_ready;
   logic [JoinWindowIndexWidth-1:0] windows_written;
@@ -235,7 +244,7 @@ module mcs_top
     .query_done_i     (query_done),
     .query_code_i     (query_code),
     .finish_o         (finish),
-    .finish_done_i    (merge_finish_done & agg_finish_done & err_finish_done),
+    .finish_done_i    (pattern_finish_done & agg_finish_done & err_finish_done),
     .write_idle_i     (write_idle),
     .stats_i          (stats),
     .windows_written_i(windows_written),
@@ -540,11 +549,34 @@ module mcs_top
     .commit_valid_i(commit_valid & agg_ready),
     .commit_i      (commit),
     .commit_ready_o(merge_ready),
-    .res_valid_o   (result_valid),
-    .res_o         (result),
-    .res_ready_i   (job.join_phase_b ? window_ready : ring_ready),
-    .res_commit_o  (result_commit),
-    .res_rewind_o  (result_rewind)
+    .res_valid_o   (merge_valid),
+    .res_o         (merge_result),
+    .res_ready_i   (window_ready),
+    .res_commit_o  (merge_commit),
+    .res_rewind_o  (merge_rewind),
+    .item_valid_o  (item_valid),
+    .item_o        (item),
+    .item_ready_i  (item_ready)
+  );
+
+  // episodes, and one register stage for every other job
+  mcs_pattern #(
+    .Cfg(Cfg)
+  ) u_pattern (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .job_i        (job),
+    .job_start_i  (job_start),
+    .item_valid_i (item_valid),
+    .item_i       (item),
+    .item_ready_o (item_ready),
+    .res_valid_o  (result_valid),
+    .res_o        (result),
+    .res_ready_i  (result_ready),
+    .res_commit_o (result_commit),
+    .res_rewind_o (result_rewind),
+    .finish_done_i(merge_finish_done),
+    .finish_done_o(pattern_finish_done)
   );
 
   // aggregator
@@ -627,8 +659,7 @@ module mcs_top
   );
 
   // the merge writes windows instead of result records in the b phase of a join
-  assign ring_valid = result_valid && !job.join_phase_b;
-  assign window_valid = result_valid && job.join_phase_b;
+  assign window_valid = merge_valid && job.join_phase_b;
 
   mcs_window_writer #(
     .Cfg(Cfg)
@@ -638,10 +669,10 @@ module mcs_top
     .job_i            (job),
     .job_start_i      (job_start),
     .res_valid_i      (window_valid),
-    .res_i            (result),
+    .res_i            (merge_result),
     .res_ready_o      (window_ready),
-    .res_commit_i     (result_commit && job.join_phase_b),
-    .res_rewind_i     (result_rewind && job.join_phase_b),
+    .res_commit_i     (merge_commit && job.join_phase_b),
+    .res_rewind_i     (merge_rewind && job.join_phase_b),
     .wr_valid_o       (wr_valid[WriteClientWindow]),
     .wr_cmd_o         (wr_cmd[WriteClientWindow]),
     .wr_ready_i       (wr_ready[WriteClientWindow]),
@@ -675,11 +706,11 @@ module mcs_top
     .b_i              (m_axi_rsp_i.b),
     .b_valid_i        (m_axi_rsp_i.b_valid),
     .b_ready_o        (axi_b_ready),
-    .res_valid_i      (ring_valid),
+    .res_valid_i      (result_valid),
     .res_i            (result),
-    .res_ready_o      (ring_ready),
-    .res_commit_i     (result_commit && !job.join_phase_b),
-    .res_rewind_i     (result_rewind && !job.join_phase_b),
+    .res_ready_o      (result_ready),
+    .res_commit_i     (result_commit),
+    .res_rewind_i     (result_rewind),
     .wr_valid_i       (wr_valid),
     .wr_cmd_i         (wr_cmd),
     .wr_ready_o       (wr_ready),
@@ -710,6 +741,12 @@ module mcs_top
     axi_w_valid && !m_axi_rsp_i.w_ready |=> axi_w_valid && $stable(
     axi_w
   ));
+
+  windows_only_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_n) merge_valid |-> job.join_phase_b);
+
+  items_only_outside_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_n) item_valid |-> !job.join_phase_b);
 
   read_within_1k :
   assert property (@(posedge clk_i) disable iff (!rst_n)
