@@ -53,7 +53,9 @@ acknowledgement, advances ``CQ_TAIL`` and updates the interrupt. A job that
 fails validation, or a descriptor read error, goes straight to the completion
 entry without ``job_start``. A join job reads and validates its B descriptor
 on the same client before the first ``job_start``, and runs as two jobs
-back to back, one per phase (see `As-of join`_).
+back to back, one per phase (see `As-of join`_). A pattern job reads and
+validates its 32-byte extension in the same way, as a one-beat read, and
+runs as one job whose query phase starts at its ``job_start``.
 
 Read DMA
 ~~~~~~~~
@@ -581,12 +583,11 @@ Join budgets
 Duration patterns
 ~~~~~~~~~~~~~~~~~
 
-Duration patterns are designed but not yet built, and the pattern unit in
-the diagram above is not in the RTL. A pattern job divides its products into
-a hold and a recovery predicate and reports every hold of at least ``T``
-followed by a recovery within ``U`` (interface specification, section
-Duration patterns). The pattern is matched on merged intervals, so it costs
-one step per interval and nothing per sample.
+A pattern job divides its products into a hold and a recovery predicate
+and reports every hold of at least ``T`` followed by a recovery within ``U``
+(interface specification, section Duration patterns). The pattern is matched
+on merged intervals, so it costs one step per interval and nothing per
+sample.
 
 .. list-table::
    :header-rows: 1
@@ -615,12 +616,16 @@ one step per interval and nothing per sample.
        interval starts in time, and turns the markers into the write DMA's
        commit and rewind
 
-The result ring path becomes merge, pattern unit, write DMA. The write DMA
+The result ring path is merge, pattern unit, write DMA. The merge sends its
+intervals and markers on an item port to the pattern unit and, in the B
+phase of a join, its records and pulses on a record port to the window
+writer, so the pattern unit takes nothing in that phase. The write DMA
 commits and rewinds its speculative tail on the markers as they leave the
-pattern unit, so records and their commit stay in order, and the completion
-entry waits until the unit has passed the job's last record. In the B phase
-of a join the merge's output still goes to the window writer and the pattern
-unit takes nothing. The pattern chapter of the unit documents gives the
+pattern unit, so records and their commit stay in order. The front end's
+``finish_done`` takes the pattern unit's in place of the merge's, so the
+completion entry waits until the unit has passed the job's last record. A
+job without the pattern flag passes the unit through its one register
+stage. The pattern chapter of the unit documents gives the
 design.
 
 Time buckets

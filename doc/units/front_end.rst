@@ -5,7 +5,8 @@ Job front end
 register file behind the AXI4-Lite slave, fetches and validates descriptors,
 starts one job at a time, writes the completion entry and drives the
 interrupt. A join job is presented to the other units as two jobs in turn, the
-B phase and the A phase. It contains five submodules.
+B phase and the A phase. A pattern job is presented as one job that carries
+its pattern extension. It contains five submodules.
 
 .. list-table::
    :header-rows: 1
@@ -17,7 +18,8 @@ B phase and the A phase. It contains five submodules.
    * - ``mcs_job_ctrl``
      - job state machine, ``SQ_HEAD``, ``CQ_TAIL``, ``JOBS_DONE`` and the fatal bits
    * - ``mcs_sq_fetch``
-     - job and B descriptor reads on read client 0 and their validation
+     - job descriptor, B descriptor and pattern extension reads on read
+       client 0 and their validation
    * - ``mcs_cq_write``
      - completion entry on write client 4
    * - ``mcs_irq``
@@ -55,10 +57,11 @@ Job sequencing
      - ``CTRL.ENABLE`` is set, ``HALTED`` is clear and the pointers differ
    * - ``StFetch``
      - reads and validates the descriptor at ``SQ_HEAD``
-     - validation ends, to ``StFetchSecond`` for a join job that passed,
-       ``StRun`` for a valid plain job, or ``StComplete``
+     - validation ends, to ``StFetchSecond`` for a join or pattern job that
+       passed, ``StRun`` for a valid plain job, or ``StComplete``
    * - ``StFetchSecond``
-     - reads and validates the B descriptor
+     - reads and validates the B descriptor of a join job or the extension
+       of a pattern job
      - validation ends, to ``StRun`` for a valid job or ``StComplete``
    * - ``StRun``
      - ``job_active_o`` is high
@@ -87,7 +90,7 @@ sixth cycle after the last descriptor beat. ``job_active_o`` falls in the
 cycle after ``query_done_i``, and ``finish_o`` pulses in that cycle. ``job_o``
 is loaded with the pulse and is not written again until the next pulse. A
 plain job takes the same cycles as before the join was added, and its
-``job_o`` has every join field zero.
+``job_o`` has every join field and every pattern field zero.
 
 Descriptor fetch and validation
 -------------------------------
@@ -129,6 +132,41 @@ The code of the B descriptor decides the job, so a B read error gives
 ``READ_ERROR``, a failed B rule ``DESCRIPTOR_ERROR``, and ``CONFIG_ERROR``
 is given only after both descriptors passed. A job descriptor that itself
 gives ``CONFIG_ERROR`` still has its B descriptor read.
+
+Pattern jobs
+------------
+
+Flag bit 4 of the job descriptor is the pattern flag, and bits 7:5 are
+reserved. With the pattern flag set, the descriptor also fails when the join
+flag is set or when the extension address at 0x48 is zero or not 64-byte
+aligned. These rules join the single-field rules of the first stage.
+
+A pattern job that passes, or that gives ``CONFIG_ERROR``, has its extension
+read from that address one cycle after validation ends, as a one-beat
+command, and ``SQ_HEAD`` does not advance again. ``rd_second_o`` is set for
+this command as for a B descriptor, so the read DMA waives the submission
+ring check for it. The beat is kept in registers of its own (``T``, ``U``,
+the recovery mask and one bit for a nonzero byte from 0x11 to 0x1F), stored
+as zero when it returns an error, so the job descriptor stays whole. The
+descriptor then passes through the four stages again and gives the same
+result, and the second stage adds the extension rules, checked against the
+registered mask of products below the product count (``P``):
+
+- the recovery mask has no bit in ``P``, or every bit of ``P``;
+- the recovery mask has a bit outside ``P``;
+- the reserved byte bit is set.
+
+A product count of 1 therefore always fails. As for a B descriptor, the code
+of the extension decides the job: ``READ_ERROR`` for a read error,
+``DESCRIPTOR_ERROR`` for a failed rule, and ``CONFIG_ERROR`` only after both
+passed.
+
+``job_start_o`` pulses in the sixth cycle after the extension beat. The
+unit keeps the job descriptor's fields from the end of the first fetch and
+adds ``pattern_job``, ``pattern_addr``, ``hold_min``, ``recovery_wait`` and
+``recovery_mask`` from the extension. These five fields are filled only from
+an extension read, so they are zero in every other job, also in a plain job
+or either phase of a join job that follows a pattern job.
 
 Join jobs
 ---------
@@ -212,6 +250,9 @@ which it takes effect when all of these hold:
 - bits 5:0 equal ``job_o.sq_index``;
 - ``query_done_i`` is low in that cycle.
 
+The extension read of a pattern job and its checks come before
+``job_active_o`` rises, so an abort written then is ignored.
+
 For a join job the three conditions hold in either phase. An abort for the
 job that takes effect from the ``query_done_i`` cycle of the B phase until
 the A phase starts does not pulse ``host_abort_o``. It is kept instead and
@@ -228,7 +269,12 @@ otherwise. The phase bit is the inverse of ``CQ_TAIL[6]``.
 
 For a job that never started, every count and byte total is zero. The job ID
 and block count are taken from the descriptor as read, and read as zero
-where their beat failed.
+where their beat failed. A pattern job that fails on its extension reports
+the job ID and block count of its job descriptor.
+
+In the top, ``finish_done_i`` takes ``finish_done_o`` of ``mcs_pattern`` in
+place of the merge's, so the entry of a pattern job counts its last episode
+record.
 
 Bit 1 of byte 0x03 is the join flag of the job descriptor, zero when any beat
 of that descriptor failed. For a join job that started, the entry takes the
@@ -314,14 +360,33 @@ and overflows and window list read errors are raised, also in the very cycle
 of an abort. Plain jobs follow join jobs, and noise is driven on the join
 inputs that a phase must ignore.
 
-The testbench passes on seeds 1 to 12. With seed 1, line coverage of both
-units is complete except for the default branch of the state machine, which
-cannot be reached. Of 22 single-line faults applied by hand to the two
+Pattern jobs are checked against the reference model's pattern rules
+(``pattern_fields_valid`` and ``pattern_extension_valid``). Each pattern
+rule of the job descriptor and of the extension is broken alone, with an
+expected code from the specification as well as from the model, and the
+bench counts extension reads to show that a failed job descriptor has none.
+Extension read errors, also with a broken extension, the ``RR_SIZE`` check
+after the extension, and product counts of 1 and masks one product short of
+full are included. Pattern jobs with every outcome are each followed by a
+plain job or a join job, and every pattern field of ``job_o`` is checked in
+every job. ``ABORT`` is written in each of 30 cycles from the last beat of
+the job descriptor on, and the bench requires aborts before, during and
+after the extension read, taken exactly from ``job_start_o``.
+
+The testbench passed on seeds 1 to 12 before the pattern tests were added,
+and passes on seeds 1 to 8 with them (between 834,392 and 892,099 checks per
+seed). With seed 1, line coverage of both units was complete except for the
+default branch of the state machine, which cannot be reached. It has not
+been measured again since the pattern extension was added. Of 22 single-line faults applied by hand to the two
 units before the join was added, 20 were caught. The other two change no
 output: a ready term that another term already implies, and the count stage
 in the idle condition of ``query_done``. All 15 faults applied by hand to
 the join logic were caught, the two on the order of a join cause and a host
-abort in the same cycle only by the directed case for it.
+abort in the same cycle only by the directed case for it. Five faults
+applied by hand to the pattern logic were all caught: the reserved byte
+check and the full mask check removed, ``rd_second_o`` left low for the
+extension, ``hold_min`` taken from the job descriptor, and ``hold_min``
+passed on in jobs without the flag.
 
 Timing
 ------
@@ -332,4 +397,6 @@ to meet 2,778 ps with 209 ps to spare before layout, at 27,446 cells of which
 8,237 are registers. The latest path runs from ``stats_i`` through the 32-bit
 sum of both phases' quarantine entry counts. The byte totals of a join job
 are summed in 32-bit halves over two cycles, which is exact because the
-counters no longer change after ``query_done_i``.
+counters no longer change after ``query_done_i``. These figures predate the
+pattern extension, whose rules add a few gates to the first two validation
+stages, and have not been measured again.

@@ -55,6 +55,8 @@ Job fields
      - Meaning
    * - ``job_t.pattern_job``
      - the descriptor's pattern flag
+   * - ``job_t.pattern_addr``
+     - the extension address, descriptor field 0x48
    * - ``job_t.hold_min``
      - ``T`` from the extension
    * - ``job_t.recovery_wait``
@@ -64,11 +66,15 @@ Job fields
 
 The front end reads the extension as a one-beat read on read client 0 once
 the job descriptor has passed, in the way it reads the B descriptor of a
-join job, and the read DMA accepts that address on client 0 for a validated
-pattern job. A read error ends the job with ``READ_ERROR``, and a failed
-check of the extension with ``DESCRIPTOR_ERROR``. The ``RR_SIZE`` check
-follows. Every pattern field is zero in other jobs, so a plain job behaves as
-a pattern job with an empty recovery mask whose classes are hold and none.
+join job, and marks the read with ``rd_second_o`` so that the read DMA
+waives the submission ring check for it. A read error ends the job with
+``READ_ERROR``, and a failed check of the extension with
+``DESCRIPTOR_ERROR``. The ``RR_SIZE`` check follows. ``job_start`` pulses
+only after the extension has passed, so the query phase starts there. The
+fetch, the checks and their timing are given in the Job front end chapter,
+section Pattern jobs. Every pattern field is zero in other jobs, so a plain
+job behaves as a pattern job with an empty recovery mask whose classes are
+hold and none.
 
 Classes in the lane slice
 -------------------------
@@ -435,6 +441,42 @@ lost carry-in of the length adder and a sign taken from bit 63 of the
 difference. Each one fails on seed 1, the last by an assertion and the others
 with 524 to 25,408 failed checks. A change of the sign bit from bit 66 to
 bit 65 passes, and is equivalent by the range above.
+
+Top-level connections
+---------------------
+
+``mcs_top`` places ``mcs_pattern`` on the merge's item port. The merge's
+record port and its pulses go to the window writer, so in the B phase of a
+join the window list is written as before and the unit sees nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+   * - ``item_valid``, ``item``, ``item_ready``
+     - ``mcs_merge`` item port
+     - ``mcs_pattern`` item port
+   * - ``merge_valid``, ``merge_result``, ``merge_commit``, ``merge_rewind``
+     - ``mcs_merge`` record port and pulses
+     - ``mcs_window_writer``, gated by ``join_phase_b``
+   * - ``result_valid``, ``result``, ``result_ready``, ``result_commit``,
+       ``result_rewind``
+     - ``mcs_pattern`` result port and pulses
+     - ``mcs_wr_dma`` result port
+   * - ``merge_finish_done``
+     - ``mcs_merge``
+     - ``finish_done_i`` of ``mcs_pattern``
+   * - ``pattern_finish_done``
+     - ``mcs_pattern``
+     - ``finish_done_i`` of the front end, ANDed with those of the
+       aggregator and the error manager
+
+The write DMA's commit and rewind inputs are no longer gated by the phase,
+because the unit takes no item in the B phase. Two assertions in the top
+check that the record port is valid only in the B phase and the item port
+only outside it.
 
 Rates
 -----

@@ -43,6 +43,7 @@ payload data on the single ``drain`` stream, so neither output has a ready.
    * - ``cmd_second_i``
      - in
      - the descriptor command is the B descriptor of a validated join job
+       or the extension of a validated pattern job
    * - ``data_valid_o``, ``data_o``
      - out
      - header data in command order per client, at most one beat per cycle
@@ -81,8 +82,10 @@ Issue
 
 A header command is taken into a one-entry register per client, where its
 region check is made. Client 0 must lie inside the submission ring (16 KiB
-from ``sq_base``), except for a B descriptor marked by ``cmd_second_i``,
-which lies wherever its validated job descriptor points. Clients 1 and 2
+from ``sq_base``), except for a B descriptor or a pattern extension marked
+by ``cmd_second_i``, which lies wherever its validated job descriptor
+points. The extension is a one-beat command at a 64-byte aligned address,
+so it never crosses a 1 KiB boundary. Clients 1 and 2
 must lie inside the job window and client 3 inside the join area. A command
 has 1 to 32 beats, is 32-byte aligned and never crosses a 1 KiB boundary,
 which an assertion checks.
