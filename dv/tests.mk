@@ -201,6 +201,11 @@ include dv/tests_join.mk
 TOP_TESTS += $(TOP_TESTS_JOIN)
 TOP_TESTS_RELEASE += $(TOP_TESTS_JOIN_RELEASE)
 
+# the duration pattern tests, in make test
+include dv/tests_pattern.mk
+TOP_TESTS += $(TOP_TESTS_PATTERN)
+TOP_TESTS_SLOW += $(TOP_TESTS_PATTERN_SLOW)
+
 # TOP_COVERAGE=1 builds the harness with line coverage, whose counts each run writes where
 # +coverage= names; make test runs the eight-lane tests so, and make coverage sums them
 TOP_COVERAGE ?=

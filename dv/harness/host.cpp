@@ -291,6 +291,7 @@ void Host::read_records(uint32_t tail) {
   if (count > layout.result_size) return;
   if ((tail & kPhaseBit) != (result_head & kPhaseBit)) cover("result_ring_wrap");
   if (count == layout.result_size) cover("result_ring_full_wait");
+  if (result_batch) count = std::min(count, result_batch);
   for (uint32_t n = 0; n < count; ++n) {
     uint64_t addr = layout.result_base + uint64_t(result_head & kIndexMask) * 32;
     bench.checks.check(!bench.axi.write_pending(addr, 32),

@@ -171,6 +171,8 @@ class Host {
   bool consume_qlog = true;
   bool consume_completions = true;
   unsigned poll_interval = 48;
+  // records read from the result ring per poll, 0 for all that are visible
+  uint32_t result_batch = 0;
   std::vector<JobRun> runs;  // reserved up front so references stay valid
 
   unsigned sq_tail = 0;
