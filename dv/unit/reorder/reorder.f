@@ -7,6 +7,7 @@ rtl/commit/mcs_dispatch.sv
 rtl/commit/mcs_result_queue.sv
 rtl/commit/mcs_reorder.sv
 rtl/commit/mcs_merge.sv
+rtl/commit/mcs_pattern.sv
 rtl/commit/mcs_bucket_ring.sv
 rtl/commit/mcs_bucket_table.sv
 rtl/commit/mcs_agg.sv

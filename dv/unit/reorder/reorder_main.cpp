@@ -28,6 +28,8 @@ constexpr uint8_t kCommitRecord = 1;
 constexpr uint8_t kCommitEnd = 2;
 constexpr uint64_t kBeatBytes = 32;
 constexpr int kAreaBeats = 2;
+constexpr uint16_t kFlagEpisode = 0x1;
+constexpr uint16_t kFlagJoined = 0x2;
 
 using wide = unsigned __int128;
 constexpr wide kTimeTop = static_cast<wide>(1) << 64;
@@ -39,6 +41,7 @@ struct Record {
   uint32_t count = 0;
   bool at_first = false;
   bool at_last = false;
+  bool recovery = false;
   uint16_t bucket = 0;
 };
 
@@ -129,6 +132,10 @@ struct Job {
   int overflow_commit = -1;
   int answer_delay = 1;
   int room_until = 0;
+  // duration pattern: shortest hold T and longest wait U
+  bool pattern = false;
+  uint64_t hold_min = 0;
+  uint64_t recovery_wait = 0;
   std::vector<Block> blocks;
 };
 
@@ -139,6 +146,8 @@ struct Interval {
   uint32_t last_block;
   uint32_t count;
   bool at_last;
+  bool recovery = false;
+  uint16_t flags = 0;
 };
 
 uint32_t value_key(bool value_int, uint32_t bits) {
@@ -151,7 +160,10 @@ class Bench {
  public:
   // the join draws come from a generator of their own, so the other draws of a plain job stay
   Bench(VerilatedContext* context, uint64_t seed)
-      : top_(new Vtb_reorder(context)), rng_(seed), join_rng_(seed * 7919 + 17) {}
+      : top_(new Vtb_reorder(context)),
+        rng_(seed),
+        join_rng_(seed * 7919 + 17),
+        pattern_rng_(seed * 104729 + 29) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -193,6 +205,14 @@ class Bench {
     uint64_t overflow_final_next = 0;
     uint64_t stray_answers = 0;
     uint64_t room_passes = 0;
+    uint64_t pattern_jobs = 0;
+    uint64_t hold_joins = 0;
+    uint64_t recovery_joins = 0;
+    uint64_t class_closes = 0;
+    uint64_t episodes = 0;
+    uint64_t joined_episodes = 0;
+    uint64_t early_recoveries = 0;
+    uint64_t late_recoveries = 0;
   };
 
   const Tally& tally() const { return tally_; }
@@ -226,6 +246,11 @@ class Bench {
     return std::uniform_int_distribution<int>(low, high)(join_rng_);
   }
   bool join_chance(int percent) { return join_random(0, 99) < percent; }
+  int pattern_random(int low, int high) {
+    return std::uniform_int_distribution<int>(low, high)(pattern_rng_);
+  }
+  bool pattern_chance(int percent) { return pattern_random(0, 99) < percent; }
+  void make_pattern(Job& job);
 
   Job make_job(int number);
   Job make_fill_job(int number);
@@ -239,6 +264,7 @@ class Bench {
   void drive();
   void observe();
   void verify_job();
+  std::vector<Interval> episodes(const std::vector<Interval>& intervals);
   void reset_in_job();
   void bucket_reference(uint64_t base, uint16_t* position, wide* edge) const;
   void tally_bucket(uint16_t position, wide edge);
@@ -248,6 +274,7 @@ class Bench {
   Vtb_reorder* top_;
   std::mt19937_64 rng_;
   std::mt19937_64 join_rng_;
+  std::mt19937_64 pattern_rng_;
   uint64_t cycle_ = 0;
   uint64_t checks_ = 0;
   uint64_t failed_ = 0;
@@ -458,6 +485,8 @@ Job Bench::make_job(int number) {
   // the front end gives the B phase no buckets
   if (job.bucket_count != 0) job.phase_b = false;
 
+  if (!job.a_phase && !job.phase_b && pattern_chance(35)) make_pattern(job);
+
   // bucket partials, strictly increasing within a block, spread among the intervals
   if (job.bucket_count != 0) {
     const int partial_rate = random(20, 90);
@@ -554,9 +583,11 @@ Job Bench::make_b_job(int number) {
   job.a_phase = false;
   job.phase_b = true;
   job.bucket_count = 0;
+  job.pattern = false;
   for (Block& block : job.blocks) {
     std::vector<Record> intervals;
-    for (const Record& record : block.records) {
+    for (Record record : block.records) {
+      record.recovery = false;
       if (record.kind == kRecordInterval) intervals.push_back(record);
     }
     block.records.swap(intervals);
@@ -580,6 +611,56 @@ Job Bench::make_b_job(int number) {
     job.reset_cycle = -1;
   }
   return job;
+}
+
+// A pattern job gives every interval record a class and draws T and U around the lengths
+// and gaps of its records. Its draws come from a generator of their own, so the other jobs
+// keep theirs.
+void Bench::make_pattern(Job& job) {
+  job.pattern = true;
+  const int recovery_rate = pattern_random(15, 60);
+  const int hold_shape = pattern_random(0, 99);
+  if (hold_shape < 10)
+    job.hold_min = 0;
+  else if (hold_shape < 20)
+    job.hold_min = 1;
+  else if (hold_shape < 50)
+    job.hold_min = static_cast<uint64_t>(pattern_random(1, 64));
+  else if (hold_shape < 85)
+    job.hold_min = static_cast<uint64_t>(pattern_random(1, 2000));
+  else if (hold_shape < 95)
+    job.hold_min = 1ull << pattern_random(10, 40);
+  else
+    job.hold_min = ~0ull;
+  const int wait_shape = pattern_random(0, 99);
+  if (wait_shape < 15)
+    job.recovery_wait = 0;
+  else if (wait_shape < 35)
+    job.recovery_wait = static_cast<uint64_t>(pattern_random(0, 16));
+  else if (wait_shape < 70)
+    job.recovery_wait = static_cast<uint64_t>(pattern_random(0, 3000));
+  else if (wait_shape < 85)
+    job.recovery_wait = ~0ull;
+  else if (wait_shape < 95)
+    job.recovery_wait = ~0ull - static_cast<uint64_t>(pattern_random(0, 1000));
+  else
+    job.recovery_wait = pattern_rng_();
+
+  // A block whose base lies below an earlier record start does not continue the interval
+  // before it, because its time stepped back, so its first record is not at the first sample.
+  // Without this a join would end below its start, which consecutive OK blocks never give.
+  uint64_t latest = 0;
+  for (Block& block : job.blocks) {
+    const bool behind = block.base < latest;
+    latest = std::max(latest, block.base);
+    for (Record& record : block.records) {
+      if (record.kind != kRecordInterval) continue;
+      record.recovery = pattern_chance(recovery_rate);
+      if (record.end <= record.start) record.end = record.start + 1;
+      if (behind) record.at_first = false;
+      latest = std::max(latest, record.start);
+    }
+  }
 }
 
 void Bench::idle_inputs() {
@@ -749,6 +830,7 @@ void Bench::drive() {
     top_->rec_count_i = record.count;
     top_->rec_at_first_i = record.at_first;
     top_->rec_at_last_i = record.at_last;
+    top_->rec_recovery_i = record.recovery;
     top_->rec_bucket_i = record.bucket;
   }
   top_->sum_push_valid_i = sum_offer_ != nullptr;
@@ -1032,10 +1114,10 @@ void Bench::observe() {
         "record taken with a commit or rewind pulse");
   check(!(top_->res_commit_o && top_->res_rewind_o), "commit and rewind together");
   if (taken) {
-    check(top_->res_job_id_o == job.job_id && top_->res_reserved_o == 0, "result job ID",
-          top_->res_job_id_o);
+    check(top_->res_job_id_o == job.job_id, "result job ID", top_->res_job_id_o);
     speculative_.push_back(Interval{top_->res_start_o, top_->res_end_o, top_->res_first_block_o,
-                                    top_->res_last_block_o, top_->res_count_o, false});
+                                    top_->res_last_block_o, top_->res_count_o, false, false,
+                                    top_->res_flags_o});
     last_progress_ = cycle_;
   }
   if (top_->res_commit_o) {
@@ -1140,6 +1222,9 @@ void Bench::run_job(Job& job) {
   top_->join_job_i = job.a_phase || job.phase_b;
   top_->join_phase_b_i = job.phase_b;
   top_->join_base_i = job.join_base;
+  top_->pattern_job_i = job.pattern;
+  top_->hold_min_i = job.hold_min;
+  top_->recovery_wait_i = job.recovery_wait;
   top_->job_start_i = 1;
   tick();
   top_->job_start_i = 0;
@@ -1246,6 +1331,37 @@ void Bench::reset_in_job() {
         "units not idle after reset");
 }
 
+// episodes from the class intervals of the kept blocks, by the rules of the specification
+std::vector<Interval> Bench::episodes(const std::vector<Interval>& intervals) {
+  std::vector<Interval> found;
+  bool waiting = false;
+  Interval hold{};
+  for (const Interval& interval : intervals) {
+    if (!interval.recovery) {
+      const wide length = static_cast<wide>(interval.end) - interval.start;
+      waiting = interval.end > interval.start && length >= job_->hold_min;
+      hold = interval;
+      continue;
+    }
+    if (!waiting) continue;
+    waiting = false;
+    const wide deadline =
+        std::min<wide>(static_cast<wide>(hold.end) + job_->recovery_wait, kTimeTop - 1);
+    if (interval.start > deadline) {
+      ++tally_.late_recoveries;
+      continue;
+    }
+    const bool joined = hold.first_block != hold.last_block;
+    found.push_back(Interval{hold.start, hold.end, static_cast<uint32_t>(interval.start),
+                             static_cast<uint32_t>(interval.start >> 32), hold.count, false,
+                             false, static_cast<uint16_t>(kFlagEpisode | (joined ? kFlagJoined : 0))});
+    if (joined) ++tally_.joined_episodes;
+    if (interval.start < hold.end) ++tally_.early_recoveries;
+  }
+  tally_.episodes += found.size();
+  return found;
+}
+
 void Bench::verify_job() {
   Job& job = *job_;
 
@@ -1253,6 +1369,7 @@ void Bench::verify_job() {
   tally_.blocks += taken_.size();
   if (job.a_phase) ++tally_.a_jobs;
   if (job.phase_b) ++tally_.b_jobs;
+  if (job.pattern) ++tally_.pattern_jobs;
   for (Block* block : taken_) {
     const bool owed = job.a_phase && block->window_count != 0 && block->lane >= 0 &&
                       block->final_status == kStatusNone;
@@ -1340,25 +1457,31 @@ void Bench::verify_job() {
         Interval& last = expected.back();
         if (last.last_block + 1 == block->index && last.at_last && record.at_first &&
             last.end >= record.start) {
-          last.end = record.end;
-          last.last_block = block->index;
-          last.count += record.count;
-          last.at_last = record.at_last;
-          ++tally_.joins;
-          continue;
+          if (last.recovery == record.recovery) {
+            last.end = record.end;
+            last.last_block = block->index;
+            last.count += record.count;
+            last.at_last = record.at_last;
+            ++tally_.joins;
+            if (job.pattern) ++(record.recovery ? tally_.recovery_joins : tally_.hold_joins);
+            continue;
+          }
+          ++tally_.class_closes;
         }
       }
       expected.push_back(Interval{record.start, record.end, block->index, block->index,
-                                  record.count, record.at_last});
+                                  record.count, record.at_last, record.recovery});
     }
   }
+  if (job.pattern) expected = episodes(expected);
   check(speculative_.empty(), "records left uncommitted after finish", speculative_.size());
   check(committed_.size() == expected.size(), "interval count", committed_.size());
   for (size_t i = 0; i < std::min(expected.size(), committed_.size()); ++i) {
     const Interval& want = expected[i];
     const Interval& got = committed_[i];
     check(got.start == want.start && got.end == want.end && got.first_block == want.first_block &&
-              got.last_block == want.last_block && got.count == want.count,
+              got.last_block == want.last_block && got.count == want.count &&
+              got.flags == want.flags,
           "interval differs", i);
   }
 
@@ -1559,11 +1682,25 @@ int main(int argc, char** argv) {
       static_cast<unsigned long long>(tally.overflow_final_next),
       static_cast<unsigned long long>(tally.stray_answers),
       static_cast<unsigned long long>(tally.room_passes));
+  std::printf(
+      "pattern jobs %llu, hold joins %llu, recovery joins %llu, joins refused by class %llu, "
+      "episodes %llu (%llu joined, %llu with the recovery before the hold's end), recoveries "
+      "past the deadline %llu\n",
+      static_cast<unsigned long long>(tally.pattern_jobs),
+      static_cast<unsigned long long>(tally.hold_joins),
+      static_cast<unsigned long long>(tally.recovery_joins),
+      static_cast<unsigned long long>(tally.class_closes),
+      static_cast<unsigned long long>(tally.episodes),
+      static_cast<unsigned long long>(tally.joined_episodes),
+      static_cast<unsigned long long>(tally.early_recoveries),
+      static_cast<unsigned long long>(tally.late_recoveries));
   std::printf("fill jobs %llu, cycles with every lane holding %d blocks %llu\n",
               static_cast<unsigned long long>(tally.fill_jobs), kLaneCredits,
               static_cast<unsigned long long>(tally.all_full_cycles));
   bench.check(jobs < 2 || (tally.fill_jobs > 0 && tally.all_full_cycles >= kFillHold),
               "every lane held all its credits", tally.all_full_cycles);
+  bench.check(jobs < 30 || (tally.pattern_jobs > 0 && tally.episodes > 0),
+              "pattern jobs with episodes", tally.episodes);
   std::printf("reorder: %llu checks, %llu failed\n",
               static_cast<unsigned long long>(bench.checks()),
               static_cast<unsigned long long>(bench.failed()));

@@ -19,6 +19,9 @@ module tb_reorder
   input  logic                               join_job_i,
   input  logic                               join_phase_b_i,
   input  logic [         AddrWidth-1:0]      join_base_i,
+  input  logic                               pattern_job_i,
+  input  logic [         TimeWidth-1:0]      hold_min_i,
+  input  logic [         TimeWidth-1:0]      recovery_wait_i,
   // candidates
   input  logic                               cand_valid_i,
   input  logic [   BlockIndexWidth-1:0]      cand_index_i,
@@ -56,6 +59,7 @@ module tb_reorder
   input  logic [    SampleCountWidth:0]      rec_count_i,
   input  logic                               rec_at_first_i,
   input  logic                               rec_at_last_i,
+  input  logic                               rec_recovery_i,
   input  logic [  BucketIndexWidth-1:0]      rec_bucket_i,
   output logic [             Lanes-1:0]      rec_push_ready_o,
   input  logic                               sum_push_valid_i,
@@ -112,7 +116,7 @@ module tb_reorder
   output logic [                  31:0]      res_last_block_o,
   output logic [                  31:0]      res_count_o,
   output logic [                  15:0]      res_job_id_o,
-  output logic [                  15:0]      res_reserved_o,
+  output logic [                  15:0]      res_flags_o,
   output logic                               res_commit_o,
   output logic                               res_rewind_o,
   output logic                               merge_done_o,
@@ -150,6 +154,18 @@ module tb_reorder
   logic merge_ready;
   logic agg_ready;
   status_event_t status;
+  logic merge_valid;
+  result_record_t merge_result;
+  logic merge_commit;
+  logic merge_rewind;
+  logic merge_done;
+  logic item_valid;
+  pattern_item_t item;
+  logic item_ready;
+  logic pattern_valid;
+  result_record_t pattern_result;
+  logic pattern_commit;
+  logic pattern_rewind;
   result_record_t result;
   wr_cmd_t wr_cmd;
 
@@ -166,6 +182,9 @@ module tb_reorder
     job.join_phase_b = join_phase_b_i;
     job.join_base = join_base_i;
     job.aggregate_addr = aggregate_addr_i;
+    job.pattern_job = pattern_job_i;
+    job.hold_min = hold_min_i;
+    job.recovery_wait = recovery_wait_i;
 
     cand = '0;
     cand.index = cand_index_i;
@@ -247,6 +266,7 @@ module tb_reorder
     record_push.count = rec_count_i;
     record_push.at_first = rec_at_first_i;
     record_push.at_last = rec_at_last_i;
+    record_push.recovery = rec_recovery_i;
     record_push.bucket = rec_bucket_i;
 
     summary_push = '0;
@@ -333,16 +353,44 @@ module tb_reorder
     .job_i         (job),
     .job_start_i   (job_start_i),
     .finish_i      (finish_i),
-    .finish_done_o (merge_done_o),
+    .finish_done_o (merge_done),
     .commit_valid_i(commit_valid & agg_ready),
     .commit_i      (commit),
     .commit_ready_o(merge_ready),
-    .res_valid_o   (res_valid_o),
-    .res_o         (result),
+    .res_valid_o   (merge_valid),
+    .res_o         (merge_result),
     .res_ready_i   (res_ready_i),
-    .res_commit_o  (res_commit_o),
-    .res_rewind_o  (res_rewind_o)
+    .res_commit_o  (merge_commit),
+    .res_rewind_o  (merge_rewind),
+    .item_valid_o  (item_valid),
+    .item_o        (item),
+    .item_ready_i  (item_ready)
   );
+
+  mcs_pattern #(
+    .Cfg(Cfg)
+  ) u_pattern (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .job_i        (job),
+    .job_start_i  (job_start_i),
+    .item_valid_i (item_valid),
+    .item_i       (item),
+    .item_ready_o (item_ready),
+    .res_valid_o  (pattern_valid),
+    .res_o        (pattern_result),
+    .res_ready_i  (res_ready_i),
+    .res_commit_o (pattern_commit),
+    .res_rewind_o (pattern_rewind),
+    .finish_done_i(merge_done),
+    .finish_done_o(merge_done_o)
+  );
+
+  // the b phase leaves the merge directly, as it goes to the window writer in the top
+  assign res_valid_o = job.join_phase_b ? merge_valid : pattern_valid;
+  assign result = job.join_phase_b ? merge_result : pattern_result;
+  assign res_commit_o = job.join_phase_b ? merge_commit : pattern_commit;
+  assign res_rewind_o = job.join_phase_b ? merge_rewind : pattern_rewind;
 
   mcs_agg #(
     .Cfg(Cfg)
@@ -388,7 +436,7 @@ module tb_reorder
   assign res_last_block_o = result.last_block;
   assign res_count_o = result.count;
   assign res_job_id_o = result.job_id;
-  assign res_reserved_o = result.reserved;
+  assign res_flags_o = result.flags;
 
   assign wr_addr_o = wr_cmd.addr;
   assign wr_data_o = wr_cmd.data;
