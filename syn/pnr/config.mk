@@ -52,6 +52,7 @@ die_edge_mcs_div_port = 40
 die_edge_mcs_part_arbiter = 16
 die_edge_mcs_join_walk = 88
 die_edge_mcs_window_writer = 66
+die_edge_mcs_pattern = 68
 # the synchronizer needs only room for the supply mesh
 die_edge_mcs_rst_sync = 10
 PNR_DIE_EDGE ?= $(die_edge_$(PNR_UNIT))
