@@ -503,14 +503,23 @@ as wait time.
 Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
 origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
 
-Planned tests for duration patterns
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Duration pattern tests
+~~~~~~~~~~~~~~~~~~~~~~
 
-Duration patterns have no RTL yet. The tests below are planned, are not in
-the test lists and have not been run. The model will compute episodes from
-their definition, with every sample classified and the class intervals
-formed sample by sample, and each test will first check that the model gives
-the episodes its stimulus was built for.
+The pattern tests are built piece by piece with ``make_pattern_archive``, so
+that the class and time of every sample are known. Unless a row says
+otherwise, a job is an integer job whose product 0 takes values from 410 up
+(``H``) and whose product 1 takes values up to 379 (``R``), with a recovery
+mask of 0x02. Each test first checks that the model gives the episodes that
+its stimulus was built for, and then compares the design with the model.
+
+A pattern job is compared like any job, with episode records in place of
+interval records. Every field of every record is compared in ring order,
+the flags included, and every record must carry flag bit 0. The extension
+must be read once, as one beat, before any other read of the job, and never
+when the job descriptor fails. Extension reads count in neither byte count
+of the completion entry. The tests run on a read latency of 60 cycles. The
+processor times are those of seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -518,37 +527,80 @@ the episodes its stimulus was built for.
    * - Test
      - Covers
    * - ``pattern_thresholds``
-     - ``T`` and ``U`` met exactly and missed by 1 ns, ``T`` of 0, ``U`` of
-       0 and of all ones
+     - the specification's example with ``T`` and ``U`` met exactly and
+       missed by 1 ns, ``T`` of 0 on holds of one sample, ``U`` of 0 at the
+       hold's end and behind samples of neither class, and a recovery 2^40 ns
+       after its hold under ``U`` of all ones, of 2^40 and of 2^40 - 1
+       (5.6 s)
    * - ``pattern_join_blocks``
      - a hold that reaches ``T`` only when joined across two and across
-       three blocks, with flag bit 1
+       three blocks, with ``T`` 1 ns above it, the same blocks 10 ns apart,
+       and a recovery that starts before the end of the hold it follows
+       (3.3 s)
    * - ``pattern_flagged_recovery``
-     - a flagged head block that holds the recovery, followed by a later
-       recovery in time and by one too late
+     - a head block of about 3 KiB that holds the recovery of a long hold
+       and fails its CRC, followed by a recovery in time, 1 ns late, and
+       after a gap in time (5.3 s)
    * - ``pattern_flagged_between``
-     - a flagged block and a pruned block between a hold and its recovery
+     - a block that fails its CRC and holds a short hold, and a pruned
+       block, between a hold and its recovery, with the deadline met and
+       missed by 1 ns, and the same with a bad magic after the pruned block
+       (1.3 s)
    * - ``pattern_overlap``
-     - samples for which ``H`` and ``R`` both hold, which must be hold
+     - ``H`` and ``R`` that share the values 410 to 450, which must be hold,
+       with ``R`` as product 1 and as product 0, and ``H`` as the OR of two
+       products (1.7 s)
    * - ``pattern_short_hold``
-     - a short hold between a waiting hold and its recovery
+     - a short hold between a waiting hold and its recovery, the same hold
+       long enough itself, a second long hold that replaces the first, and a
+       short hold in the next block that cancels a wait (2.6 s)
    * - ``pattern_literal_pairs``
-     - literal pairs whose two samples differ in class
+     - literal pairs of every order of hold, recovery and neither behind
+       open intervals of each class, once with the write channel always
+       ready and once under write backpressure, and a literal group of 200
+       alternating hold and recovery samples (3.6 s)
    * - ``pattern_linear``
-     - a linear segment that crosses both value edges, so that one segment
-       holds a whole episode
+     - one linear segment that falls through the hold band, the band of
+       neither class and the recovery band and holds a whole episode, with
+       ``T`` and ``U`` missed by 1 ns, segments that cross an edge shared by
+       ``H`` and ``R`` both ways, and a time term that cuts the hold inside
+       the segment (4.0 s)
    * - ``pattern_xor``
-     - holds and recoveries inside XOR repeat strings
+     - binary32 holds and recoveries in XOR repeat strings of up to 300
+       codes, which cross beats, with a hold of exactly ``T`` and one joined
+       across two blocks (1.4 s)
    * - ``pattern_buckets``
-     - aggregates and buckets over the hold samples
+     - the aggregate area and 16, 1 and 1,024 buckets over hold samples,
+       with a flagged and a pruned block, checked in the model against the
+       job on ``H`` alone, and the same under the abort policy (4.3 s)
    * - ``pattern_abort``
-     - host abort and the abort policy while a hold waits
+     - a host abort once block 5, 12 or 20 has its status, one job each,
+       while the hold of block 3 waits for the recovery of block 23, and the
+       abort policy with a ``WRONG_TAG`` and with a ``CRC_MISMATCH`` block in
+       the wait (6.3 s)
+   * - ``pattern_reset``
+     - reset while a hold waits, with an ``ID`` read and a doorbell in the
+       first cycle after release, then a job that starts with a recovery and
+       must give no episode from the hold before the reset (1.8 s)
    * - ``pattern_ring_full``
-     - episodes into a full result ring with the host consuming
+     - 33,000 episodes into a result ring of 32,769 records that software
+       does not read until the engine has written exactly 32,769 records
+       and stopped, then reads 16 records every 400 cycles (58.5 s)
    * - ``pattern_descriptor_errors``
-     - each extension rule, the pattern flag with the join flag, a zero and
-       a misaligned extension address, near misses that must run, and a
-       read error on the extension
+     - each extension rule with product counts of 2, 3 and 8, near misses
+       that must run, a zero and a 32-byte aligned extension address, the
+       pattern flag with the join flag and with a bad version, a read error
+       on the extension, ``RR_SIZE`` of 32,768 with a valid and an invalid
+       extension, and a plain job and a join job queued right after pattern
+       jobs that end with a hold waiting (5.7 s)
+
+The tests below are planned and have not yet been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
    * - ``pattern_random``
      - random pattern jobs with faults (seeds 1 to 4)
    * - ``pattern_two_flagged_heads``, ``two_flagged_heads``
@@ -566,6 +618,9 @@ the episodes its stimulus was built for.
      - P-4: holds of ``T - 1`` and of ``T`` ending at 2^64 - 1, each followed
        across a block flagged ``ORDER`` by a recovery that starts before the
        hold's end
+   * - ``pattern_abort_at_start``
+     - PR-4: ``ABORT`` written in every cycle from the last descriptor beat
+       to the start of the job
    * - ``pattern_throughput``, ``pattern_dense``
      - the pattern throughput target and a class change at every run
        (measurements)
