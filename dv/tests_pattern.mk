@@ -17,3 +17,24 @@ TOP_TESTS_PATTERN := \
 
 # of these, the tests of a minute or more of processor time
 TOP_TESTS_PATTERN_SLOW := pattern_ring_full
+
+# random pattern jobs and the design review's cases, in make test
+TOP_TESTS_PATTERN_MORE := \
+  pattern_random:1 \
+  pattern_random:2 \
+  pattern_random:3 \
+  pattern_random:4 \
+  pattern_two_flagged_heads \
+  two_flagged_heads \
+  pattern_time_gap \
+  pattern_next_base \
+  pattern_end_of_time \
+  pattern_class_pairs \
+  pattern_recovery_before_end \
+  pattern_cancelling_hold \
+  pattern_abort_at_start
+TOP_TESTS += $(TOP_TESTS_PATTERN_MORE)
+
+# pattern rates, run by make measure
+TOP_TESTS_PATTERN_RELEASE := pattern_throughput pattern_dense
+TOP_TESTS_RELEASE += $(TOP_TESTS_PATTERN_RELEASE)
