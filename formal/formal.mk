@@ -8,7 +8,7 @@ FORMAL_RTL := rtl/core/mcs_pkg.sv rtl/prim/mcs_fifo.sv rtl/prim/mcs_ram_1r1w.sv 
   rtl/wr_dma/mcs_window_writer.sv rtl/scan/mcs_join_walk.sv rtl/models/fakeregfile_128x64.sv \
   $(wildcard formal/*.sv)
 
-.PHONY: formal
+.PHONY: formal formal-sim-pattern
 
 # tasks that took longest in CI, which take the first free slots beside the long simulations
 FORMAL_LONG := ramp_split_values reorder_bmc bucket_prove
@@ -19,7 +19,7 @@ FORMAL_LONG := ramp_split_values reorder_bmc bucket_prove
 # job starts once it holds the slot. Each task also gets a folder and job file of its
 # own, because tasks of one job file running side by side share a status database,
 # which one of them once failed to open.
-formal:
+formal: formal-sim-pattern
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_SRC)
 	for file in $(FORMAL_RTL); do \
@@ -53,3 +53,51 @@ formal:
 	  | awk '{ split($$1, user, "m"); split($$2, kernel, "m"); \
 	    printf "%.0f", (user[1] + kernel[1]) + (user[2] + kernel[2]) / 60 }') min of processor time"; \
 	exit $$status
+
+# One job alone, as formal-JOB, with each task in a folder of its own as above.
+formal-%: formal/%.sby
+	rm -rf $(FORMAL_DIR)/$* $(FORMAL_SRC)
+	mkdir -p $(FORMAL_SRC)
+	for file in $(FORMAL_RTL); do \
+	  awk -f formal/strip_sva.awk $$file > $(FORMAL_SRC)/$$(basename $$file) || exit 1; \
+	done
+	status=0; names=; \
+	sed 's|@SRC@|$(abspath $(FORMAL_SRC))|' formal/$*.sby > $(FORMAL_DIR)/$*.sby; \
+	tasks=$$(awk '/^\[/ { listed = $$0 == "[tasks]"; next } listed && NF { print $$1 }' formal/$*.sby); \
+	for task in $${tasks:--}; do \
+	  name=$*; [ $$task = - ] || name=$*_$$task; names="$$names $$name"; \
+	  rm -rf $(FORMAL_DIR)/$$name.task; mkdir -p $(FORMAL_DIR)/$$name.task; \
+	  cp $(FORMAL_DIR)/$*.sby $(FORMAL_DIR)/$$name.task/; \
+	  (cd $(FORMAL_DIR)/$$name.task && $(SLOT) 45 $(FORMAL_SBY) -f $*.sby $${task#-} \
+	    > ../$$name.log 2>&1; echo $$? > ../$$name.status) & \
+	done; \
+	wait; \
+	for name in $$names; do \
+	  [ "$$(cat $(FORMAL_DIR)/$$name.status 2>/dev/null)" = 0 ] || status=1; \
+	  grep -h "DONE" $(FORMAL_DIR)/$$name.log || status=1; \
+	  grep -q "DONE (PASS" $(FORMAL_DIR)/$$name.log || status=1; \
+	done; \
+	exit $$status
+
+# The pattern unit's rewind property also runs as a concurrent assertion in the simulator,
+# on random streams from the driver in fv_pattern.sv, with both write DMAs always ready
+# (where the proof's helper invariants are checked too) and with random readiness.
+FORMAL_SIM := $(BUILD)/formal_sim
+FORMAL_SIM_SOURCES := rtl/core/mcs_pkg.sv rtl/commit/mcs_carry_select.sv rtl/commit/mcs_pattern.sv \
+  formal/fv_pattern.sv
+
+formal-sim-pattern:
+	mkdir -p $(FORMAL_SIM)
+	for variant in step stall; do \
+	  define=; [ $$variant = stall ] && define=-DFV_STALL; \
+	  $(SLOT) 30 $(SIM_VERILATE) $(SIM_OPTS) --main --timing -DFV_SIM $$define \
+	    --top-module fv_pattern_sim $(FORMAL_SIM_SOURCES) --Mdir $(FORMAL_SIM)/$$variant \
+	    -o fv_pattern_sim > $(FORMAL_SIM)/$$variant.build.log 2>&1 \
+	    || { tail -n 30 $(FORMAL_SIM)/$$variant.build.log; exit 1; }; \
+	  $(FORMAL_SIM)/$$variant/fv_pattern_sim $(SIM_RUN_OPTS) +seed=$(SEED) \
+	    > $(FORMAL_SIM)/$$variant.log 2>&1; status=$$?; \
+	  grep -v "^- " $(FORMAL_SIM)/$$variant.log; \
+	  [ $$status -eq 0 ] && grep -q "^fv_pattern_sim: seed" $(FORMAL_SIM)/$$variant.log \
+	    && ! grep -q "%Error" $(FORMAL_SIM)/$$variant.log || exit 1; \
+	done
+
