@@ -1,9 +1,11 @@
 -- block commit, rewind and abort drain of one job
 -- blocks are dispatched in order to lanes, decoded out of order, committed in
--- order through the result ring's speculative tail, and rolled back when flagged
+-- order through the result ring's speculative tail, and rolled back when flagged;
+-- the merge's intervals and markers reach the write dma through the pattern unit
 
 const
   MARKERS: true;
+  RESTORED_COMMIT: true;
   BLOCKS: 3;
   LANES: 2;
   CREDITS: 2;
@@ -11,6 +13,7 @@ const
   QUEUE: 3;
   RING: 3;
   WRITES: 12;
+  ITEMS: 3;
 
 type
   block_t: 0..BLOCKS - 1;
@@ -24,14 +27,33 @@ type
   slot_t: 0..RING - 1;
   write_index_t: 0..WRITES - 1;
   write_count_t: 0..WRITES;
+  item_index_t: 0..ITEMS - 1;
+  item_count_t: 0..ITEMS;
 
   status_t: enum { StatusNone, StatusOk, StatusFlag, StatusAborted };
 
+  -- long is a hold of at least T, or a recovery within U of the waiting hold
   interval_t: record
     valid: boolean;
     first: block_t;
     last: block_t;
+    recovery: boolean;
+    long: boolean;
   end;
+
+  item_kind_t: enum { ItemInterval, ItemStart, ItemCommit, ItemRewind };
+
+  item_t: record
+    kind: item_kind_t;
+    interval: interval_t;
+  end;
+
+  waiting_t: record
+    valid: boolean;
+    first: block_t;
+  end;
+
+  restored_t: enum { RestoredNone, RestoredInterval, RestoredEpisode };
 
   entry_t: record
     block: block_t;
@@ -67,6 +89,17 @@ var
   open: interval_t;
   open_copy: interval_t;
   last_ok: 0..BLOCKS;
+  items: array [item_index_t] of item_t;
+  item_count: item_count_t;
+
+  -- pattern unit, and what the last restored close wrote
+  waiting: waiting_t;
+  waiting_copy: waiting_t;
+  start_tail: pointer_t;
+  owed: boolean;
+  rewound: boolean;
+  restored: restored_t;
+  second_rewind: restored_t;
 
   -- write dma
   ring: array [slot_t] of interval_t;
@@ -81,6 +114,7 @@ var
   slot_acked: array [slot_t] of boolean;
 
   -- job
+  pattern: boolean;
   acked_upto: pointer_t;
   dropped: 0..7;
   aborting: boolean;
@@ -151,16 +185,51 @@ begin
   lane_records[l] := 0;
 end;
 
--- close the open interval into the ring, or drop it during an abort
+procedure push_item(kind: item_kind_t; iv: interval_t);
+begin
+  items[item_count].kind := kind;
+  if kind = ItemInterval then
+    items[item_count].interval := iv;
+  else
+    undefine items[item_count].interval;
+  end;
+  item_count := item_count + 1;
+end;
+
+procedure push_marker_item(kind: item_kind_t);
+var none: interval_t;
+begin
+  undefine none;
+  push_item(kind, none);
+end;
+
+procedure pop_item();
+begin
+  for i: item_index_t do
+    if i < item_count - 1 then
+      items[i] := items[i + 1];
+    end;
+  end;
+  undefine items[item_count - 1];
+  item_count := item_count - 1;
+end;
+
+function item_room(): item_count_t;
+begin
+  return ITEMS - item_count;
+end;
+
+-- close the open interval into the item stream
 procedure close_open();
 begin
   if open.valid then
-    push_write(open);
+    push_item(ItemInterval, open);
     undefine open;
     open.valid := false;
   end;
 end;
 
+-- write dma commit, on the commit item
 procedure commit();
 begin
   if spec_tail != committed_tail then
@@ -171,61 +240,71 @@ begin
   end;
 end;
 
--- during an abort a record that finds the ring full is dropped and counted
-procedure close_or_drop();
+procedure open_record(b: block_t; recovery: boolean; long: boolean);
 begin
-  if open.valid then
-    if ring_full() then
-      undefine open;
-      open.valid := false;
-      dropped := dropped + 1;
-    else
-      close_open();
-    end;
-  end;
+  open.valid := true;
+  open.first := b;
+  open.last := b;
+  open.recovery := recovery;
+  open.long := long;
 end;
 
-startstate
-begin
-  dispatch_next := 0;
-  for l: lane_t do
-    credits[l] := CREDITS;
-    lane_block_count[l] := 0;
-    lane_records[l] := 0;
-    queue_count[l] := 0;
-    undefine lane_blocks[l];
-    undefine queue[l];
+-- a plain job or a pattern job
+ruleset job_pattern: boolean do
+  startstate
+  begin
+    pattern := job_pattern;
+    dispatch_next := 0;
+    for l: lane_t do
+      credits[l] := CREDITS;
+      lane_block_count[l] := 0;
+      lane_records[l] := 0;
+      queue_count[l] := 0;
+      undefine lane_blocks[l];
+      undefine queue[l];
+    end;
+    undefine lane_of;
+    for b: block_t do
+      read_outstanding[b] := false;
+      status[b] := StatusNone;
+    end;
+    order_head := 0;
+    head_started := false;
+    undefine open;
+    open.valid := false;
+    undefine open_copy;
+    open_copy.valid := false;
+    last_ok := BLOCKS;
+    undefine items;
+    item_count := 0;
+    undefine waiting;
+    waiting.valid := false;
+    undefine waiting_copy;
+    waiting_copy.valid := false;
+    start_tail := 0;
+    owed := false;
+    rewound := false;
+    restored := RestoredNone;
+    second_rewind := RestoredNone;
+    undefine ring;
+    spec_tail := 0;
+    committed_tail := 0;
+    visible_tail := 0;
+    host_head := 0;
+    undefine pending;
+    pending_count := 0;
+    for s: slot_t do
+      slot_written[s] := false;
+      slot_acked[s] := false;
+    end;
+    undefine slot_owner;
+    acked_upto := 0;
+    dropped := 0;
+    aborting := false;
+    finishing := false;
+    finished := false;
+    undefine rest;
   end;
-  undefine lane_of;
-  for b: block_t do
-    read_outstanding[b] := false;
-    status[b] := StatusNone;
-  end;
-  order_head := 0;
-  head_started := false;
-  undefine open;
-  open.valid := false;
-  undefine open_copy;
-  open_copy.valid := false;
-  last_ok := BLOCKS;
-  undefine ring;
-  spec_tail := 0;
-  committed_tail := 0;
-  visible_tail := 0;
-  host_head := 0;
-  undefine pending;
-  pending_count := 0;
-  for s: slot_t do
-    slot_written[s] := false;
-    slot_acked[s] := false;
-  end;
-  undefine slot_owner;
-  acked_upto := 0;
-  dropped := 0;
-  aborting := false;
-  finishing := false;
-  finished := false;
-  undefine rest;
 end;
 
 -- dispatch in block order to any lane with credit
@@ -281,73 +360,70 @@ ruleset l: lane_t do
   end;
 end;
 
--- reorder starts the head block and snapshots the open interval
+-- reorder starts the head block and snapshots the open interval; the start item
+-- goes ahead of the close that an index gap causes
 rule "head start"
-  !aborting & !finishing & order_head < dispatch_next & !head_started
+  !aborting & !finishing & order_head < dispatch_next & !head_started & item_room() >= 2
 ==>
 begin
   head_started := true;
+  push_marker_item(ItemStart);
   open_copy := open;
   if open.valid & (last_ok = BLOCKS | order_head != last_ok + 1) then
-    -- index gap: the open interval cannot join
-    if !ring_full() then
-      close_open();
-      open_copy := open;
-    else
-      head_started := false;
-    end;
+    close_open();
+    open_copy := open;
   end;
 end;
 
--- stream one record of the head block, joining or closing the open interval
-ruleset join: boolean do
+-- stream one record of the head block, joining an open interval of its class or
+-- closing it; plain jobs have only the hold class, and the record's length and
+-- timing are chosen freely
+ruleset join: boolean; recovery: boolean; long: boolean do
   rule "head record"
     !aborting & head_started & queue_count[lane_of[order_head]] > 0
-    & !queue[lane_of[order_head]][0].is_end
+    & !queue[lane_of[order_head]][0].is_end & (pattern | !recovery & !long)
   ==>
   var l: lane_t;
   begin
     l := lane_of[order_head];
     assert queue[l][0].block = order_head "head lane queue holds another block";
-    if join & open.valid then
+    if join & open.valid & open.recovery = recovery then
       open.last := order_head;
+      open.long := long;
       pop_queue(l);
     elsif !open.valid then
-      open.valid := true;
-      open.first := order_head;
-      open.last := order_head;
+      open_record(order_head, recovery, long);
       pop_queue(l);
-    elsif !ring_full() then
+    elsif item_room() >= 1 then
       close_open();
-      open.valid := true;
-      open.first := order_head;
-      open.last := order_head;
+      open_record(order_head, recovery, long);
       pop_queue(l);
     end;
   end;
 end;
 
--- block end of the head: commit, or rewind and close the restored copy
--- a flagged head must find room for the restored interval behind the committed tail
+-- block end of the head: commit, or rewind and close the restored copy, which
+-- the merge commits on its own
 rule "head end"
   !aborting & head_started & queue_count[lane_of[order_head]] > 0
   & queue[lane_of[order_head]][0].is_end
-  & (!queue[lane_of[order_head]][0].flagged | !open_copy.valid
-     | committed_tail - host_head < RING)
+  & item_room() >= (queue[lane_of[order_head]][0].flagged ? 3 : 1)
 ==>
 var l: lane_t;
 begin
   l := lane_of[order_head];
   assert queue[l][0].block = order_head "head end of another block";
   if !queue[l][0].flagged then
-    commit();
+    push_marker_item(ItemCommit);
     status[order_head] := StatusOk;
     last_ok := order_head;
   else
-    spec_tail := committed_tail;
+    push_marker_item(ItemRewind);
     open := open_copy;
     close_open();
-    commit();
+    if RESTORED_COMMIT then
+      push_marker_item(ItemCommit);
+    end;
     status[order_head] := StatusFlag;
   end;
   pop_queue(l);
@@ -358,17 +434,17 @@ end;
 
 -- host abort between commits, rolling back a streaming head first
 rule "host abort"
-  !aborting & !finishing
+  !aborting & !finishing & item_room() >= 3
 ==>
 begin
   aborting := true;
   if head_started then
-    spec_tail := committed_tail;
+    push_marker_item(ItemRewind);
     open := open_copy;
     head_started := false;
   end;
-  close_or_drop();
-  commit();
+  close_open();
+  push_marker_item(ItemCommit);
   for b: block_t do
     if status[b] = StatusNone then
       status[b] := StatusAborted;
@@ -385,12 +461,82 @@ end;
 
 -- end of the job: close the open interval after the last commit
 rule "finish"
-  !finishing & !aborting & order_head = BLOCKS & !ring_full()
+  !finishing & !aborting & order_head = BLOCKS & item_room() >= 2
 ==>
 begin
   finishing := true;
   close_open();
-  commit();
+  push_marker_item(ItemCommit);
+end;
+
+-- the pattern unit takes one item: a plain job writes each interval, a pattern job
+-- writes an episode for a recovery in time behind a long hold; a record waits for
+-- ring space, or is dropped and counted during an abort
+rule "pattern item"
+  item_count > 0
+  & (items[0].kind != ItemInterval | !ring_full() | aborting
+     | pattern & (!items[0].interval.recovery | !waiting.valid | !items[0].interval.long))
+==>
+var iv: interval_t;
+var result: interval_t;
+var send: boolean;
+begin
+  send := false;
+  switch items[0].kind
+  case ItemInterval:
+    iv := items[0].interval;
+    if !pattern then
+      result := iv;
+      send := true;
+    elsif !iv.recovery then
+      waiting.valid := iv.long;
+      if iv.long then
+        waiting.first := iv.first;
+      else
+        undefine waiting.first;
+      end;
+    else
+      if waiting.valid & iv.long then
+        result := iv;
+        result.first := waiting.first;
+        result.recovery := false;
+        result.long := false;
+        send := true;
+      end;
+      undefine waiting;
+      waiting.valid := false;
+    end;
+    if send then
+      if !ring_full() then
+        push_write(result);
+      else
+        dropped := dropped + 1;
+      end;
+      if owed then
+        restored := pattern ? RestoredEpisode : RestoredInterval;
+      end;
+    end;
+  case ItemStart:
+    waiting_copy := waiting;
+    start_tail := spec_tail;
+  case ItemCommit:
+    commit();
+    if !owed then
+      rewound := false;
+    end;
+    owed := false;
+  case ItemRewind:
+    assert start_tail <= committed_tail "a rewind erases a record written before its block started";
+    if rewound then
+      second_rewind := restored;
+    end;
+    waiting := waiting_copy;
+    spec_tail := committed_tail;
+    owed := true;
+    rewound := true;
+    restored := RestoredNone;
+  end;
+  pop_item();
 end;
 
 -- write responses return in order, markers move the visible tail
@@ -427,7 +573,7 @@ begin
 end;
 
 rule "complete"
-  (finishing | aborting) & !finished & pending_count = 0
+  (finishing | aborting) & !finished & pending_count = 0 & item_count = 0
   & forall b: block_t do !read_outstanding[b] end
 ==>
 begin
@@ -470,3 +616,10 @@ invariant "every block ends with one status"
 
 invariant "no read outlives the job"
   finished -> forall b: block_t do !read_outstanding[b] end;
+
+-- two flagged head blocks in a row, behind the restored close of an interval and
+-- of an episode
+cover "second rewind behind a restored interval" second_rewind = RestoredInterval;
+
+cover "second rewind behind a restored episode" second_rewind = RestoredEpisode;
+
