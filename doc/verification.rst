@@ -1143,6 +1143,21 @@ wall time and 19 min of processor time at a load of 20 to 26.
      - bounded, 17 cycles from reset (BMC); the cover job reaches all five
        covers within 14 cycles
      - 99 and 14 of processor time (5)
+   * - ``pattern``
+     - two copies of the pattern unit, one given a merge stream with flagged
+       blocks (start, intervals, rewind) and the other the same stream
+       without them, leave the same committed records in a stand-in write
+       DMA that erases every record since the last commit at a rewind: the
+       record committed at any ring slot and the committed count after any
+       commit agree, in plain and pattern jobs
+     - times, ``T`` and ``U`` below 16 and ``U`` also all ones, sample counts
+       below 4, block indices 0 and 1, fewer than 63 records and 63 commits
+       in a job, any number of jobs
+     - ``prove`` unbounded proof by induction (depth 6) with both write DMAs
+       ready; ``stall`` bounded, 17 cycles from reset (BMC) with random
+       readiness on each side; ``cover`` all four covers reached within 14
+       cycles
+     - ``prove`` 15, ``stall`` 58, ``cover`` 19 (6)
 
 A PDR run of the two ``reorder_bmc`` properties did not finish within
 900 s, so they stay bounded.
@@ -1198,6 +1213,41 @@ of a beat return is not modelled, and the walk's plain-job pass-through is
 not checked. The covers run as jobs of their own, because the walk's cover
 task, then a task of ``join_walk``, once failed to open the status database
 that it shares with the other tasks of its job.
+
+(6) Measured in ``make formal-pattern`` on ``0d35569``, with its three tasks
+on two processor slots at a load of about 5 on eight cores. The stream keeps
+the merge's order of markers: a block opens with a start and ends with a
+commit, a flagged block ends with a rewind followed by at most one restored
+interval and a commit, and an interval outside a block is followed by its
+commit. With both write DMAs ready the two units run in step, and helper
+invariants make the state inductive. They tie the units' stages together,
+with the reference unit's stage empty exactly where the other holds a
+flagged item, hold the waiting holds equal outside a flagged block and the
+rewound unit's copy equal to the reference unit's waiting hold inside one,
+and tie the output registers and the stand-ins' tails together. In that
+task the synthesis script merges the stage registers of the two units,
+whose inputs are equal when both advance in every cycle. Under random
+readiness the units drift apart, so that task is bounded. The cover task
+commits an episode that a restored recovery completes after a rewind at 14
+cycles, and the bound of 17 leaves three cycles of stalls on top of it.
+BMC time grows about 2.5 times a cycle from there (frame 17 ended at 93 s
+in an earlier run), so deeper runs are left out. The merge itself, job
+starts within a stream, the write DMA and ``finish_done_o`` are not part of
+the proof. The order of the merge's markers is checked by the commit
+protocol model.
+
+A unit that does not restore its waiting hold from the copy at a rewind
+fails ``stall`` at step 13 within 4 s, and ``prove`` in its induction step.
+The rewind property also runs in simulation, as the concurrent assertions
+``committed_record_agrees`` and ``committed_length_agrees`` of the wrapper,
+driven by a random stream from the driver in the same file. ``make
+formal-sim-pattern``, which ``make formal`` runs first, builds the wrapper
+in both forms and runs 200,000 cycles of each on ``SEED``. The form in step
+also checks the helper invariants. On seed 1 it compared 13,963 committed
+records and 44,019 committed counts over 1,275 jobs with 6,627 rewinds, and
+the form with random readiness 11,939 records and 42,710 counts over 1,239
+jobs with 6,372 rewinds. The unit without the restore fails
+``committed_record_agrees`` at cycle 233 of seed 1.
 
 Three one-line faults were applied to copies of the sources. A writer that
 rewinds only its count and room, and one that always finds room, each made
