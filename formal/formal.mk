@@ -56,7 +56,7 @@ formal: formal-sim-pattern
 
 # One job alone, as formal-JOB, with each task in a folder of its own as above.
 formal-%: formal/%.sby
-	rm -rf $(FORMAL_DIR)/$* $(FORMAL_SRC)
+	rm -rf $(FORMAL_SRC)
 	mkdir -p $(FORMAL_SRC)
 	for file in $(FORMAL_RTL); do \
 	  awk -f formal/strip_sva.awk $$file > $(FORMAL_SRC)/$$(basename $$file) || exit 1; \
