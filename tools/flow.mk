@@ -4,6 +4,9 @@ SIM_OPTS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial
   -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   -CFLAGS "-O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 SIM_RUN_OPTS := +verilator+rand+reset+2
+# a testbench with its own main and delays, and the prefix of the simulator's error lines
+SIM_STANDALONE_OPTS := --main --timing
+SIM_ERROR_TEXT := %Error
 # builds of mutated copies share their harness objects through the compiler cache
 ifneq ($(SIM_CCACHE),)
 export OBJCACHE := ccache
