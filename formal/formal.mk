@@ -90,7 +90,7 @@ formal-sim-pattern:
 	mkdir -p $(FORMAL_SIM)
 	for variant in step stall; do \
 	  define=; [ $$variant = stall ] && define=-DFV_STALL; \
-	  $(SLOT) 30 $(SIM_VERILATE) $(SIM_OPTS) --main --timing -DFV_SIM $$define \
+	  $(SLOT) 30 $(SIM_VERILATE) $(SIM_OPTS) $(SIM_STANDALONE_OPTS) -DFV_SIM $$define \
 	    --top-module fv_pattern_sim $(FORMAL_SIM_SOURCES) --Mdir $(FORMAL_SIM)/$$variant \
 	    -o fv_pattern_sim > $(FORMAL_SIM)/$$variant.build.log 2>&1 \
 	    || { tail -n 30 $(FORMAL_SIM)/$$variant.build.log; exit 1; }; \
@@ -98,6 +98,6 @@ formal-sim-pattern:
 	    > $(FORMAL_SIM)/$$variant.log 2>&1; status=$$?; \
 	  grep -v "^- " $(FORMAL_SIM)/$$variant.log; \
 	  [ $$status -eq 0 ] && grep -q "^fv_pattern_sim: seed" $(FORMAL_SIM)/$$variant.log \
-	    && ! grep -q "%Error" $(FORMAL_SIM)/$$variant.log || exit 1; \
+	    && ! grep -q "$(SIM_ERROR_TEXT)" $(FORMAL_SIM)/$$variant.log || exit 1; \
 	done
 
