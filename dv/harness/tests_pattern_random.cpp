@@ -54,13 +54,13 @@ uint32_t pick(Random& random, const std::vector<uint32_t>& values) { return valu
 
 mcs::Archive random_archive(Random& random, const Bands& bands, bool value_int, uint64_t window) {
   mcs::PatternRandomSpec spec;
-  spec.blocks = uint32_t(random.range(6, 22));
+  spec.blocks = uint32_t(random.range(6, 28));
   spec.value_int = value_int;
   spec.hold_values = bands.hold;
   spec.recovery_values = bands.recovery;
   spec.none_values = bands.none;
   spec.max_stretch = uint32_t(random.range(2, 40));
-  spec.max_block_samples = uint32_t(random.range(8, 160));
+  spec.max_block_samples = uint32_t(random.range(8, 240));
   spec.max_step = random.range(1, 60);
   spec.gap_probability = random.below(40) / 100.0;
   spec.inside_probability = random.below(30) / 100.0;
@@ -275,7 +275,7 @@ void random_pattern_rounds(Bench& bench) {
 
   uint16_t job_id = 0x6c00;
   unsigned episodes = 0, flagged = 0, policy = 0;
-  for (unsigned round = 0; round < 2; ++round) {
+  for (unsigned round = 0; round < 3; ++round) {
     bench.axi.options.read_errors.clear();
     std::vector<size_t> submitted;
     for (unsigned i = 0; i < 3; ++i) {

@@ -347,7 +347,7 @@ TB_TEST(pattern_time_gap) {
     uint32_t second;
     const char* what;
   };
-  const Gap gaps[] = {{3600, 6, "an hour apart"},         {1, 6, "1 ns apart"},
+  const Gap gaps[] = {{3600, 6, "3,600 ns apart"},        {1, 6, "1 ns apart"},
                       {0, 6, "touching"},                 {-5, 6, "block 1 inside the last step"},
                       {0, 9, "touching, parts of 60 and 90"}, {1, 9, "1 ns apart, parts of 60 and 90"}};
   uint64_t window = 0x100000;
@@ -903,25 +903,26 @@ TB_TEST(pattern_throughput) {
   mcs::Archive archive = store_archive(bench, spec, bench.random.next());
   uint64_t archive_bytes = archive_payload_bytes(archive);
 
-  // thresholds a third of the way in from each end of the value range, moved outwards until the
-  // hold and recovery intervals start at most once per 64 bytes
-  std::vector<int32_t> lows, highs;
+  // H from the median of the blocks' mid-values and R below it, so that every zone map admits the job;
+  // a band of neither class opens around the median until the hold and recovery intervals start at
+  // most once per 64 bytes
+  std::vector<int64_t> mids;
   for (const mcs::Header& header : archive.headers) {
-    lows.push_back(int32_t(header.min_value));
-    highs.push_back(int32_t(header.max_value));
+    mids.push_back((int64_t(int32_t(header.min_value)) + int64_t(int32_t(header.max_value))) / 2);
   }
-  int64_t bottom = *std::min_element(lows.begin(), lows.end());
-  int64_t top = *std::max_element(highs.begin(), highs.end());
-  int64_t middle = (bottom + top) / 2;
-  int64_t half = std::max<int64_t>(1, (top - bottom) / 6);
+  std::nth_element(mids.begin(), mids.begin() + mids.size() / 2, mids.end());
+  int64_t middle = mids[mids.size() / 2];
+  int64_t half = 0;
+  auto upper = [&] { return int32_t(std::min<int64_t>(middle + half, INT32_MAX)); };
+  auto lower = [&] { return int32_t(std::max<int64_t>(middle - half - 1, INT32_MIN)); };
   ClassCounts counts;
   for (;;) {
-    counts = count_classes(archive, int32_t(middle + half), int32_t(middle - half));
-    if (counts.starts * 64 <= archive_bytes || 2 * half > top - bottom) break;
-    half += std::max<int64_t>(1, half / 4);
+    counts = count_classes(archive, upper(), lower());
+    if (counts.starts * 64 <= archive_bytes || half > (int64_t(1) << 30)) break;
+    half = half ? 2 * half : 1;
   }
-  int32_t hold_low = int32_t(middle + half);
-  int32_t recovery_high = int32_t(middle - half);
+  int32_t hold_low = upper();
+  int32_t recovery_high = lower();
   std::printf("pattern_throughput: H from %d, R up to %d; %llu samples, %.1f%% hold and %.1f%% recovery, %llu "
               "interval starts, one per %.0f payload bytes, %.2f payload bytes per run\n",
               hold_low, recovery_high, (unsigned long long)counts.samples, 100.0 * counts.hold / counts.samples,
@@ -935,8 +936,7 @@ TB_TEST(pattern_throughput) {
   LaneMeter lanes;
   PayloadMeter meter;
   JobRun* run = nullptr;
-  uint64_t cycles = timed_pattern_job(bench, host, job, extension_of(spec.mean_step * 8, spec.mean_step * 64),
-                                      archive, meter, lanes, run);
+  uint64_t cycles = timed_pattern_job(bench, host, job, extension_of(0, kForever), archive, meter, lanes, run);
   report_rate(bench, "pattern_throughput", meter, cycles, *run, archive_bytes);
   lanes.print("pattern_throughput");
   uint64_t blocks_pruned = run->completion.blocks_pruned;
