@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <climits>
-#include <map>
 #include <set>
 
 #include "cover.h"
@@ -840,7 +839,7 @@ ClassCounts count_classes(const mcs::Archive& archive, int32_t hold_low, int32_t
   return counts;
 }
 
-void report_rate(Bench& bench, const char* name, const PayloadMeter& meter, uint64_t cycles, const JobRun& run,
+void report_rate(const char* name, const PayloadMeter& meter, uint64_t cycles, const JobRun& run,
                  uint64_t archive_bytes) {
   uint64_t fetched = meter.bytes + meter.header_bytes;
   double bytes_per_cycle = double(fetched) / double(cycles);
@@ -851,7 +850,6 @@ void report_rate(Bench& bench, const char* name, const PayloadMeter& meter, uint
               (unsigned long long)meter.header_bytes, (unsigned long long)cycles, bytes_per_cycle, rate);
   std::printf("%s: episodes %u (%.2f per KiB), lanes %d\n", name, run.completion.records_written,
               meter.bytes ? 1024.0 * run.completion.records_written / meter.bytes : 0.0, MCS_TB_LANES);
-  (void)bench;
 }
 
 // one pattern job timed from the doorbell's handshake to the completion interrupt
@@ -937,7 +935,7 @@ TB_TEST(pattern_throughput) {
   PayloadMeter meter;
   JobRun* run = nullptr;
   uint64_t cycles = timed_pattern_job(bench, host, job, extension_of(0, kForever), archive, meter, lanes, run);
-  report_rate(bench, "pattern_throughput", meter, cycles, *run, archive_bytes);
+  report_rate("pattern_throughput", meter, cycles, *run, archive_bytes);
   lanes.print("pattern_throughput");
   uint64_t blocks_pruned = run->completion.blocks_pruned;
   std::printf("pattern_throughput: %llu of %zu blocks pruned\n", (unsigned long long)blocks_pruned,
@@ -993,7 +991,7 @@ TB_TEST(pattern_dense) {
     LaneMeter lanes;
     uint64_t cycles = timed_pattern_job(bench, host, band_job(archive, job_id++),
                                         extension_of(setting.min_hold, setting.max_wait), archive, meter, lanes, run);
-    report_rate(bench, setting.name, meter, cycles, *run, archive_bytes);
+    report_rate(setting.name, meter, cycles, *run, archive_bytes);
     lanes.print(setting.name);
   }
 }
