@@ -594,7 +594,10 @@ processor times are those of seed 1.
        extension, and a plain job and a join job queued right after pattern
        jobs that end with a hold waiting (5.7 s)
 
-The tests below are planned and have not yet been run.
+The tests below work through the rows of the design review on duration
+patterns and run random pattern jobs. Each review test first checks that the
+model gives the episodes worked out by hand for the review's case. The
+figures are those of seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -602,28 +605,77 @@ The tests below are planned and have not yet been run.
    * - Test
      - Covers
    * - ``pattern_random``
-     - random pattern jobs with faults (seeds 1 to 4)
-   * - ``pattern_two_flagged_heads``, ``two_flagged_heads``
-     - P-1: two flagged head blocks in a row behind an episode and behind
-       an interval that the first rewind closed, in a pattern and a plain
-       job
+     - three rounds of three pattern jobs behind one doorbell, each on 6 to
+       28 random blocks of runs, literal pairs, linear or XOR pieces, gaps
+       and blocks that start inside the last step, now and then moved up
+       against 2^64 - 1. ``H`` and ``R`` are one band each in either order,
+       overlapping bands, four products, a negated ``R`` or ``H`` with a
+       time term. ``T`` and ``U`` are 0, all ones, small values, or a hold
+       length or wait of the model's own episodes, exact or 1 ns off. Blocks
+       get structural faults with sealed CRCs, CRC faults, a bad magic or
+       tag, ``ORDER`` step-backs and payload read errors, under both
+       policies, with random buckets, a read latency of 20 to 400 cycles
+       and backpressure on every channel (seeds 1 to 4, 12.8 s, 15.4 s,
+       20.1 s and 24.8 s)
+   * - ``pattern_two_flagged_heads``
+     - P-1: block 4 ends with a recovery that completes its own long hold,
+       or with a long hold that block 7 completes, and blocks 5 and 6 of
+       200 to 600 episodes each fail their CRC, or block 6 fails
+       ``VALUE_RANGE`` near its end. Both blocks write their episodes into
+       the ring as head blocks and are rewound (799 and 849 ring writes
+       beyond the three records) (14.7 s)
+   * - ``two_flagged_heads``
+     - P-1 in a plain job: the same archives on ``H`` alone and on ``R``
+       alone, with block 4's last interval open at block 5's base (13.0 s)
    * - ``pattern_time_gap``
-     - P-2: two blocks that both hold at their shared edge with a gap in
-       time, ``T`` just above each part, and the same blocks touching
-   * - ``next_base_buckets``
-     - P-3: block 10 from 0 past 500, block 11 with a bad magic and block
-       12 at base 500 flagged ``CRC_MISMATCH``, with buckets, in a plain and
-       a pattern job, where block 10 ends ``TIME_ORDER``
+     - P-2: holds of 60 and 60 or 60 and 90 at the edge of two blocks
+       3,600 ns apart, 1 ns apart, touching and with block 1 starting
+       inside the last step, with ``T`` just above each part, at the joined
+       length and 1 ns above it, and the same blocks touching in time
+       across a flagged block (6.9 s)
+   * - ``pattern_next_base``
+     - P-3: the review's archive with its time 0 at 1,000,000, block 10
+       ending in a hold up to 1,000, block 11 with a bad magic and block 12
+       at 500 starting with a recovery and failing its CRC, in a pattern job
+       with 32 buckets from time 0 and 64 from -2,000. Block 10 must end
+       ``TIME_ORDER`` and no episode may have its recovery before its hold's
+       end. Block 10 ending at 490, with block 12 flagged and intact, gives
+       the episode (50, 450, 500). It fails at present, as
+       ``next_base_buckets`` does, because the design ends block 10 ``OK``
+       (5.6 s)
    * - ``pattern_end_of_time``
-     - P-4: holds of ``T - 1`` and of ``T`` ending at 2^64 - 1, each followed
-       across a block flagged ``ORDER`` by a recovery that starts before the
-       hold's end
+     - P-4: a hold of 100 and one of 99 samples of step 1 that end at
+       2^64 - 1, the second behind a long hold, each followed across a block
+       flagged ``ORDER`` by a recovery at a lower time, with ``T`` of 0, 99,
+       100, 101, 200 and all ones, and the specification's hold of 99 from
+       2^64 - 100 with ``T`` of 200 and 99 (3.9 s)
+   * - ``pattern_class_pairs``
+     - PR-1: the review's hold from 1000 to 1300 closed by 370 at 1300 and
+       420 at 1310 in one literal group, its mirror behind an open recovery,
+       12 more pairs of each order in six blocks whose lead-ins move the
+       pairs across beat edges, with the write channel always ready and
+       under two levels of write backpressure, and ramps across the edge
+       that ``H`` from 410 and ``R`` up to 409 share, with and without
+       backpressure (9.0 s)
+   * - ``pattern_recovery_before_end``
+     - PR-2: block 7 holding from 905 to 995 with step 10 and block 8 at
+       1000 starting with a recovery, which gives (905, 1005, 1000) with
+       ``T`` of 100 and ``U`` of 0 and nothing with ``T`` of 101, block 8 at
+       1004 and at 1005, and block 8 starting with a hold that joins (2.7 s)
+   * - ``pattern_cancelling_hold``
+     - PR-3: hold [0, 200), hold [300, 310) and a recovery at 320 with ``T``
+       of 100, ``U`` of all ones and of 120, ``T`` of 10, and the short hold
+       in a block of its own, intact and flagged (2.6 s)
    * - ``pattern_abort_at_start``
-     - PR-4: ``ABORT`` written in every cycle from the last descriptor beat
-       to the start of the job
-   * - ``pattern_throughput``, ``pattern_dense``
-     - the pattern throughput target and a class change at every run
-       (measurements)
+     - PR-4: ``ABORT`` handshaken in each cycle from the last beat of the
+       job descriptor to two cycles after the first directory read, one job
+       each, on a fixed read latency of 24 cycles. An abort up to the
+       extension's beat must be ignored, one from the directory read on must
+       take effect, and none may be ignored after one that took effect. The
+       extension returns 40 cycles after the descriptor beat and the
+       directory read is issued at 55. Aborts up to 49 are ignored, and
+       those from 50 end the job, three of them before the directory read,
+       which are compared with the model field by field (17.7 s)
 
 A unit testbench ``unit-pattern`` is planned for the pattern unit, a formal
 proof that the records after a rewind equal those of a stream without the
@@ -656,6 +708,21 @@ A phase starting at the first read of A's directory. ``join_dense`` runs the
 same measurement on 40 A blocks with a step of 1 ns against B blocks of pulses
 8 ns long, so a window edge falls inside most A runs, and has no target. Both
 print how many A runs of two or more samples hold a window edge.
+
+``pattern_throughput`` runs a pattern job over the ``throughput`` archive on
+the same memory, with ``H`` a value term from the median of the blocks' middle
+values up and ``R`` a value term below it, so that every zone map admits the
+job. On seed 1 a hold or recovery interval then starts once per 370 payload
+bytes. A band of neither class opens around the median when intervals would
+start more than once per 64 bytes. ``T`` is 0 and ``U`` all ones, so every hold
+followed by a recovery gives an episode (10,556 on seed 1). The figure is that
+of ``throughput`` and fails below 10.0 GB/s. ``pattern_dense`` runs 200 blocks
+of about 4 KiB whose class changes at every run (3.8 bytes per run), once with
+``T`` of 0 and once with ``T`` of all ones, and has no target. On seed 1
+``pattern_throughput`` measured 10.03 GB/s in 302,843 cycles, where
+``throughput`` on the same archive and design measured 10.27 GB/s in 295,872
+cycles, and ``pattern_dense`` measured 1.55 GB/s with either ``T``, with
+197,983 class intervals in 200,883 cycles.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
 consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
