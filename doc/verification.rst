@@ -721,7 +721,8 @@ of about 4 KiB whose class changes at every run (3.8 bytes per run), once with
 ``T`` of 0 and once with ``T`` of all ones, and has no target. On seed 1
 ``pattern_throughput`` measured 10.03 GB/s in 302,843 cycles, where
 ``throughput`` on the same archive and design measured 10.27 GB/s in 295,872
-cycles, and ``pattern_dense`` measured 1.55 GB/s with either ``T``, with
+cycles. On seed 5, the lowest seed of ``throughput``, it measured 10.16 GB/s.
+``pattern_dense`` measured 1.55 GB/s with either ``T``, with
 197,983 class intervals in 200,883 cycles.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
