@@ -51,7 +51,11 @@ const char* const kPoints[] = {
     "pattern_class_pair",     "pattern_linear_both_edges", "pattern_xor_string",
     "pattern_flagged_head_recovery", "pattern_abort_waiting", "pattern_policy_waiting",
     "pattern_reset",          "pattern_ring_full",      "pattern_buckets",
-    "pattern_then_plain",     "pattern_then_join",
+    "pattern_then_plain",     "pattern_then_join",      "pattern_two_heads_episode",
+    "pattern_two_heads_waiting", "two_heads_interval",  "pattern_time_gap_split",
+    "pattern_next_base_time_order", "pattern_end_of_time", "pattern_pairs_backpressure",
+    "pattern_short_hold_cancels", "pattern_abort_before_directory", "pattern_abort_at_start_taken",
+    "pattern_abort_at_start_ignored_checking", "pattern_random_end_of_time", "pattern_random_flagged",
 };
 
 std::map<std::string, uint64_t>& counts() {

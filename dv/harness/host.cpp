@@ -487,10 +487,13 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     } else if (!host_aborted) {
       checks.equal(c.payload_bytes, expected.payload_bytes, name + " payload bytes");
     }
-    checks.check(c.header_bytes >= expected.directory_bytes,
-                 format("%s header bytes %llu below the directory size %llu", name.c_str(),
-                        (unsigned long long)c.header_bytes,
-                        (unsigned long long)expected.directory_bytes));
+    // an abort that takes effect before the directory read leaves the directory unread
+    if (!host_aborted) {
+      checks.check(c.header_bytes >= expected.directory_bytes,
+                   format("%s header bytes %llu below the directory size %llu", name.c_str(),
+                          (unsigned long long)c.header_bytes,
+                          (unsigned long long)expected.directory_bytes));
+    }
     checks.equal(c.header_bytes, run.bus_header_bytes, name + " header bytes against the bus");
     checks.equal(c.payload_bytes, run.bus_payload_bytes, name + " payload bytes against the bus");
   }
