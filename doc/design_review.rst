@@ -821,8 +821,8 @@ named below are planned and have not yet been run.
        of time only when no header-valid block follows. Block 10 then ends
        ``TIME_ORDER``, and a block that ends ``OK`` reaches into the span of
        a later header-valid block only across an ``ORDER`` step-back.
-     - ``next_base_buckets``, the same archive in a plain job with buckets
-       and in a pattern job, against the model
+     - ``next_base_buckets`` and ``next_base_intervals`` (plain jobs) and
+       ``pattern_next_base`` (a pattern job with buckets), against the model
    * - P-4
      - ``T`` is 200 and a hold runs from 2^64 - 100 to 2^64 - 1. A
        saturating ``s + T`` equals ``e``, so the short hold passes as long.
@@ -883,7 +883,7 @@ and have not yet been run.
      - minor
      - The summary now requires no hold interval between the hold and its
        recovery.
-     - ``pattern_short_hold``
+     - ``pattern_cancelling_hold``
    * - PR-4
      - A host abort written while the pattern extension is read fell in the
        query phase by one reading of the specification and outside it by
