@@ -568,8 +568,15 @@ TB_TEST(pattern_abort) {
     finish(host, full, "no abort");
   }
 
-  // host aborts once a block after block 3 has its status, with the hold of block 3 waiting
+  // host aborts once a block after block 3 has its status, with the hold of block 3 waiting. The
+  // payload of block 23 is held, so the abort always lands before the last block has its status
+  // and the query phase cannot end first.
+  MemoryOptions& options = bench.axi.options;
+  options.hold_low = archive.window_base + archive.headers[23].payload_offset;
+  options.hold_high = options.hold_low + ((archive.headers[23].payload_length + 31) & ~uint64_t(31));
+  options.hold_cycles = 3000;
   for (uint32_t depth : {5u, 12u, 20u}) {
+    bench.axi.clear_hold_marks();
     JobRun& run = submit_pattern_job(host, band_job(archive, job_id++), extension);
     uint64_t status = run.job.status_addr + depth;
     bench.wait([&] { return bench.writes.status_writes(status) > 0 || run.done; }, 200000, "block status");
@@ -581,6 +588,7 @@ TB_TEST(pattern_abort) {
     check_cut_short(bench, host, run, mcs::kJobAborted);
     if (from > 3 && from <= 23 && run.completion.code == mcs::kJobAborted) cover("pattern_abort_waiting");
   }
+  options.hold_low = options.hold_high = options.hold_cycles = 0;
   // the abort policy: a block flagged in the directory pass and one flagged by its CRC, each while
   // the hold of block 3 waits
   for (unsigned kind = 0; kind < 2; ++kind) {
