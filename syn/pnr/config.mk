@@ -38,20 +38,20 @@ export PLACE_DENSITY ?= 0.60
 
 # a unit whose port list needs more edge than its cell area gives takes a
 # fixed square die, sized for pins on every second track of M4 and M5
-die_edge_mcs_err_mgr = 88
+die_edge_mcs_err_mgr = 94
 die_edge_mcs_integrity = 168
-die_edge_mcs_front_end = 92
-die_edge_mcs_wr_dma = 120
-die_edge_mcs_dispatch = 204
-die_edge_mcs_reorder = 192
-die_edge_mcs_merge = 72
-die_edge_mcs_result_build = 88
-die_edge_mcs_agg_lane = 88
+die_edge_mcs_front_end = 98
+die_edge_mcs_wr_dma = 126
+die_edge_mcs_dispatch = 210
+die_edge_mcs_reorder = 198
+die_edge_mcs_merge = 82
+die_edge_mcs_result_build = 94
+die_edge_mcs_agg_lane = 94
 die_edge_mcs_div64 = 32
 die_edge_mcs_div_port = 40
 die_edge_mcs_part_arbiter = 16
-die_edge_mcs_join_walk = 88
-die_edge_mcs_window_writer = 66
+die_edge_mcs_join_walk = 94
+die_edge_mcs_window_writer = 72
 die_edge_mcs_pattern = 68
 # the synchronizer needs only room for the supply mesh
 die_edge_mcs_rst_sync = 10
