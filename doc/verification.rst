@@ -503,14 +503,23 @@ as wait time.
 Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
 origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
 
-Planned tests for duration patterns
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Duration pattern tests
+~~~~~~~~~~~~~~~~~~~~~~
 
-Duration patterns have no RTL yet. The tests below are planned, are not in
-the test lists and have not been run. The model will compute episodes from
-their definition, with every sample classified and the class intervals
-formed sample by sample, and each test will first check that the model gives
-the episodes its stimulus was built for.
+The pattern tests are built piece by piece with ``make_pattern_archive``, so
+that the class and time of every sample are known. Unless a row says
+otherwise, a job is an integer job whose product 0 takes values from 410 up
+(``H``) and whose product 1 takes values up to 379 (``R``), with a recovery
+mask of 0x02. Each test first checks that the model gives the episodes that
+its stimulus was built for, and then compares the design with the model.
+
+A pattern job is compared like any job, with episode records in place of
+interval records. Every field of every record is compared in ring order,
+the flags included, and every record must carry flag bit 0. The extension
+must be read once, as one beat, before any other read of the job, and never
+when the job descriptor fails. Extension reads count in neither byte count
+of the completion entry. The tests run on a read latency of 60 cycles. The
+processor times are those of seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -518,57 +527,155 @@ the episodes its stimulus was built for.
    * - Test
      - Covers
    * - ``pattern_thresholds``
-     - ``T`` and ``U`` met exactly and missed by 1 ns, ``T`` of 0, ``U`` of
-       0 and of all ones
+     - the specification's example with ``T`` and ``U`` met exactly and
+       missed by 1 ns, ``T`` of 0 on holds of one sample, ``U`` of 0 at the
+       hold's end and behind samples of neither class, and a recovery 2^40 ns
+       after its hold under ``U`` of all ones, of 2^40 and of 2^40 - 1
+       (5.6 s)
    * - ``pattern_join_blocks``
      - a hold that reaches ``T`` only when joined across two and across
-       three blocks, with flag bit 1
+       three blocks, with ``T`` 1 ns above it, the same blocks 10 ns apart,
+       and a recovery that starts before the end of the hold it follows
+       (3.3 s)
    * - ``pattern_flagged_recovery``
-     - a flagged head block that holds the recovery, followed by a later
-       recovery in time and by one too late
+     - a head block of about 3 KiB that holds the recovery of a long hold
+       and fails its CRC, followed by a recovery in time, 1 ns late, and
+       after a gap in time (5.3 s)
    * - ``pattern_flagged_between``
-     - a flagged block and a pruned block between a hold and its recovery
+     - a block that fails its CRC and holds a short hold, and a pruned
+       block, between a hold and its recovery, with the deadline met and
+       missed by 1 ns, and the same with a bad magic after the pruned block
+       (1.3 s)
    * - ``pattern_overlap``
-     - samples for which ``H`` and ``R`` both hold, which must be hold
+     - ``H`` and ``R`` that share the values 410 to 450, which must be hold,
+       with ``R`` as product 1 and as product 0, and ``H`` as the OR of two
+       products (1.7 s)
    * - ``pattern_short_hold``
-     - a short hold between a waiting hold and its recovery
+     - a short hold between a waiting hold and its recovery, the same hold
+       long enough itself, a second long hold that replaces the first, and a
+       short hold in the next block that cancels a wait (2.6 s)
    * - ``pattern_literal_pairs``
-     - literal pairs whose two samples differ in class
+     - literal pairs of every order of hold, recovery and neither behind
+       open intervals of each class, once with the write channel always
+       ready and once under write backpressure, and a literal group of 200
+       alternating hold and recovery samples (3.6 s)
    * - ``pattern_linear``
-     - a linear segment that crosses both value edges, so that one segment
-       holds a whole episode
+     - one linear segment that falls through the hold band, the band of
+       neither class and the recovery band and holds a whole episode, with
+       ``T`` and ``U`` missed by 1 ns, segments that cross an edge shared by
+       ``H`` and ``R`` both ways, and a time term that cuts the hold inside
+       the segment (4.0 s)
    * - ``pattern_xor``
-     - holds and recoveries inside XOR repeat strings
+     - binary32 holds and recoveries in XOR repeat strings of up to 300
+       codes, which cross beats, with a hold of exactly ``T`` and one joined
+       across two blocks (1.4 s)
    * - ``pattern_buckets``
-     - aggregates and buckets over the hold samples
+     - the aggregate area and 16, 1 and 1,024 buckets over hold samples,
+       with a flagged and a pruned block, checked in the model against the
+       job on ``H`` alone, and the same under the abort policy (4.3 s)
    * - ``pattern_abort``
-     - host abort and the abort policy while a hold waits
+     - a host abort once block 5, 12 or 20 has its status, one job each,
+       while the hold of block 3 waits for the recovery of block 23, and the
+       abort policy with a ``WRONG_TAG`` and with a ``CRC_MISMATCH`` block in
+       the wait (6.3 s)
+   * - ``pattern_reset``
+     - reset while a hold waits, with an ``ID`` read and a doorbell in the
+       first cycle after release, then a job that starts with a recovery and
+       must give no episode from the hold before the reset (1.8 s)
    * - ``pattern_ring_full``
-     - episodes into a full result ring with the host consuming
+     - 33,000 episodes into a result ring of 32,769 records that software
+       does not read until the engine has written exactly 32,769 records
+       and stopped, then reads 16 records every 400 cycles (58.5 s)
    * - ``pattern_descriptor_errors``
-     - each extension rule, the pattern flag with the join flag, a zero and
-       a misaligned extension address, near misses that must run, and a
-       read error on the extension
+     - each extension rule with product counts of 2, 3 and 8, near misses
+       that must run, a zero and a 32-byte aligned extension address, the
+       pattern flag with the join flag and with a bad version, a read error
+       on the extension, ``RR_SIZE`` of 32,768 with a valid and an invalid
+       extension, and a plain job and a join job queued right after pattern
+       jobs that end with a hold waiting (5.7 s)
+
+The tests below work through the rows of the design review on duration
+patterns and run random pattern jobs. Each review test first checks that the
+model gives the episodes worked out by hand for the review's case. The
+figures are those of seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
    * - ``pattern_random``
-     - random pattern jobs with faults (seeds 1 to 4)
-   * - ``pattern_two_flagged_heads``, ``two_flagged_heads``
-     - P-1: two flagged head blocks in a row behind an episode and behind
-       an interval that the first rewind closed, in a pattern and a plain
-       job
+     - three rounds of three pattern jobs behind one doorbell, each on 6 to
+       28 random blocks of runs, literal pairs, linear or XOR pieces, gaps
+       and blocks that start inside the last step, now and then moved up
+       against 2^64 - 1. ``H`` and ``R`` are one band each in either order,
+       overlapping bands, four products, a negated ``R`` or ``H`` with a
+       time term. ``T`` and ``U`` are 0, all ones, small values, or a hold
+       length or wait of the model's own episodes, exact or 1 ns off. Blocks
+       get structural faults with sealed CRCs, CRC faults, a bad magic or
+       tag, ``ORDER`` step-backs and payload read errors, under both
+       policies, with random buckets, a read latency of 20 to 400 cycles
+       and backpressure on every channel (seeds 1 to 4, 12.8 s, 15.4 s,
+       20.1 s and 24.8 s)
+   * - ``pattern_two_flagged_heads``
+     - P-1: block 4 ends with a recovery that completes its own long hold,
+       or with a long hold that block 7 completes, and blocks 5 and 6 of
+       200 to 600 episodes each fail their CRC, or block 6 fails
+       ``VALUE_RANGE`` near its end. Both blocks write their episodes into
+       the ring as head blocks and are rewound (799 and 849 ring writes
+       beyond the three records) (14.7 s)
+   * - ``two_flagged_heads``
+     - P-1 in a plain job: the same archives on ``H`` alone and on ``R``
+       alone, with block 4's last interval open at block 5's base (13.0 s)
    * - ``pattern_time_gap``
-     - P-2: two blocks that both hold at their shared edge with a gap in
-       time, ``T`` just above each part, and the same blocks touching
-   * - ``next_base_buckets``
-     - P-3: block 10 from 0 past 500, block 11 with a bad magic and block
-       12 at base 500 flagged ``CRC_MISMATCH``, with buckets, in a plain and
-       a pattern job, where block 10 ends ``TIME_ORDER``
+     - P-2: holds of 60 and 60 or 60 and 90 at the edge of two blocks
+       3,600 ns apart, 1 ns apart, touching and with block 1 starting
+       inside the last step, with ``T`` just above each part, at the joined
+       length and 1 ns above it, and the same blocks touching in time
+       across a flagged block (6.9 s)
+   * - ``pattern_next_base``
+     - P-3: the review's archive with its time 0 at 1,000,000, block 10
+       ending in a hold up to 1,000, block 11 with a bad magic and block 12
+       at 500 starting with a recovery and failing its CRC, in a pattern job
+       with 32 buckets from time 0 and 64 from -2,000. Block 10 must end
+       ``TIME_ORDER`` and no episode may have its recovery before its hold's
+       end. Block 10 ending at 490, with block 12 flagged and intact, gives
+       the episode (50, 450, 500). It fails at present, as
+       ``next_base_buckets`` does, because the design ends block 10 ``OK``
+       (5.6 s)
    * - ``pattern_end_of_time``
-     - P-4: holds of ``T - 1`` and of ``T`` ending at 2^64 - 1, each followed
-       across a block flagged ``ORDER`` by a recovery that starts before the
-       hold's end
-   * - ``pattern_throughput``, ``pattern_dense``
-     - the pattern throughput target and a class change at every run
-       (measurements)
+     - P-4: a hold of 100 and one of 99 samples of step 1 that end at
+       2^64 - 1, the second behind a long hold, each followed across a block
+       flagged ``ORDER`` by a recovery at a lower time, with ``T`` of 0, 99,
+       100, 101, 200 and all ones, and the specification's hold of 99 from
+       2^64 - 100 with ``T`` of 200 and 99 (3.9 s)
+   * - ``pattern_class_pairs``
+     - PR-1: the review's hold from 1000 to 1300 closed by 370 at 1300 and
+       420 at 1310 in one literal group, its mirror behind an open recovery,
+       12 more pairs of each order in six blocks whose lead-ins move the
+       pairs across beat edges, with the write channel always ready and
+       under two levels of write backpressure, and ramps across the edge
+       that ``H`` from 410 and ``R`` up to 409 share, with and without
+       backpressure (9.0 s)
+   * - ``pattern_recovery_before_end``
+     - PR-2: block 7 holding from 905 to 995 with step 10 and block 8 at
+       1000 starting with a recovery, which gives (905, 1005, 1000) with
+       ``T`` of 100 and ``U`` of 0 and nothing with ``T`` of 101, block 8 at
+       1004 and at 1005, and block 8 starting with a hold that joins (2.7 s)
+   * - ``pattern_cancelling_hold``
+     - PR-3: hold [0, 200), hold [300, 310) and a recovery at 320 with ``T``
+       of 100, ``U`` of all ones and of 120, ``T`` of 10, and the short hold
+       in a block of its own, intact and flagged (2.6 s)
+   * - ``pattern_abort_at_start``
+     - PR-4: ``ABORT`` handshaken in each cycle from the last beat of the
+       job descriptor to two cycles after the first directory read, one job
+       each, on a fixed read latency of 24 cycles. An abort up to the
+       extension's beat must be ignored, one from the directory read on must
+       take effect, and none may be ignored after one that took effect. The
+       extension returns 40 cycles after the descriptor beat and the
+       directory read is issued at 55. Aborts up to 49 are ignored, and
+       those from 50 end the job, three of them before the directory read,
+       which are compared with the model field by field (17.7 s)
 
 A unit testbench ``unit-pattern`` is planned for the pattern unit, a formal
 proof that the records after a rewind equal those of a stream without the
@@ -601,6 +708,22 @@ A phase starting at the first read of A's directory. ``join_dense`` runs the
 same measurement on 40 A blocks with a step of 1 ns against B blocks of pulses
 8 ns long, so a window edge falls inside most A runs, and has no target. Both
 print how many A runs of two or more samples hold a window edge.
+
+``pattern_throughput`` runs a pattern job over the ``throughput`` archive on
+the same memory, with ``H`` a value term from the median of the blocks' middle
+values up and ``R`` a value term below it, so that every zone map admits the
+job. On seed 1 a hold or recovery interval then starts once per 370 payload
+bytes. A band of neither class opens around the median when intervals would
+start more than once per 64 bytes. ``T`` is 0 and ``U`` all ones, so every hold
+followed by a recovery gives an episode (10,556 on seed 1). The figure is that
+of ``throughput`` and fails below 10.0 GB/s. ``pattern_dense`` runs 200 blocks
+of about 4 KiB whose class changes at every run (3.8 bytes per run), once with
+``T`` of 0 and once with ``T`` of all ones, and has no target. On seed 1
+``pattern_throughput`` measured 10.03 GB/s in 302,843 cycles, where
+``throughput`` on the same archive and design measured 10.27 GB/s in 295,872
+cycles. On seed 5, the lowest seed of ``throughput``, it measured 10.16 GB/s.
+``pattern_dense`` measured 1.55 GB/s with either ``T``, with
+197,983 class intervals in 200,883 cycles.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
 consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
@@ -1088,6 +1211,21 @@ wall time and 19 min of processor time at a load of 20 to 26.
      - bounded, 17 cycles from reset (BMC); the cover job reaches all five
        covers within 14 cycles
      - 99 and 14 of processor time (5)
+   * - ``pattern``
+     - two copies of the pattern unit, one given a merge stream with flagged
+       blocks (start, intervals, rewind) and the other the same stream
+       without them, leave the same committed records in a stand-in write
+       DMA that erases every record since the last commit at a rewind: the
+       record committed at any ring slot and the committed count after any
+       commit agree, in plain and pattern jobs
+     - times, ``T`` and ``U`` below 16 and ``U`` also all ones, sample counts
+       below 4, block indices 0 and 1, fewer than 63 records and 63 commits
+       in a job, any number of jobs
+     - ``prove`` unbounded proof by induction (depth 6) with both write DMAs
+       ready; ``stall`` bounded, 17 cycles from reset (BMC) with random
+       readiness on each side; ``cover`` all four covers reached within 14
+       cycles
+     - ``prove`` 15, ``stall`` 58, ``cover`` 19 (6)
 
 A PDR run of the two ``reorder_bmc`` properties did not finish within
 900 s, so they stay bounded.
@@ -1143,6 +1281,41 @@ of a beat return is not modelled, and the walk's plain-job pass-through is
 not checked. The covers run as jobs of their own, because the walk's cover
 task, then a task of ``join_walk``, once failed to open the status database
 that it shares with the other tasks of its job.
+
+(6) Measured in ``make formal-pattern`` on ``0d35569``, with its three tasks
+on two processor slots at a load of about 5 on eight cores. The stream keeps
+the merge's order of markers: a block opens with a start and ends with a
+commit, a flagged block ends with a rewind followed by at most one restored
+interval and a commit, and an interval outside a block is followed by its
+commit. With both write DMAs ready the two units run in step, and helper
+invariants make the state inductive. They tie the units' stages together,
+with the reference unit's stage empty exactly where the other holds a
+flagged item, hold the waiting holds equal outside a flagged block and the
+rewound unit's copy equal to the reference unit's waiting hold inside one,
+and tie the output registers and the stand-ins' tails together. In that
+task the synthesis script merges the stage registers of the two units,
+whose inputs are equal when both advance in every cycle. Under random
+readiness the units drift apart, so that task is bounded. The cover task
+commits an episode that a restored recovery completes after a rewind at 14
+cycles, and the bound of 17 leaves three cycles of stalls on top of it.
+BMC time grows about 2.5 times a cycle from there (frame 17 ended at 93 s
+in an earlier run), so deeper runs are left out. The merge itself, job
+starts within a stream, the write DMA and ``finish_done_o`` are not part of
+the proof. The order of the merge's markers is checked by the commit
+protocol model.
+
+A unit that does not restore its waiting hold from the copy at a rewind
+fails ``stall`` at step 13 within 4 s, and ``prove`` in its induction step.
+The rewind property also runs in simulation, as the concurrent assertions
+``committed_record_agrees`` and ``committed_length_agrees`` of the wrapper,
+driven by a random stream from the driver in the same file. ``make
+formal-sim-pattern``, which ``make formal`` runs first, builds the wrapper
+in both forms and runs 200,000 cycles of each on ``SEED``. The form in step
+also checks the helper invariants. On seed 1 it compared 13,963 committed
+records and 44,019 committed counts over 1,275 jobs with 6,627 rewinds, and
+the form with random readiness 11,939 records and 42,710 counts over 1,239
+jobs with 6,372 rewinds. The unit without the restore fails
+``committed_record_agrees`` at cycle 233 of seed 1.
 
 Three one-line faults were applied to copies of the sources. A writer that
 rewinds only its count and room, and one that always finds room, each made

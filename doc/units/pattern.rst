@@ -25,7 +25,7 @@ Overview
        and waits for ``mcs_pattern`` before the completion entry
    * - ``mcs_pred_lane``
      - forms the hold and the recovery sum and gives every element, part and
-       literal sample a class in place of its match bit
+       literal sample a class in its ``match`` and ``recovery`` bits
    * - ``mcs_result_build``
      - keeps one open interval with its class and writes the class into
        every interval record
@@ -55,6 +55,8 @@ Job fields
      - Meaning
    * - ``job_t.pattern_job``
      - the descriptor's pattern flag
+   * - ``job_t.pattern_addr``
+     - the extension address, descriptor field 0x48
    * - ``job_t.hold_min``
      - ``T`` from the extension
    * - ``job_t.recovery_wait``
@@ -64,57 +66,78 @@ Job fields
 
 The front end reads the extension as a one-beat read on read client 0 once
 the job descriptor has passed, in the way it reads the B descriptor of a
-join job, and the read DMA accepts that address on client 0 for a validated
-pattern job. A read error ends the job with ``READ_ERROR``, and a failed
-check of the extension with ``DESCRIPTOR_ERROR``. The ``RR_SIZE`` check
-follows. Every pattern field is zero in other jobs, so a plain job behaves as
-a pattern job with an empty recovery mask whose classes are hold and none.
+join job, and marks the read with ``rd_second_o`` so that the read DMA
+waives the submission ring check for it. A read error ends the job with
+``READ_ERROR``, and a failed check of the extension with
+``DESCRIPTOR_ERROR``. The ``RR_SIZE`` check follows. ``job_start`` pulses
+only after the extension has passed, so the query phase starts there. The
+fetch, the checks and their timing are given in the Job front end chapter,
+section Pattern jobs. Every pattern field is zero in other jobs, so a plain
+job behaves as a pattern job with an empty recovery mask whose classes are
+hold and none.
 
 Classes in the lane slice
 -------------------------
 
-The class is a two-bit field, ``class_e`` with ``ClassNone``, ``ClassHold``
-and ``ClassRecovery``, that takes the place of ``piece_t.match``. At
-``job_start`` the setup stage forms two product masks from the job fields:
+A piece carries its class in two bits of ``piece_t``: ``match`` is set in
+class hold, ``recovery`` in class recovery, and both are clear in class none.
+Every unit that reads ``match`` therefore sees the hold class without a
+change. At ``job_start`` ``mcs_pred_setup`` registers two product masks from
+the job fields:
 
 .. list-table::
    :header-rows: 1
 
    * - Mask
      - Products
-   * - hold products
+   * - ``product_hold_o``
      - below ``product_count`` and clear in ``recovery_mask``
-   * - recovery products
-     - below ``product_count`` and set in ``recovery_mask``
+   * - ``product_recovery_o``
+     - below ``product_count``, set in ``recovery_mask``, in a job with
+       ``pattern_job`` set
 
-The sum-of-products stage of ``mcs_pred_lane`` ORs its product bits under
-each mask, giving ``H`` and ``R``, and ANDs ``in_window`` into both. The
-class is hold when ``H`` is set, recovery when only ``R`` is set, and none
-otherwise. Each element, each part that a splitter cuts and each sample of a
-literal pair gets its own class, so the two samples of a pair can differ. The
-two ORs sit side by side where one stood, and the class select is one gate
-level, so the stage keeps its depth. Wherever a later stage of the predicate
-lane compares or carries match bits, it carries the class, and bucket cuts
-are taken in hold pieces as they are taken in matching pieces today.
+The recovery mask is taken only with the pattern flag, so a job without it
+has every product in use in the hold mask and no recovery piece, and its
+pieces and records are those of a plain job.
+
+Stage C of ``mcs_pred_eval`` forms the product bits of both samples once,
+ORs them under each mask to give ``H`` and ``R``, and ANDs ``in_window`` into
+both. ``match`` is ``H`` and ``recovery`` is ``R`` with ``H`` clear. The two
+ORs sit side by side where one stood, and the select adds one gate, so the
+stage keeps its depth. The piece walk classifies every piece it cuts at a
+time-term edge in the same way, one cycle after its edge compares. Each
+element, each part that a splitter cuts and each sample of a literal pair
+gets its own class, so the two samples of a pair can differ. Stage D carries
+``recovery`` beside ``match`` into the output word.
+
+Bucket cuts are taken in hold pieces only, as they are taken in matching
+pieces of a plain job, and a piece that the bucket walk sends is always a
+hold piece. A recovery piece can therefore span a bucket edge, and its
+``bucket_pos`` has no meaning.
 
 ``mcs_result_build`` keeps one open interval with its class. A piece of the
 same class that follows it joins it, and a piece of another class closes it,
-opening a new interval when its class is hold or recovery. ``record_t`` gains
-``recovery``, which is set in a ``RecordInterval`` record of class recovery.
-``at_first`` and ``at_last`` keep their meaning for either class. In other
-jobs no piece has class recovery, so the records are those of today.
+opening a new interval when its class is hold or recovery. ``record_t``
+gains ``recovery``, which is set in a ``RecordInterval`` record of class
+recovery. ``at_first`` and ``at_last`` keep their meaning for either class.
+In other jobs no piece has class recovery, so the records are those of
+today.
 
 With three classes one word can close two intervals. Behind an open hold, a
 literal pair of a recovery sample and a hold sample closes the hold with its
 first piece and the recovery with its second, and a linear segment cut where
-``H`` and ``R`` share an edge does the same. Such a word takes two cycles:
-the builder holds its input ready low, sends the first record, and sends the
-second in the next cycle. The skid in front of the builder absorbs the stall,
-so only words with two class changes pay for it. The assertion that at most
-one interval closes per word is kept for jobs without the pattern flag.
+``H`` and ``R`` share an edge does the same. Such a word takes two cycles.
+The builder holds its input ready low, sends the first record and sets a
+flag, and in the next cycle sends the second record and takes the word. The
+open interval moves only when the word is taken, so both cycles walk the
+same pieces from the same state. The skid in front of the builder absorbs
+the stall, so only words with two class changes pay for it. The assertion
+that at most one interval closes per word is kept for jobs without the
+pattern flag.
 
-``mcs_agg_lane`` takes class hold as its match, so the summary and the
-bucket partials of a pattern job cover the hold samples and nothing else.
+``mcs_agg_lane`` takes ``match`` as its match, so the summary and the bucket
+partials of a pattern job cover the hold samples and nothing else. An
+assertion checks that a recovery piece adds no count.
 
 Merge
 -----
@@ -125,9 +148,13 @@ holds (adjacent block indices, ``at_last``, ``at_first``, and the open end at
 or after the record's start), so a gap in time splits a hold as it splits a
 match interval. A record of the other class closes the open interval.
 
-In every job except the B phase of a join, the merge's result stream carries
+In every job except the B phase of a join, the merge's output queue carries
 ``pattern_item_t`` items instead of bare records, with the commit and rewind
-pulses turned into items of the same stream.
+pulses turned into items of the same stream. The queue leaves on
+``item_valid_o``, ``item_o`` and ``item_ready_i`` to ``mcs_pattern``. In the
+B phase it leaves on ``res_valid_o``, ``res_o`` and ``res_ready_i`` with the
+pulses ``res_commit_o`` and ``res_rewind_o``, exactly as before, and
+``item_valid_o`` stays low. Outside the B phase the pulses stay low.
 
 .. list-table::
    :header-rows: 1
@@ -140,23 +167,33 @@ pulses turned into items of the same stream.
      - at every ``CommitStart``, ahead of any interval that the block's start
        closes
    * - ``ItemCommit``
-     - where the merge pulses ``res_commit`` today: a ``CommitEnd`` with
-       status ``OK``, the commit after a restored interval is closed, and the
-       commit after the interval closed at ``finish``
+     - where the merge pulses ``res_commit`` in the B phase: a ``CommitEnd``
+       with status ``OK``, the commit after a restored interval is closed,
+       and the commit after the interval closed at ``finish``
    * - ``ItemRewind``
      - at a ``CommitEnd`` with any other status, ahead of the restored
        interval
 
 A flagged head block therefore gives ``ItemRewind``, the restored interval
-and ``ItemCommit``, in that order. A ``CommitStart`` that also closes the
-open interval sends two items and holds the commit stream for one cycle,
-which happens only when the block does not follow the open interval's block. Under an abort the same sequence ends the
+and ``ItemCommit``, in that order. Under an abort the same sequence ends the
 block that streams, and the interval closed at ``finish`` follows with its
-own ``ItemCommit``. The merge still waits for the receiver to take the
-restored interval before it sends the commit, and takes no commit while an
-item waits, as it does for its pulses today. In the B phase of a join the
-stream and its pulses go to the window writer as today, and ``mcs_pattern``
-takes nothing.
+own ``ItemCommit``.
+
+The queue takes one item per cycle. A ``CommitStart`` that also closes the
+open interval, which happens only when the block does not follow the open
+interval's block, pushes ``ItemStart`` and leaves the close pending. The
+closed interval is pushed in the next cycle from the copy, which holds the
+same interval. No interval is open in that cycle, so the record taken with it
+cannot close one, and the commit stream waits only while the queue is full.
+The state machine of the merge takes the same cycles per block as before.
+Outside the B phase each block adds ``ItemStart`` and its marker to the
+queue, which the pattern unit takes at one item per cycle.
+
+A marker is pushed where the pulse was given, once the queue is empty and no
+close is pending. The merge thus still waits for the receiver to take the
+restored interval before it sends the commit, and takes no commit while a
+marker waits. ``finish_done_o`` rises once the commit after ``finish`` has
+left the queue.
 
 Pattern unit
 ------------
@@ -164,8 +201,9 @@ Pattern unit
 ``mcs_pattern`` sits between the merge and the write DMA's result port. In a
 job without the pattern flag it passes each interval as its record, turns
 ``ItemCommit`` and ``ItemRewind`` into ``res_commit_o`` and ``res_rewind_o``
-pulses and drops ``ItemStart``, through one register stage. In a pattern job
-it writes only episode records.
+pulses and drops ``ItemStart``, through one register stage, the output
+register, which is loaded from the item itself. In a pattern job it writes
+only episode records.
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +263,20 @@ pulse per cycle and stalls only behind the write DMA.
 ``e - s`` cannot wrap, because ``e`` is above ``s``, and the unit never forms
 ``s + T``, which would saturate and pass a short hold near the end of time.
 A subtract followed by a compare would chain two 64-bit adders in the stage,
-so the two are folded into one. A 64-bit carry-select adder and its select
-fit one cycle at the slow corner.
+so the two are folded into one. The carry-save row adds ``e`` to the
+inverses of ``s`` and ``T``, and the two ones that the inverses owe enter as
+the low bit of the carry row and as a one in the low bit of both operands of
+a 67-bit ``mcs_carry_select``. The hold is long when bit 66 of that sum, the
+sign of the 66-bit difference, is clear. The difference lies between
+-(2^64 - 2) and 2^64 - 1, so its bit 64 is a sign bit as well, and a change
+between the two bits cannot be seen at the ports. The deadline uses a 65-bit
+``mcs_carry_select`` whose top bit selects all ones. Each adder's segments
+of 24 bits and their select fit one cycle at the slow corner.
+
+The item is registered as it is taken, so the length stage works on a
+register and not on the merge's queue output. The stage registers hold the
+item with the ``long`` bit and the deadline beside it, only their valid bits
+are reset, and in a job without the pattern flag the valid bits stay low.
 
 The match stage holds the waiting state, one waiting hold at most.
 
@@ -319,7 +369,8 @@ The concurrent assertions at the end of ``mcs_pattern`` check that:
 - ``res_commit_o`` and ``res_rewind_o`` are never high together, nor in a
   cycle in which a record is taken;
 - no item arrives while ``job_i.join_phase_b`` is set;
-- every hold interval has its end above its start;
+- in a pattern job every hold interval has its end above its start (the
+  unit passes the records of other jobs as they come);
 - every ``ItemRewind`` follows an ``ItemStart`` with no ``ItemCommit``
   between them, and an ``ItemCommit`` follows every ``ItemRewind`` before
   the next ``ItemStart``;
@@ -328,7 +379,104 @@ The concurrent assertions at the end of ``mcs_pattern`` check that:
   ``recovery_wait`` held at 2^64 - 1, both recomputed in the assertion, with
   bit 0 of its flags set and bits 15:2 clear;
 - in other jobs each record sent equals the interval taken one stage before;
+- a rewind at the match stage finds a copy held;
 - ``finish_done_o`` is never high while an item is in the unit.
+
+The marker order, the recomputed length and deadline of every episode and
+the record last taken in other jobs are kept in flops outside synthesis,
+beside the assertions that use them.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/pattern`` (``make unit-pattern``) drives
+``mcs_pattern`` alone. Its C++ harness builds item streams as the merge sends
+them: blocks framed by ``ItemStart`` and ``ItemCommit``, or by
+``ItemStart``, ``ItemRewind``, an optional restored interval and
+``ItemCommit``, with the close at ``finish`` and its commit last. Flagged
+head blocks come in runs of one to four. Hold lengths are drawn at
+``T - 1``, ``T`` and ``T + 1`` and recovery starts at the deadline and one
+either side of it, or before the hold's end, with ``T`` and ``U`` of 0,
+powers of two, all ones and values just below 2^64 - 1, and a quarter of the
+jobs place their intervals against the end of time. A quarter of the jobs
+are without the pattern flag, a few B phases with no items are mixed in, and
+the item bus carries noise while it is idle. Four jobs in five offer items
+and take records with random readiness, and the others keep both sides
+ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reference
+   * - every record and pulse in order, with all record fields
+     - the waiting-state table above, applied to each item as it is taken
+   * - records committed by the end of the job, through a stand-in write DMA
+       that commits and drops its speculative list on the pulses
+     - the episode rules of the specification on the stream without the
+       rewound blocks, or the intervals of the kept blocks in other jobs
+   * - with both sides always ready, no item refused and every output
+       exactly four cycles (pattern job) or one cycle (other jobs) after its
+       item
+     - cycle count
+   * - no pulse with a taken record, no two pulses together, nothing after
+       the finish, ``finish_done_o`` only behind ``finish_done_i`` and after
+       every output
+     - the harness's own count
+
+Directed jobs come first: the episode (905, 1005, 1000) with ``T`` of 100
+and ``U`` of 0, a short hold that cancels a long one, holds of ``T - 1`` and
+``T`` ending at 2^64 - 1 for ``T`` of 1, 200 and 2^64 - 1 with ``U`` of 0, 5
+and all ones, ``T`` and ``U`` of 0, an episode closed by a restored recovery
+and followed by two flagged head blocks, and 40 blocks of back-to-back holds,
+recoveries, episodes and markers with both sides ready, once in a pattern job
+and once in a plain job. Each run covers 600 random jobs. Seeds 1 to 8 pass
+with 470,070 to 513,199 checks each, and seed 1 gives 12,314 records of
+which 2,778 are episodes, 13,133 commits and 5,734 rewinds.
+
+The harness was run against eight changes to the RTL: a strict compare with
+the deadline, no restore from the copy, no saturation of the deadline, no
+advance on a pulse, a lost joined flag, a short hold that keeps the wait, a
+lost carry-in of the length adder and a sign taken from bit 63 of the
+difference. Each one fails on seed 1, the last by an assertion and the others
+with 524 to 25,408 failed checks. A change of the sign bit from bit 66 to
+bit 65 passes, and is equivalent by the range above.
+
+Top-level connections
+---------------------
+
+``mcs_top`` places ``mcs_pattern`` on the merge's item port. The merge's
+record port and its pulses go to the window writer, so in the B phase of a
+join the window list is written as before and the unit sees nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+   * - ``item_valid``, ``item``, ``item_ready``
+     - ``mcs_merge`` item port
+     - ``mcs_pattern`` item port
+   * - ``merge_valid``, ``merge_result``, ``merge_commit``, ``merge_rewind``
+     - ``mcs_merge`` record port and pulses
+     - ``mcs_window_writer``, gated by ``join_phase_b``
+   * - ``result_valid``, ``result``, ``result_ready``, ``result_commit``,
+       ``result_rewind``
+     - ``mcs_pattern`` result port and pulses
+     - ``mcs_wr_dma`` result port
+   * - ``merge_finish_done``
+     - ``mcs_merge``
+     - ``finish_done_i`` of ``mcs_pattern``
+   * - ``pattern_finish_done``
+     - ``mcs_pattern``
+     - ``finish_done_i`` of the front end, ANDed with those of the
+       aggregator and the error manager
+
+The write DMA's commit and rewind inputs are no longer gated by the phase,
+because the unit takes no item in the B phase. Two assertions in the top
+check that the record port is valid only in the B phase and the item port
+only outside it.
 
 Rates
 -----
