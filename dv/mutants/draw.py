@@ -58,13 +58,15 @@ TESTS = {
                "mcs_bucket_table.sv": "unit-agg",
                "mcs_result_queue.sv": "unit-reorder",
                "mcs_merge.sv": "top-interval_multi_block+top-recording_gap+top-crc_mismatch",
+               "mcs_pattern.sv": "unit-pattern",
                "": "top-basic_job+top-float_specials+top-random_jobs"},
     "rd_dma": {"": "unit-rd_dma"},
     "scan": {"mcs_crc32c.sv": "unit-crc32c", "mcs_join_walk.sv": "unit-join_walk",
              "mcs_integrity.sv": "top-crc_mismatch+top-flipped_bytes+top-payload_read_error",
              "mcs_zone_eval.sv": "top-pruning_terms+top-float_specials",
              "": "top-directory_codes+top-directory_read_error+top-pruning_terms+top-abort_policy"},
-    "front": {"": "top-registers_reset+top-registers_busy+top-registers_w1c_race"
+    "front": {"mcs_job_ctrl.sv": "unit-front", "mcs_sq_fetch.sv": "unit-front",
+              "": "top-registers_reset+top-registers_busy+top-registers_w1c_race"
                   "+top-descriptor_errors+top-irq_coalesce+top-basic_job"},
     "err": {"": "top-structural_codes+top-qlog_full+top-host_abort+top-abort_policy"},
     "wr_dma": {"mcs_window_writer.sv": "unit-window_writer",
