@@ -769,8 +769,9 @@ Two findings, P-1 and P-2, were already met by the merge of release 1.3,
 which commits a restored interval and the interval closed at the end of a
 job on its own and joins across blocks only where the times meet, so the
 fix for them was to carry that behaviour into the pattern path and state it.
-P-3 was a fault of release 1.3 in the bucket rollback as well. The tests
-named below are planned and have not yet been run.
+P-3 was a fault of release 1.3 in the bucket rollback as well. Every test
+named below runs in ``make test``, except ``unit-pattern`` and the protocol
+model, which run in their own targets.
 
 .. list-table::
    :header-rows: 1
@@ -838,8 +839,8 @@ reviewed before any RTL by a second reviewer who had no part in either, from
 the requirements, the plan, the specification and the chapters of the units
 that the feature changes. It worked cases through them and recomputed the
 rate, the adder depth of the pattern unit and the ring size, and found those
-sound. Its findings were fixed in the documents. The tests named are planned
-and have not yet been run.
+sound. Its findings were fixed in the documents before the RTL was written,
+and every test named below runs in ``make test`` or in its unit testbench.
 
 .. list-table::
    :header-rows: 1

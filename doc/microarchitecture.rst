@@ -429,9 +429,8 @@ Merge
 ``mcs_merge`` holds the last interval of the committed stream open and keeps a
 copy of it taken at each ``CommitStart``. A ``CommitRecord`` joins the open
 interval under the rules of the interface specification, or closes it and
-opens a new one. A closed interval goes to the write DMA's result port, and
-once duration patterns are built it passes ``mcs_pattern`` on the way (see
-`Duration patterns`_). On a
+opens a new one. A closed interval goes to the write DMA's result port
+through ``mcs_pattern`` (see `Duration patterns`_). On a
 ``CommitEnd`` with status ``OK`` it pulses ``res_commit``. On any other status
 it pulses ``res_rewind``, restores the open interval from its copy and closes
 it, then pulses ``res_commit``. The closing write of the restored interval

@@ -677,10 +677,10 @@ figures are those of seed 1.
        those from 50 end the job, three of them before the directory read,
        which are compared with the model field by field (17.7 s)
 
-A unit testbench ``unit-pattern`` is planned for the pattern unit, a formal
-proof that the records after a rewind equal those of a stream without the
-rewound block, and two flagged head blocks in a row in the commit protocol
-model of ``make model``.
+The pattern unit has a unit testbench of its own, ``unit-pattern`` (duration
+patterns chapter, Unit testbench). The formal job ``pattern`` and the commit
+protocol model with two flagged head blocks in a row are described under
+Formal proofs and in the protocol model chapter.
 
 Measurements
 ~~~~~~~~~~~~

@@ -9,8 +9,6 @@ form match intervals today, and a new unit, ``mcs_pattern``, matches the
 merged intervals against ``T`` and ``U`` on the way to the result ring. The
 pattern therefore costs one step per interval and nothing per sample.
 
-The RTL of this feature has not been written. This chapter is its design,
-and the module, field and port names below are those that the RTL is to use.
 
 Overview
 --------
@@ -508,11 +506,12 @@ Verification
 The reference model computes episodes from their definition. It decodes
 every block, drops the samples of blocks that do not end ``OK``, classifies
 every sample, forms the class intervals sample by sample and matches them
-against ``T`` and ``U``. The planned top-level tests are listed in the
-verification plan, section Tests. A unit testbench, ``unit-pattern``, is to
-drive random interval streams with start, commit and rewind markers, runs of
-flagged head blocks, times and limits near 2^64 - 1 and random backpressure,
-and compare every record and pulse with a model of the table above. A formal
-proof is to show that the records after a rewind equal those of a stream in
-which the rewound block never appeared, and the commit protocol model is to
-gain two flagged head blocks in a row.
+against ``T`` and ``U``. The top-level tests are listed in the verification
+plan, section Duration pattern tests. ``unit-pattern`` drives random interval
+streams with start, commit and rewind markers, runs of flagged head blocks,
+times and limits near 2^64 - 1 and random backpressure, and compares every
+record and pulse with a model of the tables above (section Unit testbench).
+The formal job ``pattern`` proves that the records after a rewind equal those
+of a stream in which the rewound block never appeared, and the commit
+protocol model of ``make model`` holds two flagged head blocks in a row
+(verification plan, Formal proofs, and the protocol model chapter).
