@@ -573,8 +573,15 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/reorder`` (``make unit-reorder``) contains
-the dispatcher, eight real result queues, the reorder unit, the merge and the
-aggregator, connected as in ``mcs_top``. The C++ harness offers candidates in
+the dispatcher, eight real result queues, the reorder unit, the merge, the
+pattern unit and the aggregator, connected as in ``mcs_top``. Outside the B
+phase of a join the merge's items pass the pattern unit, and about a third of
+the plain jobs are pattern jobs whose interval records carry a class. Their
+episodes are compared with class intervals and episodes that the harness
+forms from the specification, with ``T`` and ``U`` drawn from 0, small
+values, powers of two and values near all ones. Seeds 1 to 8 give 60 to
+1,139 episodes each, of which 0 to 5 join a hold across a block edge, so
+joined episodes are exercised mainly by the top-level tests. The C++ harness offers candidates in
 block order, plays the eight lanes and their integrity and payload ports with
 random readiness, and pushes each accepted block's records, block end and
 summary into its lane queue in random order across lanes and at random times.
