@@ -443,11 +443,12 @@ TB_TEST(join_b_step_back) {
     cover("join_window_clipped");
   }
 
-  // block 1 has a bad magic, so block 0 holds to its own end, which reaches into block 2's span
+  // block 1 has a bad magic, so block 0 is bounded by block 2's base of 1095 but that base is not
+  // trusted, and block 0's last sample at 1090 holds to its own end at 1100, past that base
   mcs::Archive magic = archive_b(
       {plan_at(1000, {mcs::step_segment(10), mcs::run_segment(1, 10), mcs::end_segment()}),
        plan_at(1100, {mcs::run_segment(1, 1), mcs::end_segment()}),
-       plan_at(1060, {mcs::step_segment(10), mcs::run_segment(0, 2), mcs::run_segment(1, 8), mcs::end_segment()})},
+       plan_at(1095, {mcs::step_segment(10), mcs::run_segment(1, 8), mcs::end_segment()})},
       true, 0x900000);
   magic.store(bench.memory);
   bench.memory.write_u32(magic.directory_addr + mcs::kHeaderBytes, 0x12345678);
@@ -455,7 +456,7 @@ TB_TEST(join_b_step_back) {
                                   true, 0x300000);
   a_late.store(bench.memory);
   JobRun& reach = submit_join_job(host, job_for(a_late, 0x7a81), b_equal(magic, 1, 0));
-  construction(bench, reach.expected.windows == std::vector<mcs::Window>({{1000, 1100}, {1100, 1160}}),
+  construction(bench, reach.expected.windows == std::vector<mcs::Window>({{1000, 1100}, {1100, 1175}}),
                "a window clipped at the end of an untrusted hold");
   finish(host, reach);
 }
