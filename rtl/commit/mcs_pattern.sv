@@ -355,6 +355,10 @@ module mcs_pattern
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     take && item_i.kind == ItemStart |-> !commit_owed_q);
 
+  start_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    take && item_i.kind == ItemStart |-> !block_open_q);
+
   episode_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     res_valid_o && pattern |-> res_o.end_time > res_o.start_time &&
@@ -372,6 +376,11 @@ module mcs_pattern
   interval_passes :
   assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
     res_valid_o && !pattern |-> res_o == taken_record_q);
+
+  reset_state_clear :
+  assert property (@(posedge clk_i) $rose(
+    rst_ni
+  ) |-> !block_open_q && !commit_owed_q && taken_record_q == '0);
 `endif
 
 endmodule

@@ -427,4 +427,9 @@ module mcs_result_build
   hold_only_in_phase_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_b_q |-> !next_valid);
 
+  reset_state_clear :
+  assert property (@(posedge clk_i) $rose(
+    rst_ni
+  ) |-> !open_q && !open_recovery_q && !open_at_first_q && !started_q && open_count_q == '0);
+
 endmodule
