@@ -53,11 +53,11 @@ module fv_flush
     .block_take_i(1'b0),
     .block_i     ('0),
     .in_valid_i  (in_valid_i),
-    .in_i       (in_i),
-    .in_ready_o (gold_ready),
-    .rec_valid_o(gold_valid),
-    .rec_o      (gold_rec),
-    .rec_ready_i(rec_ready_i)
+    .in_i        (in_i),
+    .in_ready_o  (gold_ready),
+    .rec_valid_o (gold_valid),
+    .rec_o       (gold_rec),
+    .rec_ready_i (rec_ready_i)
   );
 
   mcs_result_build_mutant u_gate (
@@ -69,11 +69,11 @@ module fv_flush
     .block_take_i(1'b0),
     .block_i     ('0),
     .in_valid_i  (in_valid_i),
-    .in_i       (in_i),
-    .in_ready_o (gate_ready),
-    .rec_valid_o(gate_valid),
-    .rec_o      (gate_rec),
-    .rec_ready_i(rec_ready_i)
+    .in_i        (in_i),
+    .in_ready_o  (gate_ready),
+    .rec_valid_o (gate_valid),
+    .rec_o       (gate_rec),
+    .rec_ready_i (rec_ready_i)
   );
 
   always_comb begin
@@ -99,17 +99,24 @@ module fv_flush
         assert (u_gold.open_q == u_gate.open_q);
         assert (u_gold.started_q == u_gate.started_q);
         assert (u_gold.rec_valid_q == u_gate.rec_valid_q);
+        assert (u_gold.second_q == u_gate.second_q);
         assert (!u_gold.f_valid_q || (u_gold.f_block_end_q == u_gate.f_block_end_q &&
                                       u_gold.f_piece_q == u_gate.f_piece_q));
         assert (!u_gold.open_q || (u_gold.open_start_q == u_gate.open_start_q &&
                                    u_gold.open_stop_q == u_gate.open_stop_q &&
                                    u_gold.open_count_q == u_gate.open_count_q &&
-                                   u_gold.open_at_first_q == u_gate.open_at_first_q));
+                                   u_gold.open_at_first_q == u_gate.open_at_first_q &&
+                                   u_gold.open_recovery_q == u_gate.open_recovery_q));
         assert (!u_gold.rec_valid_q || (u_gold.rec_q == u_gate.rec_q));
       end
 
+      // a second record is pending only while its word is held
+      assert (!u_gold.second_q || u_gold.f_valid_q);
+      assert (!u_gate.second_q || u_gate.f_valid_q);
+
       cover (abort_q && !job_start_i && gate_valid && !gold_valid);
       cover (abort_q && !job_start_i && u_gate.open_q && !u_gold.open_q);
+      cover (!flush && gold_valid && u_gold.second_q);
     end
   end
 
