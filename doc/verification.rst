@@ -1157,10 +1157,17 @@ wall time and 19 min of processor time at a load of 20 to 26.
      - the interval builder and a copy with mutant M07's flush give the same
        outputs, under the interface rules that ``abort`` stays high until the
        next ``job_start`` and that a ``job_start`` without an abort finds the
-       builder idle
-     - full size
-     - unbounded proof by induction, with a cover run
-     - 14
+       builder idle. Helper invariants state that outside an abort the two
+       copies agree on the stage valids, the pending second record of a word
+       that closes two intervals (``second_q``), the held word, the open
+       interval with its class (``open_recovery_q``) and the output record,
+       and that a second record is pending only while its word is held
+     - full size, with the job and block inputs at zero, so the as-of hold
+       of the b phase is outside the proof; the piece class bits are free
+     - ``induct`` unbounded proof by induction of depth 4; ``cover`` all
+       three covers reached within 4 cycles, one with a second record
+       pending outside an abort
+     - ``induct`` 18, ``cover`` 2
    * - ``window_split``
      - a watched element leaves as parts with none empty, each starting
        where the one before stopped and together of the element's count,
