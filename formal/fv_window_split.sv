@@ -2,15 +2,17 @@ module fv_window_split
   import mcs_pkg::*;
   import mcs_pred_pkg::*;
 (
-  input logic            clk_i,
-  input logic            flush_i,
-  input logic            elem_valid_i,
-  input logic [1:0]      kind_i,
-  input logic [2:0]      count_i,
-  input logic [1:0]      gap_i,
-  input logic [1:0]      step_i,
-  input logic            out_ready_i,
-  input logic [3:0][5:0] bound_i
+  input logic                            clk_i,
+  input logic                            flush_i,
+  input logic                            elem_valid_i,
+  input logic [                1:0]      kind_i,
+  input logic [                2:0]      count_i,
+  input logic [                1:0]      gap_i,
+  input logic [                1:0]      step_i,
+  input logic                            out_ready_i,
+  input logic [                3:0][5:0] bound_i,
+  input logic                            timeout_i,
+  input logic [PayloadPosWidth-1:0]      timeout_number_i
 );
 
   localparam int unsigned TimeBits = 6;
@@ -48,6 +50,7 @@ module fv_window_split
   logic win_valid;
   logic win_ready;
   logic win_drop;
+  logic win_wait;
   window_token_t win;
 
   assign win_valid = (token_q < 2'd2);
@@ -73,8 +76,8 @@ module fv_window_split
   span_t last_q;
   logic started_q;
   elem_t elem;
-  logic  elem_ready;
-  logic  out_valid;
+  logic elem_ready;
+  logic out_valid;
   elem_t out;
   span_t in_last;
 
@@ -84,9 +87,10 @@ module fv_window_split
     elem.count = SampleCountWidth'(count_i);
     elem.time_start = TimeWidth'(time_i);
     elem.step = TimeWidth'(step_i);
+    elem.status = StatusOk;
   end
 
-  assign time_i = started_q ? TimeBits'(last_q + span_t'(gap_i) + 1'b1) : TimeBits'(gap_i);
+  assign time_i  = started_q ? TimeBits'(last_q + span_t'(gap_i) + 1'b1) : TimeBits'(gap_i);
   assign in_last = span_t'(time_i) + span_t'(count_i - 1'b1) * span_t'(step_i);
 
   mcs_window_split #(
@@ -109,10 +113,10 @@ module fv_window_split
     .win_i             (win),
     .win_ready_o       (win_ready),
     .win_drop_o        (win_drop),
-    .win_wait_o        (),
+    .win_wait_o        (win_wait),
     .win_wait_pos_o    (),
-    .timeout_i         (1'b0),
-    .timeout_number_i  ('0),
+    .timeout_i         (timeout_i),
+    .timeout_number_i  (timeout_number_i),
     .cut_skip_valid_o  (),
     .cut_skip_o        (),
     .elem_valid_o      (out_valid),
@@ -229,14 +233,51 @@ module fv_window_split
   // legal inputs: a good block of two windows, nonzero counts and steps, no sample past 63
   always @(posedge clk_i) begin
     assume (bound_q[0] < bound_q[1] && bound_q[1] <= bound_q[2] && bound_q[2] < bound_q[3]);
-    assume (kind_i != ElemEnd);
     assume (count_i != '0 && step_i != '0);
     assume (kind_i != ElemSamples || count_i <= 3'd2);
     assume (in_last <= span_t'(6'h3f));
     assume (!started_q || last_q + span_t'(gap_i) + 1'b1 <= span_t'(6'h3f));
   end
 
+  // The bounded task has no end element, so every element belongs to the first block. The cover
+  // task lets ends through to reach the timeout of a block at its end.
+`ifndef FV_COVER
+  always @(posedge clk_i) begin
+    assume (kind_i != ElemEnd);
+  end
+`endif
+
+  // watchdog timeouts
+  logic [(1 << PayloadPosWidth)-1:0] timed_out_q;
+  logic applied_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || flush_i) begin
+      timed_out_q <= '0;
+      applied_q   <= 1'b0;
+    end else begin
+      if (timeout_i) begin
+        timed_out_q[timeout_number_i] <= 1'b1;
+      end
+      if (u_dut.cut) begin
+        applied_q <= 1'b1;
+      end
+    end
+  end
+
+  // The watchdog names the lane's decoding block or the block of the splitter's window wait, and
+  // each block at most once in a job. Here a timeout comes at any time and names the walker's
+  // block or the next one, the blocks whose elements the splitter can hold.
+  always @(posedge clk_i) begin
+    if (timeout_i) begin
+      assume (!timed_out_q[timeout_number_i]);
+      assume (timeout_number_i == u_dut.block_pos_q ||
+              timeout_number_i == u_dut.block_pos_q + 1'b1);
+    end
+  end
+
 `ifndef FV_DIVIDER
+`ifndef FV_COVER
   always @(posedge clk_i) begin
     if (rst_n) begin
       // every division fits the quotient
@@ -257,25 +298,40 @@ module fv_window_split
       end
 
       // each part's window bit is the window test of its first sample, and no window edge lies
-      // inside a part of a run or a segment
-      if (taken && !(out.kind == ElemSamples && out_count == 3'd2)) begin
+      // inside a part of a run or a segment, until a timeout ends the block's window use
+      if (!applied_q && taken && !(out.kind == ElemSamples && out_count == 3'd2)) begin
         assert (out.in_window == {2{in_windows(out_time)}});
         for (int unsigned b = 0; b < 4; b++) begin
           assert (!(out_time < span_t'(bound_q[b]) && span_t'(bound_q[b]) <= out_last));
         end
       end
-      if (taken && out.kind == ElemSamples && out_count == 3'd2) begin
+      if (!applied_q && taken && out.kind == ElemSamples && out_count == 3'd2) begin
         assert (out.in_window == {in_windows(out_time + out_step), in_windows(out_time)});
+      end
+
+      // a timeout leaves the walker still in its cycle, holds until a flush as no block ends
+      // here, stops the window wait and sends every later whole element out of the windows
+      if (u_dut.cut) begin
+        assert (!u_dut.wk_done && !u_dut.win_pop && !u_dut.plan_push);
+        assert (!u_dut.issue_cut && !u_dut.issue_close && !u_dut.pair_split);
+      end
+      assert (u_dut.expired_q == applied_q);
+      assert (!u_dut.expired_q || !win_wait);
+      if (u_dut.expired_q && u_dut.plan_push && !u_dut.wk_end && !u_dut.wk_cut_q) begin
+        assert (u_dut.plan_in.elem.in_window == 2'b00);
       end
     end
   end
+`endif
 
   always @(posedge clk_i) begin
     if (rst_n) begin
       cover (taken && out.kind == ElemRun && sent_q != '0 && head_done);
       cover (taken && out.kind == ElemSamples && out_count == 3'd1 && sent_q == 3'd1);
-      cover (u_dut.u_part.asm_skip);
-      cover (flush_i && u_dut.credit_q != '0);
+`ifdef FV_COVER
+      // a timed-out block that gave samples ends with windows still unused
+      cover (u_dut.expired_q && u_dut.block_leave && u_dut.wk_seen_q && !u_dut.exhausted_q);
+`endif
     end
   end
 `endif

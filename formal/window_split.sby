@@ -1,5 +1,6 @@
 # The splitter's parts are checked by bounded model check to depth 12, in which the first part
-# of a cut element reaches the output at step 11. The divider is proven by k-induction.
+# of a cut element reaches the output at step 11. The divider is proven by k-induction. The cover
+# task also lets end elements through, so that a timed-out block can end.
 [tasks]
 bounded
 cover
@@ -21,7 +22,7 @@ divider: smtbmc yices
 
 [script]
 bounded: read_slang --top fv_window_split mcs_pkg.sv mcs_pred_pkg.sv mcs_ram_1r1w.sv mcs_fifo.sv mcs_skid.sv mcs_carry_select.sv mcs_cross_div.sv mcs_window_part.sv mcs_window_split.sv fv_window_split.sv
-cover: read_slang --top fv_window_split mcs_pkg.sv mcs_pred_pkg.sv mcs_ram_1r1w.sv mcs_fifo.sv mcs_skid.sv mcs_carry_select.sv mcs_cross_div.sv mcs_window_part.sv mcs_window_split.sv fv_window_split.sv
+cover: read_slang -D FV_COVER --top fv_window_split mcs_pkg.sv mcs_pred_pkg.sv mcs_ram_1r1w.sv mcs_fifo.sv mcs_skid.sv mcs_carry_select.sv mcs_cross_div.sv mcs_window_part.sv mcs_window_split.sv fv_window_split.sv
 divider: read_slang -D FV_DIVIDER --top fv_window_split mcs_pkg.sv mcs_pred_pkg.sv mcs_ram_1r1w.sv mcs_fifo.sv mcs_skid.sv mcs_carry_select.sv mcs_cross_div.sv mcs_window_part.sv mcs_window_split.sv fv_window_split.sv
 prep -top fv_window_split
 flatten
