@@ -303,14 +303,19 @@ As-of join
        first part of a cut element reaches the output, at 6-bit times and 3-bit
        counts with plan and cut FIFOs of two entries. Its stimulus holds two
        good windows fixed after reset and elements in time order, with no end
-       element and no value edges. A PDR run did not converge in up to ten
+       element and no value edges, and a watchdog timeout of the walker's
+       block can come at any time. A PDR run did not converge in up to ten
        minutes, and each further cycle of the bounded check costs two to three
        times the one before. Block ends and the drain of a block's windows, bad
        windows, the values and crossing marks of cut linear parts and the
-       window queue are checked only in simulation. The job's divider task is
-       an unbounded induction proof. The job passed on the sources of
-       ``935cba7``. The dispatcher's proof covers join jobs, with their
-       candidate queue, only to 14 cycles (verification plan, Formal proofs).
+       window queue are checked only in simulation. So are the ``WATCHDOG``
+       status and window skip of a timed-out block and the window bits of
+       parts decided before a timeout but taken after it, which the bounded
+       check leaves out. The cover task reaches a timeout at a block's end.
+       The job's divider task is an unbounded induction proof. The job passed
+       on the sources of ``a3fdb01``. The dispatcher's proof covers join jobs,
+       with their candidate queue, only to 14 cycles (verification plan,
+       Formal proofs).
    * - Window walk and window writer proofs
      - The window writer is proved without a bound at areas of 1 to 7 windows,
        so the cap of 2^32 - 1 windows in areas of 2^36 bytes or more is

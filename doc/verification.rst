@@ -1174,13 +1174,19 @@ wall time and 19 min of processor time at a load of 20 to 26.
        each part's window bit equal to the window test of its first
        sample, no window edge inside a part of a run or segment, a literal
        pair carrying the test of each sample, and every division fitting
-       its quotient; the divider's quotient and remainder give the dividend
+       its quotient; a watchdog timeout of the walker's block leaves the
+       walker still in its cycle and the block timed out from then on,
+       with no window wait and every later whole element outside the
+       windows, and the window tests are checked up to the timeout; the
+       divider's quotient and remainder give the dividend
      - 6-bit times, 3-bit counts, plan and cut FIFOs of two, two windows
-       fixed after reset, no end element
+       fixed after reset, no end element in ``bounded``; a timeout at any
+       time, naming the walker's block or the next, each block at most
+       once between flushes
      - ``bounded`` 12 cycles from reset (BMC), in which the first part of a
        cut element leaves; ``divider`` unbounded proof by induction;
-       ``cover`` all four covers reached within 16 cycles
-     - ``bounded`` 136 of processor time (4)
+       ``cover`` depth 16, all nine covers reached within 12 cycles
+     - ``bounded`` 81, ``cover`` 13, ``divider`` 2 (4)
    * - ``window_writer``, ``window_writer_cover``
      - every window write lies inside the join area, at the slot after the
        last window placed and with the clipped times of its window, in the
@@ -1268,7 +1274,13 @@ jobs and passes unbounded with the levels' invariant in 113 s.
 (4) The window splitter's proof is described with its unit (The as-of join,
 Window splitter). A PDR run did not converge in runs of up to ten minutes.
 Its tiling rules also run in every simulation as concurrent assertions of
-``mcs_window_part`` and ``mcs_window_split``.
+``mcs_window_part`` and ``mcs_window_split``. The times were measured in
+``make formal-window_split`` on ``a3fdb01`` at a load of about 13 on eight
+cores, with 79 s of processor time for ``bounded``. The timeout input is free
+in every task, and the cover task also takes end elements, so that a block
+can end after its timeout. The formal flow merges cover statements of the
+same condition and reports only one of their names, so the wrapper repeats
+no cover of the RTL.
 
 (5) Processor time in ``make formal`` on ``662675c`` at a load of 20 to 26
 on eight cores, where ``join_walk`` took 449 s of wall time. The writer's
