@@ -313,7 +313,7 @@ As-of join
        parts decided before a timeout but taken after it, which the bounded
        check leaves out. The cover task reaches a timeout at a block's end.
        The job's divider task is an unbounded induction proof. The job passed
-       on the sources of ``a3fdb01``. The dispatcher's proof covers join jobs,
+       on the sources of ``63d68c4``. The dispatcher's proof covers join jobs,
        with their candidate queue, only to 14 cycles (verification plan,
        Formal proofs).
    * - Window walk and window writer proofs

@@ -1275,7 +1275,7 @@ jobs and passes unbounded with the levels' invariant in 113 s.
 Window splitter). A PDR run did not converge in runs of up to ten minutes.
 Its tiling rules also run in every simulation as concurrent assertions of
 ``mcs_window_part`` and ``mcs_window_split``. The times were measured in
-``make formal-window_split`` on ``a3fdb01`` at a load of about 13 on eight
+``make formal-window_split`` on ``63d68c4`` at a load of about 13 on eight
 cores, with 79 s of processor time for ``bounded``. The timeout input is free
 in every task, and the cover task also takes end elements, so that a block
 can end after its timeout. The formal flow merges cover statements of the
