@@ -153,7 +153,8 @@ Verification
        partials per block.
    * - Candidate-pass recheck
      - The candidate pass checks ``ORDER`` and ``LAYOUT`` only against entry
-       ``k - 1`` when it was re-read in the same read. A header changed and
+       ``k - 1`` when it was the entry re-read just before and passed its own
+       checks. A header changed and
        resealed by the host between the passes, and wrong only against an
        entry that was not re-read, is decoded instead of being reported as
        ``HEADER_CHANGED``. Host memory must not change during a job.
@@ -279,24 +280,23 @@ As-of join
        block, and reaches the cover point of the same name. With the
        throughput archive's shape and 200-cycle memory no lane fills, because
        eight lanes decode faster than the read port delivers.
-   * - Decode watchdog and window waits (JR-7)
-     - The lane slice counts a window wait toward the decode watchdog only
-       while the window queue waits for the block that the lane decodes. The
-       elements of an earlier block can still wait in the splitter after the
-       lane has taken the next block, and those cycles count for neither
-       block, so a window read of the earlier block that never returns is
-       caught by the read DMA's fatal read timeout and not by the watchdog.
-       ``unit-window_split`` checks the block named in every cycle of a wait.
-       ``join_watchdog_window`` and ``join_watchdog_window_policy`` time out an
-       A block on a held window read of the block its lane decodes, and
-       ``join_watchdog_window_short`` holds it just below the limit. The
-       short test holds the read 150 cycles below the limit from its address
-       handshake, the bound that the specification fixes, but the block
-       starts to wait about 270 cycles after that handshake, so its longest
-       unbroken wait stays about 420 cycles below the limit. The decode
-       position of a block that times out on a window wait is checked only
-       against its payload length, because the specification gives no closer
-       rule.
+   * - Window waits after the lane moves on
+     - A window wait now counts for the block that waits, also after its
+       lane has taken the next block, on a second count of the lane's
+       watchdog. Both counts share the lane's timeout port, so when both
+       reach the limit in one cycle the older block's pulse follows a cycle
+       later, and a pulse that would fall in a ``job_start`` cycle is dropped.
+       A pulse that names a block whose end has already left the splitter is
+       dropped too, which can happen only when the wait ends within the
+       watchdog's two or three cycles of latency, and the block then ends as
+       its lane sent it. A timed-out block's end still waits for one window
+       of its own, which the splitter's skip turns into a filler, so a read
+       DMA that did not take the skip would leave the block to the fatal
+       read timeout. A decoding block that reaches the limit in the cycle of
+       a block start with no window wait loses that timeout, as at release
+       1.3. ``join_watchdog_earlier`` infers from the bus that the held block
+       and the next one share a lane, because lane numbers are not visible
+       at the top's ports.
    * - Window splitter proof depth
      - The ``window_split`` job of ``make formal`` checks the window splitter
        by a bounded model check to 12 cycles from reset, the depth at which the
@@ -393,3 +393,69 @@ As-of join
        window token in the predicate package, which only the window units and
        the lane slice use. The window writer and the window walk gained
        assertions after their layouts, and no logic.
+
+Next bound beside a bad header
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason and effect
+   * - Unreadable follower
+     - A candidate whose nearest header-valid follower returns a read error
+       or fails its header CRC in the candidate pass has no next bound, as
+       the specification states, so its samples are not checked against the
+       base that the directory pass saw. This happens only when memory fails
+       or changes between the passes.
+   * - Zone map in two passes
+     - The directory pass still evaluates a block's zone map with block
+       ``k + 1``'s base only, and the candidate pass prunes a block whose
+       predicate is false with a bound from a later block. Such a block is
+       counted among the candidates until then, and a host abort before its
+       re-read leaves it ``ABORTED`` instead of ``PRUNED``, as the
+       specification allows. No test lands a host abort just before such a
+       prune, and the harness's checks of aborts anywhere in a job and of
+       join candidates treat a block pruned in the candidate pass as one
+       that was never a candidate, which weakens them without a false
+       failure.
+   * - Walk past the limit
+     - Under the abort policy the candidate walk reads bitmap words past the
+       walk limit until a pending follower is found, up to the word of the
+       last header-valid block, at two cycles a word.
+
+Duration patterns
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason and effect
+   * - Plain jobs
+     - A job without the pattern flag passes the pattern unit's register
+       stage and the merge's item queue. ``basic_job`` takes two cycles more
+       than at release 1.3 (1,672 against 1,670) and ``join_basic`` one. The
+       plain throughput figures are unchanged (README, Measured results).
+   * - Pattern unit proof
+     - The ``pattern`` job of ``make formal`` proves the rewind property by
+       k-induction with both write DMAs always ready, and checks it to 17
+       cycles with random readiness, at times, ``T`` and ``U`` below 16 and
+       jobs of fewer than 63 records. It takes the merge's marker order as
+       given (the commit protocol model checks that order), and leaves out a
+       job start within a stream, the real write DMA and ``finish_done_o``.
+   * - Joined episodes in the unit testbench
+     - ``unit-reorder`` forms episodes from its own class intervals, but its
+       random blocks join a hold across a block edge rarely (0 to 5 episodes
+       a seed), so joined holds are exercised mainly by the top-level tests.
+   * - Checker mutants
+     - The mutant draw takes lines from the simulation-only checker code of
+       ``mcs_pattern`` as well, because it skips assertion lines but not
+       blocks kept out of synthesis. M73 is such a line. It is killed by an
+       assertion that block starts and ends alternate.
+   * - Ring visibility
+     - An episode completed by the last recovery of a block becomes visible
+       with the records of the next block, because its recovery interval is
+       closed only when that block starts or the job ends. The specification
+       allows this, and ``pattern_ring_full`` sees ``RR_TAIL`` stop one record
+       short of a whole batch for that reason.
