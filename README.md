@@ -11,11 +11,11 @@ reported and skipped and never stalls the engine.
 
 ```
   AXI4-Lite ──► front end ─────────────────────────────────────────────────────► completion ring, irq
-                   │ job, phase                                          ▲                    ┌► window writer ┐
-                   ▼                                                     │                    │                ▼
-  AXI4 AR/R ◄─► read DMA ◄── directory scanner ──► window walk ──► dispatcher ──► reorder ──► merge ──► write DMA ──► AXI4 AW/W/B
-                  │ ▲ ▲         (zone maps)             │            │  ▲            │      └► aggregator ┘  ▲
-                  │ │ └─────── window list ─────────────┘            │  │            └► error manager ───────┘
+                   │ job, phase                                          ▲                    ┌► window writer ────────────┐
+                   ▼                                                     │                    │                            ▼
+  AXI4 AR/R ◄─► read DMA ◄── directory scanner ──► window walk ──► dispatcher ──► reorder ──► merge ──► pattern ──► write DMA ──► AXI4 AW/W/B
+                  │ ▲ ▲         (zone maps)             │            │  ▲            │      └► aggregator ────────────┘  ▲
+                  │ │ └─────── window list ─────────────┘            │  │            └► error manager ───────────────────┘
                   │ └─────── payload and window fetch ◄──────────────┘  │
                   ├────────────────────────► window queue               │
                   ▼                                ▼                    │
@@ -31,7 +31,8 @@ reported and skipped and never stalls the engine.
   ID and a window check on every address.
 - Directory pass with header checks, header CRC and zone-map pruning in
   three-valued logic, then a candidate pass that fetches only candidate
-  payloads.
+  payloads and bounds each block by the base of the next header-valid block,
+  past any bad headers between them.
 - CRC-32C at 32 bytes per cycle, decode lanes that check every structural
   rule, a predicate of up to eight range terms in up to eight products,
   float total order with a NaN policy, and run splitting at time edges on a
@@ -55,7 +56,8 @@ reported and skipped and never stalls the engine.
   partials held apart and merged only when it commits.
 - Per-block containment: a status byte and quarantine entry for every flagged
   block, a decode watchdog that ends a block held by memory and lets its lane
-  go on, and a fatal read timeout for a read that never returns.
+  go on, also while the block's windows are still awaited after its lane has
+  moved on, and a fatal read timeout for a read that never returns.
 - As-of join: a join job points at a second descriptor, for tag B. A B phase
   evaluates tag B, as last recorded up to an as-of limit, and writes the times
   at which its predicate held as a list of windows into a join area. The A
@@ -64,6 +66,13 @@ reported and skipped and never stalls the engine.
   tag A stay exact. Both tags get their block statuses, and a join area that
   overflows or a window list that cannot be read ends the job with a
   completion status of its own.
+- Duration patterns: a pattern job divides its products into a hold and a
+  recovery predicate and writes one episode record for every hold interval
+  of at least T that a recovery interval follows within U. Each sample gets
+  a class in the predicate lane, class intervals join across blocks as match
+  intervals do, and a pattern unit behind the merge matches them against T
+  and U, with a copy of its waiting hold for the head block's rollback.
+  Aggregates and buckets cover the hold samples.
 
 The documents are in `doc/`: the interface specification, the
 microarchitecture with a chapter per unit, the verification plan, the design
@@ -88,7 +97,7 @@ linear, bucket and XOR rate measurements and the join's `join_throughput` and
 `join_dense`, and is run before every release. `make coverage` sums the line
 and branch coverage of the eight-lane top-level runs of `make test` and of the
 unit testbenches, so it runs after `make test`.
-`make model` runs the protocol model, `make synth` synthesizes the whole
+`make model` runs the protocol model (it needs Debian's `rumur` package), `make synth` synthesizes the whole
 design and `make cross-unit` lists its paths between units, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
 pnr-top` places and routes the whole top with one lane and every other size
