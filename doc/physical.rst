@@ -278,6 +278,145 @@ the result queue, the scanner and the aggregator route with no violation (see
 Results
 -------
 
+Duration patterns and the next bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Duration patterns widen the job entry by 201 bits (the pattern flag, the
+extension address, ``T``, ``U`` and the recovery mask) and the piece and
+interval record by one class bit, and the next-bound rule and the window-wait
+watchdog change the scanner, the window splitter and the error manager. Every
+unit top whose RTL or ports changed was laid out again with ``make
+PNR_THREADS=2 PNR_REVISION=REV pnr-UNIT`` on the revision of its row, up to
+three at once beside simulations, and every one passes every criterion: all
+nets routed, 0 router DRC, no negative slack at WC or BC, the routed netlist
+equivalent to the RTL, and the reset test from an unknown state. The fixed
+dies of the units that take the job entry grew by about 6 um (``6258f98``),
+because the wider port no longer fit on every second track. ``mcs_pattern``
+and ``mcs_pred_lane`` were run on ``661ac23``, whose RTL of those units is
+that of the release, and ``mcs_window_split`` on ``02b5d2b``, after its
+watchdog change, since its ports carry neither entry. ``mcs_window_queue``,
+``mcs_cross_div``, ``mcs_integrity``, ``mcs_div64``, ``mcs_div_port`` and
+``mcs_rst_sync`` did not change and keep their earlier layouts. The
+assertions added to ``mcs_result_build`` and ``mcs_pattern`` after
+``8293e35`` are not synthesized. Each run took 43 s to 4 min 27 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - WC setup (ps)
+     - BC hold (ps)
+     - Cells
+   * - ``mcs_dir_scan``
+     - ``8293e35``
+     - 532.28
+     - 17.38
+     - 122,351
+   * - ``mcs_err_mgr``
+     - ``8293e35``
+     - 566.79
+     - 18.35
+     - 12,239
+   * - ``mcs_front_end``
+     - ``8293e35``
+     - 178.56
+     - 19.05
+     - 37,911
+   * - ``mcs_wr_dma``
+     - ``8293e35``
+     - 180.44
+     - 18.37
+     - 35,199
+   * - ``mcs_rd_dma``
+     - ``8293e35``
+     - 309.16
+     - 17.10
+     - 93,684
+   * - ``mcs_lane``
+     - ``8293e35``
+     - 413.69
+     - 16.41
+     - 87,737
+   * - ``mcs_dispatch``
+     - ``8293e35``
+     - 453.35
+     - 20.69
+     - 47,740
+   * - ``mcs_reorder``
+     - ``8293e35``
+     - 523.07
+     - 22.96
+     - 12,057
+   * - ``mcs_merge``
+     - ``8293e35``
+     - 496.94
+     - 19.95
+     - 4,773
+   * - ``mcs_pattern``
+     - ``661ac23``
+     - 140.66
+     - 19.48
+     - 6,098
+   * - ``mcs_pred_lane``
+     - ``661ac23``
+     - 227.13
+     - 17.16
+     - 144,602
+   * - ``mcs_piece_span``
+     - ``8293e35``
+     - 777.72
+     - 18.38
+     - 21,083
+   * - ``mcs_part_arbiter``
+     - ``8293e35``
+     - 759.40
+     - 37.66
+     - 688
+   * - ``mcs_result_build``
+     - ``8293e35``
+     - 173.09
+     - 20.14
+     - 5,558
+   * - ``mcs_result_queue``
+     - ``8293e35``
+     - 1,114.42
+     - 20.70
+     - 10,264
+   * - ``mcs_agg_lane``
+     - ``8293e35``
+     - 506.88
+     - 19.00
+     - 15,759
+   * - ``mcs_agg``
+     - ``8293e35``
+     - 251.69
+     - 12.27
+     - 29,766
+   * - ``mcs_ramp_split``
+     - ``8293e35``
+     - 197.20
+     - 17.66
+     - 60,975
+   * - ``mcs_join_walk``
+     - ``8293e35``
+     - 465.91
+     - 19.06
+     - 12,562
+   * - ``mcs_window_writer``
+     - ``8293e35``
+     - 197.62
+     - 19.94
+     - 4,543
+   * - ``mcs_window_split``
+     - ``02b5d2b``
+     - 76.58
+     - 17.04
+     - 72,159
+
+Join layouts
+~~~~~~~~~~~~
+
 For the as-of join every unit top was laid out again with ``make
 PNR_THREADS=2 PNR_REVISION=REV pnr-UNIT`` on the revision given in its row,
 which was ``HEAD`` when the run started. The job entry (``job_t``) and the
@@ -1560,6 +1699,16 @@ margin between units is 346.9 ps of setup, from ``mcs_front_end`` into
 
 ``pnr-ends-mcs_top`` writes the worst path to every endpoint of the routed top
 at both corners and lists those that cross units (see `Paths between units`_).
+
+The RTL of duration patterns and the next bound (``8293e35``) was laid out
+with ``make PNR_THREADS=4 PNR_REVISION=a3fdb01 pnr-top``, whose RTL is that
+of ``8293e35``, beside unit layouts and simulations. It passed every step in
+one pass in 19 min 40 s: WC setup +314.37 ps, WC hold +44.56 ps, BC setup
++1,144.74 ps, BC hold +2.65 ps, no negative TNS, 0 router DRC, no unrouted
+net, 636,758 cells with 80 macros on a die of 528.6 um, the routed netlist
+equivalent with the control rule off as before, and the reset test (312
+checks) passed. The BC hold margin is thin but not negative, and lies under
+the 20 ps that hold repair aims at (``HOLD_SLACK_MARGIN``).
 
 Limitations
 -----------
