@@ -2397,6 +2397,18 @@ lanes are laid out with the rest of the design.
      - ``m_axi_req_o[90]``
      - ``u_wr_dma.u_track.g_flops.read_index_q[2]``
 
+``make synth`` on ``8293e35``, which holds duration patterns, the next-bound
+rule, the window-wait watchdog and the scanner's job register, gives
+2,617,195 cells (627,157 registers, 439,480.7 um2), and its layout estimate
+meets 2,778 ps with 24.2 ps to spare, on a path between two stages of a
+window splitter's crossing divider. The plain report fails by up to 419.5 ps
+(TNS -491,939.3 ps), all inside units: the window splitters' crossing
+dividers, the decode lanes' bit decoders, the predicate lanes and the
+aggregate lanes, as in earlier runs, whose margins move by more than 100 ps
+from one run to the next. The run took 387 s with ``SYNTH_THREADS=4``, 693 s
+of processor time and 15.3 GB of memory. On ``fc4c537``, before duration
+patterns, the estimate met by 5.6 ps at 2,595,001 cells.
+
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2726,6 +2738,13 @@ the predicate lanes between +2.9 and +22.4 ps, so the decode lane's worst
 path in the estimate has at least 22.4 ps of slack. The unit layout of ``mcs_lane`` meets setup
 at WC with 430.98 ps.
 
+``make cross-unit`` on the synthesis of ``8293e35`` finds 245,384 endpoints
+whose worst path crosses units and none that fails. The front end's job
+register into the directory scan, which failed by 13.5 ps on ``2bd960b``, now
+ends in the scanner's own job register and has 1,635.1 ps to spare. The
+thinnest crossing is from a lane's element skid into its predicate lane
+(84.9 ps), then the directory scan into the predicate lanes (200.0 ps).
+
 Gate-level top test
 -------------------
 
@@ -2869,3 +2888,8 @@ simulates the netlist and not the source. A first version of the reset
 testbench that also checked the payload failed 312 of 624 checks on the
 thirteen payload fields of the address and write channels, so the
 four-state run does start from unknown values.
+
+``make gate-top`` on ``ecf25b7``, whose RTL holds duration patterns, passed
+``basic_job`` (6,494 checks) and reset from an unknown state (312 checks) on
+the one-lane netlist of 570,513 cells (142,111 registers), whose estimate
+meets the clock by 89 ps.
