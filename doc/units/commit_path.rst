@@ -297,7 +297,9 @@ writer, and a commit or rewind is a pulse on ``res_commit_o`` or
 to ``mcs_pattern``, which places the write DMA's pulses. There an interval
 carries its class, every ``CommitStart`` sends an ``ItemStart`` ahead of the
 interval it closes, and a commit or rewind is an ``ItemCommit`` or
-``ItemRewind`` item (duration patterns chapter, section Merge).
+``ItemRewind`` item (duration patterns chapter, section Merge). An item that
+finds the queue empty there is passed straight to ``mcs_pattern`` when it is
+ready, and is queued otherwise.
 
 .. list-table::
    :header-rows: 1

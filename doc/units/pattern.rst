@@ -187,6 +187,15 @@ The state machine of the merge takes the same cycles per block as before.
 Outside the B phase each block adds ``ItemStart`` and its marker to the
 queue, which the pattern unit takes at one item per cycle.
 
+Outside the B phase an item that finds the queue empty is also offered to
+the pattern unit in the cycle it is pushed, and enters the queue only if the
+unit does not take it. A record of a job without the pattern flag therefore
+reaches the write DMA in the cycle it did before the pattern unit was added,
+and a commit or rewind pulse one cycle after the cycle the merge settles the
+block. Through the queue every record would arrive one cycle later and every
+pulse two cycles later, which cost the throughput test up to 1.4 % of its
+cycles.
+
 A marker is pushed where the pulse was given, once the queue is empty and no
 close is pending. The merge thus still waits for the receiver to take the
 restored interval before it sends the commit, and takes no commit while a

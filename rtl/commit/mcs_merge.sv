@@ -79,6 +79,8 @@ module mcs_merge
   pattern_item_t head_item;
   logic head_valid;
   logic head_ready;
+  logic bypass;
+  logic queue_push;
   logic out_ready;
   logic [OutLevelWidth-1:0] out_level;
   logic drained;
@@ -266,7 +268,7 @@ module mcs_merge
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (job_start_i),
-    .push_valid_i(out_push),
+    .push_valid_i(queue_push),
     .push_data_i (out_item),
     .push_ready_o(out_ready),
     .pop_valid_o (head_valid),
@@ -279,8 +281,13 @@ module mcs_merge
   assign head_ready = phase_b ? res_ready_i : item_ready_i;
   assign res_valid_o = head_valid && phase_b;
   assign res_o = head_item.record;
-  assign item_valid_o = head_valid && !phase_b;
-  assign item_o = head_item;
+
+  // An item goes straight to the pattern unit when the queue is empty, so that a record reaches
+  // the write DMA in the cycle it did before the pattern unit's register stage was added.
+  assign bypass = !phase_b && !head_valid;
+  assign queue_push = out_push && !(bypass && item_ready_i);
+  assign item_valid_o = bypass ? out_push : head_valid && !phase_b;
+  assign item_o = bypass ? out_item : head_item;
 
   // assertions
   no_record_with_pulse :
