@@ -1425,10 +1425,26 @@ logic, and committed before they were run. All four were killed, by
 ``unit-lane`` and ``unit-window_split``, on ``513e2c4``, where the older rows
 of the crossing divider, the window splitter and the decode lane (M06, M46,
 M54, M55 and M63) were also still killed. The table
-holds 56 rows. Two survivors are waived as equivalent: M25 by argument, and
-M07 by the ``flush`` proof of ``make formal``. In the two-core CI rehearsal
-on ``e58da0e`` ``make mutants`` ran all 56 rows: 54 were killed and the two
-waived ones survived.
+then held 56 rows.
+
+Six rows (M68 to M73) were drawn with ``draw.py --since`` on the lines that
+duration patterns added to the front end, the interval builder and the
+pattern unit, three of them in control logic, and committed before they were
+run. M68 to M71 were killed by ``unit-front``, ``unit-result_build`` and
+``unit-pattern``. M72, the interval builder's reset value of its open
+interval's class, and M73, the pattern unit's simulation-only record that a
+head block is open, kept at its commit, survived. The interval builder and
+the pattern unit now assert that they leave reset with their open interval
+and marker state clear, and the pattern unit that head block starts and
+ends alternate, which kills both. Two older rows had come to name the wrong
+line of their text, because the watchdog and the merge's job start added
+lines above the one drawn: M66 fell on the window splitter's reset branch
+and M23 on the merge's, where both survive. Each now names the branch it was
+drawn on, where it is killed. The table holds 62 rows. Two survivors are
+waived as equivalent: M25 by argument, and M07 by the ``flush`` proof of
+``make formal``. In the two-core CI rehearsal on ``10581f1`` ``make
+mutants`` ran all 62 rows: 60 were killed and the two waived ones
+survived.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
 killing test on it. The first build of each testbench runs alone with a
