@@ -20,13 +20,15 @@ Targets and sign-off
    * - Throughput margin
      - The eight seeds of ``throughput`` give 10.13 to 10.34 GB/s against the
        10.0 GB/s target, lowest on seed 5, a margin of 1.3%, the same range
-       as before the join (``6e097d9``). Seeds 1 and 5, which ``make test``
-       runs, gave 10.27 and 10.13 GB/s (295,832 and 300,965 cycles) in the
-       two-core CI rehearsal on ``e58da0e``. Seeds 3 and 4 gave 10.32 and
-       10.34 GB/s on ``f021aef`` and seeds 2 and 6 to 8 gave 10.28, 10.22,
-       10.21 and 10.28 GB/s on ``2bd960b``, each run by ``make top-throughput``.
-       Seeds 3 and 4 take the cycles of ``6e097d9`` again since the scanner's
-       output queue is back in flops (``f021aef``). ``make credit-compare`` on the RTL of
+       as before the join (``6e097d9``). On ``79f0093``, with duration
+       patterns and the next-bound rule, ``make measure`` gave seeds 2 to 4
+       and 6 to 8 in exactly the cycles of release 1.3 (10.28, 10.32, 10.34,
+       10.22, 10.21 and 10.28 GB/s), and seeds 1 and 5 took 295,832 and
+       300,965 cycles (10.27 and 10.13 GB/s) on ``6c89713``, as before. Two
+       changes of this release first lost up to 1.4%: a third cycle per
+       bitmap word in the scanner's follower search, and records that
+       reached the write DMA a cycle later through the pattern unit. Both
+       were mended before the figures above were taken. ``make credit-compare`` on the RTL of
        ``37ed1e4`` measured the same figures with four blocks per lane and
        10.03 to 10.15 GB/s with three. A lane has no block to decode while
        all four of its credits are held in 1.46% and 1.64% of lane cycles on
@@ -57,24 +59,24 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` on ``4733e49`` meets 2,778 ps with 33 ps to spare in
-       its layout estimate at 1,787,228 cells, a figure that moves by tens of
-       picoseconds from one revision to the next with unrelated changes. Its
-       plain path report, which buffers no net, fails on 5,321 endpoints, all
-       inside units: 3,952 in the decode lanes (worst -237.2 ps, from the bit
-       decoder's position to its group register), 1,257 in the predicate
-       lanes (-256.4 ps, from the read index of the splitter's cut queue to
-       its output word, whose sums are still plain adds) and 112 in the
-       aggregate lanes (-120.0 ps). No path between units fails (worst
-       crossing +128.3 ps). Five runs of that work moved untouched paths by
-       up to 144 ps, and one of them put the crossing from the front end
-       into the directory scan at -7.8 ps, so a single run of the plain
-       report does not settle a path within that margin. Synthesis merges
-       equal job copies of several lanes into one register (the aggregate
-       lanes' value type, the setup stage's edges), whose fan-out layout
-       must then repair. The decode lane synthesized alone fails its
-       plain report by 41 ps on the parse pointer loop and routes with
-       +359.5 ps at the slow corner.
+     - ``make synth`` on the release candidate ``79f0093`` misses 2,778 ps by
+       81.9 ps in its layout estimate, on a path between the third and fourth
+       stages of a window splitter's crossing divider (lane 6), at 2,613,983
+       cells. The window splitter's RTL did not change since ``8293e35``, on
+       which the estimate met by 24.2 ps at 2,617,195 cells, and ``79f0093``
+       changes only the merge's item path, so the miss is a swing of the
+       synthesis on a path that has had little margin since the join (0.6 ps
+       on ``2bd960b``, 5.6 ps on ``fc4c537``). The window splitter alone is
+       laid out with 76.58 ps to spare at WC. Mending it needs a shorter
+       divider step in the RTL, which is not done, so this run does not meet
+       the release's timing criterion. The plain report, which buffers no
+       net, fails inside units as before (worst -311.0 ps, TNS
+       -591,381.1 ps), in the window splitters' dividers, the decode lanes'
+       bit decoders, the predicate lanes and the aggregate lanes. ``make
+       cross-unit`` finds no failing path between units on either run
+       (244,055 crossing endpoints on ``79f0093``). The run took 413 s with
+       ``SYNTH_THREADS=4`` and about 15 GB of memory.
+
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value. On ``c2f6249``, whose RTL holds the join and
@@ -346,12 +348,18 @@ As-of join
        ``WATCHDOG`` or ``JOIN_WINDOWS``, depending on whether the window was
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
-   * - Join throughput margin
-     - ``make top-join_throughput`` measured 10.05 GB/s on ``2bd960b``
-       against the target of 9.0 GB/s (B phase 150,188 and A phase 90,384
-       cycles). On ``ea7d039``, before a block's window use came to end at its
-       end element (``750df51``), the same run gave 8.97 GB/s and failed its
-       target. The figure comes from one seed.
+   * - Join throughput
+     - ``make measure`` (``join_throughput``) gives 10.02 GB/s on ``79f0093``
+       (B phase 150,188 and A phase 91,089 cycles), against 10.05 GB/s with
+       an A phase of 90,384 cycles at release 1.3. The same run on the RTL
+       of ``06c1e5c``, which holds the next-bound rule but not duration
+       patterns, gives the release 1.3 cycles again, so the 705 cycles come
+       from the pattern path of the A phase. Records of plain jobs reach the
+       write DMA when they did before the pattern unit (``6c89713``), but
+       the A phase still loses them, and the cause is not found. The
+       figure falls by 0.3% and meets its target of 9.0 GB/s. On ``ea7d039``,
+       before a block's window use came to end at its end element
+       (``750df51``), the run gave 8.97 GB/s. The figure comes from one seed.
    * - Join abort phase in the harness
      - When a host abort of a join job leaves every B block with its status
        and every A block ``ABORTED``, the testbench places it from the bus. A
@@ -364,35 +372,15 @@ As-of join
        its first read. Such a case counts toward neither
        ``join_abort_between_phases`` nor ``join_abort_a_phase``, and the test
        prints a line for it. None occurred in the join abort tests on seed 1.
-   * - Whole-design timing with the join
-     - ``make synth`` on ``2bd960b`` gives 2,590,362 cells (623,750
-       registers), and its layout estimate meets 2,778 ps with 0.6 ps to
-       spare, on a path inside a lane's window splitter between the first two
-       stages of its crossing divider (5 ps on ``704fee0``). So thin a margin
-       moves with unrelated changes and is met only in the estimate. The plain
-       report, which buffers no net, fails by up to 244.8 ps (TNS
-       -321,513.2 ps) on 4,689 endpoints: 2,872 in the window splitters,
-       nearly all in their crossing dividers (-244.8 ps), 1,389 in the decode
-       lanes (-216.2 ps), 383 in the predicate lanes (-232.3 ps), 31 in the
-       aggregate lanes (-94.6 ps), 11 in the piece span stages, 2 in the
-       directory scan and 1 in the dispatcher (-39.9 ps). ``make cross-unit``
-       finds two failing endpoints between units, from the front end's job
-       register into the directory scan's zone evaluation (-13.5 ps), a pair
-       that has moved between -7.8 ps and +88.2 ps from run to run. The
-       merged value type register of the aggregate lanes, which failed 105
-       endpoints on ``704fee0``, no longer fails. The run took 1,628 s of
-       processor time and 16.9 GB of memory.
-   * - Unit layouts with the join
-     - Every unit top was laid out again on the commit that completed its
-       RTL for the join, and every one passes (physical design, Results).
-       The decode lane was laid out on ``f15f2b0``, the window splitter on
-       ``6f8cd48``, the crossing divider, the ramp splitter and the predicate
-       lane on ``704fee0``, and the directory scanner on ``f021aef``, with the
-       output queue of its candidate walk back in flops. Units laid out before
-       ``750df51`` were not laid out again after it added a field of the
-       window token in the predicate package, which only the window units and
-       the lane slice use. The window writer and the window walk gained
-       assertions after their layouts, and no logic.
+
+   * - Unit layouts
+     - Every unit top whose RTL or ports changed for duration patterns and
+       the next-bound rule was laid out again and passes (physical design,
+       Duration patterns and the next bound). ``mcs_merge`` and
+       ``mcs_pattern`` were laid out on ``6c89713``, the merge's final RTL.
+       Six unit tops did not change and keep their earlier layouts, which
+       were signed off against 50 ps of hold uncertainty. The new layouts
+       ran with the constraints of this release, which give hold 20 ps.
 
 Next bound beside a bad header
 ------------------------------
