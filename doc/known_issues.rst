@@ -79,10 +79,13 @@ Targets and sign-off
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
-       size at its product value. On ``c2f6249``, whose RTL holds the join and
-       the scanner's narrower output queue, it meets timing at both corners
-       (WC setup +256.37 ps, BC hold +10.12 ps) with 0 router DRC, 611,785
-       cells and 80 macros, and the routed netlist is equivalent. That commit
+       size at its product value. On ``79f0093``, whose RTL holds duration
+       patterns and the next-bound rule, it meets timing at both corners (WC
+       setup +63.82 ps, BC hold +10.62 ps) with 0 router DRC, 631,348 cells
+       and 80 macros, the routed netlist is equivalent and the reset test
+       passes. On ``8293e35``, before the merge's item bypass, it gave WC
+       setup +314.37 ps and BC hold +2.65 ps. On ``c2f6249`` it gave WC setup
+       +256.37 ps and BC hold +10.12 ps with 611,785 cells. That commit
        gives hold a clock uncertainty of 20 ps and keeps 50 ps for setup,
        without which the hold repair of the join's RTL inserted 218,483
        buffers and global routing did not converge (physical design, Whole
@@ -104,10 +107,10 @@ Targets and sign-off
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` passed on ``c2f6249``, the revision of the
+     - ``make gate-top`` passed on ``79f0093``, the revision of the
        whole-top layout, with ``basic_job`` (6,494 checks) and reset from an
-       unknown state (312 checks) on the one-lane netlist of 548,560 cells,
-       whose synthesis estimate meets the clock by 47 ps. It runs the one-lane
+       unknown state (312 checks) on the one-lane netlist of 565,652 cells,
+       whose synthesis estimate meets the clock by 6 ps. It runs the one-lane
        configuration, because the eight-lane netlist of over two million cells
        is too slow to build and simulate. The netlist runs without delays, and
        the AXI address, length and write data fields, whose FIFO storage is

@@ -1710,6 +1710,16 @@ equivalent with the control rule off as before, and the reset test (312
 checks) passed. The BC hold margin is thin but not negative, and lies under
 the 20 ps that hold repair aims at (``HOLD_SLACK_MARGIN``).
 
+The release candidate ``79f0093``, whose merge offers an item to the pattern
+unit in the cycle it is pushed (``6c89713``), was laid out the same way in
+21 min 8 s and passed every step in one pass: WC setup +63.82 ps, WC hold
++38.58 ps, BC setup +1,056.70 ps, BC hold +10.62 ps, no negative TNS, 0
+router DRC, no unrouted net, 631,348 cells with 80 macros on a die of
+528.3 um, the routed netlist equivalent with the control rule off, and the
+reset test (312 checks) passed. ``mcs_merge`` on ``6c89713`` passes its unit
+layout with WC setup +287.51 ps and BC hold +19.96 ps (5,027 cells), and
+``mcs_pattern`` with +140.66 ps and +19.48 ps as before.
+
 Limitations
 -----------
 
@@ -2893,3 +2903,5 @@ four-state run does start from unknown values.
 ``basic_job`` (6,494 checks) and reset from an unknown state (312 checks) on
 the one-lane netlist of 570,513 cells (142,111 registers), whose estimate
 meets the clock by 89 ps.
+On ``79f0093`` it passed again with the same checks on a netlist of 565,652
+cells, whose estimate meets the clock by 6 ps.
