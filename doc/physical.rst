@@ -291,9 +291,10 @@ three at once beside simulations, and every one passes every criterion: all
 nets routed, 0 router DRC, no negative slack at WC or BC, the routed netlist
 equivalent to the RTL, and the reset test from an unknown state. The fixed
 dies of the units that take the job entry grew by about 6 um (``6258f98``),
-because the wider port no longer fit on every second track. ``mcs_pattern``
-and ``mcs_pred_lane`` were run on ``661ac23``, whose RTL of those units is
-that of the release, and ``mcs_window_split`` on ``02b5d2b``, after its
+because the wider port no longer fit on every second track. ``mcs_pred_lane``
+was run on ``661ac23``, whose RTL of that unit is that of the release,
+``mcs_merge`` and ``mcs_pattern`` on ``6c89713``, after the merge's item
+bypass, and ``mcs_window_split`` on ``02b5d2b``, after its
 watchdog change, since its ports carry neither entry. ``mcs_window_queue``,
 ``mcs_cross_div``, ``mcs_integrity``, ``mcs_div64``, ``mcs_div_port`` and
 ``mcs_rst_sync`` did not change and keep their earlier layouts. The
@@ -349,12 +350,12 @@ assertions added to ``mcs_result_build`` and ``mcs_pattern`` after
      - 22.96
      - 12,057
    * - ``mcs_merge``
-     - ``8293e35``
-     - 496.94
-     - 19.95
-     - 4,773
+     - ``6c89713``
+     - 287.51
+     - 19.96
+     - 5,027
    * - ``mcs_pattern``
-     - ``661ac23``
+     - ``6c89713``
      - 140.66
      - 19.48
      - 6,098
