@@ -1480,7 +1480,18 @@ and the simulator offers no faster mode to the C++ harness (Tools, Simulation
 speed).
 
 A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
-as root with an empty home folder on a clean clone of ``e58da0e``, passed in
+as root with an empty home folder on a clean clone of ``79f0093``, which
+holds duration patterns and the next-bound rule, passed in 32 min 42 s while
+the other six cores ran the whole-top layout, ``make measure`` and the
+gate-level top test. ``make test`` took 29 min 18 s of wall time and 40 min
+of processor time and reported 231 runs passed and ``join_four_blocks``
+failed, as listed, with 177 of 177 cover points. Its 211 top-level runs took
+1,626 s of processor time, the longest ``throughput`` on seed 5 with 86 s.
+``make coverage`` took 3 min 24 s and 7 min after it, ``make formal`` 818 s
+and 10 min, and ``make mutants`` 27 min 9 s and 7 min. A rehearsal on
+``10581f1``, before the merge's item bypass, passed in 31 min 11 s.
+
+The rehearsal of release 1.3 on ``e58da0e``, on the same two cores, passed in
 52 min 4 s with 103 min of processor time, while the other six cores ran
 simulations and a synthesis of the whole design. ``make test`` took 47 min 7 s
 of wall time and 60 min of processor time, ``make coverage`` 4 min 57 s and

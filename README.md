@@ -111,27 +111,30 @@ listed in `tools/`.
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5: seeds 1 and 5 10.27 and 10.13 GB/s (`e58da0e`), seeds 3 and 4 10.32 and 10.34 GB/s (`f021aef`), seeds 2 and 6 to 8 10.21 to 10.28 GB/s (`2bd960b`), the last six each run by `make top-throughput`. Release 1.2 gave the same range (`6e097d9`) | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5, each seed in the same cycles as at release 1.3: seeds 2 to 4 and 6 to 8 10.28, 10.32, 10.34, 10.22, 10.21 and 10.28 GB/s (`79f0093`), seeds 1 and 5 10.27 and 10.13 GB/s (`79f0093`) | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`e58da0e`), against 1.02% to 1.64% over eight seeds at release 1.2 (`6e097d9`) | none |
-| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.17 GB/s, 7.64 pieces per cycle, one segment in 34 crossing an edge (`2bd960b`, run by `make top-linear_throughput`), the same as at release 1.2 | 10.0 GB/s |
-| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s (`2bd960b`, run by `make top-linear_dense`), the same as at release 1.2 | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s (`f021aef`, run by `make top-bucket_throughput`), the same as at release 1.2, and 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle (`2bd960b`, run by `make top-xor_rate`), the same as at release 1.2, and 8.50 at release 1.1 | 7.0 |
-| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.05 GB/s, B phase 150,188 and A phase 90,384 cycles, 116,000 bytes of window list read and 103,712 written (`2bd960b`, run by `make top-join_throughput`) | 9.0 GB/s |
-| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s, B phase 85,433 and A phase 337,791 cycles (`2bd960b`, run by `make top-join_dense`) | none |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`e58da0e`) | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`e58da0e`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`e58da0e`) | 99% |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`79f0093`), as at release 1.3 | none |
+| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.28 GB/s, 7.71 pieces per cycle (`79f0093`), 11.17 GB/s at release 1.3 | 10.0 GB/s |
+| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s (`79f0093`), as at release 1.3 | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s (`79f0093`, 310,194 cycles, as at release 1.3), 9.49 GB/s at release 1.1 | none |
+| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle (`79f0093`), as at release 1.3 | 7.0 |
+| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.02 GB/s, B phase 150,188 and A phase 91,089 cycles (`79f0093`), against 10.05 GB/s and an A phase of 90,384 cycles at release 1.3 (known issues) | 9.0 GB/s |
+| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s (`79f0093`), as at release 1.3 | none |
+| Duration pattern throughput, hold and recovery intervals at most once per 64 bytes | `make measure` (`pattern_throughput`) | 10.09 GB/s, 10,556 episodes (`79f0093`) | 10.0 GB/s |
+| Duration patterns with a class change at every run | `make measure` (`pattern_dense`) | 1.55 GB/s with `T` of 0 and 1.54 GB/s with `T` of all ones (`79f0093`) | none |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`79f0093`), as at release 1.3 | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`79f0093`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`79f0093`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.3% of lines (1,260 of 1,282) and 99.2% of branches (1,809 of 1,824), summed over every top-level run (`e58da0e`) | 90% |
-| Cover points of the test plan | `make test` | 138 of 138 (`e58da0e`) | all |
-| Formal proofs | `make formal` | 20 tasks in 12 jobs and the flush equivalence, all passed (`e58da0e`). The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
-| Mutants killed | `make mutants` | 56 rows, 54 killed and two waived as equivalent (`e58da0e`) | 30 |
-| CI on a clean clone | `.ci/run` | 52 min 4 s on two cores (`taskset -c 0,1`) with 103 min of processor time, and 22 min 10 s on eight cores with 111 min (`e58da0e`) | half an hour, and 100 min on two cores |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +0.6 ps, 2,590,362 cells, 2 failing endpoints between units in the plain report, from the front end into the directory scan (`2bd960b`). Before the join +33 ps, 1,787,228 cells, none failing between units (`4733e49`) | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.37 ps, BC hold +10.12 ps), 0 router DRC, equivalent with the checker's control rule off, 611,785 cells (`c2f6249`, with the join) | all |
-| Units placed and routed clean | `make pnr` | 26 of 26 unit tops, each on the commit that completed its RTL: the decode lane on `f15f2b0`, the window splitter on `6f8cd48` (WC setup +40.75 ps on its pass-through), the crossing divider, ramp splitter and predicate lane on `704fee0`, the directory scanner on `f021aef` | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` and reset from an unknown state pass on the one-lane netlist with the join, 548,560 cells (`c2f6249`) | pass |
+| Line and branch coverage | `make coverage` | 98.2% of lines (1,319 of 1,343) and 99.2% of branches (1,887 of 1,902), summed over every top-level run (`79f0093`) | 90% |
+| Cover points of the test plan | `make test` | 177 of 177 (`79f0093`) | all |
+| Formal proofs | `make formal` | 23 tasks in 13 jobs and the flush equivalence, all passed (`79f0093`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness; the ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Commit protocol model | `make model` | two flagged head blocks in a row behind an interval and behind an episode: 1,814,182 states, no error | |
+| Mutants killed | `make mutants` | 62 rows, 60 killed and two waived as equivalent (`79f0093`) | 30 |
+| CI on a clean clone | `.ci/run` | 32 min 42 s on two cores (`taskset -c 0,1`), with 231 runs passed and `join_four_blocks` failing as listed (`79f0093`) | half an hour, and 100 min on two cores |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | -81.9 ps on `79f0093`, inside a window splitter's crossing divider, whose RTL did not change since `8293e35`, where the estimate met by 24.2 ps (known issues). 2,613,983 cells, no failing endpoint between units (`make cross-unit`) | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +63.82 ps, BC hold +10.62 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 631,348 cells (`79f0093`) | all |
+| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: every unit whose RTL or ports changed on `8293e35`, `mcs_pred_lane` on `661ac23`, `mcs_merge` and `mcs_pattern` on `6c89713`, `mcs_window_split` on `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 565,652 cells (`79f0093`) | pass |
 
 Open items are listed in the known issues document.
