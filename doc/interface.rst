@@ -222,7 +222,9 @@ Registers
      - completion entries written since reset, wraps at 2^32
 
 ``STATUS.BUSY`` is set from the moment a descriptor fetch starts until the
-completion entry of that job has its B response. ``HALTED`` is set whenever
+completion entry of that job has its B response. ``BUSY`` falls in the cycle
+in which ``CQ_TAIL`` advances for the job's completion entry, or in which
+``CQ_WRITE_ERROR`` sets. ``HALTED`` is set whenever
 ``MEM_TIMEOUT`` or ``CQ_WRITE_ERROR`` is set. Both fatal bits are cleared only
 by reset. While ``HALTED`` is set no new job starts.
 
@@ -268,8 +270,8 @@ Interrupt
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. ``FATAL`` sets
 when either fatal status bit sets. ``QLOG_DROP`` sets on every dropped
 quarantine entry. ``COMPLETION`` is coalesced: the engine counts completion
-entries written since ``COMPLETION`` was last set, and sets it when the count
-reaches ``COUNT`` (a ``COUNT`` of 0 or 1 sets it on every completion), or when
+entries written since ``COMPLETION`` was last set, and sets it at a completion that
+brings the count to ``COUNT`` or above (a ``COUNT`` of 0 or 1 sets it on every completion), or when
 ``TIMEOUT`` is nonzero and ``TIMEOUT`` cycles have passed since the oldest of
 the counted completions. Setting the bit clears the count and the timer.
 
@@ -319,8 +321,8 @@ when its last beat arrives. Under the abort policy the job then ends with
 ``POLICY_ABORTED`` as for any other flag. A read that is still outstanding
 ``4 * WATCHDOG`` cycles after its AR handshake sets ``MEM_TIMEOUT`` and halts
 the engine instead, so a late payload below that limit is contained by the decode
-watchdog alone. A new ``WATCHDOG`` value applies to blocks that are
-already decoding.
+watchdog alone. A new ``WATCHDOG`` value applies at once, to blocks that are
+already decoding and to reads already in flight.
 
 In the A phase of a join job a block's elements pass through the lane's
 window path after decoding, so a block can wait for its windows after its
@@ -439,6 +441,8 @@ A descriptor is invalid, and the job completes at once with
 - the pattern flag and the join flag are both set;
 - the pattern flag is set and the extension address is zero or not 64-byte
   aligned, or the pattern extension is invalid (see `Pattern extension`_).
+
+Reserved bytes and bits that this list does not name are ignored.
 
 A job whose descriptor passes, but that starts while ``RR_SIZE`` is below
 32,769, completes at once with ``CONFIG_ERROR`` and writes no block status.
@@ -614,8 +618,8 @@ unknown otherwise. A block whose predicate is false gets ``PRUNED``.
 
 Under the abort policy, a job whose directory pass flags any block (any status
 other than ``PRUNED``) processes only the candidates below the lowest flagged
-block. Every candidate above it gets ``ABORTED`` and the job completes with
-``POLICY_ABORTED``.
+block. Every candidate above it gets ``ABORTED``, also one that the candidate
+pass would have pruned, and the job completes with ``POLICY_ABORTED``.
 
 Candidate pass
 ~~~~~~~~~~~~~~
@@ -646,7 +650,8 @@ same bound. A re-read entry that fails a check gives ``HEADER_CHANGED``
 first. A predicate that is false with a bound from above block ``k + 1``
 gives ``PRUNED`` even when a change of host memory has made it false without
 a bound as well. In a memory that does not change, this gives every block
-the status that the time span above defines. A block that the candidate pass
+the status that the time span above defines, except above the abort policy's
+limit. A block that the candidate pass
 had not evaluated when a host abort came gets ``ABORTED`` instead.
 
 Payload
@@ -1259,10 +1264,11 @@ Completion entry
    * - 0x07
      - ``JOIN_OVERFLOW``, the window list did not fit in the join area
    * - 0x08
-     - ``WINDOW_READ_ERROR``, a read error on the window list
+     - ``WINDOW_READ_ERROR``, the A phase stopped at a bad window of the list
 
 The completion entry is written after every other write of the job has its B
-response, and ``CQ_TAIL`` advances after the entry's own B response. When the
+response and once ``RR_TAIL`` and ``QL_TAIL`` cover every record and entry of
+the job, and ``CQ_TAIL`` advances after the entry's own B response. When the
 completion ring is full the engine waits for software to advance ``CQ_HEAD``.
 Jobs run one at a time in submission order.
 
@@ -1626,7 +1632,8 @@ is checked as `Window checks`_ states. Once they all have their status, the
 A phase ends as an abort would, the unsettled candidate and every block
 without a status get ``ABORTED``, and the job completes with
 ``WINDOW_READ_ERROR``. Where the job stops therefore depends on the data
-alone.
+alone. When every candidate is settled, the A phase does not stop and the
+read error sets no code.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
