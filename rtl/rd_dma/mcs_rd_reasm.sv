@@ -81,6 +81,7 @@ module mcs_rd_reasm
   logic [Slots-1:0] orphan_free;
   logic [Slots-1:0][AgeWidth-1:0] slot_age_q;
   logic [AgeWidth-1:0] age_limit;
+  logic timeout_enable;
   logic [Slots-1:0] slot_late_q;
   logic mem_timeout_q;
 
@@ -248,6 +249,7 @@ module mcs_rd_reasm
   assign release_en = select_valid && select_final && select_filler && !select_synthetic;
   assign orphan_free = slot_orphan_q & slot_done_q;
   assign age_limit = {watchdog_limit_i, 2'b00};
+  assign timeout_enable = (watchdog_limit_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +284,9 @@ module mcs_rd_reasm
       mem_timeout_q <= 1'b0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        slot_late_q[s] <= slot_busy_q[s] && slot_issued_q[s] && !slot_done_q[s]
+        // A zero limit would mark every issued read late, so a mark is taken only under a
+        // nonzero limit. The ages keep counting and a new limit applies to them at once.
+        slot_late_q[s] <= timeout_enable && slot_busy_q[s] && slot_issued_q[s] && !slot_done_q[s]
             && (slot_age_q[s] > age_limit);
         if (alloc_valid_i && (alloc_slot_i == SlotWidth'(s))) begin
           slot_busy_q[s] <= 1'b1;
@@ -317,7 +321,7 @@ module mcs_rd_reasm
           end
         end
       end
-      if ((watchdog_limit_i != '0) && (slot_late_q != '0)) begin
+      if (timeout_enable && (slot_late_q != '0)) begin
         mem_timeout_q <= 1'b1;
       end
     end
@@ -761,5 +765,8 @@ module mcs_rd_reasm
 
   one_beat_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({out_valid_q, drain_valid_q}));
+
+  no_late_mark_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !timeout_enable |=> slot_late_q == '0);
 
 endmodule
