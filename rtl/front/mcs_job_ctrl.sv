@@ -235,7 +235,7 @@ module mcs_job_ctrl
       end
       if (first_done) begin
         started_q <= plain_start;
-        join_q <= fetch_join_i && (fetch_code_i != JobReadError);
+        join_q <= fetch_join_i;
         pattern_q <= extension_fetch;
       end else if (second_done) begin
         started_q <= second_start;

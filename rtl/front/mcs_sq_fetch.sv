@@ -405,9 +405,11 @@ module mcs_sq_fetch
   assign data_done_o = check_q[0];
   assign done_o = done_q;
   assign code_o = code;
-  assign job_id_o = job_id;
-  assign block_count_o = block_count;
-  assign join_o = !second_q && flags[FlagJoin];
+
+  // completion fields, none of them from a failed read
+  assign job_id_o = read_error_q ? '0 : job_id;
+  assign block_count_o = read_error_q ? '0 : block_count;
+  assign join_o = !second_q && !read_error_q && flags[FlagJoin];
   assign pattern_o = !second_q && flags[FlagPattern];
   assign second_addr_o = second_addr;
   assign join_base_o = join_base;
