@@ -1342,13 +1342,13 @@ class Bench {
 
     const uint8_t* e = cq_entry_;
     std::string where = " (slot " + std::to_string(slot) + ")";
-    if (!plan.bad_beats.count(0)) check_eq(load_le(e + 0x00, 2), job.job_id, "completion job id" + where);
+    check_eq(load_le(e + 0x00, 2), own_read ? job.job_id : 0, "completion job id" + where);
     check_eq(e[0x02], code, "completion code" + where);
     check_eq(e[0x03] & 1, ((cq_written_ / 64) % 2) == 0 ? 1 : 0, "completion phase" + where);
     check_eq(e[0x03] >> 1, join_flag && own_read ? 1 : 0, "completion join bit" + where);
     check_eq(load_le(e + 0x04, 2), slot, "completion submission index" + where);
     check_eq(load_le(e + 0x06, 2), 0, "completion reserved" + where);
-    if (!plan.bad_beats.count(1)) check_eq(load_le(e + 0x08, 4), job.block_count, "completion block count" + where);
+    check_eq(load_le(e + 0x08, 4), own_read ? job.block_count : 0, "completion block count" + where);
     check_eq(load_le(e + 0x0C, 4), started ? counts_[0] : 0, "completion blocks ok" + where);
     check_eq(load_le(e + 0x10, 4), started ? counts_[1] : 0, "completion blocks pruned" + where);
     check_eq(load_le(e + 0x14, 4), started ? counts_[2] : 0, "completion blocks flagged" + where);
@@ -2239,6 +2239,42 @@ void test_config_and_read_errors(Bench& bench) {
   bench.check_eq(bench.jobs_started(), started, "no job_start for config and read errors");
 }
 
+// one failing beat of the job descriptor, each in turn, under plain, join and pattern jobs
+void test_descriptor_read_error_fields(Bench& bench) {
+  const char* kinds[] = {"plain", "join", "pattern"};
+  size_t before = bench.completions().size();
+  for (unsigned kind = 0; kind < 3; ++kind) {
+    for (unsigned beat = 0; beat < 8; ++beat) {
+      JobPlan plan;
+      if (kind == 1) {
+        plan = bench.join_plan(4, 4, 0);
+      } else if (kind == 2) {
+        plan = bench.pattern_plan(4, 0);
+      } else {
+        bench.valid_descriptor(plan.descriptor, 4);
+      }
+      store_le(plan.descriptor + 0x00, 0x8000 | (kind << 8) | (beat + 1), 2);
+      plan.bad_beats.insert(beat);
+      bench.submit(plan);
+      bench.wait_jobs_done();
+
+      ++before;
+      bench.check_eq(bench.completions().size(), before, "one completion per job");
+      const uint8_t* e = bench.completions().back().bytes;
+      std::string where = std::string(" (") + kinds[kind] + ", beat " + std::to_string(beat) + ")";
+      bench.check_eq(e[0x02], mcs::kJobReadError, "code" + where);
+      bench.check_eq(load_le(e + 0x00, 2), 0, "job id" + where);
+      bench.check_eq(e[0x03] >> 1, 0, "join bit" + where);
+      bench.check_eq(load_le(e + 0x06, 2), 0, "reserved" + where);
+      for (unsigned offset = 0x08; offset < 0x40; offset += 4) {
+        char field[24];
+        std::snprintf(field, sizeof field, "field at 0x%02X", offset);
+        bench.check_eq(load_le(e + offset, 4), 0, field + where);
+      }
+    }
+  }
+}
+
 void test_jobs(Bench& bench, int count, bool backpressure) {
   bench.write_ready_percent = backpressure ? 40 : 100;
   bench.event_percent = backpressure ? 50 : 100;
@@ -2692,6 +2728,7 @@ int main(int argc, char** argv) {
   base_setup(bench, 64);
   run("descriptor validation", [&] { test_descriptor_validation(bench, jobs * 2); });
   run("config and read errors", [&] { test_config_and_read_errors(bench); });
+  run("descriptor read errors", [&] { test_descriptor_read_error_fields(bench); });
   base_setup(bench, 1 << 20);
   run("jobs", [&] { test_jobs(bench, jobs, false); });
   run("jobs with backpressure", [&] { test_jobs(bench, jobs, true); });

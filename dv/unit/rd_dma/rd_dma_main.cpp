@@ -1271,6 +1271,99 @@ void test_watchdog(Bench& bench) {
   bench.check_byte_counts();
 }
 
+// A zero limit disables the read timeout, and a limit written later applies to the reads
+// already in flight, by their age from the AR handshake.
+void test_watchdog_rewrite(Bench& bench) {
+  constexpr uint32_t kDefaultLimit = 0x100000;
+  Settings settings;
+  settings.bus.fixed_latency = true;
+  settings.bus.max_latency = 300;
+  settings.bus.ar_ready_percent = 100;
+
+  // zero and back while reads are in flight, then zero before the job and a limit while in flight
+  for (int round = 0; round < 2; ++round) {
+    bench.configure(settings);
+    bench.set_watchdog(round == 0 ? kDefaultLimit : 0);
+    bench.job_start();
+    for (int lane = 0; lane < kLanes; ++lane) {
+      bench.add_payload(lane, kWindowBase + 0x8000 * lane, 1500);
+    }
+    uint64_t waited = 0;
+    while (bench.slave().outstanding() < 7 && waited < 2000) {
+      bench.step();
+      ++waited;
+    }
+    const int in_flight = bench.slave().outstanding();
+    bench.check(in_flight >= 7, "reads in flight before the rewrite", in_flight);
+    if (round == 0) {
+      bench.run(5);
+      bench.set_watchdog(0);
+      bench.run(4);
+    }
+    bench.set_watchdog(kDefaultLimit);
+    const uint64_t written_at = bench.cycle();
+    uint64_t raised_at = 0;
+    while (bench.work_left() || bench.slave().outstanding() > 0) {
+      bench.step();
+      if (bench.top()->mem_timeout_o && raised_at == 0) {
+        raised_at = bench.cycle();
+      }
+      if (bench.cycle() > written_at + 200'000) {
+        break;
+      }
+    }
+    bench.check(raised_at == 0, "no memory timeout after the rewrite", raised_at - written_at);
+    if (bench.run_to_idle(200'000)) {
+      bench.check_byte_counts();
+    }
+    std::printf("watchdog rewrite %d: %d reads in flight, done at cycle %llu\n", round, in_flight,
+                static_cast<unsigned long long>(bench.cycle()));
+    bench.reset(4);
+  }
+
+  // a limit lowered under a read 240 cycles old, from the default and from zero
+  for (int round = 0; round < 2; ++round) {
+    const uint64_t dropped = kWindowBase + 0x3000;
+    Settings quick;
+    quick.bus.max_latency = 20;
+    quick.bus.ar_ready_percent = 100;
+    bench.configure(quick);
+    bench.slave().drop(dropped);
+    bench.set_watchdog(round == 0 ? kDefaultLimit : 0);
+    bench.job_start();
+    bench.add_header(1, dropped, 2);
+    uint64_t issued_at = 0;
+    for (int i = 0; i < 50 && issued_at == 0; ++i) {
+      bench.step();
+      if (bench.slave().outstanding() > 0) {
+        issued_at = bench.last_ar_cycle();
+      }
+    }
+    bench.check(issued_at != 0, "dropped read issued", round);
+    while (bench.cycle() < issued_at + 240) {
+      bench.step();
+      bench.check(!bench.top()->mem_timeout_o, "no memory timeout under the old limit", round);
+    }
+    bench.set_watchdog(20);
+    const uint64_t lowered_at = bench.cycle();
+    uint64_t raised_at = 0;
+    for (int i = 0; i < 50 && raised_at == 0; ++i) {
+      bench.step();
+      if (bench.top()->mem_timeout_o) {
+        raised_at = bench.cycle();
+      }
+    }
+    bench.check(raised_at != 0, "memory timeout after the limit was lowered", round);
+    bench.check(raised_at <= lowered_at + 10, "memory timeout within 10 cycles of the lowered limit",
+                raised_at - lowered_at);
+    std::printf("watchdog lowered %d: memory timeout %llu cycles after the limit fell to 20\n", round,
+                static_cast<unsigned long long>(raised_at - lowered_at));
+    bench.reset(4);
+  }
+  bench.set_watchdog(kDefaultLimit);
+  bench.configure(Settings{});
+}
+
 // random jobs in which lanes skip their oldest payload, or one already drained
 void test_random_skips(Bench& bench, int jobs) {
   Settings settings;
@@ -1956,6 +2049,7 @@ int main(int argc, char** argv) {
   test_window_skip(bench);
   test_window_only_skip(bench);
   test_window_violations(bench);
+  test_watchdog_rewrite(bench);
   test_watchdog(bench);
 
 #if VM_COVERAGE
