@@ -69,6 +69,13 @@ Host::Host(Bench& bench_in, const Layout& layout_in)
     uint64_t directory_end = job.directory_addr + uint64_t(job.block_count) * mcs::kHeaderBytes;
     uint64_t ring_bytes = uint64_t(kRingEntries) * mcs::kDescriptorBytes;
     bool descriptor = addr >= layout.sq_base && addr - layout.sq_base < ring_bytes;
+    if (descriptor) {
+      for (unsigned beat = 0; beat < beats; ++beat) {
+        if (bench.axi.options.read_errors.count(addr + uint64_t(beat) * mcs::kBeatBytes)) {
+          run.descriptor_read_error = true;
+        }
+      }
+    }
     if (run.pattern && !descriptor) {
       // the extension counts in neither byte count and is read first, as one beat
       if (addr < job.join_addr + mcs::kPatternExtensionBytes && addr + bytes > job.join_addr) {
@@ -359,7 +366,8 @@ void Host::read_completions(unsigned tail) {
     }
     if (bench.checks.check(run != nullptr, "completion entry without a submitted job: " +
                                                describe(entry))) {
-      bench.checks.equal(entry.job_id, run->job.job_id, "completion job ID (jobs in order)");
+      bench.checks.equal(entry.job_id, run->descriptor_read_error ? 0 : run->job.job_id,
+                         "completion job ID (jobs in order)");
       run->completion = entry;
       run->done = true;
     }
@@ -438,7 +446,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   cover("completion_code_" + std::to_string(c.code));
 
   // completion entry
-  checks.equal(c.job_id, job.job_id, name + " completion job ID");
+  checks.equal(c.job_id, run.descriptor_read_error ? 0 : job.job_id, name + " completion job ID");
   checks.equal(c.code, expected.completion_code, name + " completion code");
   checks.equal(c.sq_index, run.sq_index, name + " completion submission index");
   checks.equal(c.zero0, 0, name + " completion bytes 6-7");

@@ -102,6 +102,8 @@ struct JobRun {
   mcs::RegConfig regs;
   mcs::Faults faults;
   unsigned sq_index = 0;
+  // a beat of the job descriptor read was answered with an error
+  bool descriptor_read_error = false;
   bool done = false;
   Completion completion;
   std::vector<Record> records;

@@ -409,6 +409,9 @@ TB_TEST(descriptor_errors) {
   host.wait_done(run);
   bench.axi.options.read_errors.clear();
   bench.checks.equal(run.completion.code, mcs::kJobReadError, "descriptor read error code");
+  bench.checks.equal(run.completion.job_id, 0, "descriptor read error job ID");
+  bench.checks.equal(run.completion.block_count, 0, "descriptor read error block count");
+  bench.checks.equal((run.completion.flags >> 1) & 1, 0, "descriptor read error join bit");
   cover("completion_code_" + std::to_string(run.completion.code));
   uint32_t written = 0;
   for (uint32_t k = 0; k < job.block_count; ++k) {
