@@ -195,7 +195,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``back_to_back_edge_match``
      - a job ending on a match followed by a job starting on one, which must not join
    * - ``descriptor_errors``
-     - each validation rule, near misses that must run, and a descriptor read error
+     - each validation rule, near misses that must run, and a descriptor read error on the second beat, whose entry must carry a zero job ID, block count and join bit
    * - ``config_error``
      - ``RR_SIZE`` of 1, 32,768 and 32,769
    * - ``header_changed``

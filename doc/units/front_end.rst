@@ -268,9 +268,10 @@ never started and ``query_code_i`` as sampled on leaving ``StFinish``
 otherwise. The phase bit is the inverse of ``CQ_TAIL[6]``.
 
 For a job that never started, every count and byte total is zero. The job ID
-and block count are taken from the descriptor as read, and read as zero
-where their beat failed. A pattern job that fails on its extension reports
-the job ID and block count of its job descriptor.
+and block count are taken from the job descriptor, and are zero when any
+beat of that descriptor failed. A join job that fails on its B descriptor
+and a pattern job that fails on its extension report the job ID and block
+count of their job descriptor.
 
 In the top, ``finish_done_i`` takes ``finish_done_o`` of ``mcs_pattern`` in
 place of the merge's, so the entry of a pattern job counts its last episode
@@ -349,7 +350,10 @@ and ``descriptor_valid``), which the testbench also applies to the shared
 fields of B descriptors before it adds the join rules of the specification
 itself. Completion entries, status bytes and quarantine entries are checked
 against what the testbench sent, and the register map against the table of
-the interface specification. Run it with ``make unit-front``.
+the interface specification. A directed case fails each beat of the job
+descriptor in turn, under a plain, a join and a pattern job with a nonzero
+job ID, and requires ``READ_ERROR`` with every other field of the entry zero
+but the phase bit and the submission index. Run it with ``make unit-front``.
 
 Join jobs are checked phase by phase: the job of each phase, the B
 descriptor read, ``abort_at_start`` and its fill of ``ABORTED``, the tag bit

@@ -257,6 +257,11 @@ arrives. When a count exceeds ``4 * watchdog_limit`` (0 disables it),
 ``mem_timeout_o`` rises two cycles later and stays high until reset, because
 the read cannot be cancelled. A slot released by a skip keeps counting.
 
+The counts run while the limit is 0, but a slot is marked late only under a
+nonzero limit. A new limit therefore applies at once to the reads in flight
+by their age, and a limit written back after 0 times out only the reads
+that are already older than four times that limit.
+
 Join window reads
 -----------------
 
@@ -341,6 +346,12 @@ be real. With AR always ready, no burst of the payload may be read from cycle
      - a lane that frees no line is given four payloads of 8 KiB: the first
        waits for line credit in the splitter after 128 beats, and all four
        commands are taken
+   * - limit rewritten
+     - with a fixed 300-cycle latency and at least seven reads in flight, a
+       limit of 0x100000 written to 0 and back, and a limit of 0 before the
+       job written to 0x100000, raise no ``mem_timeout_o`` and the job
+       completes. A dropped read 240 cycles old raises ``mem_timeout_o``
+       within 10 cycles of the limit falling to 20, from 0x100000 and from 0.
    * - read timeout
      - a dropped read raises ``mem_timeout_o`` more than 1,200 and at most
        1,210 cycles after its AR handshake with a limit of 300, and only
