@@ -741,39 +741,13 @@ module mcs_ramp_split
       sent_q <= word_o.last_word ? '0 : sent_q + word_samples;
     end
   end
-`endif
 
-  // queue, credit, handshake and tiling checks
-  queue_halves_agree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    high_valid == head_valid && high_level == queue_level && high_push_ready == queue_push_ready);
-
-  queue_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) into_queue |-> queue_push_ready);
-
-  cuts_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> cut_push_ready);
-
-  credit_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
-
+  // handshake, tiling and sum checks
   word_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     word_held |=> word_valid_o && $stable(
     word_o
   ));
-
-  empty_queue_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> elem_ready_o);
-
-  pieces_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    word_valid_o |-> word_o.piece_valid != 2'b10);
-
-  no_empty_piece :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    word_valid_o |-> (!word_o.piece_valid[0] || word_o.piece[0].count != '0) &&
-      (!word_o.piece_valid[1] || word_o.piece[1].count != '0));
 
   pieces_tile_segment :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
@@ -783,10 +757,6 @@ module mcs_ramp_split
   first_word_opens :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     word_taken |-> word_o.first_word == (sent_q == '0));
-
-  whole_sums_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_sum == in_first + in_last && head_sum == head_first + head_last);
 
   after_sum_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -803,6 +773,37 @@ module mcs_ramp_split
   head_last_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid && head.split && cut_valid |-> cut.rest_sum == head_rest_check);
+`endif
+
+  // queue, credit and piece checks
+  queue_halves_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    high_valid == head_valid && high_level == queue_level && high_push_ready == queue_push_ready);
+
+  queue_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) into_queue |-> queue_push_ready);
+
+  cuts_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> cut_push_ready);
+
+  credit_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
+
+  empty_queue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> elem_ready_o);
+
+  pieces_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_valid_o |-> word_o.piece_valid != 2'b10);
+
+  no_empty_piece :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    word_valid_o |-> (!word_o.piece_valid[0] || word_o.piece[0].count != '0) &&
+      (!word_o.piece_valid[1] || word_o.piece[1].count != '0));
+
+  whole_sums_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_sum == in_first + in_last && head_sum == head_first + head_last);
 
   below_first_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
