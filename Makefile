@@ -27,10 +27,17 @@ UNIT_TESTS :=
 
 all: lint elab test
 
-# lint both simulators' front ends on the shipped build
+# lint both simulators' front ends on the shipped build, then both file lists again as a
+# synthesis front end reads them, with the macro models found as library cells
+LINT_LIBRARY := -y rtl/models
 lint:
 	$(SLOT) 30 $(LINT_VERILATOR) rtl/lint_waivers.vlt -f $(SIM_F) --top-module mcs_top
 	$(SLOT) 30 $(LINT_SLANG) -f $(SIM_F) --top mcs_top
+	for list in $(SIM_F) $(RTL_F); do \
+	  $(SLOT) 30 $(LINT_VERILATOR) -DSYNTHESIS rtl/lint_waivers.vlt $(LINT_LIBRARY) -f $$list \
+	    --top-module mcs_top || exit 1; \
+	  $(SLOT) 30 $(LINT_SLANG) -DSYNTHESIS $(LINT_LIBRARY) -f $$list --top mcs_top || exit 1; \
+	done
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -1023,6 +1023,11 @@ A test prints ``NAME: N checks, M failed`` as its last line and exits with
 zero only when every check passed and at least one check ran. A test that
 cannot build or run counts as failed.
 
+``make lint`` runs Verilator with ``-Wall`` and slang on the simulation file
+list, then runs both again with ``SYNTHESIS`` defined on the simulation and the
+synthesis file lists, as a synthesis or lint front end reads them. The memory
+macros of the synthesis list are then found as library cells in ``rtl/models``.
+
 Coverage
 --------
 

@@ -43,3 +43,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pred/mcs_pred_eval.sv" -match "*'a_word_
 // the read DMA reads only the region and watchdog fields of the shared structs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd_dma/mcs_rd_dma.sv" -match "*'cfg_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rd_dma/mcs_rd_dma.sv" -match "*'job_i'*"
+
+// these parameters are read only by initial checks that synthesis leaves out
+lint_off -rule UNUSEDPARAM -file "*rtl/front/mcs_front_end.sv" -match "*'Cfg'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/wr_dma/mcs_wr_dma.sv" -match "*'SizesFit'*"
