@@ -24,6 +24,7 @@ TOP_TESTS_ONE_LANE := \
   interval_multi_block \
   host_abort \
   payload_read_error \
+  watchdog_reenable \
   random_jobs:1 \
   random_jobs:2
 
@@ -63,6 +64,9 @@ TOP_TESTS := \
   watchdog_abort_policy \
   watchdog_first_candidate \
   watchdog_read_timeout \
+  watchdog_reenable \
+  watchdog_reenable_timeout \
+  descriptor_read_error_fields \
   host_abort \
   host_abort_reads_in_flight \
   abort_at_completion \

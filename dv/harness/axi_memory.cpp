@@ -115,6 +115,10 @@ void AxiMemory::drive(Vmcs_tb& dut, uint64_t cycle, bool in_reset) {
       bool reread = options.reread_errors.count(addr) && beat_reads_[addr] > 0;
       r_response_ = (options.read_errors.count(addr) || reread) ? error_response(addr)
                                                                  : kResponseOkay;
+      auto kind = options.read_error_kinds.find(addr);
+      if (options.read_errors.count(addr) && kind != options.read_error_kinds.end()) {
+        r_response_ = kind->second;
+      }
       r_last_ = burst.sent + 1 == burst.beats;
       r_valid_ = true;
       if (r_response_ != kResponseOkay) {

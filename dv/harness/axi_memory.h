@@ -32,6 +32,8 @@ struct MemoryOptions {
 
   // beat addresses answered with an error, slverr or decerr by address bit 5
   std::set<uint64_t> read_errors;
+  // the response of a read_errors beat where it should not follow address bit 5
+  std::map<uint64_t, unsigned> read_error_kinds;
   std::set<uint64_t> write_errors;
   // beats that read correctly the first time and fail on every later read
   std::set<uint64_t> reread_errors;

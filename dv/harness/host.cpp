@@ -241,22 +241,33 @@ JobRun& Host::submit(const mcs::Job& job_in, const mcs::Faults& faults, bool rin
   run.regs.qlog_tail_phase = qlog_tail_predicted & kPhaseBit;
   run.regs.qlog_head_index = qlog_head & kIndexMask;
   run.regs.qlog_head_phase = qlog_head & kPhaseBit;
-  run.expected = mcs::run_reference(bench.memory, run.job, run.regs, run.faults);
-  size_t records = run.expected.pattern ? run.expected.episodes.size() : run.expected.intervals.size();
-  result_tail_predicted = advance(result_tail_predicted, uint32_t(records), layout.result_size);
-  qlog_tail_predicted = advance(qlog_tail_predicted, run.expected.qlog_written, layout.qlog_size);
+  uint64_t slot = layout.sq_base + uint64_t(run.sq_index) * mcs::kDescriptorBytes;
+  for (uint64_t beat = slot; beat < slot + mcs::kDescriptorBytes; beat += mcs::kBeatBytes) {
+    if (bench.axi.options.read_errors.count(beat)) run.descriptor_read_error = true;
+  }
+
+  // the model never reads the descriptor, so a failed read is expected here
+  if (run.descriptor_read_error) {
+    run.expected.completion_code = mcs::kJobReadError;
+  } else {
+    run.expected = mcs::run_reference(bench.memory, run.job, run.regs, run.faults);
+    size_t records = run.expected.pattern ? run.expected.episodes.size() : run.expected.intervals.size();
+    result_tail_predicted = advance(result_tail_predicted, uint32_t(records), layout.result_size);
+    qlog_tail_predicted = advance(qlog_tail_predicted, run.expected.qlog_written, layout.qlog_size);
+  }
 
   uint8_t descriptor[mcs::kDescriptorBytes];
   mcs::write_descriptor(descriptor, run.job);
   bench.memory.write(layout.sq_base + uint64_t(run.sq_index) * mcs::kDescriptorBytes,
                      mcs::kDescriptorBytes, descriptor);
-  if (mcs::descriptor_valid(run.job)) {
+  bool started = mcs::descriptor_valid(run.job) && !run.descriptor_read_error;
+  if (started) {
     bench.writes.allow_status(run.job.status_addr, run.job.block_count);
     bench.writes.allow(run.job.aggregate_addr,
                        mcs::kAggregateBytes + uint64_t(run.job.bucket_count) * mcs::kBucketBytes,
                        "aggregate area");
   }
-  if (run.join && mcs::descriptor_valid(run.job) && mcs::join_descriptor_valid(run.b)) {
+  if (run.join && started && mcs::join_descriptor_valid(run.b)) {
     bench.writes.allow_status(run.b.status_addr, run.b.block_count);
     bench.writes.allow(run.b.join_base, run.b.join_size, "join area");
   }
@@ -359,7 +370,8 @@ void Host::read_completions(unsigned tail) {
     }
     if (bench.checks.check(run != nullptr, "completion entry without a submitted job: " +
                                                describe(entry))) {
-      bench.checks.equal(entry.job_id, run->job.job_id, "completion job ID (jobs in order)");
+      bench.checks.equal(entry.job_id, run->descriptor_read_error ? 0 : run->job.job_id,
+                         "completion job ID (jobs in order)");
       run->completion = entry;
       run->done = true;
     }
@@ -438,7 +450,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   cover("completion_code_" + std::to_string(c.code));
 
   // completion entry
-  checks.equal(c.job_id, job.job_id, name + " completion job ID");
+  checks.equal(c.job_id, run.descriptor_read_error ? 0 : job.job_id, name + " completion job ID");
   checks.equal(c.code, expected.completion_code, name + " completion code");
   checks.equal(c.sq_index, run.sq_index, name + " completion submission index");
   checks.equal(c.zero0, 0, name + " completion bytes 6-7");
@@ -449,7 +461,13 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
     checks.equal(c.windows_written, 0, name + " windows written without a B phase");
     checks.equal(c.b_blocks_flagged, 0, name + " B blocks flagged without a B phase");
   }
-  if (!validated && (expected.join || run.pattern)) {
+  if (run.descriptor_read_error) {
+    // every field that the descriptor would have given reads zero
+    checks.equal(c.block_count, 0, name + " block count after a descriptor read error");
+    uint64_t counts = uint64_t(c.blocks_ok) + c.blocks_pruned + c.blocks_flagged + c.blocks_aborted +
+                      c.records_written + c.records_dropped + c.qlog_written + c.payload_bytes + c.header_bytes;
+    checks.equal(counts, 0, name + " counts after a descriptor read error");
+  } else if (!validated && (expected.join || run.pattern)) {
     // a join or pattern job that never started reports its own block count and zero in every count
     checks.equal(c.block_count, job.block_count, name + " completion block count");
     uint64_t counts = uint64_t(c.blocks_ok) + c.blocks_pruned + c.blocks_flagged + c.blocks_aborted +
@@ -458,7 +476,7 @@ void Host::check(JobRun& run, const mcs::Expected& expected, bool host_aborted) 
   }
   if (run.pattern) {
     // one read of the extension once the job descriptor has passed, ahead of every other read
-    bool read_expected = mcs::descriptor_valid(job);
+    bool read_expected = mcs::descriptor_valid(job) && !run.descriptor_read_error;
     checks.equal(run.bus_extension_reads, read_expected ? 1 : 0, name + " extension reads");
     if (read_expected) checks.equal(run.bus_reads_before_extension, 0, name + " reads ahead of the extension");
     if (c.code == mcs::kJobReadError && expected.completion_code == mcs::kJobReadError) {

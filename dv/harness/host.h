@@ -102,6 +102,8 @@ struct JobRun {
   mcs::RegConfig regs;
   mcs::Faults faults;
   unsigned sq_index = 0;
+  // a beat of the job descriptor reads back with an error, so the job reports READ_ERROR and zeros
+  bool descriptor_read_error = false;
   bool done = false;
   Completion completion;
   std::vector<Record> records;
