@@ -135,7 +135,10 @@ code, phase, submission index, block counts, records written and dropped,
 quarantine entries and the reserved zeros). The payload and header byte counts
 must equal the bytes the memory model served for that job inside its window
 and inside its directory, and outside aborts the payload count must also equal
-the model's. Every status byte is compared and must have been written exactly
+the model's. The model does not read the job descriptor, so a job whose
+descriptor read gets an error response is expected by the host to complete
+with ``READ_ERROR``, job ID, block count and join bit zero, every count zero
+and no write of its own. Every status byte is compared and must have been written exactly
 once. The result ring is read between ``RR_HEAD`` and ``RR_TAIL`` while the job
 runs, and records are compared one by one. The 64-byte aggregate area and the
 bucket array are compared byte for byte, and the bytes after the last bucket
@@ -220,6 +223,12 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - the held block at the head of commit, under both policies
    * - ``watchdog_read_timeout``
      - a hold past ``4 * WATCHDOG``, ``MEM_TIMEOUT``, the fatal interrupt, and a job that never completes
+   * - ``watchdog_reenable``
+     - ``WATCHDOG`` written to its reset value, 0 and its reset value again while 7 to 13 reads of a plain job are in flight behind 300-cycle memory, then 0 before a job and the reset value while its reads are in flight. No ``MEM_TIMEOUT`` may follow, and the job and a second one are compared with the model. It runs on one lane as well
+   * - ``watchdog_reenable_timeout``
+     - a held payload read with ``WATCHDOG`` raised from 0 to 1,000 when the read is 100 cycles old, and lowered to 20 at 240 cycles from 0 and from the reset value. The fatal interrupt must come no earlier than ``4 * WATCHDOG`` cycles after the AR handshake, or the write when that is later, and at most 16 cycles after it
+   * - ``descriptor_read_error_fields``
+     - SLVERR and DECERR on each of the eight job descriptor beats, for plain, join and pattern jobs, each completing with ``READ_ERROR`` and zero job ID, block count and join bit, with a clean job after every beat. The same sweep on the B descriptor and both responses on the pattern extension, which must report the job descriptor's ID, block count and join flag
    * - ``host_abort``
      - ignored abort writes, and aborts at three depths into a job
    * - ``host_abort_reads_in_flight``
