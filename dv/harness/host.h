@@ -102,7 +102,7 @@ struct JobRun {
   mcs::RegConfig regs;
   mcs::Faults faults;
   unsigned sq_index = 0;
-  // a beat of the job descriptor read was answered with an error
+  // a beat of the job descriptor reads back with an error, so the job reports READ_ERROR and zeros
   bool descriptor_read_error = false;
   bool done = false;
   Completion completion;
