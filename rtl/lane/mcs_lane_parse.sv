@@ -62,12 +62,15 @@ module mcs_lane_parse
   logic [LocalWidth-1:0] b_stop;
   logic [LocalWidth-1:0] c_stop;
   logic [LocalWidth-1:0] next_pointer;
+  logic at_end;
+  logic after_end;
   logic terminal;
   logic [LiteralCountWidth-1:0] literal_next;
   logic literal_fresh_next;
   logic literal_pair;
   logic [LiteralCountWidth-1:0] literal_used;
   group_t group;
+  group_t group_sent;
 
   // status of an element that ends before byte stop, in the order bytes are examined
   function automatic status_e slot_fault(
@@ -202,8 +205,35 @@ module mcs_lane_parse
     group.slice = slice;
   end
 
-  assign terminal = (group.a_fault != StatusNone) || (group.b_fault != StatusNone) ||
-                    (group.c_fault != StatusNone) || (group.b_valid && group.b_kind == SlotEnd);
+  // an element that starts at or past the payload length is the truncated one, whatever the
+  // window holds there. the second line can be stale or belong to the next block, so neither
+  // the kind nor the length read there may decide. the pointer loop keeps the raw group.
+  assign at_end = LocalWidth'(pointer_q) >= length_limit;
+  assign after_end = group.a_valid && group.a_fault == StatusNone && group.a_kind != KindXor &&
+                     a_stop >= length_limit;
+
+  always_comb begin
+    group_sent = group;
+    if (at_end || after_end) begin
+      group_sent.b_valid = 1'b1;
+      group_sent.b_kind  = SlotUnknown;
+      group_sent.c_valid = 1'b0;
+      group_sent.c_fault = StatusNone;
+    end
+    if (at_end) begin
+      group_sent.a_valid = 1'b0;
+      group_sent.a_fault = StatusNone;
+      group_sent.b_start = '0;
+      group_sent.b_fault = (LocalWidth'(pointer_q) >= bad_limit) ? StatusPayloadReadError
+                                                                 : StatusTruncated;
+    end else if (after_end) begin
+      group_sent.b_fault = (a_stop >= bad_limit) ? StatusPayloadReadError : StatusTruncated;
+    end
+  end
+
+  assign terminal = at_end || after_end || (group.a_fault != StatusNone) ||
+                    (group.b_fault != StatusNone) || (group.c_fault != StatusNone) ||
+                    (group.b_valid && group.b_kind == SlotEnd);
   assign next_pointer = group.c_valid ? c_stop : group.b_valid ? b_stop : a_stop;
   // an xor header hands the parse to the bit decoder until the group's byte boundary
   assign enter_bits = issue && !terminal && !in_literal && first.tag_kind == KindXor;
@@ -279,7 +309,7 @@ module mcs_lane_parse
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      group_o <= group;
+      group_o <= group_sent;
     end
     if (enter_bits) begin
       xor_count_o <= literal_count;
@@ -298,6 +328,10 @@ module mcs_lane_parse
   clean_group_inside_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && !terminal |-> next_pointer <= length_limit);
+
+  // only the block's last line can leave the pointer at the payload length
+  end_only_in_last_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && at_end |-> window_head_last_i);
 
   bit_mode_stands_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bit_mode_q |-> !issue && !pop_o);
