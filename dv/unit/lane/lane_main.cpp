@@ -132,6 +132,8 @@ class Bench {
   }
 
   std::mt19937_64& rng() { return rng_; }
+  // seed of the byte window's power-up values, set before the first clock
+  void power_up(uint32_t seed) { top_->power_up_seed_i = seed; }
   uint64_t checks() const { return checks_; }
   uint64_t failed() const { return failed_; }
   uint64_t cycle() const { return cycle_; }
@@ -1544,6 +1546,46 @@ std::vector<BlockCase> linear_rate_blocks(std::mt19937_64& rng, size_t count, ui
   return blocks;
 }
 
+// one-line payloads that end exactly on the beat boundary without an end marker: a literal
+// group of 30 values, ten runs and a quality change, and an XOR group and two runs
+std::vector<BlockCase> beat_end_blocks(std::mt19937_64& rng) {
+  const uint64_t t0 = 3000 + rng() % 1000;
+  std::vector<std::vector<mcs::Segment>> shapes(3);
+
+  std::vector<int32_t> deltas;
+  for (int i = 0; i < 30; ++i) deltas.push_back(static_cast<int32_t>(rng() % 127) - 63);
+  shapes[0].push_back(mcs::literal_segment(deltas));
+
+  for (int i = 0; i < 10; ++i) {
+    shapes[1].push_back(mcs::run_segment(static_cast<int32_t>(rng() % 127) - 63, 1 + static_cast<uint32_t>(rng() % 127)));
+  }
+  shapes[1].push_back(mcs::quality_segment(static_cast<uint8_t>(rng() % 100)));
+
+  // four new-window codes of 44 bits and 16 repeats fill 24 bytes with no pad bits
+  std::vector<mcs::XorCode> codes;
+  for (int i = 0; i < 4; ++i) codes.push_back(mcs::xor_new_window(0, 32, static_cast<uint32_t>(rng())));
+  for (int i = 0; i < 16; ++i) codes.push_back(mcs::xor_repeat());
+  shapes[2].push_back(mcs::xor_code_segment(codes));
+  shapes[2].push_back(mcs::run_segment(0, 1 + static_cast<uint32_t>(rng() % 127)));
+  shapes[2].push_back(mcs::run_segment(0, 1 + static_cast<uint32_t>(rng() % 127)));
+
+  const char* labels[] = {"literal group", "runs and a quality change", "xor group and runs"};
+  std::vector<BlockCase> blocks;
+  for (size_t k = 0; k < shapes.size(); ++k) {
+    const bool value_int = k != 2;
+    BlockCase block;
+    block.label = std::string("beat end, ") + labels[k];
+    block.payload = mcs::encode_segments(shapes[k]);
+    block.info = info_for(mcs::summarize_block(shapes[k], t0, value_int, 0), value_int, false, 0);
+    block.bits = !value_int;
+    block.bucket_pos = static_cast<uint16_t>(rng() % 2048);
+    block.bucket_edge = rng();
+    settle(block);
+    blocks.push_back(block);
+  }
+  return blocks;
+}
+
 uint64_t arg_value(VerilatedContext& context, const char* name, uint64_t fallback) {
   std::string key = std::string(name) + "=";
   const char* arg = context.commandArgsPlusMatch(key.c_str());
@@ -1557,9 +1599,38 @@ int main(int argc, char** argv) {
   VerilatedContext context;
   context.commandArgs(argc, argv);
   const uint64_t seed = arg_value(context, "seed", 1);
+  uint64_t power_up_failures = 0;
   const size_t random_count = arg_value(context, "blocks", 400);
 
+  // payloads that end on a beat boundary, each the first block of a fresh lane whose byte
+  // window powers up with values drawn from the seed
+  {
+    constexpr int kPowerUps = 16;
+    std::mt19937_64 local(seed + 5);
+    uint64_t blocks_run = 0;
+    uint64_t failures = 0;
+    for (int round = 0; round < kPowerUps; ++round) {
+      for (BlockCase& block : beat_end_blocks(local)) {
+        Bench fresh(&context, seed * kPowerUps + static_cast<uint64_t>(round));
+        fresh.power_up(static_cast<uint32_t>(local()) | 1u);
+        fresh.reset(4);
+        fresh.check(block.payload.size() == kBeatBytes, block.label + ": payload of one beat");
+        fresh.check(block.expect.status == mcs::kStatusTruncated && block.expect.offset == kBeatBytes,
+                    block.label + ": model truncates at the payload length");
+        fresh.job_start(block.info.value_int);
+        std::vector<BlockCase> one = {block};
+        fresh.run(one, Traffic());
+        failures += fresh.failed() != 0;
+        ++blocks_run;
+      }
+    }
+    std::printf("lane: beat-end payloads after power-up, %llu blocks, %llu failed\n",
+                static_cast<unsigned long long>(blocks_run), static_cast<unsigned long long>(failures));
+    power_up_failures = failures;
+  }
+
   Bench bench(&context, seed);
+  bench.check(power_up_failures == 0, "beat-end payloads after power-up");
   bench.reset(4);
   bench.job_start(true);
 

@@ -55,7 +55,8 @@ module tb_lane
   output logic [             PayloadPosWidth-1:0] block_number_o,
   output logic                                    starved_o,
   output logic                                    skip_valid_o,
-  output logic [             PayloadPosWidth-1:0] skip_pos_o
+  output logic [             PayloadPosWidth-1:0] skip_pos_o,
+  input  logic [                            31:0] power_up_seed_i
 );
 
   job_t job;
@@ -136,5 +137,19 @@ module tb_lane
   assign elem_bucket_pos_o = elem.bucket_pos;
   assign elem_bucket_edge_o = elem.bucket_edge;
   assign skip_pos_o = skip.pos;
+
+  // the simulator draws the same initial values for every seed and instance, so while reset
+  // is held the byte window is loaded with values drawn from the port's seed, when not zero
+  always @(negedge clk_i) begin
+    logic [2*$bits(mcs_lane_pkg::line_t)-1:0] noise;
+    int unsigned draw;
+    if (!rst_ni && power_up_seed_i != '0) begin
+      draw = $urandom(power_up_seed_i);
+      for (int i = 0; i < $bits(noise); i++) begin
+        noise[i] = $urandom() & 1;
+      end
+      u_dut.u_window.window_q = noise;
+    end
+  end
 
 endmodule
