@@ -121,8 +121,8 @@ Byte window and predecode
 Lines leave the input FIFO in order into a pending register. A line is
 predecoded once the first 16 bytes of its successor are known, or at once
 when it is the last line of its block, in which case zeros stand in for the
-successor. Bytes past the payload length are never trusted, because the parse
-checks every element against the length. A linear segment is predecoded with
+successor. Nothing predecoded past the payload length decides a result, as
+the parse loop describes. A linear segment is predecoded with
 the shape of a run. From the job's value type, the tag 0x05 is predecoded as
 an unknown tag of one byte in a job of scaled integers, and the tag 0x06 in a
 binary32 job.
@@ -152,7 +152,9 @@ For each of the 32 byte positions of a line, predecode gives:
 The window is two predecoded lines, 64 bytes. The parse pointer always lies
 in the first line, or at its end when that line is the last of the block. A
 group never reaches past byte 52 of the window, so the second line must be
-present unless the first line is the block's last.
+present unless the first line is the block's last. In that case the second
+line is not part of the block. The window lines have no reset, and the second
+one can hold power-up values, an older line or the next block's first line.
 
 Parse loop
 ----------
@@ -193,8 +195,20 @@ reach the first byte of a beat with a read error gives
 a slot that reaches the payload length gives ``TRUNCATED`` at its own offset,
 then a broken varint gives ``BAD_VARINT`` and an unknown tag gives
 ``UNKNOWN_SEGMENT``. A faulted slot ends the group and stops the parse, as
-does an end marker. An element that starts at the payload length is truncated
-like any other, which covers a payload without an end marker.
+does an end marker.
+
+An element that starts at the payload length is found from the pointer, the
+length and the slot before it alone, because the kind and lengths read there
+lie past the payload. When the pointer is at the length, the group is slot b
+alone, of unknown kind, with ``TRUNCATED`` at the pointer, or with
+``PAYLOAD_READ_ERROR`` when that byte lies in a beat with a read error. When a
+clean step change, quality change or literal group header in slot a ends at
+the length, slot b is given the same fault at that offset. Both end the parse,
+so the pointer loop still takes its next value from the slots as read, and
+the override lies outside it. This covers a payload without an end marker
+whatever the window holds behind it. An XOR group header that ends at the
+length is passed to the bit decoder, whose data end at the block's last line,
+so its first code gives ``TRUNCATED`` there.
 
 When the pointer moves into the second line, the first line is dropped from
 the window. The parse never drops a block's last line.
@@ -624,6 +638,16 @@ where it must be low, and checks every ``block_start_o`` number.
      - six blocks of XOR groups of 1 to 1,500 codes, 30 % repeat codes, no
        backpressure. The cycles may exceed the codes plus the 32-code parts
        of each repeat string only by 4 per group and 20 per block
+   * - beat-end payloads after power-up
+     - 48 payloads of exactly 32 bytes without an end marker, 16 each of a
+       literal group of 30 values, ten runs and a quality change, and an XOR
+       group and two runs. Each is the first block of a new lane instance,
+       whose byte window is loaded with values drawn from the seed while
+       reset is held, and must end with the model's ``TRUNCATED`` at 32
+
+The simulator gives every seed and every instance the same initial values,
+so the wrapper loads the window from its ``power_up_seed_i`` port instead,
+which is 0 and leaves the window alone in the other tests.
 
 Every element is compared sample by sample, every end element by status,
 offset and sample count, and after each run the line credit must be whole
