@@ -25,7 +25,11 @@ TOP_TESTS_ONE_LANE := \
   host_abort \
   payload_read_error \
   random_jobs:1 \
-  random_jobs:2
+  random_jobs:2 \
+  powerup_truncated:2 \
+  powerup_truncated:3 \
+  powerup_truncated:4 \
+  powerup_cut_archive:2
 
 # dense bucket jobs on result queues of eight records, where the aggregate lane's
 # summary can overtake a bucket partial still held between the slice units
@@ -77,6 +81,30 @@ TOP_TESTS := \
   reset_mid_traffic \
   reset_mid_traffic:2 \
   reset_mid_traffic:3 \
+  powerup_truncated:1 \
+  powerup_truncated:2 \
+  powerup_truncated:3 \
+  powerup_truncated:4 \
+  powerup_truncated:5 \
+  powerup_truncated:6 \
+  powerup_truncated:7 \
+  powerup_truncated:8 \
+  powerup_truncated:9 \
+  powerup_truncated:10 \
+  powerup_truncated:11 \
+  powerup_truncated:12 \
+  powerup_cut_archive:1 \
+  powerup_cut_archive:2 \
+  powerup_cut_archive:3 \
+  powerup_cut_archive:4 \
+  powerup_cut_archive:5 \
+  powerup_cut_archive:6 \
+  powerup_cut_archive:7 \
+  powerup_cut_archive:8 \
+  powerup_cut_archive:9 \
+  powerup_cut_archive:10 \
+  powerup_cut_archive:11 \
+  powerup_cut_archive:12 \
   random_jobs:1 \
   random_jobs:2 \
   random_jobs:3 \
