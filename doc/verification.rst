@@ -240,6 +240,10 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - ``COUNT`` of 3, 1 and 0, and ``TIMEOUT`` measured from the completion entry's B response
    * - ``reset_mid_traffic``
      - reset with reads and writes in flight, a register read and a doorbell waiting from the first cycle after release (seeds 1 to 3)
+   * - ``powerup_truncated``
+     - the first job after power-up over 32 binary32 blocks whose payloads are exactly one beat long and end without an end marker (a literal group of 30 deltas, ten runs and a quality change, or an XOR group and two runs, turned by the seed across the lanes' first blocks), each ``TRUNCATED`` at offset 32 with its quarantine entry and no match, aggregate or bucket, then the same job again, with ``WATCHDOG`` at its reset value (seeds 1 to 12, and 2 to 4 on one lane)
+   * - ``powerup_cut_archive``
+     - the first job after power-up over a random archive whose payloads are cut at a beat end ahead of the end marker, between two elements where there is such an end and otherwise inside an element, then the same job again, with ``WATCHDOG`` at its reset value (seeds 1 to 12, and 2 on one lane)
    * - ``random_jobs``
      - six random jobs per seed with random archives, predicates, policies and fuzzed blocks, under random latency and backpressure on every channel (seeds 1 to 8)
    * - ``fuzz_corpus``
