@@ -183,11 +183,18 @@ void PayloadMeter::attach(Bench& bench, const mcs::Archive& archive) {
   uint64_t directory_high = directory_low + uint64_t(archive.headers.size()) * mcs::kHeaderBytes;
   uint64_t window_low = archive.window_base;
   uint64_t window_high = archive.window_base + archive.window_size;
+  directory_seen.assign((directory_high - directory_low) / kBeatBytes, false);
   auto previous = bench.axi.on_read;
   bench.axi.on_read = [=](uint64_t addr, unsigned beats, uint64_t cycle) {
     if (previous) previous(addr, beats, cycle);
     if (addr >= directory_low && addr < directory_high) {
       header_bytes += uint64_t(beats) * kBeatBytes;
+      for (uint64_t beat = (addr - directory_low) / kBeatBytes, end = beat + beats;
+           beat < end && beat < directory_seen.size(); ++beat) {
+        if (directory_seen[beat]) continue;
+        directory_seen[beat] = true;
+        directory_bytes += kBeatBytes;
+      }
     } else if (addr >= window_low && addr < window_high) {
       bytes += uint64_t(beats) * kBeatBytes;
     }

@@ -62,8 +62,13 @@ JobRun& run_join_job(Bench& bench, Host& host, const mcs::Job& job, const mcs::J
 // payload bytes read on the bus, reads outside the directory and inside the window
 struct PayloadMeter {
   void attach(Bench& bench, const mcs::Archive& archive);
+  // compressed input of the rate figures, each directory byte once
+  uint64_t counted() const { return bytes + directory_bytes; }
   uint64_t bytes = 0;
+  // every directory read, the candidate pass's re-reads included
   uint64_t header_bytes = 0;
+  uint64_t directory_bytes = 0;
+  std::vector<bool> directory_seen;
 };
 
 // value patterns

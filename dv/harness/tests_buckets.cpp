@@ -823,12 +823,14 @@ TB_TEST(bucket_throughput) {
   uint64_t in_buckets = 0;
   for (const mcs::Bucket& bucket : run.expected.buckets) in_buckets += bucket.count;
   uint64_t cycles = irq_cycle - doorbell->accept_cycle;
-  uint64_t fetched = meter.bytes + meter.header_bytes;
-  double rate = double(fetched) / double(cycles) * kClockGhz;
-  std::printf("bucket throughput: %llu payload bytes of %llu and %llu header bytes in %llu cycles, "
+  double rate = double(meter.counted()) / double(cycles) * kClockGhz;
+  std::printf("bucket throughput: %llu payload bytes of %llu and %llu directory bytes in %llu cycles, "
               "%.2f GB/s at 360 MHz, lanes %d\n",
               (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
-              (unsigned long long)meter.header_bytes, (unsigned long long)cycles, rate, MCS_TB_LANES);
+              (unsigned long long)meter.directory_bytes, (unsigned long long)cycles, rate, MCS_TB_LANES);
+  std::printf("bucket throughput: %llu header bytes read by the directory and candidate passes, not "
+              "counted in the figure\n",
+              (unsigned long long)meter.header_bytes);
   std::printf("buckets: 1024 from %llu, width %llu ns (median run %llu ns), %u filled, %llu of %llu "
               "matching samples in buckets\n",
               (unsigned long long)run.job.bucket_origin, (unsigned long long)run.job.bucket_width,

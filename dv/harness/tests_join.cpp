@@ -1851,7 +1851,20 @@ constexpr double kClockGhz = 0.36;
 // what the port shows of a join job: bytes per structure and the cycle the A phase starts
 struct JoinMeter {
   uint64_t directory_bytes = 0, payload_bytes = 0, list_bytes = 0, window_writes = 0;
+  // every directory read of both tags, the candidate passes' re-reads included
+  uint64_t header_bytes = 0;
   uint64_t a_start = 0, slots_full = 0, no_read = 0, irq_cycle = 0;
+  std::vector<bool> a_seen, b_seen;
+
+  // counts the beats of a directory read that no earlier read fetched
+  void directory_read(std::vector<bool>& seen, uint64_t offset, unsigned beats) {
+    header_bytes += uint64_t(beats) * kBeatBytes;
+    for (uint64_t beat = offset / kBeatBytes, end = beat + beats; beat < end && beat < seen.size(); ++beat) {
+      if (seen[beat]) continue;
+      seen[beat] = true;
+      directory_bytes += kBeatBytes;
+    }
+  }
 
   void attach(Bench& bench, const mcs::Archive& a, const mcs::Archive& b, const mcs::JoinDescriptor& join) {
     struct Range {
@@ -1863,15 +1876,17 @@ struct JoinMeter {
     Range b_directory{b.directory_addr, b.headers.size() * mcs::kHeaderBytes};
     Range a_window{a.window_base, a.window_size};
     Range b_window{b.window_base, b.window_size};
+    a_seen.assign(a_directory.bytes / kBeatBytes, false);
+    b_seen.assign(b_directory.bytes / kBeatBytes, false);
     bench.axi.on_read = [=](uint64_t addr, unsigned beats, uint64_t cycle) {
       uint64_t bytes = uint64_t(beats) * kBeatBytes;
       if (list.holds(addr)) {
         list_bytes += bytes;
       } else if (a_directory.holds(addr)) {
-        directory_bytes += bytes;
+        directory_read(a_seen, addr - a_directory.low, beats);
         if (!a_start) a_start = cycle;
       } else if (b_directory.holds(addr)) {
-        directory_bytes += bytes;
+        directory_read(b_seen, addr - b_directory.low, beats);
       } else if (a_window.holds(addr) || b_window.holds(addr)) {
         payload_bytes += bytes;
       }
@@ -1999,13 +2014,16 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
 
   uint64_t start = doorbell->accept_cycle;
   uint64_t cycles = meter.irq_cycle - start;
-  uint64_t fetched = meter.directory_bytes + meter.payload_bytes;
-  double bytes_per_cycle = double(fetched) / double(cycles);
+  uint64_t counted = meter.directory_bytes + meter.payload_bytes;
+  double bytes_per_cycle = double(counted) / double(cycles);
   double rate = bytes_per_cycle * kClockGhz;
   std::printf("%s: %llu payload and %llu directory bytes of both tags in %llu cycles, %.3f bytes per cycle, "
               "%.2f GB/s at 360 MHz\n",
               name, (unsigned long long)meter.payload_bytes, (unsigned long long)meter.directory_bytes,
               (unsigned long long)cycles, bytes_per_cycle, rate);
+  std::printf("%s: %llu header bytes read by the directory and candidate passes of both tags, not counted in "
+              "the figure\n",
+              name, (unsigned long long)meter.header_bytes);
   std::printf("%s: window list %llu bytes read, %llu bytes written; B phase %llu cycles, A phase %llu cycles; "
               "all 16 slots busy %llu cycles, no read outstanding %llu cycles\n",
               name, (unsigned long long)meter.list_bytes, (unsigned long long)meter.window_writes,

@@ -1591,14 +1591,18 @@ double measure_rate(Bench& bench, const RateArchive& rate, mcs::Job job, const c
   host.check(run);
 
   uint64_t cycles = irq_cycle - doorbell->accept_cycle;
-  uint64_t fetched = meter.bytes + meter.header_bytes;
-  double bytes_per_cycle = double(fetched) / double(cycles);
+  double bytes_per_cycle = double(meter.counted()) / double(cycles);
   double rate_gbs = bytes_per_cycle * kClockGhz;
-  std::printf("%s: %llu payload bytes of %llu and %llu header bytes in %llu cycles, %.3f bytes "
+  std::printf("%s: %llu payload bytes of %llu and %llu directory bytes in %llu cycles, %.3f bytes "
               "per cycle, %.2f GB/s at 360 MHz\n",
               name, (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
-              (unsigned long long)meter.header_bytes, (unsigned long long)cycles, bytes_per_cycle,
+              (unsigned long long)meter.directory_bytes, (unsigned long long)cycles, bytes_per_cycle,
               rate_gbs);
+  std::printf("%s: %llu header bytes read by the directory and candidate passes, not counted in "
+              "the figure\n",
+              name, (unsigned long long)meter.header_bytes);
+  checks.equal(meter.directory_bytes, archive.headers.size() * mcs::kHeaderBytes,
+               "directory bytes read");
   std::printf("%s pieces: %llu (%llu elements and %llu cuts), %.3f pieces per cycle, %.3f samples "
               "per cycle, records %u (%.2f per block), lanes %d\n",
               name, (unsigned long long)stats.pieces(), (unsigned long long)stats.elements,

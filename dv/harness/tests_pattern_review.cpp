@@ -841,13 +841,14 @@ ClassCounts count_classes(const mcs::Archive& archive, int32_t hold_low, int32_t
 
 void report_rate(const char* name, const PayloadMeter& meter, uint64_t cycles, const JobRun& run,
                  uint64_t archive_bytes) {
-  uint64_t fetched = meter.bytes + meter.header_bytes;
-  double bytes_per_cycle = double(fetched) / double(cycles);
+  double bytes_per_cycle = double(meter.counted()) / double(cycles);
   double rate = bytes_per_cycle * kClockGhz;
-  std::printf("%s: %llu payload bytes of %llu and %llu header bytes in %llu cycles, %.3f bytes per cycle, "
+  std::printf("%s: %llu payload bytes of %llu and %llu directory bytes in %llu cycles, %.3f bytes per cycle, "
               "%.2f GB/s at 360 MHz\n",
               name, (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
-              (unsigned long long)meter.header_bytes, (unsigned long long)cycles, bytes_per_cycle, rate);
+              (unsigned long long)meter.directory_bytes, (unsigned long long)cycles, bytes_per_cycle, rate);
+  std::printf("%s: %llu header bytes read by the directory and candidate passes, not counted in the figure\n",
+              name, (unsigned long long)meter.header_bytes);
   std::printf("%s: episodes %u (%.2f per KiB), lanes %d\n", name, run.completion.records_written,
               meter.bytes ? 1024.0 * run.completion.records_written / meter.bytes : 0.0, MCS_TB_LANES);
 }
@@ -940,7 +941,7 @@ TB_TEST(pattern_throughput) {
   uint64_t blocks_pruned = run->completion.blocks_pruned;
   std::printf("pattern_throughput: %llu of %zu blocks pruned\n", (unsigned long long)blocks_pruned,
               archive.headers.size());
-  double rate = double(meter.bytes + meter.header_bytes) / double(cycles) * kClockGhz;
+  double rate = double(meter.counted()) / double(cycles) * kClockGhz;
   bench.checks.check(rate >= 10.0, format("pattern throughput %.2f GB/s below 10.0 GB/s", rate));
 }
 

@@ -373,16 +373,20 @@ TB_TEST(throughput) {
   bench.axi.on_read = nullptr;
   host.check(run);
 
-  // directory, candidate-header and payload bytes fetched
+  // payload and directory bytes, each counted once
   uint64_t cycles = irq_cycle - doorbell->accept_cycle;
-  uint64_t fetched = meter.bytes + meter.header_bytes;
-  double bytes_per_cycle = double(fetched) / double(cycles);
+  double bytes_per_cycle = double(meter.counted()) / double(cycles);
   double rate = bytes_per_cycle * kClockGhz;
-  std::printf("throughput: %llu payload bytes of %llu and %llu header bytes in %llu cycles, "
+  std::printf("throughput: %llu payload bytes of %llu and %llu directory bytes in %llu cycles, "
               "%.3f bytes per cycle, %.2f GB/s at 360 MHz\n",
               (unsigned long long)meter.bytes, (unsigned long long)archive_bytes,
-              (unsigned long long)meter.header_bytes, (unsigned long long)cycles,
+              (unsigned long long)meter.directory_bytes, (unsigned long long)cycles,
               bytes_per_cycle, rate);
+  std::printf("throughput: %llu header bytes read by the directory and candidate passes, "
+              "not counted in the figure\n",
+              (unsigned long long)meter.header_bytes);
+  bench.checks.equal(meter.directory_bytes, archive.headers.size() * mcs::kHeaderBytes,
+                     "directory bytes read");
   std::printf("records %u (%.2f per KiB), cycles with all 16 slots busy %llu, with no read "
               "outstanding %llu, peak slots %u, lanes %d\n",
               run.completion.records_written, 1024.0 * run.completion.records_written / meter.bytes,
