@@ -4,10 +4,11 @@ Known issues
 This list holds every missed target, every check that fails or could not be
 run, and every weakness found by a test, a probe or by reasoning. Each entry
 gives its reason. Tests that fail and are allowed to land are listed by name
-in ``dv/known_issues.txt``, which ``make test`` reads. Only tests of the
-as-of join are listed there today (see `As-of join`_). Every feature of the
-interface specification is built, and no entry below is a known data
-corruption or hang.
+in ``dv/known_issues.txt``, which ``make test`` and ``make measure`` read.
+Today these are ``throughput`` on seed 5 and ``pattern_throughput`` (see
+`Targets and sign-off`_) and one test of the as-of join (see `As-of join`_).
+Every feature of the interface specification is built, and no entry below is
+a known data corruption or hang.
 
 Targets and sign-off
 --------------------
@@ -17,34 +18,31 @@ Targets and sign-off
 
    * - Item
      - Reason and effect
-   * - Throughput margin
-     - The eight seeds of ``throughput`` give 10.13 to 10.34 GB/s against the
-       10.0 GB/s target, lowest on seed 5, a margin of 1.3%, the same range
-       as before the join (``6e097d9``). On ``79f0093``, with duration
-       patterns and the next-bound rule, ``make measure`` gave seeds 2 to 4
-       and 6 to 8 in exactly the cycles of release 1.3 (10.28, 10.32, 10.34,
-       10.22, 10.21 and 10.28 GB/s), and seeds 1 and 5 took 295,832 and
-       300,965 cycles (10.27 and 10.13 GB/s) on ``6c89713``, as before. Two
-       changes of this release first lost up to 1.4%: a third cycle per
-       bitmap word in the scanner's follower search, and records that
-       reached the write DMA a cycle later through the pattern unit. Both
-       were mended before the figures above were taken. ``make credit-compare`` on the RTL of
-       ``37ed1e4`` measured the same figures with four blocks per lane and
-       10.03 to 10.15 GB/s with three. A lane has no block to decode while
-       all four of its credits are held in 1.46% and 1.64% of lane cycles on
-       seeds 1 and 5, and the dispatcher waits for a credit in 76% to 78% of
-       cycles, so the read port and the lanes' decode rate, not the credit
-       loop, bound the figure. The three-block
-       figures were measured while the decode lane's bucket queue kept four
-       entries, which it now sizes from the block count.
-       Archives with many literal groups stay below the target by design,
-       because a lane decodes one run or two literal samples per cycle.
+   * - Throughput
+     - ``throughput`` misses the 10.0 GB/s target on seed 5 by 0.2%, with
+       9.98 GB/s (8,213,632 payload and 128,000 directory bytes in 300,965
+       cycles). Seeds 1 to 4 and 6 to 8 meet it with 10.12, 10.12, 10.17,
+       10.19, 10.06, 10.06 and 10.13 GB/s. ``pattern_throughput`` misses it
+       by 0.6% on seed 1, with 9.94 GB/s in 301,181 cycles, and meets it on
+       seed 5 with 10.04 GB/s. ``linear_throughput`` meets it with 11.11
+       GB/s. All were measured on ``1ab8036``, whose RTL is that of
+       ``79f0093``, by ``make top-throughput``, ``make
+       top-pattern_throughput`` and ``make top-linear_throughput``.
+       ``throughput:5`` and ``pattern_throughput`` are listed in
+       ``dv/known_issues.txt``, and the design is not changed for them.
+       ``make credit-compare`` has not been run with this count. A lane has
+       no block to decode while all four of its credits are held in
+       1.46% and 1.64% of lane cycles on seeds 1 and 5, and the dispatcher
+       waits for a credit in 76% to 78% of cycles, so the read port and the
+       lanes' decode rate, not the credit loop, bound the figure. Archives
+       with many literal groups stay below the target by design, because a
+       lane decodes one run or two literal samples per cycle.
    * - Throughput with time buckets
-     - ``bucket_throughput`` measured 9.80 GB/s on ``f021aef`` (``make
-       top-bucket_throughput``, 310,194 cycles, the same as at ``6e097d9``)
-       with 1,024 buckets and an edge every three runs, against 9.49 GB/s at
-       release 1.1 and 10.0 GB/s without buckets. The specification sets no
-       target for this case. Each edge
+     - ``bucket_throughput`` measured 9.65 GB/s on ``1ab8036`` (``make
+       top-bucket_throughput``, 310,194 cycles) with 1,024 buckets and an edge
+       every three runs, against 10.12 GB/s for ``throughput`` on the same
+       archive without buckets. The specification sets no target for this
+       case. Each edge
        that falls inside a matching run costs one division on the divider
        that the eight lanes share. The registered divider port adds four
        cycles to each division, and a quotient below 2^8 now takes 8 steps
@@ -228,8 +226,9 @@ Verification
        fields itself, so the span stage's share of linear pieces is checked
        only in ``unit-pred`` and at the top level.
    * - Dense linear crossings
-     - ``make measure`` (``linear_dense``) measured 0.87 GB/s when every segment
-       crosses both edges of the value range, with 0.57 records per cycle.
+     - ``make top-linear_dense`` measured 0.85 GB/s on ``1ab8036`` when every
+       segment crosses both edges of the value range, with 0.57 records per
+       cycle.
        Every such segment gives a record of its own, so the result path and
        not the read port bounds the run. The specification sets no target
        for this case.
@@ -352,17 +351,16 @@ As-of join
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
    * - Join throughput
-     - ``make measure`` (``join_throughput``) gives 10.02 GB/s on ``79f0093``
-       (B phase 150,188 and A phase 91,089 cycles), against 10.05 GB/s with
-       an A phase of 90,384 cycles at release 1.3. The same run on the RTL
-       of ``06c1e5c``, which holds the next-bound rule but not duration
-       patterns, gives the release 1.3 cycles again, so the 705 cycles come
-       from the pattern path of the A phase. Records of plain jobs reach the
-       write DMA when they did before the pattern unit (``6c89713``), but
-       the A phase still loses them, and the cause is not found. The
-       figure falls by 0.3% and meets its target of 9.0 GB/s. On ``ea7d039``,
-       before a block's window use came to end at its end element
-       (``750df51``), the run gave 8.97 GB/s. The figure comes from one seed.
+     - ``make top-join_throughput`` gives 9.83 GB/s on ``1ab8036``, whose RTL
+       is that of ``79f0093`` (6,459,008 payload and 128,000 directory bytes,
+       B phase 150,188 and A phase 91,089 cycles), and meets its target of
+       9.0 GB/s. The A phase took 90,384 cycles at release 1.3. The same run
+       on the RTL of ``06c1e5c``, which holds the next-bound rule but not
+       duration patterns, gives the release 1.3 cycles again, so the 705
+       cycles come from the pattern path of the A phase. Records of plain
+       jobs reach the write DMA when they did before the pattern unit
+       (``6c89713``), but the A phase still loses them, and the cause is not
+       found. They cost 0.3% of the figure. The figure comes from one seed.
    * - Join abort phase in the harness
      - When a host abort of a join job leaves every B block with its status
        and every A block ``ABORTED``, the testbench places it from the bus. A

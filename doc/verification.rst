@@ -690,18 +690,23 @@ segments are runs with a mean encoded size of 4 bytes, with 5% step changes,
 5% quality changes and 2% literal groups of up to 16 samples. It runs one
 two-term predicate (a value term and a time term) that every zone map admits,
 with a fixed read latency of 200 cycles, beats of due bursts interleaved at
-random, and no backpressure. The figure is the directory,
-candidate-header and payload bytes read on the bus over the cycles from the
-doorbell handshake to the rising edge of ``irq_o``, converted at 360 MHz. It also prints the record
+random, and no backpressure. The figure counts each byte of compressed input
+once (the payload bytes read on the bus and the directory at 64 bytes per
+block) over the cycles from the doorbell handshake to the rising edge of
+``irq_o``, converted at 360 MHz. The candidate pass reads the entry of every
+candidate again. Those reads are printed with the directory pass's as header
+bytes read and are not counted. The test checks that the directory bytes
+counted equal 64 times the block count. It also prints the record
 density, the cycles with all 16 read slots busy and with none busy, and the
-peak slot occupancy. It fails below 10.0 GB/s.
+peak slot occupancy. It fails below 10.0 GB/s. ``pattern_throughput``,
+``bucket_throughput`` and the linear rates count their bytes in the same way.
 
 ``join_throughput`` builds two archives of 1,000 blocks with the shape of the
 ``throughput`` archive and overlapping spans. A has the value and time terms
 of ``throughput``, and B a quality term of 0 to 31 whose windows number at
-most one per 512 bytes of A payload, under an as-of limit of 100,000 ns. The figure counts the
-directory and payload bytes of both tags over the cycles from the doorbell to
-``irq_o``, on the 200-cycle memory without write backpressure, and fails below
+most one per 512 bytes of A payload, under an as-of limit of 100,000 ns. The
+figure counts the payload bytes of both tags and each tag's directory once
+over the cycles from the doorbell to ``irq_o``, on the 200-cycle memory without write backpressure, and fails below
 9.0 GB/s. It also prints the window list bytes read and written, the cycles
 with all 16 read slots busy and with none, and the cycles of each phase, the
 A phase starting at the first read of A's directory. ``join_dense`` runs the
@@ -719,11 +724,13 @@ followed by a recovery gives an episode (10,556 on seed 1). The figure is that
 of ``throughput`` and fails below 10.0 GB/s. ``pattern_dense`` runs 200 blocks
 of about 4 KiB whose class changes at every run (3.8 bytes per run), once with
 ``T`` of 0 and once with ``T`` of all ones, and has no target. On seed 1
-``pattern_throughput`` measured 10.03 GB/s in 302,843 cycles, where
-``throughput`` on the same archive and design measured 10.27 GB/s in 295,872
-cycles. On seed 5, the lowest seed of ``throughput``, it measured 10.16 GB/s.
-``pattern_dense`` measured 1.55 GB/s with either ``T``, with
-197,983 class intervals in 200,883 cycles.
+``pattern_throughput`` measured 9.94 GB/s in 301,181 cycles, below its
+target (known issues), where ``throughput`` on the same archive and design
+measured 10.12 GB/s in 295,832 cycles. On seed 5, the lowest seed of
+``throughput``, it measured 10.04 GB/s in 299,124 cycles. ``pattern_dense``
+measured 1.52 GB/s with either ``T``, with 197,983 class intervals in 200,904
+and 201,422 cycles. All were measured on ``1ab8036`` by ``make
+top-pattern_throughput`` and ``make top-pattern_dense``.
 
 ``pruning_measure`` uses a 200-block archive and a time term over ten
 consecutive blocks, so the zone maps admit 5% of blocks. It fails when the
@@ -784,8 +791,8 @@ value comes from them. ``fuzz_corpus`` prints the
 share of integer blocks with linear segments, which must be a quarter or
 more, and its detection figure over those blocks alone, which must be 99%.
 
-The read port bounds this figure. At the 10.0 GB/s that ``throughput``
-reaches, about 27 payload bytes arrive per cycle, so 7.0 samples per cycle
+The read port bounds this figure. At the 10.0 GB/s target of ``throughput``,
+about 27 payload bytes arrive per cycle, so 7.0 samples per cycle
 needs no more than about 31 bits per sample, counting tags, counts and pad
 bits. Each group also holds its lane for about three cycles beyond its codes
 (header, handover to the bit decoder and pad check), so archives of short
@@ -795,9 +802,9 @@ The figures below were measured with the make target named in each row, on
 the revision named in its result. ``make measure`` runs the measurements
 that the requirements do not set for CI, before every release: throughput
 seeds 2 to 4 and 6 to 8, the linear, bucket and XOR rates and the join's two
-rates. Their figures from ``6e097d9`` were measured by ``make test``, which
-ran them then. ``make measure`` has not been run in full since, and the rows
-say which of its runs were repeated on later RTL.
+rates. The rates in bytes per second were measured on ``1ab8036``, each by
+its own make target, and ``xor_rate`` on ``2bd960b``. ``make measure`` has
+not been run in full on either.
 
 .. list-table::
    :header-rows: 1
@@ -809,37 +816,35 @@ say which of its runs were repeated on later RTL.
    * - throughput, eight lanes, four blocks per lane
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
-     - 10.13 to 10.34 GB/s, lowest on seed 5, the range of release 1.2
-       (``6e097d9``): seeds 1 and 5 10.27 and 10.13 GB/s with lanes idle
-       with every credit held in 1.46% and 1.64% of lane cycles
-       (``e58da0e``), seeds 3 and 4 10.32 and 10.34 GB/s (``f021aef``),
-       seeds 2 and 6 to 8 10.28, 10.22, 10.21 and 10.28 GB/s (``2bd960b``),
-       the last six each by ``make top-throughput``
+     - 9.98 to 10.19 GB/s, seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98,
+       10.06, 10.06 and 10.13 GB/s, each by ``make top-throughput`` on
+       ``1ab8036``, whose RTL is that of ``79f0093``. Seed 5 misses the target
+       (known issues). Lanes idle with every credit held in 1.46% and 1.64%
+       of lane cycles on seeds 1 and 5
      - 10.0 GB/s
    * - as-of join, two archives of 1,000 blocks
      - ``make measure`` (``join_throughput``)
-     - 10.05 GB/s, B phase 150,188 and A phase 90,384 cycles, window list
-       116,000 bytes read and 103,712 written, all 16 slots busy 35,779
-       cycles and none busy 3,735 (``2bd960b``, by ``make
-       top-join_throughput``); 8.97 GB/s on ``ea7d039``, before a block's
-       window use ended at its end element
+     - 9.83 GB/s, B phase 150,188 and A phase 91,089 cycles, window list
+       116,000 bytes read and 103,712 written, all 16 slots busy 41,659
+       cycles and none busy 4,521 (``1ab8036``, by ``make
+       top-join_throughput``)
      - 9.0 GB/s
    * - as-of join with a window edge in most A runs
      - ``make measure`` (``join_dense``)
-     - 0.36 GB/s, 42,000 windows, B phase 85,433 and A phase 337,791
-       cycles, window list 1,326,464 bytes read and 672,000 written
-       (``2bd960b``, by ``make top-join_dense``); 0.35 GB/s with edges
-       inside 30,826 of 38,192 runs on ``85afdfc``
+     - 0.35 GB/s, 42,000 windows, edges inside 30,826 of 38,192 runs, B
+       phase 85,433 and A phase 337,791 cycles, window list 1,326,464 bytes
+       read and 672,000 written (``1ab8036``, by ``make top-join_dense``)
      - none
    * - throughput, eight lanes, three and four blocks per lane
      - ``make credit-compare`` (``throughput``, seeds 1 to 8)
      - 10.03 to 10.15 GB/s with three, 10.13 to 10.34 GB/s with four, on the
-       RTL of ``37ed1e4``
+       RTL of ``37ed1e4``, counted with the candidate pass's header reads
+       and not measured again with each byte counted once
      - none
    * - throughput with 1,024 buckets and an edge every three runs
      - ``make measure`` (``bucket_throughput``)
-     - 9.80 GB/s (``f021aef``, by ``make top-bucket_throughput``), the same
-       on ``6e097d9``, and 9.49 GB/s at release 1.1
+     - 9.65 GB/s in 310,194 cycles (``1ab8036``, by ``make
+       top-bucket_throughput``)
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
@@ -867,13 +872,13 @@ say which of its runs were repeated on later RTL.
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make measure`` (``linear_throughput``)
-     - 11.17 GB/s, 7.64 pieces per cycle, an edge inside one segment in 34 (``2bd960b``, by ``make
-       top-linear_throughput``), the same on ``6e097d9``
+     - 11.11 GB/s in 271,983 cycles, 7.71 pieces per cycle, an edge inside
+       one segment in 34 (``1ab8036``, by ``make top-linear_throughput``)
      - 10.0 GB/s
    * - dense linear crossings, eight lanes
      - ``make measure`` (``linear_dense``)
-     - 0.87 GB/s (``2bd960b``, by ``make top-linear_dense``), the same on
-       ``6e097d9``
+     - 0.85 GB/s in 259,395 cycles (``1ab8036``, by ``make
+       top-linear_dense``)
      - none
 
 Cover points
@@ -985,7 +990,9 @@ Running
 ``make test`` runs the model self-test, every unit test and every top-level
 test, and prints one line per test and the totals. The top-level tests run in
 parallel, one per core. A test listed in ``dv/known_issues.txt`` is reported as
-``KNOWN`` when it fails and does not fail the run.
+``KNOWN`` when it fails and does not fail the run. An entry there is the name
+the suite gives the run, so ``throughput:5`` names seed 5 alone and
+``throughput`` the run on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1549,7 +1556,8 @@ allows or needs tools and memory that a CI machine may lack.
    * - ``make measure``
      - ``TOP_TESTS_RELEASE``: ``throughput`` on seeds 2 to 4 and 6 to 8,
        ``linear_throughput``, ``bucket_throughput``, ``xor_rate``,
-       ``linear_dense``, ``join_throughput`` and ``join_dense``
+       ``linear_dense``, ``join_throughput``, ``join_dense``,
+       ``pattern_throughput`` and ``pattern_dense``
      - no target of the requirements rests on them, and they take more
        than an hour of processor time, most of a two-core CI run; run before
        every release
