@@ -57,37 +57,40 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` on the release candidate ``79f0093`` misses 2,778 ps by
-       81.9 ps in its layout estimate, on a path between the third and fourth
-       stages of a window splitter's crossing divider (lane 6), at 2,613,983
-       cells. The window splitter's RTL did not change since ``8293e35``, on
-       which the estimate met by 24.2 ps at 2,617,195 cells, and ``79f0093``
-       changes only the merge's item path, so the miss is a swing of the
-       synthesis on a path that has had little margin since the join (0.6 ps
-       on ``2bd960b``, 5.6 ps on ``fc4c537``). The window splitter alone is
-       laid out with 76.58 ps to spare at WC. Mending it needs a shorter
-       divider step in the RTL, which is not done, so this run does not meet
-       the release's timing criterion. The plain report, which buffers no
-       net, fails inside units as before (worst -311.0 ps, TNS
-       -591,381.1 ps), in the window splitters' dividers, the decode lanes'
-       bit decoders, the predicate lanes and the aggregate lanes. ``make
-       cross-unit`` finds no failing path between units on either run
-       (244,055 crossing endpoints on ``79f0093``). The run took 413 s with
-       ``SYNTH_THREADS=4`` and about 15 GB of memory.
+     - ``make synth`` on ``060d548`` misses 2,778 ps by 169.7 ps in its
+       layout estimate, at 2,617,865 cells, on a path between the fifth and
+       sixth stages of a window splitter's crossing divider (lane 0), where
+       synthesis built the stage's trial subtractions as a ripple of full
+       adders. The window splitter's RTL has not changed since ``8293e35``,
+       on which the estimate met by 24.2 ps, and ``79f0093`` missed by
+       81.9 ps, so the margin on this path swings from run to run of the
+       synthesis. The window splitter alone is laid out with 76.58 ps to
+       spare at WC. Mending it needs a shorter divider step in the RTL,
+       which is not done, so the full-size design does not meet the timing
+       criterion of a release. The plain report, which buffers no net,
+       fails inside units (worst -520.4 ps, TNS -731,660.1 ps), in the
+       window splitters, the predicate lanes, the decode lanes' bit
+       decoders, the aggregate lanes and the piece spans, and by 33.7 ps and
+       31.9 ps at one endpoint each of the window writer and the dispatcher. ``make cross-unit``
+       finds 96 failing endpoints between units among 236,177 in that
+       report: 93 from one aggregate lane's registers into another's
+       (-189.7 ps), which the synthesis merged across lanes, and 3 from the
+       element skid buffer into the predicate lane (-78.3 ps). The previous
+       run on ``79f0093`` found none, and a run on ``704fee0`` found 105 of
+       the first kind, so these endpoints also move with the synthesis. The
+       run took about 10 minutes with ``SYNTH_THREADS=4`` and about 16 GB of
+       memory.
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
-       size at its product value. On ``79f0093``, whose RTL holds duration
-       patterns and the next-bound rule, it meets timing at both corners (WC
-       setup +63.82 ps, BC hold +10.62 ps) with 0 router DRC, 631,348 cells
-       and 80 macros, the routed netlist is equivalent and the reset test
-       passes. On ``8293e35``, before the merge's item bypass, it gave WC
-       setup +314.37 ps and BC hold +2.65 ps. On ``c2f6249`` it gave WC setup
-       +256.37 ps and BC hold +10.12 ps with 611,785 cells. That commit
-       gives hold a clock uncertainty of 20 ps and keeps 50 ps for setup,
-       without which the hold repair of the join's RTL inserted 218,483
-       buffers and global routing did not converge (physical design, Whole
-       top). The unit layouts were signed off against 50 ps of hold
+       size at its product value. On ``9fc2d74``, whose RTL is that of
+       ``060d548``, it meets timing at both corners (WC setup +256.10 ps, BC
+       hold +12.85 ps) with 0 router DRC, 630,159 cells and 80 macros, the
+       routed netlist is equivalent and the reset test passes. The
+       constraints give hold a clock uncertainty of 20 ps and keep 50 ps for
+       setup, without which the hold repair of the join's RTL inserted
+       218,483 buffers and global routing did not converge (physical design,
+       Whole top). The unit layouts were signed off against 50 ps of hold
        uncertainty and were not run again with 20 ps. Paths that exist only
        with several lanes (seven more slices into the divider port, the
        dispatcher, the reorder stage and the error manager) are timed only by
@@ -105,10 +108,10 @@ Targets and sign-off
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` passed on ``79f0093``, the revision of the
+     - ``make gate-top`` passed on ``9fc2d74``, the revision of the
        whole-top layout, with ``basic_job`` (6,494 checks) and reset from an
-       unknown state (312 checks) on the one-lane netlist of 565,652 cells,
-       whose synthesis estimate meets the clock by 6 ps. It runs the one-lane
+       unknown state (312 checks) on the one-lane netlist of 568,413 cells,
+       whose synthesis estimate meets the clock by 70 ps. It runs the one-lane
        configuration, because the eight-lane netlist of over two million cells
        is too slow to build and simulate. The netlist runs without delays, and
        the AXI address, length and write data fields, whose FIFO storage is
@@ -377,11 +380,12 @@ As-of join
    * - Unit layouts
      - Every unit top whose RTL or ports changed for duration patterns and
        the next-bound rule was laid out again and passes (physical design,
-       Duration patterns and the next bound). ``mcs_merge`` and
-       ``mcs_pattern`` were laid out on ``6c89713``, the merge's final RTL.
-       Six unit tops did not change and keep their earlier layouts, which
-       were signed off against 50 ps of hold uncertainty. The new layouts
-       ran with the constraints of this release, which give hold 20 ps.
+       Duration patterns and the next bound). The decode lane, the read DMA,
+       the front end and the ramp splitter were laid out again on the RTL of
+       ``060d548`` and pass (physical design, Containment mends). Six unit
+       tops did not change and keep their earlier layouts, which were signed
+       off against 50 ps of hold uncertainty. The newer layouts ran with the
+       constraints that give hold 20 ps.
 
 Next bound beside a bad header
 ------------------------------

@@ -278,6 +278,48 @@ the result queue, the scanner and the aggregator route with no violation (see
 Results
 -------
 
+Containment mends
+~~~~~~~~~~~~~~~~~
+
+The decode lane's end-of-payload rule, the read DMA's timeout marks, the
+front end's fields after a descriptor read error and the ramp splitter's
+checker guard change four unit tops. Each was laid out again with ``make
+PNR_THREADS=2 PNR_REVISION=REV pnr-UNIT`` on the revision of its row, up to
+three at once beside simulations, and each passes every criterion: all nets
+routed, 0 router DRC, no negative slack at WC or BC, the routed netlist
+equivalent to the RTL, and the reset test from an unknown state. The ramp
+splitter's change moves only assertions, and its netlist and figures are those
+of ``8293e35``. Each run took 2 min 24 s to 4 min 31 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - WC setup (ps)
+     - BC hold (ps)
+     - Cells
+   * - ``mcs_lane``
+     - ``060d548``
+     - 517.92
+     - 18.75
+     - 85,065
+   * - ``mcs_rd_dma``
+     - ``c8d5795``
+     - 303.02
+     - 10.72
+     - 94,118
+   * - ``mcs_front_end``
+     - ``c8d5795``
+     - 220.94
+     - 18.42
+     - 37,963
+   * - ``mcs_ramp_split``
+     - ``5ac04dc``
+     - 197.20
+     - 17.66
+     - 60,975
+
 Duration patterns and the next bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1711,6 +1753,15 @@ equivalent with the control rule off as before, and the reset test (312
 checks) passed. The BC hold margin is thin but not negative, and lies under
 the 20 ps that hold repair aims at (``HOLD_SLACK_MARGIN``).
 
+``9fc2d74``, whose RTL is that of ``060d548`` with the containment mends,
+was laid out with ``make PNR_THREADS=4 PNR_REVISION=9fc2d74 pnr-top`` in
+about 20 minutes beside the gate-level top test and two unit layouts, and
+passed every step in one pass: WC setup +256.10 ps, WC hold +40.66 ps, BC
+setup +1,152.68 ps, BC hold +12.85 ps, no negative TNS, 0 router DRC, no
+unrouted net, 630,159 cells with 80 macros on a die of 528.5 um, the routed
+netlist equivalent with the control rule off, and the reset test (312
+checks) passed.
+
 The release candidate ``79f0093``, whose merge offers an item to the pattern
 unit in the cycle it is pushed (``6c89713``), was laid out the same way in
 21 min 8 s and passed every step in one pass: WC setup +63.82 ps, WC hold
@@ -2420,6 +2471,17 @@ from one run to the next. The run took 387 s with ``SYNTH_THREADS=4``, 693 s
 of processor time and 15.3 GB of memory. On ``fc4c537``, before duration
 patterns, the estimate met by 5.6 ps at 2,595,001 cells.
 
+On ``060d548``, with the containment mends, ``make synth`` gives 2,617,865
+cells (627,152 registers, 439,452.2 um2), and its layout estimate misses
+2,778 ps by 169.7 ps between the fifth and sixth stages of lane 0's window
+splitter divider, whose RTL did not change. The plain report fails by up to
+520.4 ps (TNS -731,660.1 ps), and ``make cross-unit`` finds 96 failing
+endpoints between units among 236,177: 93 from one aggregate lane into
+another, whose registers synthesis merged (-189.7 ps), and 3 from a lane's
+element skid into its predicate lane (-78.3 ps). The run took about 10
+minutes with ``SYNTH_THREADS=4`` and about 16 GB of memory (known issues,
+Whole-design timing).
+
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2906,3 +2968,6 @@ the one-lane netlist of 570,513 cells (142,111 registers), whose estimate
 meets the clock by 89 ps.
 On ``79f0093`` it passed again with the same checks on a netlist of 565,652
 cells, whose estimate meets the clock by 6 ps.
+On ``9fc2d74``, whose RTL holds the containment mends, it passed again with
+the same checks on a netlist of 568,413 cells, whose estimate meets the clock
+by 70 ps.
