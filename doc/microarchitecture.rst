@@ -383,7 +383,8 @@ The buffers pass words straight through because a lane's credit returns
 only when its block commits, so latency in the slice lengthens the credit
 round trip. A buffer that also registers its output adds a cycle per
 boundary, four from element to record, and lowered the ``throughput`` test
-on seeds 1 to 4 by 0.07 to 0.13 GB/s, to below 10.0 GB/s on two of them. The
+on seeds 1 to 4 by 0.07 to 0.13 GB/s, to below 10.0 GB/s on two of them,
+with the header bytes of both passes then counted in the figure. The
 last two streams need no buffer because the result queue's ``rec_ready_o``
 and ``sum_ready_o`` are compares of its FIFO levels. The arbiter is the only
 logic between that level and the record and partial buffers.

@@ -102,7 +102,8 @@ offers within the lane's credits. A command it refused would hold the
 dispatcher's single offer stage, and with it every other lane, until the
 lane's first payload had drained far enough to free line credit for its last
 burst. On a ``throughput`` archive of 100 blocks (seed 1, ``+blocks=100``) four
-blocks per lane gave 8.04 GB/s with two entries and 8.44 GB/s with three. When
+blocks per lane gave 8.04 GB/s with two entries and 8.44 GB/s with three,
+counted with the header bytes of both passes. When
 the splitter is
 empty it takes the head, computes ``ceil(length / 32)`` beats and the first
 burst, which ends at the next 1 KiB boundary or at the end of the payload,
