@@ -25,9 +25,9 @@ Targets and sign-off
        10.19, 10.06, 10.06 and 10.13 GB/s. ``pattern_throughput`` misses it
        by 0.6% on seed 1, with 9.94 GB/s in 301,181 cycles, and meets it on
        seed 5 with 10.04 GB/s. ``linear_throughput`` meets it with 11.11
-       GB/s. All were measured on ``1ab8036``, whose RTL is that of
-       ``79f0093``, by ``make top-throughput``, ``make
-       top-pattern_throughput`` and ``make top-linear_throughput``.
+       GB/s. All were measured by ``make test`` and ``make measure`` on
+       ``df5d632``, which holds the containment mends, in the same cycles as
+       on the RTL of ``79f0093``.
        ``throughput:5`` and ``pattern_throughput`` are listed in
        ``dv/known_issues.txt``, and the design is not changed for them.
        ``make credit-compare`` has not been run with this count. A lane has

@@ -815,9 +815,11 @@ The figures below were measured with the make target named in each row, on
 the revision named in its result. ``make measure`` runs the measurements
 that the requirements do not set for CI, before every release: throughput
 seeds 2 to 4 and 6 to 8, the linear, bucket and XOR rates and the join's two
-rates. The rates in bytes per second were measured on ``1ab8036``, each by
-its own make target, and ``xor_rate`` on ``2bd960b``. ``make measure`` has
-not been run in full on either.
+rates. The rates in bytes per second were first measured on ``1ab8036``,
+each by its own make target. ``make measure`` ran in full on ``df5d632``,
+which holds the containment mends, and gave every rate in the same cycles,
+with ``xor_rate`` at 8.57 samples per cycle and ``pattern_throughput`` as its
+one listed failure.
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +832,7 @@ not been run in full on either.
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
      - 9.98 to 10.19 GB/s, seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98,
-       10.06, 10.06 and 10.13 GB/s, each by ``make top-throughput`` on
+       10.06, 10.06 and 10.13 GB/s on ``df5d632``, the same cycles as on
        ``1ab8036``, whose RTL is that of ``79f0093``. Seed 5 misses the target
        (known issues). Lanes idle with every credit held in 1.46% and 1.64%
        of lane cycles on seeds 1 and 5
@@ -1505,16 +1507,16 @@ and the simulator offers no faster mode to the C++ harness (Tools, Simulation
 speed).
 
 A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
-as root with an empty home folder on a clean clone of ``79f0093``, which
-holds duration patterns and the next-bound rule, passed in 32 min 42 s while
-the other six cores ran the whole-top layout, ``make measure`` and the
-gate-level top test. ``make test`` took 29 min 18 s of wall time and 40 min
-of processor time and reported 231 runs passed and ``join_four_blocks``
-failed, as listed, with 177 of 177 cover points. Its 211 top-level runs took
-1,626 s of processor time, the longest ``throughput`` on seed 5 with 86 s.
-``make coverage`` took 3 min 24 s and 7 min after it, ``make formal`` 818 s
-and 10 min, and ``make mutants`` 27 min 9 s and 7 min. A rehearsal on
-``10581f1``, before the merge's item bypass, passed in 31 min 11 s.
+as root with an empty home folder on a clean clone of ``df5d632``, which
+holds the containment mends and the rate figures with each byte counted
+once, passed in 29 min 54 s while the other six cores ran ``make measure``.
+``make test`` took 27 min 4 s of wall time and 37 min of processor time and
+reported 262 runs passed, and ``throughput`` on seed 5 and
+``join_four_blocks`` failed, as listed, with 177 of 177 cover points. Its 243
+top-level runs took 1,517 s of processor time, the longest ``throughput`` on
+seed 1 with 77 s. ``make coverage`` took 2 min 48 s and 6 min after it,
+``make formal`` 934 s and 9 min, and ``make mutants`` 21 min 53 s and 6 min.
+The rehearsal of ``79f0093``, before these changes, passed in 32 min 42 s.
 
 The rehearsal of release 1.3 on ``e58da0e``, on the same two cores, passed in
 52 min 4 s with 103 min of processor time, while the other six cores ran

@@ -111,30 +111,30 @@ listed in `tools/`.
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 10.13 to 10.34 GB/s, lowest on seed 5, each seed in the same cycles as at release 1.3: seeds 2 to 4 and 6 to 8 10.28, 10.32, 10.34, 10.22, 10.21 and 10.28 GB/s (`79f0093`), seeds 1 and 5 10.27 and 10.13 GB/s (`79f0093`) | 10.0 GB/s |
-| Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three (lowest on seed 1) and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4` | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`79f0093`), as at release 1.3 | none |
-| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.28 GB/s, 7.71 pieces per cycle (`79f0093`), 11.17 GB/s at release 1.3 | 10.0 GB/s |
-| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.87 GB/s (`79f0093`), as at release 1.3 | none |
-| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.80 GB/s (`79f0093`, 310,194 cycles, as at release 1.3), 9.49 GB/s at release 1.1 | none |
-| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle (`79f0093`), as at release 1.3 | 7.0 |
-| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 10.02 GB/s, B phase 150,188 and A phase 91,089 cycles (`79f0093`), against 10.05 GB/s and an A phase of 90,384 cycles at release 1.3 (known issues) | 9.0 GB/s |
-| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.36 GB/s (`79f0093`), as at release 1.3 | none |
-| Duration pattern throughput, hold and recovery intervals at most once per 64 bytes | `make measure` (`pattern_throughput`) | 10.09 GB/s, 10,556 episodes (`79f0093`) | 10.0 GB/s |
-| Duration patterns with a class change at every run | `make measure` (`pattern_dense`) | 1.55 GB/s with `T` of 0 and 1.54 GB/s with `T` of all ones (`79f0093`) | none |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`79f0093`), as at release 1.3 | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`79f0093`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`79f0093`) | 99% |
+| Throughput, eight lanes, four blocks per lane, payload and directory each counted once | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 9.98 to 10.19 GB/s: seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98, 10.06, 10.06 and 10.13 GB/s (`df5d632`). Seed 5 misses the target (known issues) | 10.0 GB/s |
+| Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4`, counted then with the header bytes of both passes and not measured again | none |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`df5d632`) | none |
+| Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.11 GB/s, 7.71 pieces per cycle (`df5d632`) | 10.0 GB/s |
+| Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.85 GB/s (`df5d632`) | none |
+| Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.65 GB/s, 310,194 cycles (`df5d632`) | none |
+| XOR decode rate, eight lanes | `make measure` (`xor_rate`) | 8.57 samples per cycle (`df5d632`) | 7.0 |
+| As-of join throughput, two archives of 1,000 blocks | `make measure` (`join_throughput`) | 9.83 GB/s, B phase 150,188 and A phase 91,089 cycles (`df5d632`), against an A phase of 90,384 cycles at release 1.3 (known issues) | 9.0 GB/s |
+| As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.35 GB/s (`df5d632`) | none |
+| Duration pattern throughput, hold and recovery intervals at most once per 64 bytes | `make measure` (`pattern_throughput`) | 9.94 GB/s, 10,556 episodes (`df5d632`), below the target (known issues) | 10.0 GB/s |
+| Duration patterns with a class change at every run | `make measure` (`pattern_dense`) | 1.52 GB/s with `T` of 0 and with `T` of all ones (`df5d632`) | none |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`df5d632`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`df5d632`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`df5d632`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs, 0.99 linear segments per cycle, lowest of the eight seeds | 4.0 bytes |
-| Line and branch coverage | `make coverage` | 98.2% of lines (1,319 of 1,343) and 99.2% of branches (1,887 of 1,902), summed over every top-level run (`79f0093`) | 90% |
-| Cover points of the test plan | `make test` | 177 of 177 (`79f0093`) | all |
-| Formal proofs | `make formal` | 23 tasks in 13 jobs and the flush equivalence, all passed (`79f0093`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness; the ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Line and branch coverage | `make coverage` | 98.5% of lines (1,325 of 1,345) and 99.4% of branches (1,903 of 1,914), summed over every top-level run (`df5d632`) | 90% |
+| Cover points of the test plan | `make test` | 177 of 177 (`df5d632`) | all |
+| Formal proofs | `make formal` | 23 tasks in 13 jobs and the flush equivalence, all passed (`df5d632`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness; the ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
 | Commit protocol model | `make model` | two flagged head blocks in a row behind an interval and behind an episode: 1,814,182 states, no error | |
-| Mutants killed | `make mutants` | 62 rows, 60 killed and two waived as equivalent (`79f0093`) | 30 |
-| CI on a clean clone | `.ci/run` | 32 min 42 s on two cores (`taskset -c 0,1`), with 231 runs passed and `join_four_blocks` failing as listed (`79f0093`) | half an hour, and 100 min on two cores |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | -81.9 ps on `79f0093`, inside a window splitter's crossing divider, whose RTL did not change since `8293e35`, where the estimate met by 24.2 ps (known issues). 2,613,983 cells, no failing endpoint between units (`make cross-unit`) | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +63.82 ps, BC hold +10.62 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 631,348 cells (`79f0093`) | all |
-| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: every unit whose RTL or ports changed on `8293e35`, `mcs_pred_lane` on `661ac23`, `mcs_merge` and `mcs_pattern` on `6c89713`, `mcs_window_split` on `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 565,652 cells (`79f0093`) | pass |
+| Mutants killed | `make mutants` | 62 rows, 60 killed and two waived as equivalent (`df5d632`) | 30 |
+| CI on a clean clone | `.ci/run` | 29 min 54 s on two cores (`taskset -c 0,1`), with 262 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`df5d632`) | half an hour, and 100 min on two cores |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | -169.7 ps on `060d548`, inside a window splitter's crossing divider, whose RTL has not changed since `8293e35`, where the estimate met by 24.2 ps (known issues). 2,617,865 cells. `make cross-unit` finds 96 failing endpoints between units in the plain report, 93 of them between aggregate lanes whose registers synthesis merged | no negative slack |
+| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.10 ps, BC hold +12.85 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 630,159 cells (`9fc2d74`, RTL of `060d548`) | all |
+| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_lane` on `060d548`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_ramp_split` on `5ac04dc`, the other units whose RTL or ports changed for duration patterns on `8293e35`, `6c89713`, `661ac23` and `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 568,413 cells (`9fc2d74`) | pass |
 
 Open items are listed in the known issues document.
