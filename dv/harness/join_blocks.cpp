@@ -122,14 +122,7 @@ std::vector<std::vector<mcs::DecodedSample>> ok_samples(Bench& bench, const mcs:
   for (size_t k = 0; k < archive.headers.size(); ++k) {
     if (bench.memory.read_u8(status_addr + k) != mcs::kStatusOk) continue;
     const mcs::Header& header = archive.headers[k];
-    mcs::BlockInfo info;
-    info.base_time = header.base_time;
-    info.sample_count = header.sample_count;
-    info.min_value = header.min_value;
-    info.max_value = header.max_value;
-    info.quality_low = header.quality_low;
-    info.quality_high = header.quality_high;
-    info.value_int = value_int;
+    mcs::BlockInfo info = block_info(header, value_int);
     blocks[k] = mcs::decode_block(archive.payloads[k].data(), header.payload_length, info, mcs::kNoBadOffset, true)
                     .samples;
   }

@@ -5,6 +5,7 @@
 #include <set>
 
 #include "cover.h"
+#include "scenario.h"
 
 namespace tb {
 
@@ -253,14 +254,7 @@ namespace {
 bool same_decode(const mcs::Header& header, const std::vector<uint8_t>& payload, bool value_int,
                  bool has_next, uint64_t next_bound, const LinearBlock& block,
                  mcs::DecodeResult& result) {
-  mcs::BlockInfo info;
-  info.base_time = header.base_time;
-  info.sample_count = header.sample_count;
-  info.min_value = header.min_value;
-  info.max_value = header.max_value;
-  info.quality_low = header.quality_low;
-  info.quality_high = header.quality_high;
-  info.value_int = value_int;
+  mcs::BlockInfo info = block_info(header, value_int);
   info.has_next = has_next && next_bound > header.base_time;
   info.next_bound = next_bound;
   result = mcs::decode_block(payload.data(), header.payload_length, info, mcs::kNoBadOffset, true);

@@ -118,6 +118,18 @@ void fit_window(mcs::Archive& archive, uint64_t slack) {
   archive.window_size = end + slack;
 }
 
+mcs::BlockInfo block_info(const mcs::Header& header, bool value_int) {
+  mcs::BlockInfo info;
+  info.base_time = header.base_time;
+  info.sample_count = header.sample_count;
+  info.min_value = header.min_value;
+  info.max_value = header.max_value;
+  info.quality_low = header.quality_low;
+  info.quality_high = header.quality_high;
+  info.value_int = value_int;
+  return info;
+}
+
 uint64_t block_end(const BlockPlan& plan) {
   uint64_t time = plan.base_time;
   uint64_t step = 1;

@@ -46,6 +46,9 @@ void fit_window(mcs::Archive& archive, uint64_t slack = 0);
 // end time of a planned block: its base plus the time its samples cover
 uint64_t block_end(const BlockPlan& plan);
 
+// what the model's decoder takes from a header
+mcs::BlockInfo block_info(const mcs::Header& header, bool value_int);
+
 // submits one job, waits for it and compares it with the model
 JobRun& run_job(Bench& bench, Host& host, const mcs::Job& job,
                 const mcs::Faults& faults = mcs::Faults());

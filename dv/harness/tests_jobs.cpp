@@ -289,14 +289,7 @@ TB_TEST(crc_mismatch) {
   const uint32_t victim = 6;
   mcs::Header& header = archive.headers[victim];
   std::vector<uint8_t>& payload = archive.payloads[victim];
-  mcs::BlockInfo info;
-  info.base_time = header.base_time;
-  info.sample_count = header.sample_count;
-  info.min_value = header.min_value;
-  info.max_value = header.max_value;
-  info.quality_low = header.quality_low;
-  info.quality_high = header.quality_high;
-  info.value_int = true;
+  mcs::BlockInfo info = block_info(header, true);
   info.has_next = true;
   info.next_bound = archive.headers[victim + 1].base_time;
   bool found = false;

@@ -54,14 +54,7 @@ void check_windows_held(Bench& bench, Host& host, const JobRun& run) {
     mcs::Header header = mcs::read_header(entry);
     std::vector<uint8_t> payload(header.payload_length);
     bench.memory.read(b.window_base + header.payload_offset, payload.size(), payload.data());
-    mcs::BlockInfo info;
-    info.base_time = header.base_time;
-    info.sample_count = header.sample_count;
-    info.min_value = header.min_value;
-    info.max_value = header.max_value;
-    info.quality_low = header.quality_low;
-    info.quality_high = header.quality_high;
-    info.value_int = b.value_int;
+    mcs::BlockInfo info = block_info(header, b.value_int);
     std::vector<mcs::DecodedSample> samples =
         mcs::decode_block(payload.data(), header.payload_length, info, mcs::kNoBadOffset, true).samples;
     for (size_t i = 0; i < samples.size(); ++i) {

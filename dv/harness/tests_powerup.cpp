@@ -64,18 +64,6 @@ uint64_t plan_end(const BlockPlan& plan) {
   return samples.back().time + samples.back().step;
 }
 
-mcs::BlockInfo block_info(const mcs::Header& header, bool value_int) {
-  mcs::BlockInfo info;
-  info.base_time = header.base_time;
-  info.sample_count = header.sample_count;
-  info.min_value = header.min_value;
-  info.max_value = header.max_value;
-  info.quality_low = header.quality_low;
-  info.quality_high = header.quality_high;
-  info.value_int = value_int;
-  return info;
-}
-
 // read latency and backpressure of any kind, every read answered OKAY
 void some_traffic(Bench& bench) {
   MemoryOptions& options = bench.axi.options;

@@ -5,6 +5,7 @@
 #include <cstring>
 
 #include "cover.h"
+#include "scenario.h"
 
 namespace tb {
 
@@ -415,14 +416,7 @@ void check_model_samples(Checks& checks, const mcs::Archive& archive,
                          const std::vector<uint32_t>& indices) {
   for (uint32_t k : indices) {
     const mcs::Header& header = archive.headers[k];
-    mcs::BlockInfo info;
-    info.base_time = header.base_time;
-    info.sample_count = header.sample_count;
-    info.min_value = header.min_value;
-    info.max_value = header.max_value;
-    info.quality_low = header.quality_low;
-    info.quality_high = header.quality_high;
-    info.value_int = archive.value_int;
+    mcs::BlockInfo info = block_info(header, archive.value_int);
     if (k + 1 < archive.headers.size() && archive.headers[k + 1].base_time > header.base_time) {
       info.has_next = true;
       info.next_bound = archive.headers[k + 1].base_time;
