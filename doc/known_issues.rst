@@ -267,6 +267,31 @@ Verification
      - ``make pnr`` lays out ``mcs_div64`` as a unit top with its default of
        eight requesters, while ``mcs_top`` now gives it the single requester
        of the divider port.
+   * - Power-up state
+     - The top-level tests ``powerup_truncated`` and ``powerup_cut_archive``
+       depend on the simulator's random initial values to reach a stale
+       second window line, so they meet it only on some seeds: before the
+       decode lane's end-of-payload rule, 4 of 12 and 1 of 12 runs failed in
+       the coverage build that ``make test`` uses, and one of the four
+       one-lane runs. ``unit-lane`` loads that line with random values from
+       its own seed while reset is held, through a testbench port that
+       writes into the lane's window, and reaches the case on every seed.
+       The unit test covers payloads of one line only.
+   * - Read timeout reaction
+     - ``watchdog_reenable_timeout`` accepts ``MEM_TIMEOUT`` up to 16 cycles
+       after the read passes ``4 * WATCHDOG`` cycles. The specification
+       gives no figure for that delay, so the bound is the testbench's own.
+       ``unit-rd_dma`` reaches 7 reads in flight around the ``WATCHDOG``
+       writes, and the full sweep of failing descriptor beats runs in
+       ``unit-front`` and ``descriptor_read_error_fields``.
+   * - Lint with ``SYNTHESIS``
+     - ``make lint`` reads both file lists with ``SYNTHESIS`` defined. Two
+       parameters read only by checks that the macro removes are waived by
+       name (``Cfg`` in ``mcs_front_end`` and ``SizesFit`` in
+       ``mcs_wr_dma``), and the waiver also covers those names in the
+       run without the macro. ``make elab`` did not find the undeclared
+       signals of the ramp splitter's checks before they were mended, so
+       only lint guards that rule.
 
 As-of join
 ----------
