@@ -1507,16 +1507,17 @@ and the simulator offers no faster mode to the C++ harness (Tools, Simulation
 speed).
 
 A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
-as root with an empty home folder on a clean clone of ``df5d632``, which
+as root with an empty home folder on a clean clone of ``7f65729``, which
 holds the containment mends and the rate figures with each byte counted
-once, passed in 29 min 54 s while the other six cores ran ``make measure``.
-``make test`` took 27 min 4 s of wall time and 37 min of processor time and
-reported 262 runs passed, and ``throughput`` on seed 5 and
-``join_four_blocks`` failed, as listed, with 177 of 177 cover points. Its 243
-top-level runs took 1,517 s of processor time, the longest ``throughput`` on
-seed 1 with 77 s. ``make coverage`` took 2 min 48 s and 6 min after it,
-``make formal`` 934 s and 9 min, and ``make mutants`` 21 min 53 s and 6 min.
-The rehearsal of ``79f0093``, before these changes, passed in 32 min 42 s.
+once, passed in 30 min 46 s on an otherwise idle machine. ``make test`` took
+27 min 55 s of wall time and 38 min of processor time and reported 262 runs
+passed, and ``throughput`` on seed 5 and ``join_four_blocks`` failed, as
+listed, with 177 of 177 cover points. Its 243 top-level runs took 1,578 s of
+processor time, the longest ``throughput`` on seed 1 with 78 s. ``make
+coverage`` took 2 min 50 s and 6 min after it, ``make formal`` 713 s and 10
+min, and ``make mutants`` 24 min 46 s and 7 min. A rehearsal on ``df5d632``,
+before the last harness change, passed in 29 min 54 s while the other six
+cores ran ``make measure``, and the rehearsal of ``79f0093`` in 32 min 42 s.
 
 The rehearsal of release 1.3 on ``e58da0e``, on the same two cores, passed in
 52 min 4 s with 103 min of processor time, while the other six cores ran

@@ -131,7 +131,7 @@ listed in `tools/`.
 | Formal proofs | `make formal` | 23 tasks in 13 jobs and the flush equivalence, all passed (`df5d632`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness; the ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
 | Commit protocol model | `make model` | two flagged head blocks in a row behind an interval and behind an episode: 1,814,182 states, no error | |
 | Mutants killed | `make mutants` | 62 rows, 60 killed and two waived as equivalent (`df5d632`) | 30 |
-| CI on a clean clone | `.ci/run` | 29 min 54 s on two cores (`taskset -c 0,1`), with 262 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`df5d632`) | half an hour, and 100 min on two cores |
+| CI on a clean clone | `.ci/run` | 30 min 46 s on two cores (`taskset -c 0,1`), with 262 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`7f65729`) | half an hour, and 100 min on two cores |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | -169.7 ps on `060d548`, inside a window splitter's crossing divider, whose RTL has not changed since `8293e35`, where the estimate met by 24.2 ps (known issues). 2,617,865 cells. `make cross-unit` finds 96 failing endpoints between units in the plain report, 93 of them between aggregate lanes whose registers synthesis merged | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.10 ps, BC hold +12.85 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 630,159 cells (`9fc2d74`, RTL of `060d548`) | all |
 | Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_lane` on `060d548`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_ramp_split` on `5ac04dc`, the other units whose RTL or ports changed for duration patterns on `8293e35`, `6c89713`, `661ac23` and `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
