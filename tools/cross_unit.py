@@ -39,6 +39,7 @@ def main():
                         help="paths of this check where the report holds both")
     parser.add_argument("--paths", help="write every crossing path to this file")
     parser.add_argument("--families", type=int, default=40, help="path families to print")
+    parser.add_argument("--check", action="store_true", help="exit 1 when a crossing endpoint fails")
     args = parser.parse_args()
 
     crossings = []
@@ -100,6 +101,10 @@ def main():
             out.write(f"{'slack':>10}  {'start unit':<28} {'end unit':<28}  startpoint -> endpoint\n")
             for slack, start_unit, end_unit, start, end in crossings:
                 out.write(f"{slack:10.1f}  {start_unit:<28} {end_unit:<28}  {start} -> {end}\n")
+
+    failing = sum(1 for row in crossings if row[0] < 0)
+    if args.check and failing:
+        sys.exit(f"{failing} endpoints between units fail")
 
 
 if __name__ == "__main__":

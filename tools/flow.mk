@@ -29,3 +29,6 @@ LINT_SLANG := slang --timescale 1ns/1ps
 ELAB_CMD := gatesyn lint --rules chip --no-latches \
   --ours rtl/models/fakeregfile_128x64.sv --ours rtl/models/fakeram7_256x256.sv
 SYNTH_CMD := gatesyn tools/synth.tcl
+# verdicts on the whole-design synthesis reports
+SYNTH_ESTIMATE_CHECK := python3 tools/estimate_slack.py
+CROSS_UNIT_CHECK := python3 tools/cross_unit.py --check
