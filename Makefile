@@ -85,12 +85,13 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
 	head -n 40 $(BUILD)/synth/estimate.rpt
 	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
+	$(SYNTH_ESTIMATE_CHECK) $(BUILD)/synth/estimate.rpt
 
-# paths of the synthesis report that start in one unit and end in another
+# paths of the synthesis report that start in one unit and end in another, failing on any
+# that misses the clock
 cross-unit:
-	python3 tools/cross_unit.py $(BUILD)/synth/timing_ends.rpt --paths $(BUILD)/synth/cross_unit_paths.rpt \
-	  > $(BUILD)/synth/cross_unit.rpt
-	head -n 60 $(BUILD)/synth/cross_unit.rpt
+	$(CROSS_UNIT_CHECK) $(BUILD)/synth/timing_ends.rpt --paths $(BUILD)/synth/cross_unit_paths.rpt \
+	  > $(BUILD)/synth/cross_unit.rpt; status=$$?; head -n 60 $(BUILD)/synth/cross_unit.rpt; exit $$status
 
 # coverage builds of the unit testbenches
 define unit_cov_rules
