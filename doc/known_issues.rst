@@ -65,10 +65,11 @@ Targets and sign-off
        on which the estimate met by 24.2 ps, and ``79f0093`` missed by
        81.9 ps, so the margin on this path swings from run to run of the
        synthesis. The window splitter alone is laid out with 76.58 ps to
-       spare at WC. Mending it needs a shorter divider step in the RTL,
-       which is not done, so the full-size design does not meet the timing
-       criterion of a release. The plain report, which buffers no net,
-       fails inside units (worst -520.4 ps, TNS -731,660.1 ps), in the
+       spare at WC. The RTL now builds every step of the crossing divider
+       on carry-select adders of 12-bit segments, and ``make synth`` has not
+       been run on it, so the full-size design is not yet shown to meet the
+       timing criterion of a release. The plain report, which buffers no
+       net, fails inside units (worst -520.4 ps, TNS -731,660.1 ps), in the
        window splitters, the predicate lanes, the decode lanes' bit
        decoders, the aggregate lanes and the piece spans, and by 33.7 ps and
        31.9 ps at one endpoint each of the window writer and the dispatcher. ``make cross-unit``

@@ -584,11 +584,19 @@ Crossing divider
 is a non-stalling pipeline of radix-4 restoring steps, two quotient bits per
 stage. Each stage forms the partial remainder times four plus the next two
 dividend bits and subtracts the divisor, twice the divisor and three times
-the divisor in parallel, about one 35-bit add. The first stage sees only the
-top 19 bits of the dividend, so it forms three times the divisor over 19 bits
-and treats a wider divisor as too large, and it also forms the full
-``3 * divisor`` for the later stages. A quotient that would reach 2^16 gives
-an undefined result and is never requested.
+the divisor in parallel. The first stage sees only the top 19 bits of the
+dividend, so it forms three times the divisor over 19 bits from one and two
+divisors in carry-save form and treats a wider divisor as too large, and it
+also forms the full ``3 * divisor`` for the later stages. A quotient that
+would reach 2^16 gives an undefined result and is never requested.
+
+Every trial subtraction and the sum ``3 * divisor`` are carry-select adders
+(``mcs_carry_select``) of 12-bit segments. A difference ``x - y`` is taken as
+the upper bits of ``{x, 1} + {~y, 1}``, which needs no carry in. A stage is
+therefore one 12-bit segment of full adders, one carry multiplexer for each
+further segment, the digit choice and the remainder multiplexer deep, whatever
+the width (35-bit trials here, 67-bit trials in the window splitter).
+Assertions compare every trial and ``3 * divisor`` with the plain operators.
 
 .. list-table:: ``mcs_cross_div`` ports
    :header-rows: 1

@@ -25,6 +25,10 @@ module mcs_cross_div #(
   localparam int unsigned HeadTrialWidth = HeadWidth + 3;
   localparam int unsigned CheckWidth = DividendWidth + DivisorWidth + 1;
 
+  // Every trial and the sum of three divisors are carry-select adders of 12-bit segments, because
+  // synthesis built a plain 67-bit subtract as one ripple of full adders that missed the clock.
+  localparam int unsigned SumSegment = 12;
+
   typedef struct packed {
     logic [DivisorWidth-1:0] remainder;
     logic [QuotientWidth-1:0] low;
@@ -41,14 +45,17 @@ module mcs_cross_div #(
   logic head_big;
   logic [HeadWidth-1:0] head_partial;
   logic [HeadTrialWidth-1:0] head_divisor;
-  logic [2:0][HeadTrialWidth-1:0] head_trial;
   logic [HeadTrialWidth-1:0] head_save;
   logic [HeadTrialWidth-1:0] head_carry;
+  logic [2:0][HeadTrialWidth-1:0] head_left;
+  logic [2:0][HeadTrialWidth-1:0] head_right;
   // verilator lint_off UNUSEDSIGNAL
-  logic [HeadTrialWidth:0] head_three;
+  logic [2:0][HeadTrialWidth:0] head_sum;
   // verilator lint_on UNUSEDSIGNAL
+  logic [2:0][HeadTrialWidth-1:0] head_trial;
   logic [1:0] head_digit;
   logic [HeadWidth-1:0] head_remainder;
+  logic [DivisorWidth+1:0] head_divisor3;
   stage_t head;
 
   // digit 0 for a divisor of HeadWidth bits or more, whose truncated trials would be wrong
@@ -63,12 +70,29 @@ module mcs_cross_div #(
   assign head_carry = (((HeadTrialWidth'(head_partial) & ~head_divisor) |
       (HeadTrialWidth'(head_partial) & ~(head_divisor << 1)) | (~head_divisor & ~(head_divisor << 1))) << 1) |
       HeadTrialWidth'(1);
-  assign head_three = {head_save, 1'b1} + {head_carry, 1'b1};
+
+  // x - y is the upper part of {x, 1} + {~y, 1}, which needs no carry in
+  assign head_left[0] = HeadTrialWidth'(head_partial);
+  assign head_right[0] = ~head_divisor;
+  assign head_left[1] = HeadTrialWidth'(head_partial);
+  assign head_right[1] = ~(head_divisor << 1);
+  assign head_left[2] = head_save;
+  assign head_right[2] = head_carry;
+
+  for (genvar m = 0; m < 3; m++) begin : g_head_trial
+    mcs_carry_select #(
+      .Width  (HeadTrialWidth + 1),
+      .Segment(SumSegment)
+    ) u_trial (
+      .a_i  ({head_left[m], 1'b1}),
+      .b_i  ({head_right[m], 1'b1}),
+      .sum_o(head_sum[m])
+    );
+
+    assign head_trial[m] = head_sum[m][HeadTrialWidth:1];
+  end
 
   always_comb begin
-    head_trial[0] = HeadTrialWidth'(head_partial) - head_divisor;
-    head_trial[1] = HeadTrialWidth'(head_partial) - (head_divisor << 1);
-    head_trial[2] = head_three[HeadTrialWidth:1];
     if (head_big || head_trial[0][HeadTrialWidth-1]) begin
       head_digit = 2'd0;
       head_remainder = head_partial;
@@ -84,13 +108,23 @@ module mcs_cross_div #(
     end
   end
 
+  // three divisors for the later steps
+  mcs_carry_select #(
+    .Width  (DivisorWidth + 2),
+    .Segment(SumSegment)
+  ) u_divisor3 (
+    .a_i  ((DivisorWidth + 2)'(divisor_i)),
+    .b_i  ((DivisorWidth + 2)'(divisor_i) << 1),
+    .sum_o(head_divisor3)
+  );
+
   always_comb begin
     head = '0;
     head.remainder = DivisorWidth'(head_remainder);
     head.low = QuotientWidth'(dividend_i);
     head.quotient = QuotientWidth'(head_digit);
     head.divisor = divisor_i;
-    head.divisor3 = (DivisorWidth + 2)'(divisor_i) + ((DivisorWidth + 2)'(divisor_i) << 1);
+    head.divisor3 = head_divisor3;
     head.tag = tag_i;
   end
 
@@ -115,17 +149,34 @@ module mcs_cross_div #(
     localparam int unsigned Bit = QuotientWidth - 2 * s - 2;
 
     logic [TrialWidth-1:0] partial;
+    logic [2:0][TrialWidth-1:0] multiple;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [2:0][TrialWidth:0] sum;
+    // verilator lint_on UNUSEDSIGNAL
     logic [2:0][TrialWidth-1:0] trial;
     logic [1:0] digit;
     logic [DivisorWidth-1:0] remainder;
     stage_t next;
 
     assign partial = TrialWidth'({stage_q[s-1].remainder, stage_q[s-1].low[Bit+:2]});
+    assign multiple[0] = TrialWidth'(stage_q[s-1].divisor);
+    assign multiple[1] = TrialWidth'(stage_q[s-1].divisor) << 1;
+    assign multiple[2] = TrialWidth'(stage_q[s-1].divisor3);
+
+    for (genvar m = 0; m < 3; m++) begin : g_trial
+      mcs_carry_select #(
+        .Width  (TrialWidth + 1),
+        .Segment(SumSegment)
+      ) u_trial (
+        .a_i  ({partial, 1'b1}),
+        .b_i  ({~multiple[m], 1'b1}),
+        .sum_o(sum[m])
+      );
+
+      assign trial[m] = sum[m][TrialWidth:1];
+    end
 
     always_comb begin
-      trial[0] = partial - TrialWidth'(stage_q[s-1].divisor);
-      trial[1] = partial - (TrialWidth'(stage_q[s-1].divisor) << 1);
-      trial[2] = partial - TrialWidth'(stage_q[s-1].divisor3);
       if (trial[0][TrialWidth-1]) begin
         digit = 2'd0;
         remainder = partial[DivisorWidth-1:0];
@@ -152,6 +203,11 @@ module mcs_cross_div #(
         stage_q[s] <= next;
       end
     end
+
+    trials_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[s-1] |-> trial[0] == partial - multiple[0] && trial[1] == partial - multiple[1] &&
+        trial[2] == partial - multiple[2]);
   end
 
   assign rsp_valid_o = valid_q[Stages-1];
@@ -165,6 +221,13 @@ module mcs_cross_div #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_i && !flush_i |->
     CheckWidth'(dividend_i) < (CheckWidth'(divisor_i) << QuotientWidth));
+
+  head_sums_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i |-> head_trial[0] == HeadTrialWidth'(head_partial) - head_divisor &&
+      head_trial[1] == HeadTrialWidth'(head_partial) - (head_divisor << 1) &&
+      head_trial[2] == HeadTrialWidth'(head_partial) - head_divisor - (head_divisor << 1) &&
+      head_divisor3 == (DivisorWidth + 2)'(divisor_i) + ((DivisorWidth + 2)'(divisor_i) << 1));
 
   remainder_below_divisor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> remainder_o < divisor_o);
