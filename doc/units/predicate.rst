@@ -346,7 +346,10 @@ partial remainder already shifted in and runs 17 steps instead of 64. When the
 dividend shifted right by 8 is below the divisor, it runs 8 steps. The lanes
 only ask for quotients below 2^17, because a piece holds at most 65,535
 samples, and a cut with fewer than 256 samples before its edge gives a
-quotient below 2^8. ``quotient_o`` and ``remainder_o`` hold the result until
+quotient below 2^8. The step subtracts on a carry-select adder of 16-bit
+segments, and both start tests are the signs of ``(dividend >> n) - divisor``
+on adders of the same kind, so no carry ripples through more than 16 bits in
+one cycle. ``quotient_o`` and ``remainder_o`` hold the result until
 the next division ends. A zero divisor gives an all-ones quotient and the
 dividend as remainder.
 

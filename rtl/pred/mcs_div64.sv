@@ -23,6 +23,7 @@ module mcs_div64
   localparam int unsigned StepWidth = $clog2(Steps);
   localparam int unsigned PartialWidth = TimeWidth + 1;
   localparam int unsigned StepSegment = 16;
+  localparam int unsigned TestWidth = TimeWidth + 2;
   localparam int unsigned DoubledWidth = 2 ** (OwnerWidth + 1);
 
   typedef enum logic {
@@ -50,6 +51,10 @@ module mcs_div64
   logic [TimeWidth-1:0] start_divisor;
   logic start_short;
   logic start_small;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [TestWidth-1:0] short_difference;
+  logic [TestWidth-1:0] small_difference;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [PartialWidth-1:0] partial;
   logic [PartialWidth:0] difference;
@@ -83,10 +88,30 @@ module mcs_div64
     assign start_divisor  = divisor_i[grant_index];
   end
 
-  // a quotient below 2^17 has zero digits above, so those steps are skipped, and most cuts of
-  // the lanes give a quotient below 2^8, which skips further
-  assign start_short = (start_dividend >> ShortSteps) < start_divisor;
-  assign start_small = (start_dividend >> SmallSteps) < start_divisor;
+  // A quotient below 2^17 has zero digits above, so those steps are skipped, and most cuts of
+  // the lanes give a quotient below 2^8, which skips further. Each test is the sign of
+  // (dividend >> n) - divisor from a carry-select adder, because synthesis built the plain
+  // 64-bit compare as a ripple ahead of the start muxes of the remainder, quotient and step.
+  mcs_carry_select #(
+    .Width  (TestWidth),
+    .Segment(StepSegment)
+  ) u_short (
+    .a_i  ({1'b0, start_dividend >> ShortSteps, 1'b1}),
+    .b_i  ({1'b1, ~start_divisor, 1'b1}),
+    .sum_o(short_difference)
+  );
+
+  mcs_carry_select #(
+    .Width  (TestWidth),
+    .Segment(StepSegment)
+  ) u_small (
+    .a_i  ({1'b0, start_dividend >> SmallSteps, 1'b1}),
+    .b_i  ({1'b1, ~start_divisor, 1'b1}),
+    .sum_o(small_difference)
+  );
+
+  assign start_short = short_difference[TestWidth-1];
+  assign start_small = small_difference[TestWidth-1];
 
   always_comb begin
     grant = '0;
@@ -188,6 +213,11 @@ module mcs_div64
   response_to_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rsp_valid_o != '0) |-> rsp_valid_o[owner_q]);
+
+  skip_tests_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |-> start_short == ((start_dividend >> ShortSteps) < start_divisor) &&
+      start_small == ((start_dividend >> SmallSteps) < start_divisor));
 
   busy_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
