@@ -30,7 +30,10 @@ TOP_TESTS_ONE_LANE := \
   powerup_truncated:2 \
   powerup_truncated:3 \
   powerup_truncated:4 \
-  powerup_cut_archive:2
+  powerup_cut_archive:2 \
+  job_fields_value_type:1 \
+  job_fields_abort \
+  job_fields_join_limits
 
 # dense bucket jobs on result queues of eight records, where the aggregate lane's
 # summary can overtake a bucket partial still held between the slice units
@@ -187,7 +190,13 @@ TOP_TESTS := \
   next_base_order \
   next_base_abort_policy \
   next_base_random:1 \
-  next_base_random:2
+  next_base_random:2 \
+  job_fields_value_type:1 \
+  job_fields_value_type:2 \
+  job_fields_abort \
+  job_fields_bucket_counts \
+  job_fields_idle_lanes \
+  job_fields_join_limits
 
 # functional tests of a minute or more of processor time, which start after the
 # measurements and ahead of the other tests, longest first
