@@ -357,6 +357,16 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - the abort policy with a bad magic after a candidate whose bound lies above the walk's limit: the candidate ends ``TIME_ORDER``, ``OK`` or ``PRUNED`` by that bound and the job ``POLICY_ABORTED`` (2.4 s)
    * - ``next_base_random``
      - three random archives of 120 to 240 blocks per seed with bad headers alone and in runs of two to four, the block after some runs moved back into the span of the block before them, candidate-pass read errors on bounding entries, fuzzed payloads, a bad last header, buckets, time and value terms and backpressure (seeds 1 and 2, 42.8 s and 43.1 s)
+   * - ``job_fields_value_type``
+     - six jobs behind one doorbell that alternate between a binary32 and an integer archive of 64 blocks, starting with the type the seed picks (seeds 1 and 2), with 1,024 buckets, range terms and NaN policies that change from one job of a type to the next, under write backpressure that stalls the lanes with many records. Seed 1 runs on one lane as well
+   * - ``job_fields_abort``
+     - a job aborted once 16 of its 64 blocks are ``OK``, with a job of the other value type queued behind it, for both orders of the types, under write backpressure. It runs on one lane as well
+   * - ``job_fields_bucket_counts``
+     - nine integer jobs behind one doorbell with 1,024, 3, 0, 3, 1,024, 0, 1,024, 3 and 1,024 buckets, the fourth job's three buckets spanning the whole archive and the others' covering the head of block 0
+   * - ``job_fields_idle_lanes``
+     - jobs of 64 blocks between jobs of one or two blocks of the other value type, which leave most lanes idle, first as one batch and then one job at a time from the other type
+   * - ``job_fields_join_limits``
+     - joins with limits of 0, 333 ns, none, 100 ns, 1,200 ns and 0 behind one doorbell, with two plain jobs among them, and A and B of different value types in four of the six joins. It runs on one lane as well
    * - ``linear_throughput``, ``linear_dense``
      - the linear throughput target and the dense crossing rate (measurements)
    * - ``join_basic``
@@ -515,6 +525,27 @@ as wait time.
 
 Random jobs draw bucket settings on every seed, with counts from 0 to 1,024,
 origins around the archive's time span, and widths from 1 ns to 2^64 - 1.
+
+The ``job_fields`` tests look for a lane that keeps a field of the previous
+job (value type, NaN policy, bucket count or as-of limit) after it was busy,
+stalled, idle or aborted at the start of the next one. Their archives are
+built so that such a lane changes the results of every block it decodes.
+Each bucket holds one group of 16 samples from one block, and every group
+holds values whose minimum or maximum differs between the two value orders
+(negative values, both zeros, NaNs of both signs and infinities). Before a job
+is submitted, the test checks from the model's decoding that every matching
+block has such a bucket, that the integer sum of every block is nonzero and of
+one sign, so that sums cannot cancel, and that the NaN policy changes the
+matches of every block where the policies alternate. In
+``job_fields_bucket_counts`` the count of the job before must move samples of
+some block into another bucket or out of the array. This holds for every block
+at each change except from three narrow buckets to none, where only block 0
+has samples in them. A lane that adds samples to buckets past the count is
+seen only when those entries reach memory, as a write outside the area or a
+changed fill byte. In ``job_fields_join_limits`` every B block ends in five
+matching samples 1,750 ns ahead of a trusted next base, so every pair of
+limits in the test ends every window at a different A sample, and B's
+predicate matches other samples of every B block under the other value type.
 
 Duration pattern tests
 ~~~~~~~~~~~~~~~~~~~~~~
