@@ -190,9 +190,18 @@ As a word enters, the multiplier operands of each piece are registered: the
 count, zero for a piece that does not match, and a 33-bit signed term, which
 is ``value_sum`` for a linear piece and twice ``value`` otherwise. Every piece
 then adds ``count * term / 2``. The job's value type and bucket count are
-copied into flops every cycle. The job is stable from ``job_start``, and no
-word reaches the first stage before the next cycle, so the copies are always
-current and the key compares do not start at the job port.
+copied into flops that load while the first stage is empty. A job start
+empties the lane and the job is held until the next start, so the copies are
+current before the first word of a job reaches that stage. The load condition
+belongs to the lane, so synthesis keeps one copy per lane, and the key
+compares do not start at the job port.
+
+The key compares do not form the keys. They compare the lower 31 bits of the
+two values as they are, and the value type only decides which values count as
+negative and in which direction two negative values order. A float ``-0``
+counts as positive, so it compares equal to ``+0``, and two negative floats
+order by falling magnitude. The result equals a compare of the two
+``value_key`` results.
 
 The lane has three stages.
 

@@ -39,6 +39,30 @@ module mcs_agg_lane
     logic [ValueWidth-1:0] value;
   } sample_t;
 
+  // The type bit only picks the sign rule and the direction of one magnitude compare, instead of
+  // transforming every bit of both keys. The result equals the compare of value_key results.
+  function automatic logic key_below(input logic value_int, input logic [ValueWidth-1:0] left,
+                                     input logic [ValueWidth-1:0] right);
+    logic left_negative;
+    logic right_negative;
+    // a float -0 sorts as +0
+    left_negative  = left[ValueWidth-1] && (value_int || (left[ValueWidth-2:0] != '0));
+    right_negative = right[ValueWidth-1] && (value_int || (right[ValueWidth-2:0] != '0));
+    if (left_negative != right_negative) begin
+      return left_negative;
+    end
+    // negative floats order by falling magnitude
+    if (left_negative && !value_int) begin
+      return right[ValueWidth-2:0] < left[ValueWidth-2:0];
+    end
+    return left[ValueWidth-2:0] < right[ValueWidth-2:0];
+  endfunction
+
+  function automatic logic value_key_below(input logic value_int, input logic [ValueWidth-1:0] left,
+                                           input logic [ValueWidth-1:0] right);
+    return value_key(value_int, left) < value_key(value_int, right);
+  endfunction
+
   logic value_int_q;
   logic [BucketCountWidth-1:0] bucket_count_q;
 
@@ -130,6 +154,8 @@ module mcs_agg_lane
   logic [PairSumWidth-1:0] pair_sum;
   logic [SumHighWidth-1:0] sum_high_addend;
   logic [SumHighWidth-1:0] sum_high_total;
+  logic min_below;
+  logic max_above;
   logic min_update;
   logic max_update;
 
@@ -146,6 +172,8 @@ module mcs_agg_lane
   logic open_time_carry_q;
   logic [ValueWidth-1:0] open_min_q;
   logic [ValueWidth-1:0] open_max_q;
+  logic open_min_below;
+  logic open_max_above;
   logic part_fold;
   logic part_join_q;
   logic open_next;
@@ -158,11 +186,18 @@ module mcs_agg_lane
   logic pushed_q;
   logic [BucketIndexWidth-1:0] pushed_bucket_q;
 
-  // job copies for the key compares
-  // left without reset, since no word reaches stage a before their first load
-  always_ff @(posedge clk_i) begin
-    value_int_q <= job_i.value_int;
-    bucket_count_q <= job_i.bucket_count;
+  // job copies
+  // Each lane loads its copies while its own stage a is empty, so synthesis cannot merge the
+  // copies of the eight lanes into one register. A job start empties the unit and the job is held
+  // until the next start, so the copies are current before the first word of a job reaches stage a.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_int_q <= 1'b0;
+      bucket_count_q <= '0;
+    end else if (!a_valid_q) begin
+      value_int_q <= job_i.value_int;
+      bucket_count_q <= job_i.bucket_count;
+    end
   end
 
   // handshakes
@@ -237,9 +272,6 @@ module mcs_agg_lane
 
   // stage a, per piece
   for (genvar i = 0; i < Pieces; i++) begin : g_piece
-    logic [ValueWidth-1:0] first_key;
-    logic [ValueWidth-1:0] last_key;
-
     assign a_match[i] = a_word_q.word.piece[i].valid && a_word_q.word.piece[i].match;
     assign a_linear[i] = a_word_q.word.piece[i].linear;
     assign a_first[i] = a_word_q.word.piece[i].value;
@@ -247,10 +279,8 @@ module mcs_agg_lane
     assign a_last[i] = a_linear[i] ? a_end[i] : a_first[i];
 
     // piece extremes by direction
-    assign first_key = value_key(value_int_q, a_first[i]);
-    assign last_key = value_key(value_int_q, a_end[i]);
-    assign a_falling[i] = a_linear[i] && (last_key < first_key);
-    assign a_rising[i] = a_linear[i] && (last_key > first_key);
+    assign a_falling[i] = a_linear[i] && key_below(value_int_q, a_end[i], a_first[i]);
+    assign a_rising[i] = a_linear[i] && key_below(value_int_q, a_first[i], a_end[i]);
     assign a_low[i] = a_falling[i] ? a_end[i] : a_first[i];
     assign a_high[i] = a_rising[i] ? a_end[i] : a_first[i];
 
@@ -266,16 +296,16 @@ module mcs_agg_lane
 
   // cross compares of piece ends
   always_comb begin
-    logic [1:0][ValueWidth-1:0] later_key;
-    logic [1:0][ValueWidth-1:0] earlier_key;
-    later_key[0]   = value_key(value_int_q, a_first[1]);
-    later_key[1]   = value_key(value_int_q, a_end[1]);
-    earlier_key[0] = value_key(value_int_q, a_first[0]);
-    earlier_key[1] = value_key(value_int_q, a_end[0]);
+    logic [1:0][ValueWidth-1:0] later_end;
+    logic [1:0][ValueWidth-1:0] earlier_end;
+    later_end[0]   = a_first[1];
+    later_end[1]   = a_end[1];
+    earlier_end[0] = a_first[0];
+    earlier_end[1] = a_end[0];
     for (int unsigned j = 0; j < 2; j++) begin
       for (int unsigned k = 0; k < 2; k++) begin
-        a_cross_lower[j][k]  = later_key[j] < earlier_key[k];
-        a_cross_higher[j][k] = later_key[j] > earlier_key[k];
+        a_cross_lower[j][k]  = key_below(value_int_q, later_end[j], earlier_end[k]);
+        a_cross_higher[j][k] = key_below(value_int_q, earlier_end[k], later_end[j]);
       end
     end
   end
@@ -348,16 +378,10 @@ module mcs_agg_lane
   assign pair_sum = f_pair_total_q[PairTotalWidth-1:1];
   assign sum_high_addend = SumHighWidth'($signed(pair_sum[PairSumWidth-1:SumHalf]));
   assign sum_high_total = sum_high_q + SumHighWidth'(sum_carry_q);
-  assign min_update = f_any_q && (!matched_q || (value_key(
-    value_int_q, f_min_q
-  ) < value_key(
-    value_int_q, min_q
-  )));
-  assign max_update = f_any_q && (!matched_q || (value_key(
-    value_int_q, f_max_q
-  ) > value_key(
-    value_int_q, max_q
-  )));
+  assign min_below = key_below(value_int_q, f_min_q, min_q);
+  assign max_above = key_below(value_int_q, max_q, f_max_q);
+  assign min_update = f_any_q && (!matched_q || min_below);
+  assign max_update = f_any_q && (!matched_q || max_above);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,6 +469,9 @@ module mcs_agg_lane
   assign sum_o = summary_q;
 
   // bucket partial
+  assign open_min_below = key_below(value_int_q, f_min_q, open_min_q);
+  assign open_max_above = key_below(value_int_q, open_max_q, f_max_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
@@ -469,10 +496,10 @@ module mcs_agg_lane
             {1'b0, f_time_q[TimeHalf-1:0]};
         open_time_high_q <= open_time_high_q + f_time_q[TimeWidth-1:TimeHalf] +
             TimeHalf'(open_time_carry_q);
-        if (value_key(value_int_q, f_min_q) < value_key(value_int_q, open_min_q)) begin
+        if (open_min_below) begin
           open_min_q <= f_min_q;
         end
-        if (value_key(value_int_q, f_max_q) > value_key(value_int_q, open_max_q)) begin
+        if (open_max_above) begin
           open_max_q <= f_max_q;
         end
       end else begin
@@ -591,8 +618,46 @@ module mcs_agg_lane
     sum_valid_o && !job_i.value_int |-> sum_o.sum == '0 && !sum_o.sum_overflow);
 
   job_copies_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    a_valid_q || b_valid_q || f_valid_q || matched_q || open_q |->
+    value_int_q == job_i.value_int && bucket_count_q == job_i.bucket_count);
+
+  // key order by the package keys
+  logic [Pieces-1:0] check_falling;
+  logic [Pieces-1:0] check_rising;
+  logic check_min_second;
+  logic check_max_second;
+  logic check_min_below;
+  logic check_max_above;
+  logic check_open_min_below;
+  logic check_open_max_above;
+
+  for (genvar i = 0; i < Pieces; i++) begin : g_order_checks
+    assign check_falling[i] = value_key_below(value_int_q, a_end[i], a_first[i]);
+    assign check_rising[i]  = value_key_below(value_int_q, a_first[i], a_end[i]);
+
+    piece_direction_by_keys :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_valid_q && a_linear[i] |->
+      a_falling[i] == check_falling[i] && a_rising[i] == check_rising[i]);
+  end
+
+  assign check_min_second = value_key_below(value_int_q, a_low[1], a_low[0]);
+  assign check_max_second = value_key_below(value_int_q, a_high[0], a_high[1]);
+  assign check_min_below = value_key_below(value_int_q, f_min_q, min_q);
+  assign check_max_above = value_key_below(value_int_q, max_q, f_max_q);
+  assign check_open_min_below = value_key_below(value_int_q, f_min_q, open_min_q);
+  assign check_open_max_above = value_key_below(value_int_q, open_max_q, f_max_q);
+
+  pair_extremes_by_keys :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    a_valid_q |-> value_int_q == job_i.value_int && bucket_count_q == job_i.bucket_count);
+    a_valid_q && a_match[0] && a_match[1] |->
+    a_min_second == check_min_second && a_max_second == check_max_second);
+
+  block_extremes_by_keys :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q |-> min_below == check_min_below && max_above == check_max_above &&
+    open_min_below == check_open_min_below && open_max_above == check_open_max_above);
 
   // word shape
   pieces_not_empty :
