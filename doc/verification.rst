@@ -1188,7 +1188,8 @@ wall time and 19 min of processor time at a load of 20 to 26.
        copies agree on the stage valids, the pending second record of a word
        that closes two intervals (``second_q``), the held word, the open
        interval with its class (``open_recovery_q``) and the output record,
-       and that a second record is pending only while its word is held
+       that a second record is pending only while its word is held, and that
+       the copy of ``join_phase_b`` is clear while the stage holds a word
      - full size, with the job and block inputs at zero, so the as-of hold
        of the b phase is outside the proof; the piece class bits are free
      - ``induct`` unbounded proof by induction of depth 4; ``cover`` all

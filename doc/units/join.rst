@@ -232,6 +232,12 @@ opens, so the age needs no restart for it. In a plain job, and whenever
 and the record keeps ``last_end``, so a plain job runs in the same cycles as
 before the join.
 
+The limit and ``join_phase_b`` are read from copies of the job's fields,
+which load while the interval stage is empty. That stage is empty in the
+cycle after a job start, where no block comes, so the copies are current
+before the first block or word of the job arrives. The load condition belongs
+to the lane, so synthesis keeps one copy per lane.
+
 The testbench ``unit-result_build`` drives span words of random pieces and
 block ends, with block takes up to four blocks ahead, random backpressure on
 both sides, aborts and saturating times and limits. It compares every record

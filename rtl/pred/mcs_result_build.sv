@@ -257,17 +257,22 @@ module mcs_result_build
     end
   end
 
-  // the job is stable from job_start, and no block comes in the cycle after it
+  // job copies
+  // Each lane loads its copies while its own stage is empty, so synthesis cannot merge the copies
+  // of the eight lanes into one register. The stage is empty in the cycle after a job start, where
+  // no block comes, so the copies are current before the first block or word of the job arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_b_q <= 1'b0;
-    end else begin
+    end else if (!f_valid_q) begin
       phase_b_q <= job_i.join_phase_b;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    limit_q <= job_i.asof_limit;
+    if (!f_valid_q) begin
+      limit_q <= job_i.asof_limit;
+    end
   end
 
   // bounds of every block the lane holds, oldest first
@@ -423,6 +428,20 @@ module mcs_result_build
   block_end_has_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     phase_b_q && f_valid_q && f_block_end_q |-> next_valid);
+
+  job_copies_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    f_valid_q || open_q || next_valid || block_take_i |->
+    phase_b_q == job_i.join_phase_b && limit_q == job_i.asof_limit);
+
+  logic [TimeWidth:0] check_limit_sum;
+
+  assign check_limit_sum = {1'b0, open_stop_q} + {1'b0, job_i.asof_limit};
+
+  hold_from_job_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    rec_load && f_block_end_q && open_q && phase_b_q |->
+    hold_sum_q == (check_limit_sum[TimeWidth] ? '1 : check_limit_sum[TimeWidth-1:0]));
 
   hold_only_in_phase_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_b_q |-> !next_valid);

@@ -114,6 +114,10 @@ module fv_flush
       assert (!u_gold.second_q || u_gold.f_valid_q);
       assert (!u_gate.second_q || u_gate.f_valid_q);
 
+      // the phase copy loads the zero job while the stage is empty
+      assert (!u_gold.f_valid_q || !u_gold.phase_b_q);
+      assert (!u_gate.f_valid_q || !u_gate.phase_b_q);
+
       cover (abort_q && !job_start_i && gate_valid && !gold_valid);
       cover (abort_q && !job_start_i && u_gate.open_q && !u_gold.open_q);
       cover (!flush && gold_valid && u_gold.second_q);
