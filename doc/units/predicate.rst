@@ -609,6 +609,90 @@ an undefined result and is never requested.
      - out
      - the divisor and tag of that request
 
+Divider verification
+--------------------
+
+``make unit-cross_div`` runs the two shapes of ``mcs_cross_div`` that the
+design uses side by side. The window splitter's divider has a 64-bit dividend
+and divisor and the ``window_cut_tag_t`` tag (226 bits). The ramp splitter's
+has a 33-bit dividend, a 32-bit divisor and a 214-bit tag. Both have a 16-bit
+quotient. Every response is compared with 128-bit integer division in C++,
+and its divisor and tag with those of its request. A response must come
+exactly ``QuotientWidth / 2`` cycles after its request, one must come for
+every request that no flush or reset removed, and none may come otherwise.
+
+Requests arrive in bursts of up to 200 back-to-back cycles between gaps of up
+to 32 cycles, and the inputs carry random values while ``req_valid_i`` is low.
+A flush comes about once in 300 cycles, sometimes held for up to three
+cycles, and the asynchronous reset is asserted once with divisions in flight.
+A division that a flush or the reset removed is requested again later. The
+ports leave two flush cases open, a request in the cycle of a flush and a
+result due in that cycle. Either outcome is accepted if every occurrence of
+the case gives the same one, and the run prints what it saw. The current
+divider drops such a request and still shows such a result.
+
+The directed divisions take every all-ones divisor and every single-bit
+divisor of the width, ones followed by zeros, ``2^b + 1``, alternating bits
+at several lengths and the divisors 1 to 7. Each is paired with dividends
+around its first four multiples, the largest dividend whose quotient fits
+(``min(2^DividendWidth, d * 2^16) - 1``) and the all-ones dividend where that
+fits. Further dividends place a trial of exactly ``d``, ``2d`` and ``3d``,
+and one less than ``d`` to ``4d``, at each digit position. The 100,000
+random divisions per shape draw divisor lengths evenly. Half of them place
+a trial at a random digit position, near a multiple of the divisor or with
+low bits that set or clear the carry into a chosen bit of a chosen
+subtraction. The others draw a quotient length and a remainder of 0,
+``d - 1`` or any, or lie just below the largest dividend.
+
+The testbench counts what was reached against a radix-4 restoring step of its
+own. At digit position ``i`` the trial is ``floor(n / 4^i)`` less
+``4 * floor(n / (d * 4^(i+1))) * d``, and d, 2d and 3d are subtracted from it
+over ``DivisorWidth + 2`` bits. A carry fault flips the carry into one bit of
+one subtraction, as a carry-select segment that takes the wrong sum would. It
+counts as reached when the step would then choose another digit or partial
+remainder, with the largest trial that does not borrow chosen. The carry into
+bit 0 and the carry into bit 1 of the 2d subtraction are always set, so no
+extra carry can occur there and those bins are left out. Only divisions whose
+response was checked are counted, and the run fails unless every bin below
+is reached.
+
+.. list-table:: Stimulus bins of ``unit-cross_div``
+   :header-rows: 1
+
+   * - Bin
+     - Window
+     - Ramp
+   * - quotient digit 0 to 3 at each of the eight positions
+     - 32
+     - 32
+   * - trial exactly ``d``, ``2d`` or ``3d`` at each position
+     - 24
+     - 24
+   * - trial of ``d - 1``, ``2d - 1``, ``3d - 1`` or ``4d - 1`` at each
+       position
+     - 32
+     - 32
+   * - carry lost or extra at each bit of each subtraction at each position
+     - 3,136
+     - 1,600
+   * - all-ones divisor of each length
+     - 64
+     - 32
+   * - single-bit divisor at each position
+     - 64
+     - 32
+   * - divisor 1, 2 or 3 with a quotient of ``2^16 - 1``
+     - 3
+     - 3
+   * - remainder 0, remainder ``d - 1``, quotient ``2^16 - 1``, that
+       quotient with remainder ``d - 1``, all-ones dividend, all-ones
+       divisor, divisors ``0x5...5`` and ``0xA...A``
+     - 8
+     - 8
+
+On seeds 1 to 12 every run passed with every bin reached, checking 118,934
+window and 109,236 ramp responses on seed 1 in 132,123 cycles and under 3 s.
+
 Splitter verification
 ---------------------
 
