@@ -161,6 +161,7 @@ TOP_TESTS := \
   linear_many_edges \
   linear_cut_coincide \
   linear_sum_extreme \
+  linear_cut_limits \
   linear_aggregates \
   linear_join \
   linear_mixed \

@@ -39,6 +39,8 @@ TOP_TESTS_JOIN := \
   join_overflow_next_final \
   join_list_error_last_beat \
   join_wide_range \
+  join_step_limits \
+  join_step_patterns \
   join_abort_between_overflow \
   join_b_untrusted_overlap \
   join_watchdog_window \

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <functional>
 #include <memory>
 
 #include "cover.h"
@@ -2031,3 +2032,274 @@ void run_rate(Bench& bench, const char* name, uint32_t blocks, bool dense) {
 TB_TEST(join_throughput) { run_rate(bench, "join_throughput", 1000, false); }
 
 TB_TEST(join_dense) { run_rate(bench, "join_dense", 40, true); }
+
+namespace {
+
+// samples of one A run or linear segment
+struct Stretch {
+  uint64_t first_time, step;
+  uint32_t count;
+  uint64_t last_time() const { return first_time + uint64_t(count - 1) * step; }
+};
+
+struct StretchShape {
+  uint64_t step;
+  uint32_t count;
+};
+
+// A block of one run or line per shape from base, each noted in stretches; lines turn back toward
+// zero so that every sample stays in range
+BlockPlan stretch_block(uint64_t base, const std::vector<StretchShape>& shapes, bool lines,
+                        std::vector<Stretch>& stretches) {
+  std::vector<mcs::Segment> segments;
+  uint64_t time = base;
+  int64_t value = 0;
+  for (const StretchShape& shape : shapes) {
+    segments.push_back(mcs::step_segment(shape.step));
+    stretches.push_back({time, shape.step, shape.count});
+    if (lines) {
+      int64_t slope = std::max<int64_t>(1, int64_t(INT32_MAX) / shape.count);
+      if (value >= 0) slope = -slope;
+      segments.push_back(mcs::linear_segment(int32_t(slope), shape.count));
+      value += slope * shape.count;
+    } else {
+      segments.push_back(mcs::run_segment(stretches.size() % 2 ? 1 : -1, shape.count));
+    }
+    time += uint64_t(shape.count) * shape.step;
+  }
+  segments.push_back(mcs::end_segment());
+  return plan_at(base, segments);
+}
+
+// Window edges inside a stretch: on a sample, one before it and one after it, for first samples,
+// last samples and sample indices of every bit pattern, then a few anywhere in it.
+void stretch_edges(Random& random, const Stretch& stretch, unsigned spread, std::vector<uint64_t>& edges) {
+  const uint64_t first = stretch.first_time;
+  const uint64_t last = stretch.last_time();
+  const uint32_t n = stretch.count;
+  edges.push_back(first + 1);
+  std::vector<uint32_t> indices = {1, 2, 3, n - 2, n - 1};
+  for (uint32_t bit = 0; bit < 16; ++bit) {
+    indices.push_back(1u << bit);
+    indices.push_back((1u << bit) + 1);
+  }
+  indices.push_back(0x5555);
+  indices.push_back(0xaaaa);
+  for (uint32_t index : indices) {
+    if (index == 0 || index >= n) continue;
+    const uint64_t time = first + uint64_t(index) * stretch.step;
+    for (uint64_t edge : {time - 1, time, time + 1}) {
+      if (edge > first && edge <= last) edges.push_back(edge);
+    }
+  }
+  for (unsigned i = 0; i < spread; ++i) edges.push_back(first + 1 + random.below(last - first));
+}
+
+// windows from pairs of neighbouring edges, so every edge is a window start or end; an odd last
+// edge starts a window of one nanosecond
+std::vector<mcs::Window> pair_edges(std::vector<uint64_t> edges) {
+  std::sort(edges.begin(), edges.end());
+  edges.erase(std::unique(edges.begin(), edges.end()), edges.end());
+  if (edges.size() % 2) edges.push_back(edges.back() + 1);
+  std::vector<mcs::Window> windows;
+  for (size_t i = 0; i + 1 < edges.size(); i += 2) windows.push_back({edges[i], edges[i + 1]});
+  return windows;
+}
+
+// one B block that matches exactly inside the given windows, with an as-of limit of zero
+mcs::Archive windows_archive(const std::vector<mcs::Window>& windows, uint64_t window_addr) {
+  std::vector<mcs::Segment> segments;
+  for (size_t i = 0; i < windows.size(); ++i) {
+    segments.push_back(mcs::step_segment(windows[i].end - windows[i].start));
+    segments.push_back(mcs::run_segment(1, 1));
+    if (i + 1 < windows.size()) {
+      segments.push_back(mcs::step_segment(windows[i + 1].start - windows[i].end));
+      segments.push_back(mcs::run_segment(-1, 1));
+    } else if (windows[i].end != mcs::kTimeMax) {
+      segments.push_back(mcs::step_segment(1));
+      segments.push_back(mcs::run_segment(-1, 1));
+    }
+  }
+  segments.push_back(mcs::end_segment());
+  return archive_b({plan_at(windows.front().start, segments)}, true, window_addr);
+}
+
+// the window splitter's divisions by its cut rule, (E - t0 - 1) / step for every window edge E in
+// (t0, t_last] of a stretch
+struct WindowCut {
+  uint64_t dividend, divisor;
+  uint64_t quotient() const { return dividend / divisor; }
+  uint64_t remainder() const { return dividend % divisor; }
+};
+
+std::vector<WindowCut> window_cuts(const std::vector<Stretch>& stretches, const std::vector<mcs::Window>& windows) {
+  std::vector<WindowCut> cuts;
+  for (const Stretch& stretch : stretches) {
+    for (const mcs::Window& window : windows) {
+      for (uint64_t edge : {window.start, window.end}) {
+        if (edge > stretch.first_time && edge <= stretch.last_time()) {
+          cuts.push_back({edge - stretch.first_time - 1, stretch.step});
+        }
+      }
+    }
+  }
+  return cuts;
+}
+
+bool any_cut(const std::vector<WindowCut>& cuts, const std::function<bool(const WindowCut&)>& wanted) {
+  return std::any_of(cuts.begin(), cuts.end(), wanted);
+}
+
+void print_cuts(const char* name, const std::vector<WindowCut>& cuts) {
+  uint64_t exact = 0, top = 0, largest_divisor = 0, largest_dividend = 0, largest_quotient = 0;
+  for (const WindowCut& cut : cuts) {
+    exact += cut.remainder() == 0;
+    top += cut.remainder() == cut.divisor - 1;
+    largest_divisor = std::max(largest_divisor, cut.divisor);
+    largest_dividend = std::max(largest_dividend, cut.dividend);
+    largest_quotient = std::max(largest_quotient, cut.quotient());
+  }
+  std::printf("%s: %zu window cuts, %llu with remainder 0, %llu with remainder step - 1, largest divisor 0x%llx, "
+              "dividend 0x%llx, quotient %llu\n",
+              name, cuts.size(), (unsigned long long)exact, (unsigned long long)top,
+              (unsigned long long)largest_divisor, (unsigned long long)largest_dividend,
+              (unsigned long long)largest_quotient);
+}
+
+// a join job of every stretch against windows on its edges, as runs and then as lines
+std::vector<WindowCut> join_stretches(Bench& bench, Host& host, const char* name, uint16_t job_id,
+                                      const std::vector<std::pair<uint64_t, std::vector<StretchShape>>>& blocks,
+                                      uint64_t a_addr, uint64_t b_addr, unsigned spread) {
+  std::vector<WindowCut> all;
+  std::vector<uint64_t> edges;
+  std::vector<Stretch> stretches;
+  std::vector<BlockPlan> run_plans;
+  for (const auto& block : blocks) run_plans.push_back(stretch_block(block.first, block.second, false, stretches));
+  for (const Stretch& stretch : stretches) stretch_edges(bench.random, stretch, spread, edges);
+  const std::vector<mcs::Window> windows = pair_edges(edges);
+  mcs::Archive b = windows_archive(windows, b_addr);
+  b.store(bench.memory);
+  mcs::JoinDescriptor descriptor = b_equal(b, 1, 0);
+  descriptor.join_size = std::max<uint64_t>(descriptor.join_size, (windows.size() + 16) * mcs::kWindowBytes);
+
+  for (bool lines : {false, true}) {
+    std::vector<Stretch> placed;
+    std::vector<BlockPlan> plans;
+    for (const auto& block : blocks) plans.push_back(stretch_block(block.first, block.second, lines, placed));
+    mcs::Archive a = archive_a(plans, true, a_addr + (lines ? 0x400000 : 0));
+    a.store(bench.memory);
+    JobRun& run = submit_join_job(host, job_for(a, job_id++), descriptor);
+    construction(bench, run.expected.windows == windows, format("%s: B gives the %zu windows", name, windows.size()));
+    construction(bench, run.expected.blocks_ok == plans.size(), format("%s: every A block decodes", name));
+    std::vector<WindowCut> cuts = window_cuts(placed, run.expected.windows);
+    print_cuts(format("%s, %s", name, lines ? "lines" : "runs").c_str(), cuts);
+    finish(host, run);
+    all.insert(all.end(), cuts.begin(), cuts.end());
+  }
+  return all;
+}
+
+}  // namespace
+
+// window cuts of elements whose steps reach the 64-bit time limit, each its own archive
+TB_TEST(join_step_limits) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  const uint64_t widest = (uint64_t(1) << 63) - 1;
+  const uint64_t thirds = 0x5555555555555555ull;
+  // 65,535 samples of this step end exactly at 2^64 - 1
+  const uint64_t longest = 0x0001000100010001ull;
+  struct Case {
+    const char* name;
+    uint64_t base, step;
+    uint32_t count;
+  };
+  const Case cases[] = {{"step 2^63 - 1 from 0", 0, widest, 2},
+                        {"step 2^63 - 1 from 1", 1, widest, 2},
+                        {"step 0x5555555555555555", 0, thirds, 3},
+                        {"step 0x1000100010001", 0, longest, mcs::kMaxSamples}};
+  std::vector<WindowCut> cuts;
+  uint16_t job_id = 0x7f10;
+  uint64_t offset = 0;
+  for (const Case& shape : cases) {
+    const unsigned __int128 end = (unsigned __int128)shape.base + (unsigned __int128)shape.count * shape.step;
+    construction(bench, end <= mcs::kTimeMax && end + shape.step > mcs::kTimeMax,
+                 format("%s ends within one step of 2^64 - 1", shape.name));
+    std::vector<WindowCut> own = join_stretches(bench, host, shape.name, job_id,
+                                                {{shape.base, {{shape.step, shape.count}}}}, 0x1000000 + offset,
+                                                0x2000000 + offset, 24);
+    cuts.insert(cuts.end(), own.begin(), own.end());
+    job_id += 2;
+    offset += 0x100000;
+  }
+
+  auto with_remainder = [&](uint64_t divisor, uint64_t remainder) {
+    return any_cut(cuts, [&](const WindowCut& c) { return c.divisor == divisor && c.remainder() == remainder; });
+  };
+  construction(bench, with_remainder(widest, 0) && with_remainder(widest, widest - 1),
+               "divisor 2^63 - 1 with remainders 0 and divisor - 1");
+  construction(bench, with_remainder(thirds, thirds - 1), "divisor 0x5555555555555555 with remainder divisor - 1");
+  construction(bench, any_cut(cuts, [&](const WindowCut& c) {
+                 return c.quotient() == mcs::kMaxSamples - 2 && c.remainder() == c.divisor - 1 &&
+                        c.dividend >= 0xfffe000000000000ull;
+               }),
+               "quotient 65,533 with remainder divisor - 1 and a dividend above 2^64 - 2^49");
+  construction(bench, any_cut(cuts, [](const WindowCut& c) {
+                 return c.quotient() == mcs::kMaxSamples - 2 && c.remainder() == 0;
+               }),
+               "quotient 65,533 with remainder 0");
+  unsigned uneven = 0;
+  for (const WindowCut& cut : cuts) uneven += cut.remainder() != 0 && cut.remainder() + 1 != cut.divisor;
+  construction(bench, uneven >= 20, "twenty window edges that no step divides");
+}
+
+// window cuts of elements whose steps are single bits, all ones, alternating bits and tiny
+TB_TEST(join_step_patterns) {
+  Host host(bench);
+  start(bench, host);
+  quick_memory(bench);
+
+  std::vector<std::pair<uint64_t, std::vector<StretchShape>>> blocks;
+  unsigned __int128 base = 0;
+  auto add = [&](const std::vector<StretchShape>& shapes) {
+    blocks.push_back({uint64_t(base), shapes});
+    for (const StretchShape& shape : shapes) base += (unsigned __int128)shape.count * shape.step;
+  };
+  add({{1, mcs::kMaxSamples}});
+  add({{3, mcs::kMaxSamples}});
+  add({{0xffff, mcs::kMaxSamples}});
+  add({{(uint64_t(1) << 32) + 1, mcs::kMaxSamples}});
+  std::vector<StretchShape> bits;
+  for (int bit = 61; bit >= 0; --bit) bits.push_back({uint64_t(1) << bit, 2});
+  add(bits);
+  add({{0x2aaaaaaaaaaaaaaaull, 2}, {0x0fffffffffffffffull, 2}, {0x0000ffff0000ffffull, 2}});
+  construction(bench, base <= mcs::kTimeMax, "the patterned steps end by 2^64 - 1");
+
+  std::vector<WindowCut> cuts =
+      join_stretches(bench, host, "patterned steps", 0x7f20, blocks, 0x1000000, 0x2000000, 12);
+
+  construction(bench, any_cut(cuts, [](const WindowCut& c) {
+                 return c.divisor == 1 && c.quotient() == mcs::kMaxSamples - 2;
+               }),
+               "divisor 1 with quotient 65,533");
+  auto with_remainder = [&](uint64_t divisor, uint64_t remainder) {
+    return any_cut(cuts, [&](const WindowCut& c) { return c.divisor == divisor && c.remainder() == remainder; });
+  };
+  unsigned single_bits = 0;
+  for (int bit = 0; bit < 62; ++bit) {
+    const uint64_t step = uint64_t(1) << bit;
+    single_bits += with_remainder(step, 0) && with_remainder(step, step - 1);
+  }
+  construction(bench, single_bits == 62,
+               format("steps 2^0 to 2^61 each with remainders 0 and step - 1 (%u)", single_bits));
+  uint64_t quotient_bits = 0;
+  for (const WindowCut& cut : cuts) quotient_bits |= cut.quotient();
+  construction(bench, quotient_bits == 0xffff, "every quotient bit set in some cut");
+  const std::vector<uint64_t> patterns = {0x2aaaaaaaaaaaaaaaull, 0x0fffffffffffffffull, (uint64_t(1) << 32) + 1, 0xffff};
+  for (uint64_t step : patterns) {
+    construction(bench, with_remainder(step, step - 1),
+                 format("step 0x%llx with remainder step - 1", (unsigned long long)step));
+  }
+}

@@ -1876,3 +1876,199 @@ TB_TEST(credit_four_blocks) {
   bench.on_cycle = nullptr;
   lanes.print("four blocks");
 }
+
+namespace {
+
+// the ramp splitter's divisions by its cut rule: for a rising line each edge B in (first, last]
+// divides B - first - 1 by the slope, for a falling one each B in (last, first] divides first - B
+// by its magnitude, and the cut falls one sample after the quotient
+struct RampCut {
+  uint64_t dividend, divisor;
+  uint64_t quotient() const { return dividend / divisor; }
+  uint64_t remainder() const { return dividend % divisor; }
+};
+
+std::vector<RampCut> ramp_cuts(Checks& checks, const std::vector<LinearBlock>& blocks, const mcs::Job& job,
+                               uint32_t first_block, uint32_t count) {
+  const JobEdges edges = job_edges(job);
+  std::vector<RampCut> cuts;
+  unsigned misplaced = 0;
+  for (uint32_t k = first_block; k < first_block + count && k < blocks.size(); ++k) {
+    for (const LineSite& site : blocks[k].lines) {
+      if (site.slope == 0) continue;
+      const bool rising = site.slope > 0;
+      for (int64_t edge : edges.values) {
+        if (rising ? !(edge > site.first && edge <= site.last) : !(edge > site.last && edge <= site.first)) continue;
+        const RampCut cut{uint64_t(rising ? edge - site.first - 1 : site.first - edge),
+                          uint64_t(rising ? int64_t(site.slope) : -int64_t(site.slope))};
+        // the first sample past the edge, found from the sample values
+        uint32_t past = 0;
+        while (past < site.count && (rising ? site.first + int64_t(past) * site.slope < edge
+                                            : site.first + int64_t(past) * site.slope >= edge)) {
+          ++past;
+        }
+        misplaced += past != cut.quotient() + 1;
+        cuts.push_back(cut);
+      }
+    }
+  }
+  checks.check(misplaced == 0,
+               format("%u ramp cuts where the rule and the samples disagree (test construction)", misplaced));
+  return cuts;
+}
+
+void print_ramp_cuts(const char* name, const std::vector<RampCut>& cuts) {
+  uint64_t exact = 0, top = 0, largest_divisor = 0, largest_dividend = 0, largest_quotient = 0;
+  for (const RampCut& cut : cuts) {
+    exact += cut.remainder() == 0;
+    top += cut.remainder() == cut.divisor - 1;
+    largest_divisor = std::max(largest_divisor, cut.divisor);
+    largest_dividend = std::max(largest_dividend, cut.dividend);
+    largest_quotient = std::max(largest_quotient, cut.quotient());
+  }
+  std::printf("%s: %zu ramp cuts, %llu with remainder 0, %llu with remainder slope - 1, largest divisor 0x%llx, "
+              "dividend 0x%llx, quotient %llu\n",
+              name, cuts.size(), (unsigned long long)exact, (unsigned long long)top,
+              (unsigned long long)largest_divisor, (unsigned long long)largest_dividend,
+              (unsigned long long)largest_quotient);
+}
+
+bool any_ramp_cut(const std::vector<RampCut>& cuts, const std::function<bool(const RampCut&)>& wanted) {
+  return std::any_of(cuts.begin(), cuts.end(), wanted);
+}
+
+// at most 16 distinct value edges, as terms [e0, e1 - 1], [e2, e3 - 1] and so on in products of
+// their own, with a last odd edge as a term up to the top of the range
+void edge_terms(mcs::Job& job, std::vector<int64_t> edges) {
+  std::sort(edges.begin(), edges.end());
+  edges.erase(std::unique(edges.begin(), edges.end()), edges.end());
+  if (edges.size() > 16) edges.resize(16);
+  for (size_t i = 0; i < edges.size(); i += 2) {
+    const int64_t high = i + 1 < edges.size() ? edges[i + 1] - 1 : kHighest;
+    value_term(job, edges[i], high, uint8_t(i / 2));
+  }
+}
+
+// edges on sample m and one beyond it in the direction of the line, so the cut has remainder
+// slope - 1 and then 0
+void sample_edges(const LineSite& site, const std::vector<uint32_t>& indices, std::vector<int64_t>& edges) {
+  for (uint32_t m : indices) {
+    if (m >= site.count) continue;
+    const int64_t value = site.first + int64_t(m) * site.slope;
+    edges.push_back(site.slope > 0 ? value : value + 1);
+    edges.push_back(site.slope > 0 ? value + 1 : value);
+  }
+}
+
+}  // namespace
+
+// value edges that give the ramp splitter's divider its largest quotients, dividends and divisors,
+// and slopes of single bits and all ones
+TB_TEST(linear_cut_limits) {
+  Host host(bench);
+  start(bench, host);
+  Checks& checks = bench.checks;
+
+  // lines across the whole signed range, the widest slopes, and the longest lines from zero
+  std::vector<LinearPlan> plans;
+  plans.push_back(LinearBuilder(3).run(kLowest, 1).line(65538, mcs::kMaxSamples - 1).end());
+  plans.push_back(LinearBuilder(3).run(kHighest, 1).line(-65538, mcs::kMaxSamples - 1).end());
+  plans.push_back(LinearBuilder(5).run(kLowest, 1).line(kHighest, 2).end());
+  plans.push_back(LinearBuilder(5).run(kHighest, 1).line(-kHighest, 2).end());
+  plans.push_back(LinearBuilder(7).run(kLowest, 1).line(0x55555555, 2).end());
+  plans.push_back(LinearBuilder(7).run(kHighest, 1).line(-0x55555555, 2).end());
+  plans.push_back(LinearBuilder(2).run(kLowest, 1).line(0xffff, mcs::kMaxSamples - 1).end());
+  plans.push_back(LinearBuilder(2).run(kHighest, 1).line(-0xffff, mcs::kMaxSamples - 1).end());
+  plans.push_back(LinearBuilder(1).line(32768, mcs::kMaxSamples).end());
+  plans.push_back(LinearBuilder(1).line(-32768, mcs::kMaxSamples).end());
+  const uint32_t targeted = uint32_t(plans.size());
+
+  // single-bit and all-ones slopes, each as long as the range allows, rising and falling
+  for (int bit = 0; bit < 31; ++bit) {
+    for (int64_t slope : {int64_t(1) << bit, (int64_t(1) << (bit + 1)) - 1}) {
+      if (slope > kHighest) continue;
+      const uint32_t count = uint32_t(std::min<int64_t>(mcs::kMaxSamples - 1, 0xffffffffll / slope));
+      plans.push_back(LinearBuilder(11).run(kLowest, 1).line(int32_t(slope), count).end());
+      plans.push_back(LinearBuilder(11).run(kHighest, 1).line(int32_t(-slope), count).end());
+    }
+  }
+  chain_linear(plans, 7000000, 0);
+  std::vector<LinearBlock> blocks;
+  mcs::Archive archive = store_linear(bench, plans, blocks, 0x100000);
+
+  std::vector<RampCut> all;
+  uint16_t job_id = 0x6a01;
+
+  // one job per targeted line: its ends, its first two samples, samples whose index has one bit
+  // set, all bits set or alternating bits, and one edge anywhere in it
+  for (uint32_t k = 0; k < targeted; ++k) {
+    const LineSite& site = blocks[k].lines.front();
+    std::vector<int64_t> edges;
+    sample_edges(site, {1, site.count - 1, 0x5555, 0xaaaa, 0x7fff, 0x8000}, edges);
+    const int64_t low = std::min(site.first, site.last);
+    const int64_t span = std::max(site.first, site.last) - low;
+    edges.push_back(low + 1 + int64_t(bench.random.below(uint64_t(span))));
+    edges.push_back(site.slope > 0 ? site.first + 1 : site.first);
+    mcs::Job job = job_over(archive, job_id++, k, 1);
+    edge_terms(job, edges);
+    std::vector<RampCut> cuts = ramp_cuts(checks, blocks, job, k, 1);
+    print_ramp_cuts(format("line %u, slope %d, %u samples", k, site.slope, site.count).c_str(), cuts);
+    run_linear(bench, host, job, blocks, k);
+    all.insert(all.end(), cuts.begin(), cuts.end());
+  }
+
+  // Edges on and beside 2^30, 2^31 and 3 * 2^30 from either end of the range lie on a sample of
+  // every single-bit line from 2^16 up. The shorter lines end below them, so a second job has
+  // edges at 2^15 and 2^16 from either end.
+  const uint32_t patterned = uint32_t(blocks.size()) - targeted;
+  std::vector<RampCut> aligned_cuts;
+  for (const int64_t unit : {int64_t(1) << 30, int64_t(1) << 15}) {
+    std::vector<int64_t> aligned = {kLowest + 1, kLowest + 2, kHighest - 1, kHighest};
+    for (int64_t multiple = 1; multiple <= (unit == (int64_t(1) << 30) ? 3 : 2); ++multiple) {
+      aligned.push_back(kLowest + multiple * unit);
+      aligned.push_back(kLowest + multiple * unit + 1);
+      aligned.push_back(kHighest - multiple * unit);
+      if (unit != (int64_t(1) << 30)) aligned.push_back(kHighest - multiple * unit + 1);
+    }
+    mcs::Job bits = job_over(archive, job_id++, targeted, patterned);
+    edge_terms(bits, aligned);
+    std::vector<RampCut> cuts = ramp_cuts(checks, blocks, bits, targeted, patterned);
+    const int power = unit == int64_t(1) << 15 ? 15 : 30;
+    print_ramp_cuts(format("single-bit and all-ones slopes, edges at multiples of 2^%d", power).c_str(), cuts);
+    run_linear(bench, host, bits, blocks, targeted);
+    all.insert(all.end(), cuts.begin(), cuts.end());
+    aligned_cuts.insert(aligned_cuts.end(), cuts.begin(), cuts.end());
+  }
+
+  std::vector<int64_t> spread;
+  for (int i = 0; i < 16; ++i) spread.push_back(int64_t(kLowest) + 1 + int64_t(bench.random.below(0xfffffffeull)));
+  mcs::Job random = job_over(archive, job_id++, targeted, patterned);
+  edge_terms(random, spread);
+  std::vector<RampCut> cuts = ramp_cuts(checks, blocks, random, targeted, patterned);
+  print_ramp_cuts("single-bit and all-ones slopes, random edges", cuts);
+  run_linear(bench, host, random, blocks, targeted);
+  all.insert(all.end(), cuts.begin(), cuts.end());
+
+  auto with_remainder = [](const std::vector<RampCut>& cuts, uint64_t divisor, uint64_t remainder) {
+    return any_ramp_cut(cuts, [&](const RampCut& c) { return c.divisor == divisor && c.remainder() == remainder; });
+  };
+  const uint64_t widest = uint64_t(kHighest);
+  checks.check(with_remainder(all, widest, 0) && with_remainder(all, widest, widest - 1),
+               "divisor 2^31 - 1 with remainders 0 and divisor - 1 (test construction)");
+  checks.check(any_ramp_cut(all, [](const RampCut& c) {
+                 return c.quotient() == mcs::kMaxSamples - 3 && c.dividend >= 0xfffe0000ull;
+               }),
+               "quotient 65,532 with a dividend above 2^32 - 2^17 (test construction)");
+  checks.check(any_ramp_cut(all, [](const RampCut& c) { return c.quotient() == mcs::kMaxSamples - 2; }),
+               "quotient 65,533 (test construction)");
+  uint64_t quotient_bits = 0;
+  for (const RampCut& cut : all) quotient_bits |= cut.quotient();
+  checks.check(quotient_bits == 0xffff, "every quotient bit set in some cut (test construction)");
+  unsigned single_bits = 0;
+  for (int bit = 0; bit < 31; ++bit) {
+    const uint64_t slope = uint64_t(1) << bit;
+    single_bits += with_remainder(aligned_cuts, slope, 0) && with_remainder(aligned_cuts, slope, slope - 1);
+  }
+  checks.check(single_bits == 31,
+               format("slopes 2^0 to 2^30 each with remainders 0 and slope - 1 (%u, test construction)", single_bits));
+}
