@@ -693,6 +693,15 @@ is reached.
 On seeds 1 to 12 every run passed with every bin reached, checking 118,934
 window and 109,236 ramp responses on seed 1 in 132,123 cycles and under 3 s.
 
+Legal archives and jobs ask less of the two dividers than the unit testbench
+does. A segment with a slope of -2^31 holds one sample only, as does an
+element with a step of 2^63 or more, so no cut divides by such a divisor. A
+cut falls inside an element of at most 65,535 samples, so its quotient stays
+below 65,535. In the full design ``linear_cut_limits``, ``join_step_limits``
+and ``join_step_patterns`` come close to those bounds, with divisors of
+2^31 - 1 and 2^63 - 1, quotients of 65,533 by the cut rules, and dividends of
+0xFFFEFFF9 and 0xFFFEFFFEFFFEFFFD.
+
 Splitter verification
 ---------------------
 
