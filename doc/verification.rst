@@ -322,7 +322,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``linear_sum_extreme``
      - 1,024 blocks of 65,535 samples at each end of the signed range, summed whole, and 128 of them at the top end cut by a value edge and a time edge
    * - ``linear_cut_limits``
-     - value edges at and beside both ends of lines that span the signed range (slopes of 65,538, 65,535 and 32,768 over 65,534 or 65,535 samples), at and beside the ends of lines of slope 2^31 - 1 and 0x55555555 rising and falling, and on samples whose index is 0x5555, 0xAAAA, 0x7FFF or 0x8000, then lines of every single-bit and all-ones slope, each as long as the range allows, against edges on and beside multiples of 2^15 and 2^30 from both ends of the range and against random edges. By the ramp splitter's cut rule its divider gets a quotient of 65,532 with a dividend of 0xFFFEFFF9, a quotient of 65,533, a divisor of 2^31 - 1 with remainders 0 and ``divisor - 1``, each single-bit divisor with both of those remainders and every quotient bit, and the test fails unless it does (22 s of processor time)
+     - value edges at and beside both ends of lines that span the signed range (slopes of 65,538, 65,535 and 32,768 over 65,534 or 65,535 samples), at and beside the ends of lines of slope 2^31 - 1 and 0x55555555 rising and falling, and on samples whose index is 0x5555, 0xAAAA, 0x7FFF or 0x8000, then lines of every single-bit and all-ones slope, each as long as the range allows, against edges on and beside multiples of 2^15 and 2^30 from both ends of the range and against random edges. By the ramp splitter's cut rule its divider gets a quotient of 65,532 with a dividend of 0xFFFEFFF9, a quotient of 65,533, a divisor of 2^31 - 1 with remainders 0 and ``divisor - 1``, each single-bit divisor with both of those remainders and every quotient bit, and the test fails unless it does (22 s of processor time on the simulator's build and 9.5 s on the coverage build)
    * - ``linear_aggregates``
      - minimum, maximum, first and last in cut pieces and across blocks, ties, and buckets
    * - ``linear_join``
@@ -424,9 +424,9 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_wide_range``
      - JR-4: an A block without a next bound before a header CRC fault and a list of 5,200 windows that runs past A's end, clean and with a read error near the list's end that no block uses, with the cycles of each job
    * - ``join_step_limits``
-     - single A runs, and then single lines, whose last sample lies within one step of 2^64 - 1: two samples of step 2^63 - 1 from 0 and from 1, three of step 0x5555555555555555 and 65,535 of step 0x1000100010001. Windows from one B block have edges on, one before and one after the first and last samples and samples whose index is a bit pattern, and 24 random edges. By the window splitter's cut rule its divider gets a divisor of 2^63 - 1 with remainders 0 and ``step - 1``, a quotient of 65,533 with both remainders and a dividend of 0xFFFEFFFEFFFEFFFD, and at least 20 edges that no step divides, and the test fails unless it does (6 s)
+     - single A runs, and then single lines, whose last sample lies within one step of 2^64 - 1: two samples of step 2^63 - 1 from 0 and from 1, three of step 0x5555555555555555 and 65,535 of step 0x1000100010001. Windows from one B block have edges on, one before and one after the first and last samples and samples whose index is a bit pattern, and 24 random edges. By the window splitter's cut rule its divider gets a divisor of 2^63 - 1 with remainders 0 and ``step - 1``, a quotient of 65,533 with both remainders and a dividend of 0xFFFEFFFEFFFEFFFD, and at least 20 edges that no step divides, and the test fails unless it does (5.5 s and 2.0 s)
    * - ``join_step_patterns``
-     - A runs, and then lines, of 65,535 samples with steps of 1, 3, 0xFFFF and 2^32 + 1, of two samples with every step from 2^61 down to 1, and of steps 0x2AAAAAAAAAAAAAAA, 0x0FFFFFFFFFFFFFFF and 0x0000FFFF0000FFFF, against windows placed as in ``join_step_limits``. The test fails unless every single-bit step gets cuts with remainders 0 and ``step - 1``, step 1 a quotient of 65,533 and every quotient bit is set in some cut (7 s)
+     - A runs, and then lines, of 65,535 samples with steps of 1, 3, 0xFFFF and 2^32 + 1, of two samples with every step from 2^61 down to 1, and of steps 0x2AAAAAAAAAAAAAAA, 0x0FFFFFFFFFFFFFFF and 0x0000FFFF0000FFFF, against windows placed as in ``join_step_limits``. The test fails unless every single-bit step gets cuts with remainders 0 and ``step - 1``, step 1 a quotient of 65,533 and every quotient bit is set in some cut (6.9 s and 2.4 s)
    * - ``join_abort_between_overflow``
      - JR-5: an overflow found at the end of the B phase and a host abort 40, 120 and 600 cycles after the last B status write, while write responses take 1,500 cycles, which must give ``JOIN_OVERFLOW``
    * - ``join_b_untrusted_overlap``
