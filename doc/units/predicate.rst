@@ -253,6 +253,12 @@ ahead, and the lane registers each compare that decides a step against both
 bounds. The bound the cursor holds in the next cycle picks the right one, so
 a step never waits on a 64-bit compare.
 
+The cursor reads the job's bucket count and width from copies that load
+while its high bound is 2^64. A job start sets that bound for the next cycle,
+in which no element reaches stage D, and the copies are current before the
+first element of the job loads the cursor. Because the load condition
+belongs to the lane, synthesis keeps one pair of copies per lane.
+
 A piece leaves only once its first sample is below the high bound, so every
 sample of a matching piece lies in the piece's position. A piece that does
 not match is never cut at a bucket edge, and its position has no meaning. A

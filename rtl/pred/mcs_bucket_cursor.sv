@@ -29,11 +29,15 @@ module mcs_bucket_cursor
   logic [SumWidth-1:0] edge_sum;
   logic [BucketEdgeWidth-1:0] edge_after;
 
+  // job copies
+  // Each lane loads its copies while its own cursor rests at the top edge, so synthesis cannot
+  // merge the copies of the eight lanes into one register. A job start parks the cursor for the
+  // next cycle, where no element comes, so the copies are current before the first load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       width_q <= '0;
-    end else if (job_start_i) begin
+    end else if (edge_q == EdgeTop) begin
       count_q <= job_i.bucket_count;
       width_q <= job_i.bucket_width;
     end
@@ -68,6 +72,11 @@ module mcs_bucket_cursor
   assign edge_o = edge_q;
   assign next_edge_o = next_edge_q;
   assign width_o = width_q;
+
+  job_copies_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i)
+    load_i || step_i || edge_q != EdgeTop |->
+    count_q == job_i.bucket_count && width_q == job_i.bucket_width);
 
   load_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
