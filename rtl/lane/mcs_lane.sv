@@ -202,11 +202,14 @@ module mcs_lane
 
   assign flush = flush_q;
 
-  // Loaded once per job, in the flush cycle, where no block or beat enters. A copy loaded every
-  // cycle equals the aggregate lanes' own, and synthesis merged all sixteen into one register
-  // whose fan-out then failed the clock.
-  always_ff @(posedge clk_i) begin
-    if (restart_q) begin
+  // job copy
+  // The copy loads while this lane decodes no block, so synthesis cannot merge the copies of the
+  // eight lanes into one register. The cycle after the job start flush finds the lane idle with
+  // its queues and window empty, and the copy loads there, before any block or beat is read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_int_q <= 1'b0;
+    end else if (phase_q == PhaseIdle) begin
       value_int_q <= job_i.value_int;
     end
   end
@@ -680,8 +683,8 @@ module mcs_lane
     verdict_level <= VerdictLevelWidth'(block_level) + VerdictLevelWidth'(1));
 
   value_int_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q != PhaseIdle && !restart_q |-> value_int_q == job_i.value_int);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || job_start_i || restart_q)
+    phase_q != PhaseIdle || !window_empty |-> value_int_q == job_i.value_int);
 
   // the range check reads the value edges unregistered, so they must hold while a block decodes
   value_edges_held :
