@@ -79,7 +79,9 @@ Targets and sign-off
        run on ``79f0093`` found none, and a run on ``704fee0`` found 105 of
        the first kind, so these endpoints also move with the synthesis. The
        run took about 10 minutes with ``SYNTH_THREADS=4`` and about 16 GB of
-       memory.
+       memory. The ramp splitter's arrival logic has since been rebuilt for
+       the element paths (Predicate lane and divider, Path through the
+       splitter), and ``make synth`` has not been run on that change.
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other

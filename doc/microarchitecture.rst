@@ -229,9 +229,9 @@ other than ``ElemLinear`` passes through it unchanged as a ``split_word_t``
 with no piece. A linear element whose ``crossing`` is clear leaves as one word
 with one piece, in the cycle it arrives when the splitter's queue is empty.
 The splitter repeats the edge compares itself and uses the mark only to take
-this bypass. The piece sum of the bypass is formed on a carry-select adder,
-and the first edge of a crossing element is taken from the compare mask
-without counting the edges below its first sample. A crossing element issues one division per crossed edge into its
+this bypass. The piece sum of the bypass and the edge compares are parallel
+prefix trees, and the first edge of a crossing element is taken from the
+compare mask without counting the edges below its first sample. A crossing element issues one division per crossed edge into its
 own pipelined ``mcs_cross_div``, which accepts one division per cycle, and
 waits in an in-order queue at least as deep as the divider's latency while
 later elements enter behind it. A division is issued only against a reserved

@@ -479,6 +479,18 @@ crossed ones are consecutive. A linear element whose compares find no crossed
 edge leaves whole from the queue. An assertion checks that the mark equals the
 OR of the compares.
 
+The element reaches the splitter through the element skid and the window
+splitter's pass-through, whose valid depends on time compares, so the arrival
+logic is built to keep the valid and the 33-bit arithmetic apart. The
+compares and the pass-through sum are parallel prefix trees, because
+synthesis made both the plain compare and the carry-select adder into 33-bit
+ripples. Assertions check them against the plain operators. The crossed
+edges are kept as a mask (``issue_crossed_q``) that loses one bit per issued
+division, with no count after the compares. The issue registers load
+whenever the splitter is ready for an element and the output register
+whenever it is free, and only the mask, the queue and the output valid look
+at ``elem_valid_i``.
+
 A crossing element issues one division per crossed edge, one per cycle, in
 ascending edge order for a rising segment and descending order for a falling
 one, so that the cut indices never fall. The division request is registered

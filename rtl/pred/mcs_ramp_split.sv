@@ -119,6 +119,40 @@ module mcs_ramp_split
     return extend(first) + extend(last);
   endfunction
 
+  // Parallel prefix forms of the add and the signed compare at arrival. Synthesis turned the
+  // carry-select adder and the plain compare there into 33-bit ripples behind the element skid.
+  function automatic edge_value_t prefix_sum(input edge_value_t a, input edge_value_t b);
+    logic [EdgeBits-1:0] carry_generate;
+    logic [EdgeBits-1:0] carry_propagate;
+    carry_generate  = a & b;
+    carry_propagate = a ^ b;
+    for (int unsigned span = 1; span < EdgeBits; span *= 2) begin
+      for (int unsigned j = EdgeBits - 1; j >= span; j--) begin
+        carry_generate[j]  = carry_generate[j] | (carry_propagate[j] & carry_generate[j-span]);
+        carry_propagate[j] = carry_propagate[j] & carry_propagate[j-span];
+      end
+    end
+    return edge_value_t'((a ^ b) ^ {carry_generate[EdgeBits-2:0], 1'b0});
+  endfunction
+
+  function automatic logic at_or_below(input edge_value_t bound, input edge_value_t value);
+    logic [EdgeBits-1:0] left;
+    logic [EdgeBits-1:0] right;
+    logic [EdgeBits-1:0] above;
+    logic [EdgeBits-1:0] equal;
+    left  = {~bound[EdgeBits-1], bound[EdgeBits-2:0]};
+    right = {~value[EdgeBits-1], value[EdgeBits-2:0]};
+    above = left & ~right;
+    equal = ~(left ^ right);
+    for (int unsigned span = 1; span < EdgeBits; span *= 2) begin
+      for (int unsigned j = 0; j + span < EdgeBits; j++) begin
+        above[j] = above[j+span] | (equal[j+span] & above[j]);
+        equal[j] = equal[j+span] & equal[j];
+      end
+    end
+    return !above[0];
+  endfunction
+
   // an element with no cut leaves whole, a linear one as a single piece
   function automatic split_word_t whole_word(input elem_t element, input edge_value_t sum);
     split_word_t word;
@@ -159,7 +193,6 @@ module mcs_ramp_split
   logic [Edges-1:0] first_above;
   logic [Edges-1:0] last_below;
   logic [EdgeIndexWidth-1:0] in_index;
-  logic [EdgeCountWidth-1:0] cut_count;
   value_t in_magnitude;
   edge_value_t in_sum;
 
@@ -173,7 +206,10 @@ module mcs_ramp_split
   split_word_t bypass_word;
 
   // issue
-  logic [EdgeCountWidth-1:0] issue_left_q;
+  logic [Edges-1:0] issue_crossed_q;
+  logic issue_any;
+  logic issue_single;
+  logic issue_load;
   logic [EdgeIndexWidth-1:0] issue_index_q;
   logic issue_falling_q;
   edge_value_t issue_first_q;
@@ -289,24 +325,14 @@ module mcs_ramp_split
   assign in_magnitude = in_falling ? -elem_i.slope[ValueBits-1:0] : elem_i.slope[ValueBits-1:0];
 
   for (genvar j = 0; j < Edges; j++) begin : g_compare
-    assign below_first[j] = value_edge_valid_i[j] && (edge_value[j] <= in_first);
-    assign below_last[j]  = value_edge_valid_i[j] && (edge_value[j] <= in_last);
+    assign below_first[j] = value_edge_valid_i[j] && at_or_below(edge_value[j], in_first);
+    assign below_last[j]  = value_edge_valid_i[j] && at_or_below(edge_value[j], in_last);
   end
 
   assign crossed = below_first ^ below_last;
 
-  // whole-element sums on carry-select adders, since a 33-bit ripple behind the element skid
-  // or the queue read missed the clock
-  mcs_carry_select #(
-    .Width  (EdgeBits),
-    .Segment(SumSegment)
-  ) u_in_sum (
-    .a_i  (in_first),
-    .b_i  (in_last),
-    .sum_o(in_sum)
-  );
+  assign in_sum = prefix_sum(in_first, in_last);
   assign below_first_count = ones(below_first);
-  assign cut_count = ones(crossed);
 
   // first edge to divide by, the lowest above the first sample when rising and the highest at
   // or below it when falling, taken from the prefix mask since a count and its decrement miss
@@ -336,10 +362,14 @@ module mcs_ramp_split
   assign bypass_valid = elem_valid_i && queue_empty && !out_valid_q && in_plain;
   assign bypass_word = whole_word(elem_i, in_sum);
 
+  // The edges still to divide by are kept as a mask rather than a count, so that no population
+  // count follows the compares. An element is taken once at most one edge is left to issue.
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
-  assign issue_go = (issue_left_q != '0) && credit_ok;
-  assign elem_ready_o = queue_push_ready &&
-      ((issue_left_q == '0) || ((issue_left_q == EdgeCountWidth'(1)) && credit_ok));
+  assign issue_any = (issue_crossed_q != '0);
+  assign issue_single = issue_any && ((issue_crossed_q & (issue_crossed_q - 1'b1)) == '0);
+  assign issue_go = issue_any && credit_ok;
+  assign issue_load = !issue_any || (issue_single && credit_ok);
+  assign elem_ready_o = queue_push_ready && issue_load;
 
   assign take = elem_valid_i && elem_ready_o && !flush_i;
   assign direct = take && bypass_valid && word_ready_i;
@@ -384,23 +414,33 @@ module mcs_ramp_split
   // issue, one division per cycle in cut order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_left_q <= '0;
-      issue_index_q <= '0;
-      issue_falling_q <= 1'b0;
+      issue_crossed_q <= '0;
     end else if (flush_i) begin
-      issue_left_q <= '0;
-    end else if (take && in_split) begin
-      issue_left_q <= cut_count;
-      issue_index_q <= in_index;
+      issue_crossed_q <= '0;
+    end else if (take && !in_plain) begin
+      issue_crossed_q <= crossed;
+    end else if (issue_go) begin
+      issue_crossed_q[issue_index_q] <= 1'b0;
+    end
+  end
+
+  // The issue registers load in every cycle where an element could be taken, whether one is or
+  // not, because the element's valid arrives late through the window splitter. What they hold
+  // is read only while edges are left, and those come from a taken crossing element.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_index_q   <= '0;
+      issue_falling_q <= 1'b0;
+    end else if (issue_load) begin
+      issue_index_q   <= in_index;
       issue_falling_q <= in_falling;
     end else if (issue_go) begin
-      issue_left_q  <= issue_left_q - 1'b1;
       issue_index_q <= issue_falling_q ? issue_index_q - 1'b1 : issue_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take && in_split) begin
+    if (issue_load) begin
       issue_first_q <= in_first;
       issue_divisor_q <= in_magnitude;
       issue_time_q <= elem_i.time_start;
@@ -433,7 +473,7 @@ module mcs_ramp_split
       div_tag_q <= '{
         edge_index: issue_index_q,
         falling: issue_falling_q,
-        last: (issue_left_q == EdgeCountWidth'(1)),
+        last: issue_single,
         time_start: issue_time_q,
         step: issue_step_q,
         count: issue_count_q,
@@ -617,6 +657,8 @@ module mcs_ramp_split
   assign head_first = sample_value(head.elem.value0);
   assign head_last = sample_value(head.elem.value1);
 
+  // whole-element sum on a carry-select adder, since a 33-bit ripple behind the queue read
+  // missed the clock
   mcs_carry_select #(
     .Width  (EdgeBits),
     .Segment(SumSegment)
@@ -697,11 +739,10 @@ module mcs_ramp_split
     end
   end
 
+  // loaded whenever free, so that the late element valid only sets out_valid_q
   always_ff @(posedge clk_i) begin
-    if (into_out) begin
-      out_q <= bypass_word;
-    end else if (out_load_head) begin
-      out_q <= head_word;
+    if (out_free) begin
+      out_q <= out_load_head ? head_word : bypass_word;
     end
   end
 
@@ -731,6 +772,15 @@ module mcs_ramp_split
   assign before_sum_check  = value_sum(push_start_value, p1_before_q);
   assign head_before_check = value_sum(start_value, cut.value_before);
   assign head_rest_check   = value_sum(final_first, head.elem.value1[ValueBits-1:0]);
+
+  // compare trees at arrival against plain compares
+  logic [Edges-1:0] below_first_check;
+  logic [Edges-1:0] below_last_check;
+
+  for (genvar j = 0; j < Edges; j++) begin : g_compare_check
+    assign below_first_check[j] = value_edge_valid_i[j] && (edge_value[j] <= in_first);
+    assign below_last_check[j]  = value_edge_valid_i[j] && (edge_value[j] <= in_last);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -770,6 +820,10 @@ module mcs_ramp_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid && head.split && cut_valid |-> cut.before_sum == head_before_check);
 
+  compares_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    below_first == below_first_check && below_last == below_last_check);
+
   head_last_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_valid && head.split && cut_valid |-> cut.rest_sum == head_rest_check);
@@ -788,6 +842,9 @@ module mcs_ramp_split
 
   credit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
+
+  issued_edge_crossed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_go |-> issue_crossed_q[issue_index_q]);
 
   empty_queue_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> elem_ready_o);
