@@ -57,32 +57,28 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` on ``060d548`` misses 2,778 ps by 169.7 ps in its
-       layout estimate, at 2,617,865 cells, on a path between the fifth and
-       sixth stages of a window splitter's crossing divider (lane 0), where
-       synthesis built the stage's trial subtractions as a ripple of full
-       adders. The window splitter's RTL has not changed since ``8293e35``,
-       on which the estimate met by 24.2 ps, and ``79f0093`` missed by
-       81.9 ps, so the margin on this path swings from run to run of the
-       synthesis. The window splitter alone is laid out with 76.58 ps to
-       spare at WC. The RTL now builds every step of the crossing divider
-       on carry-select adders of 12-bit segments, and ``make synth`` has not
-       been run on it, so the full-size design is not yet shown to meet the
-       timing criterion of a release. The plain report, which buffers no
-       net, fails inside units (worst -520.4 ps, TNS -731,660.1 ps), in the
-       window splitters, the predicate lanes, the decode lanes' bit
-       decoders, the aggregate lanes and the piece spans, and by 33.7 ps and
-       31.9 ps at one endpoint each of the window writer and the dispatcher. ``make cross-unit``
-       finds 96 failing endpoints between units among 236,177 in that
-       report: 93 from one aggregate lane's registers into another's
-       (-189.7 ps), which the synthesis merged across lanes, and 3 from the
-       element skid buffer into the predicate lane (-78.3 ps). The previous
-       run on ``79f0093`` found none, and a run on ``704fee0`` found 105 of
-       the first kind, so these endpoints also move with the synthesis. The
-       run took about 10 minutes with ``SYNTH_THREADS=4`` and about 16 GB of
-       memory. The ramp splitter's arrival logic has since been rebuilt for
-       the element paths (Predicate lane and divider, Path through the
-       splitter), and ``make synth`` has not been run on that change.
+     - ``make synth`` on ``cc0f31b`` meets 2,778 ps in its layout estimate
+       with 62.7 ps to spare, at 2,650,174 cells, and ``make cross-unit``
+       finds no failing endpoint between units among 224,407 (the thinnest
+       is the reorder stage into the merge, +242.4 ps). The margin of the
+       estimate is thin against the swing of the synthesis, which has moved
+       the latest path of unchanged RTL by more than 100 ps from one run to
+       the next. The latest path now runs inside a predicate lane's window
+       walk (``piece_time_q`` to ``piece_end_q``). The plain report, which
+       buffers no net, fails on 1,269 endpoints inside units (worst
+       -363.1 ps, TNS -66,526.0 ps): 827 in the predicate lanes, 334 in the
+       decode lanes, 47 in the window splitters, 43 in the aggregate lanes
+       and 16 in the interval builders, and one each in the directory
+       scanner and the window walk. The estimate and the unit layouts meet
+       these paths. Some registers of the lane slices still have equal
+       copies in every lane that synthesis may merge into one: the value
+       ranges and term flags of the predicate setup, which has no input of
+       its own lane (+1,923 ps on the merged copy in the run before the
+       mends), and the registered abort, restart and flush of the decode
+       lane, which every lane must see in the same cycle (+967 ps). The
+       front end's result ring head reaches the write DMA's free-space
+       registers with +504.0 ps on ``cc0f31b``, but with +72.9 ps in a run
+       on RTL whose write DMA was the same.
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other

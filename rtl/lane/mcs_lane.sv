@@ -205,11 +205,10 @@ module mcs_lane
   // job copy
   // The copy loads while this lane decodes no block, so synthesis cannot merge the copies of the
   // eight lanes into one register. The cycle after the job start flush finds the lane idle with
-  // its queues and window empty, and the copy loads there, before any block or beat is read.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      value_int_q <= 1'b0;
-    end else if (phase_q == PhaseIdle) begin
+  // its queues and window empty, and the copy loads there, before any block or beat is read. It
+  // has no reset, because the lane is idle through reset and the copy loads on every clock there.
+  always_ff @(posedge clk_i) begin
+    if (phase_q == PhaseIdle) begin
       value_int_q <= job_i.value_int;
     end
   end
