@@ -57,28 +57,29 @@ Targets and sign-off
        archives of long codes or short groups stay below 7.0 samples per
        cycle.
    * - Whole-design timing
-     - ``make synth`` on ``cc0f31b`` meets 2,778 ps in its layout estimate
-       with 62.7 ps to spare, at 2,650,174 cells, and ``make cross-unit``
-       finds no failing endpoint between units among 224,407 (the thinnest
-       is the reorder stage into the merge, +242.4 ps). The margin of the
+     - ``make synth`` on ``e44bcb8`` (RTL of ``4764c11``) meets 2,778 ps in
+       its layout estimate with 94.4 ps to spare, at 2,646,329 cells, and
+       ``make cross-unit`` finds no failing endpoint between units among
+       236,138 (the thinnest is the directory scanner's job register into a
+       predicate lane's bucket cursor, +166.6 ps). The margin of the
        estimate is thin against the swing of the synthesis, which has moved
        the latest path of unchanged RTL by more than 100 ps from one run to
-       the next. The latest path now runs inside a predicate lane's window
-       walk (``piece_time_q`` to ``piece_end_q``). The plain report, which
-       buffers no net, fails on 1,269 endpoints inside units (worst
-       -363.1 ps, TNS -66,526.0 ps): 827 in the predicate lanes, 334 in the
-       decode lanes, 47 in the window splitters, 43 in the aggregate lanes
-       and 16 in the interval builders, and one each in the directory
-       scanner and the window walk. The estimate and the unit layouts meet
-       these paths. Some registers of the lane slices still have equal
-       copies in every lane that synthesis may merge into one: the value
-       ranges and term flags of the predicate setup, which has no input of
-       its own lane (+1,923 ps on the merged copy in the run before the
-       mends), and the registered abort, restart and flush of the decode
-       lane, which every lane must see in the same cycle (+967 ps). The
-       front end's result ring head reaches the write DMA's free-space
-       registers with +504.0 ps on ``cc0f31b``, but with +72.9 ps in a run
-       on RTL whose write DMA was the same.
+       the next. The latest path runs from the directory scanner's job
+       register into a predicate lane's term compare. The plain report,
+       which buffers no net, fails on 1,830 endpoints inside units (worst
+       -253.4 ps, TNS -118,006.7 ps): 1,060 in the predicate lanes, 539 in
+       the decode lanes, 63 in the interval builders, 53 in the aggregate
+       lanes, 52 in the pattern unit, 44 in the window splitters and 19 in
+       the piece spans. The estimate and the unit layouts meet these paths.
+       Some registers still hold the same value in every lane and may be
+       merged by synthesis into one: the value ranges and term flags of the
+       predicate setup, which has no input of its own lane, and the
+       registered abort, restart and flush of the decode lane, which every
+       lane must see in the same cycle. On ``e44bcb8`` the only crossings
+       from one lane into another start at a merged flush register of the
+       decode lanes, with +1,248.4 ps. The front end's result ring head reaches the write
+       DMA's free-space registers with +495.8 ps on ``e44bcb8``, but with
+       +72.9 ps in a run on RTL whose write DMA was the same.
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other

@@ -278,6 +278,68 @@ the result queue, the scanner and the aggregator route with no violation (see
 Results
 -------
 
+Timing mends
+~~~~~~~~~~~~
+
+The carry-select steps of the crossing divider and the shared divider's start
+tests, the lane-local job copies and the ramp splitter's arrival change seven
+unit tops. Each was laid out again with ``make PNR_THREADS=2
+PNR_REVISION=REV pnr-UNIT`` on the revision of its row, up to three at once
+beside simulations and the whole-design synthesis, and each passes every
+criterion: all nets routed, 0 router DRC, no negative slack at WC or BC, the
+routed netlist equivalent to the RTL, and the reset test from an unknown
+state. ``mcs_pred_lane`` holds the ramp splitter and the bucket cursor with
+their changes. ``mcs_div_port`` did not change and keeps its earlier layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Revision
+     - WC setup (ps)
+     - BC hold (ps)
+     - Cells
+   * - ``mcs_cross_div``
+     - ``ab6f595``
+     - 649.28
+     - 19.30
+     - 5,320
+   * - ``mcs_window_split``
+     - ``ab6f595``
+     - 70.77
+     - 17.08
+     - 74,116
+   * - ``mcs_div64``
+     - ``ab6f595``
+     - 329.92
+     - 23.32
+     - 3,270
+   * - ``mcs_agg_lane``
+     - ``ab6f595``
+     - 534.13
+     - 19.52
+     - 15,338
+   * - ``mcs_result_build``
+     - ``ab6f595``
+     - 174.11
+     - 21.09
+     - 5,318
+   * - ``mcs_ramp_split``
+     - ``cc0f31b``
+     - 224.24
+     - 18.17
+     - 64,418
+   * - ``mcs_pred_lane``
+     - ``cc0f31b``
+     - 269.54
+     - 17.28
+     - 139,187
+   * - ``mcs_lane``
+     - ``4764c11``
+     - LANE_WC
+     - LANE_BC
+     - LANE_CELLS
+
 Containment mends
 ~~~~~~~~~~~~~~~~~
 
@@ -1877,9 +1939,12 @@ in the plain report.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-The figures below were measured on commit ``28ae690`` (RTL last changed in
-``21f898a``) with ``make BUILD=build/gtop synth`` in an export of that commit.
-The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
+The figures below were measured on commit ``e44bcb8`` (RTL of ``4764c11``)
+with ``make SYNTH_THREADS=4 synth`` and ``make cross-unit`` in an export of
+that commit. The run took about 8 minutes and about 16 GB of memory. Slack is
+in picoseconds. ``make synth`` fails when the worst slack of the layout
+estimate is negative, and ``make cross-unit`` when any endpoint between units
+fails.
 
 .. list-table::
    :header-rows: 1
@@ -1887,15 +1952,18 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
    * - Figure
      - Result
    * - cells
-     - 1,135,625 (257,140 registers)
+     - 2,646,329 (628,542 registers)
    * - area
-     - 213,337.8 um2
+     - 442,486.8 um2
    * - worst slack of the layout estimate
-     - -150.8 (the clock is missed by 151 ps, 5.4% of the period)
+     - +94.4, from the directory scanner's job register (``job_q``) into a
+       predicate lane's term compare (``u_eval.c_hit_q``)
    * - plain report, worst slack and TNS
-     - -209.8 and -129,075.1
+     - -253.4 and -118,006.7
    * - plain report, failing endpoints
-     - 3,547 of 284,099, in 43 path families
+     - 1,830 of 663,427, all inside units
+   * - endpoints between units
+     - 236,138, none failing, the worst +166.6
 
 .. list-table:: ``make synth`` on successive revisions (ps)
    :header-rows: 1
@@ -1996,6 +2064,24 @@ The run took 6 min 15 s on 8 threads. Slack is in picoseconds.
      - -28.4
      - -370.7 / -488,336.8
      - 5,945
+   * - ``8293e35``
+     - ``8293e35``
+     - 2,617,195
+     - +24.2
+     - -419.5 / -491,939.3
+     - not kept
+   * - ``5975e7e``
+     - ``060d548``
+     - 2,617,865
+     - -169.7
+     - -520.4 / -731,660.1
+     - 6,020
+   * - ``e44bcb8``
+     - ``4764c11``
+     - 2,646,329
+     - +94.4
+     - -253.4 / -118,006.7
+     - 1,830
 
 The row of ``622733d`` is the release, and ``196715c`` repeats it. The
 release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
@@ -2459,28 +2545,19 @@ lanes are laid out with the rest of the design.
      - ``m_axi_req_o[90]``
      - ``u_wr_dma.u_track.g_flops.read_index_q[2]``
 
-``make synth`` on ``8293e35``, which holds duration patterns, the next-bound
-rule, the window-wait watchdog and the scanner's job register, gives
-2,617,195 cells (627,157 registers, 439,480.7 um2), and its layout estimate
-meets 2,778 ps with 24.2 ps to spare, on a path between two stages of a
-window splitter's crossing divider. The plain report fails by up to 419.5 ps
-(TNS -491,939.3 ps), all inside units: the window splitters' crossing
-dividers, the decode lanes' bit decoders, the predicate lanes and the
-aggregate lanes, as in earlier runs, whose margins move by more than 100 ps
-from one run to the next. The run took 387 s with ``SYNTH_THREADS=4``, 693 s
-of processor time and 15.3 GB of memory. On ``fc4c537``, before duration
-patterns, the estimate met by 5.6 ps at 2,595,001 cells.
-
-On ``060d548``, with the containment mends, ``make synth`` gives 2,617,865
-cells (627,152 registers, 439,452.2 um2), and its layout estimate misses
-2,778 ps by 169.7 ps between the fifth and sixth stages of lane 0's window
-splitter divider, whose RTL did not change. The plain report fails by up to
-520.4 ps (TNS -731,660.1 ps), and ``make cross-unit`` finds 96 failing
-endpoints between units among 236,177: 93 from one aggregate lane into
-another, whose registers synthesis merged (-189.7 ps), and 3 from a lane's
-element skid into its predicate lane (-78.3 ps). The run took about 10
-minutes with ``SYNTH_THREADS=4`` and about 16 GB of memory (known issues,
-Whole-design timing).
+The rows of ``8293e35`` and ``5975e7e`` are the designs with duration
+patterns and with the containment mends. On ``5975e7e`` the estimate missed
+the clock between two stages of a window splitter's crossing divider, whose
+trial subtractions synthesis had built as ripples of full adders. On
+``e44bcb8`` every trial subtraction of the divider is a carry-select adder of
+12-bit segments, the job copies of the aggregate lanes, the interval
+builders, the decode lanes and the bucket cursors load under a condition of
+their own lane, so synthesis no longer merges them across lanes, and the
+ramp splitter keeps the element's valid out of its arrival arithmetic. The
+plain report's failing endpoints of that run lie in the predicate lanes
+(1,060, worst -253.4), the decode lanes (539), the interval builders (63),
+the aggregate lanes (53), the pattern unit (52), the window splitters (44)
+and the piece spans (19).
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -2551,6 +2628,16 @@ peak memory of 5.4 GB and 7.6 GB.
      - 215,956
      - 2
      - -13.5
+   * - ``make synth``, ``5975e7e``
+     - 661,173
+     - 236,177
+     - 96
+     - -189.7
+   * - ``make synth``, ``e44bcb8``
+     - 663,427
+     - 236,138
+     - 0
+     - +166.6
    * - routed top, WC setup, release RTL
      - 87,774
      - 31,941
@@ -2632,6 +2719,16 @@ splitters (+49.6 ps). The layout estimate meets the clock with 0.6 ps to
 spare, again inside a lane's window splitter between the first two stages of
 its crossing divider. The run took 1,628 s of processor time with a peak
 memory of 16.9 GB, and 2,590,362 cells (623,750 registers).
+
+On ``5975e7e`` 93 failing crossings ran from the value type copy of lane 0's
+aggregate lane, merged with those of the other lanes, into other lanes'
+minimum and maximum registers (-189.7 ps), and 3 from a lane's element skid
+buffer into its ramp splitter's issue index (-78.3 ps). On ``e44bcb8`` no
+crossing fails. The thinnest pairs are the directory scanner's job register
+into the predicate lanes (+166.6 ps), the window splitter into its window
+queue (+214.7 ps) and the reorder stage into the merge (+236.3 ps). The
+element skid buffer reaches the predicate lane with +514.9 ps, and no
+aggregate lane or interval builder reaches another lane's.
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst

@@ -1505,11 +1505,20 @@ ends alternate, which kills both. Two older rows had come to name the wrong
 line of their text, because the watchdog and the merge's job start added
 lines above the one drawn: M66 fell on the window splitter's reset branch
 and M23 on the merge's, where both survive. Each now names the branch it was
-drawn on, where it is killed. The table holds 62 rows. Two survivors are
-waived as equivalent: M25 by argument, and M07 by the ``flush`` proof of
-``make formal``. In the two-core CI rehearsal on ``10581f1`` ``make
-mutants`` ran all 62 rows: 60 were killed and the two waived ones
-survived.
+drawn on, where it is killed.
+
+The carry-select steps of the crossing divider replaced the line of M55, and
+its row was dropped. Six rows (M74 to M79) were then drawn with ``draw.py
+--since 5975e7e`` on the lines that the timing mends added to the ramp
+splitter, the crossing divider and the decode lane, three of them in control
+logic, and committed before they were run. M74 to M76, M78 and M79 were
+killed by ``unit-ramp_split``, and the older rows of the changed units (M54,
+M56, M57, M69 and M72) were still killed. M77, the reset value of the decode
+lane's value type copy, survived. The copy loads on every clock while the
+lane is idle, which it is through reset, so its reset could never be seen.
+The reset was removed, and the row with its line. The table holds 66 rows.
+Two survivors are waived as equivalent: M25 by argument, and M07 by the
+``flush`` proof of ``make formal``.
 
 ``make mutants`` builds no unmutated tree, because ``make test`` runs every
 killing test on it. The first build of each testbench runs alone with a

@@ -98,7 +98,8 @@ linear, bucket and XOR rate measurements and the join's `join_throughput` and
 and branch coverage of the eight-lane top-level runs of `make test` and of the
 unit testbenches, so it runs after `make test`.
 `make model` runs the protocol model (it needs Debian's `rumur` package), `make synth` synthesizes the whole
-design and `make cross-unit` lists its paths between units, `make pnr` places
+design and fails on a negative layout estimate, `make cross-unit` lists its
+paths between units and fails on any that misses the clock, `make pnr` places
 and routes it unit by unit (the design is far above 40,000 cells), `make
 pnr-top` places and routes the whole top with one lane and every other size
 at its product value, `make gate-top` runs a top-level test on the
@@ -132,7 +133,8 @@ listed in `tools/`.
 | Commit protocol model | `make model` | two flagged head blocks in a row behind an interval and behind an episode: 1,814,182 states, no error | |
 | Mutants killed | `make mutants` | 62 rows, 60 killed and two waived as equivalent (`df5d632`) | 30 |
 | CI on a clean clone | `.ci/run` | 30 min 46 s on two cores (`taskset -c 0,1`), with 262 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`7f65729`) | half an hour, and 100 min on two cores |
-| Whole-design setup at 360 MHz | `make synth` (layout estimate) | -169.7 ps on `060d548`, inside a window splitter's crossing divider, whose RTL has not changed since `8293e35`, where the estimate met by 24.2 ps (known issues). 2,617,865 cells. `make cross-unit` finds 96 failing endpoints between units in the plain report, 93 of them between aggregate lanes whose registers synthesis merged | no negative slack |
+| Whole-design setup at 360 MHz | `make synth` (layout estimate) | +94.4 ps on `e44bcb8` (RTL of `4764c11`), 2,646,329 cells | no negative slack |
+| Paths between units, whole design | `make cross-unit` | 0 failing of 236,138 endpoints between units, the worst +166.6 ps (`e44bcb8`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.10 ps, BC hold +12.85 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 630,159 cells (`9fc2d74`, RTL of `060d548`) | all |
 | Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_lane` on `060d548`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_ramp_split` on `5ac04dc`, the other units whose RTL or ports changed for duration patterns on `8293e35`, `6c89713`, `661ac23` and `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 568,413 cells (`9fc2d74`) | pass |
