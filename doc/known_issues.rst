@@ -83,10 +83,11 @@ Targets and sign-off
 
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
-       size at its product value. On ``9fc2d74``, whose RTL is that of
-       ``060d548``, it meets timing at both corners (WC setup +256.10 ps, BC
-       hold +12.85 ps) with 0 router DRC, 630,159 cells and 80 macros, the
-       routed netlist is equivalent and the reset test passes. The
+       size at its product value. On ``4764c11`` it meets timing at both
+       corners (WC setup +312.59 ps, BC hold +4.07 ps) with 0 router DRC,
+       632,727 cells and 80 macros, the routed netlist is equivalent and the
+       reset test passes. The BC hold margin is thin, below the 20 ps that
+       hold repair aims at. The
        constraints give hold a clock uncertainty of 20 ps and keep 50 ps for
        setup, without which the hold repair of the join's RTL inserted
        218,483 buffers and global routing did not converge (physical design,
@@ -108,10 +109,10 @@ Targets and sign-off
        There is no DRC or LVS beyond the router's and no voltage-drop
        analysis around the macros.
    * - Gate-level top test
-     - ``make gate-top`` passed on ``9fc2d74``, the revision of the
+     - ``make gate-top`` passed on ``4764c11``, the revision of the
        whole-top layout, with ``basic_job`` (6,494 checks) and reset from an
-       unknown state (312 checks) on the one-lane netlist of 568,413 cells,
-       whose synthesis estimate meets the clock by 70 ps. It runs the one-lane
+       unknown state (312 checks) on the one-lane netlist of 573,039 cells,
+       whose synthesis estimate meets the clock by 8 ps. It runs the one-lane
        configuration, because the eight-lane netlist of over two million cells
        is too slow to build and simulate. The netlist runs without delays, and
        the AXI address, length and write data fields, whose FIFO storage is

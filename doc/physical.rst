@@ -282,7 +282,7 @@ Timing mends
 ~~~~~~~~~~~~
 
 The carry-select steps of the crossing divider and the shared divider's start
-tests, the lane-local job copies and the ramp splitter's arrival change seven
+tests, the lane-local job copies and the ramp splitter's arrival change eight
 unit tops. Each was laid out again with ``make PNR_THREADS=2
 PNR_REVISION=REV pnr-UNIT`` on the revision of its row, up to three at once
 beside simulations and the whole-design synthesis, and each passes every
@@ -336,9 +336,9 @@ their changes. ``mcs_div_port`` did not change and keeps its earlier layout.
      - 139,187
    * - ``mcs_lane``
      - ``4764c11``
-     - LANE_WC
-     - LANE_BC
-     - LANE_CELLS
+     - 460.22
+     - 18.58
+     - 85,514
 
 Containment mends
 ~~~~~~~~~~~~~~~~~
@@ -1824,6 +1824,16 @@ unrouted net, 630,159 cells with 80 macros on a die of 528.5 um, the routed
 netlist equivalent with the control rule off, and the reset test (312
 checks) passed.
 
+``4764c11``, the RTL of the timing mends, was laid out with ``make
+PNR_THREADS=4 PNR_REVISION=4764c11 pnr-top`` in about 15 minutes beside the
+gate-level top test, a unit layout and a CI run, and passed every step in one
+pass: WC setup +312.59 ps, WC hold +49.60 ps, BC setup +1,142.79 ps, BC hold
++4.07 ps, no negative TNS, 0 router DRC, no unrouted net, 632,727 cells with
+80 macros on a die of 528.9 um, the routed netlist equivalent with the
+control rule off, and the reset test (312 checks) passed. As on ``8293e35``
+the BC hold margin is thin but not negative. ``pnr-ends-mcs_top`` was not
+run on this layout.
+
 The release candidate ``79f0093``, whose merge offers an item to the pattern
 unit in the cycle it is pushed (``6c89713``), was laid out the same way in
 21 min 8 s and passed every step in one pass: WC setup +63.82 ps, WC hold
@@ -3068,3 +3078,5 @@ cells, whose estimate meets the clock by 6 ps.
 On ``9fc2d74``, whose RTL holds the containment mends, it passed again with
 the same checks on a netlist of 568,413 cells, whose estimate meets the clock
 by 70 ps.
+On ``4764c11``, the RTL of the timing mends, it passed again with the same
+checks on a netlist of 573,039 cells, whose estimate meets the clock by 8 ps.

@@ -135,8 +135,8 @@ listed in `tools/`.
 | CI on a clean clone | `.ci/run` | 30 min 46 s on two cores (`taskset -c 0,1`), with 262 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`7f65729`) | half an hour, and 100 min on two cores |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +94.4 ps on `e44bcb8` (RTL of `4764c11`), 2,646,329 cells | no negative slack |
 | Paths between units, whole design | `make cross-unit` | 0 failing of 236,138 endpoints between units, the worst +166.6 ps (`e44bcb8`) | no negative slack |
-| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +256.10 ps, BC hold +12.85 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 630,159 cells (`9fc2d74`, RTL of `060d548`) | all |
-| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_lane` on `060d548`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_ramp_split` on `5ac04dc`, the other units whose RTL or ports changed for duration patterns on `8293e35`, `6c89713`, `661ac23` and `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
-| Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 568,413 cells (`9fc2d74`) | pass |
+| Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +312.59 ps, BC hold +4.07 ps), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 632,727 cells (`4764c11`) | all |
+| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: the eight units that the timing mends changed on `ab6f595`, `cc0f31b` and `4764c11`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, the other units whose RTL or ports changed for duration patterns on `8293e35`, `6c89713`, `661ac23` and `02b5d2b`, and six unchanged units on their earlier commits (physical design, Results) | all |
+| Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 573,039 cells (`4764c11`) | pass |
 
 Open items are listed in the known issues document.
