@@ -85,7 +85,7 @@ synth:
 	$(SYNTH_CMD) $(BUILD)/synth > $(BUILD)/synth/synth.log 2>&1 || (tail -n 30 $(BUILD)/synth/synth.log; exit 1)
 	head -n 40 $(BUILD)/synth/estimate.rpt
 	cat $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
-	$(SYNTH_ESTIMATE_CHECK) $(BUILD)/synth/estimate.rpt
+	$(SYNTH_ESTIMATE_CHECK) $(BUILD)/synth/estimate.rpt $(BUILD)/synth/synth.log
 
 # paths of the synthesis report that start in one unit and end in another, failing on any
 # that misses the clock
