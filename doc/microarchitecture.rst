@@ -231,25 +231,25 @@ with one piece, in the cycle it arrives when the splitter's queue is empty.
 The splitter repeats the edge compares itself and uses the mark only to take
 this bypass. The piece sum of the bypass and the edge compares are parallel
 prefix trees, and the first edge of a crossing element is taken from the
-compare mask without counting the edges below its first sample. A crossing element issues one division per crossed edge into its
-own pipelined ``mcs_cross_div``, which accepts one division per cycle, and
-waits in an in-order queue at least as deep as the divider's latency while
-later elements enter behind it. A division is issued only against a reserved
-result slot. For a rising segment each edge with ``first < B <= last``, taken
-in ascending order, cuts before sample ``k`` with
-``k - 1 = ceil((B - first) / s)``. For a falling segment each edge with
-``last < B <= first``, taken in descending order, cuts before sample ``k``
-with ``k - 1 = floor((first - B) / |s|) + 1``. Cut indices then never fall.
-The dividend is below 2^33, the divisor below 2^32 and the quotient below
-2^16. Two edges can fall between the same two samples, so only cuts whose
-index rises above the previous cut are kept, and no piece of zero samples is
-ever sent. Each piece carries its count, first and last value, their sum
-``a + b`` and its first timestamp, and a word carries up to two pieces in
-sample order, so a segment that crosses ``c`` edges leaves in at most
-``max(1, c)`` cycles. Abort and ``job_start`` empty the queue and clear every
-divider stage. A decode watchdog timeout does not, because the block's end
-element must still reach the reorder stage behind the elements queued ahead
-of it.
+compare mask without counting the edges below its first sample. A crossing
+element issues one division per crossed edge into its own pipelined
+``mcs_cross_div``, which accepts one division per cycle, and waits in an
+in-order queue at least as deep as the divider's latency while later elements
+enter behind it. A division is issued only against a reserved result slot. For
+a rising segment each edge with ``first < B <= last``, taken in ascending
+order, cuts before sample ``k`` with ``k - 1 = ceil((B - first) / s)``. For a
+falling segment each edge with ``last < B <= first``, taken in descending
+order, cuts before sample ``k`` with ``k - 1 = floor((first - B) / |s|) + 1``.
+Cut indices then never fall. The dividend is below 2^33, the divisor below
+2^32 and the quotient below 2^16. Two edges can fall between the same two
+samples, so only cuts whose index rises above the previous cut are kept, and
+no piece of zero samples is ever sent. Each piece carries its count, first and
+last value, their sum ``a + b`` and its first timestamp, and a word carries up
+to two pieces in sample order, so a segment that crosses ``c`` edges leaves in
+at most ``max(1, c)`` cycles. Abort and ``job_start`` empty the queue and
+clear every divider stage. A decode watchdog timeout does not, because the
+block's end element must still reach the reorder stage behind the elements
+queued ahead of it.
 
 The evaluation stage tests the value terms of a piece once, at its first
 value, because no value term changes inside a piece. Every stage after the
@@ -294,7 +294,11 @@ Lane slice
 ``mcs_lane_slice`` connects the units of one lane, and ``mcs_top``
 instantiates it once per lane as ``g_lane[i].u_slice``. The shared divider
 stays in ``mcs_top``, so its request and response wires pass through the
-slice's ports as they are.
+slice's ports as they are. The decode lane, the bucket cursor, the interval
+builder and the aggregate lane read the job fields they need from copies.
+Each lane loads its copies under a condition local to that lane, so synthesis
+cannot merge the copies across lanes and the timing of each lane stays
+separate.
 
 .. list-table::
    :header-rows: 1

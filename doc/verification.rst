@@ -322,7 +322,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``linear_sum_extreme``
      - 1,024 blocks of 65,535 samples at each end of the signed range, summed whole, and 128 of them at the top end cut by a value edge and a time edge
    * - ``linear_cut_limits``
-     - value edges at and beside both ends of lines that span the signed range (slopes of 65,538, 65,535 and 32,768 over 65,534 or 65,535 samples), at and beside the ends of lines of slope 2^31 - 1 and 0x55555555 rising and falling, and on samples whose index is 0x5555, 0xAAAA, 0x7FFF or 0x8000, then lines of every single-bit and all-ones slope, each as long as the range allows, against edges on and beside multiples of 2^15 and 2^30 from both ends of the range and against random edges. By the ramp splitter's cut rule its divider gets a quotient of 65,532 with a dividend of 0xFFFEFFF9, a quotient of 65,533, a divisor of 2^31 - 1 with remainders 0 and ``divisor - 1``, each single-bit divisor with both of those remainders and every quotient bit, and the test fails unless it does (22 s of processor time on the simulator's build and 9.5 s on the coverage build)
+     - value edges at and beside both ends of lines that span the signed range (slopes of 65,538, 65,535 and 32,768 over 65,534 or 65,535 samples), at and beside the ends of lines of slope 2^31 - 1 and 0x55555555 rising and falling, and on samples whose index is 0x5555, 0xAAAA, 0x7FFF or 0x8000. Then lines of every single-bit and all-ones slope, each as long as the range allows, against edges on and beside multiples of 2^15 and 2^30 from both ends of the range and against random edges. The test fails unless the ramp splitter's divider gets, by the cut rule, a quotient of 65,532 with a dividend of 0xFFFEFFF9, a quotient of 65,533, a divisor of 2^31 - 1 with remainders 0 and ``divisor - 1``, and each single-bit divisor with both of those remainders and every quotient bit (22 s of processor time on the simulator's build and 9.5 s on the coverage build)
    * - ``linear_aggregates``
      - minimum, maximum, first and last in cut pieces and across blocks, ties, and buckets
    * - ``linear_join``
@@ -434,7 +434,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``join_wide_range``
      - JR-4: an A block without a next bound before a header CRC fault and a list of 5,200 windows that runs past A's end, clean and with a read error near the list's end that no block uses, with the cycles of each job
    * - ``join_step_limits``
-     - single A runs, and then single lines, whose last sample lies within one step of 2^64 - 1: two samples of step 2^63 - 1 from 0 and from 1, three of step 0x5555555555555555 and 65,535 of step 0x1000100010001. Windows from one B block have edges on, one before and one after the first and last samples and samples whose index is a bit pattern, and 24 random edges. By the window splitter's cut rule its divider gets a divisor of 2^63 - 1 with remainders 0 and ``step - 1``, a quotient of 65,533 with both remainders and a dividend of 0xFFFEFFFEFFFEFFFD, and at least 20 edges that no step divides, and the test fails unless it does (5.5 s and 2.0 s)
+     - single A runs, and then single lines, whose last sample lies within one step of 2^64 - 1: two samples of step 2^63 - 1 from 0 and from 1, three of step 0x5555555555555555 and 65,535 of step 0x1000100010001. Windows from one B block have edges on, one before and one after the first and last samples and samples whose index is a bit pattern, and 24 random edges. The test fails unless the window splitter's divider gets, by the cut rule, a divisor of 2^63 - 1 with remainders 0 and ``step - 1``, a quotient of 65,533 with both remainders and a dividend of 0xFFFEFFFEFFFEFFFD, and at least 20 edges that no step divides (5.5 s and 2.0 s)
    * - ``join_step_patterns``
      - A runs, and then lines, of 65,535 samples with steps of 1, 3, 0xFFFF and 2^32 + 1, of two samples with every step from 2^61 down to 1, and of steps 0x2AAAAAAAAAAAAAAA, 0x0FFFFFFFFFFFFFFF and 0x0000FFFF0000FFFF, against windows placed as in ``join_step_limits``. The test fails unless every single-bit step gets cuts with remainders 0 and ``step - 1``, step 1 a quotient of 65,533 and every quotient bit is set in some cut (6.9 s and 2.4 s)
    * - ``join_abort_between_overflow``
@@ -853,10 +853,9 @@ the revision named in its result. ``make measure`` runs the measurements
 that the requirements do not set for CI, before every release: throughput
 seeds 2 to 4 and 6 to 8, the linear, bucket and XOR rates and the join's two
 rates. The rates in bytes per second were first measured on ``1ab8036``,
-each by its own make target. ``make measure`` ran in full on ``df5d632``,
-which holds the containment mends, and gave every rate in the same cycles,
-with ``xor_rate`` at 8.57 samples per cycle and ``pattern_throughput`` as its
-one listed failure.
+each by its own make target. ``make measure`` ran in full on ``df5d632``
+and gave every rate in the same cycles, with ``xor_rate`` at 8.57 samples
+per cycle and ``pattern_throughput`` as its one listed failure.
 
 .. list-table::
    :header-rows: 1
@@ -1455,68 +1454,51 @@ build or its line is gone, and later draws only add rows. Units join through
 ``dv/mutants/enabled.txt``. At most two survivors may be waived, each with its
 reason, in ``dv/mutants/waivers.txt``.
 
-The first draw gave 30 rows. Four more were drawn on the lines of the time
-buckets (``draw.py --match``), in the aggregator, the bucket table and the
-predicate lane. Rows whose lines were edited away by later design work were
-dropped and replaced by rows drawn from the same units, nine so far. One
-bucket row was dropped because its line, a register that was always true
-where it was read, was removed from the design. Five more (M45 to M49) were
-drawn on the lines of the lane's bit-stream decoder with ``draw.py --units
-lane --match`` and committed before they were run. When the predicate lane
-was split into its evaluation pipeline and piece walk, M15, M42 and M44
-followed their lines into the new files, and M15, M42 and M44 did so again
-when the piece walk gave its bucket cut and output word to modules of their
-own. Eight rows (M50 to M57) were drawn with ``draw.py --since`` on the
-lines added by linear segments, two each in the decode lane, the ramp
-splitter, the crossing divider and the aggregate lane, and committed before
-they were run. All eight were killed, by ``unit-lane``, ``unit-ramp_split``
-and ``unit-agg_lane``. Six rows (M58 to M63) were drawn with ``draw.py`` on
-the window walk, the window writer and the window splitter, three of them in
-control logic, and committed before they were run. M61, which raises the
-window writer's rewind pulse in the cycle after a job start, survived
-``unit-window_writer``, whose idle check then held only one way. The
-testbench now also checks that the writer is idle once no window or pulse
-has been offered for two cycles and no write is outstanding, which kills it.
-M59 followed its line when the window walk lost its drain state. M33, which
-sets the error manager's pick of the reorder unit's events first after
-reset, had counted as killed only because ``unit-front`` failed on the
-unmutated tree. With that testbench fixed it survived, and ``unit-front``
-now checks that the first pick after reset goes to the scanner and that the
-picks then alternate, which kills it. M60 was dropped when the window
-splitter's registered window head removed its line, and four rows (M64 to
-M67) were then drawn with ``draw.py --since`` on the lines that the last
-timestamp added to the decode lane and the window splitter, two in control
-logic, and committed before they were run. All four were killed, by
-``unit-lane`` and ``unit-window_split``, on ``513e2c4``, where the older rows
-of the crossing divider, the window splitter and the decode lane (M06, M46,
-M54, M55 and M63) were also still killed. The table
-then held 56 rows.
+The table holds 66 rows. M01 to M44 lie across all eight unit groups of the
+table, and four of them (M35, M37, M42 and M44) on the lines of the time
+buckets. The later groups were drawn on the lines below, each committed before
+it was run.
 
-Six rows (M68 to M73) were drawn with ``draw.py --since`` on the lines that
-duration patterns added to the front end, the interval builder and the
-pattern unit, three of them in control logic, and committed before they were
-run. M68 to M71 were killed by ``unit-front``, ``unit-result_build`` and
-``unit-pattern``. M72, the interval builder's reset value of its open
-interval's class, and M73, the pattern unit's simulation-only record that a
-head block is open, kept at its commit, survived. The interval builder and
-the pattern unit now assert that they leave reset with their open interval
-and marker state clear, and the pattern unit that head block starts and
-ends alternate, which kills both. Two older rows had come to name the wrong
-line of their text, because the watchdog and the merge's job start added
-lines above the one drawn: M66 fell on the window splitter's reset branch
-and M23 on the merge's, where both survive. Each now names the branch it was
-drawn on, where it is killed.
+.. list-table::
+   :header-rows: 1
 
-The carry-select steps of the crossing divider replaced the line of M55, and
-its row was dropped. Six rows (M74 to M79) were then drawn with ``draw.py
---since 5975e7e`` on the lines that the timing mends added to the ramp
-splitter, the crossing divider and the decode lane, three of them in control
-logic, and committed before they were run. M74 to M76, M78 and M79 were
-killed by ``unit-ramp_split``, and the older rows of the changed units (M54,
-M56, M57, M69 and M72) were still killed. M77, the reset value of the decode
-lane's value type copy, survived. The copy loads on every clock while the
-lane is idle, which it is through reset, so its reset could never be seen.
-The reset was removed, and the row with its line. The table holds 66 rows.
+   * - Rows
+     - Lines
+   * - M45 to M49
+     - the decode lane's bit-stream decoder
+   * - M50 to M57
+     - linear segments in the decode lane, the ramp splitter, the crossing
+       divider and the aggregate lane
+   * - M58 to M63
+     - the window walk, the window writer and the window splitter
+   * - M64 to M67
+     - the last timestamp in the decode lane and the window splitter
+   * - M68 to M73
+     - duration patterns in the front end, the interval builder and the
+       pattern unit
+   * - M74 to M79
+     - the lines added since ``5975e7e`` to the ramp splitter and the
+       crossing divider
+
+M74 and M78 lie on the ramp splitter's arrival trees, an edge compare and
+the carry tree of the piece sum. M75 lies on the load condition of its issue
+registers and M79 on the crossing divider's carry-select sum of three
+divisors. M76 changes the plain compare that the assertion ``compares_exact``
+holds the arrival compare trees against. That compare exists only in
+simulation, so M76 exercises a checker rather than the design.
+``unit-ramp_split`` kills all five.
+
+Four rows are killed by checks aimed at them. ``unit-window_writer`` checks
+that the writer is idle once no window or pulse has been offered for two
+cycles and no write is outstanding, which kills M61, a rewind pulse in the
+cycle after a job start. ``unit-front`` checks that the error manager's first
+pick after reset goes to the scanner and that the picks then alternate, which
+kills M33. The interval builder and the pattern unit assert that they leave
+reset with their open interval and marker state clear, and the pattern unit
+that head block starts and ends alternate. These assertions kill M72, the
+reset value of the interval builder's open interval class, and M73, the
+pattern unit's simulation-only record that a head block is open.
+
 Two survivors are waived as equivalent: M25 by argument, and M07 by the
 ``flush`` proof of ``make formal``.
 

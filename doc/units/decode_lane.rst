@@ -525,8 +525,7 @@ from its first payload.
 The value type is read from a copy that loads while the lane decodes no
 block. The cycle after the flush finds the lane idle with its queues and
 window empty, and the copy loads there, before any block or beat of the new
-job is read. Because the load condition belongs to the lane, synthesis keeps
-one copy per lane.
+job is read.
 
 Verification
 ------------

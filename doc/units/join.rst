@@ -230,13 +230,12 @@ of the queue moves only at a block end, before the next block's interval
 opens, so the age needs no restart for it. In a plain job, and whenever
 ``job_i.join_phase_b`` is clear, no block end waits, the queue stays empty
 and the record keeps ``last_end``, so a plain job runs in the same cycles as
-before the join.
+without the join.
 
 The limit and ``join_phase_b`` are read from copies of the job's fields,
 which load while the interval stage is empty. That stage is empty in the
 cycle after a job start, where no block comes, so the copies are current
-before the first block or word of the job arrives. The load condition belongs
-to the lane, so synthesis keeps one copy per lane.
+before the first block or word of the job arrives.
 
 The testbench ``unit-result_build`` drives span words of random pieces and
 block ends, with block takes up to four blocks ahead, random backpressure on

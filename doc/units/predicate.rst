@@ -256,8 +256,7 @@ a step never waits on a 64-bit compare.
 The cursor reads the job's bucket count and width from copies that load
 while its high bound is 2^64. A job start sets that bound for the next cycle,
 in which no element reaches stage D, and the copies are current before the
-first element of the job loads the cursor. Because the load condition
-belongs to the lane, synthesis keeps one pair of copies per lane.
+first element of the job loads the cursor.
 
 A piece leaves only once its first sample is below the high bound, so every
 sample of a matching piece lies in the piece's position. A piece that does
@@ -477,8 +476,8 @@ and leaves in the same cycle. If ``word_ready_i`` is low it is loaded into the
 output register instead, so the offered word stays valid and unchanged. Every
 other element enters the in-order queue, and the queue head fills the output
 register. ``elem_ready_o`` comes from registers only. It is low while the
-queue is full and while a crossing element still has more than one division
-to issue.
+queue is full, while a crossing element still has more than one division to
+issue and while its last division waits for a credit of the cut FIFO.
 
 The lane's ``crossing`` mark only chooses between the pass-through and the
 queue. On arrival the splitter compares both ends of the segment with every
@@ -491,14 +490,15 @@ OR of the compares.
 The element reaches the splitter through the element skid and the window
 splitter's pass-through, whose valid depends on time compares, so the arrival
 logic is built to keep the valid and the 33-bit arithmetic apart. The
-compares and the pass-through sum are parallel prefix trees, because
-synthesis made both the plain compare and the carry-select adder into 33-bit
-ripples. Assertions check them against the plain operators. The crossed
-edges are kept as a mask (``issue_crossed_q``) that loses one bit per issued
-division, with no count after the compares. The issue registers load
-whenever the splitter is ready for an element and the output register
-whenever it is free, and only the mask, the queue and the output valid look
-at ``elem_valid_i``.
+compares and the piece sum of the pass-through are parallel prefix trees,
+because synthesis builds a plain compare or a carry-select adder there as a
+33-bit ripple. Assertions check them against the plain operators. The
+crossed edges are kept as a mask (``issue_crossed_q``) that loses one bit per
+issued division, with no count after the compares. The issue registers load
+in every cycle in which no crossed edge is left to issue, or exactly one is
+left and a credit is free, whether or not an element is taken. The output
+register loads whenever it is free. Only the mask, the queue and the output
+valid look at ``elem_valid_i``.
 
 A crossing element issues one division per crossed edge, one per cycle, in
 ascending edge order for a rising segment and descending order for a falling
@@ -606,18 +606,24 @@ is a non-stalling pipeline of radix-4 restoring steps, two quotient bits per
 stage. Each stage forms the partial remainder times four plus the next two
 dividend bits and subtracts the divisor, twice the divisor and three times
 the divisor in parallel. The first stage sees only the top 19 bits of the
-dividend, so it forms three times the divisor over 19 bits from one and two
-divisors in carry-save form and treats a wider divisor as too large, and it
-also forms the full ``3 * divisor`` for the later stages. A quotient that
-would reach 2^16 gives an undefined result and is never requested.
+dividend (``DividendWidth - QuotientWidth + 2``) and the same number of low
+divisor bits, and it treats a wider divisor as too large. Its third trial
+subtracts one and two divisors from the partial remainder in carry-save
+form. A row of full adders reduces the partial remainder and the two
+inverted divisors to a sum and a carry, and one carry-select adder adds
+them. The first stage also forms the full ``3 * divisor`` for the later
+stages. A quotient that would reach 2^16 gives an undefined result and is
+never requested.
 
 Every trial subtraction and the sum ``3 * divisor`` are carry-select adders
 (``mcs_carry_select``) of 12-bit segments. A difference ``x - y`` is taken as
-the upper bits of ``{x, 1} + {~y, 1}``, which needs no carry in. A stage is
-therefore one 12-bit segment of full adders, one carry multiplexer for each
-further segment, the digit choice and the remainder multiplexer deep, whatever
-the width (35-bit trials here, 67-bit trials in the window splitter).
-Assertions compare every trial and ``3 * divisor`` with the plain operators.
+the upper bits of ``{x, 1} + {~y, 1}``, which needs no carry in. A later
+stage is therefore one 12-bit segment of full adders, one carry multiplexer
+for each further segment, the digit choice and the remainder multiplexer
+deep, whatever the width (35-bit trials here, 67-bit trials in the window
+splitter). The first stage has the carry-save row ahead of its third trial
+and the test for a wide divisor in its digit choice in addition. Assertions
+compare every trial and ``3 * divisor`` with the plain operators.
 
 .. list-table:: ``mcs_cross_div`` ports
    :header-rows: 1
@@ -657,8 +663,8 @@ cycles, and the asynchronous reset is asserted once with divisions in flight.
 A division that a flush or the reset removed is requested again later. The
 ports leave two flush cases open, a request in the cycle of a flush and a
 result due in that cycle. Either outcome is accepted if every occurrence of
-the case gives the same one, and the run prints what it saw. The current
-divider drops such a request and still shows such a result.
+the case gives the same one, and the run prints what it saw. The divider
+drops such a request and still shows such a result.
 
 The directed divisions take every all-ones divisor and every single-bit
 divisor of the width, ones followed by zeros, ``2^b + 1``, alternating bits

@@ -192,9 +192,8 @@ is ``value_sum`` for a linear piece and twice ``value`` otherwise. Every piece
 then adds ``count * term / 2``. The job's value type and bucket count are
 copied into flops that load while the first stage is empty. A job start
 empties the lane and the job is held until the next start, so the copies are
-current before the first word of a job reaches that stage. The load condition
-belongs to the lane, so synthesis keeps one copy per lane, and the key
-compares do not start at the job port.
+current before the first word of a job reaches that stage. The key compares
+take the value type from the copy.
 
 The key compares do not form the keys. They compare the lower 31 bits of the
 two values as they are, and the value type only decides which values count as
