@@ -2,8 +2,8 @@ Mineral-CSE physical design
 ===========================
 
 The engine is laid out on ASAP7 one unit at a time. The full design
-synthesizes to about 1.2 million cells, far more than a block that is placed and
-routed whole, so each unit top is taken from RTL to GDS on its own with the
+synthesizes to about 2.6 million cells, far more than a block that is placed
+and routed whole, so each unit top is taken from RTL to GDS on its own with the
 default configuration (``mcs_pkg::DefaultCfg``). Every module of the design
 lies inside one of the unit tops below, which are all instantiated by
 ``mcs_top``. No wrapper was needed for layout.
@@ -137,11 +137,12 @@ delay of 833.4 ps and a minimum delay of 138.9 ps, and every output has the
 same two delays. Paths from ``rst_ni`` are false paths, because at the top
 level the reset reaches the units through ``mcs_rst_sync``.
 
-Before ``c2f6249`` the 50 ps applied to hold as well. Every unit layout in
-`Results`_ was run before that commit, so its hold was repaired and signed
-off against the stricter figure. Those layouts stay valid under the new one,
-because the setup check is unchanged and every hold slack grows by
-30 ps.
+Before ``c2f6249`` the 50 ps applied to hold as well. The layouts in
+`Results`_ on earlier revisions, which include the current ones of
+``mcs_window_queue``, ``mcs_integrity``, ``mcs_div_port`` and
+``mcs_rst_sync``, had their hold repaired and signed off against the stricter
+figure. They stay valid under the new one, because the setup check is
+unchanged and every hold slack grows by 30 ps.
 
 .. list-table::
    :header-rows: 1
@@ -278,12 +279,12 @@ the result queue, the scanner and the aggregator route with no violation (see
 Results
 -------
 
-Timing mends
-~~~~~~~~~~~~
+Carry-select dividers and lane-local copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The carry-select steps of the crossing divider and the shared divider's start
-tests, the lane-local job copies and the ramp splitter's arrival change eight
-unit tops. Each was laid out again with ``make PNR_THREADS=2
+tests, the lane-local job copies and the ramp splitter's arrival trees change
+eight unit tops. Each was laid out again with ``make PNR_THREADS=2
 PNR_REVISION=REV pnr-UNIT`` on the revision of its row, up to three at once
 beside simulations and the whole-design synthesis, and each passes every
 criterion: all nets routed, 0 router DRC, no negative slack at WC or BC, the
@@ -1824,15 +1825,27 @@ unrouted net, 630,159 cells with 80 macros on a die of 528.5 um, the routed
 netlist equivalent with the control rule off, and the reset test (312
 checks) passed.
 
-``4764c11``, the RTL of the timing mends, was laid out with ``make
-PNR_THREADS=4 PNR_REVISION=4764c11 pnr-top`` in about 15 minutes beside the
-gate-level top test, a unit layout and a CI run, and passed every step in one
-pass: WC setup +312.59 ps, WC hold +49.60 ps, BC setup +1,142.79 ps, BC hold
-+4.07 ps, no negative TNS, 0 router DRC, no unrouted net, 632,727 cells with
-80 macros on a die of 528.9 um, the routed netlist equivalent with the
-control rule off, and the reset test (312 checks) passed. As on ``8293e35``
-the BC hold margin is thin but not negative. ``pnr-ends-mcs_top`` was not
-run on this layout.
+``4764c11`` was laid out with ``make PNR_THREADS=4 PNR_REVISION=4764c11
+pnr-top`` in about 15 minutes beside the gate-level top test, a unit layout
+and a CI run, and passed every step in one pass: WC setup +312.59 ps, WC
+hold +49.60 ps, BC setup +1,142.79 ps, BC hold +4.07 ps, no negative TNS, 0
+router DRC, no unrouted net, 632,727 cells with 80 macros on a die of
+528.9 um, the routed netlist equivalent with the control rule off, and the
+reset test (312 checks) passed. A second run of the same command on an
+otherwise idle machine gave the same figures. The BC hold margin is thin but
+not negative.
+
+On that layout the worst setup path at WC runs inside the write DMA's ring,
+from ``spec_tail_q`` into its queue (312.59 ps), and the worst hold path at
+BC inside ``mcs_agg``, from ``write_entry_q`` into a bucket table macro
+(4.07 ps). Reset recovery has at least 887.71 ps of slack at WC (into the
+predicate setup's ``edge_valid_o``) and removal at least 76.98 ps at BC
+(into the aggregate lane's ``last_q``). Of its 149,787 endpoints, 57,322 have
+a worst setup path at WC and 9,153 a worst hold path at BC that crosses
+units, and none of them fails (``make PNR_REVISION=4764c11
+pnr-ends-mcs_top``). The least margin between units is 408.4 ps of setup,
+from ``mcs_front_end`` into ``mcs_pattern``, and 16.4 ps of hold, from
+``mcs_reorder`` into ``mcs_agg``.
 
 The release candidate ``79f0093``, whose merge offers an item to the pattern
 unit in the cycle it is pushed (``6c89713``), was laid out the same way in
@@ -1898,7 +1911,9 @@ The following checks were not run, or not run in full.
   ``9833f22`` 8,033 clear and 8 set pins through 412 buffers and inverters,
   with one AND gate of a data path. On ``c2f6249`` it reaches 9,458 clear and
   12 set pins through 491 buffers and inverters, and its one further load is
-  an OR gate of a data path.
+  an OR gate of a data path. On ``4764c11`` it reaches 10,046 clear and 12
+  set pins through 555 buffers and inverters, and its one further load is an
+  AND gate of a data path.
 * The gate-level testbenches run the synthesized netlist, not the routed one,
   without delays or timing checks. They hold every input at a known idle
   value and check only the valid, ready and other control outputs, in reset
@@ -1911,11 +1926,12 @@ The following checks were not run, or not run in full.
   abstract views of the macros.
 * The power grid over and around the macros was not analysed for voltage
   drop.
-* ``mcs_lane`` (about 72,000 cells), ``mcs_dir_scan`` (about 96,000),
-  ``mcs_pred_lane`` (about 109,000) and ``mcs_ramp_split`` (about 53,000) are
-  more than the 40,000 cells up to which a block is normally laid out whole.
-  The first three were laid out whole because each is a single unit with no
-  smaller top, and the splitter is also laid out inside ``mcs_pred_lane``.
+* ``mcs_lane`` (85,514 routed cells), ``mcs_dir_scan`` (122,351),
+  ``mcs_pred_lane`` (139,187), ``mcs_ramp_split`` (64,418) and
+  ``mcs_window_split`` (74,116) are more than the 40,000 cells up to which a
+  block is normally laid out whole. Each was laid out whole as its own unit
+  top. The ramp splitter is also laid out inside ``mcs_pred_lane``, and the
+  crossing divider, a unit top of its own, inside both splitters.
 * ``mcs_cross_div`` is laid out with its default one-bit tag. Inside the
   splitter its tag is 214 bits wide, which adds registers that only carry the
   tag along the stages and no logic.
@@ -1951,10 +1967,11 @@ Synthesis results
 
 The figures below were measured on commit ``e44bcb8`` (RTL of ``4764c11``)
 with ``make SYNTH_THREADS=4 synth`` and ``make cross-unit`` in an export of
-that commit. The run took about 8 minutes and about 16 GB of memory. Slack is
-in picoseconds. ``make synth`` fails when the worst slack of the layout
-estimate is negative, and ``make cross-unit`` when any endpoint between units
-fails.
+that commit. The run took about 8 minutes and about 16 GB of memory, and a
+second run of both targets gave the same figures. Slack is in picoseconds.
+``make synth`` fails when a path that the layout estimate lists, or the
+estimate's timing of the whole design, has negative slack, and ``make
+cross-unit`` when any endpoint between units fails.
 
 .. list-table::
    :header-rows: 1
@@ -1968,6 +1985,8 @@ fails.
    * - worst slack of the layout estimate
      - +94.4, from the directory scanner's job register (``job_q``) into a
        predicate lane's term compare (``u_eval.c_hit_q``)
+   * - slack of the whole design by the estimate
+     - +94 (whole picoseconds)
    * - plain report, worst slack and TNS
      - -253.4 and -118,006.7
    * - plain report, failing endpoints
@@ -2093,28 +2112,32 @@ fails.
      - -253.4 / -118,006.7
      - 1,830
 
+The row of ``e44bcb8`` fails in the plain report only inside units, and the
+units that hold its failing endpoints are listed in the known issues
+(Whole-design timing).
+
 The row of ``622733d`` is the release, and ``196715c`` repeats it. The
-release's layout estimate meets the clock with 78 ps to spare, after the bucket loop's offsets, the predicate lane's time sums and the
-divider's step were moved onto carry-select adders. The latest path of that
-run runs from ``b_parts_q`` to ``c_span_q`` in ``mcs_pred_lane``. The plain
-report, which buffers no net, still shows failing endpoints, mostly from the
-predicate lanes' ``d_last_time_q`` into the divider request and the shared
-divider's negation at its start, which the estimate and the unit layouts
-repair. The row of ``987e912`` is the design with the registered lane slice,
-the divider port and the XOR mode of the decode lane. Its estimate meets the
-clock by 3 ps, and its plain report fails only inside units (see `Paths
-between units`_). The last row adds carry-select adders for the predicate
-lane's remaining long adds and subtracts (rate gap and back, offset compare,
-cut end and span sum). Its estimate meets the clock by 78 ps, with the latest
-path from a predicate lane's edge setup into the bucket cursor of another
-lane, whose registers synthesis merged. Its plain report fails on 1,995
-endpoints, all inside units: 1,823 in the decode lanes (worst -272.1 ps, from
-the bit decoder's position into its group register, and -168.5 ps on the
-parse pointer loop), 113 in the predicate lanes (-202.6 ps, the span
-multiply) and 59 in the aggregate lanes (-89.1 ps). The lane decoder's RTL
-did not change between the last two rows, so its move from -387.0 ps is a
-swing of the synthesis. ``make synth`` took about 7 minutes with
-``SYNTH_THREADS=4``.
+release's layout estimate meets the clock with 78 ps to spare, after the
+bucket loop's offsets, the predicate lane's time sums and the divider's step
+were moved onto carry-select adders. The latest path of that run runs from
+``b_parts_q`` to ``c_span_q`` in ``mcs_pred_lane``. The plain report, which
+buffers no net, still shows failing endpoints, mostly from the predicate
+lanes' ``d_last_time_q`` into the divider request and the shared divider's
+negation at its start, which the estimate and the unit layouts repair. The row
+of ``987e912`` is the design with the registered lane slice, the divider port
+and the XOR mode of the decode lane. Its estimate meets the clock by 3 ps, and
+its plain report fails only inside units (see `Paths between units`_). The row
+of ``49874f0`` adds carry-select adders for the predicate lane's remaining
+long adds and subtracts (rate gap and back, offset compare, cut end and span
+sum). Its estimate meets the clock by 78 ps, with the latest path from a
+predicate lane's edge setup into the bucket cursor of another lane, whose
+registers synthesis merged. Its plain report fails on 1,995 endpoints, all
+inside units: 1,823 in the decode lanes (worst -272.1 ps, from the bit
+decoder's position into its group register, and -168.5 ps on the parse pointer
+loop), 113 in the predicate lanes (-202.6 ps, the span multiply) and 59 in the
+aggregate lanes (-89.1 ps). The lane decoder's RTL did not change between the
+rows of ``987e912`` and ``49874f0``, so its move from -387.0 ps is a swing of
+the synthesis. ``make synth`` took about 7 minutes with ``SYNTH_THREADS=4``.
 
 The row of ``71b59de`` is the design with four lane credits and linear
 segments, run with ``make BUILD=build/phys SYNTH_THREADS=4 synth`` in an
@@ -2555,20 +2578,6 @@ lanes are laid out with the rest of the design.
      - ``m_axi_req_o[90]``
      - ``u_wr_dma.u_track.g_flops.read_index_q[2]``
 
-The rows of ``8293e35`` and ``5975e7e`` are the designs with duration
-patterns and with the containment mends. On ``5975e7e`` the estimate missed
-the clock between two stages of a window splitter's crossing divider, whose
-trial subtractions synthesis had built as ripples of full adders. On
-``e44bcb8`` every trial subtraction of the divider is a carry-select adder of
-12-bit segments, the job copies of the aggregate lanes, the interval
-builders, the decode lanes and the bucket cursors load under a condition of
-their own lane, so synthesis no longer merges them across lanes, and the
-ramp splitter keeps the element's valid out of its arrival arithmetic. The
-plain report's failing endpoints of that run lie in the predicate lanes
-(1,060, worst -253.4), the decode lanes (539), the interval builders (63),
-the aggregate lanes (53), the pattern unit (52), the window splitters (44)
-and the piece spans (19).
-
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2730,15 +2739,15 @@ spare, again inside a lane's window splitter between the first two stages of
 its crossing divider. The run took 1,628 s of processor time with a peak
 memory of 16.9 GB, and 2,590,362 cells (623,750 registers).
 
-On ``5975e7e`` 93 failing crossings ran from the value type copy of lane 0's
-aggregate lane, merged with those of the other lanes, into other lanes'
-minimum and maximum registers (-189.7 ps), and 3 from a lane's element skid
-buffer into its ramp splitter's issue index (-78.3 ps). On ``e44bcb8`` no
-crossing fails. The thinnest pairs are the directory scanner's job register
-into the predicate lanes (+166.6 ps), the window splitter into its window
-queue (+214.7 ps) and the reorder stage into the merge (+236.3 ps). The
-element skid buffer reaches the predicate lane with +514.9 ps, and no
-aggregate lane or interval builder reaches another lane's.
+On ``e44bcb8`` no crossing fails. The thinnest pairs are the directory
+scanner's job register into a predicate lane's bucket cursor (``next_edge_q``,
++166.6 ps), the window splitter into its window queue (+214.7 ps) and the
+reorder stage into the merge (+236.3 ps). The element skid buffer reaches the
+predicate lane with +514.9 ps, and the front end's result ring head reaches
+the write DMA's free-space registers with +495.8 ps. No aggregate lane or
+interval builder reaches another lane's registers. The only crossings from one
+lane into another start at a flush register of the decode lanes that synthesis
+merged across lanes (+1,248.4 ps).
 
 The table below lists every pair of units on the merged RTL whose worst
 crossing in the plain report has less than 800 ps of slack, with the worst
@@ -3069,14 +3078,24 @@ testbench that also checked the payload failed 312 of 624 checks on the
 thirteen payload fields of the address and write channels, so the
 four-state run does start from unknown values.
 
-``make gate-top`` on ``ecf25b7``, whose RTL holds duration patterns, passed
-``basic_job`` (6,494 checks) and reset from an unknown state (312 checks) on
-the one-lane netlist of 570,513 cells (142,111 registers), whose estimate
-meets the clock by 89 ps.
-On ``79f0093`` it passed again with the same checks on a netlist of 565,652
-cells, whose estimate meets the clock by 6 ps.
-On ``9fc2d74``, whose RTL holds the containment mends, it passed again with
-the same checks on a netlist of 568,413 cells, whose estimate meets the clock
-by 70 ps.
-On ``4764c11``, the RTL of the timing mends, it passed again with the same
-checks on a netlist of 573,039 cells, whose estimate meets the clock by 8 ps.
+Later runs of ``make gate-top`` passed ``basic_job`` (6,494 checks) and
+reset from an unknown state (312 checks) on the one-lane netlists below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Revision
+     - Netlist cells
+     - Slack of the estimate (ps)
+   * - ``ecf25b7`` (duration patterns)
+     - 570,513 (142,111 registers)
+     - +89
+   * - ``79f0093``
+     - 565,652
+     - +6
+   * - ``9fc2d74``
+     - 568,413
+     - +70
+   * - ``4764c11``
+     - 573,039
+     - +8
