@@ -5,7 +5,7 @@ This list holds every missed target, every check that fails or could not be
 run, and every weakness found by a test, a probe or by reasoning. Each entry
 gives its reason. Tests that fail and are allowed to land are listed by name
 in ``dv/known_issues.txt``, which ``make test`` and ``make measure`` read.
-Today these are ``throughput`` on seed 5 and ``pattern_throughput`` (see
+These are ``throughput`` on seed 5 and ``pattern_throughput`` (see
 `Targets and sign-off`_) and one test of the as-of join (see `As-of join`_).
 Every feature of the interface specification is built, and no entry below is
 a known data corruption or hang.
@@ -26,88 +26,97 @@ Targets and sign-off
        by 0.6% on seed 1, with 9.94 GB/s in 301,181 cycles, and meets it on
        seed 5 with 10.04 GB/s. ``linear_throughput`` meets it with 11.11
        GB/s. All were measured by ``make test`` and ``make measure`` on
-       ``df5d632``, which holds the containment mends, in the same cycles as
-       on the RTL of ``79f0093``.
-       ``throughput:5`` and ``pattern_throughput`` are listed in
-       ``dv/known_issues.txt``, and the design is not changed for them.
-       ``make credit-compare`` has not been run with this count. A lane has
-       no block to decode while all four of its credits are held in
-       1.46% and 1.64% of lane cycles on seeds 1 and 5, and the dispatcher
-       waits for a credit in 76% to 78% of cycles, so the read port and the
-       lanes' decode rate, not the credit loop, bound the figure. Archives
-       with many literal groups stay below the target by design, because a
-       lane decodes one run or two literal samples per cycle.
-   * - Throughput with time buckets
-     - ``bucket_throughput`` measured 9.65 GB/s on ``1ab8036`` (``make
-       top-bucket_throughput``, 310,194 cycles) with 1,024 buckets and an edge
-       every three runs, against 10.12 GB/s for ``throughput`` on the same
-       archive without buckets. The specification sets no target for this
-       case. Each edge
-       that falls inside a matching run costs one division on the divider
-       that the eight lanes share. The registered divider port adds four
-       cycles to each division, and a quotient below 2^8 now takes 8 steps
-       instead of 18, so a cut with the divider free takes 22 cycles instead
-       of 27.
-   * - XOR decode rate
-     - ``xor_rate`` measured 8.57 samples per cycle on ``2bd960b`` (``make
-       top-xor_rate``), the same as at ``6e097d9`` (8.50 at release 1.1), on
-       an archive whose codes average 7.5 bits, 40% of them repeat codes. The
-       read port bounds the figure at about 31 bits per sample, and each
-       group holds its lane for about three cycles beyond its codes, so
-       archives of long codes or short groups stay below 7.0 samples per
+       ``ea06f16``, whose RTL is that of ``4764c11``. ``throughput:5`` and
+       ``pattern_throughput`` are listed in ``dv/known_issues.txt``, and the
+       design is not changed for them. ``make credit-compare`` has not been
+       run with this count. A lane has no block to decode while all four of
+       its credits are held in 1.46% and 1.64% of lane cycles on seeds 1 and
+       5, and the dispatcher waits for a credit in 76% to 78% of cycles, so
+       the read port and the lanes' decode rate, not the credit loop, bound
+       the figure. Archives with many literal groups stay below the target by
+       design, because a lane decodes one run or two literal samples per
        cycle.
+   * - Throughput with time buckets
+     - ``bucket_throughput`` measured 9.65 GB/s in 310,194 cycles on
+       ``ea06f16`` (``make measure``) with 1,024 buckets and an edge every
+       three runs, against 10.12 GB/s for ``throughput`` on the same archive
+       without buckets. The specification sets no target for this case. Each
+       edge that falls inside a matching run costs one division on the
+       divider that the eight lanes share. The registered divider port adds
+       four cycles to each division. A quotient below 2^8 takes 8 steps, and
+       a cut with the divider free takes 22 cycles.
+   * - XOR decode rate
+     - ``xor_rate`` measured 8.57 samples per cycle on ``ea06f16`` (``make
+       measure``), on an archive whose codes average 7.5 bits, 40% of them
+       repeat codes. The read port bounds the figure at about 31 bits per
+       sample, and each group holds its lane for about three cycles beyond
+       its codes, so archives of long codes or short groups stay below 7.0
+       samples per cycle.
    * - Whole-design timing
      - ``make synth`` on ``e44bcb8`` (RTL of ``4764c11``) meets 2,778 ps in
        its layout estimate with 94.4 ps to spare, at 2,646,329 cells, and
        ``make cross-unit`` finds no failing endpoint between units among
-       236,138 (the thinnest is the directory scanner's job register into a
-       predicate lane's bucket cursor, +166.6 ps). The margin of the
-       estimate is thin against the swing of the synthesis, which has moved
-       the latest path of unchanged RTL by more than 100 ps from one run to
-       the next. The latest path runs from the directory scanner's job
-       register into a predicate lane's term compare. The plain report,
-       which buffers no net, fails on 1,830 endpoints inside units (worst
-       -253.4 ps, TNS -118,006.7 ps): 1,060 in the predicate lanes, 539 in
-       the decode lanes, 63 in the interval builders, 53 in the aggregate
-       lanes, 52 in the pattern unit, 44 in the window splitters and 19 in
-       the piece spans. The estimate and the unit layouts meet these paths.
-       Some registers still hold the same value in every lane and may be
-       merged by synthesis into one: the value ranges and term flags of the
-       predicate setup, which has no input of its own lane, and the
-       registered abort, restart and flush of the decode lane, which every
-       lane must see in the same cycle. On ``e44bcb8`` the only crossings
-       from one lane into another start at a merged flush register of the
-       decode lanes, with +1,248.4 ps. The front end's result ring head reaches the write
-       DMA's free-space registers with +495.8 ps on ``e44bcb8``, but with
-       +72.9 ps in a run on RTL whose write DMA was the same.
-
+       236,138 (the thinnest runs from the directory scanner's job register
+       into a predicate lane's bucket cursor, +166.6 ps). The margin of the
+       estimate is thin, because the window splitter's divider path, whose RTL
+       did not change from ``8293e35`` to ``5975e7e``, read +24.2 ps and
+       -169.7 ps in the runs of those commits (physical design, Synthesis
+       results). The latest path runs from the directory scanner's job
+       register into a predicate lane's term compare. The plain report, which
+       buffers no net, fails on 1,830 endpoints inside units (worst -253.4 ps,
+       TNS -118,006.7 ps): 1,060 in the predicate lanes, 539 in the decode
+       lanes, 63 in the interval builders, 53 in the aggregate lanes, 52 in
+       the pattern unit, 44 in the window splitters and 19 in the piece spans.
+       The estimate and the unit layouts meet these paths. Some registers hold
+       the same value in every lane and may be merged by synthesis into one:
+       the value ranges and term flags of the predicate setup, which has no
+       input of its own lane, and the registered abort, restart and flush of
+       the decode lane, which every lane must see in the same cycle. On
+       ``e44bcb8`` the only crossings from one lane into another start at a
+       merged flush register of the decode lanes, with +1,248.4 ps. The front
+       end's result ring head reaches the write DMA's free-space registers
+       with +495.8 ps.
    * - Layout of the whole design
      - ``make pnr-top`` lays out the whole top with one lane and every other
        size at its product value. On ``4764c11`` it meets timing at both
        corners (WC setup +312.59 ps, BC hold +4.07 ps) with 0 router DRC,
        632,727 cells and 80 macros, the routed netlist is equivalent and the
        reset test passes. The BC hold margin is thin, below the 20 ps that
-       hold repair aims at. The
-       constraints give hold a clock uncertainty of 20 ps and keep 50 ps for
-       setup, without which the hold repair of the join's RTL inserted
-       218,483 buffers and global routing did not converge (physical design,
-       Whole top). The unit layouts were signed off against 50 ps of hold
-       uncertainty and were not run again with 20 ps. Paths that exist only
-       with several lanes (seven more slices into the divider port, the
-       dispatcher, the reorder stage and the error manager) are timed only by
-       synthesis. The equivalence check of the top runs without the checker's
-       control rule, which gives no answer on the reset synchronizer, so
-       glitches on the reset net are not proved. The reset net was traced
-       apart and reaches every clear and set pin through buffers and
-       inverters, and one OR gate of a data path. Inputs from the bus ports
-       need large hold padding, because the constraints give the ports no
-       clock latency while the registers see the clock after the tree. The
-       decode lane, the directory scanner, the predicate lane, the ramp
-       splitter and the window splitter are laid out whole although they are
-       above 40,000 cells. The crossing divider is laid out as a unit top with
-       a one-bit tag, while the ramp splitter gives it one of 214 bits.
-       There is no DRC or LVS beyond the router's and no voltage-drop
-       analysis around the macros.
+       hold repair aims at. Every endpoint of that routed top whose worst
+       path crosses units meets setup and hold at both corners (57,322 at WC
+       setup, the least +408.4 ps from the front end into the pattern unit,
+       and 9,153 at BC hold, the least +16.4 ps from the reorder stage into
+       the aggregator). The constraints give hold a clock uncertainty
+       of 20 ps and keep 50 ps for setup, because hold repair against 50 ps
+       does not converge on this top (physical design, Whole top). Paths
+       that exist only with several lanes (seven more slices into the
+       divider port, the dispatcher, the integrity checker, the reorder stage
+       and the error manager) are timed only by synthesis. The equivalence
+       check of the top runs without the checker's control rule, which gives
+       no answer on the reset synchronizer, so glitches on the reset net are
+       not proved. On the routed top of ``4764c11`` the reset net was traced
+       apart (``pnr-ends-mcs_top``) and reaches 10,046 clear and 12 set pins
+       through 555 buffers and inverters, and one AND gate of a data path.
+       Inputs from the bus ports need large hold padding, because the
+       constraints give the ports no clock latency while the registers see
+       the clock after the tree. The decode lane, the directory scanner, the
+       predicate lane, the ramp splitter and the window splitter are laid out
+       whole although they are above 40,000 cells. The crossing divider is
+       laid out as a unit top with a one-bit tag, while the ramp splitter
+       gives it one of 214 bits. There is no DRC or LVS beyond the router's
+       and no voltage-drop analysis around the macros.
+   * - Unit layouts
+     - Every unit top is laid out on its current RTL: ``mcs_cross_div``,
+       ``mcs_window_split``, ``mcs_div64``, ``mcs_agg_lane`` and
+       ``mcs_result_build`` on ``ab6f595``, ``mcs_ramp_split`` and
+       ``mcs_pred_lane`` on ``cc0f31b``, ``mcs_lane`` on ``4764c11``,
+       ``mcs_rd_dma`` and ``mcs_front_end`` on ``c8d5795``, ``mcs_merge`` and
+       ``mcs_pattern`` on ``6c89713``, eleven units on ``8293e35``, and four
+       units whose RTL has not changed since (``mcs_window_queue``,
+       ``mcs_integrity``, ``mcs_div_port`` and ``mcs_rst_sync``) on earlier
+       commits (physical design, Results). Only these four had their hold
+       repaired and signed off against 50 ps of uncertainty, which is
+       stricter than the constraints.
    * - Gate-level top test
      - ``make gate-top`` passed on ``4764c11``, the revision of the
        whole-top layout, with ``basic_job`` (6,494 checks) and reset from an
@@ -130,13 +139,13 @@ Verification
      - The top-level watchdog tests hold a block's whole payload, so the
        decode position they check is always 0. In bit-stream mode the bit
        decoder reads to the end of the last line it holds, so a held block
-       that ends in an XOR group can report ``WATCHDOG`` one line later than
-       a block in byte mode, and ``unit-lane`` accepts either line for such
-       blocks. A timeout part way through a
-       payload is tested only in ``unit-lane``. A line waits in predecode
-       until the next line arrives, so the reported position can lie up to a
-       line before the first missing byte, and a fault still in the check
-       pipeline when the timeout comes is reported as ``WATCHDOG``.
+       that ends in an XOR group can report ``WATCHDOG`` one line later than a
+       block in byte mode, and ``unit-lane`` accepts either line for such
+       blocks. A timeout part way through a payload is tested only in
+       ``unit-lane``. A line waits in predecode until the next line arrives,
+       so the reported position can lie up to a line before the first missing
+       byte, and a fault still in the check pipeline when the timeout comes is
+       reported as ``WATCHDOG``.
    * - Decode watchdog restart
      - The wait count restarts in every cycle in which a block is not
        waiting on an issued read. ``unit-front`` reaches long waits only in a
@@ -161,24 +170,24 @@ Verification
    * - Candidate-pass recheck
      - The candidate pass checks ``ORDER`` and ``LAYOUT`` only against entry
        ``k - 1`` when it was the entry re-read just before and passed its own
-       checks. A header changed and
-       resealed by the host between the passes, and wrong only against an
-       entry that was not re-read, is decoded instead of being reported as
-       ``HEADER_CHANGED``. Host memory must not change during a job.
+       checks. A header changed and resealed by the host between the passes,
+       and wrong only against an entry that was not re-read, is decoded
+       instead of being reported as ``HEADER_CHANGED``. Host memory must not
+       change during a job.
    * - Formal depth
      - Two reorder properties (credits only for held blocks, commit within a
-       bound) are checked to 20 cycles from reset, not proved, because a
-       PDR run of them did not finish in 900 s. With four blocks per lane
-       that bounded run is the longest formal job. The proofs run at two
-       lanes, queues of four and numbering modulo 8. The ramp splitter's
-       tiling is checked to 14 cycles and its piece values and edges to 10
-       cycles with two edges, which covers one crossing segment leaving and
-       not a second one, because a run to 11 cycles did not finish in
-       1,300 s. Its divider is proved without a bound. The bucket commit is proved
-       without a bound at 8 buckets, starting from zeroed RAMs, so stale RAM
-       contents are reached only through a second job. The merge and the
-       bucket walk have no formal proof, and the dispatcher proof runs with
-       a bucket count of zero.
+       bound) are checked to 20 cycles from reset, not proved, because a PDR
+       run of them did not finish in 900 s. With four blocks per lane that
+       bounded run is the longest formal job. The proofs run at two lanes,
+       queues of four and numbering modulo 8. The ramp splitter's tiling is
+       checked to 14 cycles and its piece values and edges to 10 cycles with
+       two edges, which covers one crossing segment leaving and not a second
+       one, because a run to 11 cycles did not finish in 1,300 s. Its divider
+       is proved without a bound. The bucket commit is proved without a bound
+       at 8 buckets, starting from zeroed RAMs, so stale RAM contents are
+       reached only through a second job. The merge and the bucket walk have
+       no formal proof, and the dispatcher proof runs with a bucket count of
+       zero.
    * - Mutant waivers
      - Two survivors are waived as equivalent, the most the rules allow. M25
        is waived by a written argument without a tool proof. M07 is proved
@@ -215,32 +224,31 @@ Verification
    * - Linear segments
      - A time-term or bucket edge inside a matching linear piece costs one
        division on the divider that the eight lanes share, about 22 cycles,
-       because linear pieces do not take the bucket walk by addition that
-       runs use, so a long segment over many small buckets is slow. The
-       splitter trusts the decode lane's crossing mark to take its bypass,
-       and only a simulation assertion checks that the mark equals its own
-       compares. The lane reads the value edges without a register of its
-       own, so they must be stable before the first linear element of a job
-       reaches its range check. The setup stage has them 19 cycles after
-       ``job_start``, and the directory pass takes far longer. An assertion
-       in the decode lane checks that they hold while a block decodes. The fuzz kinds ``linear_slope`` and
-       ``linear_tag`` can leave a legal block, which the model then predicts
-       as ``OK``. ``linear_sum_extreme`` reaches 1/64 of 2^63, because the
-       model decodes sample by sample. ``unit-agg_lane`` forms the span
-       fields itself, so the span stage's share of linear pieces is checked
-       only in ``unit-pred`` and at the top level.
+       because linear pieces do not take the bucket walk by addition that runs
+       use, so a long segment over many small buckets is slow. The splitter
+       trusts the decode lane's crossing mark to take its bypass, and only a
+       simulation assertion checks that the mark equals its own compares. The
+       lane reads the value edges without a register of its own, so they must
+       be stable before the first linear element of a job reaches its range
+       check. The setup stage has them 19 cycles after ``job_start``, and the
+       directory pass takes far longer. An assertion in the decode lane checks
+       that they hold while a block decodes. The fuzz kinds ``linear_slope``
+       and ``linear_tag`` can leave a legal block, which the model then
+       predicts as ``OK``. ``linear_sum_extreme`` reaches 1/64 of 2^63,
+       because the model decodes sample by sample. ``unit-agg_lane`` forms the
+       span fields itself, so the span stage's share of linear pieces is
+       checked only in ``unit-pred`` and at the top level.
    * - Dense linear crossings
-     - ``make top-linear_dense`` measured 0.85 GB/s on ``1ab8036`` when every
-       segment crosses both edges of the value range, with 0.57 records per
-       cycle.
-       Every such segment gives a record of its own, so the result path and
-       not the read port bounds the run. The specification sets no target
-       for this case.
+     - ``linear_dense`` measured 0.85 GB/s on ``ea06f16`` (``make measure``)
+       when every segment crosses both edges of the value range, with 0.57
+       records per cycle. Every such segment gives a record of its own, so the
+       result path and not the read port bounds the run. The specification
+       sets no target for this case.
    * - Ramp splitter area
      - The ramp splitter keeps its element queue and cut queue in flops,
        because a RAM macro there would add a read cycle to the zero-latency
-       path. It synthesizes to 53,268 cells on its own (``5db6539``), about
-       426,000 for the eight lanes.
+       path. Its layout as a unit top holds 64,418 cells (``cc0f31b``), about
+       515,000 for the eight lanes.
    * - Read DMA skip window
      - The read DMA's skip lookup takes the five payloads from a lane's
        oldest undrained one as not yet drained, which holds because a lane
@@ -256,8 +264,8 @@ Verification
        keeps a block summary behind a bucket partial still between two units
        is reached only with result queues of eight records
        (``TOP_TESTS_SMALL_QUEUE``), never with the product's 128. The lane
-       slice has no unit testbench of its own, and ``unit-pred`` still wires
-       the predicate lane to the piece span stage without the buffers.
+       slice has no unit testbench of its own, and ``unit-pred`` wires the
+       predicate lane to the piece span stage without the buffers.
    * - Bit-stream decoder
      - A halt of the lane returns the bit decoder's phase, fetch count and
        repeat string to idle and leaves its other registers to be loaded
@@ -266,18 +274,16 @@ Verification
        and can be high although the lane holds the group's bytes.
    * - Divider layout
      - ``make pnr`` lays out ``mcs_div64`` as a unit top with its default of
-       eight requesters, while ``mcs_top`` now gives it the single requester
-       of the divider port.
+       eight requesters, while ``mcs_top`` gives it the single requester of
+       the divider port.
    * - Power-up state
      - The top-level tests ``powerup_truncated`` and ``powerup_cut_archive``
        depend on the simulator's random initial values to reach a stale
-       second window line, so they meet it only on some seeds: before the
-       decode lane's end-of-payload rule, 4 of 12 and 1 of 12 runs failed in
-       the coverage build that ``make test`` uses, and one of the four
-       one-lane runs. ``unit-lane`` loads that line with random values from
-       its own seed while reset is held, through a testbench port that
-       writes into the lane's window, and reaches the case on every seed.
-       The unit test covers payloads of one line only.
+       second window line, so they reach it only on some seeds.
+       ``unit-lane`` loads that line with random values from its own seed
+       while reset is held, through a testbench port that writes into the
+       lane's window, and reaches the case on every seed. The unit test
+       covers payloads of one line only.
    * - Read timeout reaction
      - ``watchdog_reenable_timeout`` accepts ``MEM_TIMEOUT`` up to 16 cycles
        after the read passes ``4 * WATCHDOG`` cycles. The specification
@@ -290,9 +296,8 @@ Verification
        parameters read only by checks that the macro removes are waived by
        name (``Cfg`` in ``mcs_front_end`` and ``SizesFit`` in
        ``mcs_wr_dma``), and the waiver also covers those names in the
-       run without the macro. ``make elab`` did not find the undeclared
-       signals of the ramp splitter's checks before they were mended, so
-       only lint guards that rule.
+       run without the macro. ``make elab`` does not report undeclared
+       signals in these checks, so only lint guards that rule.
 
 As-of join
 ----------
@@ -314,22 +319,21 @@ As-of join
        throughput archive's shape and 200-cycle memory no lane fills, because
        eight lanes decode faster than the read port delivers.
    * - Window waits after the lane moves on
-     - A window wait now counts for the block that waits, also after its
-       lane has taken the next block, on a second count of the lane's
-       watchdog. Both counts share the lane's timeout port, so when both
-       reach the limit in one cycle the older block's pulse follows a cycle
-       later, and a pulse that would fall in a ``job_start`` cycle is dropped.
-       A pulse that names a block whose end has already left the splitter is
-       dropped too, which can happen only when the wait ends within the
-       watchdog's two or three cycles of latency, and the block then ends as
-       its lane sent it. A timed-out block's end still waits for one window
-       of its own, which the splitter's skip turns into a filler, so a read
-       DMA that did not take the skip would leave the block to the fatal
-       read timeout. A decoding block that reaches the limit in the cycle of
-       a block start with no window wait loses that timeout, as at release
-       1.3. ``join_watchdog_earlier`` infers from the bus that the held block
-       and the next one share a lane, because lane numbers are not visible
-       at the top's ports.
+     - A window wait counts for the block that waits, also after its lane has
+       taken the next block, on a second count of the lane's watchdog. Both
+       counts share the lane's timeout port, so when both reach the limit in
+       one cycle the older block's pulse follows a cycle later, and a pulse
+       that would fall in a ``job_start`` cycle is dropped. A pulse that names
+       a block whose end has already left the splitter is dropped too, which
+       can happen only when the wait ends within the watchdog's two or three
+       cycles of latency, and the block then ends as its lane sent it. A
+       timed-out block's end still waits for one window of its own, which the
+       splitter's skip turns into a filler, so a read DMA that did not take
+       the skip would leave the block to the fatal read timeout. A decoding
+       block that reaches the limit in the cycle of a block start with no
+       window wait loses that timeout. ``join_watchdog_earlier`` infers from
+       the bus that the held block and the next one share a lane, because lane
+       numbers are not visible at the top's ports.
    * - Window splitter proof depth
      - The ``window_split`` job of ``make formal`` checks the window splitter
        by a bounded model check to 12 cycles from reset, the depth at which the
@@ -359,15 +363,13 @@ As-of join
        within a bound, because the specification gives no latency for the
        list read.
    * - Window splitter size
-     - Synthesized alone on ``6f8cd48``, the window splitter gives 61,934
-       cells and its layout 99,655, above the 40,000 cells up to which a
-       block is normally laid out whole, and eight lanes add about 500,000
-       cells. Its plan queue and cut FIFO of 16 entries each are kept in
-       flops, and so is each lane's window queue of 16 lines of 256 bits,
-       which is exactly at the 4,096 bits up to which the FIFO keeps flops.
-       The routed splitter meets setup at WC with 40.75 ps to spare, on its
-       pass-through from ``elem_i`` to ``elem_valid_o``, which is the
-       thinnest port margin of the lane slice's units.
+     - The window splitter's layout as a unit top holds 74,116 cells
+       (``ab6f595``), above the 40,000 cells up to which a block is normally
+       laid out whole, and eight lanes add about 600,000 cells. Its plan queue
+       and cut FIFO of 16 entries each are kept in flops, and so is each
+       lane's window queue of 16 lines of 256 bits, which is exactly at the
+       4,096 bits up to which the FIFO keeps flops. The routed splitter meets
+       setup at WC with 70.77 ps to spare.
    * - Reorder proof in the B phase
      - The unbounded reorder proof holds the window writer's room report low,
        so a B-phase block that goes on with room instead of the writer's commit
@@ -380,16 +382,15 @@ As-of join
        checked first. The reference model predicts ``JOIN_WINDOWS`` and lists
        the block as unspecified, so its status is not compared.
    * - Join throughput
-     - ``make top-join_throughput`` gives 9.83 GB/s on ``1ab8036``, whose RTL
-       is that of ``79f0093`` (6,459,008 payload and 128,000 directory bytes,
-       B phase 150,188 and A phase 91,089 cycles), and meets its target of
-       9.0 GB/s. The A phase took 90,384 cycles at release 1.3. The same run
-       on the RTL of ``06c1e5c``, which holds the next-bound rule but not
-       duration patterns, gives the release 1.3 cycles again, so the 705
-       cycles come from the pattern path of the A phase. Records of plain
-       jobs reach the write DMA when they did before the pattern unit
-       (``6c89713``), but the A phase still loses them, and the cause is not
-       found. They cost 0.3% of the figure. The figure comes from one seed.
+     - ``join_throughput`` gives 9.83 GB/s on ``ea06f16`` (``make measure``),
+       whose RTL is that of ``4764c11`` (6,459,008 payload and 128,000
+       directory bytes, B phase 150,188 and A phase 91,089 cycles), and meets
+       its target of 9.0 GB/s. The A phase takes 705 cycles more than on the
+       RTL of ``06c1e5c``, which holds the next-bound rule but not duration
+       patterns. They are lost on the pattern path of the A phase, although
+       the merge offers the records of plain jobs to the pattern unit in the
+       cycle they are pushed (``6c89713``), and the cause is not found. They
+       cost 0.3% of the figure, which comes from one seed.
    * - Join abort phase in the harness
      - When a host abort of a join job leaves every B block with its status
        and every A block ``ABORTED``, the testbench places it from the bus. A
@@ -402,16 +403,6 @@ As-of join
        its first read. Such a case counts toward neither
        ``join_abort_between_phases`` nor ``join_abort_a_phase``, and the test
        prints a line for it. None occurred in the join abort tests on seed 1.
-
-   * - Unit layouts
-     - Every unit top whose RTL or ports changed for duration patterns and
-       the next-bound rule was laid out again and passes (physical design,
-       Duration patterns and the next bound). The decode lane, the read DMA,
-       the front end and the ramp splitter were laid out again on the RTL of
-       ``060d548`` and pass (physical design, Containment mends). Six unit
-       tops did not change and keep their earlier layouts, which were signed
-       off against 50 ps of hold uncertainty. The newer layouts ran with the
-       constraints that give hold 20 ps.
 
 Next bound beside a bad header
 ------------------------------
@@ -428,16 +419,15 @@ Next bound beside a bad header
        base that the directory pass saw. This happens only when memory fails
        or changes between the passes.
    * - Zone map in two passes
-     - The directory pass still evaluates a block's zone map with block
-       ``k + 1``'s base only, and the candidate pass prunes a block whose
-       predicate is false with a bound from a later block. Such a block is
-       counted among the candidates until then, and a host abort before its
-       re-read leaves it ``ABORTED`` instead of ``PRUNED``, as the
-       specification allows. No test lands a host abort just before such a
-       prune, and the harness's checks of aborts anywhere in a job and of
-       join candidates treat a block pruned in the candidate pass as one
-       that was never a candidate, which weakens them without a false
-       failure.
+     - The directory pass evaluates a block's zone map with block ``k + 1``'s
+       base only, and the candidate pass prunes a block whose predicate is
+       false with a bound from a later block. Such a block is counted among
+       the candidates until then, and a host abort before its re-read leaves
+       it ``ABORTED`` instead of ``PRUNED``, as the specification allows. No
+       test lands a host abort just before such a prune, and the harness's
+       checks of aborts anywhere in a job and of join candidates treat a block
+       pruned in the candidate pass as one that was never a candidate, which
+       weakens them without a false failure.
    * - Walk past the limit
      - Under the abort policy the candidate walk reads bitmap words past the
        walk limit until a pending follower is found, up to the word of the
@@ -453,9 +443,9 @@ Duration patterns
      - Reason and effect
    * - Plain jobs
      - A job without the pattern flag passes the pattern unit's register
-       stage and the merge's item queue. ``basic_job`` takes two cycles more
-       than at release 1.3 (1,672 against 1,670) and ``join_basic`` one. The
-       plain throughput figures are unchanged (README, Measured results).
+       stage and the merge's item queue. The pattern stage adds two cycles to
+       ``basic_job`` (1,672 cycles) and one to ``join_basic``. The plain
+       throughput figures are unchanged (README, Measured results).
    * - Pattern unit proof
      - The ``pattern`` job of ``make formal`` proves the rewind property by
        k-induction with both write DMAs always ready, and checks it to 17
