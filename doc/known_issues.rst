@@ -213,6 +213,41 @@ Verification
        throughput measurement run on eight seeds, random jobs with XOR groups
        or linear segments, dense bucket jobs and random join jobs on four,
        and random four-block jobs and reset under traffic on three.
+   * - Other seeds
+     - On two to ten seeds each from seed 11 on, 62 eight-lane top-level
+       tests of buckets, random jobs, linear segments, the as-of join,
+       duration patterns and job fields passed 300 of 304 runs, and the one-lane and small-queue
+       subsets passed 100 of 100 runs on seeds 11 to 25. The four failures
+       are the tests' own stimulus checks, which refuse a seed whose archive
+       does not reach the case aimed at: ``join_buckets`` on seeds 11 and
+       15 (no more than two buckets hold matches inside windows),
+       ``join_fuzz_b`` on seed 12 (two flagged B blocks) and
+       ``join_linear_parts`` on seed 14 (three window edges inside linear
+       segments). These tests run on seed 1 only.
+       ``make test`` runs each unit testbench on seed 1. On seeds 2 to 40
+       the testbenches of the two dividers, the window and ramp splitters,
+       the aggregate lane, the interval builder, the aggregator and the
+       predicate lane pass, and so do longer runs of each. ``unit-lane``
+       fails on seeds 24 and 38, because with its 100 blocks the random
+       traffic keeps no fault at a timeout, a case that the testbench
+       requires to occur. With 400 blocks both seeds pass.
+       ``unit-window_split`` with ``+jobs=5000`` fails on six of seeds 2 to
+       9. At the end of a job the testbench waits 200 cycles for the window
+       lines to be freed, while its memory can hold the beats of a dropped
+       block for about 338 cycles. On seed 6 it also checks a window taken in
+       the cycle of a timeout before that timeout. With a wait of 1,000
+       cycles and timeouts checked first, a copy of the testbench passed on
+       all six seeds. The testbenches are not changed.
+   * - Job copies in the unit testbenches
+     - The testbenches of the aggregate lane, the interval builder and the
+       decode lane give a job new fields only after the unit has drained and
+       stayed idle for 10 to 24 cycles, so a job copy that loads a few cycles
+       late is found only by the copies' assertions and the top-level
+       ``job_fields`` tests. The load conditions of the copies have no
+       mutant row. ``unit-div64`` does not check that its random divisions
+       reach the segment boundaries of the 16-bit carry-select start tests,
+       and relies on the assertions that compare those tests with plain
+       compares.
    * - Four blocks per lane in random traffic
      - ``random_four_blocks`` holds four blocks on every lane in random jobs
        with faults, read errors, a host abort and a reset, on three seeds.
@@ -461,7 +496,11 @@ Duration patterns
      - The mutant draw takes lines from the simulation-only checker code of
        ``mcs_pattern`` as well, because it skips assertion lines but not
        blocks kept out of synthesis. M73 is such a line. It is killed by an
-       assertion that block starts and ends alternate.
+       assertion that block starts and ends alternate. M76 is another, on
+       the plain compare that the ramp splitter's assertion
+       ``compares_exact`` holds its arrival compares against, so of the six
+       rows drawn on the lines added since ``5975e7e`` five lie in the
+       design, two of them in control logic.
    * - Ring visibility
      - An episode completed by the last recovery of a block becomes visible
        with the records of the next block, because its recovery interval is
