@@ -119,8 +119,8 @@ module mcs_ramp_split
     return extend(first) + extend(last);
   endfunction
 
-  // Parallel prefix forms of the add and the signed compare at arrival. Synthesis turned the
-  // carry-select adder and the plain compare there into 33-bit ripples behind the element skid.
+  // prefix-tree add and signed compare at arrival, because synthesis builds the carry-select
+  // adder and the plain compare there as 33-bit ripples behind the element skid
   function automatic edge_value_t prefix_sum(input edge_value_t a, input edge_value_t b);
     logic [EdgeBits-1:0] carry_generate;
     logic [EdgeBits-1:0] carry_propagate;
@@ -362,8 +362,8 @@ module mcs_ramp_split
   assign bypass_valid = elem_valid_i && queue_empty && !out_valid_q && in_plain;
   assign bypass_word = whole_word(elem_i, in_sum);
 
-  // The edges still to divide by are kept as a mask rather than a count, so that no population
-  // count follows the compares. An element is taken once at most one edge is left to issue.
+  // edges left to issue, kept as a mask so that no population count follows the compares; an
+  // element is taken only when no edge is left after this cycle
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
   assign issue_any = (issue_crossed_q != '0);
   assign issue_single = issue_any && ((issue_crossed_q & (issue_crossed_q - 1'b1)) == '0);
@@ -424,9 +424,8 @@ module mcs_ramp_split
     end
   end
 
-  // The issue registers load in every cycle where an element could be taken, whether one is or
-  // not, because the element's valid arrives late through the window splitter. What they hold
-  // is read only while edges are left, and those come from a taken crossing element.
+  // issue registers load whenever no edge is left after this cycle, element taken or not,
+  // because the element's valid arrives late through the window splitter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_index_q   <= '0;
@@ -844,7 +843,12 @@ module mcs_ramp_split
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(CutDepth));
 
   issued_edge_crossed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_go |-> issue_crossed_q[issue_index_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_go |-> issue_crossed_q[issue_index_q]);
+
+  issue_walk_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_any |-> issue_crossed_q[issue_index_q]);
 
   empty_queue_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> elem_ready_o);
