@@ -283,6 +283,10 @@ module fv_ramp_split
       // every division fits the quotient
       assert (!u_dut.rsp_valid || divide_fits);
 
+      // the issue walk stays on edges still in the crossed-edge mask
+      assert (!u_dut.issue_go || u_dut.issue_crossed_q[u_dut.issue_index_q]);
+      assert (!u_dut.issue_any || u_dut.issue_crossed_q[u_dut.issue_index_q]);
+
       // words in order and whole
       assert (!word_valid || word.piece_valid != 2'b10);
       assert (!taken || word.elem.kind == ElemLinear || (word.piece_valid == 2'b00 &&
