@@ -362,8 +362,7 @@ module mcs_ramp_split
   assign bypass_valid = elem_valid_i && queue_empty && !out_valid_q && in_plain;
   assign bypass_word = whole_word(elem_i, in_sum);
 
-  // edges left to issue, kept as a mask so that no population count follows the compares; an
-  // element is taken only when no edge is left after this cycle
+  // edges left to issue, kept as a mask so that no population count follows the compares
   assign credit_ok = (credit_q != CreditWidth'(CutDepth));
   assign issue_any = (issue_crossed_q != '0);
   assign issue_single = issue_any && ((issue_crossed_q & (issue_crossed_q - 1'b1)) == '0);
