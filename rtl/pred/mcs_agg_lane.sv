@@ -39,8 +39,7 @@ module mcs_agg_lane
     logic [ValueWidth-1:0] value;
   } sample_t;
 
-  // The type bit only picks the sign rule and the direction of one magnitude compare, instead of
-  // transforming every bit of both keys. The result equals the compare of value_key results.
+  // value_key order from the sign and one magnitude compare
   function automatic logic key_below(input logic value_int, input logic [ValueWidth-1:0] left,
                                      input logic [ValueWidth-1:0] right);
     logic left_negative;
@@ -56,11 +55,6 @@ module mcs_agg_lane
       return right[ValueWidth-2:0] < left[ValueWidth-2:0];
     end
     return left[ValueWidth-2:0] < right[ValueWidth-2:0];
-  endfunction
-
-  function automatic logic value_key_below(input logic value_int, input logic [ValueWidth-1:0] left,
-                                           input logic [ValueWidth-1:0] right);
-    return value_key(value_int, left) < value_key(value_int, right);
   endfunction
 
   logic value_int_q;
@@ -186,10 +180,7 @@ module mcs_agg_lane
   logic pushed_q;
   logic [BucketIndexWidth-1:0] pushed_bucket_q;
 
-  // job copies
-  // Each lane loads its copies while its own stage a is empty, so synthesis cannot merge the
-  // copies of the eight lanes into one register. A job start empties the unit and the job is held
-  // until the next start, so the copies are current before the first word of a job reaches stage a.
+  // job copies, loaded while stage a is empty so that synthesis keeps one per lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       value_int_q <= 1'b0;
@@ -622,7 +613,13 @@ module mcs_agg_lane
     a_valid_q || b_valid_q || f_valid_q || matched_q || open_q |->
     value_int_q == job_i.value_int && bucket_count_q == job_i.bucket_count);
 
+`ifndef SYNTHESIS
   // key order by the package keys
+  function automatic logic value_key_below(input logic value_int, input logic [ValueWidth-1:0] left,
+                                           input logic [ValueWidth-1:0] right);
+    return value_key(value_int, left) < value_key(value_int, right);
+  endfunction
+
   logic [Pieces-1:0] check_falling;
   logic [Pieces-1:0] check_rising;
   logic check_min_second;
@@ -658,6 +655,7 @@ module mcs_agg_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_valid_q |-> min_below == check_min_below && max_above == check_max_above &&
     open_min_below == check_open_min_below && open_max_above == check_open_max_above);
+`endif
 
   // word shape
   pieces_not_empty :
