@@ -257,10 +257,7 @@ module mcs_result_build
     end
   end
 
-  // job copies
-  // Each lane loads its copies while its own stage is empty, so synthesis cannot merge the copies
-  // of the eight lanes into one register. The stage is empty in the cycle after a job start, where
-  // no block comes, so the copies are current before the first block or word of the job arrives.
+  // job copies, loaded while the stage is empty so that synthesis keeps one per lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_b_q <= 1'b0;
@@ -434,6 +431,10 @@ module mcs_result_build
     f_valid_q || open_q || next_valid || block_take_i |->
     phase_b_q == job_i.join_phase_b && limit_q == job_i.asof_limit);
 
+  hold_only_in_phase_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_b_q |-> !next_valid);
+
+`ifndef SYNTHESIS
   logic [TimeWidth:0] check_limit_sum;
 
   assign check_limit_sum = {1'b0, open_stop_q} + {1'b0, job_i.asof_limit};
@@ -442,9 +443,7 @@ module mcs_result_build
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     rec_load && f_block_end_q && open_q && phase_b_q |->
     hold_sum_q == (check_limit_sum[TimeWidth] ? '1 : check_limit_sum[TimeWidth-1:0]));
-
-  hold_only_in_phase_b :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_b_q |-> !next_valid);
+`endif
 
   reset_state_clear :
   assert property (@(posedge clk_i) $rose(
