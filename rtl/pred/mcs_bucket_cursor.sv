@@ -29,10 +29,7 @@ module mcs_bucket_cursor
   logic [SumWidth-1:0] edge_sum;
   logic [BucketEdgeWidth-1:0] edge_after;
 
-  // job copies
-  // Each lane loads its copies while its own cursor rests at the top edge, so synthesis cannot
-  // merge the copies of the eight lanes into one register. A job start parks the cursor for the
-  // next cycle, where no element comes, so the copies are current before the first load.
+  // job copies, loaded while the cursor rests at the top edge so that synthesis keeps one per lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
