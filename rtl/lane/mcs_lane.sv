@@ -202,11 +202,9 @@ module mcs_lane
 
   assign flush = flush_q;
 
-  // job copy
-  // The copy loads while this lane decodes no block, so synthesis cannot merge the copies of the
-  // eight lanes into one register. The cycle after the job start flush finds the lane idle with
-  // its queues and window empty, and the copy loads there, before any block or beat is read. It
-  // has no reset, because the lane is idle through reset and the copy loads on every clock there.
+  // job copy, loaded while the lane is idle so that synthesis keeps one per lane
+  // no reset, since every job start leaves the lane idle and the copy reloads there before a block
+  // or beat is read
   always_ff @(posedge clk_i) begin
     if (phase_q == PhaseIdle) begin
       value_int_q <= job_i.value_int;
