@@ -25,8 +25,8 @@ module mcs_cross_div #(
   localparam int unsigned HeadTrialWidth = HeadWidth + 3;
   localparam int unsigned CheckWidth = DividendWidth + DivisorWidth + 1;
 
-  // Every trial and the sum of three divisors are carry-select adders of 12-bit segments, because
-  // synthesis built a plain 67-bit subtract as one ripple of full adders that missed the clock.
+  // trials and 3 * divisor on carry-select segments, because the window splitter's 67-bit trial
+  // subtract was built as one ripple and missed the clock
   localparam int unsigned SumSegment = 12;
 
   typedef struct packed {

@@ -88,10 +88,9 @@ module mcs_div64
     assign start_divisor  = divisor_i[grant_index];
   end
 
-  // A quotient below 2^17 has zero digits above, so those steps are skipped, and most cuts of
-  // the lanes give a quotient below 2^8, which skips further. Each test is the sign of
-  // (dividend >> n) - divisor from a carry-select adder, because synthesis built the plain
-  // 64-bit compare as a ripple ahead of the start muxes of the remainder, quotient and step.
+  // a quotient below 2^17 or 2^8 skips the steps of its zero upper digits. Each start test is
+  // the sign of (dividend >> n) - divisor on carry-select segments, because synthesis built the
+  // plain 64-bit compare as a ripple ahead of the start muxes.
   mcs_carry_select #(
     .Width  (TestWidth),
     .Segment(StepSegment)
