@@ -56,8 +56,8 @@ struct Division {
   u128 divisor;
 };
 
-// Stimulus reach, counted only for divisions whose response was checked. The step model is
-// a radix-4 restoring divider of the test's own: digit position i forms the trial
+// stimulus reach, counted over the divisions whose response was checked. The step model is the
+// test's own radix-4 restoring divider, in which digit position i forms the trial
 // floor(n / 4^i) - 4 * floor(n / (d * 4^(i+1))) * d and subtracts d, 2d and 3d from it.
 class Reach {
  public:
@@ -134,7 +134,7 @@ class Reach {
     if (d <= 3 && quotient == ones(shape_.quotient_bits)) ++tiny_[static_cast<int>(d)];
   }
 
-  // true when every bin was reached; lists what was not
+  // prints the bins reached in each group and the first ones missed, and is true when none was
   bool report() const {
     bool complete = true;
     auto list = [&](const char* what, const std::vector<uint64_t>& bins, auto&& name, auto&& exempt) {
@@ -169,8 +169,8 @@ class Reach {
          },
          none);
     const int width = width_;
-    // The carry into bit 0 of a subtraction is its own +1, and the low bit of 2d is zero, so
-    // the carry into bit 1 of the 2d trial is always set. Neither carry can be missing.
+    // the carry into bit 0 of a subtraction is its +1, and 2d has a zero low bit, so the carry
+    // into bit 1 of the 2d trial is always set. An extra carry cannot be seen at either bit.
     list("carry faults seen at the step", fault_,
          [width](int index) {
            const int kind = index % 2;
@@ -413,7 +413,10 @@ class Channel {
   }
 
   bool idle() const { return queue_.empty() && expected_.empty(); }
-  bool width_matches() const { return *pins_.shape == shape_.packed(); }
+  bool width_matches() const {
+    return *pins_.shape == shape_.packed() && shape_.tag_bits > 32 * static_cast<int>(kWords - 1) &&
+           shape_.tag_bits <= 32 * static_cast<int>(kWords);
+  }
 
   // inputs of one cycle: requests in bursts and gaps, flushes now and then, noise when idle
   void drive(bool quiet) {
@@ -615,8 +618,14 @@ int main(int argc, char** argv) {
   }
 
   Vtb_cross_div* top = new Vtb_cross_div(&context);
-  const Shape window_shape{"window", 64, 64, 16, 226};
-  const Shape ramp_shape{"ramp", 33, 32, 16, 214};
+
+  // power up with the reset released, so that asserting it is an edge, and take the tag widths
+  // from the testbench
+  top->clk_i = 0;
+  top->rst_ni = 1;
+  top->eval();
+  const Shape window_shape{"window", 64, 64, 16, static_cast<int>(top->window_shape_o & 0xff)};
+  const Shape ramp_shape{"ramp", 33, 32, 16, static_cast<int>(top->ramp_shape_o & 0xff)};
   Channel window(window_shape,
                  pins(&top->window_flush_i, &top->window_req_valid_i, &top->window_dividend_i,
                       &top->window_divisor_i, &top->window_tag_i, &top->window_rsp_valid_o,
@@ -654,10 +663,6 @@ int main(int argc, char** argv) {
     return dropped;
   };
 
-  // power up with the reset released, so that asserting it is an edge
-  top->clk_i = 0;
-  top->rst_ni = 1;
-  top->eval();
   hold_reset(3);
   window.check(window.width_matches(), "testbench widths differ from the C++ shape", 0, "");
   ramp.check(ramp.width_matches(), "testbench widths differ from the C++ shape", 0, "");

@@ -7,7 +7,10 @@ module tb_cross_div
   parameter int unsigned WindowTagBits = $bits(window_cut_tag_t),
   parameter int unsigned RampValueBits = ValueWidth,
   parameter int unsigned RampQuotientBits = SampleCountWidth,
-  parameter int unsigned RampTagBits = 214
+  // the ramp splitter's cut_tag_t, field by field
+  parameter int unsigned RampTagBits = $clog2(
+    MaxValueEdges
+  ) + 2 + 2 * TimeWidth + RampQuotientBits + 2 * RampValueBits
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -40,7 +43,7 @@ module tb_cross_div
   window_cut_tag_t window_tag_in;
   window_cut_tag_t window_tag_out;
 
-  // widths as built, so the C++ side can check its own copy
+  // widths as built, so the C++ side takes the tag widths from here and checks the rest
   assign window_shape_o = {
     8'(WindowTimeBits), 8'(WindowTimeBits), 8'(WindowQuotientBits), 8'(WindowTagBits)
   };
