@@ -24,7 +24,7 @@ constexpr uint64_t kFirstBase = 1000000;
 constexpr uint32_t kFullBlocks = 64;
 constexpr uint16_t kFullBuckets = 1024;
 
-// join archives: B blocks every 2,000 ns whose last five samples match, A samples every 5 ns
+// join archives of B blocks every 2,000 ns whose last five samples match and of A samples every 5 ns
 constexpr uint64_t kJoinBase = 100000;
 constexpr uint64_t kJoinSpacing = 2000;
 constexpr uint32_t kJoinBlocksB = 16;
@@ -53,7 +53,7 @@ void shuffle(Random& random, std::vector<uint32_t>& values) {
   for (size_t i = values.size(); i > 1; --i) std::swap(values[i - 1], values[random.below(i)]);
 }
 
-// values of a group, those inside the type's range term and those outside it; the two value orders
+// values of a group inside and outside the type's range term, chosen so that the two value orders
 // disagree on the extremes of either half and of the whole
 struct ValueSet {
   std::vector<uint32_t> inside, outside;
@@ -80,8 +80,8 @@ mcs::Segment literal_values(const std::vector<uint32_t>& values) {
   return mcs::literal_segment(deltas);
 }
 
-// every group holds the whole set; a quarter of the blocks alternate inside and outside values and
-// write eight records a group under the range term, the others one
+// every group holds the whole set, and a quarter of the blocks alternate inside and outside values
+// so that they write eight records a group under the range term where the others write one
 mcs::Archive group_archive(Random& random, bool value_int, uint32_t blocks, uint64_t window) {
   ValueSet set = value_set(value_int);
   std::vector<BlockPlan> plans(blocks);
@@ -150,8 +150,9 @@ std::vector<mcs::DecodedSample> block_samples(const mcs::Archive& archive, size_
   return mcs::expand_segments(archive.segments[block], header.base_time, header.quality_low);
 }
 
-// a lane that took the other value type must leave other extremes in a bucket of every block that
-// matches, and a sum that differs from the model's; block sums of one sign cannot cancel
+// a lane that took the other value type must leave other extremes in a bucket of every matching
+// block and a sum that differs from the model's, with block sums of one sign so that they cannot
+// cancel
 void check_type_visible(Bench& bench, const mcs::Archive& archive, const mcs::Job& job,
                         const std::vector<mcs::Window>* windows = nullptr) {
   unsigned matching = 0;
@@ -367,8 +368,8 @@ TB_TEST(job_fields_value_type) {
   lanes.attach(bench);
   Archives archives = store_full(bench);
 
-  // the seed picks the type of the first job; the types alternate, each with its own terms and
-  // NaN policies
+  // types alternating from one the seed picks for the first job, each with its own terms and NaN
+  // policies
   bool first_int = bench.random.chance(0.5);
   const Term float_terms[] = {kNoTerm, kUpToNanTerm, kUpToNanTerm};
   const Term int_terms[] = {kNoTerm, kRangeTerm, kRangeTerm};
@@ -440,8 +441,9 @@ TB_TEST(job_fields_bucket_counts) {
   mcs::Archive archive = group_archive(bench.random, true, kFullBlocks, 0x1000000);
   store_raw(bench, archive);
 
-  // three narrow buckets cover the head of block 0, three wide ones the whole archive; every
-  // change of count makes a lane that kept the count before put samples in other buckets
+  // a new bucket count at every job, with three narrow buckets over the head of block 0 and three
+  // wide ones over the whole archive, so that a lane that kept the previous count puts samples in
+  // other buckets
   const uint64_t wide = kGroupSpan * 342;
   const std::pair<uint16_t, uint64_t> settings[] = {
       {1024, kGroupSpan}, {3, kGroupSpan}, {0, kGroupSpan}, {3, wide}, {1024, kGroupSpan},
@@ -497,9 +499,9 @@ TB_TEST(job_fields_idle_lanes) {
     store_raw(bench, small->binary32);
   }
 
-  // a full job of one type, a small one of the other, so most lanes stay idle and keep the first
-  // job's fields, then a full job of the small one's type; then a small job of the other type again,
-  // whose lanes hold a field the next full job must replace
+  // a full job and a small one of the other type, which leaves most lanes idle with the first job's
+  // fields, then a full job of the small one's type, then a small job of the other type again whose
+  // lanes hold a field the next full job must replace
   struct Step {
     const Archives* archives;
     bool other;

@@ -2047,8 +2047,8 @@ struct StretchShape {
   uint32_t count;
 };
 
-// A block of one run or line per shape from base, each noted in stretches; lines turn back toward
-// zero so that every sample stays in range
+// an A block of one run or line per shape from base, each noted in stretches, whose lines turn back
+// toward zero to keep every sample in range
 BlockPlan stretch_block(uint64_t base, const std::vector<StretchShape>& shapes, bool lines,
                         std::vector<Stretch>& stretches) {
   std::vector<mcs::Segment> segments;
@@ -2071,8 +2071,8 @@ BlockPlan stretch_block(uint64_t base, const std::vector<StretchShape>& shapes, 
   return plan_at(base, segments);
 }
 
-// Window edges inside a stretch: on a sample, one before it and one after it, for first samples,
-// last samples and sample indices of every bit pattern, then a few anywhere in it.
+// window edges inside a stretch on a sample and one either side of it, for the first samples, the
+// last samples and sample indices of every bit pattern, then a few anywhere in it
 void stretch_edges(Random& random, const Stretch& stretch, unsigned spread, std::vector<uint64_t>& edges) {
   const uint64_t first = stretch.first_time;
   const uint64_t last = stretch.last_time();
@@ -2095,7 +2095,7 @@ void stretch_edges(Random& random, const Stretch& stretch, unsigned spread, std:
   for (unsigned i = 0; i < spread; ++i) edges.push_back(first + 1 + random.below(last - first));
 }
 
-// windows from pairs of neighbouring edges, so every edge is a window start or end; an odd last
+// windows from pairs of neighbouring edges, so every edge is a window start or end and an odd last
 // edge starts a window of one nanosecond
 std::vector<mcs::Window> pair_edges(std::vector<uint64_t> edges) {
   std::sort(edges.begin(), edges.end());

@@ -1879,9 +1879,9 @@ TB_TEST(credit_four_blocks) {
 
 namespace {
 
-// the ramp splitter's divisions by its cut rule: for a rising line each edge B in (first, last]
-// divides B - first - 1 by the slope, for a falling one each B in (last, first] divides first - B
-// by its magnitude, and the cut falls one sample after the quotient
+// the ramp splitter's divisions by its cut rule, B - first - 1 by the slope for every edge B in
+// (first, last] of a rising line and first - B by its magnitude for every B in (last, first] of a
+// falling one, with the cut one sample after the quotient
 struct RampCut {
   uint64_t dividend, divisor;
   uint64_t quotient() const { return dividend / divisor; }
@@ -2017,9 +2017,9 @@ TB_TEST(linear_cut_limits) {
     all.insert(all.end(), cuts.begin(), cuts.end());
   }
 
-  // Edges on and beside 2^30, 2^31 and 3 * 2^30 from either end of the range lie on a sample of
-  // every single-bit line from 2^16 up. The shorter lines end below them, so a second job has
-  // edges at 2^15 and 2^16 from either end.
+  // edges on and beside 2^30, 2^31 and 3 * 2^30 from either end of the range, on a sample of every
+  // single-bit line from 2^16 up, then a second job at 2^15 and 2^16 from either end because the
+  // shorter lines end below those
   const uint32_t patterned = uint32_t(blocks.size()) - targeted;
   std::vector<RampCut> aligned_cuts;
   for (const int64_t unit : {int64_t(1) << 30, int64_t(1) << 15}) {
