@@ -1218,20 +1218,28 @@ wall time and 19 min of processor time at a load of 20 to 26.
      - ``tiling`` 130, ``values`` 371, ``divider`` 11, ``cover`` 51 (2)
    * - ``flush`` (``dv/unit/pred/equiv``)
      - the interval builder and a copy with mutant M07's flush give the same
-       outputs, under the interface rules that ``abort`` stays high until the
-       next ``job_start`` and that a ``job_start`` without an abort finds the
-       builder idle. Helper invariants state that outside an abort the two
-       copies agree on the stage valids, the pending second record of a word
-       that closes two intervals (``second_q``), the held word, the open
-       interval with its class (``open_recovery_q``) and the output record,
-       that a second record is pending only while its word is held, and that
-       the copy of ``join_phase_b`` is clear while the stage holds a word
-     - full size, with the job and block inputs at zero, so the as-of hold
-       of the b phase is outside the proof; the piece class bits are free
+       outputs, and in both the copies of ``join_phase_b`` and ``asof_limit``
+       equal the job whenever a word, an open interval, a queued bound or a
+       block take is present. The interface rules are that ``abort`` stays
+       high until the next ``job_start``, that the job changes only at a
+       ``job_start``, that a ``job_start`` without an abort finds the builder
+       idle with its bounds queue empty and takes no block, that no block is
+       taken in the cycle after a ``job_start`` or a reset, and that in the B
+       phase a block's bounds are queued while its words or its open interval
+       are in the builder. Helper invariants state that outside an abort the
+       two copies agree on the stage valids, the pending second record of a
+       word that closes two intervals (``second_q``), the held word, the open
+       interval with its class (``open_recovery_q``), the output record, the
+       queued bounds from the head and the as-of hold registers of an open
+       interval, that a second record is pending only while its word is held,
+       and that each bounds queue's write index is its read index plus its
+       level
+     - full size, with the job, block, piece and class inputs free
      - ``induct`` unbounded proof by induction of depth 4; ``cover`` all
-       three covers reached within 4 cycles, one with a second record
-       pending outside an abort
-     - ``induct`` 18, ``cover`` 2
+       four covers reached within 7 cycles, one with a second record pending
+       outside an abort and one with a B-phase interval record whose end the
+       as-of hold has moved
+     - ``induct`` 79, ``cover`` 2
    * - ``window_split``
      - a watched element leaves as parts with none empty, each starting
        where the one before stopped and together of the element's count,
