@@ -48,8 +48,8 @@ module fv_flush
     job_q <= job_i;
   end
 
-  // The cycle after a reset counts as one after a job start, because the phase copy resets
-  // and is current only once it has loaded the job.
+  // the cycle after a reset counts as one after a job start, because the phase copy resets
+  // and is current only once it has loaded the job
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       start_q <= 1'b1;
@@ -171,8 +171,8 @@ module fv_flush
       assert (u_gate.u_next_fifo.g_flops.write_index_q ==
               u_gate.u_next_fifo.g_flops.read_index_q + 2'(u_gate.u_next_fifo.g_flops.level_q));
 
-      // The copies hold the job whenever the lane has work of it. They are compared with job_q,
-      // which in a job start cycle is still the job that ends.
+      // job copies hold the job while the lane has work of it, compared with job_q, which in a
+      // job start cycle is still the job that ends
       if (u_gold.f_valid_q || u_gold.open_q || u_gold.next_valid || block_take_i) begin
         assert (u_gold.phase_b_q == job_q.join_phase_b && u_gold.limit_q == job_q.asof_limit);
       end
