@@ -52,6 +52,12 @@ Targets and sign-off
        sample, and each group holds its lane for about three cycles beyond
        its codes, so archives of long codes or short groups stay below 7.0
        samples per cycle.
+   * - CI time
+     - A rehearsal of ``.ci/run`` on two cores (``taskset -c 0,1``) on
+       ``9ee1092`` passed in 39 min 44 s, above the half hour at which CI
+       aims and inside its 100 minutes on two cores. ``make test`` takes
+       36 min 27 s of it, and its top-level runs take 2,047 s of processor
+       time.
    * - Whole-design timing
      - ``make synth`` on ``e44bcb8`` (RTL of ``4764c11``) meets 2,778 ps in
        its layout estimate with 94.4 ps to spare, at 2,646,329 cells, and
@@ -188,6 +194,13 @@ Verification
        reached only through a second job. The merge and the bucket walk have
        no formal proof, and the dispatcher proof runs with a bucket count of
        zero.
+   * - Failing flush proof
+     - When the induction task of the ``flush`` job fails, the proof runner
+       with ``--sequential``, as ``make formal`` calls it, was seen to start
+       no cover task and to wait without end, so a real failure of this job
+       would end ``make formal`` only by the time limit of CI, not by a
+       failed task. This was seen twice with a planted fault in a copy of
+       the interval builder, and not looked into further.
    * - Mutant waivers
      - Two survivors are waived as equivalent, the most the rules allow. M25
        is waived by a written argument without a tool proof. M07 is proved
@@ -214,30 +227,29 @@ Verification
        or linear segments, dense bucket jobs and random join jobs on four,
        and random four-block jobs and reset under traffic on three.
    * - Other seeds
-     - On two to ten seeds each from seed 11 on, 62 eight-lane top-level
-       tests of buckets, random jobs, linear segments, the as-of join,
-       duration patterns and job fields passed 300 of 304 runs, and the one-lane and small-queue
-       subsets passed 100 of 100 runs on seeds 11 to 25. The four failures
-       are the tests' own stimulus checks, which refuse a seed whose archive
-       does not reach the case aimed at: ``join_buckets`` on seeds 11 and
-       15 (no more than two buckets hold matches inside windows),
+     - On two to ten seeds each from seed 11 on, 62 eight-lane top-level tests
+       of buckets, random jobs, linear segments, the as-of join, duration
+       patterns and job fields passed 300 of 304 runs, and the one-lane and
+       small-queue subsets passed 100 of 100 runs on seeds 11 to 25. The four
+       failures are the tests' own stimulus checks, which refuse a seed whose
+       archive does not reach the case aimed at: ``join_buckets`` on seeds 11
+       and 15 (no more than two buckets hold matches inside windows),
        ``join_fuzz_b`` on seed 12 (two flagged B blocks) and
        ``join_linear_parts`` on seed 14 (three window edges inside linear
-       segments). These tests run on seed 1 only.
-       ``make test`` runs each unit testbench on seed 1. On seeds 2 to 40
-       the testbenches of the two dividers, the window and ramp splitters,
-       the aggregate lane, the interval builder, the aggregator and the
-       predicate lane pass, and so do longer runs of each. ``unit-lane``
-       fails on seeds 24 and 38, because with its 100 blocks the random
-       traffic keeps no fault at a timeout, a case that the testbench
-       requires to occur. With 400 blocks both seeds pass.
-       ``unit-window_split`` with ``+jobs=5000`` fails on six of seeds 2 to
-       9. At the end of a job the testbench waits 200 cycles for the window
+       segments). These tests run on seed 1 only. ``make test`` runs each unit
+       testbench on seed 1. On seeds 2 to 40 the testbenches of the two
+       dividers, the window and ramp splitters, the aggregate lane, the
+       interval builder, the aggregator and the predicate lane pass, and so do
+       longer runs of each. ``unit-lane`` fails on seeds 24 and 38, because
+       with its 100 blocks the random traffic keeps no fault at a timeout, a
+       case that the testbench requires to occur. With 400 blocks both seeds
+       pass. ``unit-window_split`` with ``+jobs=5000`` fails on six of seeds 2
+       to 9. At the end of a job the testbench waits 200 cycles for the window
        lines to be freed, while its memory can hold the beats of a dropped
        block for about 338 cycles. On seed 6 it also checks a window taken in
-       the cycle of a timeout before that timeout. With a wait of 1,000
-       cycles and timeouts checked first, a copy of the testbench passed on
-       all six seeds. The testbenches are not changed.
+       the cycle of a timeout before that timeout. With a wait of 1,000 cycles
+       and timeouts checked first, a copy of the testbench passed on all six
+       seeds. The testbenches are not changed.
    * - Job copies in the unit testbenches
      - The testbenches of the aggregate lane, the interval builder and the
        decode lane give a job new fields only after the unit has drained and
@@ -371,23 +383,22 @@ As-of join
        numbers are not visible at the top's ports.
    * - Window splitter proof depth
      - The ``window_split`` job of ``make formal`` checks the window splitter
-       by a bounded model check to 12 cycles from reset, the depth at which the
-       first part of a cut element reaches the output, at 6-bit times and 3-bit
-       counts with plan and cut FIFOs of two entries. Its stimulus holds two
-       good windows fixed after reset and elements in time order, with no end
-       element and no value edges, and a watchdog timeout of the walker's
+       by a bounded model check to 12 cycles from reset, the depth at which
+       the first part of a cut element reaches the output, at 6-bit times and
+       3-bit counts with plan and cut FIFOs of two entries. Its stimulus holds
+       two good windows fixed after reset and elements in time order, with no
+       end element and no value edges, and a watchdog timeout of the walker's
        block can come at any time. A PDR run did not converge in up to ten
        minutes, and each further cycle of the bounded check costs two to three
-       times the one before. Block ends and the drain of a block's windows, bad
-       windows, the values and crossing marks of cut linear parts and the
+       times the one before. Block ends and the drain of a block's windows,
+       bad windows, the values and crossing marks of cut linear parts and the
        window queue are checked only in simulation. So are the ``WATCHDOG``
        status and window skip of a timed-out block and the window bits of
        parts decided before a timeout but taken after it, which the bounded
        check leaves out. The cover task reaches a timeout at a block's end.
        The job's divider task is an unbounded induction proof. The job passed
-       on the sources of ``63d68c4``. The dispatcher's proof covers join jobs,
-       with their candidate queue, only to 14 cycles (verification plan,
-       Formal proofs).
+       on ``9ee1092``. The dispatcher's proof covers join jobs, with their
+       candidate queue, only to 14 cycles (verification plan, Formal proofs).
    * - Window walk and window writer proofs
      - The window writer is proved without a bound at areas of 1 to 7 windows,
        so the cap of 2^32 - 1 windows in areas of 2^36 bytes or more is

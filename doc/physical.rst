@@ -292,6 +292,11 @@ routed netlist equivalent to the RTL, and the reset test from an unknown
 state. ``mcs_pred_lane`` holds the ramp splitter and the bucket cursor with
 their changes. ``mcs_div_port`` did not change and keeps its earlier layout.
 
+After these revisions the RTL of the eight units changed only in comments
+and in checks that synthesis does not read. ``make pnr-synth-UNIT`` on the
+revision of each row and on ``9ee1092`` gave byte-identical netlists for all
+eight, so the layouts of the table stand for the RTL of ``9ee1092``.
+
 .. list-table::
    :header-rows: 1
 

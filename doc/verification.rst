@@ -853,9 +853,10 @@ the revision named in its result. ``make measure`` runs the measurements
 that the requirements do not set for CI, before every release: throughput
 seeds 2 to 4 and 6 to 8, the linear, bucket and XOR rates and the join's two
 rates. The rates in bytes per second were first measured on ``1ab8036``,
-each by its own make target. ``make measure`` ran in full on ``df5d632``
-and gave every rate in the same cycles, with ``xor_rate`` at 8.57 samples
-per cycle and ``pattern_throughput`` as its one listed failure.
+each by its own make target. ``make measure`` ran in full on ``ea06f16``,
+whose RTL is that of ``4764c11``, and gave every rate in the same cycles as
+before, with ``xor_rate`` at 8.57 samples per cycle and
+``pattern_throughput`` as its one listed failure.
 
 .. list-table::
    :header-rows: 1
@@ -868,8 +869,8 @@ per cycle and ``pattern_throughput`` as its one listed failure.
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
      - 9.98 to 10.19 GB/s, seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98,
-       10.06, 10.06 and 10.13 GB/s on ``df5d632``, the same cycles as on
-       ``1ab8036``, whose RTL is that of ``79f0093``. Seed 5 misses the target
+       10.06, 10.06 and 10.13 GB/s, seeds 1 and 5 on ``9ee1092`` and the
+       others on ``ea06f16``. Seed 5 misses the target
        (known issues). Lanes idle with every credit held in 1.46% and 1.64%
        of lane cycles on seeds 1 and 5
      - 10.0 GB/s
@@ -899,27 +900,28 @@ per cycle and ``pattern_throughput`` as its one listed failure.
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive (``e58da0e``)
+     - 6.07% of the archive (``9ee1092``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them) (``e58da0e``)
+       linear segments (227 of 500 integer blocks hold them) (``9ee1092``)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
      - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
-       of 2,303 with linear segments (``e58da0e``)
+       of 2,303 with linear segments (``9ee1092``)
      - 99%
-   * - decode lane rate on runs
+   * - decode lane rate on runs and linear segments
      - ``make unit-lane SEED=1`` to ``8``
-     - 4.13 bytes per cycle, the lowest of the eight seeds
-     - 4.0 bytes per cycle
+     - 4.13 bytes per cycle on runs and 0.99 linear segments per cycle, the
+       lowest of the eight seeds (``12c2126``)
+     - 4.0 bytes per cycle on runs
    * - XOR decode rate, eight lanes
      - ``make measure`` (``xor_rate``)
      - 8.57 samples per cycle, with codes of 7.5 bits on average and 40% of
-       them repeat codes (``2bd960b``, by ``make top-xor_rate``), the same on
-       ``6e097d9``, and 8.50 at release 1.1
+       them repeat codes (``2bd960b``, by ``make top-xor_rate``), and the
+       same on ``ea06f16``
      - 7.0 samples per cycle
    * - linear throughput, eight lanes
      - ``make measure`` (``linear_throughput``)
@@ -1116,13 +1118,13 @@ eight-lane runs, and the stage's processor time fell from 49 min to 11 min
      - Result
      - Target
    * - line coverage
-     - 1,260 of 1,282 points, 98.3% (``e58da0e``)
+     - 1,337 of 1,357 points, 98.5% (``9ee1092``)
      - 90%
    * - branch coverage
-     - 1,809 of 1,824 points, 99.2% (``e58da0e``)
+     - 1,913 of 1,926 points, 99.3% (``9ee1092``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 138 of 138 (``e58da0e``)
+     - 177 of 177 (``9ee1092``)
      - all
 
 Formal proofs
@@ -1207,8 +1209,9 @@ wall time and 19 min of processor time at a load of 20 to 26.
      - a watched linear element leaves as words that carry its fields and
        tile its samples once, in order, with no empty piece, each piece has
        the first value, last value and sum of its samples, and no valid edge
-       lies strictly inside a piece; every word has its pieces in order and
-       every division fits the quotient; the crossing divider's quotient and
+       lies strictly inside a piece; every word has its pieces in order,
+       every division fits the quotient and the issue walk stays on edges of
+       the crossed-edge mask; the crossing divider's quotient and
        remainder give ``q * d + r`` equal to the dividend with ``r < d``
      - 8-bit values, counts below 16, four edges (two in ``values``), queue
        and cut FIFO of four, divider of two stages
@@ -1544,17 +1547,17 @@ and the simulator offers no faster mode to the C++ harness (Tools, Simulation
 speed).
 
 A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
-as root with an empty home folder on a clean clone of ``7f65729``, which
-holds the containment mends and the rate figures with each byte counted
-once, passed in 30 min 46 s on an otherwise idle machine. ``make test`` took
-27 min 55 s of wall time and 38 min of processor time and reported 262 runs
-passed, and ``throughput`` on seed 5 and ``join_four_blocks`` failed, as
-listed, with 177 of 177 cover points. Its 243 top-level runs took 1,578 s of
-processor time, the longest ``throughput`` on seed 1 with 78 s. ``make
-coverage`` took 2 min 50 s and 6 min after it, ``make formal`` 713 s and 10
-min, and ``make mutants`` 24 min 46 s and 7 min. A rehearsal on ``df5d632``,
-before the last harness change, passed in 29 min 54 s while the other six
-cores ran ``make measure``, and the rehearsal of ``79f0093`` in 32 min 42 s.
+as root with an empty home folder on a clean clone of ``9ee1092``, passed in
+39 min 44 s with 78 min of processor time. For its first ten minutes the
+other six cores ran unit syntheses, lint and one proof, and then stood idle.
+``make test`` took 36 min 27 s of wall time and 52 min of processor time and
+reported 275 runs passed, and ``throughput`` on seed 5 and
+``join_four_blocks`` failed, as listed, with 177 of 177 cover points. Its
+255 top-level runs took 2,047 s of processor time, the longest
+``throughput`` on seed 5 with 109 s. ``make coverage`` took 3 min 17 s and
+6 min after it, ``make formal`` 888 s and 11 min, and ``make mutants``
+27 min 54 s and 7 min. The same run took 30 min 46 s on ``7f65729``, with
+262 runs.
 
 The rehearsal of release 1.3 on ``e58da0e``, on the same two cores, passed in
 52 min 4 s with 103 min of processor time, while the other six cores ran
