@@ -112,17 +112,17 @@ Targets and sign-off
        gives it one of 214 bits. There is no DRC or LVS beyond the router's
        and no voltage-drop analysis around the macros.
    * - Unit layouts
-     - Every unit top is laid out on its current RTL: ``mcs_cross_div``,
-       ``mcs_window_split``, ``mcs_div64``, ``mcs_agg_lane`` and
-       ``mcs_result_build`` on ``ab6f595``, ``mcs_ramp_split`` and
-       ``mcs_pred_lane`` on ``cc0f31b``, ``mcs_lane`` on ``4764c11``,
-       ``mcs_rd_dma`` and ``mcs_front_end`` on ``c8d5795``, ``mcs_merge`` and
-       ``mcs_pattern`` on ``6c89713``, eleven units on ``8293e35``, and four
-       units whose RTL has not changed since (``mcs_window_queue``,
-       ``mcs_integrity``, ``mcs_div_port`` and ``mcs_rst_sync``) on earlier
-       commits (physical design, Results). Only these four had their hold
-       repaired and signed off against 50 ps of uncertainty, which is
-       stricter than the constraints.
+     - Every unit top is laid out on RTL that synthesizes to the netlist of
+       its current RTL: ``mcs_cross_div``, ``mcs_window_split``,
+       ``mcs_div64``, ``mcs_agg_lane`` and ``mcs_result_build`` on
+       ``ab6f595``, ``mcs_ramp_split`` and ``mcs_pred_lane`` on ``cc0f31b``,
+       ``mcs_lane`` on ``4764c11``, ``mcs_rd_dma`` and ``mcs_front_end`` on
+       ``c8d5795``, ``mcs_merge`` and ``mcs_pattern`` on ``6c89713``, eleven
+       units on ``8293e35``, and four units whose RTL has not changed since
+       (``mcs_window_queue``, ``mcs_integrity``, ``mcs_div_port`` and
+       ``mcs_rst_sync``) on earlier commits (physical design, Results). Only
+       these four had their hold repaired and signed off against 50 ps of
+       uncertainty, which is stricter than the constraints.
    * - Gate-level top test
      - ``make gate-top`` passed on ``4764c11``, the revision of the
        whole-top layout, with ``basic_job`` (6,494 checks) and reset from an

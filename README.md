@@ -136,7 +136,7 @@ listed in `tools/`.
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +94.4 ps on `e44bcb8` (RTL of `4764c11`), +94 ps for the whole design by the estimate, 2,646,329 cells | no negative slack |
 | Paths between units, whole design | `make cross-unit` | 0 failing of 236,138 endpoints between units, the worst +166.6 ps (`e44bcb8`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +312.59 ps, BC hold +4.07 ps), no failing path between units (`make pnr-ends-mcs_top`), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 632,727 cells (`4764c11`) | all |
-| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_cross_div`, `mcs_window_split`, `mcs_div64`, `mcs_agg_lane` and `mcs_result_build` on `ab6f595`, `mcs_ramp_split` and `mcs_pred_lane` on `cc0f31b`, `mcs_lane` on `4764c11`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_merge` and `mcs_pattern` on `6c89713`, eleven units on `8293e35`, and four units whose RTL has not changed on earlier commits (physical design, Results) | all |
+| Units placed and routed clean | `make pnr` | 27 of 27 unit tops: `mcs_cross_div`, `mcs_window_split`, `mcs_div64`, `mcs_agg_lane` and `mcs_result_build` on `ab6f595`, `mcs_ramp_split` and `mcs_pred_lane` on `cc0f31b`, `mcs_lane` on `4764c11`, `mcs_rd_dma` and `mcs_front_end` on `c8d5795`, `mcs_merge` and `mcs_pattern` on `6c89713`, eleven units on `8293e35`, and four units whose RTL has not changed on earlier commits, with the same netlists from the RTL of `9ee1092` (physical design, Results) | all |
 | Gate-level top test, one lane | `make gate-top` | `basic_job` (6,494 checks) and reset from an unknown state (312 checks) pass on the one-lane netlist of 573,039 cells (`4764c11`) | pass |
 
 Open items are listed in the known issues document.
