@@ -1838,7 +1838,10 @@ router DRC, no unrouted net, 632,727 cells with 80 macros on a die of
 528.9 um, the routed netlist equivalent with the control rule off, and the
 reset test (312 checks) passed. A second run of the same command on an
 otherwise idle machine gave the same figures. The BC hold margin is thin but
-not negative.
+not negative. The RTL of ``9ee1092`` differs from that of ``4764c11`` only in
+comments and in checks that synthesis does not read, and ``make
+PNR_REVISION=9ee1092 pnr-synth-mcs_top`` gives the netlist of this layout
+byte for byte.
 
 On that layout the worst setup path at WC runs inside the write DMA's ring,
 from ``spec_tail_q`` into its queue (312.59 ps), and the worst hold path at
