@@ -1558,7 +1558,7 @@ reported 275 runs passed, and ``throughput`` on seed 5 and
 6 min after it, ``make formal`` 888 s and 11 min, and ``make mutants``
 27 min 54 s and 7 min. The same run took 30 min 46 s on ``7f65729``, with
 262 runs. On all eight cores, beside a synthesis of the one-lane top,
-``.ci/run`` on ``9ee1092`` passed in 12 min 31 s with 76 min of processor
+``.ci/run`` on ``9ee1092`` passed in 12 min 31 s with 74 min of processor
 time, ``make test`` in 11 min 17 s.
 
 The rehearsal of release 1.3 on ``e58da0e``, on the same two cores, passed in
