@@ -239,6 +239,8 @@ by ``+seed=N`` for its archives, traffic and initial state.
      - software stops consuming, the head block fills a ring of 32,769 records with speculative records, then a host abort, with the dropped count and every ring slot checked against the model and bus counts
    * - ``result_ring_exact``
      - ``RR_SIZE`` of 32,769 with 65,531 records from two 65,536-byte payloads. The host reads nothing until the engine has written exactly 32,769 records and stopped, then consumes while the job runs
+   * - ``result_ring_large``
+     - ``RR_SIZE`` of 2^k plus 128 to 640 records for k from 16 to 23 and then 16,777,215, raised between jobs on an empty ring placed 256 KiB below 8 GiB, each job writing about 1,000 to 2,000 records that the host reads only after the completion, so that the free space falls below 2^k, with ``RR_TAIL`` and every ring slot compared with the model and a 10,000-cycle bus watchdog against a wait for ring space
    * - ``qlog_full``
      - a four-entry quarantine log with eight flags, ``QL_DROPS``, ``QLOG_DROP`` and a disabled log
    * - ``qlog_drops_race``
@@ -968,6 +970,8 @@ reached listed in the log.
      - reset asserted with reads or writes outstanding
    * - ``result_ring_wrap``, ``result_ring_full_wait``
      - ``RR_TAIL`` in the other phase than ``RR_HEAD``, the result ring seen full
+   * - ``result_ring_large_free``
+     - the free space of a result ring of more than 2^16 records brought below the power of two under ``RR_SIZE`` by a job that completed with every record visible
    * - ``qlog_drop``, ``completion_ring_full``
      - a quarantine entry dropped, the completion ring seen full
    * - ``abort_directory_pass``, ``abort_query_phase``, ``abort_ignored``

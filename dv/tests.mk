@@ -79,6 +79,7 @@ TOP_TESTS := \
   abort_at_completion \
   abort_result_ring_full \
   result_ring_exact \
+  result_ring_large \
   qlog_full \
   qlog_drops_race \
   completion_ring_full \

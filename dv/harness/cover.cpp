@@ -16,6 +16,7 @@ const char* const kPoints[] = {
     "write_data_before_address", "writes_over_64_outstanding", "lite_address_first",
     "lite_data_first",        "lite_together",          "reset_reads_in_flight",
     "reset_writes_in_flight", "result_ring_wrap",       "result_ring_full_wait",
+    "result_ring_large_free",
     "qlog_drop",              "completion_ring_full",   "abort_directory_pass",
     "abort_query_phase",      "abort_ignored",          "irq_timeout_set",
     "irq_count_set",

@@ -76,6 +76,116 @@ TB_TEST(result_ring_exact) {
                      "more records than the ring holds (test construction)");
 }
 
+TB_TEST(result_ring_large) {
+  // the largest ring spans 512 MiB and is placed above 4 GiB, clear of the other structures,
+  // with its base 256 KiB below 8 GiB so that record addresses carry into RR_BASE_HI once the
+  // tail passes index 8,192
+  Layout layout;
+  layout.result_base = 0x1fffc0000;
+  std::vector<uint32_t> sizes;
+  for (unsigned power = 16; power <= 23; ++power) {
+    sizes.push_back((1u << power) + uint32_t(bench.random.range(128, 640)));
+  }
+  sizes.push_back(0xffffff);
+  layout.result_size = sizes[0];
+  Host host(bench, layout);
+  start(bench, host);
+  // the host never consumes during a job, so an engine that waits for ring space goes quiet
+  bench.set_watchdog(10000);
+
+  for (size_t step = 0; step < sizes.size(); ++step) {
+    uint32_t size = sizes[step];
+    uint32_t power = 1u << (31 - __builtin_clz(size));
+    std::string name = format("RR_SIZE %u", size);
+
+    // runs of 1 to 3 samples at 1 and at 0 over eight blocks, one interval per run at 1
+    uint32_t samples = uint32_t(bench.random.range(4000, 8000)) / 8;
+    std::vector<BlockPlan> plans(8);
+    uint64_t time = 80000000;
+    for (BlockPlan& plan : plans) {
+      std::vector<int32_t> deltas;
+      int32_t value = 0;
+      while (deltas.size() < samples) {
+        int32_t next = value ^ 1;
+        for (uint64_t n = bench.random.range(1, 3); n && deltas.size() < samples; --n) {
+          deltas.push_back(next - value);
+          value = next;
+        }
+      }
+      plan.segments = {mcs::literal_segment(deltas), mcs::end_segment()};
+      plan.base_time = time;
+      time = block_end(plan);
+    }
+    mcs::Archive archive = build_archive(plans, true);
+    store_raw(bench, archive);
+    mcs::Job job = job_for(archive, uint16_t(0x1800 + step));
+    job.value_int = true;
+    add_term(job, mcs::kTermValue, 1, 1);
+
+    // resize only while idle with an empty ring whose tail index fits the new size
+    uint32_t tail = bench.read(reg::kRrTail);
+    bench.checks.equal(bench.read(reg::kStatus) & reg::kStatusBusy, 0, name + ": BUSY before the resize");
+    bench.checks.equal(bench.read(reg::kRrHead), tail, name + ": ring empty before the resize");
+    bench.checks.equal(tail, host.result_tail_predicted, name + ": RR_TAIL before the job");
+    bench.checks.check((tail & 0xffffff) < size, name + ": tail index below the new size");
+    bench.write(reg::kRrSize, size);
+    bench.checks.equal(bench.read(reg::kRrSize), size, name + ": RR_SIZE read back");
+    host.layout.result_size = size;
+    bench.writes.allow(layout.result_base, uint64_t(size) * mcs::kResultRecordBytes, "result ring");
+
+    host.consume_results = false;
+    JobRun& run = host.submit(job);
+    const std::vector<mcs::Interval>& want = run.expected.intervals;
+    uint32_t records = uint32_t(want.size());
+    // the largest size stays far above 2^23 and only has to take the job
+    bool crossing = size != 0xffffff;
+    bench.checks.check(records < size && (!crossing || records > size - power),
+                       format("%s: %u records take the free space below %u without filling the ring "
+                              "(test construction)", name.c_str(), records, power));
+    host.wait_done(run, 1000000);
+    std::printf("%s, tail 0x%07x: %s\n", name.c_str(), tail, describe(run.completion).c_str());
+
+    // every record at its slot before the host reads any
+    uint32_t end = bench.read(reg::kRrTail);
+    bench.checks.equal(end, host.result_tail_predicted, name + ": RR_TAIL after the job");
+    unsigned mismatches = 0;
+    for (uint32_t i = 0; i < records && mismatches < 10; ++i) {
+      uint64_t index = ((tail & 0xffffff) + uint64_t(i)) % size;
+      uint64_t addr = layout.result_base + index * mcs::kResultRecordBytes;
+      uint8_t bytes[32];
+      bench.memory.read(addr, 32, bytes);
+      Record got{mcs::load_u64(bytes),      mcs::load_u64(bytes + 8),  mcs::load_u32(bytes + 16),
+                 mcs::load_u32(bytes + 20), mcs::load_u32(bytes + 24), mcs::load_u16(bytes + 28),
+                 mcs::load_u16(bytes + 30)};
+      const mcs::Interval& expected = want[i];
+      bool same = got.start_time == expected.start_time && got.end_time == expected.end_time &&
+                  got.first_block == expected.first_block && got.last_block == expected.last_block &&
+                  got.count == expected.count && got.job_id == job.job_id && got.flags == 0;
+      if (!same) ++mismatches;
+      bench.checks.check(same, format("%s: record %u at 0x%llx: [%llu, %llu) blocks %u-%u count %u job %u "
+                                      "bytes 0x1e 0x%04x, expected [%llu, %llu) blocks %u-%u count %u",
+                                      name.c_str(), i, (unsigned long long)addr, (unsigned long long)got.start_time,
+                                      (unsigned long long)got.end_time, got.first_block, got.last_block, got.count,
+                                      got.job_id, got.flags, (unsigned long long)expected.start_time,
+                                      (unsigned long long)expected.end_time, expected.first_block,
+                                      expected.last_block, expected.count));
+    }
+    if (end == host.result_tail_predicted && run.completion.records_written == records &&
+        size - records < power) {
+      cover("result_ring_large_free");
+    }
+
+    // the host drains the ring
+    host.consume_results = true;
+    host.service();
+    host.check(run);
+    bench.checks.equal(bench.read(reg::kRrHead), end, name + ": RR_HEAD once consumed");
+    bench.checks.equal(bench.read(reg::kRrTail), end, name + ": RR_TAIL once consumed");
+  }
+  bench.checks.check((host.result_tail_predicted & 0xffffff) > 0x40000 / mcs::kResultRecordBytes,
+                     "records placed past 8 GiB (test construction)");
+}
+
 TB_TEST(qlog_full) {
   Host host(bench);
   host.layout.qlog_size = 4;
