@@ -1469,7 +1469,7 @@ build or its line is gone, and later draws only add rows. Units join through
 ``dv/mutants/enabled.txt``. At most two survivors may be waived, each with its
 reason, in ``dv/mutants/waivers.txt``.
 
-The table holds 66 rows. M01 to M44 lie across all eight unit groups of the
+The table holds 67 rows. M01 to M44 lie across all eight unit groups of the
 table, and four of them (M35, M37, M42 and M44) on the lines of the time
 buckets. The later groups were drawn on the lines below, each committed before
 it was run.
@@ -1494,6 +1494,9 @@ it was run.
    * - M74 to M79
      - the lines added since ``5975e7e`` to the ramp splitter and the
        crossing divider
+   * - M80
+     - the width of the result ring's free-space count, a fault found
+       outside the draw on a ``localparam`` line, which the draw leaves out
 
 M74 and M78 lie on the ramp splitter's arrival trees, an edge compare and
 the carry tree of the piece sum. M75 lies on the load condition of its issue
@@ -1502,6 +1505,12 @@ divisors. M76 changes the plain compare that the assertion ``compares_exact``
 holds the arrival compare trees against. That compare exists only in
 simulation, so M76 exercises a checker rather than the design.
 ``unit-ramp_split`` kills all five.
+
+M80 narrows the free-space count of the result ring to 22 bits, so a ring
+of 2^21 or more free records looks full and the engine waits for ring space
+that it has. Every other top-level test uses rings below 2^16 records.
+``result_ring_large`` runs rings of up to 16,777,215 records without
+consuming during a job, and its cycle watchdog kills the mutant.
 
 Four rows are killed by checks aimed at them. ``unit-window_writer`` checks
 that the writer is idle once no window or pulse has been offered for two

@@ -70,6 +70,8 @@ TESTS = {
                   "+top-descriptor_errors+top-irq_coalesce+top-basic_job"},
     "err": {"": "top-structural_codes+top-qlog_full+top-host_abort+top-abort_policy"},
     "wr_dma": {"mcs_window_writer.sv": "unit-window_writer",
+               "mcs_wr_ring.sv": "top-basic_job+top-result_ring_exact+top-result_ring_large"
+                                 "+top-write_error_job+top-host_abort",
                "": "top-basic_job+top-result_ring_exact+top-write_error_job+top-host_abort"},
 }
 
