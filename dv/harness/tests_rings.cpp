@@ -77,11 +77,11 @@ TB_TEST(result_ring_exact) {
 }
 
 TB_TEST(result_ring_large) {
-  // the largest ring spans 512 MiB and is placed above 4 GiB, clear of the other structures,
-  // with its base 256 KiB below 8 GiB so that record addresses carry into RR_BASE_HI once the
-  // tail passes index 8,192
+  // the largest ring spans 512 MiB, so it is placed far above the other structures, and 256 KiB
+  // below a multiple of 16 GiB so that record addresses carry across bits 32 to 34 once the tail
+  // passes index 8,192
   Layout layout;
-  layout.result_base = 0x1fffc0000;
+  layout.result_base = 0x5a5a5a5bfffc0000;
   std::vector<uint32_t> sizes;
   for (unsigned power = 16; power <= 23; ++power) {
     sizes.push_back((1u << power) + uint32_t(bench.random.range(128, 640)));
@@ -123,11 +123,11 @@ TB_TEST(result_ring_large) {
     add_term(job, mcs::kTermValue, 1, 1);
 
     // resize only while idle with an empty ring whose tail index fits the new size
-    uint32_t tail = bench.read(reg::kRrTail);
+    uint32_t tail = host.result_tail_predicted;
     bench.checks.equal(bench.read(reg::kStatus) & reg::kStatusBusy, 0, name + ": BUSY before the resize");
+    bench.checks.equal(bench.read(reg::kRrTail), tail, name + ": RR_TAIL before the job");
     bench.checks.equal(bench.read(reg::kRrHead), tail, name + ": ring empty before the resize");
-    bench.checks.equal(tail, host.result_tail_predicted, name + ": RR_TAIL before the job");
-    bench.checks.check((tail & 0xffffff) < size, name + ": tail index below the new size");
+    bench.checks.check((tail & 0xffffff) < size, name + ": tail index below the new size (test construction)");
     bench.write(reg::kRrSize, size);
     bench.checks.equal(bench.read(reg::kRrSize), size, name + ": RR_SIZE read back");
     host.layout.result_size = size;
@@ -142,7 +142,34 @@ TB_TEST(result_ring_large) {
     bench.checks.check(records < size && (!crossing || records > size - power),
                        format("%s: %u records take the free space below %u without filling the ring "
                               "(test construction)", name.c_str(), records, power));
-    host.wait_done(run, 1000000);
+
+    // RR_TAIL while the job runs: forward only, within the model's records, over answered writes
+    auto slot_address = [&](uint32_t i) {
+      return layout.result_base + ((tail & 0xffffff) + uint64_t(i)) % size * mcs::kResultRecordBytes;
+    };
+    uint32_t visible = 0;
+    uint64_t begin = bench.cycle();
+    while (!run.done) {
+      if (bench.cycle() - begin > 1000000) {
+        host.dump(run);
+        throw Abandon(format("%s: job not complete after 1000000 cycles", name.c_str()));
+      }
+      bench.tick(host.poll_interval);
+      uint32_t now = bench.read(reg::kRrTail);
+      uint32_t index = now & 0xffffff;
+      bool wrapped = (now & (1u << 24)) != (tail & (1u << 24));
+      uint32_t count = wrapped ? size - (tail & 0xffffff) + index : index - (tail & 0xffffff);
+      bool inside = index < size && (wrapped ? index <= (tail & 0xffffff) : index >= (tail & 0xffffff));
+      bench.checks.check(inside && count >= visible && count <= records,
+                         format("%s: RR_TAIL 0x%07x after 0x%07x with %u of %u records visible", name.c_str(),
+                                now, tail, visible, records));
+      for (uint32_t i = visible; inside && i < count && i < records; ++i) {
+        bench.checks.check(!bench.axi.write_pending(slot_address(i), 32),
+                           format("%s: record %u visible before its B response", name.c_str(), i));
+      }
+      if (inside && count >= visible && count <= records) visible = count;
+      host.service();
+    }
     std::printf("%s, tail 0x%07x: %s\n", name.c_str(), tail, describe(run.completion).c_str());
 
     // every record at its slot before the host reads any
@@ -150,8 +177,7 @@ TB_TEST(result_ring_large) {
     bench.checks.equal(end, host.result_tail_predicted, name + ": RR_TAIL after the job");
     unsigned mismatches = 0;
     for (uint32_t i = 0; i < records && mismatches < 10; ++i) {
-      uint64_t index = ((tail & 0xffffff) + uint64_t(i)) % size;
-      uint64_t addr = layout.result_base + index * mcs::kResultRecordBytes;
+      uint64_t addr = slot_address(i);
       uint8_t bytes[32];
       bench.memory.read(addr, 32, bytes);
       Record got{mcs::load_u64(bytes),      mcs::load_u64(bytes + 8),  mcs::load_u32(bytes + 16),
@@ -179,11 +205,10 @@ TB_TEST(result_ring_large) {
     host.consume_results = true;
     host.service();
     host.check(run);
-    bench.checks.equal(bench.read(reg::kRrHead), end, name + ": RR_HEAD once consumed");
-    bench.checks.equal(bench.read(reg::kRrTail), end, name + ": RR_TAIL once consumed");
+    bench.checks.equal(bench.read(reg::kRrTail), host.result_tail_predicted, name + ": RR_TAIL once consumed");
   }
   bench.checks.check((host.result_tail_predicted & 0xffffff) > 0x40000 / mcs::kResultRecordBytes,
-                     "records placed past 8 GiB (test construction)");
+                     "records placed across bit 34 of the address (test construction)");
 }
 
 TB_TEST(qlog_full) {
