@@ -217,6 +217,15 @@ Verification
        during an abort, or the header byte count. Its aborted reading assumes
        an abort in the candidate pass. Tests check those items against bounds
        or bus counts instead.
+   * - Large result rings
+     - ``result_ring_large`` writes 1,000 to 2,000 records a job at each
+       ring size, and the host reads them only between jobs. The tail index
+       stays below 2^15, so bits 15 to 23 of the ring pointers never change,
+       and the free space falls at most about 2,000 records below each
+       power of two. A wrap, a ring near full and a tail in the other phase
+       than the head are reached only at sizes below 2^16
+       (``result_ring_exact``, ``abort_result_ring_full``), because at a
+       larger size each needs more than 2^16 records in one test.
    * - Abort with a full result ring
      - ``abort_result_ring_full`` checks the dropped count of the completion
        entry only against bounds from bus counts. At least one record must be

@@ -240,7 +240,7 @@ by ``+seed=N`` for its archives, traffic and initial state.
    * - ``result_ring_exact``
      - ``RR_SIZE`` of 32,769 with 65,531 records from two 65,536-byte payloads. The host reads nothing until the engine has written exactly 32,769 records and stopped, then consumes while the job runs
    * - ``result_ring_large``
-     - ``RR_SIZE`` of 2^k plus 128 to 640 records for k from 16 to 23 and then 16,777,215, raised between jobs on an empty ring placed 256 KiB below 8 GiB, each job writing about 1,000 to 2,000 records that the host reads only after the completion, so that the free space falls below 2^k, with ``RR_TAIL`` and every ring slot compared with the model and a 10,000-cycle bus watchdog against a wait for ring space
+     - ``RR_SIZE`` raised between jobs on an empty ring to 2^k plus 128 to 640 records for k from 16 to 23, then to 16,777,215. Each job writes 1,000 to 2,000 records and the host reads none until the completion, so the free space falls below 2^k. ``RR_TAIL`` is polled during the job and every ring slot is compared with the model, with the ring placed 256 KiB below a multiple of 16 GiB at ``RR_BASE_HI`` 0x5A5A5A5B. A bus watchdog of 10,000 cycles ends a wait for ring space
    * - ``qlog_full``
      - a four-entry quarantine log with eight flags, ``QL_DROPS``, ``QLOG_DROP`` and a disabled log
    * - ``qlog_drops_race``
@@ -1472,7 +1472,7 @@ reason, in ``dv/mutants/waivers.txt``.
 The table holds 67 rows. M01 to M44 lie across all eight unit groups of the
 table, and four of them (M35, M37, M42 and M44) on the lines of the time
 buckets. The later groups were drawn on the lines below, each committed before
-it was run.
+it was run. M80 was added by hand after a run of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1506,11 +1506,10 @@ holds the arrival compare trees against. That compare exists only in
 simulation, so M76 exercises a checker rather than the design.
 ``unit-ramp_split`` kills all five.
 
-M80 narrows the free-space count of the result ring to 22 bits, so a ring
-of 2^21 or more free records looks full and the engine waits for ring space
-that it has. Every other top-level test uses rings below 2^16 records.
-``result_ring_large`` runs rings of up to 16,777,215 records without
-consuming during a job, and its cycle watchdog kills the mutant.
+M80 narrows the free-space count of the result ring to 22 bits. Every
+other top-level test uses rings below 2^16 records. ``result_ring_large``
+kills it by its cycle watchdog in the job at ``RR_SIZE`` 2^21 plus a few
+hundred records, which waits for ring space it has.
 
 Four rows are killed by checks aimed at them. ``unit-window_writer`` checks
 that the writer is idle once no window or pulse has been offered for two
