@@ -54,11 +54,13 @@ Targets and sign-off
        samples per cycle.
    * - CI time
      - A rehearsal of ``.ci/run`` on two cores (``taskset -c 0,1``) on
-       ``9ee1092`` passed in 39 min 44 s, above the half hour at which CI aims
-       and inside its 100 minutes on two cores. ``make test`` takes 36 min 27
-       s of it, and its top-level runs take 2,047 s of processor time. On all
-       eight cores of the same machine, beside a synthesis of the one-lane
-       top, ``.ci/run`` on ``9ee1092`` passed in 12 min 31 s.
+       ``f7a19f8`` passed in 49 min 27 s, above the half hour at which CI
+       aims and inside its 100 minutes on two cores. ``make test`` takes
+       44 min 32 s of it, and its top-level runs take 2,442 s of processor
+       time. On the same machine ``9ee1092`` took 50 min 7 s, against
+       39 min 44 s on an earlier machine. On all eight cores of that earlier
+       machine, beside a synthesis of the one-lane top, ``.ci/run`` on
+       ``9ee1092`` passed in 12 min 31 s.
    * - Whole-design timing
      - ``make synth`` on ``e44bcb8`` (RTL of ``4764c11``) meets 2,778 ps in
        its layout estimate with 94.4 ps to spare, at 2,646,329 cells, and

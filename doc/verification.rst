@@ -871,7 +871,7 @@ before, with ``xor_rate`` at 8.57 samples per cycle and
      - ``make test`` (``throughput``, seeds 1 and 5) and ``make measure``
        (seeds 2 to 4 and 6 to 8)
      - 9.98 to 10.19 GB/s, seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98,
-       10.06, 10.06 and 10.13 GB/s, seeds 1 and 5 on ``9ee1092`` and the
+       10.06, 10.06 and 10.13 GB/s, seeds 1 and 5 on ``f7a19f8`` and the
        others on ``ea06f16``. Seed 5 misses the target
        (known issues). Lanes idle with every credit held in 1.46% and 1.64%
        of lane cycles on seeds 1 and 5
@@ -902,17 +902,17 @@ before, with ``xor_rate`` at 8.57 samples per cycle and
      - none, see the known issues
    * - pruning, payload bytes fetched
      - ``make test`` (``pruning_measure``)
-     - 6.07% of the archive (``9ee1092``)
+     - 6.07% of the archive (``f7a19f8``)
      - under 8%
    * - structural detection, 1,000 blocks
      - ``make test`` (``fuzz_corpus``)
      - 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with
-       linear segments (227 of 500 integer blocks hold them) (``9ee1092``)
+       linear segments (227 of 500 integer blocks hold them) (``f7a19f8``)
      - 99%
    * - structural detection, 20,000 blocks
      - ``make test`` (``fuzz_corpus:2`` to ``:5``, ``+blocks=5000``, summed)
      - 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303
-       of 2,303 with linear segments (``9ee1092``)
+       of 2,303 with linear segments (``f7a19f8``)
      - 99%
    * - decode lane rate on runs and linear segments
      - ``make unit-lane SEED=1`` to ``8``
@@ -1122,13 +1122,13 @@ eight-lane runs, and the stage's processor time fell from 49 min to 11 min
      - Result
      - Target
    * - line coverage
-     - 1,337 of 1,357 points, 98.5% (``9ee1092``)
+     - 1,337 of 1,357 points, 98.5% (``f7a19f8``)
      - 90%
    * - branch coverage
-     - 1,913 of 1,926 points, 99.3% (``9ee1092``)
+     - 1,913 of 1,926 points, 99.3% (``f7a19f8``)
      - 90%
    * - cover points of the test plan (``make test``)
-     - 177 of 177 (``9ee1092``)
+     - 178 of 178 (``f7a19f8``)
      - all
 
 Formal proofs
@@ -1559,17 +1559,24 @@ and the simulator offers no faster mode to the C++ harness (Tools, Simulation
 speed).
 
 A rehearsal of ``.ci/run`` restricted to cores 0 and 1 (``taskset -c 0,1``),
-as root with an empty home folder on a clean clone of ``9ee1092``, passed in
-39 min 44 s with 78 min of processor time. For its first ten minutes the
-other six cores ran unit syntheses, lint and one proof, and then stood idle.
-``make test`` took 36 min 27 s of wall time and 52 min of processor time and
-reported 275 runs passed, and ``throughput`` on seed 5 and
-``join_four_blocks`` failed, as listed, with 177 of 177 cover points. Its
-255 top-level runs took 2,047 s of processor time, the longest
-``throughput`` on seed 5 with 109 s. ``make coverage`` took 3 min 17 s and
-6 min after it, ``make formal`` 888 s and 11 min, and ``make mutants``
-27 min 54 s and 7 min. The same run took 30 min 46 s on ``7f65729``, with
-262 runs. On all eight cores, beside a synthesis of the one-lane top,
+as root with an empty home folder on a clean clone of ``f7a19f8``, passed in
+49 min 27 s with nothing else running on the machine. ``make test`` took
+44 min 32 s of wall time and 63 min of processor time and reported 276 runs
+passed, and ``throughput`` on seed 5 and ``join_four_blocks`` failed, as
+listed, with 178 of 178 cover points. Its 256 top-level runs took 2,442 s of
+processor time, the longest ``throughput`` on seed 1 with 114 s, and
+``result_ring_large`` 9.4 s. ``make coverage`` took 4 min 55 s and 10 min
+after it, ``make formal`` 1,086 s and 14 min, and ``make mutants`` 44 min
+and 10 min.
+
+The same rehearsal on ``9ee1092``, run on the same machine right after,
+passed in 50 min 7 s, with ``make test`` in 45 min 38 s and 64 min of
+processor time and 255 top-level runs in 2,397 s. An earlier rehearsal of
+``9ee1092`` on another machine had passed in 39 min 44 s with 78 min of
+processor time, ``make test`` in 36 min 27 s and 52 min, and its top-level
+runs in 2,047 s, so the rise comes from the machine and not from the added
+test. A two-core rehearsal of ``7f65729`` took 30 min 46 s, with 262 runs. On all
+eight cores of that earlier machine, beside a synthesis of the one-lane top,
 ``.ci/run`` on ``9ee1092`` passed in 12 min 31 s with 74 min of processor
 time, ``make test`` in 11 min 17 s.
 

@@ -112,9 +112,9 @@ listed in `tools/`.
 
 | Measurement | Make target | Result | Target |
 |---|---|---|---|
-| Throughput, eight lanes, four blocks per lane, payload and directory each counted once | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 9.98 to 10.19 GB/s: seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98, 10.06, 10.06 and 10.13 GB/s (seeds 1 and 5 on `9ee1092`, the others on `ea06f16`). Seed 5 misses the target (known issues) | 10.0 GB/s |
+| Throughput, eight lanes, four blocks per lane, payload and directory each counted once | `make test` (`throughput`, seeds 1 and 5) and `make measure` (seeds 2 to 4 and 6 to 8) | 9.98 to 10.19 GB/s: seeds 1 to 8 10.12, 10.12, 10.17, 10.19, 9.98, 10.06, 10.06 and 10.13 GB/s (seeds 1 and 5 on `f7a19f8`, the others on `ea06f16`). Seed 5 misses the target (known issues) | 10.0 GB/s |
 | Throughput with three and with four blocks per lane | `make credit-compare` | 10.03 to 10.15 GB/s with three and 10.13 to 10.34 GB/s with four, on the RTL of `37ed1e4`, with the header bytes of both passes counted | none |
-| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`9ee1092`) | none |
+| Lane cycles idle with every credit held, four blocks per lane | `make test` (`throughput`, seeds 1 and 5) | 1.46% and 1.64% (`f7a19f8`) | none |
 | Linear segment throughput, eight lanes | `make measure` (`linear_throughput`) | 11.11 GB/s, 7.71 pieces per cycle (`ea06f16`) | 10.0 GB/s |
 | Linear segments crossing both edges | `make measure` (`linear_dense`) | 0.85 GB/s (`ea06f16`) | none |
 | Throughput with 1,024 buckets, an edge every three runs | `make measure` (`bucket_throughput`) | 9.65 GB/s, 310,194 cycles (`ea06f16`) | none |
@@ -123,16 +123,16 @@ listed in `tools/`.
 | As-of join with a window edge in every A run | `make measure` (`join_dense`) | 0.35 GB/s (`ea06f16`) | none |
 | Duration pattern throughput, hold and recovery intervals at most once per 64 bytes | `make measure` (`pattern_throughput`) | 9.94 GB/s, 10,556 episodes (`ea06f16`), below the target (known issues) | 10.0 GB/s |
 | Duration patterns with a class change at every run | `make measure` (`pattern_dense`) | 1.52 GB/s with `T` of 0 and with `T` of all ones (`ea06f16`) | none |
-| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`9ee1092`) | under 8% |
-| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`9ee1092`) | 99% |
-| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`9ee1092`) | 99% |
+| Payload fetched at 5% admitted | `make test` (`pruning_measure`) | 6.07% (`f7a19f8`) | under 8% |
+| Structural detection, 1,000 blocks | `make test` (`fuzz_corpus`) | 464 of 464 faulty blocks, 116 of 116 with XOR groups, 113 of 113 with linear segments (`f7a19f8`) | 99% |
+| Structural detection, 20,000 blocks | `make test` (`fuzz_corpus:2` to `:5`, `+blocks=5000`, summed) | 9,118 of 9,118 faulty blocks, 2,325 of 2,325 with XOR groups, 2,303 of 2,303 with linear segments (`f7a19f8`) | 99% |
 | Decode lane rate on runs and on linear segments | `make unit-lane SEED=1` to `8` | 4.13 bytes per cycle on runs and 0.99 linear segments per cycle, lowest of the eight seeds (`12c2126`) | 4.0 bytes per cycle on runs |
-| Line and branch coverage | `make coverage` | 98.5% of lines (1,337 of 1,357) and 99.3% of branches (1,913 of 1,926), summed over every top-level run (`9ee1092`) | 90% |
-| Cover points of the test plan | `make test` | 177 of 177 (`9ee1092`) | all |
-| Formal proofs | `make formal` | 23 tasks in 13 jobs, the flush equivalence among them, all passed (`9ee1092`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness. The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
+| Line and branch coverage | `make coverage` | 98.5% of lines (1,337 of 1,357) and 99.3% of branches (1,913 of 1,926), summed over every top-level run (`f7a19f8`) | 90% |
+| Cover points of the test plan | `make test` | 178 of 178 (`f7a19f8`) | all |
+| Formal proofs | `make formal` | 23 tasks in 13 jobs, the flush equivalence among them, all passed (`f7a19f8`). The pattern unit's rewind property is proved by induction with both write DMAs ready and bounded at 17 cycles with random readiness. The ramp splitter is bounded at 14 and 10 cycles, the window splitter at 12, the window walk at 17, the reorder credits at 20 and the dispatcher in join jobs at 14, and the other tasks are unbounded proofs or cover runs | |
 | Commit protocol model | `make model` | two flagged head blocks in a row behind an interval and behind an episode: 1,814,182 states, no error | |
-| Mutants killed | `make mutants` | 66 rows, 64 killed and two waived as equivalent (`9ee1092`) | 30 |
-| CI on a clean clone | `.ci/run` | 39 min 44 s on two cores (`taskset -c 0,1`), with 275 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`9ee1092`), above the half hour (known issues) | half an hour, and 100 min on two cores |
+| Mutants killed | `make mutants` | 67 rows, 65 killed and two waived as equivalent (`f7a19f8`) | 30 |
+| CI on a clean clone | `.ci/run` | 49 min 27 s on two cores (`taskset -c 0,1`), with 276 runs passed, and `throughput:5` and `join_four_blocks` failing as listed (`f7a19f8`), above the half hour (known issues) | half an hour, and 100 min on two cores |
 | Whole-design setup at 360 MHz | `make synth` (layout estimate) | +94.4 ps on `e44bcb8` (RTL of `4764c11`), +94 ps for the whole design by the estimate, 2,646,329 cells | no negative slack |
 | Paths between units, whole design | `make cross-unit` | 0 failing of 236,138 endpoints between units, the worst +166.6 ps (`e44bcb8`) | no negative slack |
 | Whole top, one lane, placed and routed | `make pnr-top` | meets timing at both corners (WC setup +312.59 ps, BC hold +4.07 ps), no failing path between units (`make pnr-ends-mcs_top`), 0 router DRC, equivalent with the checker's control rule off, reset test passed, 632,727 cells (`4764c11`) | all |
